@@ -1,0 +1,171 @@
+==========================================
+Dittany-DSP Receiver Design Specification
+==========================================
+
+1 Design
+========
+
+The receiver is one synchronous pipeline clocked by the ADC word clock
+(``clk``, 400 MHz at the product size), which also runs the APB port. Every
+clock it takes one ADC word of ``2P`` samples on each of the lanes XI, XQ, YI
+and YQ and emits at most one AXI4-Stream beat of LLRs. The datapath has no
+backpressure. Every unit has a fixed latency, a word never waits, and a unit
+that needs state keeps it for itself.
+
+All units are written for the parallelism parameter ``P``, the symbols per
+polarization per clock. The product is ``P = 64``. Every unit also builds at
+``P`` = 4, 8, 16 and 32 with ``2P`` samples per lane per clock and an
+overlap-save FFT of ``4P`` points. The ADC always runs at two samples per
+symbol, so the clock rate scales as ``64/P`` times 400 MHz and the CD range
+as ``P/64`` times ±10,000 ps/nm. The frame lengths are parameters as well.
+
+The following table lists the module parameters that every unit takes.
+
+============ ======= ==============================================
+parameter    product meaning
+============ ======= ==============================================
+P            64      symbols per polarization per clock
+FRAME_LEN    8192    symbols per superframe
+TRAIN_LEN    64      training symbols at the start of a superframe
+PILOT_GAP    32      symbol spacing of pilots after the training
+============ ======= ==============================================
+
+The shared widths, field positions and unit latencies are localparams in
+``rtl/include/dt_params.vh``, and the register offsets, fields and sequencer
+states in ``rtl/include/dt_regs.vh``. Both files are included in every module
+body, so a value given there is not repeated here.
+
+2 Frame
+=======
+
+2.1 Superframe
+--------------
+
+The transmitter sends superframes of ``FRAME_LEN`` symbols per polarization.
+Symbols 0 to ``TRAIN_LEN - 1`` are the training sequence. Every symbol ``n``
+with ``n >= TRAIN_LEN`` and ``n mod PILOT_GAP = 0`` is a pilot, and all other
+symbols are payload. The product superframe has 64 training symbols, 254
+pilots and 7,874 payload symbols per polarization. The transmit pulse is
+root-raised-cosine with a roll-off of 0.2.
+
+2.2 Sequence generators
+-----------------------
+
+Training and pilot symbols come from Fibonacci PRBS generators that restart
+from their seeds at every superframe. At each step the generator forms the
+new bit ``b`` from the two taps given below, shifts its state left by one
+with ``b`` entering at bit 0, and outputs ``b``. Symbol ``m`` of a sequence
+uses output bits ``2m`` (``b0``) and ``2m + 1`` (``b1``).
+
+The generators are listed in the following table.
+
+================ ================== ================ =========== ===========
+sequence         polynomial         new bit          seed X      seed Y
+================ ================== ================ =========== ===========
+training         x^15 + x^14 + 1    s[14] ^ s[13]    15'h0001    15'h2AAB
+pilots           x^9 + x^5 + 1      s[8] ^ s[4]      9'h1FF      9'h0AA
+================ ================== ================ =========== ===========
+
+Pilot ``m`` is the symbol at ``n = TRAIN_LEN + m * PILOT_GAP``. Training and
+pilots are QPSK points ``I = 1 - 2 b0`` and ``Q = 1 - 2 b1``. In 16QAM they
+are the corner points, three times the QPSK point on the 16QAM grid. The
+X and Y training sequences differ, and neither equals a quarter-turn rotation
+of the other or of its conjugate, which the model test checks.
+
+2.3 Bit mapping
+---------------
+
+Payload bits are Gray mapped per dimension. QPSK carries ``b0`` on I and
+``b1`` on Q, with a zero bit mapped to the positive level. 16QAM carries
+``b0 b1`` on I and ``b2 b3`` on Q as given in the following table.
+
+===== ====== ======
+bits  level  note
+===== ====== ======
+00    +3     outer
+01    +1     inner
+11    -1     inner
+10    -3     outer
+===== ====== ======
+
+The transmitted constellation has unit average power per polarization
+(QPSK points divided by the square root of 2, 16QAM levels by the square
+root of 10).
+
+3 Formats and streams
+=====================
+
+3.1 Vectors
+-----------
+
+A complex value is packed as ``{Q, I}`` with I in the low half, both two's
+complement. Element ``k`` of a vector of elements of width ``W`` sits at bits
+``[k*W +: W]``, and element 0 is the earliest in time. Two polarizations
+travel on separate buses with the suffixes ``_x`` and ``_y``.
+
+The ADC word packs lane ``l`` (0 XI, 1 XQ, 2 YI, 3 YQ) sample ``k`` at bits
+``[(l*2P + k)*8 +: 8]``, two's complement.
+
+3.2 In-line streams
+-------------------
+
+Every in-line stream is a ``valid`` bit and data. A low ``valid`` is a gap,
+which only a loss of signal produces. The streams between units are listed in
+the following table. The latency column is the unit's fixed latency from its
+input word to its output word in clocks, and each value is the one in
+``dt_params.vh``.
+
+=========== =================================== ============ =========
+stream      content                             element      latency
+=========== =================================== ============ =========
+adc         4 lanes of 2P real samples          8 bits       
+fe          2P complex samples per pol          2 x 10 bits  DT_LAT_FE
+cdc         2P complex samples per pol          2 x 10 bits  DT_LAT_CDC
+tr          2P complex samples per pol          2 x 10 bits  DT_LAT_TR
+mimo        P complex symbols per pol           2 x 10 bits  DT_LAT_MIMO
+fsync       P complex symbols per pol, tag      2 x 10 bits  DT_LAT_FSYNC
+foe         P complex symbols per pol, tag      2 x 10 bits  DT_LAT_FOE
+cpr         P complex symbols per pol, tag      2 x 10 bits  DT_LAT_CPR
+axis        LLR beat                            5 bits       DT_LAT_DMAP
+=========== =================================== ============ =========
+
+3.3 Frame tag
+-------------
+
+From dt_fsync on, each word carries a tag ``{valid, start lane L, word
+index k}`` with the field positions of ``dt_params.vh``. Lane ``i`` of the
+word with index ``k`` holds superframe symbol ``(P*k + i - L) mod FRAME_LEN``.
+The word with index 0 holds the first training symbol at lane ``L``, and the
+index counts up to ``FRAME_LEN/P - 1``. A unit that delays the stream delays
+the tag by exactly its data latency. The tag's valid bit is low until frame
+lock.
+
+3.4 Time base
+-------------
+
+The receiver's time base is a 42-bit symbol counter in dt_ctl. It is cleared
+by the hard reset only, advances by ``P`` at every clock after reset release,
+and wraps. The ADC word presented at the clock with counter value ``T`` holds
+the receive-grid samples ``2T`` to ``2T + 2P - 1``, so sample ``s`` sits at
+symbol time ``s/2``.
+
+4 Units
+=======
+
+Each unit's algorithm, fixed-point format, rounding, saturation and latency
+are given in its own section below. Unless a section says otherwise, rounding
+is round half up (add half an LSB, then shift right arithmetically) and every
+narrowing saturates to the two's complement range of the result.
+
+.. include:: units/dt_fe.rst
+.. include:: units/dt_cdc.rst
+.. include:: units/dt_cdg.rst
+.. include:: units/dt_cde.rst
+.. include:: units/dt_tr.rst
+.. include:: units/dt_mimo.rst
+.. include:: units/dt_eqa.rst
+.. include:: units/dt_fsync.rst
+.. include:: units/dt_foe.rst
+.. include:: units/dt_cpr.rst
+.. include:: units/dt_dmap.rst
+.. include:: units/dt_ctl.rst

@@ -71,25 +71,25 @@ module dt_rx (
 
   // ---- dt_fe -------------------------------------------------------------------
   wire                       fe_valid;
-  wire [DT_SMP_BUS_W-1:0]    fe_x;
-  wire [DT_SMP_BUS_W-1:0]    fe_y;
+  wire [   DT_SMP_BUS_W-1:0] fe_x;
+  wire [   DT_SMP_BUS_W-1:0] fe_y;
   wire                       fe_los;
-  wire [DT_PWR_W-1:0]        fe_power;
+  wire [       DT_PWR_W-1:0] fe_power;
 
   // ---- dt_cdc ------------------------------------------------------------------
   wire                       cdc_valid;
-  wire [DT_SMP_BUS_W-1:0]    cdc_x;
-  wire [DT_SMP_BUS_W-1:0]    cdc_y;
+  wire [   DT_SMP_BUS_W-1:0] cdc_x;
+  wire [   DT_SMP_BUS_W-1:0] cdc_y;
   wire                       cdc_edge_valid;
-  wire [DT_EDGE_BUS_W-1:0]   cdc_raw_edge;
-  wire [DT_EDGE_BUS_W-1:0]   cdc_cmp_edge;
+  wire [  DT_EDGE_BUS_W-1:0] cdc_raw_edge;
+  wire [  DT_EDGE_BUS_W-1:0] cdc_cmp_edge;
   wire                       cdc_bank_sel;
   wire                       cdc_swap_ack;
 
   // ---- dt_cdg ------------------------------------------------------------------
   wire                       cdg_bank_we;
-  wire [DT_BANK_ADDR_W-1:0]  cdg_bank_addr;
-  wire [DT_BANK_DATA_W-1:0]  cdg_bank_data;
+  wire [ DT_BANK_ADDR_W-1:0] cdg_bank_addr;
+  wire [ DT_BANK_DATA_W-1:0] cdg_bank_data;
   wire                       cdg_swap_req;
   wire                       cdg_busy;
 
@@ -97,107 +97,107 @@ module dt_rx (
   wire                       cde_busy;
   wire                       cde_done;
   wire                       cde_fail;
-  wire [DT_CD_W-1:0]         cde_cd_value;
+  wire [        DT_CD_W-1:0] cde_cd_value;
 
   // ---- dt_tr -------------------------------------------------------------------
   wire                       tr_valid;
-  wire [DT_SMP_BUS_W-1:0]    tr_x;
-  wire [DT_SMP_BUS_W-1:0]    tr_y;
-  wire [DT_TPHASE_W-1:0]     tr_phase;
+  wire [   DT_SMP_BUS_W-1:0] tr_x;
+  wire [   DT_SMP_BUS_W-1:0] tr_y;
+  wire [    DT_TPHASE_W-1:0] tr_phase;
   wire                       tr_shift_ack;
   wire                       tr_lock;
 
   // ---- dt_mimo -----------------------------------------------------------------
   wire                       mimo_valid;
-  wire [DT_SYM_BUS_W-1:0]    mimo_x;
-  wire [DT_SYM_BUS_W-1:0]    mimo_y;
+  wire [   DT_SYM_BUS_W-1:0] mimo_x;
+  wire [   DT_SYM_BUS_W-1:0] mimo_y;
 
   // ---- dt_eqa ------------------------------------------------------------------
-  wire [DT_TAPS_BUS_W-1:0]   eqa_taps;
+  wire [  DT_TAPS_BUS_W-1:0] eqa_taps;
   wire                       eqa_shift_req;
   wire                       eqa_shift_dir;
-  wire [DT_CENT_W-1:0]       eqa_centroid;
+  wire [      DT_CENT_W-1:0] eqa_centroid;
   wire                       eqa_singular;
-  wire [DT_CNT16_W-1:0]      eqa_err_power;
+  wire [     DT_CNT16_W-1:0] eqa_err_power;
 
   // ---- dt_fsync ----------------------------------------------------------------
   wire                       fsync_valid;
-  wire [DT_SYM_BUS_W-1:0]    fsync_x;
-  wire [DT_SYM_BUS_W-1:0]    fsync_y;
-  wire [DT_TAG_W-1:0]        fsync_tag;
+  wire [   DT_SYM_BUS_W-1:0] fsync_x;
+  wire [   DT_SYM_BUS_W-1:0] fsync_y;
+  wire [       DT_TAG_W-1:0] fsync_tag;
   wire                       fsync_swap;
   wire                       fsync_conj;
-  wire [3:0]                 fsync_quad;
+  wire [                3:0] fsync_quad;
   wire                       fsync_quad_valid;
-  wire [DT_TS_W-1:0]         fsync_ts;
+  wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
   wire                       fsync_lock;
-  wire [7:0]                 fsync_miss_count;
+  wire [                7:0] fsync_miss_count;
 
   // ---- dt_foe ------------------------------------------------------------------
   wire                       foe_valid;
-  wire [DT_SYM_BUS_W-1:0]    foe_x;
-  wire [DT_SYM_BUS_W-1:0]    foe_y;
-  wire [DT_TAG_W-1:0]        foe_tag;
+  wire [   DT_SYM_BUS_W-1:0] foe_x;
+  wire [   DT_SYM_BUS_W-1:0] foe_y;
+  wire [       DT_TAG_W-1:0] foe_tag;
   wire [DT_PHASOR_BUS_W-1:0] foe_phasor;
-  wire [DT_NCO_W-1:0]        foe_nco_freq;
+  wire [       DT_NCO_W-1:0] foe_nco_freq;
   wire                       foe_coarse_done;
   wire                       foe_lock;
 
   // ---- dt_cpr ------------------------------------------------------------------
   wire                       cpr_valid;
-  wire [DT_SYM_BUS_W-1:0]    cpr_x;
-  wire [DT_SYM_BUS_W-1:0]    cpr_y;
-  wire [DT_TAG_W-1:0]        cpr_tag;
+  wire [   DT_SYM_BUS_W-1:0] cpr_x;
+  wire [   DT_SYM_BUS_W-1:0] cpr_y;
+  wire [       DT_TAG_W-1:0] cpr_tag;
   wire                       cpr_eq_valid;
-  wire [DT_TPI_BUS_W-1:0]    cpr_test_phase;
-  wire [DT_DERR_BUS_W-1:0]   cpr_dec_err;
+  wire [   DT_TPI_BUS_W-1:0] cpr_test_phase;
+  wire [  DT_DERR_BUS_W-1:0] cpr_dec_err;
   wire                       cpr_pilot_valid;
-  wire [DT_PERR_BUS_W-1:0]   cpr_pilot_err;
+  wire [  DT_PERR_BUS_W-1:0] cpr_pilot_err;
   wire                       cpr_lock;
-  wire [DT_CNT16_W-1:0]      cpr_slip_count;
+  wire [     DT_CNT16_W-1:0] cpr_slip_count;
 
   // ---- dt_dmap -----------------------------------------------------------------
   wire                       dmap_sf_open;
-  wire [DT_CNT16_W-1:0]      dmap_drop_count;
+  wire [     DT_CNT16_W-1:0] dmap_drop_count;
   wire                       dmap_drop_evt;
-  wire [DT_CNT16_W-1:0]      dmap_noise_var_x;
-  wire [DT_CNT16_W-1:0]      dmap_noise_var_y;
-  wire [DT_CNT16_W-1:0]      dmap_pilot_err_x;
-  wire [DT_CNT16_W-1:0]      dmap_pilot_err_y;
+  wire [     DT_CNT16_W-1:0] dmap_noise_var_x;
+  wire [     DT_CNT16_W-1:0] dmap_noise_var_y;
+  wire [     DT_CNT16_W-1:0] dmap_pilot_err_x;
+  wire [     DT_CNT16_W-1:0] dmap_pilot_err_y;
 
   // ---- dt_ctl ------------------------------------------------------------------
   wire                       ctl_dp_reset;
-  wire [DT_TIME_W-1:0]       ctl_symtime;
+  wire [      DT_TIME_W-1:0] ctl_symtime;
   wire                       ctl_mod16;
-  wire [4*DT_SKEW_W-1:0]     ctl_fe_skew;
-  wire [2:0]                 ctl_fe_loop_en;
-  wire [11:0]                ctl_fe_loop_shift;
-  wire [DT_SMP_W-1:0]        ctl_fe_gain_target;
-  wire [DT_PWR_W-1:0]        ctl_fe_los_thresh;
-  wire [DT_CD_W-1:0]         ctl_cd_value;
+  wire [    4*DT_SKEW_W-1:0] ctl_fe_skew;
+  wire [                2:0] ctl_fe_loop_en;
+  wire [               11:0] ctl_fe_loop_shift;
+  wire [       DT_SMP_W-1:0] ctl_fe_gain_target;
+  wire [       DT_PWR_W-1:0] ctl_fe_los_thresh;
+  wire [        DT_CD_W-1:0] ctl_cd_value;
   wire                       ctl_cd_load;
-  wire [DT_CD_W-1:0]         ctl_cd_applied;
+  wire [        DT_CD_W-1:0] ctl_cd_applied;
   wire                       ctl_cde_start;
-  wire [3:0]                 ctl_cde_blocks;
-  wire [7:0]                 ctl_cde_flat_ratio;
-  wire [DT_SYNTH_W-1:0]      ctl_synth_base;
+  wire [                3:0] ctl_cde_blocks;
+  wire [                7:0] ctl_cde_flat_ratio;
+  wire [     DT_SYNTH_W-1:0] ctl_synth_base;
   wire                       ctl_tr_loop_en;
-  wire [3:0]                 ctl_tr_kp;
-  wire [3:0]                 ctl_tr_ki;
-  wire [5:0]                 ctl_tr_synth_lat;
-  wire [1:0]                 ctl_eq_mode;
-  wire [3:0]                 ctl_eq_mu;
-  wire [2:0]                 ctl_eq_avg;
-  wire [15:0]                ctl_eq_cma_r2;
+  wire [                3:0] ctl_tr_kp;
+  wire [                3:0] ctl_tr_ki;
+  wire [                5:0] ctl_tr_synth_lat;
+  wire [                1:0] ctl_eq_mode;
+  wire [                3:0] ctl_eq_mu;
+  wire [                2:0] ctl_eq_avg;
+  wire [               15:0] ctl_eq_cma_r2;
   wire                       ctl_eq_init;
   wire                       ctl_fsync_en;
   wire                       ctl_quad_en;
   wire                       ctl_foe_en;
   wire                       ctl_foe_pll_en;
-  wire [3:0]                 ctl_foe_kp;
-  wire [3:0]                 ctl_foe_ki;
+  wire [                3:0] ctl_foe_kp;
+  wire [                3:0] ctl_foe_ki;
   wire                       ctl_cpr_en;
   wire                       ctl_llr_en;
   wire                       ctl_drop_clear;

@@ -1,0 +1,336 @@
+====================================
+Dittany-DSP Receiver Interface
+====================================
+
+1 Overview
+==========
+
+The receiver top level is ``dt_rx``. It has one clock, one asynchronous
+active-low reset, a parallel ADC input, a frequency word to the ADC clock
+synthesizer, an AXI4-Stream master for LLRs, an APB4 slave and an interrupt.
+All ports are synchronous to ``clk`` except ``rst_n``. Widths below are given
+at the product size ``P = 64`` with their formula.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports are listed in the following table.
+
+================ ===== ================= =========================================
+port             dir   width             description
+================ ===== ================= =========================================
+clk              in    1                 ADC word clock, 400 MHz at P = 64
+rst_n            in    1                 hard reset, asynchronous, active low
+adc_valid        in    1                 ADC word valid, low only on loss of signal
+adc_data         in    4096 (4*2P*8)     ADC word, section 2.2
+synth_freq       out   24                synthesizer frequency word, section 2.3
+m_axis_tvalid    out   1                 LLR beat valid
+m_axis_tready    in    1                 sink ready, section 2.4
+m_axis_tdata     out   2560 (2*P*4*5)    LLRs, section 2.4
+m_axis_tuser     out   57 (2+CNT_W+48)   marker, abort, count, timestamp
+m_axis_tlast     out   1                 last beat of a superframe
+paddr            in    13                APB address, byte address
+psel             in    1                 APB select
+penable          in    1                 APB enable
+pwrite           in    1                 APB write
+pwdata           in    32                APB write data
+pstrb            in    4                 APB write byte strobes
+pprot            in    3                 APB protection, ignored
+prdata           out   32                APB read data
+pready           out   1                 APB ready
+pslverr          out   1                 APB error
+irq              out   1                 interrupt, level, active high
+================ ===== ================= =========================================
+
+2.2 ADC word
+------------
+
+Each clock with ``adc_valid`` high carries ``2P`` consecutive samples of each
+of the four lanes XI, XQ, YI and YQ at two samples per symbol. Lane ``l``
+(0 XI, 1 XQ, 2 YI, 3 YQ) sample ``k`` is at bits ``[(l*2P + k)*8 +: 8]`` in
+two's complement, and sample 0 is the earliest. A low ``adc_valid`` is a loss
+of signal, never a bubble. The receiver flushes and re-acquires after it.
+
+2.3 Synthesizer word
+--------------------
+
+``synth_freq`` is a signed offset of the ADC sampling frequency from nominal
+in units of 2^-32 of the nominal frequency (about 0.00023 ppm per LSB, range
+±1953 ppm). The synthesizer samples the word every clock and applies it after
+its own latency, which the timing loop models with TR_CFG.SYNTH_LAT. The word
+is the sum of SYNTH_BASE and, while the timing loop is enabled, the loop's
+output. During either reset it is 0.
+
+2.4 AXI4-Stream output
+----------------------
+
+Each beat carries the payload symbols of one superframe-aligned word of ``P``
+symbols per polarization, packed from slot 0. The LLR of bit ``b`` of slot
+``s`` of polarization ``p`` (0 X, 1 Y) is at ``tdata[((p*P + s)*4 + b)*5 +:
+5]`` in two's complement, and a positive LLR favours bit value 0. QPSK fills
+``b`` = 0 and 1 and sends zeros in ``b`` = 2 and 3. Slots past the beat's
+symbol count are zero. Words that hold only training produce no beat.
+
+The ``tuser`` fields are listed in the following table, with ``CNT_W =
+log2(P) + 1``.
+
+=============== ================= ============================================
+bits            field             meaning
+=============== ================= ============================================
+0               SOF               first beat of a superframe
+1               ABORT             closing beat of an interrupted superframe
+2 +: CNT_W      COUNT             payload symbols per polarization in the beat
+2+CNT_W +: 48   TIMESTAMP         training arrival on the SOF beat, else zero
+=============== ================= ============================================
+
+``tlast`` marks the last beat of a superframe. The timestamp is in units of
+1/64 symbol on the receiver's time base, defined in the Design Specification,
+section 3.4, and wraps at 2^48.
+
+The output does not follow the AXI4-Stream rule that a beat is held until it
+is accepted, because the downstream FEC must always accept it. A beat
+offered while ``tready`` is low is dropped, DROP_COUNT increments and
+IRQ_STATUS.DROP is set. The next beat leaves at its normal clock. ``tvalid``
+never depends on ``tready``.
+
+When the sequencer leaves the locked state, or software stops it, requests a
+mode change or sets the datapath soft reset, LLRs stop at once. If a
+superframe is open, the next clock carries a closing beat with SOF clear,
+ABORT set, COUNT zero and ``tlast`` set, whether or not ADC words still
+arrive. ``tvalid`` then stays low until the first SOF beat after frame lock.
+
+2.5 APB4 slave
+--------------
+
+Registers are 32 bits wide at word-aligned byte addresses, and ``paddr[1:0]``
+is ignored. Register accesses complete with no wait state (``pready`` high in
+the access phase). A read of the snapshot window takes one wait state. Byte
+lanes whose ``pstrb`` bit is low are not written. Reads ignore ``pstrb``,
+and ``pprot`` is ignored.
+
+``pslverr`` is raised, and a write has no effect, for an address in 0x000 to
+0xFFF that the register map does not list, for any write to the snapshot
+window, and for a read of the snapshot window while a capture runs (``prdata``
+is zero). A write to a read-only register is ignored without error.
+
+3 Resets
+========
+
+The hard reset ``rst_n`` is asserted asynchronously and released through a
+two-stage synchronizer. It resets every unit, the register file, the
+sequencer and the time base. While it or its synchronizer is active,
+``pready`` is low so no APB transfer completes, ``m_axis_tvalid`` is low,
+ADC words are discarded and ``synth_freq`` is 0. The first APB access
+completes in the first clock after the synchronized reset is released.
+
+The datapath soft reset (CTRL.DP_RESET) resets every unit except the
+register file, the sequencer's counters and the time base. When software
+sets the bit, the LLR gate closes first, an open superframe is closed with an
+abort beat, and then the datapath reset is asserted. It stays asserted while
+the bit is set and is released through its own synchronizer when software
+clears it. During it APB keeps working, configuration registers keep their
+values, status registers read the datapath's reset values, STATUS.DP_RESET
+reads 1, the sequencer holds in IDLE, ``m_axis_tvalid`` is low, ADC words
+are discarded and ``synth_freq`` is 0. After release the sequencer starts
+from FLUSH if CTRL.RUN is set.
+
+4 Registers
+===========
+
+4.1 Register map
+----------------
+
+The registers are listed in the following table. Access types are RW (read
+and write), RO (read only), W1C (write one to clear) and RC (read only,
+cleared by any write).
+
+======= =============== ====== ============ ======================================
+offset  name            access reset        fields
+======= =============== ====== ============ ======================================
+0x000   ID              RO     0x44540100   identification
+0x004   CTRL            RW     0x00000000   RUN, DP_RESET, MOD16, CD_FIXED, TR_LOOP
+0x008   STATUS          RO     0x00000000   sequencer state and lock flags
+0x00C   IRQ_STATUS      W1C    0x00000000   sticky interrupt flags
+0x010   IRQ_ENABLE      RW     0x00000000   interrupt enables
+0x014   CD_SET          RW     0x00000000   [15:0] dispersion for CD_FIXED, ps/nm
+0x018   CD_APPLIED      RO     0x00000000   [15:0] dispersion of the active bank
+0x01C   CDE_CFG         RW     0x00002006   [3:0] BLOCKS, [15:8] FLAT_RATIO
+0x020   CDE_RESULT      RO     0x00000000   [15:0] CD, [16] FAIL, [17] VALID
+0x024   SYNTH_BASE      RW     0x00000000   [23:0] base synthesizer word
+0x028   TR_CFG          RW     0x00001084   [3:0] KP, [7:4] KI, [13:8] SYNTH_LAT
+0x02C   TR_PHASE        RO     0x00000000   [15:0] timing phase, 1/1024 symbol
+0x030   FE_SKEW01       RW     0x00000000   [8:0] XI skew, [24:16] XQ skew
+0x034   FE_SKEW23       RW     0x00000000   [8:0] YI skew, [24:16] YQ skew
+0x038   FE_CFG          RW     0x7A880060   section 4.6
+0x03C   FE_LOS          RW     0x00000100   [15:0] loss-of-signal threshold
+0x040   EQ_CFG          RW     0x0000000A   [3:0] MU, [6:4] AVG, [8] INIT
+0x044   EQ_CMA_R2       RW     0x00004000   [15:0] CMA radius squared
+0x048   FOE_CFG         RW     0x00000084   [3:0] KP, [7:4] KI
+0x04C   FOE_FREQ        RO     0x00000000   [23:0] NCO frequency word
+0x050   CPR_SLIPS       RC     0x00000000   [15:0] slip corrections
+0x054   FSYNC_STAT      RO     0x00000000   section 4.7
+0x058   TS_LO           RO     0x00000000   timestamp [31:0]
+0x05C   TS_HI           RO     0x00000000   [15:0] timestamp [47:32]
+0x060   DROP_COUNT      RC     0x00000000   [15:0] dropped beats
+0x064   RETRY_COUNT     RO     0x00000000   [15:0] acquisition retries
+0x068   NOISE_VAR       RO     0x00000000   [15:0] X, [31:16] Y
+0x06C   PILOT_ERR_X     RO     0x00000000   [15:0] pilot bit errors, X
+0x070   PILOT_ERR_Y     RO     0x00000000   [15:0] pilot bit errors, Y
+0x074   EQ_STATUS       RO     0x00000000   [15:0] error power, [31:16] centroid
+0x078   FE_POWER        RO     0x00000000   [15:0] input power
+0x080   TIMEOUT0        RW     0x000000C8   FLUSH settle, clocks
+0x084   TIMEOUT1        RW     0x00001000   CD_SCAN limit, clocks
+0x088   TIMEOUT2        RW     0x00000200   CD_LOAD limit, clocks
+0x08C   TIMEOUT3        RW     0x00002000   TIMING limit, clocks
+0x090   TIMEOUT4        RW     0x00001000   CMA dwell, clocks
+0x094   TIMEOUT5        RW     0x00002000   FRAME_SRCH limit, clocks
+0x098   TIMEOUT6        RW     0x00002000   CARRIER limit, clocks
+0x09C   TIMEOUT7        RW     0x00002000   FRAME_LOCK limit, clocks
+0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
+0x0A4   SNAP_STATUS     RO     0x00000000   [0] BUSY, [1] DONE
+0x1000  SNAP_DATA       RO     undefined    1,024 snapshot entries
+======= =============== ====== ============ ======================================
+
+Unlisted bits read as zero and ignore writes. Signed fields are two's
+complement. A status register that reflects the datapath reads the
+datapath's reset value while the datapath is in reset.
+
+4.2 CTRL
+--------
+
+The CTRL fields are listed in the following table.
+
+===== ========== ================================================================
+bit   field      meaning
+===== ========== ================================================================
+0     RUN        1 runs the acquisition sequencer, 0 returns it to IDLE
+1     DP_RESET   datapath soft reset, section 3
+2     MOD16      0 DP-QPSK, 1 DP-16QAM
+3     CD_FIXED   1 loads CD_SET instead of scanning
+4     TR_LOOP    1 closes the timing loop onto ``synth_freq``
+===== ========== ================================================================
+
+A change of MOD16 or CD_FIXED while RUN is set is a mode change. It drops the
+LLR gate like a loss of lock (with the abort beat) and restarts acquisition
+from FLUSH, without setting LOCK_LOST. RETRY_COUNT is cleared when RUN rises.
+
+4.3 STATUS
+----------
+
+STATUS bits [3:0] hold the sequencer state (the ``DT_SEQ_*`` encoding of the
+register include file: 0 IDLE, 1 FLUSH, 2 CD_SCAN, 3 CD_LOAD, 4 TIMING,
+5 CMA, 6 FRAME_SRCH, 7 CARRIER, 8 FRAME_LOCK, 9 LOCKED, 10 FAIL). The other
+bits are listed in the following table.
+
+===== ============ ============================================================
+bit   field        meaning
+===== ============ ============================================================
+4     LOS          loss of signal
+5     CD_DONE      a bank for the current acquisition is active
+6     TR_LOCK      timing lock
+7     EQ_LOCK      the equalizer has passed its CMA dwell
+8     CAR_LOCK     carrier lock
+9     FRAME_LOCK   frame lock
+10    ACQ_FAIL     the last acquisition attempt timed out
+11    BANK_SEL     active CD bank
+12    CDG_BUSY     a bank fill is running
+13    DP_RESET     the datapath is in reset
+14    CDE_BUSY     a CD scan is running
+===== ============ ============================================================
+
+4.4 Interrupts
+--------------
+
+IRQ_STATUS bits are set by events and cleared by writing one. An event in the
+same clock as a clearing write leaves the bit set. ``irq`` is high while any
+bit of IRQ_STATUS AND IRQ_ENABLE is set. The bits are listed in the following
+table.
+
+===== ============ ============================================================
+bit   field        event
+===== ============ ============================================================
+0     DROP         a beat was dropped with ``tready`` low
+1     LOCK_LOST    loss of signal or of a lock while LOCKED
+2     ACQ_FAIL     a sequencer state timed out
+3     FRAME_LOCK   the sequencer reached LOCKED
+4     SNAP_DONE    a snapshot capture finished
+===== ============ ============================================================
+
+4.5 Counters and shared values
+------------------------------
+
+The following outcomes hold wherever software and hardware meet on one
+register.
+
+- DROP_COUNT saturates at 0xFFFF. A write clears it. A drop in the same clock
+  as the clearing write is counted after the clear, so the register reads 1.
+- CPR_SLIPS behaves the same way for slip corrections.
+- CD_SET is sampled when the sequencer enters CD_LOAD. A write during a bank
+  fill does not change the fill in progress and is used at the next load.
+- CD_APPLIED changes only when the bank swap takes effect.
+- TS_LO and TS_HI hold the timestamp of the last training. A read of TS_LO
+  captures bits [47:32] into TS_HI, so a TS_LO then TS_HI read pair is
+  consistent even if a new training arrives in between.
+- Configuration registers other than CTRL may be written at any time. A new
+  value takes effect at the unit's next use of it, except that the frame,
+  equalizer and carrier settings written while LOCKED take effect without a
+  re-acquisition.
+
+4.6 FE_CFG
+----------
+
+The FE_CFG fields are listed in the following table. The loop steps are
+powers of two, ``2^-shift``.
+
+======== ============ =========================================================
+bits     field        meaning
+======== ============ =========================================================
+9:0      GAIN_TARGET  target mean absolute value per real lane, output LSBs
+19:16    DC_SHIFT     DC loop step
+23:20    GAIN_SHIFT   gain loop step
+27:24    GS_SHIFT     orthogonalization loop step
+28       DC_EN        DC loop enable
+29       GAIN_EN      gain loop enable
+30       GS_EN        orthogonalization loop enable
+======== ============ =========================================================
+
+4.7 FSYNC_STAT
+--------------
+
+The FSYNC_STAT fields are listed in the following table.
+
+======== ============ =========================================================
+bits     field        meaning
+======== ============ =========================================================
+0        FOUND        training found three times one superframe apart
+1        LOCK         frame lock
+2        SWAP         X and Y are exchanged
+3        CONJ         the input is conjugated
+7:4      QUAD         quadrant sent to phase recovery, X in [5:4]
+15:8     MISS         training misses in lock, saturating
+======== ============ =========================================================
+
+4.8 Snapshot
+------------
+
+The snapshot captures one complex sample of each polarization per captured
+word into a 1,024-entry memory. The SNAP_CTRL fields are listed in the
+following table.
+
+======== ============ =========================================================
+bits     field        meaning
+======== ============ =========================================================
+0        START        write 1 to start a capture, reads as BUSY
+3:1      TAP          0 fe, 1 cdc, 2 tr, 3 mimo, 4 cpr
+11:4     LANE         element index within the word, modulo the word's width
+15:12    DECIM        capture every 2^DECIM valid words
+======== ============ =========================================================
+
+Entry ``n`` is read at 0x1000 + 4n and holds ``{Y.Q, Y.I, X.Q, X.I}``, each
+the eight most significant bits of the 10-bit part. A capture takes 1,024
+entries, then clears BUSY, sets DONE and raises SNAP_DONE. Starting a capture
+clears DONE. A START written during a capture is ignored. A capture is
+suspended while the tap point's stream is not valid.

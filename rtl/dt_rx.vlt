@@ -1,0 +1,8 @@
+// ============================================================================
+// dt_rx.vlt : Verilator lint waivers, each with its reason
+// ============================================================================
+`verilator_config
+
+// Every unit takes the four frame parameters so that the top can pass them
+// uniformly, and the shared include declares widths that a unit may not use.
+lint_off -rule UNUSEDPARAM -file "rtl/*"

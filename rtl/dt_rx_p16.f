@@ -1,0 +1,2 @@
+-f rtl/dt_rx.f
+-GP=16

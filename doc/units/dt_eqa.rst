@@ -1,0 +1,217 @@
+4.7 dt_eqa
+----------
+
+4.7.1 Design
+~~~~~~~~~~~~
+
+dt_eqa adapts the 60 complex taps of dt_mimo. It computes an error per output
+symbol, multiplies it by the conjugate of the input samples that produced the
+symbol, sums the products over the block of ``P`` symbols, averages over 1 to
+8 blocks and then updates the taps once. The taps are held inside at 22 bits
+and leave on ``eqa_taps`` rounded to the 12-bit format of section 4.6.2. The
+unit also reports the tap-energy centroid and the mean CMA error power.
+
+The error in this release is the constant-modulus (CMA) error. The
+radius-directed and decision-directed errors, singularity detection and tap
+recentering are not built yet. Their inputs are connected but unused, and
+their outputs are held at 0.
+
+The ports are listed in the following table.
+
+=============== ===== ================= ======================================
+port            dir   width             function
+=============== ===== ================= ======================================
+clk             in    1                 clock
+rst_n           in    1                 asynchronous reset, active low
+tr_valid        in    1                 dt_tr output word valid
+tr_x, tr_y      in    DT_SMP_BUS_W      dt_tr output samples
+mimo_valid      in    1                 dt_mimo output word valid
+mimo_x, mimo_y  in    DT_SYM_BUS_W      dt_mimo output symbols
+fsync_valid     in    1                 unused in this release
+fsync_tag       in    DT_TAG_W          unused in this release
+fsync_swap      in    1                 unused in this release
+fsync_conj      in    1                 unused in this release
+foe_phasor      in    DT_PHASOR_BUS_W   unused in this release
+cpr_eq_valid    in    1                 unused in this release
+cpr_test_phase  in    DT_TPI_BUS_W      unused in this release
+cpr_dec_err     in    DT_DERR_BUS_W     unused in this release
+tr_shift_ack    in    1                 unused in this release
+ctl_eq_mode     in    2                 0 hold, 1 CMA, 2 RDE, 3 DD
+ctl_eq_mu       in    4                 step exponent
+ctl_eq_avg      in    3                 blocks per average minus one
+ctl_eq_cma_r2   in    16                CMA radius squared, symbol LSB squared
+ctl_eq_init     in    1                 pulse, reload the center spike
+eqa_taps        out   DT_TAPS_BUS_W     taps to dt_mimo
+eqa_shift_req   out   1                 0 in this release
+eqa_shift_dir   out   1                 0 in this release
+eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
+eqa_singular    out   1                 0 in this release
+eqa_err_power   out   16                mean CMA error power, symbol LSB squared
+=============== ===== ================= ======================================
+
+Modes 2 (RDE) and 3 (DD) behave exactly as mode 0 (hold) in this release.
+
+4.7.2 CMA error
+~~~~~~~~~~~~~~~
+
+For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
+``yQ`` in the symbol LSB) the error is
+
+.. code-block:: none
+
+   p = yI^2 + yQ^2                          u20
+   d = R2 - p                               s20, R2 = ctl_eq_cma_r2 (u16)
+   f = y * d  (both parts)                  s30
+   e = sat10((f + 2^13) >>> 14)             s10 per part
+
+``R2`` is in units of the symbol LSB squared, so a constellation whose
+``E|y|^4 / E|y|^2`` is 16,384 (radius 128 LSB) needs ``ctl_eq_cma_r2 =
+16384``. The shift by 14 scales the error so that it is in the symbol LSB
+when ``|y|^2`` is near ``2^14``. ``ctl_eq_cma_r2`` is sampled in the clock
+that forms ``d``. The error is computed for every valid word, whatever the
+mode.
+
+4.7.3 Gradient
+~~~~~~~~~~~~~~
+
+The input samples of a word are those that dt_tr delivered with it, delayed
+in a 1R1W RAM (``dt_ram_1r1w``) of 32 words of ``2 * 2P * 20`` bits. A history
+register after the RAM read port holds the last 13 samples of each
+polarization, which provide the samples with negative index exactly as in
+dt_mimo. It is cleared by reset and advances with each valid word read.
+
+For tap ``m`` of each filter the block gradient is
+
+.. code-block:: none
+
+   G_xx[m] = sum_{n=0}^{P-1} e_X[n] * conj(x[2n+1-m])
+   G_xy[m] = sum_{n=0}^{P-1} e_X[n] * conj(y[2n+1-m])
+   G_yx[m] = sum_{n=0}^{P-1} e_Y[n] * conj(x[2n+1-m])
+   G_yy[m] = sum_{n=0}^{P-1} e_Y[n] * conj(y[2n+1-m])
+
+with ``e * conj(s) = (eI*sI + eQ*sQ) + j (eQ*sI - eI*sQ)``. Each part of a
+product is exact in 21 bits, and ``G`` is exact in ``21 + log2(P)`` bits
+(27 at ``P = 64``). The ``P`` products of a tap are summed in a carry-save
+tree over two clocks with one carry-propagate add per clock.
+
+4.7.4 Averaging and update
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An average spans ``N = ctl_eq_avg + 1`` blocks. ``ctl_eq_avg`` and
+``ctl_eq_mu`` are sampled when the first block of an average reaches the
+average stage, and they hold for the rest of that average. The block
+gradients are summed without division. The sum ``S`` starts from the
+rounding constant ``2^(mu-1)`` (0 when ``mu = 0``), so that the final shift
+rounds half up, and holds ``24 + log2(P)`` bits (30 at ``P = 64``).
+
+.. code-block:: none
+
+   S      = 2^(mu-1) + sum of the N block gradients
+   h_int <- sat22(h_int + (S >>> mu))
+
+The internal tap ``h_int`` is s22.20 per part, so 1.0 is ``2^20``. With the
+symbols and samples near 128 LSB (unit power), the step on the normalized
+gradient summed over a block is ``2^-(mu + 6)`` per block sum. The step is
+not divided by ``N``, so the effective step on the mean gradient is ``N``
+times larger, and ``mu`` should be raised by about ``log2(N)`` when ``N``
+grows. Every filter, tap and part updates at the same clock.
+
+The tap bus is taken from the internal taps one clock later as
+
+.. code-block:: none
+
+   eqa_taps part = sat12((h_int + 2^9) >>> 10)
+
+A block takes part in an average only if ``ctl_eq_mode`` is 1 in the clock
+that the block's error enters the select stage. A valid block that does not
+take part discards any partial average, so the next adapting block starts a
+new one. Words with ``mimo_valid`` low are not blocks and change nothing.
+
+4.7.5 Error power
+~~~~~~~~~~~~~~~~~
+
+For each adapting block the error energy ``B`` is the sum of ``eI^2 + eQ^2``
+over the ``2P`` errors of both polarizations, and ``A`` is the sum of ``B``
+over the blocks of the average. When the average completes,
+
+.. code-block:: none
+
+   eqa_err_power = min(65535, (A * RECIP[N-1]) >> (17 + log2(P)))
+
+where ``RECIP[k] = round(65536 / (k + 1))`` for ``k = 0 .. 7``, which gives
+65536, 32768, 21845, 16384, 13107, 10923, 9362 and 8192. The result is the
+mean ``|e|^2`` per symbol in units of the symbol LSB squared, truncated and
+saturated. It changes at the same clock as the taps of that update and holds
+in between. Reset sets it to 0.
+
+4.7.6 Pipeline and loop latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CMA uses the same stage plan as the decision-directed path will, so both
+modes have the same loop latency. The CMA error is computed in the clocks in
+which the decision-directed error is still in dt_fsync, dt_foe and dt_cpr,
+and it waits in a RAM of 8 words until the select stage. The stages of word
+``w`` are listed in the following table, with ``t`` the clock at which ``w``
+is on ``tr_x`` with ``tr_valid``.
+
+======= ========= ==========================================================
+clock   stage     action
+======= ========= ==========================================================
+t       write     ``tr_x``, ``tr_y`` written to the sample RAM
+t+4     C1        ``p`` from ``mimo_x``, ``mimo_y``
+t+5     C2        ``d``
+t+6     C3        ``f``
+t+7     C4        ``e``, written to the error RAM at t+8
+t+14    S1        select (reads the error RAM), mode sampled
+t+15    S2        rotate back, first clock (CMA passes), ``|e|^2``
+t+16    S3        rotate back, second clock (CMA passes), ``B``
+t+17    S4        error times conjugate input (sample RAM read data)
+t+18    S5        block sum, groups of up to 8 symbols
+t+19    S6        block sum, total ``G``
+t+20    S7        average, ``S`` and ``A``
+t+21    S8        ``h_int`` update, ``A * RECIP``
+t+22    S9        tap bus rounding, ``eqa_err_power``
+t+23              updated taps on ``eqa_taps``
+======= ========= ==========================================================
+
+The loop latency, from the clock a block is at dt_mimo's input to the first
+clock its update is on ``eqa_taps`` and in use by dt_mimo's multiply, is
+``DT_EQA_LOOP = 23`` clocks with averaging over one block, within
+``DT_EQ_LOOP_MAX = 24``. In words without gaps, the update from word ``w``
+is first used for word ``w + 22``. With ``N`` blocks the update follows the
+last block of the average by the same 23 clocks.
+
+4.7.7 Centroid
+~~~~~~~~~~~~~~
+
+The tap-energy centroid is computed every clock from ``eqa_taps`` in a
+pipeline of 17 stages, with a restoring shift-subtract divider of 12 stages.
+With ``E_f[m] = hI^2 + hQ^2`` of the 12-bit bus taps:
+
+.. code-block:: none
+
+   den = sum_{f,m} E_f[m]                            u29
+   num = sum_{f,m} m * E_f[m]                        u32
+   a   = num - 7 * den                               s33
+   q   = floor((1024 * |a| + den) / (2 * den))       u12
+   eqa_centroid = 0 if den = 0, else sign(a) * q     s16
+
+The result is the centroid less the center tap 7 in samples, in 1/1024
+symbol (512 per sample), rounded half away from zero. ``|q|`` is at most
+3584. ``eqa_centroid`` at clock ``k`` belongs to the tap set that was on
+``eqa_taps`` at clock ``k - 17``, which filtered the word at dt_mimo's output
+at clock ``k - 14``. Between tap changes it holds, and it changes 17 clocks
+after each change of ``eqa_taps``. Reset clears the pipeline, so
+``eqa_centroid`` is 0 after reset.
+
+4.7.8 Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset and a ``ctl_eq_init`` pulse load the center spike, ``h_xx[7] =
+h_yy[7] = 1.0`` with every other tap 0, into ``h_int`` and ``eqa_taps`` at the
+same edge, so the spike is on ``eqa_taps`` in the clock after the pulse. They
+also discard the partial average and every block in stages S1 to S8, with the
+update in S8. Blocks that reach S1 later are used normally. The error and
+sample RAMs are not cleared, and their read pointers follow the writes.
+Reset alone clears the two history registers, the valid chains and
+``eqa_err_power``.

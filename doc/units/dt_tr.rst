@@ -1,0 +1,180 @@
+4.5 dt_tr
+---------
+
+4.5.1 Design
+~~~~~~~~~~~~
+
+dt_tr measures the sampling phase from the clock tone in the compensated
+band-edge bins of dt_cdc and removes it from the sample stream with a cubic
+Lagrange interpolator. The clock-tone sum ``C`` over both polarizations
+turns by one full turn per symbol of delay, so ``arg(C)`` gives the phase
+once per block. The measured phase is smoothed by a first-order filter and
+carried unwrapped across blocks, so it does not slip when it crosses half a
+symbol. The interpolator removes the residual phase, which is the smoothed
+phase minus the target phase, over a range of ±2 samples. The target phase
+collects dt_eqa's recentering shifts of one sample each.
+
+Phases are in 1/1024 symbol (512 per sample) unless stated. Two samples per
+symbol are assumed throughout.
+
+The timing loop that steers the synthesizer word is not built in this
+release. ``synth_freq`` is ``ctl_synth_base`` registered, and
+``ctl_tr_loop_en``, ``ctl_tr_kp``, ``ctl_tr_ki`` and ``ctl_tr_synth_lat`` are
+not used. A clock offset then moves the measured phase steadily, and timing
+lock is held only while that drift stays within the lock tolerance of
+section 4.5.6.
+
+4.5.2 Ports
+~~~~~~~~~~~
+
+The ports are listed in the following table.
+
+================== ===== ============= ==========================================
+port               dir   width         function
+================== ===== ============= ==========================================
+clk                in    1             clock
+rst_n              in    1             asynchronous reset, active low
+cdc_valid          in    1             input word valid
+cdc_x              in    DT_SMP_BUS_W  X samples, ``2P`` x {Q, I} of 10 bits
+cdc_y              in    DT_SMP_BUS_W  Y samples, ``2P`` x {Q, I} of 10 bits
+cdc_edge_valid     in    1             band-edge block valid
+cdc_cmp_edge       in    DT_EDGE_BUS_W compensated band-edge bins
+ctl_synth_base     in    DT_SYNTH_W    base synthesizer word
+ctl_tr_loop_en     in    1             timing loop enable (not used)
+ctl_tr_kp          in    4             loop proportional shift (not used)
+ctl_tr_ki          in    4             loop integral shift (not used)
+ctl_tr_synth_lat   in    6             synthesizer latency (not used)
+eqa_shift_req      in    1             recentering request, one clock
+eqa_shift_dir      in    1             recentering direction
+tr_valid           out   1             output word valid
+tr_x               out   DT_SMP_BUS_W  interpolated X samples
+tr_y               out   DT_SMP_BUS_W  interpolated Y samples
+tr_phase           out   DT_TPHASE_W   phase applied to the output word
+tr_shift_ack       out   1             first word with a new target
+tr_lock            out   1             timing lock
+synth_freq         out   DT_SYNTH_W    synthesizer frequency word
+================== ===== ============= ==========================================
+
+The band-edge elements are packed as in section 4.4.2.
+
+4.5.3 Phase detector
+~~~~~~~~~~~~~~~~~~~~
+
+For every block on ``cdc_cmp_edge`` the tone products ``S(j)`` are formed as
+in section 4.4.3 and summed exactly, ``C = sum over j of S(j)``. The angle of
+``C`` is taken by a vectoring CORDIC of 28-bit signed ``x`` and ``y`` and a
+21-bit angle ``z`` in 2^-20 turn:
+
+1. ``x = Re C``, ``y = Im C``, ``z = 0``. If ``x < 0`` the vector is turned
+   half a turn, ``x = -Re C``, ``y = -Im C``, ``z = 2^19``.
+2. For ``i = 0 .. 15``, with ``d = +1`` if ``y >= 0`` and ``d = -1``
+   otherwise: ``x' = x + d*(y >>> i)``, ``y' = y - d*(x >>> i)``,
+   ``z' = z + d*a(i)`` with ``a(i) = floor(2^20 * atan(2^-i) / (2*pi) + 0.5)``.
+3. ``theta = ((z + 8) >>> 4) mod 2^16``, a signed 16-bit angle in 2^-16 turn.
+
+The constants ``a(i)`` are in ``rtl/units/dt_tr_atan_rom.v``, written by
+``rtl/units/dt_cde_tr_rom_gen.py``. A delay of the signal by ``tau`` symbols
+turns ``C`` by ``-tau`` turns, so the measured phase is
+``m = (-4 * theta) mod 2^18``, a signed 18-bit value in 2^-18 symbol.
+
+4.5.4 Smoothing
+~~~~~~~~~~~~~~~
+
+The smoothed phase ``s`` is 24 bits signed in 2^-18 symbol, 8 bits finer
+than the reported phase. The first block after reset loads ``s = m``. Every
+later block updates
+
+``e = (m - s) mod 2^18``, taken as signed 18 bits
+
+``s = sat24(s + ((e + 8) >>> 4))``
+
+Because the error wraps at half a symbol and ``s`` does not, ``s`` is the
+unwrapped phase. The filter shift is the fixed value 4. The phase in
+1/1024 symbol is ``u = sat16((s + 128) >>> 8)``.
+
+For a block presented at clock ``t_e``, the new ``u`` is used by the words
+presented from clock ``t_e + 23 + TL`` on, with ``TL`` as in section 4.4.6.
+
+4.5.5 Interpolator
+~~~~~~~~~~~~~~~~~~
+
+The target phase ``g`` is 16 bits signed and resets to 0. The phase applied
+to a word presented at clock ``t_w`` comes from ``u`` and ``g`` at that clock:
+
+``r = u - g`` (17 bits), ``rho = clamp(r, -1024, +1024)``
+
+``a = rho >>> 9`` (-2 to +2), ``mu = rho - 512*a`` (9 bits, 0 to 511)
+
+Let ``x[n]`` be one part (I or Q) of one polarization, where the word
+presented at ``t_w`` holds ``n = 2P*t_w + k`` for ``k = 0 .. 2P-1`` and the
+samples below ``2P*t_w`` are those of the previous valid word. Output sample
+``k`` is
+
+``acc = sum over q = -1 .. 2 of w_q(mu) * x[2P*t_w + k - 4 + a + q]``
+
+``y[k] = sat10((acc + 2^11) >>> 12)``
+
+with the Lagrange weights ``w_q(mu) = floor(4096 * L_q(mu/512) + 0.5)``,
+14-bit signed, where for ``v = mu/512``:
+
+``L_-1(v) = -v(v-1)(v-2)/6``, ``L_0(v) = (v+1)(v-1)(v-2)/2``,
+``L_1(v) = -(v+1)v(v-2)/2``, ``L_2(v) = (v+1)v(v-1)/6``
+
+The weights are exact rationals before rounding. They form a 512-entry
+constant table, ``rtl/units/dt_tr_weight_rom.v``, written by
+``rtl/units/dt_cde_tr_rom_gen.py``. At ``mu = 0`` the weights are
+``(0, 4096, 0, 0)``, so ``y[k] = x[2P*t_w + k - 4 + a]``. Because ``mu`` is
+common to every sample of a word, the Farrow polynomials are evaluated once
+per word into the four weights, and every sample is a 4-tap filter.
+
+The word leaves at ``t = t_w + DT_LAT_TR`` with ``tr_phase = rho``
+(sign-extended to 16 bits), so output sample ``k`` stands for the input at
+position ``2P*(t - DT_LAT_TR) + k - DT_TR_DLY_SMP + rho/512`` with
+``DT_TR_DLY_SMP = 4``. The window reaches 7 samples into the previous word.
+A positive phase takes the samples from a later position, which compensates
+a signal that arrives late.
+
+4.5.6 Timing lock
+~~~~~~~~~~~~~~~~~
+
+Lock is judged over windows of 64 updates of ``u``. The first update after
+reset opens a window and records ``u`` as its reference. At the 64th update
+of a window ``tr_lock`` becomes 1 if the window was clean and
+``|u - reference| <= 64`` (1/16 symbol), and 0 otherwise, and the next
+update opens a new window. A window is not clean when any of its blocks had
+a CORDIC output ``x`` below 256 (a weak or missing tone) or when a word was
+clamped during it. A clamp (``r`` outside ±1024) sets ``tr_lock`` to 0 at
+once. Lock therefore needs at least 64 blocks after reset or after a clamp.
+
+4.5.7 Recentering
+~~~~~~~~~~~~~~~~~
+
+``eqa_shift_req`` high at clock ``t_q`` changes the target at the end of
+that clock: ``g = sat16(g + 512)`` when ``eqa_shift_dir`` is 1 (the target
+moves one sample later) and ``g = sat16(g - 512)`` when it is 0 (one sample
+earlier). The first word presented after ``t_q`` is the first to use the new
+target. Its applied phase is 512 lower (direction 1) or higher (direction 0)
+than it would have been, so its samples come from one input sample earlier
+or later. ``tr_shift_ack`` is high with that word's ``tr_valid``, at
+``t_q + 1 + DT_LAT_TR`` when words arrive on every clock. Requests on
+several clocks before one word all apply to it, with one acknowledge.
+
+4.5.8 Synthesizer word and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``synth_freq`` is ``ctl_synth_base`` delayed by one register. The reset
+values are given in the following table. The sample pipeline is not reset,
+and its output is ignored while ``tr_valid`` is low.
+
+================ =======
+signal           reset
+================ =======
+tr_valid         0
+tr_phase         0
+tr_shift_ack     0
+tr_lock          0
+synth_freq       0
+================ =======
+
+The smoothed phase, the target, the lock state and the history of the
+previous word reset to 0, and the first block after reset loads ``s``.

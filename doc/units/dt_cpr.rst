@@ -1,0 +1,288 @@
+4.10 dt_cpr
+-----------
+
+4.10.1 Design
+~~~~~~~~~~~~~
+
+dt_cpr removes the carrier phase that dt_foe's NCO leaves. Each polarization
+has its own Viterbi-Viterbi estimator over a window of 33 symbols centered on
+the symbol, so every symbol gets its own estimate in a quarter turn. A
+parallel prefix sum across the ``P`` lanes unwraps the estimates into a
+quadrant count, which equals the sequential unwrap because the carry from the
+previous word enters the same sum. The symbol is turned back by the estimate
+and by the quadrant count. At pilots the two polarizations decide their
+quadrant jointly and correct it, and dt_fsync's quadrant is added once at
+acquisition. The 16QAM blind phase search is not built yet. ``ctl_mod16`` is
+ignored and every word is processed as QPSK.
+
+Symbol ``n`` below counts the symbols of one polarization in stream order,
+lane by lane and word by word, over the words presented at consecutive clocks.
+A word with ``foe_valid`` low still takes its place in the stream.
+
+4.10.2 Ports
+~~~~~~~~~~~~
+
+The ports are listed in the following table.
+
+================ ===== ================ ==========================================
+port             dir   width            function
+================ ===== ================ ==========================================
+clk              in    1                clock
+rst_n            in    1                asynchronous reset, active low
+foe_valid        in    1                input word valid
+foe_x, foe_y     in    DT_SYM_BUS_W     symbols, ``P`` x {Q, I} of 10 bits
+foe_tag          in    DT_TAG_W         frame tag of the input word
+fsync_quad       in    4                initial quadrant, X in [1:0], Y in [3:2]
+fsync_quad_valid in    1                ``fsync_quad`` is valid (one clock)
+ctl_mod16        in    1                16QAM mode (not used yet)
+ctl_cpr_en       in    1                phase recovery enable
+cpr_valid        out   1                output word valid
+cpr_x, cpr_y     out   DT_SYM_BUS_W     symbols after phase recovery
+cpr_tag          out   DT_TAG_W         frame tag, delayed with the data
+cpr_eq_valid     out   1                ``cpr_test_phase`` and ``cpr_dec_err`` valid
+cpr_test_phase   out   DT_TPI_BUS_W     estimate per symbol, 5 bits, section 4.10.4
+cpr_dec_err      out   DT_DERR_BUS_W    decision error per symbol, section 4.10.6
+cpr_pilot_valid  out   1                ``cpr_pilot_err`` valid
+cpr_pilot_err    out   DT_PERR_BUS_W    pilot error per polarization, section 4.10.8
+cpr_lock         out   1                phase estimator locked, section 4.10.9
+cpr_slip_count   out   16               quadrant corrections, saturating
+================ ===== ================ ==========================================
+
+Element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err`` belongs to
+lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``pol`` of
+``cpr_pilot_err`` is the pilot error of polarization ``pol``.
+
+4.10.3 Fourth power and window sum
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fourth power is formed as two squarings with a scaling after each. Every
+shift below is an arithmetic shift right, which rounds toward minus infinity,
+and ``sat_w`` saturates to the ``w``-bit two's complement range. The formats
+are given in the following table, with ``I`` and ``Q`` the parts of the input
+symbol.
+
+========= ======================================= ======= =====================
+quantity  formula                                 format  note
+========= ======================================= ======= =====================
+A         ``(I + Q) * (I - Q)``                   s21     exact
+B         ``2 * I * Q``                           s21     exact
+a2, b2    ``sat12(A >>> 8)``, ``sat12(B >>> 8)``  s12     ``r^2`` scaled by 2^-8
+C         ``(a2 + b2) * (a2 - b2)``               s25     exact
+D         ``2 * a2 * b2``                         s25     exact
+a4, b4    ``sat14(C >>> 6)``, ``sat14(D >>> 6)``  s14     ``r^4`` scaled by 2^-22
+Vi, Vq    sum of a4, b4 over the window           s20     exact
+========= ======================================= ======= =====================
+
+The window sum for symbol ``n`` is ``V[n] = sum_{m=n-16}^{n+16} (a4[m] + j
+b4[m])``. Symbols of a word with ``foe_valid`` low, and symbols before the
+first word after reset, count as zero. The sum is at most ``33 * 8192`` in
+magnitude, so it is exact in 20 bits.
+
+4.10.4 Phase estimate
+~~~~~~~~~~~~~~~~~~~~~
+
+The angle of ``V`` is quantized to 32 steps of a turn, which is the carrier
+phase in 32 steps of a quarter turn after the division by four. The angle is
+found by folding ``V`` into the first octant and comparing with four
+tangents. With ``x = |Vi|``, ``y = |Vq|``:
+
+1. If ``y <= x`` then ``u = x``, ``v = y``, ``sw = 0``, else ``u = y``,
+   ``v = x``, ``sw = 1``.
+2. ``c`` is the number of ``T`` in {403, 1243, 2189, 3362} with
+   ``4096 * v > T * u``. ``T = round(4096 * tan((2j + 1) * 5.625 deg))`` for
+   ``j = 0 .. 3``, the boundaries half a step past each multiple of 11.25
+   degrees.
+3. ``s = sw ? 8 - c : c``.
+4. ``q = s`` if ``Vi >= 0`` and ``Vq >= 0``, ``16 - s`` if ``Vi < 0`` and
+   ``Vq >= 0``, ``16 + s`` if ``Vi < 0`` and ``Vq < 0``, and ``32 - s``
+   otherwise, all modulo 32.
+
+The QPSK points lie on the diagonals, so their fourth power points at half a
+turn. The estimate ``tp = ((q + 16) mod 32)`` is read as a 5-bit two's
+complement number in [-16, 15], and the carrier phase estimate is ``tp / 128``
+of a turn. This is ``cpr_test_phase``. The phasor ``(c_tp, s_tp)`` that turns
+a symbol back by the estimate comes from a table of 32 entries,
+``c_tp = round(511 * cos(2 pi tp / 128))`` and ``s_tp = round(511 * sin(2 pi
+tp / 128))``, written by ``gen_dt_cpr_phasor.py`` into ``dt_cpr_phasor.v``.
+The turned symbol is
+
+.. code-block:: none
+
+   yI' = sat10((I * c_tp + Q * s_tp + 256) >>> 9)
+   yQ' = sat10((Q * c_tp - I * s_tp + 256) >>> 9)
+
+4.10.5 Unwrap
+~~~~~~~~~~~~~
+
+The quadrant count ``Qu`` follows the estimate across the quarter-turn
+boundary. For each symbol ``n`` the step is
+
+.. code-block:: none
+
+   d[n]     = tp[n] - tp[n-1]                          in [-31, 31]
+   delta[n] = +1 if d[n] < -16, -1 if d[n] > 15, else 0
+   Qu[n]    = (Qu[n-1] + delta[n]) mod 4
+
+so that the wrapped difference ``d[n] + 32 * delta[n]`` lies in [-16, 15].
+Within a word, ``Qu`` of every lane is the prefix sum over the lanes of
+``delta``, plus the carry ``Qu`` and ``tp`` of the last lane of the previous
+word. The carry advances only with words that have ``foe_valid`` and
+``ctl_cpr_en`` high. A word with ``ctl_cpr_en`` low sets the carry to
+``Qu = 0`` and ``tp = 0``, as reset does. The result is the sequential
+unwrap, which the proof ``formal/dt_cpr_unwrap.sby`` checks at ``P = 4``.
+
+4.10.6 Decision error
+~~~~~~~~~~~~~~~~~~~~~
+
+The decision error goes to dt_eqa at the test phase, before the unwrap. With
+``A`` the decision amplitude of the polarization,
+
+.. code-block:: none
+
+   eI = sat10(yI' - A)   if yI' >= 0, else sat10(yI' + A)
+   eQ = sat10(yQ' - A)   if yQ' >= 0, else sat10(yQ' + A)
+
+``A`` is a 10-bit unsigned amplitude per polarization. It starts at 128 after
+reset and is updated by every word with ``foe_valid`` high as
+``A = A + ((M - A) >>> 4)``, where ``M = floor(sum_i (|yI'_i| + |yQ'_i|) /
+(2P))`` over the ``P`` lanes of the word. The decision error of word ``w``
+uses ``A`` as updated by word ``w - 3`` and all earlier words. The phase
+quantization of ``tp`` alone adds a phase error of 0.8 degrees RMS, which is
+far below the noise at the target SNR.
+
+4.10.7 Slip correction at pilots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output symbol is ``y_out = y' * (-j)^T`` with ``T = (Qu + Off) mod 4``,
+where ``Off`` is a 2-bit offset per polarization. ``Off`` holds dt_fsync's
+quadrant and the pilot corrections.
+
+A pilot decided alone is wrong with probability about 2e-3 at a BER of 1e-3.
+A correction on that basis turns 31 payload symbols by a quarter turn, so the
+added BER would be as large as the BER itself. The two polarizations are
+therefore decided together. Their carrier is the same laser, so the phase
+difference of their estimates ``phi_x - phi_y`` moves only slowly, while a
+slip on one polarization moves it by a quarter turn. dt_cpr tracks this
+difference in ``R`` and keeps every correction consistent with it. A slip on
+one polarization then shows in the difference itself, which the 33-symbol
+estimates measure with a noise of about 1.4 steps against a threshold of 16.
+The common quadrant is decided from the coherent sum of both pilots, which
+is 3 dB stronger than one pilot and brings the false-correction rate to about
+1.2e-5 per pilot at a BER of 1e-3. The added BER is then about 6e-6.
+
+The decision at a pilot symbol of both polarizations takes, per polarization,
+``y'``, ``tp``, ``Qu`` and the known pilot ``p = pI + j pQ`` (section 2.2):
+
+.. code-block:: none
+
+   zI = pI * yI' + pQ * yQ'        zQ = pI * yQ' - pQ * yI'       (s12)
+   g_T(z) = zI, zQ, -zI, -zQ  for T = 0, 1, 2, 3
+   kappa  = ((R - 8 * (tp_x - tp_y) + 128) mod 1024) >> 8      R valid
+   kappa  = (Qu_x - Qu_y + Off_x - Off_y) mod 4                 R not valid
+   T_x    = the T in 0..3 with the largest g_T(z_x) + g_((T - kappa) mod 4)(z_y)
+   T_y    = (T_x - kappa) mod 4
+   o_x    = (T_x - Qu_x) mod 4       o_y = (T_y - Qu_y) mod 4
+   D      = 8 * (32 * kappa + tp_x - tp_y) mod 1024
+
+Ties go to the smallest ``T``. ``g_T(z)`` is the real part of the pilot
+after a total turn of ``T`` quarter turns, times the conjugate of the known
+pilot. ``R`` is a 10-bit phase difference in 1/1024 of a turn. ``Off_x``
+and ``Off_y`` in the ``kappa`` for a non-valid ``R`` are the values held
+before the word.
+
+Pilot lanes come from the tag (section 3.3). Lane ``i`` of a word with index
+``k`` and start lane ``L`` holds symbol ``s = (P*k + i - L) mod FRAME_LEN``,
+and it is a pilot when ``s >= TRAIN_LEN`` and ``s mod PILOT_GAP = 0``. A word
+has at most ``max(1, P / PILOT_GAP)`` pilot lanes. Decisions are made only
+in words with ``foe_valid``, ``ctl_cpr_en`` and the tag's valid bit high,
+and only once dt_fsync's quadrant has been applied. Each pilot lane of a word
+is decided independently with the ``R`` and ``Off`` held before the word.
+
+Lane ``i`` of the word uses the ``o`` of the last pilot at or before lane
+``i`` in that word, and ``Off`` otherwise, so the pilot itself leaves
+corrected. After the word, ``Off`` is the ``o`` of its last pilot. ``R`` is
+updated once per word with pilots, from ``D`` of its last pilot, as
+``R = D`` when ``R`` is not valid (``R`` becomes valid), else ``R = (R +
+(wrap(D - R) >>> 3)) mod 1024`` with ``wrap`` to [-512, 511].
+``cpr_slip_count`` increases by one, saturating at 65535, for every pilot
+and polarization whose ``o`` differs from the offset that lane would
+otherwise have used.
+
+4.10.8 Initial quadrant, pilot error and enable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fsync_quad`` value ``q`` asks for the stream to be turned by ``q`` quarter
+turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is applied
+at the first ``fsync_quad_valid`` after ``ctl_cpr_en`` rises and ignored
+after that. With ``fsync_quad_valid`` at clock ``c``, the first output word
+that carries it leaves at clock ``c + 3``, and pilot decisions start with the
+same word.
+
+``cpr_pilot_err`` is the pilot at dt_cpr's input, which is after the NCO,
+times the conjugate of the known pilot. For each polarization it uses the
+lowest pilot lane of the word:
+
+.. code-block:: none
+
+   eI = sat10((pI * I + pQ * Q + 1) >>> 1)
+   eQ = sat10((pI * Q - pQ * I + 1) >>> 1)
+
+``cpr_pilot_valid`` is high for a word with ``foe_valid``, the tag's valid
+bit and at least one pilot lane, independent of ``ctl_cpr_en``.
+
+While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
+symbols unchanged and ``cpr_eq_valid`` is low. ``ctl_cpr_en`` is sampled with
+the word at the input and travels with it. A word with ``ctl_cpr_en`` low
+returns the unwrap carry, ``Off``, ``R``, the applied flag of the initial
+quadrant and the lock state to their reset values.
+
+4.10.9 Lock
+~~~~~~~~~~~
+
+A word is rough when any lane of either polarization has a wrapped
+difference ``d + 32 * delta`` of 8 or more steps in magnitude. A locked
+estimator moves far less than 8 steps (22.5 degrees) from one symbol to the
+next. A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
+255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
+away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
+when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
+the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+
+4.10.10 Pipeline and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window needs the 16 symbols after the symbol, which is a wait of ``W =
+ceil(16/P)`` words (one word for ``P >= 16``). The latency is ``DT_LAT_CPR =
+13 + W``, 14 clocks for ``P >= 16``, 15 at ``P = 8`` and 17 at ``P = 4``.
+The stages are listed in the following table, with ``t`` the clock at which
+the word is on ``foe_x``.
+
+=========== ===========================================================
+clock       stage
+=========== ===========================================================
+t+1         ``A``, ``B`` products, pilot lanes from the tag
+t+2         ``C``, ``D`` products, pilot symbol selected
+t+3         ``a4``, ``b4``, ``cpr_pilot_err`` with ``cpr_pilot_valid``
+t+W+4       window sums of 2 and 4 symbols
+t+W+5       window sums of 8 and 16 symbols
+t+W+6       ``V``
+t+W+7       octant fold
+t+W+8       tangent compares
+t+W+9       ``tp`` and its phasor
+t+W+10      unwrap ``Qu``, products of the phasor multiply, lock score
+t+W+11      ``y'`` rounded, pilot lanes selected
+t+W+12      pilot decisions, ``cpr_dec_err``, ``cpr_test_phase``, ``cpr_eq_valid``
+t+W+13      ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
+=========== ===========================================================
+
+The decision error reaches dt_eqa ``12 + W`` clocks after the word is on
+``foe_x``, 13 clocks for ``P >= 16``.
+
+4.10.11 Reset
+~~~~~~~~~~~~~
+
+Reset clears every valid bit in the pipeline, the window history (to zero),
+the unwrap carry, ``Off``, ``R`` and its valid bit, the applied flag of the
+initial quadrant and ``cpr_slip_count``. It sets ``A`` to 128 and the lock
+score to 255. The data registers need no reset because they are used only
+with their valid bits.

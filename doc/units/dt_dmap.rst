@@ -1,0 +1,195 @@
+4.11 dt_dmap
+------------
+
+4.11.1 Design
+~~~~~~~~~~~~~
+
+dt_dmap aligns the stream to the superframe, turns payload symbols into
+max-log LLRs scaled by each polarization's noise variance, removes training
+and pilots and sends the LLRs out on AXI4-Stream. A barrel shifter across
+two words forms aligned words, so aligned word ``j`` of a superframe holds
+superframe symbols ``P*j`` to ``P*j + P - 1``. A delay of zero or one word
+that depends on the start lane keeps the marker at a constant latency from
+the ADC. Each aligned word with payload gives one beat, with the payload
+symbols packed from slot 0. The noise variance and the signal amplitude are
+measured on the pilots of each superframe, and the LLR scale that they give
+is used for the next superframe.
+
+The unit requires ``P <= TRAIN_LEN`` with ``TRAIN_LEN`` a multiple of ``P``,
+and ``PILOT_GAP`` a power of two. Only QPSK is built. ``ctl_mod16`` is
+ignored and every beat carries QPSK LLRs.
+
+4.11.2 Ports
+~~~~~~~~~~~~
+
+The ports are listed in the following table.
+
+================ ===== ================ ==========================================
+port             dir   width            function
+================ ===== ================ ==========================================
+clk              in    1                clock
+rst_n            in    1                asynchronous reset, active low
+cpr_valid        in    1                input word valid
+cpr_x, cpr_y     in    DT_SYM_BUS_W     symbols, ``P`` x {Q, I} of 10 bits
+cpr_tag          in    DT_TAG_W         frame tag of the input word
+fsync_ts         in    DT_TS_W          training timestamp
+fsync_ts_valid   in    1                ``fsync_ts`` is valid (one clock)
+ctl_llr_en       in    1                LLR output enable
+ctl_mod16        in    1                16QAM mode (not used yet)
+ctl_drop_clear   in    1                clears ``dmap_drop_count``
+m_axis_tvalid    out   1                beat valid
+m_axis_tready    in    1                sink ready, sampled only for the drop count
+m_axis_tdata     out   DT_TDATA_W       LLRs
+m_axis_tuser     out   DT_TUSER_W       marker, abort, count, timestamp
+m_axis_tlast     out   1                last beat of a superframe
+dmap_sf_open     out   1                a superframe is open on the output
+dmap_drop_count  out   16               beats sent with ``m_axis_tready`` low
+dmap_drop_evt    out   1                one clock per dropped beat
+dmap_noise_var_x out   16               noise variance of X, section 4.11.5
+dmap_noise_var_y out   16               noise variance of Y
+dmap_pilot_err_x out   16               pilot bit errors of X, section 4.11.5
+dmap_pilot_err_y out   16               pilot bit errors of Y
+================ ===== ================ ==========================================
+
+4.11.3 Alignment and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Input word ``k`` of a superframe with start lane ``L`` holds symbols ``P*k
++ i - L`` (section 3.3). Aligned word ``j`` is lanes ``L`` to ``P - 1`` of
+input word ``j`` followed by lanes 0 to ``L - 1`` of input word ``j + 1``,
+where input word index ``j + 1`` is taken modulo ``FRAME_LEN/P`` and the
+following word belongs to the next superframe. The aligned word is formed
+when input word ``j + 1`` arrives, whatever ``L`` is, so it is valid when
+both words have their valid bit and their tag's valid bit high and the first
+directly precedes the second.
+
+The ADC word that holds training symbol 0 depends on ``L`` through the
+datapath's sample-grid delay ``G = DT_GRID_DLY_SMP``. With ``f(L) =
+floor((2L - G) / (2P))`` the ADC word is ``f(L)`` words later, relative to
+the word's arrival, than a word with ``f = 0`` would be. The aligned word is
+therefore held for ``d(L) = f(L) + ceil(G / (2P))`` more words, which is 0
+or 1 (at ``P = 64``, ``d = 1`` for ``L >= 41``). The beat of aligned word
+``j`` leaves ``2 + d(L) + DT_LAT_DMAP`` clocks after input word ``j + 1``
+is on ``cpr_x``.
+
+The marker is the beat of aligned word ``TRAIN_LEN/P``. Its latency from the
+ADC word that held training symbol 0 is one constant for every ``L``:
+
+.. code-block:: none
+
+   DT_LAT_ADC_MARKER = DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO
+                     + DT_LAT_FSYNC + DT_LAT_FOE + DT_LAT_CPR
+                     + TRAIN_LEN/P + 3 + DT_LAT_DMAP + ceil(G / (2P))
+
+This is 69 clocks at the product size and 77 clocks at ``P = 4`` with a
+superframe of 256, a training of 16 and a pilot gap of 8. It holds for a
+given CD and tap centroid, because the sample-grid delay assumes zero timing
+phase and the center tap.
+
+The stages after the aligned word are listed in the following table, with
+``a`` the clock at which the aligned word, after its delay ``d(L)``, is in
+its register.
+
+======= ===========================================================
+clock   stage
+======= ===========================================================
+a       aligned word
+a+1     slot classes, payload packing, pilot sums
+a+2     LLR products
+a+3     LLRs rounded and saturated
+a+4     beat formed: data, count, marker and last flags
+a+5     delay
+a+6     delay, enable sampled for the beat
+a+7     ``m_axis_*`` register
+======= ===========================================================
+
+4.11.4 LLRs and packing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Symbol ``s = P*j + m`` in slot ``m`` of aligned word ``j`` is training when
+``s < TRAIN_LEN``, a pilot when ``s >= TRAIN_LEN`` and ``s mod PILOT_GAP =
+0``, and payload otherwise. Aligned words with index below ``TRAIN_LEN/P``
+hold only training and give no beat. In every other word the payload
+symbols are packed in order from slot 0, and the count of symbols per
+polarization in the beat is ``P`` less the number of pilots.
+
+QPSK carries bit ``b0`` on I and ``b1`` on Q, and a positive LLR means a zero
+bit. For a part ``v`` (I or Q, s10) of a payload symbol the LLR is
+
+.. code-block:: none
+
+   LLR = clamp((v * K + 8192) >>> 14, -15, 15)
+
+where ``K`` is the polarization's 16-bit unsigned scale. One LSB of the LLR
+is one nat, ``K = a * 2^16 / N`` in the notation below, and the exact LLR
+for a Gaussian channel is ``4 a v / N``. Element ``((pol*P + slot)*4 + b)``
+of ``m_axis_tdata`` holds LLR ``b`` of that slot (``b = 0`` from I, ``b = 1``
+from Q). Elements ``b = 2, 3`` and slots beyond the count are zero.
+
+4.11.5 Noise variance and scale
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate uses the first ``NPU`` pilots of each superframe, with ``NPU``
+the largest power of two not above ``DT_NPILOT`` (128 at the product size,
+16 at the small size). For pilot ``p = pI + j pQ`` (section 2.2) and the
+received symbol ``r = I + j Q`` of a polarization, with ``n = log2(NPU)``:
+
+.. code-block:: none
+
+   S1 = sum (pI * I + pQ * Q)                 s19
+   S2 = sum (I^2 + Q^2)                       u27
+   a  = clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
+   N  = (S2 >> n) - 2 * a^2
+   dmap_noise_var = clamp(N, 0, 65535)
+   Nc = clamp(N, 128, 65535)
+   Rn = floor(2^24 / Nc)                      u18, restoring divider
+   K  = min((a * Rn) >> 8, 65535)
+
+``a`` is the amplitude per part and ``N`` the complex noise variance, both in
+the input LSB (``N`` in LSB squared). ``Nc`` bounds the scale at high SNR,
+where the LLRs saturate anyway. ``Rn`` comes from a restoring shift-subtract
+divider of one quotient bit per clock, which starts after the last pilot of
+the estimate. ``K`` and ``dmap_noise_var_x/y`` take their new values at the
+aligned word 0 of the next superframe. A superframe whose word 0 was not
+seen gives no estimate. Before the first estimate ``K = 4096`` and
+``dmap_noise_var`` is 0.
+
+``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
+decision (a bit is 1 when its part is negative) differs from the known bit,
+over every pilot of the superframe. It is loaded when aligned word
+``FRAME_LEN/P - 1`` passes and holds until the next superframe ends. It
+saturates at 65535 and is 0 after reset.
+
+4.11.6 Output stream
+~~~~~~~~~~~~~~~~~~~~
+
+A superframe opens with its marker beat, which is sent when ``ctl_llr_en``
+is high, and every later beat of the superframe is sent while it stays high.
+The marker beat has ``tuser`` bit ``DT_TUSER_SOF`` set and carries the
+timestamp, the last ``fsync_ts`` that came with ``fsync_ts_valid``, in the
+field at ``DT_TUSER_TS_LSB``. Every other beat has a zero timestamp. The beat
+of aligned word ``FRAME_LEN/P - 1`` has ``m_axis_tlast`` set and closes the
+superframe. The count field at ``DT_TUSER_CNT_LSB`` holds the symbols per
+polarization in the beat.
+
+When ``ctl_llr_en`` is low at clock ``c`` while a superframe is open, clock
+``c + 1`` carries a closing beat with ``m_axis_tlast``, ``DT_TUSER_ABORT``,
+a count of zero and zero data, whether or not aligned words still arrive. No
+beat follows until the marker of a superframe that starts with
+``ctl_llr_en`` high. ``dmap_sf_open`` is high on the marker beat and every
+clock after it, up to the clock before the beat with ``m_axis_tlast``.
+
+The sink must always accept. A beat is presented for one clock. If
+``m_axis_tready`` is low in that clock, the beat is lost, ``dmap_drop_evt``
+pulses in the next clock and ``dmap_drop_count`` increases by one,
+saturating at 65535. ``ctl_drop_clear`` sets the count to zero, and a drop in
+the same clock is not counted. This departs from AXI4-Stream on purpose,
+because the receiver has no storage for a held beat.
+
+4.11.7 Reset
+~~~~~~~~~~~~
+
+Reset clears every valid bit, ``m_axis_tvalid``, ``dmap_sf_open``,
+``dmap_drop_count``, ``dmap_drop_evt``, the pilot sums, the monitors and the
+timestamp register. It sets ``K`` to 4096. Aligned words are formed again
+from the first two valid words after reset.

@@ -1,0 +1,203 @@
+4.9 dt_foe
+----------
+
+4.9.1 Design
+~~~~~~~~~~~~
+
+dt_foe removes the carrier frequency offset. An NCO with a 24-bit phase
+accumulator turns every lane of the word by its own phase, and the
+frequency word comes from a coarse estimate made on the training sequence.
+The estimate is the angle of the summed differential products of the
+training symbols with the known training removed. A sequential CORDIC takes
+that angle once per superframe, and the angle in turns per symbol is the NCO
+word itself, so no conversion multiply is needed. The unambiguous range is
+half a turn per symbol (±12.8 GHz at 25.6 GBd), well beyond the ±2.5 GHz
+that the receiver must pull in.
+
+The fine pilot-aided PLL is not built in this release. ``cpr_pilot_valid``,
+``cpr_pilot_err``, ``ctl_foe_pll_en``, ``ctl_foe_kp`` and ``ctl_foe_ki`` are
+connected but not used, and the frequency changes only at coarse estimates.
+
+4.9.2 Ports
+~~~~~~~~~~~
+
+The ports are listed in the following table.
+
+================== ===== ================= ====================================
+port               dir   width             function
+================== ===== ================= ====================================
+clk                in    1                 clock
+rst_n              in    1                 asynchronous reset, active low
+fsync_valid        in    1                 input word valid
+fsync_x, fsync_y   in    DT_SYM_BUS_W      input symbols
+fsync_tag          in    DT_TAG_W          input tag
+cpr_pilot_valid    in    1                 not used in this release
+cpr_pilot_err      in    DT_PERR_BUS_W     not used in this release
+ctl_foe_en         in    1                 coarse estimate and NCO enable
+ctl_foe_pll_en     in    1                 not used in this release
+ctl_foe_kp         in    4                 not used in this release
+ctl_foe_ki         in    4                 not used in this release
+foe_valid          out   1                 output word valid
+foe_x, foe_y       out   DT_SYM_BUS_W      derotated symbols
+foe_tag            out   DT_TAG_W          output tag
+foe_phasor         out   DT_PHASOR_BUS_W   phasor of each lane of the output word
+foe_nco_freq       out   DT_NCO_W          frequency word ``F``
+foe_coarse_done    out   1                 one clock, an estimate was loaded
+foe_lock           out   1                 coarse frequency lock
+================== ===== ================= ====================================
+
+4.9.3 NCO and rotator
+~~~~~~~~~~~~~~~~~~~~~
+
+``F`` on ``foe_nco_freq`` is a signed 24-bit word in turns per symbol times
+2^24. It is the frequency removed, so a positive ``F`` means the signal
+carrier lies above the local oscillator, and 2^24 corresponds to 25.6 GHz.
+
+The phase ``Phi_w`` of lane 0 of the ``w``-th valid word after reset, and the
+frequency ``F_w`` used for that word, follow
+
+``Phi_0 = 0``, ``Phi_(w+1) = (Phi_w + P * F_w) mod 2^24``
+
+``theta_(w,i) = (Phi_w + i * F_w) mod 2^24`` for lane ``i``
+
+where ``F_w`` is the value of ``foe_nco_freq`` two clocks before word ``w``
+is presented at the input. A change of ``F`` is therefore phase-continuous.
+The phases are formed and looked up one clock before the word arrives, so
+the data sees only the multiply.
+
+The phasor of a lane uses the top 10 bits, ``p = theta[23:14]``, split into
+the quarter ``h = p[9:8]`` and the index ``k = p[7:0]``. The quarter-wave
+table has 256 entries of 9 bits,
+
+``T[k] = round(511 * cos(2*pi*(k + 0.5) / 1024))``
+
+which run from 511 down to 2. It is sampled at the middle of each step, so
+truncating ``theta`` rounds the phase to the nearest table point. Cosine
+``Cs`` and sine ``Sn`` of ``theta`` are given in the following table, with
+``k' = 255 - k``.
+
+===== ============ ============
+h     Cs           Sn
+===== ============ ============
+0     ``T[k]``     ``T[k']``
+1     ``-T[k']``   ``T[k]``
+2     ``-T[k]``    ``-T[k']``
+3     ``T[k']``    ``-T[k]``
+===== ============ ============
+
+The table is in ``rtl/units/dt_foe_sincos_rom.v``, written by
+``rtl/units/dt_foe_sincos_gen.py``. The applied phasor is
+``e = Cs - j*Sn``, which turns the lane by ``-theta``. Both polarizations of a
+lane use the same phasor. For a symbol ``r = rI + j*rQ`` the output is
+
+``yI = sat10((rI*eI - rQ*eQ + 256) >>> 9)``
+
+``yQ = sat10((rI*eQ + rQ*eI + 256) >>> 9)``
+
+with ``eI = Cs`` and ``eQ = -Sn``. The products are exact (19 bits) and the
+sum before the shift fits 21 bits. The gain is 511/512.
+
+``foe_phasor`` carries ``e`` of lane ``i`` as element ``i``, ``{eQ, eI}`` of
+10 bits each, for the word on ``foe_x`` and ``foe_y`` in the same clock.
+
+4.9.4 Coarse estimate
+~~~~~~~~~~~~~~~~~~~~~
+
+The estimate is made on dt_foe's input, before the rotator, so it measures
+the whole offset. It runs on every training while ``ctl_foe_en`` is 1. A
+training begins with an input word whose tag is valid with word index 0 and
+covers that word and the next ``D`` valid words, with
+``D = ceil((TRAIN_LEN - 1) / P)``. Lane ``i`` of the word with index ``k``
+and start lane ``L`` holds training symbol ``n = P*k + i - L``. If the tag
+of any of these words is not valid, the training is dropped.
+
+Every symbol part is first reduced to 7 bits by ``r' = r >>> 3``. For each
+polarization and each ``n = 1 .. TRAIN_LEN-1`` the differential product is
+
+``dI = I'[n]*I'[n-1] + Q'[n]*Q'[n-1]``
+
+``dQ = Q'[n]*I'[n-1] - I'[n]*Q'[n-1]``
+
+which is exact in 15 bits. ``r[n-1]`` is the symbol in the lane below, or
+lane ``P-1`` of the previous valid word for lane 0. The known training is
+removed by a quarter-turn rotation, ``d * j^(-k_s[n])`` with ``k_s`` of
+section 4.8.4 (sequence X for ``fsync_x``, Y for ``fsync_y``):
+
+===== ==============
+k     rotated term
+===== ==============
+0     ``( dI,  dQ)``
+1     ``( dQ, -dI)``
+2     ``(-dI, -dQ)``
+3     ``(-dQ,  dI)``
+===== ==============
+
+``z`` is the exact sum of the rotated terms over both polarizations and
+``n = 1 .. TRAIN_LEN-1``, 22 bits signed.
+
+**Angle.** ``arg(z)`` is taken by a vectoring CORDIC of 24-bit signed ``x``
+and ``y`` and a 24-bit angle ``a`` in 2^-24 turn, one iteration per clock:
+
+1. ``x = Re z``, ``y = Im z``, ``a = 0``. If ``x < 0`` the vector is turned
+   half a turn, ``x = -Re z``, ``y = -Im z``, ``a = 2^23``.
+2. For ``i = 0 .. 19``, with ``d = +1`` if ``y >= 0`` and ``d = -1``
+   otherwise: ``x' = x + d*(y >>> i)``, ``y' = y - d*(x >>> i)``,
+   ``a' = (a + d*c(i)) mod 2^24``.
+3. The estimate ``Fe`` is ``a`` as a signed 24-bit word.
+
+The constants are ``c(i) = round(2^24 * atan(2^-i) / (2*pi))``, given in
+the following table.
+
+=== ========= === ========= === ========= === =========
+i   c(i)      i   c(i)      i   c(i)      i   c(i)
+=== ========= === ========= === ========= === =========
+0   2097152   5   83416     10  2608      15  81
+1   1238021   6   41718     11  1304      16  41
+2   654136    7   20860     12  652       17  20
+3   332050    8   10430     13  326       18  10
+4   166669    9   5215      14  163       19  5
+=== ========= === ========= === ========= === =========
+
+**Loading.** The first estimate after ``ctl_foe_en`` rises is loaded
+directly, ``F = Fe``. Every later superframe is estimated again and
+averaged in with a weight of 1/4:
+
+``e = (Fe - F) mod 2^24`` as signed 24 bits, ``F = (F + (e >>> 2)) mod 2^24``
+
+``foe_coarse_done`` is high for one clock, the clock in which the new ``F``
+first appears on ``foe_nco_freq``. This is 26 clocks after the last
+training word was presented at the input when words arrive on every clock.
+
+4.9.5 Lock
+~~~~~~~~~~
+
+``foe_lock`` is judged at every estimate. It becomes 1 when the estimate
+differs from the previous estimate by at most 2^16 (``|(Fe - Fe_prev) mod
+2^24| <= 65536``, about 100 MHz) and 0 when it differs by more. The first
+estimate after ``ctl_foe_en`` rises sets it to 0. With both polarizations and
+63 differential products each, the estimate has a standard deviation of
+about 15 MHz at an Es/N0 of 10 dB, from a first-order estimate, so the
+tolerance is several standard deviations of the difference of two
+estimates.
+
+4.9.6 Latency, enable and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word presented at clock ``t`` leaves at ``t + 2`` (``DT_LAT_FOE``) with its
+tag and valid unchanged. ``ctl_foe_en`` low forces ``F`` to 0, drops a
+training in progress and clears the estimate history and ``foe_lock``. The
+phase accumulator keeps running and, with ``F = 0``, holds its phase.
+
+The reset values are given in the following table. Reset also clears the
+phase accumulator, the lane phases and the estimator. The symbol and phasor
+outputs are not reset and are ignored while ``foe_valid`` is 0.
+
+================== =======
+signal             reset
+================== =======
+foe_valid          0
+foe_tag            0
+foe_nco_freq       0
+foe_coarse_done    0
+foe_lock           0
+================== =======

@@ -1,0 +1,344 @@
+4.8 dt_fsync
+------------
+
+4.8.1 Design
+~~~~~~~~~~~~
+
+dt_fsync finds the training sequence in the equalizer output and attaches
+the frame tag to every word. A search correlates the differential phase of
+each output polarization against both training sequences and their
+conjugates at every lane offset of every word. The training is found when
+the same offset and hypothesis match three times, one superframe apart. The
+matching hypothesis tells whether X and Y are exchanged and whether the
+input is conjugated, and the in-line stage undoes both. During acquisition
+the unit also compares the known training with dt_cpr's output once and
+sends dt_cpr the quarter turn of each polarization. In lock it timestamps
+every training arrival.
+
+The in-line stage is one register (``DT_LAT_FSYNC = 1``). The search, the
+quadrant estimate and the timestamp run beside the stream and never delay
+it.
+
+Throughout this section ``D = ceil((TRAIN_LEN - 1) / P)`` and
+``NW = FRAME_LEN / P``, which must be a power of two. For the product
+``D = 1`` and ``NW = 128``.
+
+4.8.2 Ports
+~~~~~~~~~~~
+
+The ports are listed in the following table.
+
+================== ===== =============== ======================================
+port               dir   width           function
+================== ===== =============== ======================================
+clk                in    1               clock
+rst_n              in    1               asynchronous reset, active low
+mimo_valid         in    1               input word valid
+mimo_x, mimo_y     in    DT_SYM_BUS_W    equalizer output symbols
+tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
+eqa_centroid       in    DT_CENT_W       tap-energy centroid, 1/1024 symbol
+ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
+foe_nco_freq       in    DT_NCO_W        NCO frequency word
+ctl_symtime        in    DT_TIME_W       time base, symbols
+cpr_valid          in    1               dt_cpr output word valid
+cpr_x, cpr_y       in    DT_SYM_BUS_W    dt_cpr output symbols
+cpr_tag            in    DT_TAG_W        dt_cpr output tag
+ctl_fsync_en       in    1               search enable
+ctl_quad_en        in    1               quadrant estimate enable
+ctl_mod16          in    1               not used (see below)
+fsync_valid        out   1               output word valid
+fsync_x, fsync_y   out   DT_SYM_BUS_W    corrected symbols
+fsync_tag          out   DT_TAG_W        frame tag of the output word
+fsync_swap         out   1               X and Y exchanged in the output word
+fsync_conj         out   1               output word conjugated
+fsync_quad         out   4               quarter turns, X in [1:0], Y in [3:2]
+fsync_quad_valid   out   1               one clock, ``fsync_quad`` is new
+fsync_ts           out   DT_TS_W         training arrival, 1/64 symbol
+fsync_ts_valid     out   1               one clock, ``fsync_ts`` is new
+fsync_found        out   1               training found
+fsync_lock         out   1               frame lock
+fsync_miss_count   out   8               failed training checks in lock
+================== ===== =============== ======================================
+
+Training symbols use the QPSK corner points in both modulations, so
+``ctl_mod16`` changes nothing in this unit.
+
+4.8.3 In-line stage
+~~~~~~~~~~~~~~~~~~~
+
+A word presented with ``mimo_valid`` high at clock ``t`` leaves at ``t + 1``
+with ``fsync_valid`` high. With the flags ``swap`` and ``conj`` of the frame
+state at clock ``t``:
+
+``u = swap ? mimo_y : mimo_x``, ``v = swap ? mimo_x : mimo_y``
+
+``fsync_x = conj ? conj(u) : u``, ``fsync_y = conj ? conj(v) : v``
+
+The conjugate negates the Q part with saturation, so -512 becomes +511.
+``fsync_swap`` and ``fsync_conj`` are the flags that were applied to the word
+on ``fsync_x`` and ``fsync_y``.
+
+A word counter ``c`` of ``log2(NW)`` bits counts valid input words from
+reset and wraps. With the frame state's start lane ``Lf`` and word
+``cf`` (section 4.8.5), the tag of the output word is
+
+``fsync_tag = {found, Lf, (c - cf) mod NW}``
+
+where ``c`` is the counter value of the word itself. While ``found`` is 0,
+the tag, ``swap`` and ``conj`` are all zero.
+
+4.8.4 Training search
+~~~~~~~~~~~~~~~~~~~~~
+
+**Known training.** The training symbols ``t[n]``, ``n = 0 .. TRAIN_LEN-1``,
+of each polarization come from the generators of section 2.2. The quadrant
+of a complex value with parts ``I`` and ``Q`` is
+
+``quad(I, Q) = 2*sQ + (sI xor sQ)``
+
+where ``sI`` and ``sQ`` are the sign bits (1 for a negative part). Quadrants
+0, 1, 2 and 3 hold the points at 45, 135, 225 and 315 degrees. For each
+sequence ``s`` (X or Y) the differential training quadrant is
+
+``k_s[n] = (quad(t_s[n]) - quad(t_s[n-1])) mod 4`` for ``n = 1 .. TRAIN_LEN-1``
+
+so that ``t_s[n] * conj(t_s[n-1]) = 2 * j^k_s[n]``.
+
+**Quantization.** Every received symbol is reduced to its quadrant
+``q = quad(I, Q)`` of its 10-bit parts, and its differential quadrant is
+``dq[m] = (q[m] - q[m-1]) mod 4`` along the stream of one output
+polarization. This is the hard-limited differential product
+``r[m] * conj(r[m-1])``. A frequency offset turns every product by the same
+angle, below a quarter turn at ±0.098 turn per symbol, so it spreads the
+terms over two neighbouring quadrants and the correlation stays coherent.
+
+**Correlation.** For a candidate start at stream symbol ``m``, output
+polarization ``o`` and sequence ``s``, the terms are
+``e[n] = (dq[m+n] - k_s[n]) mod 4`` for ``n = 1 .. TRAIN_LEN-1``, and each term
+counts as ``j^e``. The sums over the terms with ``k_s[n]`` even and with
+``k_s[n]`` odd are kept apart:
+
+``A = sum over even k_s[n] of j^e[n]``, ``B = sum over odd k_s[n] of j^e[n]``
+
+Both are Gaussian integers, since a term adds 1 to the real or imaginary
+part or takes 1 away. The correlation against the sequence is ``A + B``,
+and against its conjugate ``A - B``, because a conjugated input negates
+every ``dq`` and ``j^(dq + k) = j^(dq - k)`` for even ``k`` and
+``-j^(dq - k)`` for odd ``k``. The metric of one correlation ``C`` is
+``|Re C| + |Im C|``, at most ``TRAIN_LEN - 1``.
+
+**Hypotheses.** The four joint hypotheses ``h`` and their metrics are given
+in the following table. ``Mx(s, c)`` is the metric of output X against
+sequence ``s``, plain (``c = 0``, ``A + B``) or conjugated (``c = 1``,
+``A - B``), and ``My`` likewise for output Y.
+
+===== ====== ====== =====================================
+h     swap   conj   metric ``M_h``
+===== ====== ====== =====================================
+0     0      0      ``Mx(X, 0) + My(Y, 0)``
+1     0      1      ``Mx(X, 1) + My(Y, 1)``
+2     1      0      ``Mx(Y, 0) + My(X, 0)``
+3     1      1      ``Mx(Y, 1) + My(X, 1)``
+===== ====== ====== =====================================
+
+**Threshold.** Hard limiting gives every term unit magnitude, so the energy
+of a candidate window is the fixed value ``E = 2*(TRAIN_LEN - 1)`` and a
+threshold relative to it is a constant. A candidate matches when
+
+``32 * M_h >= 11 * E``
+
+which is ``M_h >= 44`` for the product. At a carrier phase that puts the
+received points on the quadrant boundaries, half the terms are lost and
+the metric of the true training falls to about ``E/2``. At an Es/N0 of
+6 dB it still stays above the threshold in all but about 2 of 10,000
+trainings, while a random window passes with a probability of about
+8e-4. These figures come from a floating-point Monte Carlo of the
+quantizer, not from the RTL.
+
+**Lanes.** Every clock the search evaluates the ``P`` candidates whose
+training symbol 0 falls in one word. A history of the quadrants of the
+last ``D + 1`` valid words is kept per polarization. When word ``w`` has
+entered, the candidates are lanes ``L = 0 .. P-1`` of word ``w - D``, whose
+counter value is carried with them. The word with the best candidate is
+found by a tree over the lanes. The best candidate of a word is the one
+with the largest ``M_h``. Ties go to the lower lane and then to the lower
+``h``.
+
+4.8.5 Frame state
+~~~~~~~~~~~~~~~~~
+
+The frame state holds a candidate ``(Lf, cf, hf)``, a hit count and the
+flags ``found`` and ``lock``. It acts on each candidate word as the search
+delivers it and has three states.
+
+**SCAN.** The state opens a window of ``NW`` consecutive candidate words
+and keeps the best candidate seen in it (a later candidate replaces it only
+with a strictly larger metric). At the last word of the window, a best
+candidate that matches becomes ``(Lf, cf, hf)`` with one hit and the state
+goes to CONFIRM. Otherwise a new window opens with the next word.
+
+**CONFIRM.** At every candidate word whose counter value equals ``cf``, the
+candidate at lane ``Lf`` with hypothesis ``hf`` is checked against the
+threshold. A pass adds a hit. The third hit sets ``found``, and the state
+goes to FOUND. A fail returns to SCAN, and the new window opens with the
+next word.
+
+**FOUND.** The tag is valid and ``swap`` and ``conj`` are the bits of
+``hf``. The same check runs at every word with counter value ``cf``. A pass
+clears the run of misses. A fail adds one to the run, and the third
+consecutive fail clears ``found``, ``lock`` and the quadrant state and
+returns to SCAN. While ``lock`` is 1 every fail also adds one to
+``fsync_miss_count``.
+
+``fsync_lock`` rises at the clock on which ``fsync_quad_valid`` pulses
+(section 4.8.6) and stays high while ``found`` is 1. ``fsync_miss_count``
+saturates at 255. It counts the training checks that fail in lock, which
+are misses of the search and quadrant mismatches (section 4.8.6).
+
+``ctl_fsync_en`` low holds the state in SCAN with no window open and clears
+the candidate, ``found``, ``lock``, the quadrant state and
+``fsync_miss_count``. A window opens with the first candidate word after
+``ctl_fsync_en`` rises.
+
+When words arrive on every clock, the state acts on the candidates of word
+``w - D`` at clock ``t + 5 + log2(P)``, where ``t`` is the clock at which
+word ``w`` was presented. A change of ``found``, ``swap``, ``conj`` or the
+candidate first affects the word presented one clock later. The first
+tagged word is therefore presented at ``t + 6 + log2(P)``.
+
+4.8.6 Quadrant
+~~~~~~~~~~~~~~
+
+While ``found`` is 1, every training at dt_cpr's output is compared with
+the known training. A training begins with a word on ``cpr_x`` and
+``cpr_y`` whose tag is valid with word index 0, and covers that word and the
+next ``D`` valid words. Lane ``i`` of the word with index ``k`` holds
+training symbol ``n = P*k + i - Lf`` when ``0 <= n <= TRAIN_LEN-1``, and the
+other lanes are ignored. For each polarization, with ``t[n] = a + j*b`` the
+known symbol of that polarization and ``I``, ``Q`` the received parts, the
+sums are
+
+``S_I = sum of (a*I + b*Q)``, ``S_Q = sum of (a*Q - b*I)``
+
+which is ``sum of r[n] * conj(t[n])``, summed exactly. The received
+training is turned by ``q0`` quarter turns from the known one, with
+``q0 = quad(S_I - S_Q, S_I + S_Q)``, which picks the quarter turn nearest
+to ``arg(S)``. The value sent for
+the polarization is ``q = (4 - q0) mod 4``, the number of quarter turns
+counter-clockwise by which the stream must be turned. Polarization X goes
+to ``fsync_quad[1:0]`` and Y to ``fsync_quad[3:2]``.
+
+**Acquisition.** A training is marked for sending when ``ctl_quad_en`` is
+high at its first word and no quadrant has been sent since ``found`` rose.
+At the end of a marked training, ``fsync_quad`` is loaded and
+``fsync_quad_valid`` is high for one clock, and ``fsync_lock`` rises with
+it. The decision is made 5 clocks after the last word of the training was
+presented on ``cpr_x``, and ``fsync_quad_valid`` is high in the clock after
+that.
+
+**In lock.** The pilots own the quadrant, so later trainings only count.
+A training with a nonzero ``q`` on either polarization adds one to
+``fsync_miss_count`` and sends nothing. ``fsync_quad`` keeps the value
+that was sent.
+
+4.8.7 Timestamp
+~~~~~~~~~~~~~~~
+
+A timestamp is taken for every word that enters the in-line stage with
+``lock`` at 1 and a tag word index of 0. It is the arrival of training
+symbol 0 on the receive sample grid of section 3.4, as an unsigned count of
+1/64 symbol that wraps at 48 bits.
+
+Let the training word be presented at clock ``t0`` with start lane ``Lf``.
+The terms, in 1/1024 symbol, are given in the following table.
+
+============ =================================================================
+term         value
+============ =================================================================
+``T``        ``ctl_symtime`` at ``t0``
+``K0``       ``-1024*P*(DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO)``
+             ``- 512*DT_GRID_DLY_SMP``, a constant
+``phi``      ``tr_phase`` at ``t0 - DT_LAT_MIMO``, signed
+``cent``     ``eqa_centroid`` at ``t0 + 14``, signed
+``g``        group-delay term below, signed
+============ =================================================================
+
+The timing phase is taken ``DT_LAT_MIMO`` clocks early because that is when
+the training word left dt_tr. The centroid is taken 14 clocks late because
+dt_eqa reports the centroid of the taps that filtered a word 14 clocks
+after that word leaves dt_mimo (section 4.7). The sum is
+
+``corr = K0 + 1024*Lf + phi - cent + g`` (32 bits, signed)
+
+``fsync_ts = (64*T + ((corr + 8) >>> 4)) mod 2^48``
+
+which rounds the whole sum once to 1/64 symbol, half up. ``fsync_ts_valid``
+is high for one clock at ``t0 + 17``, and ``fsync_ts`` holds its value until
+the next timestamp.
+
+**Group delay.** The fiber's field transfer at baseband frequency ``f``
+(relative to the local oscillator) is ``exp(-j*pi*lambda^2*D*f^2/c)``, whose
+group delay ``-(1/(2*pi)) * d(phase)/df`` is ``+lambda^2*D*f/c``. The CD
+bank applies the inverse, with group delay ``-lambda^2*Da*f/c`` for the
+applied dispersion ``Da``, which is zero at the local oscillator. A signal
+whose carrier lies at ``f_c`` is therefore moved earlier by
+``lambda^2*Da*f_c/c`` in the compensated stream, and the arrival at the
+carrier is recovered by adding that amount back. ``f_c`` is the carrier as
+the CD bank sees it. dt_foe works after the conjugation is undone, so the
+bank sees the negated frequency of ``foe_nco_freq`` when ``conj`` is 1.
+
+With ``Da`` in ps/nm, ``F`` the NCO word of section 4.9 (turns per symbol
+times 2^24), ``lambda = 1550 nm``, ``c = 299,792,458 m/s`` and the symbol
+rate ``Rs = 25.6 GBd``, the term in 1/1024 symbol is
+``g = Da * F * 1e-3 * lambda^2/c * Rs^2 * 1024 / 2^24``, which is
+``Da * F * 3.20555e-7``. It is computed as
+
+``Fo = conj ? -F : F`` (25 bits)
+
+``m1 = ctl_cd_applied * Fo`` (41 bits, exact)
+
+``m2 = (m1 >>> 14) * 352454`` (47 bits, exact)
+
+``g = (m2 + 2^25) >>> 26``
+
+with ``352454 = round(2^40 * 3.2055510e-7)``. ``ctl_cd_applied``, ``F`` and
+``conj`` are taken at ``t0``. At 8,000 ps/nm and an offset of +1.5 GHz
+(``F = 983040``) the term is 2,521, which is 2.46 symbols.
+
+4.8.8 Latency and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing of the unit is summarized in the following table, for words
+arriving on every clock.
+
+================================ =============================================
+event                            clock
+================================ =============================================
+in-line output                   input clock + 1
+first tagged word after a match  ``t + 6 + log2(P)`` (section 4.8.5)
+``fsync_quad_valid``             6 clocks after the last training word on cpr
+``fsync_ts_valid``               ``t0 + 17`` (section 4.8.7)
+================================ =============================================
+
+Reset clears the output registers, the word counter, the frame state, the
+quadrant state, the timestamp pipeline and the quadrant history of the
+search. The reset values of the outputs are given in the following table.
+
+================== =======
+signal             reset
+================== =======
+fsync_valid        0
+fsync_tag          0
+fsync_swap         0
+fsync_conj         0
+fsync_quad         0
+fsync_quad_valid   0
+fsync_ts           0
+fsync_ts_valid     0
+fsync_found        0
+fsync_lock         0
+fsync_miss_count   0
+================== =======
+
+The symbol outputs ``fsync_x`` and ``fsync_y`` are not reset and are
+ignored while ``fsync_valid`` is 0.

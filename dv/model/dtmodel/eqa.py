@@ -1,0 +1,248 @@
+# ============================================================================
+# eqa.py : tap adaptation model (CMA), centroid and error power
+# ============================================================================
+import numpy as np
+
+from .fixed import sat
+from .mimo import HISTORY, N_FILT, N_TAP, Mimo
+
+HINT_WIDTH = 22
+BUS_WIDTH  = 12
+ERR_WIDTH  = 10
+SPIKE      = 1 << 20
+RECIP      = [65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192]
+
+# Offsets from the clock a word is on mimo_x
+R2_AT      = 1
+SELECT_AT  = 10
+AVERAGE_AT = 16
+UPDATE_AT  = 17
+VISIBLE_AT = 19
+LOOP_WORDS = 22
+
+MODE_HOLD = 0
+MODE_CMA  = 1
+
+
+def cma_error(symbols, r2):
+    """Per-symbol CMA error of complex integer symbols, as complex integers."""
+    real = np.asarray(symbols.real, dtype=np.int64)
+    imag = np.asarray(symbols.imag, dtype=np.int64)
+    r2 = np.asarray(r2, dtype=np.int64)
+    if r2.ndim == 1:
+        r2 = r2[:, None]
+    distance = r2 - (real * real + imag * imag)
+    err_real = sat((real * distance + (1 << 13)) >> 14, ERR_WIDTH)
+    err_imag = sat((imag * distance + (1 << 13)) >> 14, ERR_WIDTH)
+    return err_real + 1j * err_imag
+
+
+def spike_taps():
+    taps = np.zeros((N_FILT, N_TAP), dtype=np.int64)
+    taps[0, 7] = taps[3, 7] = SPIKE
+    return taps + 0j
+
+
+def bus_from_internal(h_int):
+    real = sat((h_int.real.astype(np.int64) + (1 << 9)) >> 10, BUS_WIDTH)
+    imag = sat((h_int.imag.astype(np.int64) + (1 << 9)) >> 10, BUS_WIDTH)
+    return real + 1j * imag
+
+
+def centroid(bus_taps):
+    """Tap-energy centroid less the center tap, in 1/1024 symbol."""
+    real = np.asarray(bus_taps.real, dtype=np.int64)
+    imag = np.asarray(bus_taps.imag, dtype=np.int64)
+    energy = real * real + imag * imag
+    den = int(energy.sum())
+    num = int((energy * np.arange(N_TAP)[None, :]).sum())
+    if den == 0:
+        return 0
+    offset = num - 7 * den
+    quotient = (1024 * abs(offset) + den) // (2 * den)
+    return -quotient if offset < 0 else quotient
+
+
+class EqaConfig:
+    def __init__(self, mode=MODE_CMA, mu=8, avg=0, cma_r2=16384):
+        self.mode = mode
+        self.mu = mu
+        self.avg = avg
+        self.cma_r2 = cma_r2
+
+    def __call__(self, name, cycle):
+        return getattr(self, name[7:])
+
+
+class Eqa:
+    """Word-level model of dt_eqa. Blocks are the mimo words, each paired in
+    order with the tr word that produced it."""
+
+    def __init__(self, P):
+        self.P = P
+        self.log2p = int(np.log2(P))
+        self.history = np.zeros((2, HISTORY), dtype=complex)
+        self.h_int = spike_taps()
+        self.err_power = 0
+        self._reset_average()
+
+    def _reset_average(self):
+        self.avg_count = 0
+        self.avg_blocks = 1
+        self.avg_mu = 0
+        self.avg_sum = None
+        self.avg_energy = 0
+
+    # ---- Gradients of a run of blocks --------------------------------------------
+    def gradients(self, tr_x, tr_y, errors_x, errors_y):
+        count = tr_x.shape[0]
+        streams = [np.concatenate([self.history[pol], words.reshape(-1)])
+                   for pol, words in enumerate((tr_x, tr_y))]
+        for pol in range(2):
+            self.history[pol] = streams[pol][-HISTORY:]
+        word = np.arange(count)[:, None, None]
+        symbol = np.arange(self.P)[None, :, None]
+        tap = np.arange(N_TAP)[None, None, :]
+        index = HISTORY + 2 * self.P * word + 2 * symbol + 1 - tap
+        windows = [np.conj(stream[index]) for stream in streams]
+        grad = np.empty((count, N_FILT, N_TAP), dtype=complex)
+        for out_pol, errors in enumerate((errors_x, errors_y)):
+            for in_pol in range(2):
+                grad[:, 2 * out_pol + in_pol] = np.sum(errors[:, :, None] * windows[in_pol], axis=1)
+        energy = (np.sum(np.abs(errors_x) ** 2, axis=1)
+                  + np.sum(np.abs(errors_y) ** 2, axis=1)).astype(np.int64)
+        return grad, energy
+
+    # ---- One block through select, average and update -----------------------------
+    def block(self, gradient, energy, mode, read_avg_mu):
+        """Returns True when this block completes an average and updates."""
+        if mode != MODE_CMA:
+            self._reset_average()
+            return False
+        if self.avg_count == 0:
+            avg, mu = read_avg_mu()
+            self.avg_blocks = avg + 1
+            self.avg_mu = mu
+            start = (1 << (mu - 1)) if mu else 0
+            self.avg_sum = np.full((N_FILT, N_TAP), start + 1j * start)
+            self.avg_energy = 0
+        self.avg_sum = self.avg_sum + gradient
+        self.avg_energy += int(energy)
+        self.avg_count += 1
+        if self.avg_count < self.avg_blocks:
+            return False
+        mu = self.avg_mu
+        step_real = self.avg_sum.real.astype(np.int64) >> mu
+        step_imag = self.avg_sum.imag.astype(np.int64) >> mu
+        self.h_int = (sat(self.h_int.real.astype(np.int64) + step_real, HINT_WIDTH)
+                      + 1j * sat(self.h_int.imag.astype(np.int64) + step_imag, HINT_WIDTH))
+        self.err_power = min(65535, (self.avg_energy * RECIP[self.avg_blocks - 1])
+                             >> (17 + self.log2p))
+        self._reset_average()
+        return True
+
+    def init(self):
+        self.h_int = spike_taps()
+        self._reset_average()
+
+    # ---- Recorded streams -------------------------------------------------------------
+    def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=()):
+        """Open-loop replay. Returns the tap bus changes as a list of
+        (cycle, (4, 15) complex taps) and the error power changes."""
+        count = min(len(mimo_cycles), tr_x.shape[0])
+        mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
+        r2 = np.array([int(config("ctl_eq_cma_r2", int(c) + R2_AT)) for c in mimo_cycles],
+                      dtype=np.int64)
+        errors_x = cma_error(mimo_x[:count], r2)
+        errors_y = cma_error(mimo_y[:count], r2)
+        grads, energies = self.gradients(tr_x[:count], tr_y[:count], errors_x, errors_y)
+
+        pulses = sorted(int(c) for c in init_cycles)
+        pulse_index = 0
+        changes = [(0, 0, bus_from_internal(self.h_int))]
+        power = []
+        for index in range(count):
+            cycle = int(mimo_cycles[index])
+            select = cycle + SELECT_AT
+            while pulse_index < len(pulses) and pulses[pulse_index] < select:
+                self.init()
+                changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
+                pulse_index += 1
+            if pulse_index < len(pulses) and pulses[pulse_index] <= cycle + UPDATE_AT:
+                continue
+            mode = int(config("ctl_eq_mode", select))
+
+            def read_avg_mu(cycle=cycle):
+                return (int(config("ctl_eq_avg", cycle + AVERAGE_AT)),
+                        int(config("ctl_eq_mu", cycle + AVERAGE_AT)))
+            if self.block(grads[index], energies[index], mode, read_avg_mu):
+                changes.append((cycle + VISIBLE_AT, 0, bus_from_internal(self.h_int)))
+                power.append((cycle + VISIBLE_AT, self.err_power))
+        while pulse_index < len(pulses):
+            self.init()
+            changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
+            pulse_index += 1
+        return _bus_timeline(changes), power
+
+
+def _bus_timeline(changes):
+    changes.sort(key=lambda item: (item[0], item[1]))
+    timeline = []
+    for cycle, _, taps in changes:
+        if timeline and timeline[-1][0] == cycle:
+            timeline[-1] = (cycle, taps)
+        elif not timeline or not np.array_equal(timeline[-1][1], taps):
+            timeline.append((cycle, taps))
+    compact = [timeline[0]]
+    for cycle, taps in timeline[1:]:
+        if not np.array_equal(compact[-1][1], taps):
+            compact.append((cycle, taps))
+    return compact
+
+
+class MimoEqa:
+    """Closed loop of dt_mimo and dt_eqa on a gap-free word stream. The update
+    from word w is first used by word w + 22, so words run in chunks of 22."""
+
+    def __init__(self, P, config=None):
+        self.mimo = Mimo(P)
+        self.eqa = Eqa(P)
+        self.config = config or EqaConfig()
+        self.word = 0
+        self.pending = []
+        self.taps = bus_from_internal(self.eqa.h_int)
+
+    def step(self, tr_x, tr_y):
+        tr_x = np.atleast_2d(tr_x)
+        tr_y = np.atleast_2d(tr_y)
+        out_x, out_y, taps_used = [], [], []
+        start = 0
+        while start < tr_x.shape[0]:
+            while self.pending and self.pending[0][0] <= self.word:
+                self.taps = self.pending.pop(0)[1]
+            stop = min(tr_x.shape[0], start + LOOP_WORDS)
+            if self.pending:
+                stop = min(stop, start + self.pending[0][0] - self.word)
+            chunk = slice(start, stop)
+            size = stop - start
+            mx, my = self.mimo.step(tr_x[chunk], tr_y[chunk], self.taps)
+            taps_used.extend([self.taps] * size)
+            cycles = self.word + 4 + np.arange(size)
+            r2 = np.array([int(self.config("ctl_eq_cma_r2", int(c) + R2_AT)) for c in cycles])
+            grads, energies = self.eqa.gradients(tr_x[chunk], tr_y[chunk],
+                                                 cma_error(mx, r2), cma_error(my, r2))
+            for offset in range(size):
+                cycle = int(cycles[offset])
+                mode = int(self.config("ctl_eq_mode", cycle + SELECT_AT))
+
+                def read_avg_mu(cycle=cycle):
+                    return (int(self.config("ctl_eq_avg", cycle + AVERAGE_AT)),
+                            int(self.config("ctl_eq_mu", cycle + AVERAGE_AT)))
+                if self.eqa.block(grads[offset], energies[offset], mode, read_avg_mu):
+                    self.pending.append((self.word + offset + LOOP_WORDS,
+                                         bus_from_internal(self.eqa.h_int)))
+            out_x.append(mx)
+            out_y.append(my)
+            self.word += size
+            start = stop
+        return np.concatenate(out_x), np.concatenate(out_y), np.array(taps_used)

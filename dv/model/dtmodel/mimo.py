@@ -1,0 +1,73 @@
+# ============================================================================
+# mimo.py : 2x2 butterfly equalizer model
+# ============================================================================
+import numpy as np
+
+from .fixed import sat
+from .pack import unpack_cpx
+
+N_TAP     = 15
+N_FILT    = 4
+HISTORY   = 13
+TAP_WIDTH = 12
+OUT_WIDTH = 10
+TAP_FRAC  = 10
+
+
+def unpack_taps(hex_words):
+    """eqa_taps words to (n, 4, 15) complex integer taps."""
+    real, imag = unpack_cpx(hex_words, TAP_WIDTH, N_FILT * N_TAP)
+    return (real + 1j * imag).reshape(-1, N_FILT, N_TAP)
+
+
+def identity_taps():
+    taps = np.zeros((N_FILT, N_TAP), dtype=complex)
+    taps[0, 7] = taps[3, 7] = 1 << TAP_FRAC
+    return taps
+
+
+class Mimo:
+    """Word-level model of dt_mimo. Taps are given per word as the set the
+    word meets in the multiply (eqa_taps one clock after tr_x)."""
+
+    def __init__(self, P):
+        self.P = P
+        self.history = np.zeros((2, HISTORY), dtype=complex)
+
+    def step(self, tr_x, tr_y, taps):
+        tr_x = np.atleast_2d(np.asarray(tr_x))
+        tr_y = np.atleast_2d(np.asarray(tr_y))
+        taps = np.asarray(taps)
+        count = tr_x.shape[0]
+        if taps.ndim == 2:
+            taps = np.broadcast_to(taps, (count,) + taps.shape)
+
+        streams = [np.concatenate([self.history[pol], words.reshape(-1)])
+                   for pol, words in enumerate((tr_x, tr_y))]
+        word = np.arange(count)[:, None, None]
+        symbol = np.arange(self.P)[None, :, None]
+        tap = np.arange(N_TAP)[None, None, :]
+        index = HISTORY + 2 * self.P * word + 2 * symbol + 1 - tap
+
+        windows = [stream[index] for stream in streams]
+        real = [w.real.astype(np.int64) for w in windows]
+        imag = [w.imag.astype(np.int64) for w in windows]
+        taps_real = taps.real.astype(np.int64)
+        taps_imag = taps.imag.astype(np.int64)
+
+        outputs = []
+        for out_pol in range(2):
+            sum_real = np.zeros((count, self.P), dtype=np.int64)
+            sum_imag = np.zeros((count, self.P), dtype=np.int64)
+            for in_pol in range(2):
+                filt = 2 * out_pol + in_pol
+                h_real = taps_real[:, filt][:, None, :]
+                h_imag = taps_imag[:, filt][:, None, :]
+                sum_real += np.sum(h_real * real[in_pol] - h_imag * imag[in_pol], axis=2)
+                sum_imag += np.sum(h_real * imag[in_pol] + h_imag * real[in_pol], axis=2)
+            outputs.append(sat((sum_real + (1 << 9)) >> 10, OUT_WIDTH)
+                           + 1j * sat((sum_imag + (1 << 9)) >> 10, OUT_WIDTH))
+
+        for pol in range(2):
+            self.history[pol] = streams[pol][-HISTORY:]
+        return outputs[0], outputs[1]

@@ -1,0 +1,145 @@
+# ============================================================================
+# tr.py : timing recovery model (phase detector, smoothing, interpolator)
+# ============================================================================
+from fractions import Fraction
+
+import numpy as np
+
+from .edge import tone_products, tree_stages
+from .fixed import sat
+
+CORDIC_STEPS = 16
+HISTORY      = 8
+PHASE_RANGE  = 1024
+LOCK_BLOCKS  = 64
+LOCK_SPAN    = 64
+WEAK_TONE    = 256
+LAT_TR       = 6
+
+
+def atan_table():
+    return [int(np.floor(2 ** 20 * np.arctan(2.0 ** -i) / (2 * np.pi) + 0.5))
+            for i in range(CORDIC_STEPS)]
+
+
+def cordic_angle(x, y):
+    """Vectoring CORDIC of section 4.5.3: theta in 2^-16 turn and final x."""
+    table = atan_table()
+    x = np.asarray(x, dtype=np.int64).copy()
+    y = np.asarray(y, dtype=np.int64).copy()
+    z = np.zeros_like(x)
+    turn = x < 0
+    x = np.where(turn, -x, x)
+    y = np.where(turn, -y, y)
+    z = np.where(turn, 1 << 19, z)
+    for i in range(CORDIC_STEPS):
+        d = np.where(y >= 0, 1, -1)
+        x, y = x + d * (y >> i), y - d * (x >> i)
+        z = z + d * table[i]
+    theta = ((z + 8) >> 4) & 0xFFFF
+    theta = np.where(theta >= 1 << 15, theta - (1 << 16), theta)
+    return theta, x
+
+
+def _signed(value, width):
+    value = np.asarray(value, dtype=np.int64) & ((1 << width) - 1)
+    return np.where(value >= 1 << (width - 1), value - (1 << width), value)
+
+
+def lagrange_weights():
+    """512 x 4 weights w_q(mu) for q = -1 .. 2."""
+    table = np.zeros((512, 4), dtype=np.int64)
+    for mu in range(512):
+        v = Fraction(mu, 512)
+        exact = [-v * (v - 1) * (v - 2) / 6, (v + 1) * (v - 1) * (v - 2) / 2,
+                 -(v + 1) * v * (v - 2) / 2, (v + 1) * v * (v - 1) / 6]
+        for q, value in enumerate(exact):
+            scaled = 4096 * value + Fraction(1, 2)
+            table[mu, q] = scaled.numerator // scaled.denominator
+    return table
+
+
+def measured_phase(edges):
+    """m per edge block, signed 18 bits in 2^-18 symbol, and CORDIC x."""
+    s_real, s_imag = tone_products(edges)
+    theta, magnitude = cordic_angle(s_real.sum(axis=1), s_imag.sum(axis=1))
+    return _signed(-4 * theta, 18), magnitude
+
+
+class Tr:
+    """Word-level model of dt_tr with the timing loop open (this release)."""
+
+    def __init__(self, P):
+        self.P = P
+        self.nedge = (3 * P) // 4
+        self.update_delay = 23 + tree_stages(self.nedge)
+        self.weights = lagrange_weights()
+        self.history = np.zeros((2, HISTORY), dtype=complex)
+        self.smoothed = None
+        self.target = 0
+        self.updates = []
+
+    def phase_updates(self, edges, edge_cycles):
+        """(cycle from which u applies, u) per edge block."""
+        m, _ = measured_phase(edges)
+        updates = []
+        for cycle, value in zip(edge_cycles, m):
+            value = int(value)
+            if self.smoothed is None:
+                self.smoothed = value
+            else:
+                error = int(_signed(value - self.smoothed, 18))
+                self.smoothed = int(sat(self.smoothed + ((error + 8) >> 4), 24))
+            u = int(sat((self.smoothed + 128) >> 8, 16))
+            updates.append((int(cycle) + self.update_delay, u))
+        return updates
+
+    def interpolate(self, words_x, words_y, rho):
+        """Words (n, 2P) with their applied phase rho (n,)."""
+        rho = np.asarray(rho, dtype=np.int64)
+        count = words_x.shape[0]
+        a = rho >> 9
+        mu = rho - 512 * a
+        weights = self.weights[mu]
+        out = []
+        for pol, words in enumerate((words_x, words_y)):
+            stream = np.concatenate([self.history[pol], words.reshape(-1)])
+            base = HISTORY + 2 * self.P * np.arange(count)[:, None] + np.arange(2 * self.P)[None, :]
+            acc_real = np.zeros((count, 2 * self.P), dtype=np.int64)
+            acc_imag = np.zeros((count, 2 * self.P), dtype=np.int64)
+            for q in range(-1, 3):
+                samples = stream[base - 4 + a[:, None] + q]
+                weight = weights[:, q + 1][:, None]
+                acc_real += weight * samples.real.astype(np.int64)
+                acc_imag += weight * samples.imag.astype(np.int64)
+            out.append(sat((acc_real + (1 << 11)) >> 12, 10) + 1j * sat((acc_imag + (1 << 11)) >> 12, 10))
+            self.history[pol] = stream[-HISTORY:]
+        return out[0], out[1]
+
+    def run(self, cdc_x, cdc_y, word_cycles, edges, edge_cycles, shifts=()):
+        """Open-loop replay. shifts: (cycle, direction) of eqa_shift_req.
+        Returns tr_x, tr_y, tr_phase and the words that carry tr_shift_ack."""
+        self.updates.extend(self.phase_updates(edges, edge_cycles))
+        updates = self.updates
+        update_cycles = np.array([c for c, _ in updates], dtype=np.int64)
+        update_values = np.array([u for _, u in updates], dtype=np.int64)
+        word_cycles = np.asarray(word_cycles, dtype=np.int64)
+        position = np.searchsorted(update_cycles, word_cycles, side="right") - 1
+        u = np.where(position >= 0, update_values[np.maximum(position, 0)], 0)
+
+        shifts = sorted((int(c), int(d)) for c, d in shifts)
+        target = np.zeros(word_cycles.size, dtype=np.int64)
+        ack = np.zeros(word_cycles.size, dtype=bool)
+        shift_index = 0
+        for index, cycle in enumerate(word_cycles):
+            moved = False
+            while shift_index < len(shifts) and shifts[shift_index][0] < cycle:
+                step = 512 if shifts[shift_index][1] else -512
+                self.target = int(sat(self.target + step, 16))
+                shift_index += 1
+                moved = True
+            ack[index] = moved
+            target[index] = self.target
+        rho = np.clip(u - target, -PHASE_RANGE, PHASE_RANGE)
+        out_x, out_y = self.interpolate(np.atleast_2d(cdc_x), np.atleast_2d(cdc_y), rho)
+        return out_x, out_y, rho, ack

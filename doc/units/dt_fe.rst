@@ -69,7 +69,8 @@ in units of 2^-10 input LSB (21 bits signed). Output sample ``n`` of lane
 positive skew takes the lane from a later input position, which compensates
 a lane that arrives late. At zero skew ``u_l(n) = 1024 x_l(n - 8)``, which is
 the sample-grid delay ``DT_FE_DLY_SMP`` of 8 samples. The window reaches back
-15 samples, so the unit keeps one previous word (two at ``P = 4``).
+15 samples, so the unit keeps the last 15 valid samples before the current
+word.
 
 The table ``h[f][j]`` holds 64 phases of 8 signed 12-bit taps with 10
 fractional bits. It is a Kaiser-windowed sinc computed by the generator
@@ -146,9 +147,16 @@ low holds its state.
 
 ``D_l <- sat24(D_l + floor(S_l * 2^12 / 2^(L + k0)))``
 
-``g_l <- clamp(g_l + floor((T * 2^L - A_l) * 2^12 / 2^(L + k1)), 0, 65535)``
+``g_l <- clamp(g_l + floor((T * 2^L - A_l) * 2^8 / 2^(L + k1)), 0, 65535)``
 
-``rho_p <- sat16(rho_p + floor(R_p / 2^(L + k2)))``
+``rho_p <- sat16(rho_p + floor(R_p * 2^4 / 2^(L + k2)))``
+
+Per word, the DC loop moves ``D`` by ``2^-k0`` of the measured mean, the gain
+loop moves the gain by ``2^-(k1+4)`` per output LSB of mean error, and the
+Gram-Schmidt loop adds ``2^(4-k2)`` times the mean product (in output LSB
+squared) to ``rho`` in units of 2^-14. The loops see their
+own correction six or nine words late, so the loop gain per word should stay
+below about 0.15.
 
 One clock after ``g`` and ``rho`` change, the applied values follow as
 ``G_l = g_l`` and ``C_p = sat16(floor((g_q * rho_p + 2^13) / 2^14))`` with

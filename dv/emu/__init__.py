@@ -1,0 +1,5 @@
+# ============================================================================
+# __init__.py : coherent channel emulator package
+# ============================================================================
+from .field import ChannelConfig, FieldInfo, generate, read_field
+from .transmitter import FrameLayout, SYMBOL_RATE

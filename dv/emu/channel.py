@@ -1,0 +1,82 @@
+# ============================================================================
+# channel.py : fiber, polarization and receiver-oscillator impairments
+# ============================================================================
+import numpy as np
+
+from .transmitter import SYMBOL_RATE
+
+LIGHT_SPEED = 299792458.0
+WAVELENGTH  = 1550e-9
+
+
+def cd_response(freq, cd_ps_nm):
+    """Field transfer of the accumulated dispersion, f relative to the transmit carrier."""
+    dispersion = cd_ps_nm * 1e-3
+    return np.exp(-1j * np.pi * WAVELENGTH ** 2 * dispersion * freq ** 2 / LIGHT_SPEED)
+
+
+def rotation(angle):
+    cos, sin = np.cos(angle), np.sin(angle)
+    return np.array([[cos, -sin], [sin, cos]])
+
+
+def apply_static_polarization(spectrum, freq, dgd_ps, pmd_angle, pdl_db, pdl_angle):
+    """First-order PMD then PDL, both in the frequency domain.
+
+    The two principal states are delayed by -DGD/2 and +DGD/2, so the mean
+    delay is zero and the arrival at the transmit carrier does not move.
+    """
+    out = spectrum
+    if dgd_ps:
+        half = 0.5 * dgd_ps * 1e-12
+        delay = np.stack([np.exp(2j * np.pi * freq * half),
+                          np.exp(-2j * np.pi * freq * half)])
+        frame = rotation(pmd_angle)
+        principal = frame.T @ out
+        out = frame @ (principal * delay)
+    if pdl_db:
+        gain = np.array([10.0 ** (pdl_db / 40.0), 10.0 ** (-pdl_db / 40.0)])
+        frame = rotation(pdl_angle)
+        out = frame @ ((frame.T @ out) * gain[:, None])
+    return out
+
+
+def apply_sop_rotation(field, sample_rate, sop_rad_s, start_angle=0.0):
+    """Jones rotation at half the Stokes-space rate given in rad/s."""
+    if not sop_rad_s and not start_angle:
+        return field
+    time = np.arange(field.shape[1]) / sample_rate
+    angle = start_angle + 0.5 * sop_rad_s * time
+    cos, sin = np.cos(angle), np.sin(angle)
+    return np.stack([cos * field[0] - sin * field[1],
+                     sin * field[0] + cos * field[1]])
+
+
+def oscillator_phase(n_samples, sample_rate, freq_offset_hz, linewidth_hz, rng):
+    """Frequency offset plus a Wiener phase of the combined linewidth."""
+    time = np.arange(n_samples) / sample_rate
+    phase = 2.0 * np.pi * freq_offset_hz * time
+    if linewidth_hz:
+        sigma = np.sqrt(2.0 * np.pi * linewidth_hz / sample_rate)
+        steps = rng.normal(0.0, sigma, n_samples)
+        steps[0] = 0.0
+        phase = phase + np.cumsum(steps)
+    return phase
+
+
+def band_noise(n_samples, sample_rate, esn0_db, rng):
+    """Complex AWGN of both polarizations, flat over |f| < symbol rate.
+
+    The density N0 follows from Es/N0 with Es the energy of a unit-power
+    symbol, so the per-sample variance is 2/(Es/N0) inside the band that two
+    samples per symbol can hold.
+    """
+    oversample = sample_rate / SYMBOL_RATE
+    esn0 = 10.0 ** (esn0_db / 10.0)
+    white_var = oversample / esn0
+    white = (rng.normal(size=(2, n_samples)) + 1j * rng.normal(size=(2, n_samples)))
+    white *= np.sqrt(white_var / 2.0)
+    freq = np.fft.fftfreq(n_samples, d=1.0 / sample_rate)
+    spectrum = np.fft.fft(white, axis=1)
+    spectrum[:, np.abs(freq) >= SYMBOL_RATE] = 0.0
+    return np.fft.ifft(spectrum, axis=1), 2.0 / esn0

@@ -1,0 +1,47 @@
+# ============================================================================
+# conftest.py : shared pytest setup for the dv tests
+# ============================================================================
+import os
+import sys
+
+import pytest
+
+DV_DIR = os.path.normpath(os.path.join(os.path.dirname(__file__), ".."))
+for folder in (DV_DIR, os.path.join(DV_DIR, "model"), os.path.join(DV_DIR, "tb")):
+    if folder not in sys.path:
+        sys.path.insert(0, folder)
+
+import tbrun  # noqa: E402
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "sweep: release sweep, outside per-landing CI")
+
+
+@pytest.fixture(scope="session")
+def tb_build():
+    """Build (or reuse) the testbench binary for one parameter set.
+
+    A build that fails is a test failure, never a skip.
+    """
+    cache = {}
+
+    def get(P, frame_len=8192, train_len=64, pilot_gap=32):
+        key = (P, frame_len, train_len, pilot_gap)
+        if key not in cache:
+            try:
+                cache[key] = tbrun.build(P, frame_len, train_len, pilot_gap)
+            except (tbrun.BuildError, OSError) as error:
+                pytest.fail("testbench build failed: %s" % error, pytrace=False)
+        return cache[key]
+
+    return get
+
+
+@pytest.fixture
+def run_dir(request):
+    """Work folder of one test under build/tb/runs."""
+    name = request.node.name.replace("[", "_").replace("]", "").replace("/", "_")
+    path = os.path.join(tbrun.BUILD_DIR, "runs", name)
+    os.makedirs(path, exist_ok=True)
+    return path

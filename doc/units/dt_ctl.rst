@@ -1,0 +1,221 @@
+4.12 dt_ctl
+-----------
+
+4.12.1 Design
+~~~~~~~~~~~~~
+
+dt_ctl holds the APB4 register file, the acquisition sequencer, the
+datapath soft-reset handshake, the time base, the monitors and the snapshot
+memory. It runs on the hard reset only. Its ``dp_rst_n`` input tells it when
+the rest of the receiver is in the datapath reset, so that status reads
+return reset values then. The register map and the APB behavior seen at the
+ports are those of the Interface Specification, sections 2.5 and 4. This
+section adds what the interface leaves to the design.
+
+The unit is built from four parts: ``dt_ctl_regs`` (APB decode, registers,
+interrupt and monitors), ``dt_ctl_seq`` (sequencer), ``dt_ctl_snap``
+(snapshot capture and its memory) and the top ``dt_ctl``, which holds the
+time base and the soft-reset handshake.
+
+4.12.2 Time base
+~~~~~~~~~~~~~~~~
+
+``ctl_symtime`` is a 42-bit counter. The hard reset clears it, and it adds
+``P`` at every clock after the reset is released, wrapping at 2^42. The
+datapath reset does not touch it.
+
+4.12.3 Acquisition sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer moves through the states of the register include file in a
+fixed order. Each state has a timer that is zero in its first clock and
+counts every clock. In FLUSH it counts only clocks with ``fe_los`` low and
+restarts from zero while ``fe_los`` is high. ``Tn`` is the value of
+TIMEOUTn. A condition is tested at every clock in the state, and the
+transition takes effect at the next clock. The states are listed in the
+following table.
+
+========== ============================================= ================================= ==================
+state      outputs asserted                              leaves when                       next state
+========== ============================================= ================================= ==================
+IDLE       none                                          RUN set, no datapath reset        FLUSH
+FLUSH      ``ctl_eq_init`` in the first clock            timer reaches T0                  CD_SCAN or CD_LOAD
+CD_SCAN    ``ctl_cde_start`` in the first clock          ``cde_done`` without ``cde_fail`` CD_LOAD
+CD_LOAD    ``ctl_cd_load`` in the first clock            ``cdc_swap_ack``                  TIMING
+TIMING     ``ctl_tr_loop_en``                            ``tr_lock``                       CMA
+CMA        as TIMING, eq mode CMA                        timer reaches T4                  FRAME_SRCH
+FRAME_SRCH as CMA, ``ctl_fsync_en``                      ``fsync_found``                   CARRIER
+CARRIER    as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en`` coarse estimate and ``cpr_lock``  FRAME_LOCK
+FRAME_LOCK as CARRIER, ``ctl_quad_en``, eq mode DD       ``fsync_lock``                    LOCKED
+LOCKED     as FRAME_LOCK, ``ctl_llr_en``                 loss of lock                      FLUSH
+FAIL       none                                          after one clock                   FLUSH
+========== ============================================= ================================= ==================
+
+FLUSH goes to CD_LOAD when CTRL.CD_FIXED is set and to CD_SCAN otherwise.
+``ctl_cd_value`` is a register. It loads CD_SET on the transition from
+FLUSH to CD_LOAD, and ``cde_cd_value`` at the ``cde_done`` that ends
+CD_SCAN. ``ctl_cd_applied`` loads ``ctl_cd_value`` at the ``cdc_swap_ack``
+that ends CD_LOAD. ``cde_done`` in the first clock of CD_SCAN and
+``cdc_swap_ack`` in the first clock of CD_LOAD are ignored, because they
+can only belong to an earlier attempt.
+
+``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
+0 elsewhere. ``ctl_eq_mode`` is 0 (hold) up to TIMING, 1 (CMA) in CMA, 2
+(RDE) with CTRL.MOD16 set or 1 (CMA) with it clear in FRAME_SRCH and
+CARRIER, and 3 (DD) in FRAME_LOCK and LOCKED. In CARRIER,
+``ctl_foe_pll_en`` is asserted from the clock after the first
+``foe_coarse_done`` in the state, and it stays asserted up to LOCKED. The
+exit from CARRIER needs that coarse estimate and ``cpr_lock`` in the same
+clock or the coarse estimate earlier in the state. ``ctl_quad_en`` is
+asserted only after ``cpr_lock``, because dt_fsync picks the quadrant at
+the first training it sees with the enable high.
+
+A timed state that has not met its exit condition when its timer reaches
+its timeout goes to FAIL. The timeouts are listed in the following table.
+
+============ ========= =======================================
+state        timeout   result at the timeout
+============ ========= =======================================
+FLUSH        T0        settle complete, no failure
+CD_SCAN      T1        FAIL
+CD_LOAD      T2        FAIL
+TIMING       T3        FAIL
+CMA          T4        dwell complete, no failure
+FRAME_SRCH   T5        FAIL
+CARRIER      T6        FAIL
+FRAME_LOCK   T7        FAIL
+============ ========= =======================================
+
+``cde_done`` with ``cde_fail`` set also goes to FAIL. In FAIL the sequencer
+sets IRQ_STATUS.ACQ_FAIL and STATUS.ACQ_FAIL and adds one to RETRY_COUNT
+(saturating at 0xFFFF). STATUS.ACQ_FAIL clears when LOCKED is reached or
+RUN rises, and RETRY_COUNT clears when RUN rises.
+
+The status flags that the sequencer keeps are CD_DONE, set at the
+``cdc_swap_ack`` that ends CD_LOAD, and EQ_LOCK, set when CMA ends. Both
+clear in IDLE and FLUSH. STATUS.CAR_LOCK is ``cpr_lock``, and the other
+STATUS bits are the unit outputs of the same name.
+
+In LOCKED a loss of lock is ``fe_los`` high or ``tr_lock``, ``cpr_lock`` or
+``fsync_lock`` low. It drops ``ctl_llr_en`` in the same clock, sets
+IRQ_STATUS.LOCK_LOST and returns to FLUSH. Entering LOCKED sets
+IRQ_STATUS.FRAME_LOCK. In the states from CD_SCAN to FRAME_LOCK, ``fe_los``
+high returns to FLUSH with no failure, no retry and no interrupt.
+
+Three events override the table from any state. They are listed in order
+of priority.
+
+1. CTRL.RUN low, CTRL.DP_RESET set or ``dp_rst_n`` low moves to IDLE.
+2. A mode change (a write that changes CTRL.MOD16 or CTRL.CD_FIXED while
+   RUN stays set) moves to FLUSH without LOCK_LOST.
+3. The state's own transition.
+
+``ctl_llr_en`` is high only in LOCKED and only in a clock without a loss of
+lock, a mode-change write or either override, so it falls in the same clock
+as the cause.
+
+**Bound.** Every state from CD_SCAN to FRAME_LOCK lasts at most ``Tn + 1``
+clocks, and the order only moves forward. An attempt therefore leaves the
+states from CD_SCAN to FRAME_LOCK (for LOCKED, FAIL, FLUSH or IDLE) within
+``(T1 + 1) + (T2 + 1) + ... + (T7 + 1)`` clocks, provided the TIMEOUT
+registers do not change during the attempt. The timer compares with
+"greater than or equal", so a state also ends in time after a timeout is
+lowered. The proof ``formal/dt_ctl_seq_bound.sby`` checks this bound with
+4-bit timeouts, and the bound checker checks it in simulation.
+
+4.12.4 Datapath soft reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When software sets CTRL.DP_RESET, the sequencer goes to IDLE in the next
+clock, which drops ``ctl_llr_en``. The handshake then waits at least four
+clocks, so that dt_dmap has seen the gate low, and then until
+``dmap_sf_open`` is low, for at most 16 clocks in all. It then asserts
+``ctl_dp_reset``, which stays high until software clears CTRL.DP_RESET. A
+clear during the wait cancels the reset. The 16-clock limit keeps the reset
+from hanging when dt_dmap is stuck with a superframe open.
+
+While ``dp_rst_n`` is low, STATUS.DP_RESET reads 1, and every value that
+dt_ctl keeps for a datapath unit (CDE_RESULT, CD_APPLIED and
+``ctl_cd_applied``, TS_LO, TS_HI, DROP_COUNT, CPR_SLIPS) is held at zero.
+RETRY_COUNT and the configuration registers keep their values.
+
+4.12.5 Registers and monitors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following choices complete the register map.
+
+- TIMEOUT0 to TIMEOUT7 implement bits [23:0].
+- CDE_RESULT loads ``cde_cd_value``, ``cde_fail`` and VALID = 1 at every
+  ``cde_done``.
+- TS_LO and TS_HI load ``fsync_ts`` at every ``fsync_ts_valid``.
+- DROP_COUNT is counted in dt_ctl from ``dmap_drop_evt``. A write clears it
+  and pulses ``ctl_drop_clear`` for one clock. A drop event in the clock of
+  the write leaves the count at 1.
+- CPR_SLIPS adds the increase of ``cpr_slip_count`` at every clock,
+  saturating at 0xFFFF. A decrease (the unit was reset) adds nothing. A
+  write clears it, and an increase in the clock of the write is counted
+  after the clear.
+- EQ_CFG.INIT is a write-one pulse. A write with bit 8 set pulses
+  ``ctl_eq_init`` for one clock, and the bit reads 0.
+- RC and W1C side effects need no byte strobe. A W1C bit is cleared only
+  if its byte strobe is set.
+- The other outputs follow their fields directly, as listed in the
+  following table.
+
+================== ============================================
+output             source
+================== ============================================
+ctl_mod16          CTRL.MOD16
+ctl_fe_skew        FE_SKEW01 and FE_SKEW23, lane l at [9l +: 9]
+ctl_fe_loop_en     FE_CFG[30:28]
+ctl_fe_loop_shift  FE_CFG[27:16]
+ctl_fe_gain_target FE_CFG[9:0]
+ctl_fe_los_thresh  FE_LOS[15:0]
+ctl_cde_blocks     CDE_CFG[3:0]
+ctl_cde_flat_ratio CDE_CFG[15:8]
+ctl_synth_base     SYNTH_BASE[23:0]
+ctl_tr_kp          TR_CFG[3:0]
+ctl_tr_ki          TR_CFG[7:4]
+ctl_tr_synth_lat   TR_CFG[13:8]
+ctl_eq_mu          EQ_CFG[3:0]
+ctl_eq_avg         EQ_CFG[6:4]
+ctl_eq_cma_r2      EQ_CMA_R2[15:0]
+ctl_foe_kp         FOE_CFG[3:0]
+ctl_foe_ki         FOE_CFG[7:4]
+================== ============================================
+
+4.12.6 APB timing
+~~~~~~~~~~~~~~~~~
+
+A transfer completes in the clock with ``psel``, ``penable`` and ``pready``
+high, and a write takes effect at the end of that clock. ``pready`` is low
+while the hard reset is applied and high in the first clock after it. A
+read of the snapshot window holds ``pready`` low in its first access clock,
+in which the memory is read, and completes in the second. A read error in
+the snapshot window also takes the wait state. A write to the snapshot
+window completes at once with ``pslverr``.
+
+4.12.7 Snapshot
+~~~~~~~~~~~~~~~
+
+A write to SNAP_CTRL with bit 0 set and its byte strobe set starts a capture
+with the TAP, LANE and DECIM values of the same write, clears DONE and sets
+BUSY from the next clock. Any write to SNAP_CTRL during a capture is
+ignored. The element taken is ``LANE mod 2P`` for the fe, cdc and tr
+streams and ``LANE mod P`` for the mimo and cpr streams. A START with a TAP value
+above 4 is ignored.
+
+Valid words presented on the tap stream in clocks with BUSY high are
+numbered from 0. Word ``m`` is stored when ``m mod 2^DECIM = 0``, and the
+``n``-th stored word goes to entry ``n``. Two clocks after a word is
+presented it is written to the memory. After entry 1,023 is written, BUSY
+clears and DONE and IRQ_STATUS.SNAP_DONE are set in the same clock. Words
+still in the pipeline then are dropped.
+
+4.12.8 Reset
+~~~~~~~~~~~~
+
+The hard reset sets every register to its interface reset value, the
+sequencer to IDLE, the soft-reset handshake to idle and the time base to
+zero. It also clears BUSY, DONE and the snapshot entry counter. The snapshot
+memory itself is not reset.

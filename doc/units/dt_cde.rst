@@ -26,7 +26,9 @@ and the refine phase 6 rounds. A flat coarse metric ends the scan with a
 failure and no refine.
 
 The datapath is pipelined and takes one block per clock. No CD bank is
-filled for a candidate.
+filled for a candidate. At ``P`` = 4 and 8 each edge holds only 3 and 6
+bins, and the metric is too flat to locate the dispersion reliably. These
+sizes serve for bit-exact and protocol checks.
 
 4.4.2 Ports
 ~~~~~~~~~~~
@@ -64,11 +66,12 @@ exactly and added:
 ``Z(p,j) = U(p,j) * conj(L(p,j))``, that is
 ``Re Z = uI*lI + uQ*lQ`` and ``Im Z = uQ*lI - uI*lQ`` (33 bits signed)
 
-``S(j) = sat20((Z(0,j) + Z(1,j) + 2^12) >>> 13)``, real and imaginary part
+``S(j) = sat20((Z(0,j) + Z(1,j) + 2^5) >>> 6)``, real and imaginary part
 separately.
 
-``sat20`` clamps to [-2^19, 2^19 - 1]. dt_tr uses the same ``S(j)`` on the
-compensated bins.
+``sat20`` clamps to [-2^19, 2^19 - 1]. With the bin scale of dt_cdc a typical
+``S`` is near 2^13, which leaves a factor of 8 in amplitude before it
+saturates. dt_tr uses the same ``S(j)`` on the compensated bins.
 
 4.4.4 Ramp phasors
 ~~~~~~~~~~~~~~~~~~
@@ -107,7 +110,7 @@ are exact up to the stated rounding.
 
 ``A(n) = sum over j = 0 .. N-1 of T(n,j)`` (exact)
 
-``A'(n) = sat24((A(n) + 2^13) >>> 14)``, each part
+``A'(n) = (A(n) + 2^13) >>> 14``, each part, which always fits 24 bits signed
 
 ``Q(n) = (Re A'^2 + Im A'^2 + 2^15) >> 16`` (32 bits unsigned, never above 2^31)
 

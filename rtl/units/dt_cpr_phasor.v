@@ -11,16 +11,16 @@ module dt_cpr_phasor (
   // {sin, cos} of phasor_index/128 turn, index in two's complement
   always @(*) begin
     case (phasor_index)
-      5'd0: phasor_value = 20'h001FF;
-      5'd1: phasor_value = 20'h065FE;
-      5'd2: phasor_value = 20'h0C9FD;
-      5'd3: phasor_value = 20'h12DF9;
-      5'd4: phasor_value = 20'h191F5;
-      5'd5: phasor_value = 20'h1F1F0;
-      5'd6: phasor_value = 20'h251E9;
-      5'd7: phasor_value = 20'h2B1E1;
-      5'd8: phasor_value = 20'h311D8;
-      5'd9: phasor_value = 20'h369CE;
+      5'd0:  phasor_value = 20'h001FF;
+      5'd1:  phasor_value = 20'h065FE;
+      5'd2:  phasor_value = 20'h0C9FD;
+      5'd3:  phasor_value = 20'h12DF9;
+      5'd4:  phasor_value = 20'h191F5;
+      5'd5:  phasor_value = 20'h1F1F0;
+      5'd6:  phasor_value = 20'h251E9;
+      5'd7:  phasor_value = 20'h2B1E1;
+      5'd8:  phasor_value = 20'h311D8;
+      5'd9:  phasor_value = 20'h369CE;
       5'd10: phasor_value = 20'h3C5C3;
       5'd11: phasor_value = 20'h41DB6;
       5'd12: phasor_value = 20'h471A9;

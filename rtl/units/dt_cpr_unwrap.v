@@ -27,7 +27,6 @@ module dt_cpr_unwrap (
   output reg [P*2-1:0] unwrap_quad;
   output reg unwrap_rough;
 
-  integer i;
 
   // ==========================================================================
   // Quadrant steps
@@ -42,11 +41,12 @@ module dt_cpr_unwrap (
   reg [P*2-1:0] step;
   reg [P-1:0] rough_lane;
 
-  always @(*) begin
+  always @(*) begin : quadrant_steps
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       phase_now = ext_phase(unwrap_phase[i*CPR_TP_W+:CPR_TP_W]);
-      phase_before = (i == 0) ? ext_phase(carry_phase)
-                              : ext_phase(unwrap_phase[(i-1)*CPR_TP_W+:CPR_TP_W]);
+      phase_before = (i == 0) ? ext_phase(carry_phase) :
+          ext_phase(unwrap_phase[(i-1)*CPR_TP_W+:CPR_TP_W]);
       diff = phase_now - phase_before;
       if (diff < -6'sd16) begin
         step[i*2+:2] = 2'd1;
@@ -58,8 +58,8 @@ module dt_cpr_unwrap (
         step[i*2+:2] = 2'd0;
         wrapped = diff;
       end
-      rough_lane[i] = (wrapped >= $signed(CPR_ROUGH[CPR_TP_W:0]))
-                   || (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0]));
+      rough_lane[i] = (wrapped >= $signed(CPR_ROUGH[CPR_TP_W:0])) ||
+          (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0]));
     end
     step[1:0] = step[1:0] + carry_quad;
   end
@@ -106,7 +106,7 @@ module dt_cpr_unwrap (
     unwrap_rough <= |rough_lane;
   end
 
-  function signed [CPR_TP_W:0] ext_phase;
+  function automatic signed [CPR_TP_W:0] ext_phase;
     input [CPR_TP_W-1:0] value;
     begin
       ext_phase = {value[CPR_TP_W-1], value};

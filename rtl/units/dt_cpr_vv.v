@@ -37,7 +37,6 @@ module dt_cpr_vv (
   output reg [P*CPR_TP_W-1:0] vv_phase;
   output reg [PHASOR_BUS_W-1:0] vv_phasor;
 
-  integer i;
 
   // ==========================================================================
   // Fourth power
@@ -57,7 +56,8 @@ module dt_cpr_vv (
   reg signed [CPR_SQ_W:0] a2;
   reg signed [CPR_SQ_W:0] b2;
 
-  always @(*) begin
+  always @(*) begin : fourth_power
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       sym_i = {vv_sym[i*DT_CSYM_W+DT_SYM_W-1], vv_sym[i*DT_CSYM_W+:DT_SYM_W]};
       sym_q = {vv_sym[i*DT_CSYM_W+DT_CSYM_W-1], vv_sym[i*DT_CSYM_W+DT_SYM_W+:DT_SYM_W]};
@@ -80,7 +80,8 @@ module dt_cpr_vv (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : fourth_power_regs
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       sq_re[i] <= sq_re_next[i];
       sq_im[i] <= sq_im_next[i];
@@ -99,12 +100,13 @@ module dt_cpr_vv (
   reg [P*CPR_P4_W-1:0] new_re;
   reg [P*CPR_P4_W-1:0] new_im;
 
-  always @(*) begin
+  always @(*) begin : new_word
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
-      new_re[i*CPR_P4_W+:CPR_P4_W] = valid_pipe[1] ? sat_p4(p4_re[i][P4P_W-1:CPR_P4_SHIFT])
-                                                 : {CPR_P4_W{1'b0}};
-      new_im[i*CPR_P4_W+:CPR_P4_W] = valid_pipe[1] ? sat_p4(p4_im[i][P4P_W-1:CPR_P4_SHIFT])
-                                                 : {CPR_P4_W{1'b0}};
+      new_re[i*CPR_P4_W+:CPR_P4_W] = valid_pipe[1] ?
+          sat_p4(p4_re[i][P4P_W-1:CPR_P4_SHIFT]) : {CPR_P4_W{1'b0}};
+      new_im[i*CPR_P4_W+:CPR_P4_W] = valid_pipe[1] ?
+          sat_p4(p4_im[i][P4P_W-1:CPR_P4_SHIFT]) : {CPR_P4_W{1'b0}};
     end
   end
 
@@ -132,12 +134,27 @@ module dt_cpr_vv (
   reg signed [CPR_SUM_W-1:0] sum_re[0:P-1];
   reg signed [CPR_SUM_W-1:0] sum_im[0:P-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : window_sums
+    integer i;
     for (i = 0; i < N4; i = i + 1) begin
-      s4_re[i] <= ext4(elem(line_re, BASE + i)) + ext4(elem(line_re, BASE + i + 1))
-                + ext4(elem(line_re, BASE + i + 2)) + ext4(elem(line_re, BASE + i + 3));
-      s4_im[i] <= ext4(elem(line_im, BASE + i)) + ext4(elem(line_im, BASE + i + 1))
-                + ext4(elem(line_im, BASE + i + 2)) + ext4(elem(line_im, BASE + i + 3));
+      s4_re[i] <= ext4(
+          elem(line_re, BASE + i)
+      ) + ext4(
+          elem(line_re, BASE + i + 1)
+      ) + ext4(
+          elem(line_re, BASE + i + 2)
+      ) + ext4(
+          elem(line_re, BASE + i + 3)
+      );
+      s4_im[i] <= ext4(
+          elem(line_im, BASE + i)
+      ) + ext4(
+          elem(line_im, BASE + i + 1)
+      ) + ext4(
+          elem(line_im, BASE + i + 2)
+      ) + ext4(
+          elem(line_im, BASE + i + 3)
+      );
     end
     for (i = 0; i < P; i = i + 1) begin
       tail1_re[i] <= elem(line_re, BASE + 2 * CPR_HALF + i);
@@ -154,10 +171,8 @@ module dt_cpr_vv (
     end
 
     for (i = 0; i < P; i = i + 1) begin
-      sum_re[i] <= ext_sum(s16_re[i]) + ext_sum(s16_re[i+16])
-                 + ext_sum(ext16(ext4(tail2_re[i])));
-      sum_im[i] <= ext_sum(s16_im[i]) + ext_sum(s16_im[i+16])
-                 + ext_sum(ext16(ext4(tail2_im[i])));
+      sum_re[i] <= ext_sum(s16_re[i]) + ext_sum(s16_re[i+16]) + ext_sum(ext16(ext4(tail2_re[i])));
+      sum_im[i] <= ext_sum(s16_im[i]) + ext_sum(s16_im[i+16]) + ext_sum(ext16(ext4(tail2_im[i])));
     end
   end
 
@@ -185,7 +200,8 @@ module dt_cpr_vv (
   wire [PHASOR_BUS_W-1:0] phasor_next;
 
   // Octant fold
-  always @(*) begin
+  always @(*) begin : octant_fold
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       mag_i[i] = sum_re[i][CPR_SUM_W-1] ? -sum_re[i][MAG_W-1:0] : sum_re[i][MAG_W-1:0];
       mag_q[i] = sum_im[i][CPR_SUM_W-1] ? -sum_im[i][MAG_W-1:0] : sum_im[i][MAG_W-1:0];
@@ -193,7 +209,8 @@ module dt_cpr_vv (
   end
 
   // Tangent compares
-  always @(*) begin
+  always @(*) begin : tangent_compare
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       scaled_v = {fold_v[i], {CPR_TAN_W{1'b0}}};
       scaled_u = {{CPR_TAN_W{1'b0}}, fold_u[i]};
@@ -205,7 +222,8 @@ module dt_cpr_vv (
   end
 
   // Fourth power of a diagonal point lies at half a turn
-  always @(*) begin
+  always @(*) begin : quantized_angle
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       octant_steps = cmp_swap[i] ? 5'd8 - {2'b00, cmp_count[i]} : {2'b00, cmp_count[i]};
       case ({
@@ -230,7 +248,8 @@ module dt_cpr_vv (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : angle_regs
+    integer i;
     for (i = 0; i < P; i = i + 1) begin
       fold_swap[i] <= mag_q[i] > mag_i[i];
       fold_u[i] <= (mag_q[i] > mag_i[i]) ? mag_q[i] : mag_i[i];
@@ -250,7 +269,7 @@ module dt_cpr_vv (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function signed [SQP_W-1:0] mul_sq;
+  function automatic signed [SQP_W-1:0] mul_sq;
     input signed [DT_SYM_W:0] left;
     input signed [DT_SYM_W:0] right;
     begin
@@ -258,7 +277,7 @@ module dt_cpr_vv (
     end
   endfunction
 
-  function signed [P4P_W-1:0] mul_p4;
+  function automatic signed [P4P_W-1:0] mul_p4;
     input signed [CPR_SQ_W:0] left;
     input signed [CPR_SQ_W:0] right;
     begin
@@ -266,7 +285,7 @@ module dt_cpr_vv (
     end
   endfunction
 
-  function [CPR_SQ_W-1:0] sat_sq;
+  function automatic [CPR_SQ_W-1:0] sat_sq;
     input [SQT_W-1:0] value;
     reg [SQT_W-CPR_SQ_W:0] top;
     begin
@@ -276,14 +295,14 @@ module dt_cpr_vv (
     end
   endfunction
 
-  function signed [CPR_SQ_W:0] ext_sq;
+  function automatic signed [CPR_SQ_W:0] ext_sq;
     input [CPR_SQ_W-1:0] value;
     begin
       ext_sq = {value[CPR_SQ_W-1], value};
     end
   endfunction
 
-  function [CPR_P4_W-1:0] sat_p4;
+  function automatic [CPR_P4_W-1:0] sat_p4;
     input [P4T_W-1:0] value;
     reg [P4T_W-CPR_P4_W:0] top;
     begin
@@ -293,7 +312,7 @@ module dt_cpr_vv (
     end
   endfunction
 
-  function signed [CPR_P4_W-1:0] elem;
+  function automatic signed [CPR_P4_W-1:0] elem;
     input [NEXT*CPR_P4_W-1:0] line;
     input integer index;
     begin
@@ -301,21 +320,21 @@ module dt_cpr_vv (
     end
   endfunction
 
-  function signed [S4_W-1:0] ext4;
+  function automatic signed [S4_W-1:0] ext4;
     input signed [CPR_P4_W-1:0] value;
     begin
       ext4 = {{(S4_W - CPR_P4_W) {value[CPR_P4_W-1]}}, value};
     end
   endfunction
 
-  function signed [S16_W-1:0] ext16;
+  function automatic signed [S16_W-1:0] ext16;
     input signed [S4_W-1:0] value;
     begin
       ext16 = {{(S16_W - S4_W) {value[S4_W-1]}}, value};
     end
   endfunction
 
-  function signed [CPR_SUM_W-1:0] ext_sum;
+  function automatic signed [CPR_SUM_W-1:0] ext_sum;
     input signed [S16_W-1:0] value;
     begin
       ext_sum = {{(CPR_SUM_W - S16_W) {value[S16_W-1]}}, value};

@@ -1,0 +1,29 @@
+// ============================================================================
+// dt_dmap.vh : demapper constants
+// ============================================================================
+// Included after dt_params.vh and dt_cpr.vh.
+
+// ---- Alignment -----------------------------------------------------------------
+localparam integer DMAP_GRID_WORDS = (DT_GRID_DLY_SMP + 2 * P - 1) / (2 * P);
+localparam integer DMAP_LATE_LANE2 = DT_GRID_DLY_SMP + 2 * P - 2 * P * DMAP_GRID_WORDS;
+localparam integer DMAP_FIRST_WORD = TRAIN_LEN / P;
+localparam integer DMAP_LAT_ADC_MARKER = DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO
+                                       + DT_LAT_FSYNC + DT_LAT_FOE + DT_LAT_CPR
+                                       + DMAP_FIRST_WORD + 3 + DT_LAT_DMAP + DMAP_GRID_WORDS;
+
+// ---- LLR scale -------------------------------------------------------------------
+localparam integer DMAP_K_W       = 16;
+localparam integer DMAP_K_INIT    = 4096;
+localparam integer DMAP_LLR_SHIFT = 14;
+localparam integer DMAP_LLR_MAX   = 15;
+
+// ---- Noise estimate --------------------------------------------------------------
+localparam integer DMAP_NPU_LOG   = $clog2(DT_NPILOT + 1) - 1;
+localparam integer DMAP_NPU       = 1 << DMAP_NPU_LOG;
+localparam integer DMAP_S1_W      = DT_SYM_W + 2 + DMAP_NPU_LOG;
+localparam integer DMAP_S2_W      = 2 * DT_SYM_W + DMAP_NPU_LOG;
+localparam integer DMAP_AMP_W     = 10;
+localparam integer DMAP_VAR_W     = 16;
+localparam integer DMAP_VAR_MIN   = 128;
+localparam integer DMAP_RECIP_W   = 18;
+localparam integer DMAP_RECIP_LOG = 24;

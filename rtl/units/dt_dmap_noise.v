@@ -1,0 +1,462 @@
+// ============================================================================
+// dt_dmap_noise.v : pilot noise variance, LLR scale and pilot errors
+// ============================================================================
+module dt_dmap_noise (
+    clk,
+    rst_n,
+    noise_valid,
+    noise_index,
+    noise_x,
+    noise_y,
+    noise_scale_x,
+    noise_scale_y,
+    dmap_noise_var_x,
+    dmap_noise_var_y,
+    dmap_pilot_err_x,
+    dmap_pilot_err_y
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_cpr.vh"
+  `include "dt_dmap.vh"
+
+  localparam integer NS = CPR_NSLOT;
+  localparam integer TERM1_W = DT_SYM_W + 2 + $clog2(NS + 1);
+  localparam integer TERM2_W = 2 * DT_SYM_W + $clog2(NS + 1);
+  localparam integer ERR_W = $clog2(2 * NS + 1);
+  localparam integer CNT_W = DMAP_NPU_LOG + 1;
+  localparam integer PROD_W = DMAP_AMP_W + DMAP_RECIP_W;
+  localparam integer N_W = DMAP_S2_W + 1;
+  localparam integer REM_W = DMAP_VAR_W + 1;
+  localparam integer STEP_W = $clog2(DMAP_RECIP_W + 1);
+  localparam [DT_WIDX_W-1:0] LAST_WORD = DT_NWORD[DT_WIDX_W-1:0] - 1'b1;
+  localparam [DT_WIDX_W-1:0] FIRST_WORD = DMAP_FIRST_WORD[DT_WIDX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire noise_valid;
+  input wire [DT_WIDX_W-1:0] noise_index;
+  input wire [DT_SYM_BUS_W-1:0] noise_x;
+  input wire [DT_SYM_BUS_W-1:0] noise_y;
+  output reg [DMAP_K_W-1:0] noise_scale_x;
+  output reg [DMAP_K_W-1:0] noise_scale_y;
+  output reg [DT_CNT16_W-1:0] dmap_noise_var_x;
+  output reg [DT_CNT16_W-1:0] dmap_noise_var_y;
+  output reg [DT_CNT16_W-1:0] dmap_pilot_err_x;
+  output reg [DT_CNT16_W-1:0] dmap_pilot_err_y;
+
+  // ==========================================================================
+  // Pilot terms of one aligned word
+  // ==========================================================================
+  // Pilots sit at slots 0, PILOT_GAP, ... of every aligned word past the
+  // training when P >= PILOT_GAP, and at slot 0 of every PILOT_GAP/P-th word
+  // otherwise.
+  reg has_pilot;
+  reg [CPR_SYM_IDX_W:0] first_symbol;
+  reg [CPR_SYM_IDX_W:0] slot_symbol;
+  // Only the pilot index bits of the offset are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CPR_SYM_IDX_W:0] pilot_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CPR_PIDX_W-1:0] pilot_index;
+  reg [3:0] bits;
+  reg signed [TERM1_W-1:0] term1_x_next;
+  reg signed [TERM1_W-1:0] term1_y_next;
+  reg [TERM2_W-1:0] term2_x_next;
+  reg [TERM2_W-1:0] term2_y_next;
+  reg [ERR_W-1:0] errors_x_next;
+  reg [ERR_W-1:0] errors_y_next;
+
+  always @(*) begin : pilot_terms
+    integer k;
+    first_symbol = {{(CPR_SYM_IDX_W + 1 - DT_WIDX_W) {1'b0}}, noise_index} << DT_LANE_W;
+    has_pilot = (noise_index >= FIRST_WORD)
+             && ((first_symbol & (PILOT_GAP[CPR_SYM_IDX_W:0] - 1'b1)) == 0);
+    term1_x_next = {TERM1_W{1'b0}};
+    term1_y_next = {TERM1_W{1'b0}};
+    term2_x_next = {TERM2_W{1'b0}};
+    term2_y_next = {TERM2_W{1'b0}};
+    errors_x_next = {ERR_W{1'b0}};
+    errors_y_next = {ERR_W{1'b0}};
+    for (k = 0; k < NS; k = k + 1) begin
+      slot_symbol = first_symbol + slot_start(k[CPR_SYM_IDX_W:0]);
+      pilot_offset = slot_symbol - TRAIN_LEN[CPR_SYM_IDX_W:0];
+      pilot_index = pilot_offset[CPR_GAP_W+:CPR_PIDX_W];
+      bits = {CPR_PILOT_Y[pilot_index*2+:2], CPR_PILOT_X[pilot_index*2+:2]};
+      term1_x_next = term1_x_next + ext1(pilot_dot(slot(noise_x, k * PILOT_GAP), bits[1:0]));
+      term1_y_next = term1_y_next + ext1(pilot_dot(slot(noise_y, k * PILOT_GAP), bits[3:2]));
+      term2_x_next = term2_x_next + ext2(power(slot(noise_x, k * PILOT_GAP)));
+      term2_y_next = term2_y_next + ext2(power(slot(noise_y, k * PILOT_GAP)));
+      errors_x_next = errors_x_next + bit_errors(slot(noise_x, k * PILOT_GAP), bits[1:0]);
+      errors_y_next = errors_y_next + bit_errors(slot(noise_y, k * PILOT_GAP), bits[3:2]);
+    end
+    if (!has_pilot) begin
+      errors_x_next = {ERR_W{1'b0}};
+      errors_y_next = {ERR_W{1'b0}};
+    end
+  end
+
+  reg term_valid;
+  reg term_pilot;
+  reg term_first;
+  reg term_last;
+  reg signed [TERM1_W-1:0] term1_x;
+  reg signed [TERM1_W-1:0] term1_y;
+  reg [TERM2_W-1:0] term2_x;
+  reg [TERM2_W-1:0] term2_y;
+  reg [ERR_W-1:0] errors_x;
+  reg [ERR_W-1:0] errors_y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= noise_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    term_pilot <= has_pilot;
+    term_first <= noise_index == {DT_WIDX_W{1'b0}};
+    term_last  <= noise_index == LAST_WORD;
+    term1_x    <= term1_x_next;
+    term1_y    <= term1_y_next;
+    term2_x    <= term2_x_next;
+    term2_y    <= term2_y_next;
+    errors_x   <= errors_x_next;
+    errors_y   <= errors_y_next;
+  end
+
+  // ==========================================================================
+  // Superframe sums
+  // ==========================================================================
+  reg started;
+  reg [CNT_W-1:0] pilot_count;
+  reg signed [DMAP_S1_W-1:0] sum1_x;
+  reg signed [DMAP_S1_W-1:0] sum1_y;
+  reg [DMAP_S2_W-1:0] sum2_x;
+  reg [DMAP_S2_W-1:0] sum2_y;
+  reg [DT_CNT16_W:0] bit_err_x;
+  reg [DT_CNT16_W:0] bit_err_y;
+  reg [DT_CNT16_W:0] err_total_x;
+  reg [DT_CNT16_W:0] err_total_y;
+  reg [CNT_W-1:0] count_next;
+  reg take;
+  reg start_estimate;
+
+  always @(*) begin
+    err_total_x = bit_err_x + {{(DT_CNT16_W + 1 - ERR_W) {1'b0}}, errors_x};
+    err_total_y = bit_err_y + {{(DT_CNT16_W + 1 - ERR_W) {1'b0}}, errors_y};
+    count_next = pilot_count + NS[CNT_W-1:0];
+    take = term_valid && term_pilot && started && (pilot_count < DMAP_NPU[CNT_W-1:0]);
+    start_estimate = take && (count_next == DMAP_NPU[CNT_W-1:0]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started          <= 1'b0;
+      pilot_count      <= {CNT_W{1'b0}};
+      sum1_x           <= {DMAP_S1_W{1'b0}};
+      sum1_y           <= {DMAP_S1_W{1'b0}};
+      sum2_x           <= {DMAP_S2_W{1'b0}};
+      sum2_y           <= {DMAP_S2_W{1'b0}};
+      bit_err_x        <= {(DT_CNT16_W + 1) {1'b0}};
+      bit_err_y        <= {(DT_CNT16_W + 1) {1'b0}};
+      dmap_pilot_err_x <= {DT_CNT16_W{1'b0}};
+      dmap_pilot_err_y <= {DT_CNT16_W{1'b0}};
+    end else if (term_valid) begin
+      if (term_first) begin
+        started     <= 1'b1;
+        pilot_count <= {CNT_W{1'b0}};
+        sum1_x      <= {DMAP_S1_W{1'b0}};
+        sum1_y      <= {DMAP_S1_W{1'b0}};
+        sum2_x      <= {DMAP_S2_W{1'b0}};
+        sum2_y      <= {DMAP_S2_W{1'b0}};
+        bit_err_x   <= {(DT_CNT16_W + 1) {1'b0}};
+        bit_err_y   <= {(DT_CNT16_W + 1) {1'b0}};
+      end else begin
+        if (take) begin
+          pilot_count <= count_next;
+          sum1_x      <= sum1_x + {{(DMAP_S1_W - TERM1_W) {term1_x[TERM1_W-1]}}, term1_x};
+          sum1_y      <= sum1_y + {{(DMAP_S1_W - TERM1_W) {term1_y[TERM1_W-1]}}, term1_y};
+          sum2_x      <= sum2_x + {{(DMAP_S2_W - TERM2_W) {1'b0}}, term2_x};
+          sum2_y      <= sum2_y + {{(DMAP_S2_W - TERM2_W) {1'b0}}, term2_y};
+        end
+        if (term_pilot) begin
+          bit_err_x <= err_total_x[DT_CNT16_W] ? {1'b0, {DT_CNT16_W{1'b1}}} : err_total_x;
+          bit_err_y <= err_total_y[DT_CNT16_W] ? {1'b0, {DT_CNT16_W{1'b1}}} : err_total_y;
+        end
+      end
+      if (term_last && started) begin
+        dmap_pilot_err_x <= err_total_x[DT_CNT16_W] ? {DT_CNT16_W{1'b1}}
+                                                      : err_total_x[DT_CNT16_W-1:0];
+        dmap_pilot_err_y <= err_total_y[DT_CNT16_W] ? {DT_CNT16_W{1'b1}}
+                                                      : err_total_y[DT_CNT16_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Estimate and reciprocal
+  // ==========================================================================
+  // The sums are complete when start_estimate is seen, so the engine reads
+  // them from the registers one clock later.
+  localparam [1:0] ENG_IDLE = 2'd0;
+  localparam [1:0] ENG_LOAD = 2'd1;
+  localparam [1:0] ENG_DIV = 2'd2;
+  localparam [1:0] ENG_SCALE = 2'd3;
+
+  reg [1:0] engine;
+  reg [STEP_W-1:0] step;
+  reg [DMAP_AMP_W-1:0] amp_x;
+  reg [DMAP_AMP_W-1:0] amp_y;
+  reg [DMAP_VAR_W-1:0] divisor_x;
+  reg [DMAP_VAR_W-1:0] divisor_y;
+  reg [DMAP_VAR_W-1:0] var_x;
+  reg [DMAP_VAR_W-1:0] var_y;
+  reg [REM_W-2:0] rem_x;
+  reg [REM_W-2:0] rem_y;
+  reg [DMAP_RECIP_W-1:0] quot_x;
+  reg [DMAP_RECIP_W-1:0] quot_y;
+  reg pending;
+  reg [DMAP_K_W-1:0] pending_scale_x;
+  reg [DMAP_K_W-1:0] pending_scale_y;
+  reg [DMAP_VAR_W-1:0] pending_var_x;
+  reg [DMAP_VAR_W-1:0] pending_var_y;
+
+  reg [DMAP_AMP_W-1:0] amp_x_next;
+  reg [DMAP_AMP_W-1:0] amp_y_next;
+  reg signed [N_W-1:0] noise_x_est;
+  reg signed [N_W-1:0] noise_y_est;
+  reg [REM_W-1:0] shift_x;
+  reg [REM_W-1:0] shift_y;
+
+  always @(*) begin
+    amp_x_next  = amplitude(sum1_x);
+    amp_y_next  = amplitude(sum1_y);
+    noise_x_est = variance(sum2_x, amp_x_next);
+    noise_y_est = variance(sum2_y, amp_y_next);
+    shift_x     = {rem_x, 1'b0};
+    shift_y     = {rem_y, 1'b0};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine          <= ENG_IDLE;
+      step            <= {STEP_W{1'b0}};
+      pending         <= 1'b0;
+      pending_scale_x <= DMAP_K_INIT[DMAP_K_W-1:0];
+      pending_scale_y <= DMAP_K_INIT[DMAP_K_W-1:0];
+      pending_var_x   <= {DMAP_VAR_W{1'b0}};
+      pending_var_y   <= {DMAP_VAR_W{1'b0}};
+    end else begin
+      case (engine)
+        ENG_IDLE: begin
+          if (start_estimate) engine <= ENG_LOAD;
+        end
+        ENG_LOAD: begin
+          engine <= ENG_DIV;
+          step   <= {STEP_W{1'b0}};
+        end
+        ENG_DIV: begin
+          step <= step + 1'b1;
+          if (step == DMAP_RECIP_W[STEP_W-1:0] - 1'b1) engine <= ENG_SCALE;
+        end
+        default: begin
+          engine          <= ENG_IDLE;
+          pending         <= 1'b1;
+          pending_scale_x <= scale(amp_x, quot_x);
+          pending_scale_y <= scale(amp_y, quot_y);
+          pending_var_x   <= var_x;
+          pending_var_y   <= var_y;
+        end
+      endcase
+      if (term_valid && term_first) pending <= 1'b0;
+    end
+  end
+
+  // Restoring division of 2^24 by the clamped variance, one bit per clock.
+  // The quotient is below 2^18 because the divisor is at least 128.
+  always @(posedge clk) begin
+    if (engine == ENG_LOAD) begin
+      amp_x     <= amp_x_next;
+      amp_y     <= amp_y_next;
+      var_x     <= clamp_var(noise_x_est, {DMAP_VAR_W{1'b0}});
+      var_y     <= clamp_var(noise_y_est, {DMAP_VAR_W{1'b0}});
+      divisor_x <= clamp_var(noise_x_est, DMAP_VAR_MIN[DMAP_VAR_W-1:0]);
+      divisor_y <= clamp_var(noise_y_est, DMAP_VAR_MIN[DMAP_VAR_W-1:0]);
+      rem_x     <= 1 << (DMAP_RECIP_LOG - DMAP_RECIP_W);
+      rem_y     <= 1 << (DMAP_RECIP_LOG - DMAP_RECIP_W);
+      quot_x    <= {DMAP_RECIP_W{1'b0}};
+      quot_y    <= {DMAP_RECIP_W{1'b0}};
+    end else if (engine == ENG_DIV) begin
+      if (shift_x >= {1'b0, divisor_x}) begin
+        rem_x  <= rem_diff(shift_x[REM_W-2:0], divisor_x);
+        quot_x <= {quot_x[DMAP_RECIP_W-2:0], 1'b1};
+      end else begin
+        rem_x  <= shift_x[REM_W-2:0];
+        quot_x <= {quot_x[DMAP_RECIP_W-2:0], 1'b0};
+      end
+      if (shift_y >= {1'b0, divisor_y}) begin
+        rem_y  <= rem_diff(shift_y[REM_W-2:0], divisor_y);
+        quot_y <= {quot_y[DMAP_RECIP_W-2:0], 1'b1};
+      end else begin
+        rem_y  <= shift_y[REM_W-2:0];
+        quot_y <= {quot_y[DMAP_RECIP_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  // ---- Scale in use ------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
+      noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
+      dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
+      dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
+    end else if (term_valid && term_first && pending) begin
+      noise_scale_x    <= pending_scale_x;
+      noise_scale_y    <= pending_scale_y;
+      dmap_noise_var_x <= pending_var_x;
+      dmap_noise_var_y <= pending_var_y;
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic [CPR_SYM_IDX_W:0] slot_start;
+    input [CPR_SYM_IDX_W:0] index;
+    begin
+      slot_start = index << CPR_GAP_W;
+    end
+  endfunction
+
+  function automatic [DT_CSYM_W-1:0] slot;
+    input [DT_SYM_BUS_W-1:0] word;
+    input integer index;
+    begin
+      slot = word[index*DT_CSYM_W+:DT_CSYM_W];
+    end
+  endfunction
+
+  function automatic signed [DT_SYM_W+1:0] pilot_dot;
+    input [DT_CSYM_W-1:0] sym;
+    input [1:0] pilot;
+    reg signed [DT_SYM_W+1:0] part_i;
+    reg signed [DT_SYM_W+1:0] part_q;
+    begin
+      part_i = {{2{sym[DT_SYM_W-1]}}, sym[DT_SYM_W-1:0]};
+      part_q = {{2{sym[DT_CSYM_W-1]}}, sym[DT_CSYM_W-1:DT_SYM_W]};
+      pilot_dot = (pilot[0] ? -part_i : part_i) + (pilot[1] ? -part_q : part_q);
+    end
+  endfunction
+
+  function automatic [2*DT_SYM_W-1:0] power;
+    input [DT_CSYM_W-1:0] sym;
+    reg signed [DT_SYM_W-1:0] part_i;
+    reg signed [DT_SYM_W-1:0] part_q;
+    reg [2*DT_SYM_W-1:0] square_i;
+    reg [2*DT_SYM_W-1:0] square_q;
+    begin
+      part_i = sym[DT_SYM_W-1:0];
+      part_q = sym[DT_CSYM_W-1:DT_SYM_W];
+      square_i = part_i * part_i;
+      square_q = part_q * part_q;
+      power = square_i + square_q;
+    end
+  endfunction
+
+  function automatic [ERR_W-1:0] bit_errors;
+    input [DT_CSYM_W-1:0] sym;
+    input [1:0] pilot;
+    begin
+      bit_errors = {{(ERR_W - 1) {1'b0}}, sym[DT_SYM_W-1] ^ pilot[0]}
+                 + {{(ERR_W - 1) {1'b0}}, sym[DT_CSYM_W-1] ^ pilot[1]};
+    end
+  endfunction
+
+  function automatic signed [TERM1_W-1:0] ext1;
+    input signed [DT_SYM_W+1:0] value;
+    begin
+      ext1 = {{(TERM1_W - DT_SYM_W - 2) {value[DT_SYM_W+1]}}, value};
+    end
+  endfunction
+
+  function automatic [TERM2_W-1:0] ext2;
+    input [2*DT_SYM_W-1:0] value;
+    begin
+      ext2 = {{(TERM2_W - 2 * DT_SYM_W) {1'b0}}, value};
+    end
+  endfunction
+
+  // clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
+  function automatic [DMAP_AMP_W-1:0] amplitude;
+    input signed [DMAP_S1_W-1:0] sum1;
+    reg signed [DMAP_S1_W:0] biased;
+    reg signed [DMAP_S1_W:0] shifted;
+    begin
+      biased  = {sum1[DMAP_S1_W-1], sum1} + (1 <<< DMAP_NPU_LOG);
+      shifted = biased >>> (DMAP_NPU_LOG + 1);
+      if (shifted[DMAP_S1_W]) amplitude = {DMAP_AMP_W{1'b0}};
+      else if (shifted > $signed({{(DMAP_S1_W + 1 - DMAP_AMP_W) {1'b0}}, {DMAP_AMP_W{1'b1}}}))
+        amplitude = {DMAP_AMP_W{1'b1}};
+      else amplitude = shifted[DMAP_AMP_W-1:0];
+    end
+  endfunction
+
+  // (S2 >> n) - 2 a^2
+  function automatic signed [N_W-1:0] variance;
+    input [DMAP_S2_W-1:0] sum2;
+    input [DMAP_AMP_W-1:0] amp;
+    reg [2*DMAP_AMP_W-1:0] square;
+    reg [2*DMAP_AMP_W:0] twice_square;
+    reg [DMAP_S2_W-1:0] mean_power;
+    begin
+      square = amp * amp;
+      twice_square = {square, 1'b0};
+      mean_power = sum2 >> DMAP_NPU_LOG;
+      variance = $signed({1'b0, mean_power}) -
+          $signed({{(N_W - 2 * DMAP_AMP_W - 1) {1'b0}}, twice_square});
+    end
+  endfunction
+
+  function automatic [DMAP_VAR_W-1:0] clamp_var;
+    input signed [N_W-1:0] value;
+    input [DMAP_VAR_W-1:0] floor_value;
+    begin
+      if (value < $signed({{(N_W - DMAP_VAR_W) {1'b0}}, floor_value})) clamp_var = floor_value;
+      else if (value > $signed({{(N_W - DMAP_VAR_W) {1'b0}}, {DMAP_VAR_W{1'b1}}}))
+        clamp_var = {DMAP_VAR_W{1'b1}};
+      else clamp_var = value[DMAP_VAR_W-1:0];
+    end
+  endfunction
+
+  // The remainder stays below the divisor
+  function automatic [REM_W-2:0] rem_diff;
+    input [REM_W-2:0] shifted;
+    input [DMAP_VAR_W-1:0] divisor;
+    begin
+      rem_diff = shifted - divisor;
+    end
+  endfunction
+
+  // min((a * Rn) >> 8, 65535)
+  function automatic [DMAP_K_W-1:0] scale;
+    input [DMAP_AMP_W-1:0] amp;
+    input [DMAP_RECIP_W-1:0] recip;
+    // The fraction below bit 8 is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [PROD_W-1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      product = amp * recip;
+      if (|product[PROD_W-1:DMAP_K_W+8]) scale = {DMAP_K_W{1'b1}};
+      else scale = product[DMAP_K_W+7:8];
+    end
+  endfunction
+
+endmodule

@@ -60,7 +60,7 @@ For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
 .. code-block:: none
 
    p = yI^2 + yQ^2                          u20
-   d = R2 - p                               s20, R2 = ctl_eq_cma_r2 (u16)
+   d = R2 - p                               s21, R2 = ctl_eq_cma_r2 (u16)
    f = y * d  (both parts)                  s30
    e = sat10((f + 2^13) >>> 14)             s10 per part
 
@@ -209,9 +209,12 @@ after each change of ``eqa_taps``. Reset clears the pipeline, so
 
 Reset and a ``ctl_eq_init`` pulse load the center spike, ``h_xx[7] =
 h_yy[7] = 1.0`` with every other tap 0, into ``h_int`` and ``eqa_taps`` at the
-same edge, so the spike is on ``eqa_taps`` in the clock after the pulse. They
-also discard the partial average and every block in stages S1 to S8, with the
-update in S8. Blocks that reach S1 later are used normally. The error and
-sample RAMs are not cleared, and their read pointers follow the writes.
-Reset alone clears the two history registers, the valid chains and
-``eqa_err_power``.
+same edge, so the spike is on ``eqa_taps`` in the clock after the pulse. A
+pulse at clock ``c`` also discards the partial average and every block whose
+S1 clock is ``c`` or earlier and whose S8 clock is ``c`` or later, so none of
+these blocks changes the taps or ``eqa_err_power``. A block whose S8 clock was
+before ``c`` still sets ``eqa_err_power`` in its S9 clock, although its taps
+are overwritten by the spike. Blocks that reach S1 after ``c`` are used
+normally. The error and sample RAMs are not cleared, and their read pointers
+follow the writes. Reset alone clears the two history registers, the valid
+chains and ``eqa_err_power``.

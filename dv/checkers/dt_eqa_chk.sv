@@ -1,0 +1,212 @@
+// ============================================================================
+// dt_eqa_chk.sv : bound assertions for dt_eqa
+// ============================================================================
+module dt_eqa_chk #(
+    parameter int P          = 8,
+    parameter int LAT_MIMO   = 4,
+    parameter int LAT_TR_MIMO = 1,
+    parameter int LOOP       = 23,
+    parameter int LOOP_MAX   = 24,
+    parameter int NPART      = 120,
+    parameter int NTAP       = 15,
+    parameter int ACC_W      = 30,
+    parameter int HINT_W     = 22,
+    parameter int BUS_SHIFT  = 10,
+    parameter int TAP_W      = 12,
+    parameter int CENT_W     = 16,
+    parameter int CENT_MAX   = 3584,
+    parameter int SMP_DLY    = 17,
+    parameter int SEL_TO_BUS = 7
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    tr_valid,
+    input logic                    mimo_valid,
+    input logic                    cma_valid,
+    input logic                    s1_adapt,
+    input logic                    s3_valid,
+    input logic                    smp_rd_valid,
+    input logic                    upd_apply,
+    input logic                    upd_bus,
+    input logic [3:0]              mu_n,
+    input logic [NPART*ACC_W-1:0]  acc_all,
+    input logic [NPART*HINT_W-1:0] h_all,
+    input logic [NPART*TAP_W-1:0]  eqa_taps,
+    input logic [CENT_W-1:0]       eqa_centroid,
+    input logic                    ctl_eq_init,
+    input logic                    eqa_shift_req,
+    input logic                    eqa_shift_dir,
+    input logic                    tr_shift_ack
+);
+
+  localparam longint HINT_MAX = (64'sd1 <<< (HINT_W - 1)) - 1;
+  localparam longint HINT_MIN = -(64'sd1 <<< (HINT_W - 1));
+  localparam longint TAP_MAX = (64'sd1 <<< (TAP_W - 1)) - 1;
+  localparam longint TAP_MIN = -(64'sd1 <<< (TAP_W - 1));
+
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < 1000) since_reset <= since_reset + 1;
+  end
+
+  initial begin
+    a_loop_budget : assert (LOOP <= LOOP_MAX);
+  end
+
+  // ==========================================================================
+  // Stream alignment
+  // ==========================================================================
+  a_mimo_pairing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= LAT_MIMO |-> mimo_valid == $past(tr_valid, LAT_MIMO));
+
+  a_cma_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 4 |-> cma_valid == $past(mimo_valid, 4));
+
+  a_error_meets_samples :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> smp_rd_valid);
+
+  a_sample_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= SMP_DLY |-> smp_rd_valid == $past(tr_valid, SMP_DLY));
+
+  // ==========================================================================
+  // Loop latency
+  // ==========================================================================
+  // An update reaches eqa_taps one clock after upd_bus, so the block behind
+  // it was on tr_x LOOP - 1 clocks before upd_bus.
+  a_loop_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_bus |-> $past(tr_valid, LOOP - 1) && $past(s1_adapt, SEL_TO_BUS));
+
+  // ==========================================================================
+  // Saturating tap update and bus rounding
+  // ==========================================================================
+  function automatic logic [NPART*HINT_W-1:0] expect_h(input logic [NPART*ACC_W-1:0] acc,
+                                                       input logic [NPART*HINT_W-1:0] h,
+                                                       input logic [3:0] mu);
+    logic [NPART*HINT_W-1:0] out;
+    longint value;
+    for (int k = 0; k < NPART; k++) begin
+      value = (longint'($signed(acc[k*ACC_W+:ACC_W])) >>> mu) +
+          longint'($signed(h[k*HINT_W+:HINT_W]));
+      if (value > HINT_MAX) value = HINT_MAX;
+      if (value < HINT_MIN) value = HINT_MIN;
+      out[k*HINT_W+:HINT_W] = value[HINT_W-1:0];
+    end
+    return out;
+  endfunction
+
+  function automatic logic [NPART*TAP_W-1:0] expect_bus(input logic [NPART*HINT_W-1:0] h);
+    logic [NPART*TAP_W-1:0] out;
+    longint value;
+    for (int k = 0; k < NPART; k++) begin
+      value = (longint'($signed(h[k*HINT_W+:HINT_W])) + (64'sd1 <<< (BUS_SHIFT - 1))) >>> BUS_SHIFT;
+      if (value > TAP_MAX) value = TAP_MAX;
+      if (value < TAP_MIN) value = TAP_MIN;
+      out[k*TAP_W+:TAP_W] = value[TAP_W-1:0];
+    end
+    return out;
+  endfunction
+
+  logic [NPART*HINT_W-1:0] h_expected;
+  logic [ NPART*TAP_W-1:0] bus_expected;
+
+  assign h_expected   = expect_h(acc_all, h_all, mu_n);
+  assign bus_expected = expect_bus(h_all);
+
+  a_update_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_apply && !ctl_eq_init |=> h_all == $past(h_expected));
+
+  a_bus_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && !ctl_eq_init |=> eqa_taps == $past(bus_expected));
+
+  a_centroid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'($signed(eqa_centroid)) <= CENT_MAX && int'($signed(eqa_centroid)) >= -CENT_MAX);
+
+  // ==========================================================================
+  // Recentering handshake and meeting point
+  // ==========================================================================
+  // A later sampling phase (direction 1) moves every tap one position up,
+  // h'[m] = h[m-1], and an earlier one moves them down.
+  function automatic logic [NPART*TAP_W-1:0] shift_taps(input logic [NPART*TAP_W-1:0] taps,
+                                                        input logic dir);
+    logic [NPART*TAP_W-1:0] out;
+    int src;
+    for (int k = 0; k < NPART; k++) begin
+      int tap;
+      tap = (k / 2) % NTAP;
+      src = dir ? k - 2 : k + 2;
+      if ((dir && tap == 0) || (!dir && tap == NTAP - 1)) out[k*TAP_W+:TAP_W] = '0;
+      else out[k*TAP_W+:TAP_W] = taps[src*TAP_W+:TAP_W];
+    end
+    return out;
+  endfunction
+
+  logic pending;
+  logic pending_dir;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending     <= 1'b0;
+      pending_dir <= 1'b0;
+    end else if (eqa_shift_req) begin
+      pending     <= 1'b1;
+      pending_dir <= eqa_shift_dir;
+    end else if (tr_shift_ack) begin
+      pending <= 1'b0;
+    end
+  end
+
+  a_ack_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_shift_ack |-> pending);
+
+  a_shift_meets_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_shift_ack |-> ##LAT_TR_MIMO eqa_taps == shift_taps(
+      $past(eqa_taps, LAT_TR_MIMO), $past(pending_dir, LAT_TR_MIMO)));
+
+endmodule
+
+bind dt_eqa dt_eqa_chk #(
+    .P          (P),
+    .LAT_MIMO   (DT_LAT_MIMO),
+    .LAT_TR_MIMO(DT_LAT_TR_MIMO),
+    .LOOP       (DT_EQA_LOOP),
+    .LOOP_MAX   (DT_EQ_LOOP_MAX),
+    .NPART      (DT_EQA_NPART),
+    .NTAP       (DT_NTAP),
+    .ACC_W      (DT_EQA_ACC_W),
+    .HINT_W     (DT_EQA_HINT_W),
+    .BUS_SHIFT  (DT_EQA_BUS_SHIFT),
+    .TAP_W      (DT_TAP_W),
+    .CENT_W     (DT_CENT_W),
+    .SMP_DLY    (DT_EQA_SRAM_DLY + 1),
+    .SEL_TO_BUS (7)
+) u_eqa_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tr_valid     (tr_valid),
+    .mimo_valid   (mimo_valid),
+    .cma_valid    (cma_valid),
+    .s1_adapt     (s1_adapt),
+    .s3_valid     (s3_valid),
+    .smp_rd_valid (smp_rd_valid),
+    .upd_apply    (upd_apply),
+    .upd_bus      (upd_bus),
+    .mu_n         (u_upd.mu_n),
+    .acc_all      (u_upd.acc_all),
+    .h_all        (u_upd.h_all),
+    .eqa_taps     (eqa_taps),
+    .eqa_centroid (eqa_centroid),
+    .ctl_eq_init  (ctl_eq_init),
+    .eqa_shift_req(eqa_shift_req),
+    .eqa_shift_dir(eqa_shift_dir),
+    .tr_shift_ack (tr_shift_ack)
+);

@@ -1,0 +1,387 @@
+# ============================================================================
+# test_eq_unit.py : dt_mimo and dt_eqa unit tests
+# ============================================================================
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from dtmodel import eqa as eqa_model  # noqa: E402
+
+P = 8
+NTAP = 15
+NFILT = 4
+HIST = 13
+SMP_W = 10
+TAP_W = 12
+CENT_LAT = 17
+LOOP = 23
+LOOP_MAX = 24
+BUILD = ROOT / "build" / "eq" / "unit"
+
+RTL = [
+    "rtl/common/dt_ram_1r1w.v",
+    "rtl/units/dt_mimo.v",
+    "rtl/units/dt_eqa.v",
+    "rtl/units/dt_eqa_cma.v",
+    "rtl/units/dt_eqa_grad.v",
+    "rtl/units/dt_eqa_upd.v",
+    "rtl/units/dt_eqa_cent.v",
+    "dv/checkers/dt_mimo_chk.sv",
+    "dv/checkers/dt_eqa_chk.sv",
+    "dv/unit/eq/tb_eq.sv",
+]
+
+
+# ============================================================================
+# Packing
+# ============================================================================
+def pack(values, width):
+    """Complex integers to a {Q, I} bus as hex, element 0 in the low bits."""
+    mask = (1 << width) - 1
+    word = 0
+    for k, value in enumerate(values):
+        real = int(value.real) & mask
+        imag = int(value.imag) & mask
+        word |= (real | (imag << width)) << (2 * width * k)
+    digits = (2 * width * len(values) + 3) // 4
+    return format(word, "0%dx" % digits)
+
+
+def unpack(text, width, count):
+    word = int(text, 16)
+    mask = (1 << width) - 1
+    out = np.empty(count, dtype=complex)
+    for k in range(count):
+        real = (word >> (2 * width * k)) & mask
+        imag = (word >> (2 * width * k + width)) & mask
+        real -= (real >> (width - 1)) << width
+        imag -= (imag >> (width - 1)) << width
+        out[k] = real + 1j * imag
+    return out
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - ((value >> (width - 1)) << width)
+
+
+# ============================================================================
+# Independent reference of the filter definition
+# ============================================================================
+def filter_reference(words_x, words_y, taps_per_word):
+    """y_X[n] = sum_m h_xx[m] x[2n+1-m] + h_xy[m] y[2n+1-m], and likewise
+    for Y, with history over valid words only, rounded and saturated."""
+    outputs = []
+    hist_x = [0j] * HIST
+    hist_y = [0j] * HIST
+    for word_x, word_y, taps in zip(words_x, words_y, taps_per_word):
+        stream_x = hist_x + list(word_x)
+        stream_y = hist_y + list(word_y)
+        out = np.empty((2, P), dtype=complex)
+        for pol in range(2):
+            for n in range(P):
+                acc_re = 0
+                acc_im = 0
+                for m in range(NTAP):
+                    k = HIST + 2 * n + 1 - m
+                    for src, stream in ((0, stream_x), (1, stream_y)):
+                        h = taps[2 * pol + src][m]
+                        s = stream[k]
+                        acc_re += int(h.real) * int(s.real) - int(h.imag) * int(s.imag)
+                        acc_im += int(h.real) * int(s.imag) + int(h.imag) * int(s.real)
+                re = min(511, max(-512, (acc_re + 512) >> 10))
+                im = min(511, max(-512, (acc_im + 512) >> 10))
+                out[pol, n] = re + 1j * im
+        outputs.append(out)
+        hist_x = stream_x[-HIST:]
+        hist_y = stream_y[-HIST:]
+    return outputs
+
+
+# ============================================================================
+# Harness
+# ============================================================================
+@pytest.fixture(scope="module")
+def harness():
+    if shutil.which("verilator") is None:
+        pytest.fail("verilator is not on PATH")
+    mdir = BUILD / ("p%d" % P)
+    mdir.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
+           "-Irtl/include", "-Irtl/common", "--top-module", "tb_eq",
+           "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % P] + RTL
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        pytest.fail("harness build failed:\n" + result.stdout[-4000:] + result.stderr[-4000:])
+    return mdir / "tb_eq"
+
+
+def run(harness, name, rows, taps=None):
+    """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y)."""
+    work = BUILD / name
+    work.mkdir(parents=True, exist_ok=True)
+    stim = work / "stim.txt"
+    out = work / "out.txt"
+    with open(stim, "w") as handle:
+        for valid, init, mode, mu, avg, r2, word_x, word_y in rows:
+            handle.write("%d %d %d %d %d %d %s %s\n" % (
+                valid, init, mode, mu, avg, r2, pack(word_x, SMP_W), pack(word_y, SMP_W)))
+    args = [str(harness), "+stim=%s" % stim, "+out=%s" % out]
+    if taps is not None:
+        taps_file = work / "taps.txt"
+        taps_file.write_text(pack(np.asarray(taps).reshape(-1), TAP_W) + "\n")
+        args += ["+fixed_taps", "+taps=%s" % taps_file]
+    result = subprocess.run(args, capture_output=True, text=True, timeout=600)
+    log = result.stdout + result.stderr
+    assert result.returncode == 0 and "Assertion failed" not in log, log[-4000:]
+    records = []
+    for line in out.read_text().split("\n"):
+        if not line.strip():
+            continue
+        fields = line.split()
+        assert len(fields) == 7, "unparsed output line: %r" % line
+        records.append(fields)
+    assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
+        len(records), len(rows))
+    return records
+
+
+def decode(records):
+    valid = np.array([int(r[1]) for r in records])
+    mimo_x = [unpack(r[2], SMP_W, P) for r in records]
+    mimo_y = [unpack(r[3], SMP_W, P) for r in records]
+    taps = [unpack(r[4], TAP_W, NFILT * NTAP).reshape(NFILT, NTAP) for r in records]
+    centroid = np.array([signed(int(r[5], 16), 16) for r in records])
+    power = np.array([int(r[6], 16) for r in records])
+    return valid, mimo_x, mimo_y, taps, centroid, power
+
+
+def random_words(rng, count, scale):
+    real = np.clip(np.round(rng.normal(0, scale, (count, 2 * P))), -512, 511)
+    imag = np.clip(np.round(rng.normal(0, scale, (count, 2 * P))), -512, 511)
+    return real + 1j * imag
+
+
+def qpsk_channel(rng, count, amplitude=91, noise=6.0):
+    """Two QPSK polarizations at two samples per symbol, mixed by a rotation
+    and a short dispersive echo, quantized to the 10-bit sample range."""
+    nsym = count * P + 8
+    bits = rng.integers(0, 2, (2, nsym, 2))
+    symbols = amplitude * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1]))
+    up = np.zeros((2, 2 * nsym), dtype=complex)
+    up[:, ::2] = symbols
+    pulse = np.array([0.05, -0.1, 0.5, 1.0, 0.5, -0.1, 0.05])
+    shaped = np.array([np.convolve(up[pol], pulse, mode="same") for pol in range(2)])
+    theta = 0.5
+    mix = np.array([[np.cos(theta), np.sin(theta) * np.exp(0.3j)],
+                    [-np.sin(theta) * np.exp(-0.3j), np.cos(theta)]])
+    mixed = mix @ shaped
+    mixed[0] += 0.2 * np.roll(mixed[1], 1)
+    mixed += rng.normal(0, noise, mixed.shape) + 1j * rng.normal(0, noise, mixed.shape)
+    real = np.clip(np.round(mixed.real), -512, 511)
+    imag = np.clip(np.round(mixed.imag), -512, 511)
+    samples = (real + 1j * imag)[:, 16:16 + count * 2 * P]
+    return samples[0].reshape(count, 2 * P), samples[1].reshape(count, 2 * P)
+
+
+def tap_rows(records):
+    return [unpack(r[4], TAP_W, NFILT * NTAP).reshape(NFILT, NTAP) for r in records]
+
+
+# ============================================================================
+# dt_mimo with fixed taps
+# ============================================================================
+@pytest.mark.parametrize("case", ["moderate", "saturating"])
+def test_mimo_fixed_taps(harness, case):
+    rng = np.random.default_rng(11 if case == "moderate" else 12)
+    count = 240
+    if case == "moderate":
+        taps = np.round(rng.normal(0, 120, (NFILT, NTAP))) + 1j * np.round(
+            rng.normal(0, 120, (NFILT, NTAP)))
+        taps[0, 7] += 900
+        taps[3, 7] += 900
+        scale = 90
+    else:
+        taps = rng.integers(-2048, 2048, (NFILT, NTAP)) + 1j * rng.integers(
+            -2048, 2048, (NFILT, NTAP))
+        scale = 250
+    words_x = random_words(rng, count, scale)
+    words_y = random_words(rng, count, scale)
+    valid = (rng.random(count) < 0.85).astype(int)
+    rows = [(valid[k], 0, 0, 0, 0, 0, words_x[k], words_y[k]) for k in range(count)]
+    rows += [(0, 0, 0, 0, 0, 0, np.zeros(2 * P), np.zeros(2 * P))] * 8
+    records = run(harness, "mimo_" + case, rows, taps=taps)
+    out_valid, mimo_x, mimo_y, _, _, _ = decode(records)
+
+    in_cycles = np.flatnonzero(valid)
+    out_cycles = np.flatnonzero(out_valid)
+    assert np.array_equal(out_cycles, in_cycles + 4), "mimo_valid is not tr_valid delayed by 4"
+
+    expected = filter_reference(words_x[in_cycles], words_y[in_cycles], [taps] * len(in_cycles))
+    saturated = 0
+    for index, cycle in enumerate(out_cycles):
+        assert np.array_equal(mimo_x[cycle], expected[index][0]), "X word %d differs" % index
+        assert np.array_equal(mimo_y[cycle], expected[index][1]), "Y word %d differs" % index
+        saturated += np.count_nonzero(np.abs(expected[index].real) >= 511)
+    if case == "saturating":
+        assert saturated > 0, "the saturating case did not reach the rails"
+
+
+# ============================================================================
+# dt_eqa with CMA in the closed loop
+# ============================================================================
+def cma_rows(rng, count):
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = []
+    for k in range(count):
+        valid = 0 if 400 <= k < 403 else 1
+        mode = 0 if k < 10 or 700 <= k < 740 else 1
+        if k < 300:
+            mu, avg = 9, 0
+        elif k < 600:
+            mu, avg = 10, 2
+        else:
+            mu, avg = 11, 7 if k < 900 else 4
+        init = 1 if k in (520, 1000) else 0
+        rows.append((valid, init, mode, mu, avg, 16384, words_x[k], words_y[k]))
+    return rows
+
+
+def config_from_rows(rows):
+    names = {"ctl_eq_mode": 2, "ctl_eq_mu": 3, "ctl_eq_avg": 4, "ctl_eq_cma_r2": 5}
+
+    def config(name, cycle):
+        cycle = min(max(int(cycle), 0), len(rows) - 1)
+        return rows[cycle][names[name]]
+    return config
+
+
+class ExactEnergyEqa(eqa_model.Eqa):
+    """The model with the block error energy summed in integers. The model's
+    own energy goes through abs() in floating point and can come out one
+    low, which test_eqa_power_model_energy keeps visible."""
+
+    def gradients(self, tr_x, tr_y, errors_x, errors_y):
+        grad, _ = super().gradients(tr_x, tr_y, errors_x, errors_y)
+        energy = np.zeros(tr_x.shape[0], dtype=np.int64)
+        for errors in (errors_x, errors_y):
+            real = errors.real.astype(np.int64)
+            imag = errors.imag.astype(np.int64)
+            energy += np.sum(real * real + imag * imag, axis=1)
+        return grad, energy
+
+
+@pytest.fixture(scope="module")
+def cma_run(harness):
+    rng = np.random.default_rng(21)
+    count = 1200
+    rows = cma_rows(rng, count)
+    records = run(harness, "eqa_cma", rows)
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
+    valid = np.array([row[0] for row in rows])
+    in_cycles = np.flatnonzero(valid)
+    in_cycles = in_cycles[in_cycles + 4 < count]
+    out_cycles = np.flatnonzero(out_valid)
+    assert np.array_equal(out_cycles, in_cycles + 4)
+    return dict(rows=rows, count=count, in_cycles=in_cycles, out_cycles=out_cycles,
+                mimo_x=mimo_x, mimo_y=mimo_y, taps=taps, centroid=centroid, power=power,
+                words_x=np.array([rows[c][6] for c in in_cycles]),
+                words_y=np.array([rows[c][7] for c in in_cycles]))
+
+
+def replay(sim, model):
+    init_cycles = [k for k, row in enumerate(sim["rows"]) if row[1]]
+    out_cycles = sim["out_cycles"]
+    return model.run(sim["words_x"], sim["words_y"],
+                     np.array([sim["mimo_x"][c] for c in out_cycles]),
+                     np.array([sim["mimo_y"][c] for c in out_cycles]), out_cycles,
+                     config_from_rows(sim["rows"]), init_cycles=init_cycles)
+
+
+def power_series(power_changes, count):
+    expected = np.zeros(count, dtype=np.int64)
+    for cycle, value in power_changes:
+        if cycle < count:
+            expected[cycle:] = value
+    return expected
+
+
+def test_eqa_cma_against_model(cma_run):
+    sim = cma_run
+    count = sim["count"]
+    taps = sim["taps"]
+
+    # Closed-loop filter against the reference, with the taps each word met
+    met = [taps[c + 1] for c in sim["in_cycles"]]
+    expected = filter_reference(sim["words_x"], sim["words_y"], met)
+    for index, cycle in enumerate(sim["out_cycles"]):
+        assert np.array_equal(sim["mimo_x"][cycle], expected[index][0]), "X word %d" % index
+        assert np.array_equal(sim["mimo_y"][cycle], expected[index][1]), "Y word %d" % index
+
+    # Tap and power timelines against the model, replayed open loop
+    timeline, power_changes = replay(sim, ExactEnergyEqa(P))
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    mismatches = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not mismatches, "eqa_taps differ from the model at clocks %s" % mismatches[:8]
+    updates = sum(1 for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1]))
+    assert updates > 50, "too few tap updates to be a test (%d)" % updates
+
+    bad = np.flatnonzero(sim["power"] != power_series(power_changes, count))
+    assert bad.size == 0, "eqa_err_power differs at clocks %s" % bad[:8]
+
+    # Centroid of the taps on the bus 17 clocks earlier
+    for k in range(count):
+        want = eqa_model.centroid(taps[k - CENT_LAT]) if k >= CENT_LAT else 0
+        assert sim["centroid"][k] == want, "eqa_centroid at clock %d is %d, expected %d" % (
+            k, sim["centroid"][k], want)
+
+    power = sim["power"]
+    print("CMA error power: first average %d, last %d, tap updates %d" % (
+        power[power_changes[0][0]], power[-1], updates))
+
+
+@pytest.mark.xfail(reason="the model sums block error energy in floating point and "
+                   "truncates it one low in some blocks", strict=False)
+def test_eqa_power_model_energy(cma_run):
+    sim = cma_run
+    _, power_changes = replay(sim, eqa_model.Eqa(P))
+    bad = np.flatnonzero(sim["power"] != power_series(power_changes, sim["count"]))
+    assert bad.size == 0, "eqa_err_power differs at clocks %s" % bad[:8]
+
+
+# ============================================================================
+# Loop latency, measured at the ports
+# ============================================================================
+@pytest.mark.parametrize("avg", [0, 2])
+def test_loop_latency(harness, avg):
+    rng = np.random.default_rng(31 + avg)
+    count = 120
+    # Averages start with word 0, so the impulse opens an average
+    impulse = 42
+    zero = np.zeros(2 * P, dtype=complex)
+    words_x = random_words(rng, 1, 120)[0]
+    words_y = random_words(rng, 1, 120)[0]
+    rows = []
+    for k in range(count):
+        busy = impulse <= k <= impulse + avg
+        rows.append((1, 0, 1, 0, avg, 16384, words_x if busy else zero,
+                     words_y if busy else zero))
+    records = run(harness, "loop_avg%d" % avg, rows)
+    taps = tap_rows(records)
+    changes = [k for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1])]
+    assert changes, "no tap update followed the impulse"
+    latency = changes[0] - (impulse + avg)
+    print("loop latency with %d-block average: %d clocks" % (avg + 1, latency))
+    assert latency == LOOP
+    assert latency <= LOOP_MAX

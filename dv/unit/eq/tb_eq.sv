@@ -1,0 +1,175 @@
+// ============================================================================
+// tb_eq.sv : unit harness for dt_mimo and dt_eqa
+// ============================================================================
+module tb_eq;
+  parameter integer P = 8;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+
+  localparam integer WATCHDOG = 200000;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       tr_valid;
+  logic [   DT_SMP_BUS_W-1:0] tr_x;
+  logic [   DT_SMP_BUS_W-1:0] tr_y;
+  logic                       mimo_valid;
+  logic [   DT_SYM_BUS_W-1:0] mimo_x;
+  logic [   DT_SYM_BUS_W-1:0] mimo_y;
+  logic [  DT_TAPS_BUS_W-1:0] eqa_taps;
+  logic [  DT_TAPS_BUS_W-1:0] fixed_taps;
+  logic [  DT_TAPS_BUS_W-1:0] filter_taps;
+  logic                       eqa_shift_req;
+  logic                       eqa_shift_dir;
+  logic [      DT_CENT_W-1:0] eqa_centroid;
+  logic                       eqa_singular;
+  logic [     DT_CNT16_W-1:0] eqa_err_power;
+  logic [                1:0] ctl_eq_mode;
+  logic [                3:0] ctl_eq_mu;
+  logic [                2:0] ctl_eq_avg;
+  logic [               15:0] ctl_eq_cma_r2;
+  logic                       ctl_eq_init;
+  logic                       use_fixed;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  assign filter_taps = use_fixed ? fixed_taps : eqa_taps;
+
+  dt_mimo #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_mimo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tr_valid  (tr_valid),
+      .tr_x      (tr_x),
+      .tr_y      (tr_y),
+      .eqa_taps  (filter_taps),
+      .mimo_valid(mimo_valid),
+      .mimo_x    (mimo_x),
+      .mimo_y    (mimo_y)
+  );
+
+  dt_eqa #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_eqa (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tr_valid      (tr_valid),
+      .tr_x          (tr_x),
+      .tr_y          (tr_y),
+      .mimo_valid    (mimo_valid),
+      .mimo_x        (mimo_x),
+      .mimo_y        (mimo_y),
+      .fsync_valid   (1'b0),
+      .fsync_tag     ({DT_TAG_W{1'b0}}),
+      .fsync_swap    (1'b0),
+      .fsync_conj    (1'b0),
+      .foe_phasor    ({DT_PHASOR_BUS_W{1'b0}}),
+      .cpr_eq_valid  (1'b0),
+      .cpr_test_phase({DT_TPI_BUS_W{1'b0}}),
+      .cpr_dec_err   ({DT_DERR_BUS_W{1'b0}}),
+      .tr_shift_ack  (1'b0),
+      .ctl_eq_mode   (ctl_eq_mode),
+      .ctl_eq_mu     (ctl_eq_mu),
+      .ctl_eq_avg    (ctl_eq_avg),
+      .ctl_eq_cma_r2 (ctl_eq_cma_r2),
+      .ctl_eq_init   (ctl_eq_init),
+      .eqa_taps      (eqa_taps),
+      .eqa_shift_req (eqa_shift_req),
+      .eqa_shift_dir (eqa_shift_dir),
+      .eqa_centroid  (eqa_centroid),
+      .eqa_singular  (eqa_singular),
+      .eqa_err_power (eqa_err_power)
+  );
+
+  // ==========================================================================
+  // Clock, reset and stimulus
+  // ==========================================================================
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  string stim_path;
+  string out_path;
+  int stim_fd;
+  int out_fd;
+  int cycle;
+  int fields;
+  int line_valid;
+  int line_init;
+  int line_mode;
+  int line_mu;
+  int line_avg;
+  int line_r2;
+  logic [DT_SMP_BUS_W-1:0] line_x;
+  logic [DT_SMP_BUS_W-1:0] line_y;
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim file");
+    if (!$value$plusargs("out=%s", out_path)) $fatal(1, "no +out file");
+    use_fixed  = 1'b0;
+    fixed_taps = '0;
+    if ($test$plusargs("fixed_taps")) begin
+      string taps_path;
+      int taps_fd;
+      if (!$value$plusargs("taps=%s", taps_path)) $fatal(1, "no +taps file");
+      taps_fd = $fopen(taps_path, "r");
+      if (taps_fd == 0) $fatal(1, "cannot open %s", taps_path);
+      if ($fscanf(taps_fd, "%h", fixed_taps) != 1) $fatal(1, "bad taps file");
+      $fclose(taps_fd);
+      use_fixed = 1'b1;
+    end
+    stim_fd = $fopen(stim_path, "r");
+    if (stim_fd == 0) $fatal(1, "cannot open %s", stim_path);
+    out_fd = $fopen(out_path, "w");
+    if (out_fd == 0) $fatal(1, "cannot open %s", out_path);
+
+    rst_n         = 1'b0;
+    tr_valid      = 1'b0;
+    tr_x          = '0;
+    tr_y          = '0;
+    ctl_eq_mode   = 2'd0;
+    ctl_eq_mu     = 4'd0;
+    ctl_eq_avg    = 3'd0;
+    ctl_eq_cma_r2 = 16'd0;
+    ctl_eq_init   = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Row k holds the outputs seen during clock k and the inputs driven in it
+    cycle = 0;
+    while (!$feof(stim_fd)) begin
+      @(negedge clk);
+      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %h %h\n", line_valid, line_init, line_mode,
+                       line_mu, line_avg, line_r2, line_x, line_y);
+      if (fields != 8) begin
+        if ($feof(stim_fd)) break;
+        $fatal(1, "bad stimulus line at clock %0d", cycle);
+      end
+      $fwrite(out_fd, "%0d %0d %h %h %h %h %h\n", cycle, mimo_valid, mimo_x, mimo_y, eqa_taps,
+              eqa_centroid, eqa_err_power);
+      tr_valid      = line_valid[0];
+      ctl_eq_init   = line_init[0];
+      ctl_eq_mode   = line_mode[1:0];
+      ctl_eq_mu     = line_mu[3:0];
+      ctl_eq_avg    = line_avg[2:0];
+      ctl_eq_cma_r2 = line_r2[15:0];
+      tr_x          = line_x;
+      tr_y          = line_y;
+      cycle         = cycle + 1;
+      if (cycle > WATCHDOG) $fatal(1, "cycle watchdog expired");
+    end
+    $fclose(out_fd);
+    $fclose(stim_fd);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+// ============================================================================
+// dt_eq.vh : equalizer widths, delays and constants
+// ============================================================================
+// Included after dt_params.vh.
+
+// ---- Filter ------------------------------------------------------------------
+localparam integer DT_EQ_CTAP      = 7;
+localparam integer DT_EQ_HIST      = DT_NTAP - 2;
+localparam integer DT_EQ_WIN       = DT_NSMP + DT_EQ_HIST;
+localparam integer DT_MIMO_PROD_W  = DT_SMP_W + DT_TAP_W + 1;
+localparam integer DT_MIMO_ACC_W   = 28;
+localparam integer DT_MIMO_RND_W   = DT_MIMO_ACC_W - DT_TAP_FRAC;
+
+// ---- CMA error -----------------------------------------------------------------
+localparam integer DT_EQA_MAG_W    = 20;
+localparam integer DT_EQA_DIFF_W   = 21;
+localparam integer DT_EQA_FULL_W   = 30;
+localparam integer DT_EQA_ERR_SHIFT = 14;
+localparam integer DT_EQA_ERR_W    = 10;
+localparam integer DT_EQA_CERR_W   = 2 * DT_EQA_ERR_W;
+localparam integer DT_EQA_ERR_BUS_W = P * DT_EQA_CERR_W;
+
+// ---- Gradient and update ---------------------------------------------------------
+localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
+localparam integer DT_EQA_GRP      = (P < 8) ? P : 8;
+localparam integer DT_EQA_NGRP     = P / DT_EQA_GRP;
+localparam integer DT_EQA_GSUM_W   = DT_EQA_GPROD_W + $clog2(DT_EQA_GRP);
+localparam integer DT_EQA_GRAD_W   = DT_EQA_GPROD_W + DT_LANE_W;
+localparam integer DT_EQA_ACC_W    = DT_EQA_GRAD_W + 3;
+localparam integer DT_EQA_NPART    = DT_NFILT * DT_NTAP * 2;
+localparam integer DT_EQA_HINT_W   = 22;
+localparam integer DT_EQA_HINT_FRAC = 20;
+localparam integer DT_EQA_BUS_SHIFT = DT_EQA_HINT_FRAC - DT_TAP_FRAC;
+
+// ---- Error power ---------------------------------------------------------------
+localparam integer DT_EQA_ESQ_W    = 2 * DT_EQA_ERR_W;
+localparam integer DT_EQA_BLK_E_W  = DT_EQA_ESQ_W + DT_LANE_W + 1;
+localparam integer DT_EQA_AVG_E_W  = DT_EQA_BLK_E_W + 3;
+localparam integer DT_EQA_RECIP_W  = 17;
+localparam integer DT_EQA_PWR_SHIFT = 17 + DT_LANE_W;
+
+// ---- Delay RAMs, in clocks from write to read request ------------------------------
+localparam integer DT_EQA_SRAM_DEPTH = 32;
+localparam integer DT_EQA_SRAM_DLY   = 16;
+localparam integer DT_EQA_ERAM_DEPTH = 8;
+localparam integer DT_EQA_ERAM_DLY   = 5;
+
+// ---- Loop and centroid latencies ------------------------------------------------------
+localparam integer DT_EQA_LOOP     = 23;
+localparam integer DT_EQA_DIV_STG  = 12;
+localparam integer DT_EQA_CENT_LAT = DT_EQA_DIV_STG + 5;
+localparam integer DT_EQA_E_W      = 2 * DT_TAP_W;
+localparam integer DT_EQA_DEN_W    = 29;
+localparam integer DT_EQA_NUM_W    = 32;
+localparam integer DT_EQA_DVD_W    = DT_EQA_NUM_W + 11;

@@ -1,0 +1,355 @@
+// ============================================================================
+// dt_eqa.v : equalizer tap adaptation
+// ============================================================================
+module dt_eqa (
+    clk,
+    rst_n,
+    tr_valid,
+    tr_x,
+    tr_y,
+    mimo_valid,
+    mimo_x,
+    mimo_y,
+    fsync_valid,
+    fsync_tag,
+    fsync_swap,
+    fsync_conj,
+    foe_phasor,
+    cpr_eq_valid,
+    cpr_test_phase,
+    cpr_dec_err,
+    tr_shift_ack,
+    ctl_eq_mode,
+    ctl_eq_mu,
+    ctl_eq_avg,
+    ctl_eq_cma_r2,
+    ctl_eq_init,
+    eqa_taps,
+    eqa_shift_req,
+    eqa_shift_dir,
+    eqa_centroid,
+    eqa_singular,
+    eqa_err_power
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_eq.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire tr_valid;
+  input wire [DT_SMP_BUS_W-1:0] tr_x;
+  input wire [DT_SMP_BUS_W-1:0] tr_y;
+  input wire mimo_valid;
+  input wire [DT_SYM_BUS_W-1:0] mimo_x;
+  input wire [DT_SYM_BUS_W-1:0] mimo_y;
+  // Decision-directed and recentering inputs, not used until those paths exist
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire fsync_valid;
+  input wire [DT_TAG_W-1:0] fsync_tag;
+  input wire fsync_swap;
+  input wire fsync_conj;
+  input wire [DT_PHASOR_BUS_W-1:0] foe_phasor;
+  input wire cpr_eq_valid;
+  input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
+  input wire [DT_DERR_BUS_W-1:0] cpr_dec_err;
+  input wire tr_shift_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] ctl_eq_mode;
+  input wire [3:0] ctl_eq_mu;
+  input wire [2:0] ctl_eq_avg;
+  input wire [15:0] ctl_eq_cma_r2;
+  input wire ctl_eq_init;
+  output wire [DT_TAPS_BUS_W-1:0] eqa_taps;
+  output wire eqa_shift_req;
+  output wire eqa_shift_dir;
+  output wire [DT_CENT_W-1:0] eqa_centroid;
+  output wire eqa_singular;
+  output wire [DT_CNT16_W-1:0] eqa_err_power;
+
+  localparam [1:0] MODE_CMA = 2'd1;
+  localparam integer SMP_WORD_W = 2 * DT_SMP_BUS_W;
+  localparam integer ERR_WORD_W = 2 * DT_EQA_ERR_BUS_W;
+  localparam integer SADDR_W = $clog2(DT_EQA_SRAM_DEPTH);
+  localparam integer EADDR_W = $clog2(DT_EQA_ERAM_DEPTH);
+  localparam integer HIST_W = DT_EQ_HIST * DT_CPX_W;
+  localparam integer NERR = 2 * P;
+
+  // Singularity and recentering are not built
+  assign eqa_shift_req = 1'b0;
+  assign eqa_shift_dir = 1'b0;
+  assign eqa_singular  = 1'b0;
+
+  // ==========================================================================
+  // CMA error
+  // ==========================================================================
+  wire                        cma_valid;
+  wire [DT_EQA_ERR_BUS_W-1:0] cma_err_x;
+  wire [DT_EQA_ERR_BUS_W-1:0] cma_err_y;
+
+  dt_eqa_cma #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_cma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mimo_valid   (mimo_valid),
+      .mimo_x       (mimo_x),
+      .mimo_y       (mimo_y),
+      .ctl_eq_cma_r2(ctl_eq_cma_r2),
+      .cma_valid    (cma_valid),
+      .cma_err_x    (cma_err_x),
+      .cma_err_y    (cma_err_y)
+  );
+
+  // ==========================================================================
+  // Error delay to the select stage
+  // ==========================================================================
+  reg  [        EADDR_W-1:0] err_waddr;
+  reg  [        EADDR_W-1:0] err_raddr;
+  reg  [DT_EQA_ERAM_DLY-1:0] err_rd_pipe;
+  reg                        err_rd_valid;
+  wire                       err_re;
+  wire [     ERR_WORD_W-1:0] err_rdata;
+
+  assign err_re = err_rd_pipe[DT_EQA_ERAM_DLY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_waddr    <= {EADDR_W{1'b0}};
+      err_raddr    <= {EADDR_W{1'b0}};
+      err_rd_pipe  <= {DT_EQA_ERAM_DLY{1'b0}};
+      err_rd_valid <= 1'b0;
+    end else begin
+      err_rd_pipe  <= {err_rd_pipe[DT_EQA_ERAM_DLY-2:0], cma_valid};
+      err_rd_valid <= err_re;
+      if (cma_valid) begin
+        err_waddr <= err_waddr + 1'b1;
+      end
+      if (err_re) begin
+        err_raddr <= err_raddr + 1'b1;
+      end
+    end
+  end
+
+  dt_ram_1r1w #(
+      .WIDTH(ERR_WORD_W),
+      .DEPTH(DT_EQA_ERAM_DEPTH)
+  ) u_err_ram (
+      .clk      (clk),
+      .ram_we   (cma_valid),
+      .ram_waddr(err_waddr),
+      .ram_wdata({cma_err_y, cma_err_x}),
+      .ram_re   (err_re),
+      .ram_raddr(err_raddr),
+      .ram_rdata(err_rdata)
+  );
+
+  // ==========================================================================
+  // Select and rotate-back stages
+  // ==========================================================================
+  // The CMA error passes the two rotate-back clocks unchanged, so that it
+  // meets its input samples at the same stage as a decision-directed error.
+  reg                             s1_valid;
+  reg                             s1_adapt;
+  reg                             s2_valid;
+  reg                             s2_adapt;
+  reg                             s3_valid;
+  reg                             s3_adapt;
+  reg     [       ERR_WORD_W-1:0] s1_err;
+  reg     [       ERR_WORD_W-1:0] s2_err;
+  reg     [       ERR_WORD_W-1:0] s3_err;
+  reg     [NERR*DT_EQA_ESQ_W-1:0] s2_esq;
+  reg     [   DT_EQA_BLK_E_W-1:0] s3_blk_e;
+  reg     [   DT_EQA_BLK_E_W-1:0] blk_e_sum;
+  integer                         r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_adapt <= 1'b0;
+      s2_valid <= 1'b0;
+      s2_adapt <= 1'b0;
+      s3_valid <= 1'b0;
+      s3_adapt <= 1'b0;
+    end else if (ctl_eq_init) begin
+      s1_valid <= 1'b0;
+      s1_adapt <= 1'b0;
+      s2_valid <= 1'b0;
+      s2_adapt <= 1'b0;
+      s3_valid <= 1'b0;
+      s3_adapt <= 1'b0;
+    end else begin
+      s1_valid <= err_rd_valid;
+      s1_adapt <= err_rd_valid & (ctl_eq_mode == MODE_CMA);
+      s2_valid <= s1_valid;
+      s2_adapt <= s1_adapt;
+      s3_valid <= s2_valid;
+      s3_adapt <= s2_adapt;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_err <= err_rdata;
+    s2_err <= s1_err;
+    s3_err <= s2_err;
+  end
+
+  // Error energy per symbol, then per block
+  genvar ge;
+
+  generate
+    for (ge = 0; ge < NERR; ge = ge + 1) begin : g_esq
+      wire signed [DT_EQA_ERR_W-1:0] err_re_part;
+      wire signed [DT_EQA_ERR_W-1:0] err_im_part;
+
+      assign err_re_part = s1_err[ge*DT_EQA_CERR_W+:DT_EQA_ERR_W];
+      assign err_im_part = s1_err[ge*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
+
+      always @(posedge clk) begin
+        s2_esq[ge*DT_EQA_ESQ_W+:DT_EQA_ESQ_W] <= err_re_part * err_re_part +
+            err_im_part * err_im_part;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    blk_e_sum = {DT_EQA_BLK_E_W{1'b0}};
+    for (r = 0; r < NERR; r = r + 1) begin
+      blk_e_sum = blk_e_sum + {{(DT_EQA_BLK_E_W - DT_EQA_ESQ_W) {1'b0}},
+                               s2_esq[r*DT_EQA_ESQ_W+:DT_EQA_ESQ_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_blk_e <= blk_e_sum;
+  end
+
+  // ==========================================================================
+  // Input sample delay
+  // ==========================================================================
+  reg  [           SADDR_W-1:0] smp_waddr;
+  reg  [           SADDR_W-1:0] smp_raddr;
+  reg  [   DT_EQA_SRAM_DLY-1:0] smp_rd_pipe;
+  reg                           smp_rd_valid;
+  wire                          smp_re;
+  wire [        SMP_WORD_W-1:0] smp_rdata;
+  reg  [            HIST_W-1:0] hist_x;
+  reg  [            HIST_W-1:0] hist_y;
+  wire [DT_EQ_WIN*DT_CPX_W-1:0] win_x;
+  wire [DT_EQ_WIN*DT_CPX_W-1:0] win_y;
+
+  assign smp_re = smp_rd_pipe[DT_EQA_SRAM_DLY-1];
+  assign win_x  = {smp_rdata[0+:DT_SMP_BUS_W], hist_x};
+  assign win_y  = {smp_rdata[DT_SMP_BUS_W+:DT_SMP_BUS_W], hist_y};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_waddr    <= {SADDR_W{1'b0}};
+      smp_raddr    <= {SADDR_W{1'b0}};
+      smp_rd_pipe  <= {DT_EQA_SRAM_DLY{1'b0}};
+      smp_rd_valid <= 1'b0;
+      hist_x       <= {HIST_W{1'b0}};
+      hist_y       <= {HIST_W{1'b0}};
+    end else begin
+      smp_rd_pipe  <= {smp_rd_pipe[DT_EQA_SRAM_DLY-2:0], tr_valid};
+      smp_rd_valid <= smp_re;
+      if (tr_valid) begin
+        smp_waddr <= smp_waddr + 1'b1;
+      end
+      if (smp_re) begin
+        smp_raddr <= smp_raddr + 1'b1;
+      end
+      if (smp_rd_valid) begin
+        hist_x <= win_x[DT_EQ_WIN*DT_CPX_W-1-:HIST_W];
+        hist_y <= win_y[DT_EQ_WIN*DT_CPX_W-1-:HIST_W];
+      end
+    end
+  end
+
+  dt_ram_1r1w #(
+      .WIDTH(SMP_WORD_W),
+      .DEPTH(DT_EQA_SRAM_DEPTH)
+  ) u_smp_ram (
+      .clk      (clk),
+      .ram_we   (tr_valid),
+      .ram_waddr(smp_waddr),
+      .ram_wdata({tr_y, tr_x}),
+      .ram_re   (smp_re),
+      .ram_raddr(smp_raddr),
+      .ram_rdata(smp_rdata)
+  );
+
+  // ==========================================================================
+  // Gradient, update and centroid
+  // ==========================================================================
+  wire                                  grad_valid;
+  wire                                  grad_adapt;
+  wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] grad;
+  wire [            DT_EQA_BLK_E_W-1:0] grad_blk_e;
+  // Update strobes are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                  upd_apply;
+  wire                                  upd_bus;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dt_eqa_grad #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_grad (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ctl_eq_init),
+      .in_valid  (s3_valid),
+      .in_adapt  (s3_adapt),
+      .in_err_x  (s3_err[0+:DT_EQA_ERR_BUS_W]),
+      .in_err_y  (s3_err[DT_EQA_ERR_BUS_W+:DT_EQA_ERR_BUS_W]),
+      .in_win_x  (win_x),
+      .in_win_y  (win_y),
+      .in_blk_e  (s3_blk_e),
+      .grad_valid(grad_valid),
+      .grad_adapt(grad_adapt),
+      .grad      (grad),
+      .grad_blk_e(grad_blk_e)
+  );
+
+  dt_eqa_upd #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_upd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (ctl_eq_init),
+      .in_valid     (grad_valid),
+      .in_adapt     (grad_adapt),
+      .in_grad      (grad),
+      .in_blk_e     (grad_blk_e),
+      .ctl_eq_mu    (ctl_eq_mu),
+      .ctl_eq_avg   (ctl_eq_avg),
+      .upd_apply    (upd_apply),
+      .upd_bus      (upd_bus),
+      .eqa_taps     (eqa_taps),
+      .eqa_err_power(eqa_err_power)
+  );
+
+  dt_eqa_cent #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_cent (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .eqa_taps    (eqa_taps),
+      .eqa_centroid(eqa_centroid)
+  );
+
+endmodule

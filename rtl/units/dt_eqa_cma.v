@@ -1,0 +1,128 @@
+// ============================================================================
+// dt_eqa_cma.v : constant-modulus error per output symbol
+// ============================================================================
+module dt_eqa_cma (
+    clk,
+    rst_n,
+    mimo_valid,
+    mimo_x,
+    mimo_y,
+    ctl_eq_cma_r2,
+    cma_valid,
+    cma_err_x,
+    cma_err_y
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_eq.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire mimo_valid;
+  input wire [DT_SYM_BUS_W-1:0] mimo_x;
+  input wire [DT_SYM_BUS_W-1:0] mimo_y;
+  input wire [15:0] ctl_eq_cma_r2;
+  output reg cma_valid;
+  output wire [DT_EQA_ERR_BUS_W-1:0] cma_err_x;
+  output wire [DT_EQA_ERR_BUS_W-1:0] cma_err_y;
+
+  localparam integer NSYM = 2 * P;
+  localparam signed [DT_EQA_FULL_W-1:0] RND_HALF = 1 << (DT_EQA_ERR_SHIFT - 1);
+
+  reg  [                   2:0] valid_pipe;
+  wire [    NSYM*DT_CSYM_W-1:0] sym_in;
+  reg  [    NSYM*DT_CSYM_W-1:0] c1_sym;
+  reg  [    NSYM*DT_CSYM_W-1:0] c2_sym;
+  reg  [NSYM*DT_EQA_CERR_W-1:0] c4_err;
+
+  assign sym_in = {mimo_y, mimo_x};
+  assign cma_err_x = c4_err[0+:DT_EQA_ERR_BUS_W];
+  assign cma_err_y = c4_err[DT_EQA_ERR_BUS_W+:DT_EQA_ERR_BUS_W];
+
+  always @(posedge clk) begin
+    c1_sym <= sym_in;
+    c2_sym <= c1_sym;
+  end
+
+  genvar gs;
+
+  generate
+    for (gs = 0; gs < NSYM; gs = gs + 1) begin : g_sym
+      wire signed [     DT_SYM_W-1:0] in_re;
+      wire signed [     DT_SYM_W-1:0] in_im;
+      wire signed [     DT_SYM_W-1:0] y_re;
+      wire signed [     DT_SYM_W-1:0] y_im;
+      reg         [ DT_EQA_MAG_W-1:0] c1_mag;
+      reg signed  [DT_EQA_DIFF_W-1:0] c2_diff;
+      reg signed  [DT_EQA_FULL_W-1:0] c3_full_re;
+      reg signed  [DT_EQA_FULL_W-1:0] c3_full_im;
+      // Bits below the rounding position are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [DT_EQA_FULL_W-1:0] bias_re;
+      wire signed [DT_EQA_FULL_W-1:0] bias_im;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire        [DT_EQA_CERR_W-1:0] err;
+
+      assign in_re = sym_in[gs*DT_CSYM_W+:DT_SYM_W];
+      assign in_im = sym_in[gs*DT_CSYM_W+DT_SYM_W+:DT_SYM_W];
+      assign y_re  = c2_sym[gs*DT_CSYM_W+:DT_SYM_W];
+      assign y_im  = c2_sym[gs*DT_CSYM_W+DT_SYM_W+:DT_SYM_W];
+
+      // Squared magnitude
+      always @(posedge clk) begin
+        c1_mag <= in_re * in_re + in_im * in_im;
+      end
+
+      // Radius difference
+      always @(posedge clk) begin
+        c2_diff <= $signed({5'b00000, ctl_eq_cma_r2}) - $signed({1'b0, c1_mag});
+      end
+
+      // Error before scaling
+      always @(posedge clk) begin
+        c3_full_re <= y_re * c2_diff;
+        c3_full_im <= y_im * c2_diff;
+      end
+
+      // Scale, round and saturate
+      assign bias_re = c3_full_re + RND_HALF;
+      assign bias_im = c3_full_im + RND_HALF;
+
+      assign err = {
+        sat_err(bias_im[DT_EQA_FULL_W-1:DT_EQA_ERR_SHIFT]),
+        sat_err(bias_re[DT_EQA_FULL_W-1:DT_EQA_ERR_SHIFT])
+      };
+
+      always @(posedge clk) begin
+        c4_err[gs*DT_EQA_CERR_W+:DT_EQA_CERR_W] <= err;
+      end
+    end
+  endgenerate
+
+  function [DT_EQA_ERR_W-1:0] sat_err;
+    input [DT_EQA_FULL_W-DT_EQA_ERR_SHIFT-1:0] value;
+    localparam integer VW = DT_EQA_FULL_W - DT_EQA_ERR_SHIFT;
+    begin
+      if (value[VW-1:DT_EQA_ERR_W-1] == {(VW - DT_EQA_ERR_W + 1) {1'b0}}) begin
+        sat_err = value[DT_EQA_ERR_W-1:0];
+      end else if (value[VW-1:DT_EQA_ERR_W-1] == {(VW - DT_EQA_ERR_W + 1) {1'b1}}) begin
+        sat_err = value[DT_EQA_ERR_W-1:0];
+      end else begin
+        sat_err = {value[VW-1], {(DT_EQA_ERR_W - 1) {~value[VW-1]}}};
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= 3'b000;
+      cma_valid  <= 1'b0;
+    end else begin
+      valid_pipe <= {valid_pipe[1:0], mimo_valid};
+      cma_valid  <= valid_pipe[2];
+    end
+  end
+
+endmodule

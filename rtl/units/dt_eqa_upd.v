@@ -1,0 +1,260 @@
+// ============================================================================
+// dt_eqa_upd.v : gradient averaging, tap update and error power
+// ============================================================================
+module dt_eqa_upd (
+    clk,
+    rst_n,
+    flush,
+    in_valid,
+    in_adapt,
+    in_grad,
+    in_blk_e,
+    ctl_eq_mu,
+    ctl_eq_avg,
+    upd_apply,
+    upd_bus,
+    eqa_taps,
+    eqa_err_power
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_eq.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire in_valid;
+  input wire in_adapt;
+  input wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] in_grad;
+  input wire [DT_EQA_BLK_E_W-1:0] in_blk_e;
+  input wire [3:0] ctl_eq_mu;
+  input wire [2:0] ctl_eq_avg;
+  output reg upd_apply;
+  output reg upd_bus;
+  output reg [DT_TAPS_BUS_W-1:0] eqa_taps;
+  output reg [DT_CNT16_W-1:0] eqa_err_power;
+
+  localparam integer SUM_W = ((DT_EQA_ACC_W > DT_EQA_HINT_W) ? DT_EQA_ACC_W : DT_EQA_HINT_W) + 1;
+  localparam integer PPROD_W = DT_EQA_AVG_E_W + DT_EQA_RECIP_W;
+  localparam integer PWR_W = PPROD_W - DT_EQA_PWR_SHIFT;
+  localparam integer BUS_SUM_W = DT_EQA_HINT_W + 1;
+  localparam integer BUS_RND_W = BUS_SUM_W - DT_EQA_BUS_SHIFT;
+  localparam [DT_EQA_HINT_W-1:0] HINT_ONE = 1 << DT_EQA_HINT_FRAC;
+  localparam [DT_TAP_W-1:0] TAP_ONE = 1 << DT_TAP_FRAC;
+  localparam signed [BUS_SUM_W-1:0] BUS_HALF = 1 << (DT_EQA_BUS_SHIFT - 1);
+  localparam integer SPIKE_XX = (0 * DT_NTAP + DT_EQ_CTAP) * 2;
+  localparam integer SPIKE_YY = (3 * DT_NTAP + DT_EQ_CTAP) * 2;
+
+  // ==========================================================================
+  // Average
+  // ==========================================================================
+  reg  [               2:0] count;
+  reg  [               2:0] avg_n;
+  reg  [               3:0] mu_n;
+  wire                      first;
+  wire                      last;
+  wire [               2:0] avg_sel;
+  wire [               3:0] mu_sel;
+  wire [  DT_EQA_ACC_W-1:0] half;
+  wire                      take;
+
+  reg  [DT_EQA_AVG_E_W-1:0] avg_e;
+
+  assign first = (count == 3'd0);
+  assign avg_sel = first ? ctl_eq_avg : avg_n;
+  assign mu_sel = first ? ctl_eq_mu : mu_n;
+  assign last = (count == avg_sel);
+  assign take = in_valid & in_adapt;
+  assign half    = (mu_sel == 4'd0) ? {DT_EQA_ACC_W{1'b0}} :
+                   ({{(DT_EQA_ACC_W - 1) {1'b0}}, 1'b1} << (mu_sel - 4'd1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count     <= 3'd0;
+      avg_n     <= 3'd0;
+      mu_n      <= 4'd0;
+      upd_apply <= 1'b0;
+    end else if (flush) begin
+      count     <= 3'd0;
+      upd_apply <= 1'b0;
+    end else begin
+      upd_apply <= take & last;
+      if (take) begin
+        avg_n <= avg_sel;
+        mu_n  <= mu_sel;
+        count <= last ? 3'd0 : count + 3'd1;
+      end else if (in_valid) begin
+        count <= 3'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      avg_e <= (first ? {DT_EQA_AVG_E_W{1'b0}} : avg_e) +
+               {{(DT_EQA_AVG_E_W - DT_EQA_BLK_E_W) {1'b0}}, in_blk_e};
+    end
+  end
+
+  // ==========================================================================
+  // Tap update
+  // ==========================================================================
+  reg [ DT_EQA_NPART*DT_EQA_ACC_W-1:0] acc_all;
+  reg [DT_EQA_NPART*DT_EQA_HINT_W-1:0] h_all;
+
+  genvar gk;
+
+  generate
+    for (gk = 0; gk < DT_EQA_NPART; gk = gk + 1) begin : g_part
+      localparam [DT_EQA_HINT_W-1:0] INIT = ((gk == SPIKE_XX) || (gk == SPIKE_YY)) ? HINT_ONE : 0;
+      localparam [DT_TAP_W-1:0] INIT_BUS = ((gk == SPIKE_XX) || (gk == SPIKE_YY)) ? TAP_ONE : 0;
+
+      wire signed [DT_EQA_GRAD_W-1:0] grad;
+      wire signed [ DT_EQA_ACC_W-1:0] grad_ext;
+      wire signed [        SUM_W-1:0] step_ext;
+      wire signed [        SUM_W-1:0] h_ext;
+      wire signed [ DT_EQA_ACC_W-1:0] acc;
+      wire signed [DT_EQA_HINT_W-1:0] h_int;
+      wire signed [ DT_EQA_ACC_W-1:0] step;
+      wire signed [        SUM_W-1:0] sum;
+      wire        [DT_EQA_HINT_W-1:0] h_next;
+      wire        [     DT_TAP_W-1:0] tap_next;
+
+      // Bits below the rounding position are dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [    BUS_SUM_W-1:0] bias;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign grad = in_grad[gk*DT_EQA_GRAD_W+:DT_EQA_GRAD_W];
+      assign acc = acc_all[gk*DT_EQA_ACC_W+:DT_EQA_ACC_W];
+      assign h_int = h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+      assign grad_ext = {{(DT_EQA_ACC_W - DT_EQA_GRAD_W) {grad[DT_EQA_GRAD_W-1]}}, grad};
+
+      // Sum of the average, seeded with the rounding constant
+      always @(posedge clk) begin
+        if (take) begin
+          acc_all[gk*DT_EQA_ACC_W+:DT_EQA_ACC_W] <= (first ? $signed(half) : acc) + grad_ext;
+        end
+      end
+
+      // Stepped update with saturation
+      assign step = acc >>> mu_n;
+      assign step_ext = {{(SUM_W - DT_EQA_ACC_W) {step[DT_EQA_ACC_W-1]}}, step};
+      assign h_ext = {{(SUM_W - DT_EQA_HINT_W) {h_int[DT_EQA_HINT_W-1]}}, h_int};
+      assign sum = step_ext + h_ext;
+      assign h_next = sat_hint(sum);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
+        end else if (flush) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
+        end else if (upd_apply) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_next;
+        end
+      end
+
+      // Bus rounding
+      assign bias = {h_int[DT_EQA_HINT_W-1], h_int} + BUS_HALF;
+      assign tap_next = sat_tap(bias[BUS_SUM_W-1:DT_EQA_BUS_SHIFT]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
+        end else if (flush) begin
+          eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
+        end else begin
+          eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_next;
+        end
+      end
+    end
+  endgenerate
+
+  function [DT_EQA_HINT_W-1:0] sat_hint;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1:DT_EQA_HINT_W-1] == {(SUM_W - DT_EQA_HINT_W + 1) {1'b0}}) begin
+        sat_hint = value[DT_EQA_HINT_W-1:0];
+      end else if (value[SUM_W-1:DT_EQA_HINT_W-1] == {(SUM_W - DT_EQA_HINT_W + 1) {1'b1}}) begin
+        sat_hint = value[DT_EQA_HINT_W-1:0];
+      end else begin
+        sat_hint = {value[SUM_W-1], {(DT_EQA_HINT_W - 1) {~value[SUM_W-1]}}};
+      end
+    end
+  endfunction
+
+  function [DT_TAP_W-1:0] sat_tap;
+    input [BUS_RND_W-1:0] value;
+    begin
+      if (value[BUS_RND_W-1:DT_TAP_W-1] == {(BUS_RND_W - DT_TAP_W + 1) {1'b0}}) begin
+        sat_tap = value[DT_TAP_W-1:0];
+      end else if (value[BUS_RND_W-1:DT_TAP_W-1] == {(BUS_RND_W - DT_TAP_W + 1) {1'b1}}) begin
+        sat_tap = value[DT_TAP_W-1:0];
+      end else begin
+        sat_tap = {value[BUS_RND_W-1], {(DT_TAP_W - 1) {~value[BUS_RND_W-1]}}};
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Error power
+  // ==========================================================================
+  // Bits below the mean's LSB are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [       PPROD_W-1:0] power_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DT_EQA_RECIP_W-1:0] recip;
+  wire [    DT_CNT16_W-1:0] power_next;
+
+  assign recip = recip_of(avg_n);
+  assign power_next = sat_power(power_prod[PPROD_W-1:DT_EQA_PWR_SHIFT]);
+
+  always @(posedge clk) begin
+    power_prod <= avg_e * recip;
+  end
+
+  // A block already past the update stage keeps its error power when
+  // ctl_eq_init arrives, because its taps are only overwritten.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_bus       <= 1'b0;
+      eqa_err_power <= {DT_CNT16_W{1'b0}};
+    end else begin
+      upd_bus <= upd_apply & ~flush;
+      if (upd_bus) begin
+        eqa_err_power <= power_next;
+      end
+    end
+  end
+
+  function [DT_CNT16_W-1:0] sat_power;
+    input [PWR_W-1:0] value;
+    begin
+      if (value[PWR_W-1:DT_CNT16_W] == {(PWR_W - DT_CNT16_W) {1'b0}}) begin
+        sat_power = value[DT_CNT16_W-1:0];
+      end else begin
+        sat_power = {DT_CNT16_W{1'b1}};
+      end
+    end
+  endfunction
+
+  // Rounded 2^16 / (n + 1)
+  function [DT_EQA_RECIP_W-1:0] recip_of;
+    input [2:0] n;
+    begin
+      case (n)
+        3'd0: recip_of = 17'd65536;
+        3'd1: recip_of = 17'd32768;
+        3'd2: recip_of = 17'd21845;
+        3'd3: recip_of = 17'd16384;
+        3'd4: recip_of = 17'd13107;
+        3'd5: recip_of = 17'd10923;
+        3'd6: recip_of = 17'd9362;
+        default: recip_of = 17'd8192;
+      endcase
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,397 @@
+# ============================================================================
+# test_cdc_unit.py : dt_cdc and dt_cdg unit tests
+# ============================================================================
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from dtmodel.cdc import BankTimeline, Cdc  # noqa: E402
+from dtmodel.cdg import Cdg  # noqa: E402
+
+BUILD = Path(os.environ.get("DT_CDC_BUILD", REPO / "build" / "cdc_unit"))
+UNIT = REPO / "dv" / "unit" / "cdc"
+RTL = sorted((REPO / "rtl" / "units").glob("dt_cdc*.v"))
+CDG_RTL = sorted((REPO / "rtl" / "units").glob("dt_cdg*.v"))
+CHECKERS = [REPO / "dv" / "checkers" / "dt_cdc_chk.sv", REPO / "dv" / "checkers" / "dt_cdc_sat_chk.sv"]
+CDG_CHECKERS = [REPO / "dv" / "checkers" / "dt_cdg_chk.sv"]
+INCLUDES = [REPO / "rtl" / "include" / name for name in ("dt_params.vh", "dt_cdc.vh", "dt_cdc_twiddle.vh")]
+
+RUN_TIMEOUT = 120
+BUILD_TIMEOUT = 600
+SETTLE = 40
+
+
+# ==========================================================================
+# Build and run
+# ==========================================================================
+def build(top, params, sources):
+    tag = "_".join("%s%d" % (key.lower(), value) for key, value in sorted(params.items()))
+    obj = BUILD / ("%s_%s" % (top, tag))
+    exe = obj / "tb"
+    inputs = list(sources) + INCLUDES
+    if exe.exists() and exe.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
+        return exe
+    obj.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
+           "-I%s" % (REPO / "rtl" / "include"), "--top-module", top, "-Mdir", str(obj), "-o", "tb"]
+    cmd += ["-G%s=%d" % (key, value) for key, value in params.items()]
+    cmd += [str(path) for path in sources]
+    result = subprocess.run(cmd, capture_output=True, text=True, timeout=BUILD_TIMEOUT)
+    assert result.returncode == 0, result.stderr[-4000:]
+    return exe
+
+
+def run(exe, lines, tmp_path, name):
+    stim = tmp_path / ("%s.in" % name)
+    resp = tmp_path / ("%s.out" % name)
+    stim.write_text("\n".join(lines) + "\n")
+    result = subprocess.run([str(exe), "+in=%s" % stim, "+out=%s" % resp],
+                            capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    assert result.returncode == 0, (result.stdout + result.stderr)[-4000:]
+    assert "%Error" not in result.stdout + result.stderr, (result.stdout + result.stderr)[-4000:]
+    rows = [line.split() for line in resp.read_text().splitlines()]
+    assert len(rows) == len(lines), "harness stopped early"
+    return rows
+
+
+# ==========================================================================
+# Packing ({Q, I} per element, element 0 in the low bits)
+# ==========================================================================
+def pack(values, width):
+    mask = (1 << width) - 1
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value.real) & mask) << (2 * index * width)
+        word |= (int(value.imag) & mask) << ((2 * index + 1) * width)
+    return "%x" % word
+
+
+def unpack(text, width, count):
+    word = int(text, 16)
+    mask = (1 << width) - 1
+    parts = [(word >> (k * width)) & mask for k in range(2 * count)]
+    parts = [p - (1 << width) if p >> (width - 1) else p for p in parts]
+    return np.array(parts[0::2]) + 1j * np.array(parts[1::2])
+
+
+def bitrev(value, bits):
+    return int(format(value, "0%db" % bits)[::-1], 2)
+
+
+def shape(P):
+    n = int(np.log2(4 * P))
+    groups = (n + 1) // 2
+    stages = n + groups - 1
+    return n, groups, stages
+
+
+# ==========================================================================
+# FFT and IFFT alone against numpy
+# ==========================================================================
+TW_ERR = np.sqrt(2) * 0.5 / 4096
+RND_ERR = np.sqrt(2) * 0.5
+
+
+def fft_vectors(N, rng):
+    vectors = []
+    for pos in (0, 1, N // 2 - 1, N - 1):
+        v = np.zeros(N, complex)
+        v[pos] = 16000 - 9000j
+        vectors.append(v)
+    n = np.arange(N)
+    for k in (0, 1, N // 4, N // 2 - 3, N - 1):
+        vectors.append(np.round(16000 * np.exp(2j * np.pi * k * n / N)))
+    for _ in range(6):
+        vectors.append(rng.integers(-16384, 16384, N) + 1j * rng.integers(-16384, 16384, N))
+    return vectors
+
+
+@pytest.mark.parametrize("P", [8, 16])
+def test_fft_alone_against_numpy(P, tmp_path):
+    N = 4 * P
+    n, groups, stages = shape(P)
+    shift = 2 - n % 2
+    exe = build("tb_cdc_xform", {"P": P, "INVERSE": 0}, [UNIT / "tb_cdc_xform.sv"] + RTL)
+    vectors = fft_vectors(N, np.random.default_rng(1))
+    lines = ["1 " + pack(v, 16) for v in vectors] + ["0 0"] * SETTLE
+    rows = run(exe, lines, tmp_path, "fft")
+    outputs = [unpack(row[2], 18 - n % 2, N) for row in rows if row[1] == "1"]
+    assert len(outputs) == len(vectors)
+    order = [bitrev(p, n) for p in range(N)]
+    for v, out in zip(vectors, outputs):
+        expected = np.fft.fft(v)[order] / N
+        # Every twiddle stage rounds once and its table error scales with the
+        # peak magnitude, which the 1/2 per level scaling never increases.
+        bound = (groups - 1) * (RND_ERR + TW_ERR * np.max(np.abs(v))) + 1e-9
+        error = np.max(np.abs(out / 2 ** shift - expected))
+        assert error <= bound, (error, bound)
+
+
+@pytest.mark.parametrize("P", [8, 16])
+def test_ifft_alone_against_numpy(P, tmp_path):
+    N = 4 * P
+    n, groups, stages = shape(P)
+    exe = build("tb_cdc_xform", {"P": P, "INVERSE": 1}, [UNIT / "tb_cdc_xform.sv"] + RTL)
+    rng = np.random.default_rng(2)
+    naturals = []
+    for k in (0, 3, N // 2, N - 1):
+        c = np.zeros(N, complex)
+        c[k] = 700 + 300j
+        naturals.append(c)
+    naturals.append(np.full(N, 500 - 200j))
+    amp = int(8192 / np.sqrt(N))
+    for _ in range(6):
+        naturals.append(rng.integers(-amp, amp, N) + 1j * rng.integers(-amp, amp, N))
+    order = [bitrev(p, n) for p in range(N)]
+    lines = ["1 " + pack(c[order], 16) for c in naturals] + ["0 0"] * SETTLE
+    rows = run(exe, lines, tmp_path, "ifft")
+    outputs = [unpack(row[2], 18, N) for row in rows if row[1] == "1"]
+    assert len(outputs) == len(naturals)
+    for c, out in zip(naturals, outputs):
+        expected = np.fft.ifft(c) * N
+        # The rotation before group step s rounds once, sees at most the input
+        # peak grown by the levels before it, and its error can double at each
+        # later level.
+        peak = np.max(np.abs(c))
+        levels_before = 2 - n % 2
+        bound = 1e-9
+        for step in range(1, groups):
+            levels_after = n - levels_before
+            bound += (RND_ERR + TW_ERR * peak * 2 ** levels_before) * 2 ** levels_after
+            levels_before += 2
+        error = np.max(np.abs(out - expected))
+        assert error <= bound, (error, bound)
+        assert np.sqrt(np.mean(np.abs(out - expected) ** 2)) <= 2.0
+
+
+# ==========================================================================
+# Whole unit
+# ==========================================================================
+LAT_CDC = 24
+
+
+def random_words(rng, count, P, amp=400):
+    shape_ = (count, 2 * P)
+    x = rng.integers(-amp, amp, shape_) + 1j * rng.integers(-amp, amp, shape_)
+    y = rng.integers(-amp, amp, shape_) + 1j * rng.integers(-amp, amp, shape_)
+    return x, y
+
+
+def unit_lines(x, y, P, events=None, lead=0, tail=LAT_CDC + 8):
+    """One line per clock. events maps a clock to (we, addr, data, req)."""
+    events = events or {}
+    zero = pack(np.zeros(2 * P), 10)
+    total = lead + len(x) + tail
+    lines = []
+    for clock in range(total):
+        word = clock - lead
+        if 0 <= word < len(x):
+            head = "1 %s %s" % (pack(x[word], 10), pack(y[word], 10))
+        else:
+            head = "0 %s %s" % (zero, zero)
+        we, addr, data, req = events.get(clock, (0, 0, 0, 0))
+        lines.append("%s %x %x %x %x" % (head, we, addr, data, req))
+    return lines
+
+
+def parse_unit(rows, P):
+    nedge = (3 * P) // 4
+    out = {"valid": [], "x": [], "y": [], "edge_valid": [], "raw": [], "cmp": [], "sel": [], "ack": []}
+    for row in rows:
+        out["valid"].append(int(row[1], 16))
+        out["x"].append(row[2])
+        out["y"].append(row[3])
+        out["edge_valid"].append(int(row[4], 16))
+        out["raw"].append(row[5])
+        out["cmp"].append(row[6])
+        out["sel"].append(int(row[7], 16))
+        out["ack"].append(int(row[8], 16))
+    out["nedge"] = nedge
+    return out
+
+
+def valid_blocks(out, P):
+    cycles = [c for c, v in enumerate(out["valid"]) if v]
+    x = np.array([unpack(out["x"][c], 10, 2 * P) for c in cycles])
+    y = np.array([unpack(out["y"][c], 10, 2 * P) for c in cycles])
+    return cycles, x, y
+
+
+def edge_blocks(out, P):
+    nedge = out["nedge"]
+    cycles = [c for c, v in enumerate(out["edge_valid"]) if v]
+    raw = np.array([unpack(out["raw"][c], 16, 4 * nedge) for c in cycles])
+    cmp = np.array([unpack(out["cmp"][c], 16, 4 * nedge) for c in cycles])
+    return cycles, raw, cmp
+
+
+def coefficient_word(low, high):
+    word = 0
+    for index, value in enumerate((low, high)):
+        word |= (int(value.real) & 0xFFF) << (24 * index)
+        word |= (int(value.imag) & 0xFFF) << (24 * index + 12)
+    return word
+
+
+def fill_events(bank_slots, start, P, req_at=None):
+    """Contiguous writes of a bank given by slot, from clock start, and a swap
+    request at req_at (default: the clock after the last write)."""
+    events = {}
+    for pair in range(2 * P):
+        events[start + pair] = (1, pair, coefficient_word(bank_slots[2 * pair], bank_slots[2 * pair + 1]), 0)
+    req_at = start + 2 * P if req_at is None else req_at
+    we, addr, data, _ = events.get(req_at, (0, 0, 0, 0))
+    events[req_at] = (we, addr, data, 1)
+    return events
+
+
+def model_timeline(events, N):
+    writes = [(c, e[1], e[2]) for c, e in sorted(events.items()) if e[0]]
+    requests = [c for c, e in sorted(events.items()) if e[3]]
+    return BankTimeline(N, writes, requests)
+
+
+def check_against_model(out, x, y, P, lead, events):
+    """Compare every valid output and edge word with the model's dt_cdc."""
+    timeline = model_timeline(events, 4 * P)
+    model = Cdc(P)
+    cycles = np.arange(len(x)) + lead
+    mx, my, mraw, mcmp = model.step(x, y, cycles=cycles, banks=timeline)
+    out_cycles, ox, oy = valid_blocks(out, P)
+    assert out_cycles == list(cycles + LAT_CDC)
+    assert np.array_equal(ox, mx) and np.array_equal(oy, my)
+    edge_cycles, raw, cmp = edge_blocks(out, P)
+    edge_lat = shape(P)[2] + 1
+    assert edge_cycles == list(cycles + edge_lat)
+    assert np.array_equal(raw, mraw) and np.array_equal(cmp, mcmp)
+    acks = [c for c, a in enumerate(out["ack"]) if a]
+    assert acks == [a for a in timeline.swap_acks() if a < len(out["ack"])]
+
+
+def random_bank(rng, N):
+    return rng.integers(-1500, 1500, N) + 1j * rng.integers(-1500, 1500, N)
+
+
+def test_unit_against_model(tmp_path):
+    P = 8
+    N = 4 * P
+    rng = np.random.default_rng(3)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 120, P)
+    # Full-scale corners as well, to reach the saturating stages
+    x[50:54] = 511 + 511j
+    y[50:54] = -512 - 512j
+    x[60] = -512 + 511j
+    events = fill_events(random_bank(rng, N), 30, P)
+    events.update(fill_events(random_bank(rng, N), 80, P, req_at=80 + 2 * P + 3))
+    lead = 5
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "unit")
+    check_against_model(parse_unit(rows, P), x, y, P, lead, events)
+
+
+def test_unit_against_model_p16(tmp_path):
+    P = 16
+    N = 4 * P
+    rng = np.random.default_rng(4)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 60, P)
+    events = fill_events(random_bank(rng, N), 10, P)
+    lead = 3
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "unit16")
+    check_against_model(parse_unit(rows, P), x, y, P, lead, events)
+
+
+def test_unity_bank_is_a_delay(tmp_path):
+    """At reset both banks are unity, so the output is the input P samples
+    late, which numpy's float view of overlap-save predicts independently."""
+    P = 8
+    rng = np.random.default_rng(5)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 40, P)
+    rows = run(exe, unit_lines(x, y, P), tmp_path, "unity")
+    _, ox, oy = valid_blocks(parse_unit(rows, P), P)
+    stream_x = np.concatenate([np.zeros(2 * P), x.ravel()])
+    stream_y = np.concatenate([np.zeros(2 * P), y.ravel()])
+    for word in range(len(x)):
+        start = 2 * P * word + P
+        assert np.max(np.abs(ox[word] - stream_x[start:start + 2 * P])) <= 1
+        assert np.max(np.abs(oy[word] - stream_y[start:start + 2 * P])) <= 1
+
+
+def delay_bank(P, delay):
+    N = 4 * P
+    n = int(np.log2(N))
+    bins = np.array([bitrev(p, n) for p in range(N)])
+    h = 1024 * np.exp(-2j * np.pi * bins * delay / N)
+    return np.floor(h.real + 0.5) + 1j * np.floor(h.imag + 0.5)
+
+
+def test_swap_in_traffic_has_no_mixed_block(tmp_path):
+    P = 8
+    delay = 3
+    stages = shape(P)[2]
+    rng = np.random.default_rng(6)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 80, P)
+    lead = 2 * P + 5
+    bank = delay_bank(P, delay)
+
+    runs = {}
+    for name, events in (("allpass", {}), ("delay", fill_events(bank, 0, P)),
+                         ("swap", fill_events(bank, lead + 30, P))):
+        rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, name)
+        out = parse_unit(rows, P)
+        runs[name] = (out,) + valid_blocks(out, P)
+
+    # The delay bank alone against numpy: input P + delay samples late
+    _, _, dx, _ = runs["delay"]
+    stream = np.concatenate([np.zeros(2 * P), x.ravel()])
+    for word in range(1, len(x)):
+        start = 2 * P * word + P - delay
+        assert np.max(np.abs(dx[word] - stream[start:start + 2 * P])) <= 2
+
+    # Every block of the swap run equals one bank's result exactly
+    out, cycles, sx, sy = runs["swap"]
+    ax, ay = runs["allpass"][2:]
+    bx, by = runs["delay"][2:]
+    acks = [c for c, a in enumerate(out["ack"]) if a]
+    assert len(acks) == 1
+    first_new = acks[0] - stages - lead
+    kinds = []
+    for word in range(len(x)):
+        is_a = np.array_equal(sx[word], ax[word]) and np.array_equal(sy[word], ay[word])
+        is_b = np.array_equal(sx[word], bx[word]) and np.array_equal(sy[word], by[word])
+        assert is_a or is_b, "block %d mixes banks" % word
+        if not (is_a and is_b):
+            kinds.append((word, "a" if is_a else "b"))
+    assert all(kind == "a" for word, kind in kinds if word < first_new)
+    assert all(kind == "b" for word, kind in kinds if word >= first_new)
+    assert any(word == first_new for word, _ in kinds)
+
+
+def test_swap_requested_during_fill(tmp_path):
+    P = 8
+    N = 4 * P
+    rng = np.random.default_rng(7)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 70, P)
+    start = 20
+    events = fill_events(random_bank(rng, N), start, P, req_at=start + 3)
+    # A second request in the last write clock is held as well
+    events.update(fill_events(random_bank(rng, N), start + 40, P, req_at=start + 40 + 2 * P - 1))
+    lead = 4
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "fill")
+    out = parse_unit(rows, P)
+    acks = [c for c, a in enumerate(out["ack"]) if a]
+    last_writes = [start + 2 * P - 1, start + 40 + 2 * P - 1]
+    assert acks == [w + 2 for w in last_writes]
+    sel = out["sel"]
+    assert sel[acks[0] - 1] == 0 and sel[acks[0]] == 1 and sel[acks[1]] == 0
+    check_against_model(out, x, y, P, lead, events)

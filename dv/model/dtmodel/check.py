@@ -12,11 +12,15 @@ from . import cdg as cdg_model
 from . import eqa as eqa_model
 from . import fe as fe_model
 from . import mimo as mimo_model
+from . import cpr as cpr_model
+from . import dmap as dmap_model
+from . import foe as foe_model
+from . import fsync as fsync_model
 from . import tr as tr_model
 from .edge import unpack_edges
 from .pack import int_to_hex, pack_cpx, pack_real, signed_int, unpack_cpx, unpack_real
 from .params import Params
-from .record import RecordError, read_cfg, read_events, read_stream
+from .record import RecordError, Signal, read_cfg, read_events, read_stream
 
 MAX_REPORT = 5
 STAGES = ["fe", "cdc", "cdg", "cde", "tr", "mimo", "eqa",
@@ -298,6 +302,203 @@ def check_eqa(ctx, report):
     _compare_timeline(report, "eqa_taps", model_hex, taps, "eqa_taps", p.DT_TAP_W)
 
 
+def _tag_layout(p):
+    return p.DT_WIDX_W, p.DT_LANE_W
+
+
+def _hex_ints(values):
+    return np.array([int(v, 16) for v in values], dtype=np.int64)
+
+
+def _foe_frequency(ctx):
+    """foe_nco_freq per clock from the recorded coarse estimates."""
+    enable = Signal(ctx.cfg, "ctl_foe_en")
+    done = [(cycle, signed_int(values[0], 24)) for cycle, values in ctx.events.of("foe_coarse_done")]
+    done_cycles = np.array([c for c, _ in done], dtype=np.int64)
+
+    def frequency(cycle):
+        position = int(np.searchsorted(done_cycles, cycle, side="right")) - 1
+        if position < 0:
+            return 0
+        since = int(done_cycles[position])
+        if enable.first_low(since - 1, cycle - 1) is not None:
+            return 0
+        return done[position][1]
+    return frequency
+
+
+def check_fsync(ctx, report):
+    p = ctx.params
+    mimo = ctx.stream("mimo")
+    fsync = ctx.stream("fsync")
+    model = fsync_model.Fsync(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
+    words_x = _cpx(mimo, "mimo_x", p.DT_SYM_W, p.P)
+    words_y = _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P)
+    metrics = fsync_model.search_metrics(model.fp, words_x, words_y)
+    timeline = model.frame_state(metrics, mimo.cycles, Signal(ctx.cfg, "ctl_fsync_en"))
+    out_x, out_y, tag, swap, conj, found, lane, tag_index = model.inline(
+        words_x, words_y, mimo.cycles, timeline)
+
+    common = report.cycles("fsync_valid", mimo.cycles + p.DT_LAT_FSYNC, fsync.cycles)
+    for field, out in (("fsync_x", out_x), ("fsync_y", out_y)):
+        expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SYM_W)
+        report.words(field, fsync.cycles, expected, fsync.fields[field][:common], p.DT_SYM_W)
+    for field, values, width in (("fsync_tag", tag, p.DT_TAG_W), ("fsync_swap", swap, 1),
+                                 ("fsync_conj", conj, 1)):
+        report.words(field, fsync.cycles, [int_to_hex(int(v), width) for v in values[:common]],
+                     fsync.fields[field][:common])
+
+    cpr = ctx.stream("cpr", allow_empty=True)
+    quads = model.quadrant_events(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P),
+                                  _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
+                                  _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, timeline,
+                                  Signal(ctx.cfg, "ctl_quad_en"), _tag_layout(p))
+    recorded = ctx.events.of("fsync_quad_valid")
+    report.cycles("fsync_quad_valid", [c for c, _ in quads], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(quads, recorded)):
+        if want != values[0]:
+            report.add(cycle, index, "fsync_quad", want, values[0])
+
+    starts = np.array([item[0] for item in timeline])
+    found_at = [item[1] for item in timeline]
+    quad_cycles = [c for c, _ in quads]
+
+    def lock_at(cycle):
+        for quad_cycle in quad_cycles:
+            if quad_cycle > cycle:
+                break
+            first = int(np.searchsorted(starts, quad_cycle, side="right")) - 1
+            last = int(np.searchsorted(starts, cycle, side="right")) - 1
+            if all(found_at[first:last + 1]):
+                return True
+        return False
+
+    tr = ctx.stream("tr")
+    taps = ctx.stream("taps")
+    tap_values = mimo_model.unpack_taps(taps.fields["eqa_taps"])
+    phases = unpack_real(tr.fields["tr_phase"], p.DT_TPHASE_W, 1)[:, 0]
+    frequency = _foe_frequency(ctx)
+
+    def terms(cycle):
+        position = int(np.searchsorted(tr.cycles, cycle - p.DT_LAT_MIMO, side="right")) - 1
+        phi = int(phases[position]) if position >= 0 else 0
+        cent = fsync_model.centroid_at(taps.cycles, tap_values, cycle + fsync_model.CENT_DELAY)
+        return (int(ctx.config("ctl_symtime", cycle)), phi, cent,
+                signed_int(int(ctx.config("ctl_cd_applied", cycle)), p.DT_CD_W),
+                frequency(cycle))
+    terms.k0 = fsync_model.k0_constant(p)
+    stamps = model.timestamps(mimo.cycles, found, lane, tag_index, conj, lock_at, terms)
+    recorded = ctx.events.of("fsync_ts_valid")
+    report.cycles("fsync_ts_valid", [c for c, _ in stamps], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(stamps, recorded)):
+        if want != values[0]:
+            report.add(cycle, index, "fsync_ts", want, values[0])
+
+
+def check_foe(ctx, report):
+    p = ctx.params
+    fsync = ctx.stream("fsync")
+    foe = ctx.stream("foe")
+    model = foe_model.Foe(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
+    words_x = _cpx(fsync, "fsync_x", p.DT_SYM_W, p.P)
+    words_y = _cpx(fsync, "fsync_y", p.DT_SYM_W, p.P)
+    tags = _hex_ints(fsync.fields["fsync_tag"])
+    estimates = model.estimates(words_x, words_y, tags, fsync.cycles,
+                                Signal(ctx.cfg, "ctl_foe_en"), _tag_layout(p))
+    recorded = ctx.events.of("foe_coarse_done")
+    report.cycles("foe_coarse_done", [c for c, _ in estimates], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(estimates, recorded)):
+        if want != signed_int(values[0], p.DT_NCO_W):
+            report.add(cycle, index, "foe_nco_freq", want, signed_int(values[0], p.DT_NCO_W))
+
+    out_x, out_y, e_real, e_imag = model.rotator(words_x, words_y, fsync.cycles,
+                                                 _foe_frequency(ctx))
+    common = report.cycles("foe_valid", fsync.cycles + p.DT_LAT_FOE, foe.cycles)
+    for field, out in (("foe_x", out_x), ("foe_y", out_y)):
+        expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SYM_W)
+        report.words(field, foe.cycles, expected, foe.fields[field][:common], p.DT_SYM_W)
+    report.words("foe_tag", foe.cycles, fsync.fields["fsync_tag"][:common],
+                 foe.fields["foe_tag"][:common])
+    report.words("foe_phasor", foe.cycles,
+                 pack_cpx(e_real[:common], e_imag[:common], p.DT_PHASOR_W),
+                 foe.fields["foe_phasor"][:common], p.DT_PHASOR_W)
+
+
+def _clock_indexed(stream, field, width, count, clocks):
+    values = np.zeros((clocks, count), dtype=complex)
+    values[stream.cycles] = _cpx(stream, field, width, count)
+    return values
+
+
+def check_cpr(ctx, report):
+    p = ctx.params
+    foe = ctx.stream("foe")
+    cpr = ctx.stream("cpr")
+    clocks = int(foe.cycles[-1]) + 1
+    valid = np.zeros(clocks, dtype=bool)
+    valid[foe.cycles] = True
+    tags = np.zeros(clocks, dtype=np.int64)
+    tags[foe.cycles] = _hex_ints(foe.fields["foe_tag"])
+    model = cpr_model.Cpr(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
+    quads = [(cycle, values[0]) for cycle, values in ctx.events.of("fsync_quad_valid")]
+    out_x, out_y, pilot_errors = model.run(
+        _clock_indexed(foe, "foe_x", p.DT_SYM_W, p.P, clocks),
+        _clock_indexed(foe, "foe_y", p.DT_SYM_W, p.P, clocks),
+        tags, valid, Signal(ctx.cfg, "ctl_cpr_en"), quads, _tag_layout(p))
+
+    common = report.cycles("cpr_valid", foe.cycles + p.DT_LAT_CPR, cpr.cycles)
+    for field, out in (("cpr_x", out_x), ("cpr_y", out_y)):
+        rows = out[foe.cycles[:common]]
+        report.words(field, cpr.cycles, pack_cpx(rows.real, rows.imag, p.DT_SYM_W),
+                     cpr.fields[field][:common], p.DT_SYM_W)
+    report.words("cpr_tag", cpr.cycles, foe.fields["foe_tag"][:common],
+                 cpr.fields["cpr_tag"][:common])
+
+    expected = sorted(pilot_errors.items())
+    recorded = ctx.events.of("cpr_pilot_valid")
+    report.cycles("cpr_pilot_valid", [c + 3 for c, _ in expected], [c for c, _ in recorded])
+    for index, ((_, errors), (cycle, values)) in enumerate(zip(expected, recorded)):
+        packed = 0
+        for pol, (e_i, e_q) in enumerate(errors):
+            packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * pol)
+        if packed != values[0]:
+            report.add(cycle, index, "cpr_pilot_err", int_to_hex(packed, p.DT_PERR_BUS_W),
+                       int_to_hex(values[0], p.DT_PERR_BUS_W))
+
+
+def check_dmap(ctx, report):
+    p = ctx.params
+    cpr = ctx.stream("cpr")
+    axis = ctx.stream("axis", allow_empty=True)
+    model = dmap_model.Dmap(p)
+    stamps = [(cycle, values[0]) for cycle, values in ctx.events.of("fsync_ts_valid")]
+    beats = model.run(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P), _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
+                      _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, _tag_layout(p),
+                      Signal(ctx.cfg, "ctl_llr_en"), stamps)
+    if not beats and not len(axis):
+        raise RecordError("no beat expected or recorded, so dt_dmap was not exercised")
+    common = report.cycles("m_axis_tvalid", [b.cycle for b in beats], axis.cycles)
+    data = [pack_real(b.data.reshape(1, -1), p.DT_LLR_W)[0] for b in beats[:common]]
+    report.words("m_axis_tdata", axis.cycles, data, axis.fields["m_axis_tdata"][:common],
+                 p.DT_LLR_W)
+    report.words("m_axis_tuser", axis.cycles,
+                 [int_to_hex(model.tuser(b), p.DT_TUSER_W) for b in beats[:common]],
+                 axis.fields["m_axis_tuser"][:common])
+    report.words("m_axis_tlast", axis.cycles, [int_to_hex(int(b.last), 1) for b in beats[:common]],
+                 axis.fields["m_axis_tlast"][:common])
+
+
+def check_ctl(ctx, report):
+    p = ctx.params
+    if not ctx.cfg.has("ctl_symtime"):
+        raise RecordError("no cfg record for ctl_symtime")
+    cycles, values = ctx.cfg.changes["ctl_symtime"]
+    expected = (p.P * np.asarray(cycles, dtype=np.int64)) % (1 << p.DT_TIME_W)
+    for index, (cycle, want, got) in enumerate(zip(cycles, expected, values)):
+        if int(want) != int(got):
+            report.add(int(cycle), index, "ctl_symtime", int(want), int(got))
+
+
 CHECKS = {
     "fe": check_fe,
     "cdc": check_cdc,
@@ -306,6 +507,11 @@ CHECKS = {
     "tr": check_tr,
     "mimo": check_mimo,
     "eqa": check_eqa,
+    "fsync": check_fsync,
+    "foe": check_foe,
+    "cpr": check_cpr,
+    "dmap": check_dmap,
+    "ctl": check_ctl,
 }
 
 

@@ -109,8 +109,11 @@ class Eqa:
         for out_pol, errors in enumerate((errors_x, errors_y)):
             for in_pol in range(2):
                 grad[:, 2 * out_pol + in_pol] = np.sum(errors[:, :, None] * windows[in_pol], axis=1)
-        energy = (np.sum(np.abs(errors_x) ** 2, axis=1)
-                  + np.sum(np.abs(errors_y) ** 2, axis=1)).astype(np.int64)
+        energy = np.zeros(count, dtype=np.int64)
+        for errors in (errors_x, errors_y):
+            real = errors.real.astype(np.int64)
+            imag = errors.imag.astype(np.int64)
+            energy += np.sum(real * real + imag * imag, axis=1)
         return grad, energy
 
     # ---- One block through select, average and update -----------------------------

@@ -216,3 +216,42 @@ def read_cfg(rec_dir, params):
         changes[name] = (np.array([c for c, _ in items], dtype=np.int64),
                          [v for _, v in items])
     return Config(changes)
+
+
+class Signal:
+    """One cfg net as a step function, with interval queries."""
+
+    def __init__(self, config, name):
+        if not config.has(name):
+            raise RecordError("no cfg record for %s" % name)
+        cycles, values = config.changes[name]
+        self.cycles = np.asarray(cycles, dtype=np.int64)
+        self.values = np.array([int(v) for v in values], dtype=np.int64)
+
+    def __call__(self, cycle):
+        position = int(np.searchsorted(self.cycles, cycle, side="right")) - 1
+        if position < 0:
+            raise RecordError("cfg has no value at cycle %d" % cycle)
+        return int(self.values[position])
+
+    def first_low(self, after, upto=None):
+        """First clock c with after < c <= upto at which the value is 0."""
+        start = after + 1
+        if upto is not None and start > upto:
+            return None
+        if self(start) == 0:
+            return start
+        later = np.nonzero((self.cycles > start) & (self.values == 0))[0]
+        if not later.size:
+            return None
+        cycle = int(self.cycles[later[0]])
+        return cycle if upto is None or cycle <= upto else None
+
+    def low_between(self, after, before):
+        """Whether the value is 0 at any clock c with after < c < before."""
+        if before - after < 2 or after + 1 < int(self.cycles[0]):
+            return False
+        return self.first_low(after, before - 1) is not None
+
+    def high_through(self, first, last):
+        return self(first) != 0 and self.first_low(first, last) is None

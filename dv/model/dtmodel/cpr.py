@@ -1,0 +1,221 @@
+# ============================================================================
+# cpr.py : carrier phase recovery model (Viterbi-Viterbi, unwrap, pilots)
+# ============================================================================
+import numpy as np
+
+from .fixed import sat
+from .frame import Frame
+
+HALF_WINDOW = 16
+TANGENTS    = (403, 1243, 2189, 3362)
+AMP_START   = 128
+LOCK_START  = 255
+
+
+def phasor_table():
+    tp = np.arange(-16, 16)
+    angle = 2 * np.pi * tp / 128
+    return (np.floor(511 * np.cos(angle) + 0.5).astype(np.int64),
+            np.floor(511 * np.sin(angle) + 0.5).astype(np.int64))
+
+
+def fourth_power(real, imag):
+    real = np.asarray(real, dtype=np.int64)
+    imag = np.asarray(imag, dtype=np.int64)
+    a = (real + imag) * (real - imag)
+    b = 2 * real * imag
+    a2 = sat(a >> 8, 12)
+    b2 = sat(b >> 8, 12)
+    c = (a2 + b2) * (a2 - b2)
+    d = 2 * a2 * b2
+    return sat(c >> 6, 14), sat(d >> 6, 14)
+
+
+def test_phase(v_real, v_imag):
+    """tp in [-16, 15] from the window sum V."""
+    x = np.abs(v_real)
+    y = np.abs(v_imag)
+    swap = y > x
+    u = np.where(swap, y, x)
+    v = np.where(swap, x, y)
+    count = sum((4096 * v > t * u).astype(np.int64) for t in TANGENTS)
+    s = np.where(swap, 8 - count, count)
+    q = np.select([(v_real >= 0) & (v_imag >= 0), (v_real < 0) & (v_imag >= 0),
+                   (v_real < 0) & (v_imag < 0)], [s, 16 - s, 16 + s], 32 - s) % 32
+    tp = (q + 16) % 32
+    return np.where(tp >= 16, tp - 32, tp)
+
+
+def turn_back(real, imag, tp, table):
+    c = table[0][tp + 16]
+    s = table[1][tp + 16]
+    return (sat((real * c + imag * s + 256) >> 9, 10),
+            sat((imag * c - real * s + 256) >> 9, 10))
+
+
+def quarter_turns(real, imag, turns):
+    """(real + j imag) * (-j)^turns with saturation of the negated parts."""
+    out_real = np.select([turns == 0, turns == 1, turns == 2], [real, imag, sat(-real, 10)],
+                         sat(-imag, 10))
+    out_imag = np.select([turns == 0, turns == 1, turns == 2], [imag, sat(-real, 10),
+                                                                 sat(-imag, 10)], real)
+    return out_real, out_imag
+
+
+class Cpr:
+    """Clock-indexed model of dt_cpr (QPSK path of this release)."""
+
+    def __init__(self, P, frame_len=8192, train_len=64, pilot_gap=32):
+        self.P = P
+        self.frame = Frame(frame_len, train_len, pilot_gap)
+        self.frame_len = frame_len
+        self.lookahead = -(-HALF_WINDOW // P)
+        self.latency = 13 + self.lookahead
+        self.table = phasor_table()
+
+    def estimates(self, words, valid):
+        """Per clock and lane: tp and y' for one polarization."""
+        clocks = words.shape[0]
+        real = np.where(valid[:, None], words.real, 0).astype(np.int64)
+        imag = np.where(valid[:, None], words.imag, 0).astype(np.int64)
+        a4, b4 = fourth_power(real, imag)
+        a4 = np.where(valid[:, None], a4, 0).reshape(-1)
+        b4 = np.where(valid[:, None], b4, 0).reshape(-1)
+        pad = np.zeros(HALF_WINDOW, dtype=np.int64)
+        cum_a = np.concatenate([[0], np.cumsum(np.concatenate([pad, a4, pad]))])
+        cum_b = np.concatenate([[0], np.cumsum(np.concatenate([pad, b4, pad]))])
+        span = 2 * HALF_WINDOW + 1
+        v_real = (cum_a[span:] - cum_a[:-span])[:clocks * self.P]
+        v_imag = (cum_b[span:] - cum_b[:-span])[:clocks * self.P]
+        tp = test_phase(v_real, v_imag).reshape(clocks, self.P)
+        y_real, y_imag = turn_back(real, imag, tp, self.table)
+        return tp, y_real, y_imag
+
+    def pilot_lanes(self, tag, tag_layout):
+        index_bits, lane_bits = tag_layout
+        word = tag & ((1 << index_bits) - 1)
+        start = (tag >> index_bits) & ((1 << lane_bits) - 1)
+        number = (self.P * word + np.arange(self.P) - start) % self.frame_len
+        kinds = self.frame.kind[number]
+        lanes = np.nonzero(kinds == 2)[0]
+        pilot_index = (number[lanes] - self.frame.train_len) // self.frame.pilot_gap
+        return lanes, pilot_index
+
+    def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout):
+        """Clock-indexed inputs from reset. Returns per clock the outputs
+        (cpr_x, cpr_y) for valid words and the pilot error per word."""
+        clocks = foe_x.shape[0]
+        index_bits, lane_bits = tag_layout
+        valid_bit = index_bits + lane_bits
+        tp_x, yx_real, yx_imag = self.estimates(foe_x, valid)
+        tp_y, yy_real, yy_imag = self.estimates(foe_y, valid)
+        tp = (tp_x, tp_y)
+        y_real = (yx_real, yy_real)
+        y_imag = (yx_imag, yy_imag)
+        words = (foe_x, foe_y)
+
+        out = np.zeros((2, clocks, self.P), dtype=complex)
+        pilot_errors = {}
+        carry_qu = [0, 0]
+        carry_tp = [0, 0]
+        offset = [0, 0]
+        phase_diff = 0
+        phase_valid = False
+        quad_applied = False
+        quads = sorted(quad_events)
+        lanes_all = np.arange(self.P)
+
+        enabled_since = None
+        quad_choice = None
+        for t in range(clocks):
+            if not enable(t):
+                carry_qu, carry_tp, offset = [0, 0], [0, 0], [0, 0]
+                phase_diff, phase_valid, quad_applied = 0, False, False
+                enabled_since = quad_choice = None
+                if valid[t]:
+                    out[0, t] = words[0][t]
+                    out[1, t] = words[1][t]
+                    self._pilot_error(words, t, tags, tag_layout, pilot_errors)
+                continue
+            if not valid[t]:
+                continue
+            self._pilot_error(words, t, tags, tag_layout, pilot_errors)
+            tag = int(tags[t])
+            tag_valid = (tag >> valid_bit) & 1
+            lanes, pilot_index = self.pilot_lanes(tag, tag_layout) if tag_valid else ([], [])
+
+            # Initial quadrant: the first quad_valid after the enable rose
+            if enabled_since is None:
+                enabled_since = t
+                later = [item for item in quads if item[0] >= t]
+                quad_choice = later[0] if later else None
+            if quad_choice is not None and not quad_applied and \
+                    t + self.latency >= quad_choice[0] + 3:
+                offset[0] = (offset[0] - (quad_choice[1] & 3)) % 4
+                offset[1] = (offset[1] - ((quad_choice[1] >> 2) & 3)) % 4
+                quad_applied = True
+
+            # Unwrap
+            qu = []
+            for pol in range(2):
+                previous = np.concatenate([[carry_tp[pol]], tp[pol][t, :-1]])
+                d = tp[pol][t] - previous
+                delta = np.where(d < -16, 1, np.where(d > 15, -1, 0))
+                qu.append((carry_qu[pol] + np.cumsum(delta)) % 4)
+                carry_qu[pol] = int(qu[pol][-1])
+                carry_tp[pol] = int(tp[pol][t, -1])
+
+            # Pilot decisions
+            lane_offset = [np.full(self.P, offset[0]), np.full(self.P, offset[1])]
+            if tag_valid and quad_applied and len(lanes):
+                last_d = None
+                for lane, index in zip(lanes, pilot_index):
+                    z = []
+                    for pol in range(2):
+                        known = self.frame.pilots[pol][index]
+                        p_i, p_q = int(known.real), int(known.imag)
+                        yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
+                        z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
+                        z.append((z_i, z_q, -z_i, -z_q))
+                    tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                    qux, quy = int(qu[0][lane]), int(qu[1][lane])
+                    if phase_valid:
+                        kappa = ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
+                    else:
+                        kappa = (qux - quy + offset[0] - offset[1]) % 4
+                    scores = [z[0][turn] + z[1][(turn - kappa) % 4] for turn in range(4)]
+                    turn_x = int(np.argmax(scores))
+                    turn_y = (turn_x - kappa) % 4
+                    o_x, o_y = (turn_x - qux) % 4, (turn_y - quy) % 4
+                    last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
+                    lane_offset[0][lanes_all >= lane] = o_x
+                    lane_offset[1][lanes_all >= lane] = o_y
+                offset = [int(lane_offset[0][-1]), int(lane_offset[1][-1])]
+                if not phase_valid:
+                    phase_diff, phase_valid = last_d, True
+                else:
+                    error = ((last_d - phase_diff + 512) % 1024) - 512
+                    phase_diff = (phase_diff + (error >> 3)) % 1024
+
+            for pol in range(2):
+                turns = (qu[pol] + lane_offset[pol]) % 4
+                o_real, o_imag = quarter_turns(y_real[pol][t], y_imag[pol][t], turns)
+                out[pol, t] = o_real + 1j * o_imag
+        return out[0], out[1], pilot_errors
+
+    def _pilot_error(self, words, t, tags, tag_layout, pilot_errors):
+        index_bits, lane_bits = tag_layout
+        tag = int(tags[t])
+        if not (tag >> (index_bits + lane_bits)) & 1:
+            return
+        lanes, pilot_index = self.pilot_lanes(tag, tag_layout)
+        if not len(lanes):
+            return
+        errors = []
+        for pol in range(2):
+            known = self.frame.pilots[pol][pilot_index[0]]
+            p_i, p_q = int(known.real), int(known.imag)
+            i, q = int(words[pol][t, lanes[0]].real), int(words[pol][t, lanes[0]].imag)
+            errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
+                           int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
+        pilot_errors[t] = errors

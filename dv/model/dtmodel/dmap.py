@@ -1,0 +1,149 @@
+# ============================================================================
+# dmap.py : demapper and output stream model
+# ============================================================================
+import numpy as np
+
+from .frame import PAYLOAD, PILOT, Frame
+
+LLR_LIMIT  = 15
+K_START    = 4096
+NC_MIN     = 128
+SCALE_MAX  = 65535
+TS_LEAD    = 3
+
+
+class Beat:
+    def __init__(self, cycle, data, count, sof=False, last=False, abort=False, timestamp=0):
+        self.cycle = cycle
+        self.data = data
+        self.count = count
+        self.sof = sof
+        self.last = last
+        self.abort = abort
+        self.timestamp = timestamp
+
+
+class Dmap:
+    """Word-level model of dt_dmap (QPSK path of this release)."""
+
+    def __init__(self, params):
+        p = params
+        self.p = p
+        self.P = p.P
+        self.frame = Frame(p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
+        self.words = p.FRAME_LEN // p.P
+        self.train_words = p.TRAIN_LEN // p.P
+        grid = p.DT_GRID_DLY_SMP
+        self.grid_words = -(-grid // (2 * p.P))
+        self.n_estimate = 1 << int(np.floor(np.log2(self.frame.n_pilot)))
+        self.log2_estimate = int(np.log2(self.n_estimate))
+        kinds = self.frame.kind.reshape(self.words, self.P)
+        self.payload_slots = [np.nonzero(row == PAYLOAD)[0] for row in kinds]
+        self.pilot_slots = [np.nonzero(row == PILOT)[0] for row in kinds]
+
+    def hold(self, lane):
+        return (2 * lane - self.p.DT_GRID_DLY_SMP) // (2 * self.P) + self.grid_words
+
+    def llr(self, values, scale):
+        return np.clip((np.asarray(values, dtype=np.int64) * scale + 8192) >> 14,
+                       -LLR_LIMIT, LLR_LIMIT)
+
+    def scale(self, s1, s2):
+        n = self.log2_estimate
+        amplitude = min(max((s1 + (1 << n)) >> (n + 1), 0), 1023)
+        noise = (s2 >> n) - 2 * amplitude * amplitude
+        clamped = min(max(noise, NC_MIN), 65535)
+        reciprocal = (1 << 24) // clamped
+        return min((amplitude * reciprocal) >> 8, SCALE_MAX), min(max(noise, 0), 65535)
+
+    def aligned_words(self, words_x, words_y, tags, cycles, tag_layout):
+        """(clock of beat, index j, aligned x, aligned y) for each aligned word."""
+        index_bits, lane_bits = tag_layout
+        valid_bit = index_bits + lane_bits
+        out = []
+        for k in range(len(cycles) - 1):
+            first, second = int(tags[k]), int(tags[k + 1])
+            if not ((first >> valid_bit) & 1 and (second >> valid_bit) & 1):
+                continue
+            if int(cycles[k + 1]) != int(cycles[k]) + 1:
+                continue
+            lane = (first >> index_bits) & ((1 << lane_bits) - 1)
+            index = first & ((1 << index_bits) - 1)
+            aligned_x = np.concatenate([words_x[k, lane:], words_x[k + 1, :lane]])
+            aligned_y = np.concatenate([words_y[k, lane:], words_y[k + 1, :lane]])
+            beat_cycle = int(cycles[k + 1]) + 2 + self.hold(lane) + self.p.DT_LAT_DMAP
+            out.append((beat_cycle, index, aligned_x, aligned_y))
+        return out
+
+    def run(self, words_x, words_y, tags, cycles, tag_layout, llr_enable, timestamps):
+        """Returns the beats that leave on m_axis, in order."""
+        aligned = self.aligned_words(words_x, words_y, tags, cycles, tag_layout)
+        ts_cycles = np.array([c for c, _ in timestamps], dtype=np.int64)
+        beats = []
+        scale = [K_START, K_START]
+        pending_scale = None
+        sums = None
+        open_frame = False
+        last_clock = -1
+        for beat_cycle, index, aligned_x, aligned_y in aligned:
+            if index == 0:
+                if pending_scale is not None:
+                    scale = pending_scale
+                pending_scale = None
+                sums = [[0, 0], [0, 0]]
+            if sums is not None:
+                for pol, symbols in enumerate((aligned_x, aligned_y)):
+                    for slot in self.pilot_slots[index]:
+                        number = self.P * index + slot
+                        pilot_index = (number - self.p.TRAIN_LEN) // self.p.PILOT_GAP
+                        if pilot_index >= self.n_estimate:
+                            continue
+                        known = self.frame.pilots[pol][pilot_index]
+                        i, q = int(symbols[slot].real), int(symbols[slot].imag)
+                        sums[pol][0] += int(known.real) * i + int(known.imag) * q
+                        sums[pol][1] += i * i + q * q
+                if index == self.words - 1:
+                    pending_scale = [self.scale(*sums[pol])[0] for pol in range(2)]
+                    sums = None
+
+            if open_frame:
+                abort_at = llr_enable.first_low(last_clock, beat_cycle - 1)
+                if abort_at is not None:
+                    beats.append(Beat(abort_at + 1, self._zero(), 0, last=True, abort=True))
+                    open_frame = False
+            last_clock = beat_cycle - 1
+            if index < self.train_words:
+                continue
+            marker = index == self.train_words
+            if marker and not open_frame and llr_enable(beat_cycle - 1):
+                open_frame = True
+            elif not open_frame:
+                continue
+            data = np.zeros((2, self.P, 4), dtype=np.int64)
+            slots = self.payload_slots[index]
+            for pol, symbols in enumerate((aligned_x, aligned_y)):
+                picked = symbols[slots]
+                data[pol, :len(slots), 0] = self.llr(picked.real, scale[pol])
+                data[pol, :len(slots), 1] = self.llr(picked.imag, scale[pol])
+            timestamp = 0
+            if marker:
+                position = int(np.searchsorted(ts_cycles, beat_cycle - TS_LEAD, side="right")) - 1
+                timestamp = timestamps[position][1] if position >= 0 else 0
+            last = index == self.words - 1
+            beats.append(Beat(beat_cycle, data, len(slots), sof=marker, last=last,
+                              timestamp=timestamp))
+            if last:
+                open_frame = False
+        if open_frame:
+            abort_at = llr_enable.first_low(last_clock, None)
+            if abort_at is not None:
+                beats.append(Beat(abort_at + 1, self._zero(), 0, last=True, abort=True))
+        return beats
+
+    def _zero(self):
+        return np.zeros((2, self.P, 4), dtype=np.int64)
+
+    def tuser(self, beat):
+        p = self.p
+        return (int(beat.sof) << p.DT_TUSER_SOF) | (int(beat.abort) << p.DT_TUSER_ABORT) \
+            | (beat.count << p.DT_TUSER_CNT_LSB) | (beat.timestamp << p.DT_TUSER_TS_LSB)

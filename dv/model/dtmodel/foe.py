@@ -1,0 +1,145 @@
+# ============================================================================
+# foe.py : frequency offset model (coarse estimate and NCO rotator)
+# ============================================================================
+import numpy as np
+
+from .fixed import sat
+from .fsync import training_steps
+from .frame import Frame
+
+NCO_WIDTH    = 24
+NCO_MASK     = (1 << NCO_WIDTH) - 1
+CORDIC_STEPS = 20
+DONE_DELAY   = 26
+FREQ_DELAY   = 2
+LOCK_SPAN    = 1 << 16
+
+
+def sincos_table():
+    k = np.arange(256)
+    return np.floor(511 * np.cos(2 * np.pi * (k + 0.5) / 1024) + 0.5).astype(np.int64)
+
+
+def angle_table():
+    return [int(np.floor(2 ** 24 * np.arctan(2.0 ** -i) / (2 * np.pi) + 0.5))
+            for i in range(CORDIC_STEPS)]
+
+
+def signed24(value):
+    value = int(value) & NCO_MASK
+    return value - (1 << 24) if value >> 23 else value
+
+
+def phasor(theta, table):
+    """(eI, eQ) of e = Cs - j Sn for NCO phases theta."""
+    top = (np.asarray(theta, dtype=np.int64) >> 14) & 0x3FF
+    quarter = top >> 8
+    k = top & 0xFF
+    direct = table[k]
+    mirror = table[255 - k]
+    cs = np.select([quarter == 0, quarter == 1, quarter == 2], [direct, -mirror, -direct], mirror)
+    sn = np.select([quarter == 0, quarter == 1, quarter == 2], [mirror, direct, -mirror], -direct)
+    return cs, -sn
+
+
+def rotate(symbols, e_real, e_imag):
+    real = symbols.real.astype(np.int64)
+    imag = symbols.imag.astype(np.int64)
+    out_real = sat((real * e_real - imag * e_imag + 256) >> 9, 10)
+    out_imag = sat((real * e_imag + imag * e_real + 256) >> 9, 10)
+    return out_real + 1j * out_imag
+
+
+def coarse_angle(z_real, z_imag):
+    x, y, a = int(z_real), int(z_imag), 0
+    if x < 0:
+        x, y, a = -x, -y, 1 << 23
+    for i, step in enumerate(angle_table()):
+        d = 1 if y >= 0 else -1
+        x, y = x + d * (y >> i), y - d * (x >> i)
+        a = (a + d * step) & NCO_MASK
+    return signed24(a)
+
+
+class Foe:
+    """Word-level model of dt_foe with the pilot PLL open (this release)."""
+
+    def __init__(self, P, frame_len=8192, train_len=64, pilot_gap=32):
+        self.P = P
+        self.train_len = train_len
+        self.depth = -(-(train_len - 1) // P)
+        frame = Frame(frame_len, train_len, pilot_gap)
+        self.known = frame.training
+        self.steps = [training_steps(seq) for seq in frame.training]
+        self.table = sincos_table()
+
+    def differential_sum(self, words_x, words_y, start_lane):
+        """z over the training held by D+1 consecutive words."""
+        z_real = z_imag = 0
+        for pol, words in enumerate((words_x, words_y)):
+            flat = words.reshape(-1)
+            real = flat.real.astype(np.int64) >> 3
+            imag = flat.imag.astype(np.int64) >> 3
+            for n in range(1, self.train_len):
+                here = n + start_lane
+                before = here - 1
+                d_real = real[here] * real[before] + imag[here] * imag[before]
+                d_imag = imag[here] * real[before] - real[here] * imag[before]
+                k = self.steps[pol][n - 1]
+                rotated = [(d_real, d_imag), (d_imag, -d_real),
+                           (-d_real, -d_imag), (-d_imag, d_real)][k]
+                z_real += rotated[0]
+                z_imag += rotated[1]
+        return z_real, z_imag
+
+    def estimates(self, words_x, words_y, tags, cycles, enable, tag_layout):
+        """Coarse estimates as [(done clock, F)] from the input stream."""
+        index_bits, lane_bits = tag_layout
+        valid_bit = index_bits + lane_bits
+        out = []
+        freq = 0
+        first = True
+        last_seen = -1
+        k = 0
+        while k < len(cycles):
+            cycle = int(cycles[k])
+            tag = int(tags[k])
+            rows = list(range(k, k + self.depth + 1))
+            starts_training = (tag >> valid_bit) & 1 and tag & ((1 << index_bits) - 1) == 0
+            if not starts_training or rows[-1] >= len(cycles):
+                k += 1
+                continue
+            done = int(cycles[rows[-1]]) + DONE_DELAY
+            if enable.low_between(last_seen, cycle):
+                first = True
+            if not enable.high_through(cycle, done):
+                k += 1
+                continue
+            if any(not (int(tags[r]) >> valid_bit) & 1 for r in rows):
+                k += 1
+                continue
+            start_lane = (tag >> index_bits) & ((1 << lane_bits) - 1)
+            z_real, z_imag = self.differential_sum(words_x[rows], words_y[rows], start_lane)
+            estimate = coarse_angle(z_real, z_imag)
+            if first:
+                freq = estimate
+                first = False
+            else:
+                error = signed24(estimate - freq)
+                freq = signed24(freq + (error >> 2))
+            out.append((done, freq))
+            last_seen = done
+            k = rows[-1] + 1
+        return out
+
+    def rotator(self, words_x, words_y, cycles, freq_at):
+        """Derotated words and their phasors, the accumulator from reset."""
+        count = words_x.shape[0]
+        freq = np.array([freq_at(int(c) - FREQ_DELAY) for c in cycles], dtype=np.int64)
+        step = (self.P * freq) & NCO_MASK
+        phase = np.zeros(count, dtype=np.int64)
+        if count > 1:
+            phase[1:] = np.cumsum(step[:-1]) & NCO_MASK
+        theta = (phase[:, None] + np.arange(self.P)[None, :] * freq[:, None]) & NCO_MASK
+        e_real, e_imag = phasor(theta, self.table)
+        return rotate(words_x, e_real, e_imag), rotate(words_y, e_real, e_imag), e_real, e_imag

@@ -1,0 +1,261 @@
+# ============================================================================
+# fsync.py : frame synchronization model (search, tag, quadrant, timestamp)
+# ============================================================================
+import numpy as np
+
+from .eqa import centroid
+from .fixed import sat
+from .frame import Frame
+
+SCAN    = 0
+CONFIRM = 1
+FOUND   = 2
+
+GROUP_DELAY_SCALE = 352454
+TS_WIDTH          = 48
+TS_DELAY          = 17
+CENT_DELAY        = 14
+CENT_PIPE         = 17
+QUAD_DELAY        = 6
+
+
+def quadrant(real, imag):
+    sign_i = (np.asarray(real) < 0).astype(np.int64)
+    sign_q = (np.asarray(imag) < 0).astype(np.int64)
+    return 2 * sign_q + (sign_i ^ sign_q)
+
+
+def training_steps(symbols):
+    q = quadrant(symbols.real, symbols.imag)
+    return (q[1:] - q[:-1]) % 4
+
+
+def hypothesis_flags(h):
+    return h >> 1, h & 1
+
+
+class FsyncParams:
+    def __init__(self, P, frame_len, train_len, pilot_gap):
+        self.P = P
+        self.frame_len = frame_len
+        self.train_len = train_len
+        self.depth = -(-(train_len - 1) // P)
+        self.words = frame_len // P
+        self.log2p = int(np.log2(P))
+        self.act_delay = 5 + self.log2p
+        self.frame = Frame(frame_len, train_len, pilot_gap)
+        self.steps = [training_steps(seq) for seq in self.frame.training]
+        self.energy = 2 * (train_len - 1)
+
+
+def search_metrics(fp, words_x, words_y):
+    """Metrics (n_words, P, 4) of the candidates delivered with each valid word."""
+    count = words_x.shape[0]
+    P = fp.P
+    history = (fp.depth + 1) * P
+    length = fp.train_len - 1
+    correlations = []
+    for words in (words_x, words_y):
+        q = quadrant(words.real, words.imag).reshape(-1)
+        q = np.concatenate([np.zeros(history, dtype=np.int64), q])
+        dq = np.zeros_like(q)
+        dq[1:] = (q[1:] - q[:-1]) % 4
+        phasor = np.array([1, 1j, -1, -1j])[dq]
+        starts = history + (np.arange(count)[:, None] - fp.depth) * P + np.arange(P)[None, :]
+        per_sequence = []
+        for steps in fp.steps:
+            even = np.zeros(starts.shape, dtype=complex)
+            odd = np.zeros(starts.shape, dtype=complex)
+            for n in range(1, length + 1):
+                k = steps[n - 1]
+                term = phasor[starts + n] * (1j ** (-k))
+                if k % 2 == 0:
+                    even += term
+                else:
+                    odd += term
+            plain = even + odd
+            conj = even - odd
+            per_sequence.append((np.abs(plain.real) + np.abs(plain.imag),
+                                 np.abs(conj.real) + np.abs(conj.imag)))
+        correlations.append(per_sequence)
+    (mx_x, mx_y), (my_x, my_y) = correlations[0], correlations[1]
+    metrics = np.stack([mx_x[0] + my_y[0], mx_x[1] + my_y[1],
+                        mx_y[0] + my_x[0], mx_y[1] + my_x[1]], axis=-1)
+    return np.rint(metrics).astype(np.int64)
+
+
+class Fsync:
+    """Word-level model of dt_fsync on the recorded input and cpr streams."""
+
+    def __init__(self, P, frame_len=8192, train_len=64, pilot_gap=32):
+        self.fp = FsyncParams(P, frame_len, train_len, pilot_gap)
+
+    def matches(self, metric):
+        return 32 * int(metric) >= 11 * self.fp.energy
+
+    # ---- Frame state ---------------------------------------------------------------
+    def frame_state(self, metrics, cycles, enable):
+        """Timeline of (first clock of effect, found, Lf, cf, hf, found_rise)."""
+        fp = self.fp
+        P = fp.P
+        flat = metrics.reshape(metrics.shape[0], -1)
+        best = np.argmax(flat, axis=1)
+        best_metric = flat[np.arange(flat.shape[0]), best]
+        state = SCAN
+        window = None
+        window_best = None
+        candidate = (0, 0, 0)
+        hits = misses = 0
+        found = False
+        timeline = [(0, False, 0, 0, 0)]
+        previous_act = -1
+        for w in range(metrics.shape[0]):
+            act = int(cycles[w]) + fp.act_delay
+            counter = (w - fp.depth) % fp.words
+            was_found = found
+            if not enable(act) or enable.low_between(previous_act, act):
+                state, window, found, hits, misses = SCAN, None, False, 0, 0
+                candidate = (0, 0, 0)
+                if not enable(act):
+                    previous_act = act
+                    if was_found != found:
+                        timeline.append((act + 1, False, 0, 0, 0))
+                    continue
+            previous_act = act
+            if state == SCAN:
+                if window is None:
+                    window = 0
+                    window_best = None
+                lane, h = divmod(int(best[w]), 4)
+                if window_best is None or best_metric[w] > window_best[0]:
+                    window_best = (int(best_metric[w]), lane, counter, h)
+                window += 1
+                if window == fp.words:
+                    if self.matches(window_best[0]):
+                        candidate = window_best[1:]
+                        hits = 1
+                        state = CONFIRM
+                    window = None
+            elif counter == candidate[1]:
+                passed = self.matches(metrics[w, candidate[0], candidate[2]])
+                if state == CONFIRM:
+                    if passed:
+                        hits += 1
+                        if hits == 3:
+                            state, found, misses = FOUND, True, 0
+                    else:
+                        state, window = SCAN, None
+                else:
+                    misses = 0 if passed else misses + 1
+                    if misses == 3:
+                        state, window, found = SCAN, None, False
+            if found != was_found or (found and timeline[-1][2:] != candidate):
+                timeline.append((act + 1, found) + tuple(candidate))
+        return timeline
+
+    # ---- In-line stage -----------------------------------------------------------------
+    def inline(self, words_x, words_y, cycles, timeline):
+        fp = self.fp
+        starts = np.array([item[0] for item in timeline])
+        position = np.searchsorted(starts, cycles, side="right") - 1
+        found = np.array([timeline[i][1] for i in position], dtype=bool)
+        lane = np.array([timeline[i][2] for i in position]) * found
+        word = np.array([timeline[i][3] for i in position])
+        h = np.array([timeline[i][4] for i in position]) * found
+        swap, conj = h >> 1, h & 1
+        u = np.where(swap[:, None] == 1, words_y, words_x)
+        v = np.where(swap[:, None] == 1, words_x, words_y)
+
+        def conjugate(values, flag):
+            negated = sat(-values.imag.astype(np.int64), 10)
+            return np.where(flag[:, None] == 1, values.real + 1j * negated, values)
+        out_x = conjugate(u, conj)
+        out_y = conjugate(v, conj)
+        index = (np.arange(len(cycles)) - word) % fp.words * found
+        tag_index = index
+        tag = (found.astype(np.int64) << (fp.log2p + int(np.log2(fp.words)))) \
+            | (lane << int(np.log2(fp.words))) | tag_index
+        return out_x, out_y, tag, swap, conj, found, lane, tag_index
+
+    # ---- Quadrant -------------------------------------------------------------------------
+    def quadrant_events(self, cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline, quad_enable, tag_layout):
+        """Returns [(clock of fsync_quad_valid, value)] and the lock-rise clocks."""
+        fp = self.fp
+        index_bits, lane_bits = tag_layout
+        starts = np.array([item[0] for item in timeline])
+        events = []
+        sent_epoch = None
+        k = 0
+        while k < len(cpr_cycles):
+            tag = int(cpr_tag[k])
+            valid = tag >> (index_bits + lane_bits)
+            word_index = tag & ((1 << index_bits) - 1)
+            cycle = int(cpr_cycles[k])
+            position = int(np.searchsorted(starts, cycle, side="right")) - 1
+            if not (valid and word_index == 0 and timeline[position][1]):
+                k += 1
+                continue
+            epoch = self._found_epoch(timeline, position)
+            start_lane = (tag >> index_bits) & ((1 << lane_bits) - 1)
+            rows = list(range(k, min(k + fp.depth + 1, len(cpr_cycles))))
+            if len(rows) < fp.depth + 1:
+                break
+            values = []
+            for pol, words in enumerate((cpr_x, cpr_y)):
+                known = fp.frame.training[pol]
+                s_i = s_q = 0
+                for offset, row in enumerate(rows):
+                    for lane in range(fp.P):
+                        n = fp.P * offset + lane - start_lane
+                        if 0 <= n < fp.train_len:
+                            a, b = int(known[n].real), int(known[n].imag)
+                            i, q = int(words[row, lane].real), int(words[row, lane].imag)
+                            s_i += a * i + b * q
+                            s_q += a * q - b * i
+                q0 = int(quadrant(s_i - s_q, s_i + s_q))
+                values.append((4 - q0) % 4)
+            marked = quad_enable(cycle) and sent_epoch != epoch
+            if marked:
+                events.append((int(cpr_cycles[rows[-1]]) + QUAD_DELAY, values[0] | (values[1] << 2)))
+                sent_epoch = epoch
+            k = rows[-1] + 1
+        return events
+
+    @staticmethod
+    def _found_epoch(timeline, position):
+        while position > 0 and timeline[position - 1][1]:
+            position -= 1
+        return timeline[position][0]
+
+    # ---- Timestamp ------------------------------------------------------------------------
+    def timestamps(self, cycles, found, lane, tag_index, conj, lock_at, terms):
+        """terms: callable per clock returning (T, phi, cent, cd_applied, F)."""
+        out = []
+        k0 = terms.k0
+        for row, cycle in enumerate(cycles):
+            cycle = int(cycle)
+            if not (found[row] and tag_index[row] == 0 and lock_at(cycle)):
+                continue
+            symtime, phi, cent, cd_applied, freq = terms(cycle)
+            fo = -freq if conj[row] else freq
+            m1 = cd_applied * fo
+            m2 = (m1 >> 14) * GROUP_DELAY_SCALE
+            g = (m2 + (1 << 25)) >> 26
+            corr = k0 + 1024 * int(lane[row]) + phi - cent + g
+            value = (64 * symtime + ((corr + 8) >> 4)) % (1 << TS_WIDTH)
+            out.append((cycle + TS_DELAY, value))
+        return out
+
+
+def k0_constant(params):
+    p = params
+    return (-1024 * p.P * (p.DT_LAT_FE + p.DT_LAT_CDC + p.DT_LAT_TR + p.DT_LAT_MIMO)
+            - 512 * p.DT_GRID_DLY_SMP)
+
+
+def centroid_at(taps_cycles, taps_values, cycle):
+    """eqa_centroid at a clock: the centroid of the taps 17 clocks earlier."""
+    position = int(np.searchsorted(taps_cycles, cycle - CENT_PIPE, side="right")) - 1
+    if position < 0:
+        return 0
+    return centroid(taps_values[position])

@@ -207,8 +207,8 @@ above 4 is ignored.
 
 Valid words presented on the tap stream in clocks with BUSY high are
 numbered from 0. Word ``m`` is stored when ``m mod 2^DECIM = 0``, and the
-``n``-th stored word goes to entry ``n``. Two clocks after a word is
-presented it is written to the memory. After entry 1,023 is written, BUSY
+``n``-th stored word goes to entry ``n``. A word presented at clock ``t`` is
+written to the memory at the end of clock ``t + 1``. After entry 1,023 is written, BUSY
 clears and DONE and IRQ_STATUS.SNAP_DONE are set in the same clock. Words
 still in the pipeline then are dropped.
 

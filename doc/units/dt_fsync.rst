@@ -159,10 +159,11 @@ quantizer, not from the RTL.
 training symbol 0 falls in one word. A history of the quadrants of the
 last ``D + 1`` valid words is kept per polarization. When word ``w`` has
 entered, the candidates are lanes ``L = 0 .. P-1`` of word ``w - D``, whose
-counter value is carried with them. The word with the best candidate is
-found by a tree over the lanes. The best candidate of a word is the one
-with the largest ``M_h``. Ties go to the lower lane and then to the lower
-``h``.
+counter value is carried with them. After reset no candidate is delivered
+until ``D + 1`` valid words have entered, because the cleared history would
+look like a run of equal symbols (see section 4.8.9). A tree over the
+lanes finds the best candidate of the word, which is the one with the
+largest ``M_h``. Ties go to the lower lane and then to the lower ``h``.
 
 4.8.5 Frame state
 ~~~~~~~~~~~~~~~~~
@@ -201,10 +202,10 @@ the candidate, ``found``, ``lock``, the quadrant state and
 ``ctl_fsync_en`` rises.
 
 When words arrive on every clock, the state acts on the candidates of word
-``w - D`` at clock ``t + 5 + log2(P)``, where ``t`` is the clock at which
+``w - D`` at clock ``t + 4 + log2(P)``, where ``t`` is the clock at which
 word ``w`` was presented. A change of ``found``, ``swap``, ``conj`` or the
 candidate first affects the word presented one clock later. The first
-tagged word is therefore presented at ``t + 6 + log2(P)``.
+tagged word is therefore presented at ``t + 5 + log2(P)``.
 
 4.8.6 Quadrant
 ~~~~~~~~~~~~~~
@@ -315,7 +316,7 @@ arriving on every clock.
 event                            clock
 ================================ =============================================
 in-line output                   input clock + 1
-first tagged word after a match  ``t + 6 + log2(P)`` (section 4.8.5)
+first tagged word after a match  ``t + 5 + log2(P)`` (section 4.8.5)
 ``fsync_quad_valid``             6 clocks after the last training word on cpr
 ``fsync_ts_valid``               ``t0 + 17`` (section 4.8.7)
 ================================ =============================================
@@ -342,3 +343,19 @@ fsync_miss_count   0
 
 The symbol outputs ``fsync_x`` and ``fsync_y`` are not reset and are
 ignored while ``fsync_valid`` is 0.
+
+4.8.9 Limitations
+~~~~~~~~~~~~~~~~~
+
+The training sequences of section 2.2 begin with long runs of equal
+symbols, because the X generator starts from a seed with a single set bit.
+Of the 63 differential quadrants, 33 (X) and 37 (Y) are 0. A constant input
+therefore gives every differential quadrant 0 and a metric of 86 for
+hypothesis 0, above the threshold. The search must only be enabled on a
+modulated stream, which the sequencer ensures by enabling it after the
+equalizer has converged.
+
+Hard limiting to quadrants halves the metric when the carrier phase puts
+the received points on the quadrant boundaries (a static phase near 45
+degrees with no frequency offset). The true training then passes with less
+margin, and a check can fail, which costs a further superframe.

@@ -1,0 +1,297 @@
+// ============================================================================
+// dt_fsync_srch.v : differential training correlator over every lane
+// ============================================================================
+module dt_fsync_srch (
+    clk,
+    rst_n,
+    srch_in_valid,
+    srch_in_x,
+    srch_in_y,
+    srch_in_count,
+    srch_valid,
+    srch_count,
+    srch_lane,
+    srch_hyp,
+    srch_metric,
+    srch_hits
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_fsync.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire srch_in_valid;
+  input wire [DT_SYM_BUS_W-1:0] srch_in_x;
+  input wire [DT_SYM_BUS_W-1:0] srch_in_y;
+  input wire [DT_WIDX_W-1:0] srch_in_count;
+  output wire srch_valid;
+  output wire [DT_WIDX_W-1:0] srch_count;
+  output wire [DT_LANE_W-1:0] srch_lane;
+  output wire [1:0] srch_hyp;
+  output wire [DT_FS_MET_W-1:0] srch_metric;
+  output wire [4*P-1:0] srch_hits;
+
+  localparam integer NSYM = DT_FS_NTW * P;
+  localparam integer HIST_W = 2 * NSYM;
+  localparam integer CW = DT_FS_CORR_W;
+  localparam integer MW = DT_FS_MET_W;
+  localparam integer NODE_W = MW + 2 + DT_LANE_W;
+  localparam integer LOG = DT_LANE_W;
+
+  // ==========================================================================
+  // Quadrant history
+  // ==========================================================================
+  // Element 0 is lane 0 of the oldest word, the candidate word of the window.
+  reg  [HIST_W-1:0] hist_x;
+  reg  [HIST_W-1:0] hist_y;
+  wire [   2*P-1:0] quad_x;
+  wire [   2*P-1:0] quad_y;
+
+  genvar gl;
+  genvar go;
+  genvar gs;
+  genvar gh;
+  genvar gn;
+
+  generate
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_quad
+      wire sign_xi = srch_in_x[gl*DT_CSYM_W+DT_SYM_W-1];
+      wire sign_xq = srch_in_x[gl*DT_CSYM_W+DT_CSYM_W-1];
+      wire sign_yi = srch_in_y[gl*DT_CSYM_W+DT_SYM_W-1];
+      wire sign_yq = srch_in_y[gl*DT_CSYM_W+DT_CSYM_W-1];
+      assign quad_x[2*gl+:2] = {sign_xq, sign_xi ^ sign_xq};
+      assign quad_y[2*gl+:2] = {sign_yq, sign_yi ^ sign_yq};
+    end
+  endgenerate
+
+  // Candidates wait until the history holds D + 1 real words after reset, so
+  // that the cleared history cannot pose as a run of equal training symbols.
+  localparam integer FILL_W = $clog2(DT_FS_NTW);
+  localparam integer FILL_LAST_INT = DT_FS_NTW - 1;
+  localparam [FILL_W-1:0] FILL_LAST = FILL_LAST_INT[FILL_W-1:0];
+
+  reg                  s0_valid;
+  reg  [DT_WIDX_W-1:0] s0_count;
+  reg  [   FILL_W-1:0] fill;
+  wire                 full = (fill == FILL_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_x   <= {HIST_W{1'b0}};
+      hist_y   <= {HIST_W{1'b0}};
+      s0_valid <= 1'b0;
+      s0_count <= {DT_WIDX_W{1'b0}};
+      fill     <= {FILL_W{1'b0}};
+    end else begin
+      s0_valid <= srch_in_valid & full;
+      if (srch_in_valid && !full) begin
+        fill <= fill + 1'b1;
+      end
+      if (srch_in_valid) begin
+        hist_x   <= {quad_x, hist_x[HIST_W-1:2*P]};
+        hist_y   <= {quad_y, hist_y[HIST_W-1:2*P]};
+        s0_count <= srch_in_count - DT_FS_D[DT_WIDX_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Correlation sums
+  // ==========================================================================
+  // Sums (lane, output pol, sequence) hold {AI, AQ, BI, BQ}, A over the terms
+  // with an even training difference and B over the odd ones.
+  localparam integer AB_W = 4 * CW;
+
+  reg [ P*4*AB_W-1:0] s1_ab;
+  reg                 s1_valid;
+  reg [DT_WIDX_W-1:0] s1_count;
+
+  generate
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
+      for (go = 0; go < 2; go = go + 1) begin : g_pol
+        wire [HIST_W-1:0] hist = (go == 0) ? hist_x : hist_y;
+        for (gs = 0; gs < 2; gs = gs + 1) begin : g_seq
+          wire [2*TRAIN_LEN-1:0] tk = (gs == 0) ? DT_FS_TK_X : DT_FS_TK_Y;
+          reg  [CW-1:0] sum_ai;
+          reg  [CW-1:0] sum_aq;
+          reg  [CW-1:0] sum_bi;
+          reg  [CW-1:0] sum_bq;
+          reg  [   1:0] diff;
+          reg  [   1:0] term;
+          integer n;
+
+          always @(*) begin
+            sum_ai = {CW{1'b0}};
+            sum_aq = {CW{1'b0}};
+            sum_bi = {CW{1'b0}};
+            sum_bq = {CW{1'b0}};
+            diff   = 2'd0;
+            term   = 2'd0;
+            for (n = 1; n < TRAIN_LEN; n = n + 1) begin
+              diff = hist[2*(gl+n)+:2] - hist[2*(gl+n-1)+:2];
+              term = diff - tk[2*n+:2];
+              if (tk[2*n] == 1'b0) begin
+                sum_ai = sum_ai + {{(CW - 1) {1'b0}}, term == 2'd0}
+                    - {{(CW - 1) {1'b0}}, term == 2'd2};
+                sum_aq = sum_aq + {{(CW - 1) {1'b0}}, term == 2'd1}
+                    - {{(CW - 1) {1'b0}}, term == 2'd3};
+              end else begin
+                sum_bi = sum_bi + {{(CW - 1) {1'b0}}, term == 2'd0}
+                    - {{(CW - 1) {1'b0}}, term == 2'd2};
+                sum_bq = sum_bq + {{(CW - 1) {1'b0}}, term == 2'd1}
+                    - {{(CW - 1) {1'b0}}, term == 2'd3};
+              end
+            end
+          end
+
+          always @(posedge clk) begin
+            s1_ab[((gl*2+go)*2+gs)*AB_W+:AB_W] <= {sum_bq, sum_bi, sum_aq, sum_ai};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_count <= {DT_WIDX_W{1'b0}};
+    end else begin
+      s1_valid <= s0_valid;
+      s1_count <= s0_count;
+    end
+  end
+
+  // ==========================================================================
+  // Hypothesis metrics
+  // ==========================================================================
+  // Metric of hypothesis h = {swap, conj} of lane l at s2_met[(l*4 + h)*MW]
+  reg [   P*4*MW-1:0] s2_met;
+  reg                 s2_valid;
+  reg [DT_WIDX_W-1:0] s2_count;
+
+  function automatic [MW-1:0] l1_norm;
+    input [CW-1:0] part_i;
+    input [CW-1:0] part_q;
+    reg [CW-1:0] mag_i;
+    reg [CW-1:0] mag_q;
+    begin
+      mag_i   = part_i[CW-1] ? (~part_i + 1'b1) : part_i;
+      mag_q   = part_q[CW-1] ? (~part_q + 1'b1) : part_q;
+      l1_norm = {{(MW - CW) {1'b0}}, mag_i} + {{(MW - CW) {1'b0}}, mag_q};
+    end
+  endfunction
+
+  generate
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_met
+      // Plain and conjugate metric of (output pol, sequence)
+      wire [MW-1:0] met_plain[0:3];
+      wire [MW-1:0] met_conj [0:3];
+      for (gh = 0; gh < 4; gh = gh + 1) begin : g_ps
+        wire [AB_W-1:0] ab = s1_ab[(gl*4+gh)*AB_W+:AB_W];
+        wire [  CW-1:0] ai = ab[0*CW+:CW];
+        wire [  CW-1:0] aq = ab[1*CW+:CW];
+        wire [  CW-1:0] bi = ab[2*CW+:CW];
+        wire [  CW-1:0] bq = ab[3*CW+:CW];
+        assign met_plain[gh] = l1_norm(ai + bi, aq + bq);
+        assign met_conj[gh]  = l1_norm(ai - bi, aq - bq);
+      end
+
+      // Index gh = pol*2 + seq
+      always @(posedge clk) begin
+        s2_met[(gl*4+0)*MW+:MW] <= met_plain[0] + met_plain[3];
+        s2_met[(gl*4+1)*MW+:MW] <= met_conj[0] + met_conj[3];
+        s2_met[(gl*4+2)*MW+:MW] <= met_plain[1] + met_plain[2];
+        s2_met[(gl*4+3)*MW+:MW] <= met_conj[1] + met_conj[2];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_count <= {DT_WIDX_W{1'b0}};
+    end else begin
+      s2_valid <= s1_valid;
+      s2_count <= s1_count;
+    end
+  end
+
+  // ==========================================================================
+  // Best candidate of the word
+  // ==========================================================================
+  // Heap of registered nodes {metric, hyp, lane}, node n at slot n - 1. Node 1
+  // is the root and lane l enters at node P + l. A node takes its right child only when that is
+  // strictly larger, which keeps ties on the lower lane and hypothesis.
+  reg  [(2*P-1)*NODE_W-1:0] heap;
+  wire [           4*P-1:0] hits_now;
+
+  function automatic [NODE_W-1:0] better;
+    input [NODE_W-1:0] left;
+    input [NODE_W-1:0] right;
+    begin
+      if (right[NODE_W-1-:MW] > left[NODE_W-1-:MW]) better = right;
+      else better = left;
+    end
+  endfunction
+
+  generate
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_leaf
+      wire [MW-1:0] met0 = s2_met[(gl*4+0)*MW+:MW];
+      wire [MW-1:0] met1 = s2_met[(gl*4+1)*MW+:MW];
+      wire [MW-1:0] met2 = s2_met[(gl*4+2)*MW+:MW];
+      wire [MW-1:0] met3 = s2_met[(gl*4+3)*MW+:MW];
+      wire [DT_LANE_W-1:0] lane = gl;
+      wire [NODE_W-1:0] node01 = better({met0, 2'd0, lane}, {met1, 2'd1, lane});
+      wire [NODE_W-1:0] node23 = better({met2, 2'd2, lane}, {met3, 2'd3, lane});
+      wire [NODE_W-1:0] node = better(node01, node23);
+
+      always @(posedge clk) begin
+        heap[(P+gl-1)*NODE_W+:NODE_W] <= node;
+      end
+    end
+
+    for (gn = 1; gn < P; gn = gn + 1) begin : g_node
+      wire [NODE_W-1:0] node = better(heap[(2*gn-1)*NODE_W+:NODE_W], heap[(2*gn)*NODE_W+:NODE_W]);
+
+      always @(posedge clk) begin
+        heap[(gn-1)*NODE_W+:NODE_W] <= node;
+      end
+    end
+
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_hit
+      for (gh = 0; gh < 4; gh = gh + 1) begin : g_h
+        assign hits_now[gl*4+gh] = s2_met[(gl*4+gh)*MW+:MW] >= DT_FS_THR[MW-1:0];
+      end
+    end
+  endgenerate
+
+  // Every hit travels with the word so that the frame state can check any
+  // lane against the candidate it holds when the word reaches it.
+  reg [LOG:0] dly_valid;
+  reg [(LOG+1)*DT_WIDX_W-1:0] dly_count;
+  reg [(LOG+1)*4*P-1:0] dly_hits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_valid <= {(LOG + 1) {1'b0}};
+      dly_count <= {((LOG + 1) * DT_WIDX_W) {1'b0}};
+      dly_hits  <= {((LOG + 1) * 4 * P) {1'b0}};
+    end else begin
+      dly_valid <= {dly_valid[LOG-1:0], s2_valid};
+      dly_count <= {dly_count[LOG*DT_WIDX_W-1:0], s2_count};
+      dly_hits  <= {dly_hits[LOG*4*P-1:0], hits_now};
+    end
+  end
+
+  assign srch_valid  = dly_valid[LOG];
+  assign srch_count  = dly_count[LOG*DT_WIDX_W+:DT_WIDX_W];
+  assign srch_hits   = dly_hits[LOG*4*P+:4*P];
+  assign srch_metric = heap[DT_LANE_W+2+:MW];
+  assign srch_hyp    = heap[DT_LANE_W+:2];
+  assign srch_lane   = heap[0+:DT_LANE_W];
+
+endmodule

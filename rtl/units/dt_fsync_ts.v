@@ -1,0 +1,152 @@
+// ============================================================================
+// dt_fsync_ts.v : training arrival timestamp
+// ============================================================================
+module dt_fsync_ts (
+    clk,
+    rst_n,
+    ts_take,
+    ts_lane,
+    ts_conj,
+    ctl_symtime,
+    tr_phase,
+    eqa_centroid,
+    ctl_cd_applied,
+    foe_nco_freq,
+    fsync_ts,
+    fsync_ts_valid
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_fsync.vh"
+  input wire clk;
+  input wire rst_n;
+  input wire ts_take;
+  input wire [DT_LANE_W-1:0] ts_lane;
+  input wire ts_conj;
+  input wire [DT_TIME_W-1:0] ctl_symtime;
+  input wire [DT_TPHASE_W-1:0] tr_phase;
+  input wire [DT_CENT_W-1:0] eqa_centroid;
+  input wire [DT_CD_W-1:0] ctl_cd_applied;
+  input wire [DT_NCO_W-1:0] foe_nco_freq;
+  output reg [DT_TS_W-1:0] fsync_ts;
+  output reg fsync_ts_valid;
+
+  localparam integer FO_W = DT_NCO_W + 1;
+  localparam integer M1_W = DT_CD_W + FO_W;
+  localparam integer M1H_W = M1_W - DT_FS_GD_SHIFT1;
+  localparam integer K_W = 20;
+  localparam integer M2_W = M1H_W + K_W;
+  localparam integer CW = DT_FS_CORR_TS_W;
+  localparam integer LAT_SUM = DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO;
+  localparam integer PIPE = DT_FS_CENT_DLY + 2;
+
+  localparam signed [CW-1:0] BASE = -1024 * P * LAT_SUM - 512 * DT_GRID_DLY_SMP;
+  localparam signed [K_W-1:0] GD_K = DT_FS_GD_K[K_W-1:0];
+  localparam signed [M2_W-1:0] GD_HALF = 1 << (DT_FS_GD_SHIFT2 - 1);
+
+  // ==========================================================================
+  // Timing phase of the word leaving dt_tr
+  // ==========================================================================
+  reg [DT_LAT_MIMO*DT_TPHASE_W-1:0] phase_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_line <= {(DT_LAT_MIMO * DT_TPHASE_W) {1'b0}};
+    end else begin
+      phase_line <= {phase_line[(DT_LAT_MIMO-1)*DT_TPHASE_W-1:0], tr_phase};
+    end
+  end
+
+  // ==========================================================================
+  // Capture
+  // ==========================================================================
+  reg         [       PIPE-1:0] pend;
+  reg         [  DT_TIME_W-1:0] cap_time;
+  reg         [  DT_LANE_W-1:0] cap_lane;
+  reg signed  [DT_TPHASE_W-1:0] cap_phase;
+  reg signed  [    DT_CD_W-1:0] cap_cd;
+  reg signed  [       FO_W-1:0] cap_freq;
+  reg signed  [  DT_CENT_W-1:0] cap_cent;
+
+  wire signed [       FO_W-1:0] freq_ext = {foe_nco_freq[DT_NCO_W-1], foe_nco_freq};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend      <= {PIPE{1'b0}};
+      cap_time  <= {DT_TIME_W{1'b0}};
+      cap_lane  <= {DT_LANE_W{1'b0}};
+      cap_phase <= {DT_TPHASE_W{1'b0}};
+      cap_cd    <= {DT_CD_W{1'b0}};
+      cap_freq  <= {FO_W{1'b0}};
+      cap_cent  <= {DT_CENT_W{1'b0}};
+    end else begin
+      pend <= {pend[PIPE-2:0], ts_take};
+      if (ts_take) begin
+        cap_time  <= ctl_symtime;
+        cap_lane  <= ts_lane;
+        cap_phase <= phase_line[(DT_LAT_MIMO-1)*DT_TPHASE_W+:DT_TPHASE_W];
+        cap_cd    <= ctl_cd_applied;
+        cap_freq  <= ts_conj ? -freq_ext : freq_ext;
+      end
+      if (pend[DT_FS_CENT_DLY-1]) begin
+        cap_cent <= eqa_centroid;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Group delay at the carrier
+  // ==========================================================================
+  // The low bits of m1 and the high bits of the rounded term are dropped on
+  // purpose, the first by the floor shift and the second because they only
+  // repeat the sign.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [M1_W-1:0] gd_m1;
+  wire signed [M2_W-1:0] gd_round;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [M2_W-1:0] gd_m2;
+  reg signed [CW-1:0] part;
+  reg signed [CW-1:0] corr;
+
+  wire signed [M1H_W-1:0] gd_m1_high = gd_m1[M1_W-1:DT_FS_GD_SHIFT1];
+  assign gd_round = (gd_m2 + GD_HALF) >>> DT_FS_GD_SHIFT2;
+  wire signed [CW-1:0] lane_term = {{(CW - DT_LANE_W - 10) {1'b0}}, cap_lane, 10'd0};
+  wire signed [CW-1:0] phase_term = {{(CW - DT_TPHASE_W) {cap_phase[DT_TPHASE_W-1]}}, cap_phase};
+  wire signed [CW-1:0] cent_term = {{(CW - DT_CENT_W) {cap_cent[DT_CENT_W-1]}}, cap_cent};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gd_m1 <= {M1_W{1'b0}};
+      gd_m2 <= {M2_W{1'b0}};
+      part  <= {CW{1'b0}};
+      corr  <= {CW{1'b0}};
+    end else begin
+      gd_m1 <= cap_cd * cap_freq;
+      gd_m2 <= gd_m1_high * GD_K;
+      part  <= BASE + lane_term + phase_term + gd_round[CW-1:0];
+      corr  <= part - cent_term;
+    end
+  end
+
+  // ==========================================================================
+  // Rounding to 1/64 symbol
+  // ==========================================================================
+  wire signed [CW-1:0] corr_round = (corr + 32'sd8) >>> 4;
+  wire [DT_TS_W-1:0] corr_ext = {{(DT_TS_W - CW) {corr_round[CW-1]}}, corr_round};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsync_ts       <= {DT_TS_W{1'b0}};
+      fsync_ts_valid <= 1'b0;
+    end else begin
+      fsync_ts_valid <= pend[PIPE-1];
+      if (pend[PIPE-1]) begin
+        fsync_ts <= {cap_time, 6'd0} + corr_ext;
+      end
+    end
+  end
+
+endmodule

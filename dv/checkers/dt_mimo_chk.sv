@@ -12,8 +12,8 @@ module dt_mimo_chk #(
     input logic                   rst_n,
     input logic                   tr_valid,
     input logic                   s3_valid,
-    input logic [2*P*ACC_W-1:0]   s3_re,
-    input logic [2*P*ACC_W-1:0]   s3_im,
+    input logic signed [ACC_W-1:0] s3_re[2*P],
+    input logic signed [ACC_W-1:0] s3_im[2*P],
     input logic                   mimo_valid,
     input logic [P*2*SYM_W-1:0]   mimo_x,
     input logic [P*2*SYM_W-1:0]   mimo_y
@@ -32,13 +32,13 @@ module dt_mimo_chk #(
   // ==========================================================================
   // Rounding and saturation of the product sums
   // ==========================================================================
-  function automatic logic [2*P*2*SYM_W-1:0] expect_out(input logic [2*P*ACC_W-1:0] re,
-                                                         input logic [2*P*ACC_W-1:0] im);
+  function automatic logic [2*P*2*SYM_W-1:0] expect_out(input logic signed [ACC_W-1:0] re[2*P],
+                                                         input logic signed [ACC_W-1:0] im[2*P]);
     logic [2*P*2*SYM_W-1:0] out;
     longint value;
     for (int q = 0; q < 2 * P; q++) begin
       for (int part = 0; part < 2; part++) begin
-        value = longint'($signed(part == 0 ? re[q*ACC_W+:ACC_W] : im[q*ACC_W+:ACC_W]));
+        value = longint'(part == 0 ? re[q] : im[q]);
         value = (value + (64'sd1 <<< (FRAC - 1))) >>> FRAC;
         if (value > SYM_MAX) value = SYM_MAX;
         if (value < SYM_MIN) value = SYM_MIN;

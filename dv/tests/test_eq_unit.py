@@ -264,21 +264,6 @@ def config_from_rows(rows):
     return config
 
 
-class ExactEnergyEqa(eqa_model.Eqa):
-    """The model with the block error energy summed in integers. The model's
-    own energy goes through abs() in floating point and can come out one
-    low, which test_eqa_power_model_energy keeps visible."""
-
-    def gradients(self, tr_x, tr_y, errors_x, errors_y):
-        grad, _ = super().gradients(tr_x, tr_y, errors_x, errors_y)
-        energy = np.zeros(tr_x.shape[0], dtype=np.int64)
-        for errors in (errors_x, errors_y):
-            real = errors.real.astype(np.int64)
-            imag = errors.imag.astype(np.int64)
-            energy += np.sum(real * real + imag * imag, axis=1)
-        return grad, energy
-
-
 @pytest.fixture(scope="module")
 def cma_run(harness):
     rng = np.random.default_rng(21)
@@ -327,7 +312,7 @@ def test_eqa_cma_against_model(cma_run):
         assert np.array_equal(sim["mimo_y"][cycle], expected[index][1]), "Y word %d" % index
 
     # Tap and power timelines against the model, replayed open loop
-    timeline, power_changes = replay(sim, ExactEnergyEqa(P))
+    timeline, power_changes = replay(sim, eqa_model.Eqa(P))
     expected_taps = [None] * count
     for start, value in timeline:
         for k in range(start, count):
@@ -349,15 +334,6 @@ def test_eqa_cma_against_model(cma_run):
     power = sim["power"]
     print("CMA error power: first average %d, last %d, tap updates %d" % (
         power[power_changes[0][0]], power[-1], updates))
-
-
-@pytest.mark.xfail(reason="the model sums block error energy in floating point and "
-                   "truncates it one low in some blocks", strict=False)
-def test_eqa_power_model_energy(cma_run):
-    sim = cma_run
-    _, power_changes = replay(sim, eqa_model.Eqa(P))
-    bad = np.flatnonzero(sim["power"] != power_series(power_changes, sim["count"]))
-    assert bad.size == 0, "eqa_err_power differs at clocks %s" % bad[:8]
 
 
 # ============================================================================

@@ -46,142 +46,125 @@ module dt_eqa_grad (
   // Error times conjugate input
   // ==========================================================================
   // Product (c, n) sits at index c*P + n, with c = f*DT_NTAP + m the tap.
-  reg [NPROD*DT_EQA_GPROD_W-1:0] s4_re;
-  reg [NPROD*DT_EQA_GPROD_W-1:0] s4_im;
+  reg signed [DT_EQA_GPROD_W-1:0] prod_re[0:NPROD-1];
+  reg signed [DT_EQA_GPROD_W-1:0] prod_im[0:NPROD-1];
+  reg signed [DT_EQA_GPROD_W-1:0] s4_re  [0:NPROD-1];
+  reg signed [DT_EQA_GPROD_W-1:0] s4_im  [0:NPROD-1];
+  reg signed [  DT_EQA_ERR_W-1:0] err_re;
+  reg signed [  DT_EQA_ERR_W-1:0] err_im;
+  reg signed [      DT_SMP_W-1:0] smp_re;
+  reg signed [      DT_SMP_W-1:0] smp_im;
+  integer                         f;
+  integer                         m;
+  integer                         n;
+  integer                         k;
+  integer                         a;
 
-  genvar gf;
-  genvar gm;
-  genvar gn;
-
-  generate
-    for (gf = 0; gf < DT_NFILT; gf = gf + 1) begin : g_filt
-      for (gm = 0; gm < DT_NTAP; gm = gm + 1) begin : g_tap
-        for (gn = 0; gn < P; gn = gn + 1) begin : g_sym
-          localparam integer SMP = 2 * gn + 1 - gm + DT_EQ_HIST;
-          localparam integer IDX = (gf * DT_NTAP + gm) * P + gn;
-
-          wire signed [DT_EQA_ERR_W-1:0] err_re;
-          wire signed [DT_EQA_ERR_W-1:0] err_im;
-          wire signed [DT_SMP_W-1:0] smp_re;
-          wire signed [DT_SMP_W-1:0] smp_im;
-          wire signed [DT_EQA_GPROD_W-1:0] prod_re;
-          wire signed [DT_EQA_GPROD_W-1:0] prod_im;
-
-          if (gf < 2) begin : g_ex
-            assign err_re = in_err_x[gn*DT_EQA_CERR_W+:DT_EQA_ERR_W];
-            assign err_im = in_err_x[gn*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
-          end else begin : g_ey
-            assign err_re = in_err_y[gn*DT_EQA_CERR_W+:DT_EQA_ERR_W];
-            assign err_im = in_err_y[gn*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
+  always @(*) begin
+    for (f = 0; f < DT_NFILT; f = f + 1) begin
+      for (m = 0; m < DT_NTAP; m = m + 1) begin
+        for (n = 0; n < P; n = n + 1) begin
+          k = 2 * n + 1 - m + DT_EQ_HIST;
+          if (f < 2) begin
+            err_re = in_err_x[n*DT_EQA_CERR_W+:DT_EQA_ERR_W];
+            err_im = in_err_x[n*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
+          end else begin
+            err_re = in_err_y[n*DT_EQA_CERR_W+:DT_EQA_ERR_W];
+            err_im = in_err_y[n*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
           end
-
-          if (gf % 2 == 0) begin : g_sx
-            assign smp_re = in_win_x[SMP*DT_CPX_W+:DT_SMP_W];
-            assign smp_im = in_win_x[SMP*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-          end else begin : g_sy
-            assign smp_re = in_win_y[SMP*DT_CPX_W+:DT_SMP_W];
-            assign smp_im = in_win_y[SMP*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
+          if (f % 2 == 0) begin
+            smp_re = in_win_x[k*DT_CPX_W+:DT_SMP_W];
+            smp_im = in_win_x[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
+          end else begin
+            smp_re = in_win_y[k*DT_CPX_W+:DT_SMP_W];
+            smp_im = in_win_y[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
           end
-
-          assign prod_re = err_re * smp_re + err_im * smp_im;
-          assign prod_im = err_im * smp_re - err_re * smp_im;
-
-          always @(posedge clk) begin
-            s4_re[IDX*DT_EQA_GPROD_W+:DT_EQA_GPROD_W] <= prod_re;
-            s4_im[IDX*DT_EQA_GPROD_W+:DT_EQA_GPROD_W] <= prod_im;
-          end
+          prod_re[(f*DT_NTAP+m)*P+n] = err_re * smp_re + err_im * smp_im;
+          prod_im[(f*DT_NTAP+m)*P+n] = err_im * smp_re - err_re * smp_im;
         end
       end
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    for (a = 0; a < NPROD; a = a + 1) begin
+      s4_re[a] <= prod_re[a];
+      s4_im[a] <= prod_im[a];
+    end
+  end
 
   // ==========================================================================
   // Group sums
   // ==========================================================================
   // Group sum (c, g, part) sits at index (c*NGRP + g)*2 + part.
-  reg  [NGSUM*DT_EQA_GSUM_W-1:0] s5_sum;
-  wire [NPROD*DT_EQA_GSUM_W-1:0] ext_re;
-  wire [NPROD*DT_EQA_GSUM_W-1:0] ext_im;
+  reg signed [DT_EQA_GSUM_W-1:0] group_sum[0:NGSUM-1];
+  reg signed [DT_EQA_GSUM_W-1:0] s5_sum   [0:NGSUM-1];
+  integer                        c;
+  integer                        g;
+  integer                        j;
+  integer                        b;
 
-  genvar gp;
-  genvar gc;
-  genvar gg;
-
-  generate
-    for (gp = 0; gp < NPROD; gp = gp + 1) begin : g_ext
-      assign ext_re[gp*DT_EQA_GSUM_W+:DT_EQA_GSUM_W] = {
-        {(DT_EQA_GSUM_W - DT_EQA_GPROD_W) {s4_re[(gp+1)*DT_EQA_GPROD_W-1]}},
-        s4_re[gp*DT_EQA_GPROD_W+:DT_EQA_GPROD_W]
-      };
-      assign ext_im[gp*DT_EQA_GSUM_W+:DT_EQA_GSUM_W] = {
-        {(DT_EQA_GSUM_W - DT_EQA_GPROD_W) {s4_im[(gp+1)*DT_EQA_GPROD_W-1]}},
-        s4_im[gp*DT_EQA_GPROD_W+:DT_EQA_GPROD_W]
-      };
-    end
-
-    for (gc = 0; gc < NCPX; gc = gc + 1) begin : g_cpx
-      for (gg = 0; gg < DT_EQA_NGRP; gg = gg + 1) begin : g_grp
-        reg [DT_EQA_GSUM_W-1:0] sum_re;
-        reg [DT_EQA_GSUM_W-1:0] sum_im;
-        integer j;
-
-        always @(*) begin
-          sum_re = {DT_EQA_GSUM_W{1'b0}};
-          sum_im = {DT_EQA_GSUM_W{1'b0}};
-          for (j = 0; j < DT_EQA_GRP; j = j + 1) begin
-            sum_re = sum_re + ext_re[(gc*P+gg*DT_EQA_GRP+j)*DT_EQA_GSUM_W+:DT_EQA_GSUM_W];
-            sum_im = sum_im + ext_im[(gc*P+gg*DT_EQA_GRP+j)*DT_EQA_GSUM_W+:DT_EQA_GSUM_W];
-          end
-        end
-
-        always @(posedge clk) begin
-          s5_sum[((gc*DT_EQA_NGRP+gg)*2)*DT_EQA_GSUM_W+:DT_EQA_GSUM_W]   <= sum_re;
-          s5_sum[((gc*DT_EQA_NGRP+gg)*2+1)*DT_EQA_GSUM_W+:DT_EQA_GSUM_W] <= sum_im;
+  always @(*) begin
+    for (c = 0; c < NCPX; c = c + 1) begin
+      for (g = 0; g < DT_EQA_NGRP; g = g + 1) begin
+        group_sum[(c*DT_EQA_NGRP+g)*2]   = {DT_EQA_GSUM_W{1'b0}};
+        group_sum[(c*DT_EQA_NGRP+g)*2+1] = {DT_EQA_GSUM_W{1'b0}};
+        for (j = 0; j < DT_EQA_GRP; j = j + 1) begin
+          group_sum[(c*DT_EQA_NGRP+g)*2] = group_sum[(c*DT_EQA_NGRP+g)*2] +
+              ext_prod(s4_re[c*P+g*DT_EQA_GRP+j]);
+          group_sum[(c*DT_EQA_NGRP+g)*2+1] = group_sum[(c*DT_EQA_NGRP+g)*2+1] +
+              ext_prod(s4_im[c*P+g*DT_EQA_GRP+j]);
         end
       end
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < NGSUM; b = b + 1) begin
+      s5_sum[b] <= group_sum[b];
+    end
+  end
 
   // ==========================================================================
   // Block gradient
   // ==========================================================================
-  wire [NGSUM*DT_EQA_GRAD_W-1:0] s5_ext;
+  reg signed [DT_EQA_GRAD_W-1:0] total[0:DT_EQA_NPART-1];
+  integer                        p;
+  integer                        h;
+  integer                        d;
 
-  genvar gs;
-  genvar gk;
-
-  generate
-    for (gs = 0; gs < NGSUM; gs = gs + 1) begin : g_sext
-      if (DT_EQA_GRAD_W > DT_EQA_GSUM_W) begin : g_wide
-        assign s5_ext[gs*DT_EQA_GRAD_W+:DT_EQA_GRAD_W] = {
-          {(DT_EQA_GRAD_W - DT_EQA_GSUM_W) {s5_sum[(gs+1)*DT_EQA_GSUM_W-1]}},
-          s5_sum[gs*DT_EQA_GSUM_W+:DT_EQA_GSUM_W]
-        };
-      end else begin : g_same
-        assign s5_ext[gs*DT_EQA_GRAD_W+:DT_EQA_GRAD_W] = s5_sum[gs*DT_EQA_GSUM_W+:DT_EQA_GSUM_W];
+  always @(*) begin
+    for (p = 0; p < DT_EQA_NPART; p = p + 1) begin
+      total[p] = {DT_EQA_GRAD_W{1'b0}};
+      for (h = 0; h < DT_EQA_NGRP; h = h + 1) begin
+        total[p] = total[p] + ext_sum(s5_sum[((p/2)*DT_EQA_NGRP+h)*2+(p%2)]);
       end
     end
+  end
 
-    for (gk = 0; gk < DT_EQA_NPART; gk = gk + 1) begin : g_part
-      localparam integer CPX = gk / 2;
-      localparam integer PART = gk % 2;
-
-      reg [DT_EQA_GRAD_W-1:0] total;
-      integer g;
-
-      always @(*) begin
-        total = {DT_EQA_GRAD_W{1'b0}};
-        for (g = 0; g < DT_EQA_NGRP; g = g + 1) begin
-          total = total + s5_ext[((CPX*DT_EQA_NGRP+g)*2+PART)*DT_EQA_GRAD_W+:DT_EQA_GRAD_W];
-        end
-      end
-
-      always @(posedge clk) begin
-        grad[gk*DT_EQA_GRAD_W+:DT_EQA_GRAD_W] <= total;
-      end
+  always @(posedge clk) begin
+    for (d = 0; d < DT_EQA_NPART; d = d + 1) begin
+      grad[d*DT_EQA_GRAD_W+:DT_EQA_GRAD_W] <= total[d];
     end
-  endgenerate
+  end
 
+  function signed [DT_EQA_GSUM_W-1:0] ext_prod;
+    input signed [DT_EQA_GPROD_W-1:0] value;
+    begin
+      ext_prod = {
+        {(DT_EQA_GSUM_W - DT_EQA_GPROD_W + 1) {value[DT_EQA_GPROD_W-1]}}, value[DT_EQA_GPROD_W-2:0]
+      };
+    end
+  endfunction
+
+  function signed [DT_EQA_GRAD_W-1:0] ext_sum;
+    input signed [DT_EQA_GSUM_W-1:0] value;
+    begin
+      ext_sum = {
+        {(DT_EQA_GRAD_W - DT_EQA_GSUM_W + 1) {value[DT_EQA_GSUM_W-1]}}, value[DT_EQA_GSUM_W-2:0]
+      };
+    end
+  endfunction
 
   // ==========================================================================
   // Block flags and error energy

@@ -67,130 +67,99 @@ module dt_mimo (
   // ==========================================================================
   // Complex products
   // ==========================================================================
-  // Product (o, n, j) sits at index (o*P + n)*NPROD + j, with o the output
-  // polarization, n the symbol and j = i*DT_NTAP + m for input i (0 X, 1 Y).
-  localparam integer PROD_BUS_W = 2 * P * NPROD * DT_MIMO_PROD_W;
+  localparam integer NALL = 2 * P * NPROD;
 
-  reg [PROD_BUS_W-1:0] s2_re;
-  reg [PROD_BUS_W-1:0] s2_im;
-  reg                  s2_valid;
+  reg signed [DT_MIMO_PROD_W-1:0] prod_re[0:NALL-1];
+  reg signed [DT_MIMO_PROD_W-1:0] prod_im[0:NALL-1];
+  reg signed [DT_MIMO_PROD_W-1:0] s2_re[0:NALL-1];
+  reg signed [DT_MIMO_PROD_W-1:0] s2_im[0:NALL-1];
+  reg s2_valid;
+  reg signed [DT_TAP_W-1:0] tap_re;
+  reg signed [DT_TAP_W-1:0] tap_im;
+  reg signed [DT_SMP_W-1:0] smp_re;
+  reg signed [DT_SMP_W-1:0] smp_im;
+  integer o;
+  integer n;
+  integer i;
+  integer m;
+  integer t;
+  integer k;
 
-  genvar go;
-  genvar gn;
-  genvar gi;
-  genvar gm;
-
-  generate
-    for (go = 0; go < 2; go = go + 1) begin : g_out
-      for (gn = 0; gn < P; gn = gn + 1) begin : g_sym
-        for (gi = 0; gi < 2; gi = gi + 1) begin : g_in
-          for (gm = 0; gm < DT_NTAP; gm = gm + 1) begin : g_tap
-            localparam integer TAP = (2 * go + gi) * DT_NTAP + gm;
-            localparam integer SMP = 2 * gn + 1 - gm + DT_EQ_HIST;
-            localparam integer IDX = (go * P + gn) * NPROD + gi * DT_NTAP + gm;
-
-            wire signed [DT_TAP_W-1:0] tap_re;
-            wire signed [DT_TAP_W-1:0] tap_im;
-            wire signed [DT_SMP_W-1:0] smp_re;
-            wire signed [DT_SMP_W-1:0] smp_im;
-            wire signed [DT_MIMO_PROD_W-1:0] prod_re;
-            wire signed [DT_MIMO_PROD_W-1:0] prod_im;
-
-            assign tap_re = eqa_taps[TAP*2*DT_TAP_W+:DT_TAP_W];
-            assign tap_im = eqa_taps[TAP*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-
-            if (gi == 0) begin : g_x
-              assign smp_re = s1_win_x[SMP*DT_CPX_W+:DT_SMP_W];
-              assign smp_im = s1_win_x[SMP*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-            end else begin : g_y
-              assign smp_re = s1_win_y[SMP*DT_CPX_W+:DT_SMP_W];
-              assign smp_im = s1_win_y[SMP*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-            end
-
-            assign prod_re = tap_re * smp_re - tap_im * smp_im;
-            assign prod_im = tap_re * smp_im + tap_im * smp_re;
-
-            always @(posedge clk) begin
-              s2_re[IDX*DT_MIMO_PROD_W+:DT_MIMO_PROD_W] <= prod_re;
-              s2_im[IDX*DT_MIMO_PROD_W+:DT_MIMO_PROD_W] <= prod_im;
-            end
+  always @(*) begin
+    for (o = 0; o < 2; o = o + 1) begin
+      for (n = 0; n < P; n = n + 1) begin
+        for (i = 0; i < 2; i = i + 1) begin
+          for (m = 0; m < DT_NTAP; m = m + 1) begin
+            t = (2 * o + i) * DT_NTAP + m;
+            k = 2 * n + 1 - m + DT_EQ_HIST;
+            tap_re = eqa_taps[t*2*DT_TAP_W+:DT_TAP_W];
+            tap_im = eqa_taps[t*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+            smp_re = (i == 0) ? s1_win_x[k*DT_CPX_W+:DT_SMP_W] : s1_win_y[k*DT_CPX_W+:DT_SMP_W];
+            smp_im = (i == 0) ? s1_win_x[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W] : s1_win_y[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
+            prod_re[(o*P+n)*NPROD+i*DT_NTAP+m] = tap_re * smp_re - tap_im * smp_im;
+            prod_im[(o*P+n)*NPROD+i*DT_NTAP+m] = tap_re * smp_im + tap_im * smp_re;
           end
         end
       end
     end
-  endgenerate
+  end
+
+  integer c;
+  always @(posedge clk) begin
+    for (c = 0; c < NALL; c = c + 1) begin
+      s2_re[c] <= prod_re[c];
+      s2_im[c] <= prod_im[c];
+    end
+  end
 
   // ==========================================================================
   // Product sums, rounding and saturation
   // ==========================================================================
-  reg  [      2*P*DT_MIMO_ACC_W-1:0] s3_re;
-  reg  [      2*P*DT_MIMO_ACC_W-1:0] s3_im;
-  reg                                s3_valid;
+  reg signed [DT_MIMO_ACC_W-1:0] s3_re[0:2*P-1];
+  reg signed [DT_MIMO_ACC_W-1:0] s3_im[0:2*P-1];
+  reg signed [DT_MIMO_ACC_W-1:0] sum_re[0:2*P-1];
+  reg signed [DT_MIMO_ACC_W-1:0] sum_im[0:2*P-1];
+  reg s3_valid;
+  integer q;
+  integer j;
+  integer a;
 
-  wire [2*P*NPROD*DT_MIMO_ACC_W-1:0] ext_re;
-  wire [2*P*NPROD*DT_MIMO_ACC_W-1:0] ext_im;
-
-  genvar gp;
-  genvar gq;
-
-  generate
-    for (gp = 0; gp < 2 * P * NPROD; gp = gp + 1) begin : g_ext
-      assign ext_re[gp*DT_MIMO_ACC_W+:DT_MIMO_ACC_W] = {
-        {(DT_MIMO_ACC_W - DT_MIMO_PROD_W) {s2_re[(gp+1)*DT_MIMO_PROD_W-1]}},
-        s2_re[gp*DT_MIMO_PROD_W+:DT_MIMO_PROD_W]
-      };
-      assign ext_im[gp*DT_MIMO_ACC_W+:DT_MIMO_ACC_W] = {
-        {(DT_MIMO_ACC_W - DT_MIMO_PROD_W) {s2_im[(gp+1)*DT_MIMO_PROD_W-1]}},
-        s2_im[gp*DT_MIMO_PROD_W+:DT_MIMO_PROD_W]
-      };
+  always @(*) begin
+    for (q = 0; q < 2 * P; q = q + 1) begin
+      sum_re[q] = {DT_MIMO_ACC_W{1'b0}};
+      sum_im[q] = {DT_MIMO_ACC_W{1'b0}};
+      for (j = 0; j < NPROD; j = j + 1) begin
+        sum_re[q] = sum_re[q] + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W){s2_re[q*NPROD+j][DT_MIMO_PROD_W-1]}}, s2_re[q*NPROD+j]};
+        sum_im[q] = sum_im[q] + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W){s2_im[q*NPROD+j][DT_MIMO_PROD_W-1]}}, s2_im[q*NPROD+j]};
+      end
     end
-  endgenerate
+  end
 
+  always @(posedge clk) begin
+    for (a = 0; a < 2 * P; a = a + 1) begin
+      s3_re[a] <= sum_re[a];
+      s3_im[a] <= sum_im[a];
+    end
+  end
+
+  genvar gq;
   generate
-    for (gq = 0; gq < 2 * P; gq = gq + 1) begin : g_acc
-      reg [DT_MIMO_ACC_W-1:0] sum_re;
-      reg [DT_MIMO_ACC_W-1:0] sum_im;
-      integer j;
-
-      always @(*) begin
-        sum_re = {DT_MIMO_ACC_W{1'b0}};
-        sum_im = {DT_MIMO_ACC_W{1'b0}};
-        for (j = 0; j < NPROD; j = j + 1) begin
-          sum_re = sum_re + ext_re[(gq*NPROD+j)*DT_MIMO_ACC_W+:DT_MIMO_ACC_W];
-          sum_im = sum_im + ext_im[(gq*NPROD+j)*DT_MIMO_ACC_W+:DT_MIMO_ACC_W];
-        end
-      end
-
-      always @(posedge clk) begin
-        s3_re[gq*DT_MIMO_ACC_W+:DT_MIMO_ACC_W] <= sum_re;
-        s3_im[gq*DT_MIMO_ACC_W+:DT_MIMO_ACC_W] <= sum_im;
-      end
-
-      wire signed [DT_MIMO_ACC_W-1:0] acc_re;
-      wire signed [DT_MIMO_ACC_W-1:0] acc_im;
+    for (gq = 0; gq < 2 * P; gq = gq + 1) begin : g_out
       // Bits below the rounding position are dropped
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [DT_MIMO_ACC_W-1:0] bias_re;
       wire signed [DT_MIMO_ACC_W-1:0] bias_im;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire        [    DT_CSYM_W-1:0] sym;
-
-      assign acc_re = s3_re[gq*DT_MIMO_ACC_W+:DT_MIMO_ACC_W];
-      assign acc_im = s3_im[gq*DT_MIMO_ACC_W+:DT_MIMO_ACC_W];
-      assign bias_re = acc_re + RND_HALF;
-      assign bias_im = acc_im + RND_HALF;
+      wire [DT_CSYM_W-1:0] sym;
+      assign bias_re = s3_re[gq] + RND_HALF;
+      assign bias_im = s3_im[gq] + RND_HALF;
       assign sym = {
         sat_sym(bias_im[DT_MIMO_ACC_W-1:DT_TAP_FRAC]), sat_sym(bias_re[DT_MIMO_ACC_W-1:DT_TAP_FRAC])
       };
-
       if (gq < P) begin : g_px
-        always @(posedge clk) begin
-          mimo_x[gq*DT_CSYM_W+:DT_CSYM_W] <= sym;
-        end
+        always @(posedge clk) mimo_x[gq*DT_CSYM_W+:DT_CSYM_W] <= sym;
       end else begin : g_py
-        always @(posedge clk) begin
-          mimo_y[(gq-P)*DT_CSYM_W+:DT_CSYM_W] <= sym;
-        end
+        always @(posedge clk) mimo_y[(gq-P)*DT_CSYM_W+:DT_CSYM_W] <= sym;
       end
     end
   endgenerate

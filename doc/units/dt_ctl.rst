@@ -120,8 +120,12 @@ states from CD_SCAN to FRAME_LOCK (for LOCKED, FAIL, FLUSH or IDLE) within
 ``(T1 + 1) + (T2 + 1) + ... + (T7 + 1)`` clocks, provided the TIMEOUT
 registers do not change during the attempt. The timer compares with
 "greater than or equal", so a state also ends in time after a timeout is
-lowered. The proof ``formal/dt_ctl_seq_bound.sby`` checks this bound with
-4-bit timeouts, and the bound checker checks it in simulation.
+lowered. The proof ``formal/dt_ctl_seq_bound.sby`` proves this bound by
+k-induction (depth 32) on the sequencer alone with 2-bit timeouts held
+constant and every input free. It also proves that an attempt ends only in
+LOCKED, in FAIL, in FLUSH after ``fe_los`` or a mode change, or in IDLE
+after an override. The bound checker asserts the same bound in simulation
+while the TIMEOUT registers are unchanged.
 
 4.12.4 Datapath soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

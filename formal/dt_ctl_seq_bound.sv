@@ -1,0 +1,180 @@
+// ============================================================================
+// dt_ctl_seq_bound.sv : acquisition time bound of the sequencer
+// ============================================================================
+module dt_ctl_seq_bound (
+    clk,
+    rst_n,
+    dp_rst_n,
+    seq_run,
+    seq_dp_hold,
+    seq_mode_change,
+    seq_mod16,
+    seq_cd_fixed,
+    seq_tr_loop,
+    seq_cd_set,
+    fe_los,
+    cde_done,
+    cde_fail,
+    cde_cd_value,
+    cdc_swap_ack,
+    tr_lock,
+    fsync_found,
+    foe_coarse_done,
+    cpr_lock,
+    fsync_lock
+);
+  localparam integer P = 4;
+  localparam integer FRAME_LEN = 256;
+  localparam integer TRAIN_LEN = 16;
+  localparam integer PILOT_GAP = 8;
+  localparam integer TW = 2;
+  localparam integer CNT_W = 8;
+  `include "dt_params.vh"
+  `include "dt_regs.vh"
+  `include "dt_ctl.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire dp_rst_n;
+  input wire seq_run;
+  input wire seq_dp_hold;
+  input wire seq_mode_change;
+  input wire seq_mod16;
+  input wire seq_cd_fixed;
+  input wire seq_tr_loop;
+  input wire [DT_CD_W-1:0] seq_cd_set;
+  input wire fe_los;
+  input wire cde_done;
+  input wire cde_fail;
+  input wire [DT_CD_W-1:0] cde_cd_value;
+  input wire cdc_swap_ack;
+  input wire tr_lock;
+  input wire fsync_found;
+  input wire foe_coarse_done;
+  input wire cpr_lock;
+  input wire fsync_lock;
+
+  // ==========================================================================
+  // Timeouts: registers with a free initial value that never change
+  // ==========================================================================
+  reg [8*TW-1:0] timeouts_q;
+
+  always @(posedge clk) begin
+    timeouts_q <= timeouts_q;
+  end
+
+  // ==========================================================================
+  // Sequencer under test
+  // ==========================================================================
+  wire [3:0] seq_state;
+  wire       ctl_llr_en;
+
+  dt_ctl_seq #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP),
+      .TIMEOUT_W(TW)
+  ) u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst_n       (dp_rst_n),
+      .seq_run        (seq_run),
+      .seq_dp_hold    (seq_dp_hold),
+      .seq_mode_change(seq_mode_change),
+      .seq_mod16      (seq_mod16),
+      .seq_cd_fixed   (seq_cd_fixed),
+      .seq_tr_loop    (seq_tr_loop),
+      .seq_timeouts   (timeouts_q),
+      .seq_cd_set     (seq_cd_set),
+      .fe_los         (fe_los),
+      .cde_done       (cde_done),
+      .cde_fail       (cde_fail),
+      .cde_cd_value   (cde_cd_value),
+      .cdc_swap_ack   (cdc_swap_ack),
+      .tr_lock        (tr_lock),
+      .fsync_found    (fsync_found),
+      .foe_coarse_done(foe_coarse_done),
+      .cpr_lock       (cpr_lock),
+      .fsync_lock     (fsync_lock),
+      .seq_state      (seq_state),
+      .seq_eq_init    (),
+      .seq_evt_fail   (),
+      .seq_evt_lost   (),
+      .seq_evt_locked (),
+      .seq_retry_count(),
+      .seq_acq_fail   (),
+      .seq_cd_done    (),
+      .seq_eq_lock    (),
+      .ctl_cde_start  (),
+      .ctl_cd_value   (),
+      .ctl_cd_load    (),
+      .ctl_cd_applied (),
+      .ctl_tr_loop_en (),
+      .ctl_eq_mode    (),
+      .ctl_fsync_en   (),
+      .ctl_foe_en     (),
+      .ctl_foe_pll_en (),
+      .ctl_cpr_en     (),
+      .ctl_quad_en    (),
+      .ctl_llr_en     (ctl_llr_en)
+  );
+
+  // ==========================================================================
+  // Observers
+  // ==========================================================================
+  wire             in_acq;
+  wire [CNT_W-1:0] acq_clocks;
+  wire [CNT_W-1:0] bound;
+  reg  [CNT_W-1:0] acq_count_q;
+  reg              was_acq_q;
+  reg              los_q;
+  reg              restart_q;
+  reg              idle_cause_q;
+  reg              started_q;
+
+  assign in_acq = (seq_state >= DT_SEQ_CD_SCAN) && (seq_state <= DT_SEQ_FRAME_LOCK);
+  assign acq_clocks = in_acq ? acq_count_q + 1'b1 : {CNT_W{1'b0}};
+  assign bound = timeouts_q[1*TW+:TW] + timeouts_q[2*TW+:TW] + timeouts_q[3*TW+:TW] +
+      timeouts_q[4*TW+:TW] + timeouts_q[5*TW+:TW] + timeouts_q[6*TW+:TW] +
+      timeouts_q[7*TW+:TW] + 8'd7;
+
+  initial begin
+    started_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    started_q    <= 1'b1;
+    acq_count_q  <= acq_clocks;
+    was_acq_q    <= in_acq;
+    los_q        <= fe_los;
+    restart_q    <= seq_mode_change;
+    idle_cause_q <= ~seq_run | seq_dp_hold | ~dp_rst_n | ~rst_n;
+  end
+
+  always @(*) begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (started_q && rst_n) begin
+      // An attempt never outlasts the sum of the timed states
+      assert (acq_clocks <= bound);
+
+      // An attempt ends in LOCKED, FAIL, or a restart with its cause
+      if (was_acq_q && !in_acq) begin
+        assert ((seq_state == DT_SEQ_LOCKED) || (seq_state == DT_SEQ_FAIL) ||
+                (seq_state == DT_SEQ_FLUSH && (los_q || restart_q)) ||
+                (seq_state == DT_SEQ_IDLE && idle_cause_q));
+      end
+
+      assert (!ctl_llr_en || seq_state == DT_SEQ_LOCKED);
+    end
+  end
+
+endmodule

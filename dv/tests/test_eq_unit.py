@@ -80,14 +80,15 @@ def filter_reference(words_x, words_y, taps_per_word):
     """y_X[n] = sum_m h_xx[m] x[2n+1-m] + h_xy[m] y[2n+1-m], and likewise
     for Y, with history over valid words only, rounded and saturated."""
     outputs = []
+    width = len(words_x[0]) // 2
     hist_x = [0j] * HIST
     hist_y = [0j] * HIST
     for word_x, word_y, taps in zip(words_x, words_y, taps_per_word):
         stream_x = hist_x + list(word_x)
         stream_y = hist_y + list(word_y)
-        out = np.empty((2, P), dtype=complex)
+        out = np.empty((2, width), dtype=complex)
         for pol in range(2):
-            for n in range(P):
+            for n in range(width):
                 acc_re = 0
                 acc_im = 0
                 for m in range(NTAP):
@@ -109,19 +110,30 @@ def filter_reference(words_x, words_y, taps_per_word):
 # ============================================================================
 # Harness
 # ============================================================================
-@pytest.fixture(scope="module")
-def harness():
+_BUILT = {}
+
+
+def build(width):
+    """Builds the harness at P = width once per session."""
+    if width in _BUILT:
+        return _BUILT[width]
     if shutil.which("verilator") is None:
         pytest.fail("verilator is not on PATH")
-    mdir = BUILD / ("p%d" % P)
+    mdir = BUILD / ("p%d" % width)
     mdir.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
            "-Irtl/include", "-Irtl/common", "--top-module", "tb_eq",
-           "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % P] + RTL
+           "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % width] + RTL
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         pytest.fail("harness build failed:\n" + result.stdout[-4000:] + result.stderr[-4000:])
-    return mdir / "tb_eq"
+    _BUILT[width] = mdir / "tb_eq"
+    return _BUILT[width]
+
+
+@pytest.fixture(scope="module")
+def harness():
+    return build(P)
 
 
 def run(harness, name, rows, taps=None):
@@ -154,26 +166,26 @@ def run(harness, name, rows, taps=None):
     return records
 
 
-def decode(records):
+def decode(records, width=P):
     valid = np.array([int(r[1]) for r in records])
-    mimo_x = [unpack(r[2], SMP_W, P) for r in records]
-    mimo_y = [unpack(r[3], SMP_W, P) for r in records]
+    mimo_x = [unpack(r[2], SMP_W, width) for r in records]
+    mimo_y = [unpack(r[3], SMP_W, width) for r in records]
     taps = [unpack(r[4], TAP_W, NFILT * NTAP).reshape(NFILT, NTAP) for r in records]
     centroid = np.array([signed(int(r[5], 16), 16) for r in records])
     power = np.array([int(r[6], 16) for r in records])
     return valid, mimo_x, mimo_y, taps, centroid, power
 
 
-def random_words(rng, count, scale):
-    real = np.clip(np.round(rng.normal(0, scale, (count, 2 * P))), -512, 511)
-    imag = np.clip(np.round(rng.normal(0, scale, (count, 2 * P))), -512, 511)
+def random_words(rng, count, scale, width=P):
+    real = np.clip(np.round(rng.normal(0, scale, (count, 2 * width))), -512, 511)
+    imag = np.clip(np.round(rng.normal(0, scale, (count, 2 * width))), -512, 511)
     return real + 1j * imag
 
 
-def qpsk_channel(rng, count, amplitude=91, noise=6.0):
+def qpsk_channel(rng, count, width=P, amplitude=91, noise=6.0):
     """Two QPSK polarizations at two samples per symbol, mixed by a rotation
     and a short dispersive echo, quantized to the 10-bit sample range."""
-    nsym = count * P + 8
+    nsym = count * width + 8
     bits = rng.integers(0, 2, (2, nsym, 2))
     symbols = amplitude * ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1]))
     up = np.zeros((2, 2 * nsym), dtype=complex)
@@ -188,8 +200,8 @@ def qpsk_channel(rng, count, amplitude=91, noise=6.0):
     mixed += rng.normal(0, noise, mixed.shape) + 1j * rng.normal(0, noise, mixed.shape)
     real = np.clip(np.round(mixed.real), -512, 511)
     imag = np.clip(np.round(mixed.imag), -512, 511)
-    samples = (real + 1j * imag)[:, 16:16 + count * 2 * P]
-    return samples[0].reshape(count, 2 * P), samples[1].reshape(count, 2 * P)
+    samples = (real + 1j * imag)[:, 16:16 + count * 2 * width]
+    return samples[0].reshape(count, 2 * width), samples[1].reshape(count, 2 * width)
 
 
 def tap_rows(records):
@@ -199,8 +211,9 @@ def tap_rows(records):
 # ============================================================================
 # dt_mimo with fixed taps
 # ============================================================================
-@pytest.mark.parametrize("case", ["moderate", "saturating"])
-def test_mimo_fixed_taps(harness, case):
+@pytest.mark.parametrize("width,case", [(P, "moderate"), (P, "saturating"), (4, "moderate")])
+def test_mimo_fixed_taps(width, case):
+    harness = build(width)
     rng = np.random.default_rng(11 if case == "moderate" else 12)
     count = 240
     if case == "moderate":
@@ -213,13 +226,13 @@ def test_mimo_fixed_taps(harness, case):
         taps = rng.integers(-2048, 2048, (NFILT, NTAP)) + 1j * rng.integers(
             -2048, 2048, (NFILT, NTAP))
         scale = 250
-    words_x = random_words(rng, count, scale)
-    words_y = random_words(rng, count, scale)
+    words_x = random_words(rng, count, scale, width)
+    words_y = random_words(rng, count, scale, width)
     valid = (rng.random(count) < 0.85).astype(int)
     rows = [(valid[k], 0, 0, 0, 0, 0, words_x[k], words_y[k]) for k in range(count)]
-    rows += [(0, 0, 0, 0, 0, 0, np.zeros(2 * P), np.zeros(2 * P))] * 8
-    records = run(harness, "mimo_" + case, rows, taps=taps)
-    out_valid, mimo_x, mimo_y, _, _, _ = decode(records)
+    rows += [(0, 0, 0, 0, 0, 0, np.zeros(2 * width), np.zeros(2 * width))] * 8
+    records = run(harness, "mimo_%s_p%d" % (case, width), rows, taps=taps)
+    out_valid, mimo_x, mimo_y, _, _, _ = decode(records, width)
 
     in_cycles = np.flatnonzero(valid)
     out_cycles = np.flatnonzero(out_valid)
@@ -361,3 +374,30 @@ def test_loop_latency(harness, avg):
     print("loop latency with %d-block average: %d clocks" % (avg + 1, latency))
     assert latency == LOOP
     assert latency <= LOOP_MAX
+
+
+# ============================================================================
+# CMA convergence
+# ============================================================================
+def test_cma_converges(harness):
+    """The closed loop must pull the modulus together on a mixed QPSK input.
+    The error power of the last average must fall below a quarter of the
+    first, and every tap set must still match the model."""
+    rng = np.random.default_rng(41)
+    count = 2500
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = [(1, 0, 1, 6, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    records = run(harness, "cma_converge", rows)
+    out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
+    out_cycles = np.flatnonzero(out_valid)
+    timeline, power_changes = eqa_model.Eqa(P).run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows))
+    expected = power_series(power_changes, count)
+    assert np.array_equal(power, expected), "eqa_err_power differs from the model"
+    last_taps = [value for cycle, value in timeline if cycle < count][-1]
+    assert np.array_equal(taps[-1], last_taps), "final taps differ from the model"
+    first = power_changes[0][1]
+    print("CMA error power: first average %d, last %d" % (first, power[-1]))
+    assert power[-1] * 4 < first

@@ -1,0 +1,260 @@
+# ============================================================================
+# float_model.py : floating-point twin of the datapath units
+# ============================================================================
+import argparse
+
+import numpy as np
+from scipy.special import i0
+
+from . import cdc as cdc_fixed
+from . import cdg as cdg_fixed
+from . import cpr as cpr_fixed
+from . import fe as fe_fixed
+from . import foe as foe_fixed
+from . import mimo as mimo_fixed
+from . import tr as tr_fixed
+from .frame import gray_map, unit_power_scale
+
+
+QPSK_REFERENCE_ESN0 = 9.8
+
+
+# ---- Units in floating point --------------------------------------------------------
+def interpolator_weights(phase):
+    t = np.arange(8) - 3 - phase / 64
+    window = i0(5.0 * np.sqrt(np.maximum(0.0, 1 - (t / 4) ** 2))) / i0(5.0)
+    weights = np.sinc(t) * window
+    return weights / weights.sum()
+
+
+def fe_float(adc_words, skews=(0, 0, 0, 0)):
+    """Skew interpolation only (loops at their reset values), output in fe LSB."""
+    adc_words = np.asarray(adc_words, dtype=float)
+    count, _, nsmp = adc_words.shape
+    lanes = []
+    for lane in range(4):
+        stream = np.concatenate([np.zeros(16), adc_words[:, lane].reshape(-1)])
+        integer, phase = skews[lane] >> 6, skews[lane] & 63
+        weights = interpolator_weights(phase)
+        sample = 16 + np.arange(count * nsmp)
+        out = sum(weights[j] * stream[sample - 11 + integer + j] for j in range(8))
+        lanes.append(4 * out.reshape(count, nsmp))
+    return lanes[0] + 1j * lanes[1], lanes[2] + 1j * lanes[3]
+
+
+def cd_bank(P, cd_value):
+    """Ideal bank by natural bin, exp(+j 2 pi K_P D f^2)."""
+    N = 4 * P
+    k = np.arange(N)
+    f = np.where(k < 2 * P, k, k - N)
+    return np.exp(2j * np.pi * cdg_fixed.k_turns(P) * cd_value * f * f)
+
+
+def cdc_float(fe_x, fe_y, bank):
+    P = fe_x.shape[1] // 2
+    out = []
+    for words in (fe_x, fe_y):
+        previous = np.concatenate([np.zeros((1, 2 * P)), words[:-1]])
+        window = np.concatenate([previous, words], axis=1)
+        spectrum = np.fft.fft(window, axis=1) * bank[None, :]
+        out.append(np.fft.ifft(spectrum, axis=1)[:, P:3 * P])
+    return out[0], out[1]
+
+
+def lagrange(mu):
+    v = mu / 512.0
+    return np.array([-v * (v - 1) * (v - 2) / 6, (v + 1) * (v - 1) * (v - 2) / 2,
+                     -(v + 1) * v * (v - 2) / 2, (v + 1) * v * (v - 1) / 6])
+
+
+def tr_float(words_x, words_y, rho):
+    count, nsmp = words_x.shape
+    rho = np.asarray(rho, dtype=np.int64)
+    out = []
+    for words in (words_x, words_y):
+        stream = np.concatenate([np.zeros(8), words.reshape(-1)])
+        result = np.zeros((count, nsmp), dtype=complex)
+        for index in range(count):
+            a = rho[index] >> 9
+            weights = lagrange(rho[index] - 512 * a)
+            base = 8 + index * nsmp + np.arange(nsmp) - 4 + a
+            result[index] = sum(weights[q + 1] * stream[base + q] for q in range(-1, 3))
+        out.append(result)
+    return out[0], out[1]
+
+
+def mimo_float(tr_x, tr_y, taps):
+    """taps: (4, 15) complex, 1.0 = unity."""
+    count, nsmp = tr_x.shape
+    P = nsmp // 2
+    streams = [np.concatenate([np.zeros(13), w.reshape(-1)]) for w in (tr_x, tr_y)]
+    index = 13 + nsmp * np.arange(count)[:, None, None] + 2 * np.arange(P)[None, :, None] \
+        + 1 - np.arange(15)[None, None, :]
+    windows = [s[index] for s in streams]
+    out_x = np.sum(taps[0] * windows[0] + taps[1] * windows[1], axis=2)
+    out_y = np.sum(taps[2] * windows[0] + taps[3] * windows[1], axis=2)
+    return out_x, out_y
+
+
+def foe_float(words, freq, P):
+    """Rotation by the NCO phase of every lane, freq per word in 2^-24 turn."""
+    freq = np.asarray(freq, dtype=float) / 2 ** 24
+    phase = np.concatenate([[0.0], np.cumsum(P * freq[:-1])])
+    theta = phase[:, None] + np.arange(P)[None, :] * freq[:, None]
+    return words * np.exp(-2j * np.pi * theta)
+
+
+def cpr_float(words):
+    """Viterbi-Viterbi over 33 symbols with the exact angle, sequential unwrap."""
+    flat = words.reshape(-1)
+    fourth = flat ** 4
+    window = np.convolve(fourth, np.ones(33), mode="same")
+    estimate = (np.angle(-window) / 4)
+    unwrapped = np.unwrap(estimate * 4) / 4
+    return (flat * np.exp(-1j * unwrapped)).reshape(words.shape)
+
+
+# ---- Comparison --------------------------------------------------------------------------
+def snr_db(reference, test):
+    reference = np.asarray(reference).reshape(-1)
+    test = np.asarray(test).reshape(-1)
+    noise = np.mean(np.abs(test - reference) ** 2)
+    power = np.mean(np.abs(reference) ** 2)
+    return float("inf") if noise == 0 else 10 * np.log10(power / noise)
+
+
+def penalty_db(quantization_snr_db, esn0_db):
+    """SNR loss when noise at the given quantization SNR adds to the channel's."""
+    return 10 * np.log10(1 + 10 ** ((esn0_db - quantization_snr_db) / 10))
+
+
+def synthetic_adc(P, words, cd_value, esn0_db, mod16=False, seed=1, scale=40.0):
+    """Two samples per symbol, RRC 0.2, dispersion D applied, 8-bit lanes."""
+    rng = np.random.default_rng(seed)
+    symbols_count = words * P + 64
+    bits = rng.integers(0, 2, (2, symbols_count * (4 if mod16 else 2)))
+    symbols = [gray_map(b, mod16) * unit_power_scale(mod16) for b in bits]
+    fine = 2 * symbols_count
+    freq = np.fft.fftfreq(fine, d=0.5)
+    rolloff = 0.2
+    magnitude = np.where(np.abs(freq) <= (1 - rolloff) / 2, 1.0,
+                         np.where(np.abs(freq) <= (1 + rolloff) / 2,
+                                  np.sqrt(0.5 * (1 + np.cos(np.pi / rolloff
+                                                            * (np.abs(freq) - (1 - rolloff) / 2)))),
+                                  0.0))
+    bins = np.fft.fftfreq(fine) * fine / (fine / (4 * P))
+    dispersion = np.exp(-2j * np.pi * cdg_fixed.k_turns(P) * cd_value * bins ** 2)
+    lanes = []
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    for pol in range(2):
+        upsampled = np.zeros(fine, dtype=complex)
+        upsampled[::2] = symbols[pol]
+        spectrum = np.fft.fft(upsampled) * magnitude * dispersion
+        signal = np.fft.ifft(spectrum)
+        signal /= np.sqrt(np.mean(np.abs(signal) ** 2))
+        signal += sigma * np.sqrt(2) * (rng.standard_normal(fine) + 1j * rng.standard_normal(fine))
+        lanes += [signal.real, signal.imag]
+    samples = np.stack(lanes)[:, 64:64 + words * 2 * P] * scale
+    samples = np.clip(np.floor(samples + 0.5), -128, 127).astype(np.int64)
+    return samples.reshape(4, words, 2 * P).transpose(1, 0, 2), symbols
+
+
+def compare_datapath(P=16, words=400, cd_value=None, esn0_db=30.0, seed=1):
+    """Fixed and float chains from the same ADC words, with the same control
+    values (bank, timing phase, taps). Returns the SNR of fixed against float
+    at each stage output, in dB."""
+    if cd_value is None:
+        cd_value = 1000 * P // 64
+    adc, _ = synthetic_adc(P, words, cd_value, esn0_db, seed=seed)
+    result = {}
+
+    skews = (0, 17, 64 + 40, (-100) & 0x1FF)
+    skew_word = sum(value << (9 * lane) for lane, value in enumerate(skews))
+    fe_x, fe_y = fe_fixed.Fe(P).step(adc, config=fe_fixed.FeConfig(skew=skew_word))
+    fl_x, fl_y = fe_float(adc, [value - 512 if value >= 256 else value for value in skews])
+    result["fe"] = snr_db(np.concatenate([fl_x, fl_y]), np.concatenate([fe_x, fe_y]))
+
+    bank = cdg_fixed.Cdg(P)
+    writes, requests = bank.run([(0, cd_value)])
+    timeline = cdc_fixed.BankTimeline(4 * P, writes, requests)
+    cycles = np.arange(words) + 400
+    cd_x, cd_y, _, _ = cdc_fixed.Cdc(P).step(fe_x, fe_y, cycles, timeline)
+    fc_x, fc_y = cdc_float(fl_x, fl_y, cd_bank(P, cd_value))
+    result["cdc"] = snr_db(np.concatenate([fc_x, fc_y]), np.concatenate([cd_x, cd_y]))
+
+    rho = np.full(words, 200)
+    timing = tr_fixed.Tr(P)
+    tr_x, tr_y = timing.interpolate(cd_x, cd_y, rho)
+    ft_x, ft_y = tr_float(fc_x, fc_y, rho)
+    result["tr"] = snr_db(np.concatenate([ft_x, ft_y]), np.concatenate([tr_x, tr_y]))
+
+    taps = mimo_fixed.identity_taps()
+    taps[0, 6] = 100 + 30j
+    taps[1, 7] = -60 + 20j
+    taps[2, 8] = 50 - 10j
+    taps[3, 6] = -90j
+    mi_x, mi_y = mimo_fixed.Mimo(P).step(tr_x, tr_y, taps)
+    fm_x, fm_y = mimo_float(ft_x, ft_y, taps / 1024)
+    result["mimo"] = snr_db(np.concatenate([fm_x, fm_y]), np.concatenate([mi_x, mi_y]))
+
+    freq = np.full(words, 30000)
+    rotator = foe_fixed.Foe(P)
+    fo_x, fo_y, _, _ = rotator.rotator(mi_x, mi_y, np.arange(words) + 10,
+                                       lambda cycle: 30000)
+    ff_x = foe_float(fm_x, freq, P)
+    ff_y = foe_float(fm_y, freq, P)
+    result["foe"] = snr_db(np.concatenate([ff_x, ff_y]), np.concatenate([fo_x, fo_y]))
+    return result
+
+
+def compare_phase_recovery(P=16, words=400, esn0_db=12.0, seed=2):
+    """Symbol error rate of the fixed and the float phase estimator on one
+    QPSK polarization with a slow phase drift."""
+    rng = np.random.default_rng(seed)
+    count = words * P
+    bits = rng.integers(0, 2, 2 * count)
+    symbols = gray_map(bits, False)
+    drift = np.cumsum(rng.standard_normal(count) * 0.01) + 0.3
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    received = symbols / np.sqrt(2) * np.exp(1j * drift) + sigma * (
+        rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    scaled = np.clip(np.rint(128 * received.real), -512, 511) + 1j * np.clip(
+        np.rint(128 * received.imag), -512, 511)
+    words_x = scaled.reshape(words, P)
+    fixed = cpr_fixed.Cpr(P, 256 * P, 16, 8)
+    valid = np.ones(words, dtype=bool)
+
+    class Always:
+        def __call__(self, cycle):
+            return 1
+    out_x, _, _ = fixed.run(words_x, words_x, np.zeros(words, dtype=np.int64), valid,
+                            Always(), [], (8, 4))
+    floated = cpr_float(words_x.astype(complex))
+
+    def errors(values):
+        decided = np.sign(values.real) + 1j * np.sign(values.imag)
+        best = min(np.count_nonzero(decided.reshape(-1)[64:-64] != (1j ** k * symbols)[64:-64])
+                   for k in range(4))
+        return best / (count - 128)
+    return {"ser_fixed": errors(out_x), "ser_float": errors(floated)}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m dtmodel.float_model")
+    parser.add_argument("--P", type=int, default=16)
+    parser.add_argument("--words", type=int, default=400)
+    parser.add_argument("--esn0", type=float, default=15.0,
+                        help="Es/N0 per polarization at which the penalty is estimated")
+    args = parser.parse_args(argv)
+    stages = compare_datapath(args.P, args.words)
+    print("stage  fixed vs float SNR  penalty at %.1f dB Es/N0" % args.esn0)
+    for name, value in stages.items():
+        print("%-6s %10.2f dB %14.3f dB" % (name, value, penalty_db(value, args.esn0)))
+    phase = compare_phase_recovery(args.P, 4 * args.words, QPSK_REFERENCE_ESN0)
+    print("cpr    symbol error rate at %.1f dB: fixed %.2e float %.2e"
+          % (QPSK_REFERENCE_ESN0, phase["ser_fixed"], phase["ser_float"]))
+    return 0
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())

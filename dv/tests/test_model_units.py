@@ -1,0 +1,308 @@
+# ============================================================================
+# test_model_units.py : unit models against independent facts
+# ============================================================================
+import os
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
+
+from dtmodel import cdc, cde, cdg, cpr, eqa, fe, float_model, foe, mimo, tr  # noqa: E402
+from dtmodel.edge import unpack_edges  # noqa: E402
+from dtmodel.pack import pack_cpx  # noqa: E402
+
+
+# ---- dt_fe ------------------------------------------------------------------------
+def test_interpolator_table():
+    table = fe.interpolator_table()
+    assert np.all(table.sum(axis=1) == 1024)
+    assert list(table[0]) == [0, 0, 0, 1024, 0, 0, 0, 0]
+    for phase in range(64):
+        ideal = 1024 * float_model.interpolator_weights(phase)
+        largest = int(np.argmax(ideal))
+        others = np.delete(np.abs(table[phase] - ideal), largest)
+        assert np.max(others) <= 0.5 + 1e-9
+        assert abs(table[phase][largest] - ideal[largest]) <= 4
+        assert np.all(np.abs(table[phase]) < 2048)
+
+
+def test_fe_unity_path_is_four_times_input_eight_samples_late():
+    P = 8
+    rng = np.random.default_rng(1)
+    adc = rng.integers(-128, 128, (20, 4, 2 * P))
+    out_x, out_y = fe.Fe(P).step(adc)
+    for lane, out in ((0, out_x.real), (1, out_x.imag), (2, out_y.real), (3, out_y.imag)):
+        flat_in = adc[:, lane].reshape(-1)
+        flat_out = out.reshape(-1)
+        assert np.array_equal(flat_out[8:], 4 * flat_in[:-8])
+
+
+def test_fe_dc_loop_removes_offset():
+    P = 8
+    rng = np.random.default_rng(2)
+    adc = rng.integers(-4, 5, (3000, 4, 2 * P)) + np.array([10, -7, 3, 0])[None, :, None]
+    config = fe.FeConfig(loop_en=1, loop_shift=0x003)
+    out_x, out_y = fe.Fe(P).step(adc, config=config)
+    tail = slice(2000, None)
+    for part in (out_x[tail].real, out_x[tail].imag, out_y[tail].real):
+        assert abs(np.mean(part)) < 1.0
+    # The first DC update reaches the data at word 6
+    assert abs(np.mean(out_x[1:6].real) - 40) < 4
+
+
+# ---- dt_cdc and dt_cdg -----------------------------------------------------------------
+@pytest.mark.parametrize("P", [4, 8, 16, 64])
+def test_fft_against_numpy(P):
+    rng = np.random.default_rng(P)
+    model = cdc.Cdc(P)
+    x = rng.integers(-511, 512, (30, 2 * P)) + 1j * rng.integers(-511, 512, (30, 2 * P))
+    v_real, v_imag = model.transform(x, x)
+    geometry = model.geometry
+    got = (v_real + 1j * v_imag)[:, 0] / 2 ** geometry.c
+    previous = np.concatenate([np.zeros((1, 2 * P)), x[:-1]])
+    window = np.concatenate([previous, x], axis=1)
+    ideal = np.fft.fft(window, axis=1)[:, geometry.bitrev] * 32 / geometry.N
+    # Rounding of one LSB per twiddle stage, at most four stages
+    assert np.max(np.abs(got - ideal)) < 2.0
+
+
+def test_twiddle_table_formula():
+    real, imag = cdc.twiddle_table()
+    assert (real[0], imag[0]) == (4096, 0)
+    assert (real[64], imag[64]) == (0, -4096)
+    assert np.all(np.abs(real + 1j * imag - 4096 * np.exp(-2j * np.pi * np.arange(256) / 256)) <= 0.71)
+
+
+def test_cdg_constants_follow_formulas():
+    assert [cdg.k_integer(P) for P in (4, 8, 16, 32, 64)] == [45114119, 11278530, 2819632,
+                                                              704908, 176227]
+    assert cdg.angle_table() == [32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81,
+                                 41, 20, 10, 5]
+    assert round(16384 / cdg.CORDIC_GAIN) == cdg.START_X
+
+
+@pytest.mark.parametrize("cd_value", [0, 700, -1800, 2500])
+def test_cdg_bank_near_ideal(cd_value):
+    P = 16
+    bank = cdg.Cdg(P).natural_bank(cd_value)
+    ideal = 1024 * float_model.cd_bank(P, cd_value)
+    assert np.max(np.abs(bank - ideal)) < 2.5
+
+
+def test_cdc_with_bank_matches_float_filter():
+    P = 16
+    words = 200
+    cd_value = 2000
+    adc, _ = float_model.synthetic_adc(P, words, cd_value, 30.0)
+    fe_x, fe_y = fe.Fe(P).step(adc)
+    writes, requests = cdg.Cdg(P).run([(0, -cd_value)])
+    timeline = cdc.BankTimeline(4 * P, writes, requests)
+    out_x, _, _, _ = cdc.Cdc(P).step(fe_x, fe_y, np.arange(words) + 500, timeline)
+    ideal_x, _ = float_model.cdc_float(fe_x, fe_y, float_model.cd_bank(P, -cd_value))
+    assert float_model.snr_db(ideal_x[5:], out_x[5:]) > 40
+
+
+def test_bank_swap_waits_for_end_of_writes():
+    writes = [(10 + a, a, 0) for a in range(8)]
+    timeline = cdc.BankTimeline(16, writes, [12])
+    assert timeline.swaps == [18]
+    assert timeline.swap_acks() == [19]
+    assert timeline.select_at(18) == 0 and timeline.select_at(19) == 1
+
+
+# ---- dt_cde ------------------------------------------------------------------------------
+def test_ramp_constant():
+    assert round(cde.ramp_constant(64) * 2 ** 24) == cde.RAMP_STEP
+
+
+@pytest.mark.xfail(reason="known issue: with an ADC level of 40 LSB per unit amplitude the "
+                   "metric Q of the specification rounds to 0 in every block, so every "
+                   "candidate ties and the scan returns the lowest one", strict=False)
+@pytest.mark.parametrize("cd_value", [1500, -900])
+def test_cd_scan_finds_dispersion(cd_value):
+    P = 16
+    words = 400
+    adc, _ = float_model.synthetic_adc(P, words, cd_value, 20.0, seed=4)
+    fe_x, fe_y = fe.Fe(P).step(adc)
+    model = cdc.Cdc(P)
+    _, _, raw, _ = model.step(fe_x, fe_y)
+    edges = unpack_edges(pack_cpx(raw.real, raw.imag, 16), model.geometry.nedge)
+    cycles = np.arange(words)
+    results = cde.Cde(P).run(edges, cycles, [0], lambda name, cycle: {
+        "ctl_cde_blocks": 3, "ctl_cde_flat_ratio": 0}[name])
+    assert len(results) == 1
+    done, fail, value = results[0]
+    assert fail == 0
+    # One refine step is 5 ps/nm at P = 16
+    assert abs(value - cd_value) <= 15
+
+
+# ---- dt_tr -----------------------------------------------------------------------------
+def test_lagrange_weights_exact_points():
+    weights = tr.lagrange_weights()
+    assert list(weights[0]) == [0, 4096, 0, 0]
+    assert list(weights[256]) == [-256, 2304, 2304, -256]
+    ideal = 4096 * np.array([float_model.lagrange(mu) for mu in range(512)])
+    assert np.max(np.abs(weights - ideal)) <= 0.5
+
+
+def test_cordic_angle():
+    angles = np.linspace(-0.49, 0.49, 41)
+    vectors = 2 ** 20 * np.exp(2j * np.pi * angles)
+    theta, _ = tr.cordic_angle(np.rint(vectors.real), np.rint(vectors.imag))
+    assert np.max(np.abs(theta / 65536 - angles)) < 2e-4
+
+
+def test_measured_phase_follows_delay():
+    P = 16
+    words = 120
+    phases = []
+    for delay in (0.0, 0.25):
+        adc = _delayed_adc(P, words, delay)
+        fe_x, fe_y = fe.Fe(P).step(adc)
+        _, _, _, cmp = cdc.Cdc(P).step(fe_x, fe_y)
+        edges = unpack_edges(pack_cpx(cmp.real, cmp.imag, 16), 3 * P // 4)
+        m, magnitude = tr.measured_phase(edges[10:])
+        assert np.all(magnitude > 256)
+        phases.append(np.angle(np.mean(np.exp(2j * np.pi * m / 2 ** 18))) / (2 * np.pi))
+    shift = (phases[1] - phases[0] + 0.5) % 1 - 0.5
+    assert abs(shift - 0.25) < 0.03
+
+
+def _delayed_adc(P, words, delay, seed=9):
+    rng = np.random.default_rng(seed)
+    count = words * P + 64
+    adc = []
+    freq = np.fft.fftfreq(2 * count, d=0.5)
+    shape = np.where(np.abs(freq) <= 0.4, 1.0, np.where(np.abs(freq) <= 0.6, np.sqrt(
+        0.5 * (1 + np.cos(np.pi / 0.2 * (np.abs(freq) - 0.4)))), 0.0))
+    for _ in range(2):
+        symbols = (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+        up = np.zeros(2 * count, dtype=complex)
+        up[::2] = symbols
+        signal = np.fft.ifft(np.fft.fft(up) * shape * np.exp(-2j * np.pi * freq * delay))
+        signal *= 40 / np.sqrt(np.mean(np.abs(signal) ** 2))
+        adc += [signal.real, signal.imag]
+    samples = np.clip(np.rint(np.stack(adc)[:, :words * 2 * P]), -128, 127).astype(np.int64)
+    return samples.reshape(4, words, 2 * P).transpose(1, 0, 2)
+
+
+# ---- dt_mimo and dt_eqa ------------------------------------------------------------------
+def test_mimo_matches_float_filter():
+    P = 8
+    rng = np.random.default_rng(6)
+    x = rng.integers(-300, 300, (40, 2 * P)) + 1j * rng.integers(-300, 300, (40, 2 * P))
+    y = rng.integers(-300, 300, (40, 2 * P)) + 1j * rng.integers(-300, 300, (40, 2 * P))
+    taps = rng.integers(-200, 200, (4, 15)) + 1j * rng.integers(-200, 200, (4, 15))
+    fixed_x, fixed_y = mimo.Mimo(P).step(x, y, taps)
+    float_x, float_y = float_model.mimo_float(x, y, taps / 1024)
+    unsaturated = (np.abs(float_x.real) < 500) & (np.abs(float_x.imag) < 500)
+    assert np.max(np.abs(fixed_x - float_x)[unsaturated]) <= 0.71
+    assert np.all(np.abs(fixed_x.real) <= 512)
+
+
+def test_centroid_values():
+    taps = eqa.bus_from_internal(eqa.spike_taps())
+    assert eqa.centroid(taps) == 0
+    shifted = np.zeros((4, 15), dtype=complex)
+    shifted[0, 8] = 1024
+    assert eqa.centroid(shifted) == 512
+    shifted[0, 6] = 1024
+    assert eqa.centroid(shifted) == 0
+    assert eqa.centroid(np.zeros((4, 15))) == 0
+
+
+def test_cma_loop_converges():
+    P = 8
+    rng = np.random.default_rng(8)
+    count = 1500
+    symbols = (rng.choice([-1, 1], (2, count * P)) + 1j * rng.choice([-1, 1], (2, count * P))) * 90
+    x = np.repeat(symbols[0], 2)
+    y = np.repeat(symbols[1], 2)
+    rx = np.rint(0.9 * x + 0.35j * y)
+    ry = np.rint(0.35j * x + 0.9 * y)
+    loop = eqa.MimoEqa(P, eqa.EqaConfig(mode=1, mu=6, avg=0, cma_r2=16200))
+    out_x, _, _ = loop.step(rx.reshape(count, 2 * P), ry.reshape(count, 2 * P))
+    spread_start = np.std(np.abs(out_x[:20]))
+    spread_end = np.std(np.abs(out_x[-50:]))
+    assert spread_end < spread_start / 10
+
+
+def test_loop_update_lands_22_words_later():
+    P = 4
+    rng = np.random.default_rng(3)
+    words = rng.integers(-200, 200, (60, 2 * P)) + 1j * rng.integers(-200, 200, (60, 2 * P))
+    loop = eqa.MimoEqa(P, eqa.EqaConfig(mode=1, mu=2, avg=0, cma_r2=5000))
+    _, _, taps = loop.step(words, words)
+    changes = [k for k in range(1, 60) if not np.array_equal(taps[k], taps[k - 1])]
+    assert changes[0] == eqa.LOOP_WORDS
+
+
+# ---- dt_foe and dt_cpr -------------------------------------------------------------------
+def test_nco_phasor_quadrants():
+    table = foe.sincos_table()
+    theta = np.arange(0, 1 << 24, 1 << 14)
+    e_real, e_imag = foe.phasor(theta, table)
+    ideal = 511 * np.exp(-2j * np.pi * (theta + (1 << 13)) / 2 ** 24)
+    assert np.max(np.abs(e_real + 1j * e_imag - ideal)) < 1.0
+
+
+def test_coarse_angle():
+    for turns in (-0.4, -0.05, 0.0, 0.01, 0.3):
+        z = 3e5 * np.exp(2j * np.pi * turns)
+        assert abs(foe.coarse_angle(round(z.real), round(z.imag)) / 2 ** 24 - turns) < 1e-5
+
+
+def test_test_phase_quantizer_against_angle():
+    rng = np.random.default_rng(4)
+    vectors = rng.standard_normal(5000) + 1j * rng.standard_normal(5000)
+    scaled = np.rint(vectors * 5000)
+    tp = cpr.test_phase(scaled.real.astype(np.int64), scaled.imag.astype(np.int64))
+    ideal = np.angle(-scaled) / (2 * np.pi) * 32
+    error = (tp - ideal + 16) % 32 - 16
+    assert np.max(np.abs(error)) <= 0.5 + 1e-9
+
+
+def test_unwrap_equals_sequential():
+    P = 8
+    rng = np.random.default_rng(5)
+    words = 50
+    phase = np.cumsum(rng.standard_normal(words * P) * 0.08)
+    symbols = 120 * np.exp(1j * (np.pi / 4 + phase))
+    x = (np.rint(symbols.real) + 1j * np.rint(symbols.imag)).reshape(words, P)
+    model = cpr.Cpr(P, 256 * P, 16, 8)
+    tp, _, _ = model.estimates(x, np.ones(words, dtype=bool))
+    sequential = []
+    quadrant = 0
+    last = 0
+    for value in tp.reshape(-1):
+        d = int(value) - last
+        quadrant = (quadrant + (1 if d < -16 else -1 if d > 15 else 0)) % 4
+        sequential.append(quadrant)
+        last = int(value)
+
+    class Always:
+        def __call__(self, cycle):
+            return 1
+    out_x, _, _ = model.run(x, x, np.zeros(words, dtype=np.int64), np.ones(words, dtype=bool),
+                            Always(), [], (8, 3))
+    _, y_real, y_imag = model.estimates(x, np.ones(words, dtype=bool))
+    turns = np.array(sequential).reshape(words, P)
+    expect_real, expect_imag = cpr.quarter_turns(y_real, y_imag, turns)
+    assert np.array_equal(out_x, expect_real + 1j * expect_imag)
+
+
+# ---- floating-point bound ------------------------------------------------------------------
+def test_fixed_point_loss_is_bounded():
+    stages = float_model.compare_datapath(16, 200)
+    for name, value in stages.items():
+        assert value > 40, name
+        assert float_model.penalty_db(value, 15.0) < 0.05
+
+
+def test_phase_recovery_close_to_float():
+    result = float_model.compare_phase_recovery(16, 1500, float_model.QPSK_REFERENCE_ESN0)
+    assert result["ser_float"] > 0
+    assert result["ser_fixed"] < 1.3 * result["ser_float"] + 5e-4

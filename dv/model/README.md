@@ -1,0 +1,168 @@
+# Dittany-DSP reference model
+
+## 1 Design
+
+`dtmodel` is the bit-accurate, transaction-level model of the receiver. It is
+written from the Design Specification alone, in Python 3.11 with NumPy and
+SciPy. Each unit class takes the unit's input words in order, with the clock
+of each word where timing matters, and returns its output words. State is
+kept between calls. Widths and latencies are read from the shared include
+files, so the model follows them without copies.
+
+The modules are listed in the following table.
+
+| module | content |
+|---|---|
+| `frame` | PRBS generators, training and pilots, superframe layout, Gray mapping |
+| `theory` | closed-form BER of Gray QPSK and 16QAM over AWGN and its inverse |
+| `pack`, `params` | hex bus values to integer arrays, include-file parameters |
+| `record`, `recwrite` | reader and writer of the testbench stream records |
+| `fe`, `cdc`, `cdg`, `cde`, `tr`, `mimo`, `eqa` | front end to tap adaptation |
+| `fsync`, `foe`, `cpr`, `dmap` | frame sync to output stream |
+| `check` | stage-by-stage replay of recorded DUT streams |
+| `float_model` | floating-point twin of the datapath units |
+
+The state of each unit model is given in the following table. A unit output
+that is not listed is not modelled.
+
+| unit | modelled exactly | not modelled |
+|---|---|---|
+| dt_fe | samples, skew interpolator, DC, gain and Gram-Schmidt loops | `fe_los`, `fe_power` |
+| dt_cdc | FFT, bank multiply, IFFT, band-edge bins, bank swap and acknowledge | |
+| dt_cdg | bank writes and swap requests, restart on load | `cdg_busy` |
+| dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
+| dt_tr | phase detector, smoothing, interpolator, recentering target, `synth_freq` | `tr_lock` |
+| dt_mimo | butterfly filter | |
+| dt_eqa | CMA error, gradient, averaging, update timing, init, error power, centroid | radius-directed and decision-directed modes (not in the specification yet) |
+| dt_fsync | search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count` |
+| dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
+| dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
+| dt_dmap | alignment, LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
+| dt_ctl | time base `ctl_symtime` | registers, sequencer |
+
+## 2 Stage check
+
+`check_stages` replays, for each unit, the DUT's recorded inputs of that unit
+through its model and compares the outputs word for word, including the
+clock of each word. Closed loops are cut at every unit, because each model
+takes the DUT's own inputs.
+
+```python
+from dtmodel.check import check_stages
+mismatches = check_stages(rec_dir, P, FRAME_LEN, TRAIN_LEN, PILOT_GAP, stages=None)
+```
+
+The result is a list of dicts `{stage, cycle, word, field, expected,
+actual}`, at most five per field. A field name with an index (`cdc_x[17]`)
+names the first differing element, and the values are then that element's.
+A missing, empty or unparsable record, or a stage without a model, gives one
+entry with the field `error`, never an empty list. From the shell, with
+`dv/model` on `PYTHONPATH`:
+
+```
+python3 -m dtmodel.check REC_DIR --P 16 [--FRAME_LEN 8192 --TRAIN_LEN 64 --PILOT_GAP 32] [--stages fe,cdc]
+```
+
+prints one line per stage and exits with 1 on any mismatch or error.
+
+The stages and the records that each one reads are listed in the following
+table.
+
+| stage | inputs | compared |
+|---|---|---|
+| fe | adc, cfg | fe |
+| cdc | fe, cdg, events `cdg_swap_req` | cdc, cdc_edge, events `cdc_swap_ack` |
+| cdg | events `ctl_cd_load` | cdg, events `cdg_swap_req` |
+| cde | cdc_edge, cfg, events `ctl_cde_start` | events `cde_done` |
+| tr | cdc, cdc_edge, cfg, events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
+| mimo | tr, taps | mimo |
+| eqa | tr, mimo, cfg | taps |
+| fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done` | fsync, events `fsync_quad_valid`, `fsync_ts_valid` |
+| foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
+| cpr | foe, cfg, events `fsync_quad_valid` | cpr, events `cpr_pilot_valid` |
+| dmap | cpr, cfg, events `fsync_ts_valid` | axis |
+| ctl | cfg | `ctl_symtime` against `P` times the cycle |
+
+The records are read as the testbench writes them: one file per stream,
+`<cycle> <field> ...` with every field in hex at its full width, and
+`events.rec` and `cfg.rec` as `<cycle> <name> <value> ...`. A field with the
+wrong digit count is an error.
+
+## 3 Unit call forms
+
+Words are NumPy arrays of complex numbers with integer parts, one row per
+word. `pack.unpack_cpx` and `pack.pack_cpx` convert between these and
+`{Q, I}` hex bus values, and `pack.unpack_real` and `pack.pack_real` handle
+real vectors.
+
+The call forms that the unit testbenches use are listed in the following
+table.
+
+| call | returns |
+|---|---|
+| `Cdc(P).step(fe_x, fe_y, cycles=None, banks=None)` | `cdc_x, cdc_y, raw_edge, cmp_edge`, edges as (n, 4*DT_NEDGE) |
+| `BankTimeline(4*P, writes, swap_request_cycles)` | the `banks` argument, with `swaps` and `swap_acks()` |
+| `Cdg(P).run([(cycle, cd_value)])` | `writes` as (cycle, addr, data) and swap request clocks |
+| `Mimo(P).step(tr_x, tr_y, taps)` | `mimo_x, mimo_y`, taps (4, 15) or one set per word |
+| `Eqa(P).run(tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles)` | tap bus changes (cycle, taps) and error power changes |
+| `MimoEqa(P, EqaConfig(...)).step(tr_x, tr_y)` | closed loop on a gap-free stream: `mimo_x, mimo_y` and the taps each word met |
+| `eqa.centroid(taps)` | `eqa_centroid` of one tap set |
+
+`config` is any callable `config(name, cycle)` that returns the value of a
+`ctl_*` net at a clock.
+
+## 4 Floating-point model and theory
+
+`float_model` repeats the datapath units with floating-point arithmetic and
+ideal tables and runs them from the same ADC words, with the same control
+values (bank dispersion, timing phase, taps, NCO word). It reports the SNR
+of each fixed-point stage output against its float twin and the SNR penalty
+that this adds at a given Es/N0. It also compares the symbol error rate of
+the fixed and the float phase estimator.
+
+```
+python3 -m dtmodel.float_model --P 16 --esn0 15
+```
+
+`theory.ber_qpsk` and `theory.ber_16qam` give the per-bit BER with Gray
+mapping. The SNR is Es/N0 per polarization, the mean symbol energy of one
+polarization over the complex noise power of that polarization.
+`theory.esn0_for_ber` inverts them, and `theory.implementation_penalty`
+gives the penalty of a BER measured at a known Es/N0.
+
+## 5 Tests
+
+`dv/tests/test_model_*.py` test the model against facts that do not depend
+on the RTL: the PRBS sequences against a bit-serial form, the training
+property of the Design Specification, section 2.2, the FFT against NumPy,
+the tables against their formulas, the BER curves against textbook values
+and a Monte Carlo run, and each unit against its float twin. The checker is
+tested on records that the models write, with single-bit errors, late words
+and missing or empty files.
+
+## 6 Known issues
+
+The following issues are known. Each failing test is marked as an expected
+failure so that it does not fail CI.
+
+| issue | test |
+|---|---|
+| The dt_cde metric of the Design Specification, section 4.4.5, rounds to 0 in every block at an ADC level of 40 LSB per unit amplitude, because `A'` stays near 40 and `Q` needs about 181. Every candidate then ties and the scan returns the lowest candidate. | `test_model_units.py::test_cd_scan_finds_dispersion` |
+| A reset after cycle 0 (hard reset or the datapath soft reset) is not modelled, so a record that contains one mismatches from that point. | none |
+
+## 7 Open questions
+
+Where a section of the Design Specification left a choice, the model takes
+the interpretation given in the following table.
+
+| section | question | interpretation in the model |
+|---|---|---|
+| 4.3.5 | Which writes of a fill still happen when a load restarts it | writes at or before the load clock happen, later ones are dropped, and the old request is made only if its clock is at or before the load |
+| 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
+| 4.8.4 | Counter value of the candidates that come from the reset history | every valid word delivers a candidate word with counter `(w - D) mod NW` |
+| 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
+| 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
+| 4.9.6 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
+| 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
+| 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
+| 4.11.6 | Which `fsync_ts` the marker carries | the last one with `fsync_ts_valid` at or before three clocks before the marker beat |

@@ -136,16 +136,18 @@ def harness():
     return build(P)
 
 
-def run(harness, name, rows, taps=None):
-    """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y)."""
+def run(harness, name, rows, taps=None, resets=()):
+    """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y).
+    resets: the rows in which rst_n is held low."""
     work = BUILD / name
     work.mkdir(parents=True, exist_ok=True)
     stim = work / "stim.txt"
     out = work / "out.txt"
     with open(stim, "w") as handle:
-        for valid, init, mode, mu, avg, r2, word_x, word_y in rows:
-            handle.write("%d %d %d %d %d %d %s %s\n" % (
-                valid, init, mode, mu, avg, r2, pack(word_x, SMP_W), pack(word_y, SMP_W)))
+        for index, (valid, init, mode, mu, avg, r2, word_x, word_y) in enumerate(rows):
+            handle.write("%d %d %d %d %d %d %d %s %s\n" % (
+                index in resets, valid, init, mode, mu, avg, r2, pack(word_x, SMP_W),
+                pack(word_y, SMP_W)))
     args = [str(harness), "+stim=%s" % stim, "+out=%s" % out]
     if taps is not None:
         taps_file = work / "taps.txt"
@@ -401,3 +403,56 @@ def test_cma_converges(harness):
     first = power_changes[0][1]
     print("CMA error power: first average %d, last %d" % (first, power[-1]))
     assert power[-1] * 4 < first
+
+
+# ============================================================================
+# Reset in mid-traffic
+# ============================================================================
+def test_reset_mid_traffic(harness):
+    """rst_n is pulled low for two clocks in the middle of CMA adaptation,
+    and the clock after release carries a valid word and an init pulse. From
+    the release on, the pair must behave exactly like a fresh unit."""
+    rng = np.random.default_rng(51)
+    count = 900
+    release = 502
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = []
+    for k in range(count):
+        init = 1 if k == release else 0
+        rows.append((1, init, 1, 7, 1, 16384, words_x[k], words_y[k]))
+    records = run(harness, "reset_mid", rows, resets=(release - 2, release - 1))
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
+
+    # Reset values in the clock after the reset edge
+    spike = eqa_model.bus_from_internal(eqa_model.spike_taps())
+    after = release - 1
+    assert out_valid[after] == 0
+    assert np.array_equal(taps[after], spike)
+    assert power[after] == 0 and centroid[after] == 0
+    assert not np.array_equal(taps[release - 3], spike), "no adaptation before the reset"
+
+    # From the release on, against a fresh filter reference and model
+    tail = rows[release:]
+    tail_count = count - release
+    out_cycles = np.flatnonzero(out_valid[release:])
+    assert out_cycles[0] == 4
+    in_count = len(out_cycles)
+    met = [taps[release + c + 1] for c in range(in_count)]
+    expected = filter_reference(words_x[release:release + in_count],
+                                words_y[release:release + in_count], met)
+    for index, cycle in enumerate(out_cycles):
+        assert np.array_equal(mimo_x[release + cycle], expected[index][0]), "X %d" % index
+        assert np.array_equal(mimo_y[release + cycle], expected[index][1]), "Y %d" % index
+
+    timeline, power_changes = eqa_model.Eqa(P).run(
+        words_x[release:release + in_count], words_y[release:release + in_count],
+        np.array([mimo_x[release + c] for c in out_cycles]),
+        np.array([mimo_y[release + c] for c in out_cycles]), out_cycles,
+        config_from_rows(tail), init_cycles=[0])
+    expected_taps = [None] * tail_count
+    for start, value in timeline:
+        for k in range(start, tail_count):
+            expected_taps[k] = value
+    bad = [k for k in range(tail_count) if not np.array_equal(taps[release + k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s after release" % bad[:8]
+    assert np.array_equal(power[release:], power_series(power_changes, tail_count))

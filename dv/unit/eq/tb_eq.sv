@@ -103,6 +103,7 @@ module tb_eq;
   int out_fd;
   int cycle;
   int fields;
+  int line_reset;
   int line_valid;
   int line_init;
   int line_mode;
@@ -148,14 +149,15 @@ module tb_eq;
     cycle = 0;
     while (!$feof(stim_fd)) begin
       @(negedge clk);
-      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %h %h\n", line_valid, line_init, line_mode,
-                       line_mu, line_avg, line_r2, line_x, line_y);
-      if (fields != 8) begin
+      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %d %h %h\n", line_reset, line_valid, line_init,
+                       line_mode, line_mu, line_avg, line_r2, line_x, line_y);
+      if (fields != 9) begin
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
       $fwrite(out_fd, "%0d %0d %h %h %h %h %h\n", cycle, mimo_valid, mimo_x, mimo_y, eqa_taps,
               eqa_centroid, eqa_err_power);
+      rst_n         = ~line_reset[0];
       tr_valid      = line_valid[0];
       ctl_eq_init   = line_init[0];
       ctl_eq_mode   = line_mode[1:0];

@@ -11,8 +11,8 @@ prep -top dt_ctl_seq_bound
 async2sync
 
 [files]
-../rtl/include/dt_params.vh
-../rtl/include/dt_regs.vh
-../rtl/include/dt_ctl.vh
-../rtl/units/dt_ctl_seq.v
-dt_ctl_seq_bound.sv
+rtl/include/dt_params.vh
+rtl/include/dt_regs.vh
+rtl/include/dt_ctl.vh
+rtl/units/dt_ctl_seq.v
+formal/dt_ctl_seq_bound.sv

@@ -208,15 +208,34 @@ updated once per word with pilots, from ``D`` of its last pilot, as
 and polarization whose ``o`` differs from the offset that lane would
 otherwise have used.
 
+The relation held in ``R`` can itself be wrong, when dt_fsync's quadrant of
+one polarization is wrong or when the equalizer turns one output by a
+quarter turn (for example at a reinitialization). Such an error is not a
+slip of the estimator, and the joint decision alone would keep it. Each
+pilot is therefore also decided per polarization, ``F_x`` and ``F_y`` being
+the ``T`` with the largest ``g_T(z_x)`` and ``g_T(z_y)`` (ties to the
+smallest), with ``kappa_free = (F_x - F_y) mod 4``. A word with pilots
+disagrees with ``R`` when ``kappa_free`` of its first pilot differs from
+the ``kappa`` that ``R`` gives for that pilot. A count of consecutive
+disagreeing words is kept, cleared by an agreeing word and by a word that
+loads ``R``. The fourth disagreeing word in a row is decided with
+``kappa = kappa_free`` for each of its pilots and loads ``R = D`` from its
+last pilot. A false reload needs four wrong single-pilot relations in a row,
+about 3e-10 per pilot word at a BER of 1e-3. A wrong relation is thus
+repaired at the fourth pilot word, while a slip of the estimator is repaired
+at the next pilot.
+
 4.10.8 Initial quadrant, pilot error and enable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fsync_quad`` value ``q`` asks for the stream to be turned by ``q`` quarter
 turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is applied
-at the first ``fsync_quad_valid`` after ``ctl_cpr_en`` rises and ignored
-after that. With ``fsync_quad_valid`` at clock ``c``, the first output word
-that carries it leaves at clock ``c + 3``, and pilot decisions start with the
-same word.
+at the first ``fsync_quad_valid`` that comes while the word in the decision
+stage (clock ``t+W+12`` of section 4.10.10 is its result) has
+``ctl_cpr_en`` high. Later pulses are ignored until a word with
+``ctl_cpr_en`` low reaches that stage. With ``fsync_quad_valid`` at clock
+``c``, the first output word that carries it leaves at clock ``c + 3``, and
+pilot decisions start with the same word.
 
 ``cpr_pilot_err`` is the pilot at dt_cpr's input, which is after the NCO,
 times the conjugate of the known pilot. For each polarization it uses the
@@ -233,8 +252,9 @@ bit and at least one pilot lane, independent of ``ctl_cpr_en``.
 While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
 symbols unchanged and ``cpr_eq_valid`` is low. ``ctl_cpr_en`` is sampled with
 the word at the input and travels with it. A word with ``ctl_cpr_en`` low
-returns the unwrap carry, ``Off``, ``R``, the applied flag of the initial
-quadrant and the lock state to their reset values.
+returns the unwrap carry, ``Off``, ``R``, the count of disagreeing words,
+the applied flag of the initial quadrant and the lock state to their reset
+values.
 
 4.10.9 Lock
 ~~~~~~~~~~~
@@ -282,7 +302,7 @@ The decision error reaches dt_eqa ``12 + W`` clocks after the word is on
 ~~~~~~~~~~~~~
 
 Reset clears every valid bit in the pipeline, the window history (to zero),
-the unwrap carry, ``Off``, ``R`` and its valid bit, the applied flag of the
-initial quadrant and ``cpr_slip_count``. It sets ``A`` to 128 and the lock
+the unwrap carry, ``Off``, ``R`` and its valid bit, the count of disagreeing
+words, the applied flag of the initial quadrant and ``cpr_slip_count``. It sets ``A`` to 128 and the lock
 score to 255. The data registers need no reset because they are used only
 with their valid bits.

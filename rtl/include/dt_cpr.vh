@@ -24,6 +24,7 @@ localparam integer CPR_REF_W     = 10;
 localparam integer CPR_AMP_W     = 10;
 localparam integer CPR_AMP_INIT  = 128;
 localparam integer CPR_AMP_SHIFT = 4;
+localparam integer CPR_RESEED    = 4;
 localparam integer CPR_ROUGH     = 8;
 localparam integer CPR_SCORE_W   = 8;
 localparam integer CPR_SCORE_UP  = 32;

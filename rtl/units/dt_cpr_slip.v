@@ -64,66 +64,105 @@ module dt_cpr_slip (
   // ==========================================================================
   // Decision per pilot slot
   // ==========================================================================
-  reg signed [Z_W-1:0] zx_i;
-  reg signed [Z_W-1:0] zx_q;
-  reg signed [Z_W-1:0] zy_i;
-  reg signed [Z_W-1:0] zy_q;
-  reg signed [M_W-1:0] gx[0:3];
-  reg signed [M_W-1:0] gy[0:3];
-  reg signed [M_W:0] metric;
-  reg signed [M_W:0] best_metric;
-  reg [1:0] best;
-  reg [1:0] kappa;
-  reg [1:0] turn_y;
-  reg [6:0] phase_diff;
+  reg [1:0] miss_count;
+  reg signed [M_W-1:0] gx[0:NS*4-1];
+  reg signed [M_W-1:0] gy[0:NS*4-1];
+  reg [NS*2-1:0] kappa_ref;
+  reg [NS*2-1:0] kappa_hold;
+  reg [NS*2-1:0] kappa_free;
+  reg [NS-1:0] decide;
+  reg [6:0] phase_diff[0:NS-1];
+
   // Only the quadrant bits of the sum are read
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CPR_REF_W-1:0] kappa_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [NS-1:0] decide;
+  reg signed [Z_W-1:0] z_i;
+  reg signed [Z_W-1:0] z_q;
+  reg [1:0] free_x;
+  reg [1:0] free_y;
+
+  always @(*) begin : slot_metrics
+    integer j;
+    for (j = 0; j < NS; j = j + 1) begin
+      z_i = pilot_dot(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
+      z_q = pilot_cross(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
+      gx[j*4] = ext_z(z_i);
+      gx[j*4+1] = ext_z(z_q);
+      gx[j*4+2] = -ext_z(z_i);
+      gx[j*4+3] = -ext_z(z_q);
+      z_i = pilot_dot(slip_sym_y[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+2+:2]);
+      z_q = pilot_cross(slip_sym_y[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+2+:2]);
+      gy[j*4] = ext_z(z_i);
+      gy[j*4+1] = ext_z(z_q);
+      gy[j*4+2] = -ext_z(z_i);
+      gy[j*4+3] = -ext_z(z_q);
+
+      // Relation of the two polarizations: from the reference, as it
+      // stands, or from each pilot on its own
+      phase_diff[j] = ext_phase(slip_phase_x[j*CPR_TP_W+:CPR_TP_W]) -
+          ext_phase(slip_phase_y[j*CPR_TP_W+:CPR_TP_W]);
+      kappa_sum = ref_diff - {phase_diff[j], 3'b000} + 10'd128;
+      kappa_ref[j*2+:2] = kappa_sum[CPR_REF_W-1-:2];
+      kappa_hold[j*2+:2] = slip_quad_x[j*2+:2] - slip_quad_y[j*2+:2] + off_x - off_y;
+      free_x = best_turn(gx[j*4], gx[j*4+1], gx[j*4+2], gx[j*4+3]);
+      free_y = best_turn(gy[j*4], gy[j*4+1], gy[j*4+2], gy[j*4+3]);
+      kappa_free[j*2+:2] = free_x - free_y;
+
+      decide[j] = slip_valid && slip_en && applied && slip_present[j];
+    end
+  end
+
+  // A reference that disagrees with the pilots of four pilot words in a row
+  // is taken again from the pilots.
+  reg word_miss;
+  reg found;
+  reg reseed;
+
+  always @(*) begin : reference_check
+    integer j;
+    word_miss = 1'b0;
+    found = 1'b0;
+    for (j = 0; j < NS; j = j + 1) begin
+      if (decide[j] && !found) begin
+        word_miss = kappa_free[j*2+:2] != kappa_ref[j*2+:2];
+        found = 1'b1;
+      end
+    end
+    reseed = ref_valid && word_miss && (miss_count == CPR_RESEED[1:0] - 2'd1);
+  end
+
+  reg [1:0] kappa;
+  reg [1:0] best;
+  reg [1:0] turn_y;
+  reg signed [M_W:0] metric;
+  reg signed [M_W:0] best_metric;
   reg [NS*4-1:0] offset_next;
   reg [NS*CPR_REF_W-1:0] diff_next;
 
+  // Largest joint metric, ties to the smallest turn
   always @(*) begin : slot_decision
     integer j;
     integer t;
     for (j = 0; j < NS; j = j + 1) begin
-      zx_i = pilot_dot(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
-      zx_q = pilot_cross(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
-      zy_i = pilot_dot(slip_sym_y[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+2+:2]);
-      zy_q = pilot_cross(slip_sym_y[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+2+:2]);
-      gx[0] = ext_z(zx_i);
-      gx[1] = ext_z(zx_q);
-      gx[2] = -ext_z(zx_i);
-      gx[3] = -ext_z(zx_q);
-      gy[0] = ext_z(zy_i);
-      gy[1] = ext_z(zy_q);
-      gy[2] = -ext_z(zy_i);
-      gy[3] = -ext_z(zy_q);
-
-      // Relation of the two polarizations, from the reference or as it stands
-      phase_diff = ext_phase(slip_phase_x[j*CPR_TP_W+:CPR_TP_W]) -
-          ext_phase(slip_phase_y[j*CPR_TP_W+:CPR_TP_W]);
-      kappa_sum = ref_diff - {phase_diff, 3'b000} + 10'd128;
-      if (ref_valid) kappa = kappa_sum[CPR_REF_W-1-:2];
-      else kappa = slip_quad_x[j*2+:2] - slip_quad_y[j*2+:2] + off_x - off_y;
-
-      // Largest joint metric, ties to the smallest turn
+      if (!ref_valid) kappa = kappa_hold[j*2+:2];
+      else if (reseed) kappa = kappa_free[j*2+:2];
+      else kappa = kappa_ref[j*2+:2];
       best = 2'd0;
-      best_metric = {gx[0][M_W-1], gx[0]} + {gy[2'd0-kappa][M_W-1], gy[2'd0-kappa]};
+      best_metric = {gx[j*4][M_W-1], gx[j*4]} +
+          {gy[slot_turn(j, 2'd0-kappa)][M_W-1], gy[slot_turn(j, 2'd0-kappa)]};
       for (t = 1; t < 4; t = t + 1) begin
-        metric = {gx[t][M_W-1], gx[t]} + {gy[t[1:0]-kappa][M_W-1], gy[t[1:0]-kappa]};
+        metric = {gx[j*4+t][M_W-1], gx[j*4+t]} +
+            {gy[slot_turn(j, t[1:0]-kappa)][M_W-1], gy[slot_turn(j, t[1:0]-kappa)]};
         if (metric > best_metric) begin
           best = t[1:0];
           best_metric = metric;
         end
       end
       turn_y = best - kappa;
-
-      decide[j] = slip_valid && slip_en && applied && slip_present[j];
       offset_next[j*4+:2] = best - slip_quad_x[j*2+:2];
       offset_next[j*4+2+:2] = turn_y - slip_quad_y[j*2+:2];
-      diff_next[j*CPR_REF_W+:CPR_REF_W] = {{kappa, 5'd0} + phase_diff, 3'b000};
+      diff_next[j*CPR_REF_W+:CPR_REF_W] = {{kappa, 5'd0} + phase_diff[j], 3'b000};
     end
   end
 
@@ -173,14 +212,16 @@ module dt_cpr_slip (
       ref_diff   <= {CPR_REF_W{1'b0}};
       ref_valid  <= 1'b0;
       applied    <= 1'b0;
+      miss_count <= 2'd0;
       slip_count <= {DT_CNT16_W{1'b0}};
     end else begin
       if (!slip_en) begin
-        off_x     <= 2'd0;
-        off_y     <= 2'd0;
-        ref_diff  <= {CPR_REF_W{1'b0}};
-        ref_valid <= 1'b0;
-        applied   <= 1'b0;
+        off_x      <= 2'd0;
+        off_y      <= 2'd0;
+        ref_diff   <= {CPR_REF_W{1'b0}};
+        ref_valid  <= 1'b0;
+        applied    <= 1'b0;
+        miss_count <= 2'd0;
       end else if (fsync_quad_valid && !applied) begin
         off_x   <= off_x - fsync_quad[1:0];
         off_y   <= off_y - fsync_quad[3:2];
@@ -188,8 +229,10 @@ module dt_cpr_slip (
       end else if (any_decision) begin
         off_x     <= off_x_next;
         off_y     <= off_y_next;
-        ref_diff  <= ref_valid ? ref_diff + ref_step : last_diff;
+        ref_diff  <= (ref_valid && !reseed) ? ref_diff + ref_step : last_diff;
         ref_valid <= 1'b1;
+        if (!ref_valid || reseed || !word_miss) miss_count <= 2'd0;
+        else miss_count <= miss_count + 2'd1;
       end
       if (count_sum[DT_CNT16_W]) slip_count <= {DT_CNT16_W{1'b1}};
       else slip_count <= count_sum[DT_CNT16_W-1:0];
@@ -205,6 +248,35 @@ module dt_cpr_slip (
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  function automatic integer slot_turn;
+    input integer slot;
+    input [1:0] turn;
+    begin
+      slot_turn = slot * 4 + {30'd0, turn};
+    end
+  endfunction
+
+  function automatic [1:0] best_turn;
+    input signed [M_W-1:0] g0;
+    input signed [M_W-1:0] g1;
+    input signed [M_W-1:0] g2;
+    input signed [M_W-1:0] g3;
+    reg signed [M_W-1:0] top;
+    begin
+      best_turn = 2'd0;
+      top = g0;
+      if (g1 > top) begin
+        best_turn = 2'd1;
+        top = g1;
+      end
+      if (g2 > top) begin
+        best_turn = 2'd2;
+        top = g2;
+      end
+      if (g3 > top) best_turn = 2'd3;
+    end
+  endfunction
+
   // Real part of the symbol times the conjugate of the known pilot
   function automatic signed [Z_W-1:0] pilot_dot;
     input [DT_CSYM_W-1:0] sym;

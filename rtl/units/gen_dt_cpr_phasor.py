@@ -45,7 +45,8 @@ def main():
         tp = code - STEPS if code >= STEPS // 2 else code
         cos_v, sin_v = phasor(tp)
         word = (field(sin_v) << PART_W) | field(cos_v)
-        lines.append(f"      5'd{code}: phasor_value = 20'h{word:05X};")
+        label = f"5'd{code}:"
+        lines.append(f"      {label:<7}phasor_value = 20'h{word:05X};")
     lines += [
         "    endcase",
         "  end",

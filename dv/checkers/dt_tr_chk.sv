@@ -1,0 +1,176 @@
+// ============================================================================
+// dt_tr_chk.sv : bound assertions for timing recovery
+// ============================================================================
+module dt_tr_chk (
+    clk,
+    rst_n,
+    cdc_valid,
+    ctl_synth_base,
+    eqa_shift_req,
+    tr_valid,
+    tr_phase,
+    tr_shift_ack,
+    tr_lock,
+    synth_freq
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_tr.vh"
+
+  localparam integer SHIFTED_W = TR_ACC_W - TR_WT_FRAC;
+  localparam logic signed [DT_TPHASE_W-1:0] PHASE_MAX = DT_TPHASE_W'(TR_RHO_MAX);
+  localparam logic signed [DT_TPHASE_W-1:0] PHASE_MIN = DT_TPHASE_W'(-TR_RHO_MAX);
+
+  input wire clk;
+  input wire rst_n;
+  input wire cdc_valid;
+  input wire [DT_SYNTH_W-1:0] ctl_synth_base;
+  input wire eqa_shift_req;
+  input wire tr_valid;
+  input wire [DT_TPHASE_W-1:0] tr_phase;
+  input wire tr_shift_ack;
+  input wire tr_lock;
+  input wire [DT_SYNTH_W-1:0] synth_freq;
+
+  // ==========================================================================
+  // Reference delay lines
+  // ==========================================================================
+  logic [DT_LAT_TR-1:0] valid_line;
+  logic [DT_SYNTH_W-1:0] base_q;
+  logic [31:0] age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_line <= '0;
+      base_q     <= '0;
+      age        <= '0;
+    end else begin
+      valid_line <= {valid_line[DT_LAT_TR-2:0], cdc_valid};
+      base_q     <= ctl_synth_base;
+      if (age != 32'hFFFF_FFFF) age <= age + 1;
+    end
+  end
+
+  // ==========================================================================
+  // Stream and handshake
+  // ==========================================================================
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid == valid_line[DT_LAT_TR-1]);
+
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_valid |-> $signed(
+      tr_phase
+  ) <= PHASE_MAX && $signed(
+      tr_phase
+  ) >= PHASE_MIN);
+
+  a_ack_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_shift_ack |-> tr_valid);
+
+  a_ack_follows_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eqa_shift_req ##1 cdc_valid |-> ##DT_LAT_TR tr_shift_ack);
+
+  a_clamp_drops_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_tr.clamp |=> !tr_lock);
+
+  a_synth_word :
+  assert property (@(posedge clk) disable iff (!rst_n) age > 0 |-> synth_freq == base_q);
+
+  // ==========================================================================
+  // Narrowing saturates
+  // ==========================================================================
+  logic [TR_S_W-1:0] smooth_expect;
+  logic smooth_check;
+  logic [DT_TPHASE_W-1:0] phase_expect;
+  logic [DT_TPHASE_W-1:0] target_expect;
+  logic target_check;
+
+  function automatic logic [TR_S_W-1:0] clamp_smooth(input logic signed [TR_S_W:0] sum);
+    if (sum > $signed({2'b00, {(TR_S_W - 1) {1'b1}}})) return {1'b0, {(TR_S_W - 1) {1'b1}}};
+    if (sum < $signed({2'b11, {(TR_S_W - 1) {1'b0}}})) return {1'b1, {(TR_S_W - 1) {1'b0}}};
+    return sum[TR_S_W-1:0];
+  endfunction
+
+  function automatic logic [DT_TPHASE_W-1:0] clamp_phase(input logic signed [TR_S_W:0] wide);
+    if (wide > 32767) return 16'h7FFF;
+    if (wide < -32768) return 16'h8000;
+    return wide[DT_TPHASE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    smooth_expect <= clamp_smooth(dt_tr.smooth_sum);
+    smooth_check <= dt_tr.meas_valid_q && dt_tr.primed_q;
+    phase_expect <= clamp_phase($signed(dt_tr.smooth_round) >>> TR_S_FRAC);
+    target_expect <= clamp_phase(
+        {{(TR_S_W - DT_TPHASE_W) {dt_tr.target_next[DT_TPHASE_W]}}, dt_tr.target_next}
+    );
+    target_check <= eqa_shift_req;
+  end
+
+  a_smooth_sat :
+  assert property (@(posedge clk) disable iff (!rst_n) smooth_check |-> dt_tr.smooth_q == smooth_expect);
+
+  a_phase_sat :
+  assert property (@(posedge clk) disable iff (!rst_n) age > 1 |-> dt_tr.phase_q == phase_expect);
+
+  a_target_sat :
+  assert property (@(posedge clk) disable iff (!rst_n) target_check |-> dt_tr.target_q == target_expect);
+
+  a_cordic_magnitude :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.cordic_valid |-> !dt_tr.cordic_mag[TR_CORDIC_W-1]);
+
+  // ---- Interpolator outputs ----------------------------------------------------------
+  genvar k;
+  genvar part;
+  generate
+    for (k = 0; k < DT_NSMP; k = k + 1) begin : g_smp
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        logic [DT_SMP_W-1:0] expect_x;
+        logic [DT_SMP_W-1:0] expect_y;
+
+        function automatic logic [DT_SMP_W-1:0] clamp_smp(input logic signed [SHIFTED_W-1:0] value);
+          if (value > 511) return 10'h1FF;
+          if (value < -512) return 10'h200;
+          return value[DT_SMP_W-1:0];
+        endfunction
+
+        always_ff @(posedge clk) begin
+          expect_x <= clamp_smp(dt_tr.u_farrow_x.g_smp[k].g_part[part].shifted_q);
+          expect_y <= clamp_smp(dt_tr.u_farrow_y.g_smp[k].g_part[part].shifted_q);
+        end
+
+        a_farrow_sat_x :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            age > DT_LAT_TR |-> dt_tr.u_farrow_x.g_smp[k].g_part[part].y_q == expect_x);
+
+        a_farrow_sat_y :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            age > DT_LAT_TR |-> dt_tr.u_farrow_y.g_smp[k].g_part[part].y_q == expect_y);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind dt_tr dt_tr_chk #(
+    .P        (P),
+    .FRAME_LEN(FRAME_LEN),
+    .TRAIN_LEN(TRAIN_LEN),
+    .PILOT_GAP(PILOT_GAP)
+) u_dt_tr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cdc_valid     (cdc_valid),
+    .ctl_synth_base(ctl_synth_base),
+    .eqa_shift_req (eqa_shift_req),
+    .tr_valid      (tr_valid),
+    .tr_phase      (tr_phase),
+    .tr_shift_ack  (tr_shift_ack),
+    .tr_lock       (tr_lock),
+    .synth_freq    (synth_freq)
+);

@@ -1,0 +1,36 @@
+// ============================================================================
+// dt_tr.vh : timing recovery widths and constants
+// ============================================================================
+
+// ---- Phase detector ------------------------------------------------------------
+localparam integer TR_C_W          = 26;
+localparam integer TR_CORDIC_W     = 28;
+localparam integer TR_Z_W          = 21;
+localparam integer TR_ITER         = 16;
+localparam integer TR_HALF_TURN    = 1 << 19;
+localparam integer TR_THETA_W      = 16;
+localparam integer TR_TONE_MIN     = 256;
+
+// ---- Smoothing -------------------------------------------------------------------
+// Phases in 2^-18 symbol; one symbol is 2^18
+localparam integer TR_M_W          = 18;
+localparam integer TR_S_W          = 24;
+localparam integer TR_S_FRAC       = 8;
+localparam integer TR_SMOOTH_SHIFT = 4;
+
+// ---- Interpolator ------------------------------------------------------------------
+localparam integer TR_RHO_W        = 12;
+localparam integer TR_RHO_MAX      = 1024;
+localparam integer TR_MU_W         = 9;
+localparam integer TR_SEL_W        = 3;
+localparam integer TR_WT_W         = 14;
+localparam integer TR_WT_FRAC      = 12;
+localparam integer TR_NTAP         = 4;
+localparam integer TR_HIST         = 7;
+localparam integer TR_PAIR_W       = 25;
+localparam integer TR_ACC_W        = 26;
+
+// ---- Target and lock -----------------------------------------------------------------
+localparam integer TR_SHIFT_STEP   = 512;
+localparam integer TR_LOCK_CNT_W   = 6;
+localparam integer TR_LOCK_TOL     = 64;

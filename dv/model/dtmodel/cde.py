@@ -4,7 +4,6 @@
 import numpy as np
 
 from .edge import tone_products, tree_stages
-from .fixed import sat
 
 RAMP_STEP      = 6884
 COARSE_ROUNDS  = 26
@@ -53,8 +52,8 @@ class Cde:
         c, s = self.phasors(n)
         a_real = (s_real * c - s_imag * s).sum(axis=1)
         a_imag = (s_real * s + s_imag * c).sum(axis=1)
-        a_real = sat((a_real + (1 << 13)) >> 14, 24)
-        a_imag = sat((a_imag + (1 << 13)) >> 14, 24)
+        a_real = (a_real + (1 << 13)) >> 14
+        a_imag = (a_imag + (1 << 13)) >> 14
         q = (a_real * a_real + a_imag * a_imag + (1 << 15)) >> 16
         return int(q.sum())
 

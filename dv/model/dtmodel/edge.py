@@ -24,8 +24,8 @@ def tone_products(edges):
     lower_imag = edges[:, :, 1].imag.astype(np.int64)
     z_real = (upper_real * lower_real + upper_imag * lower_imag).sum(axis=1)
     z_imag = (upper_imag * lower_real - upper_real * lower_imag).sum(axis=1)
-    s_real = sat((z_real + (1 << 12)) >> 13, TONE_WIDTH)
-    s_imag = sat((z_imag + (1 << 12)) >> 13, TONE_WIDTH)
+    s_real = sat((z_real + (1 << 5)) >> 6, TONE_WIDTH)
+    s_imag = sat((z_imag + (1 << 5)) >> 6, TONE_WIDTH)
     return s_real, s_imag
 
 

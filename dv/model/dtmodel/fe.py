@@ -147,11 +147,11 @@ class Fe:
             if enable & 2:
                 k1 = (shifts >> 4) & 15
                 target = int(config("ctl_fe_gain_target", cycle + 11))
-                step = (((target << shift_l) - abs_sum) << 12) >> (shift_l + k1)
+                step = (((target << shift_l) - abs_sum) << 8) >> (shift_l + k1)
                 self.gain = np.clip(self.gain + step, 0, GAIN_MAX)
             if enable & 4:
                 k2 = (shifts >> 8) & 15
-                self.rho = sat(self.rho + (cross_sum >> (shift_l + k2)), RHO_WIDTH)
+                self.rho = sat(self.rho + ((cross_sum << 4) >> (shift_l + k2)), RHO_WIDTH)
 
         self.pending.append(("dc", cycle + DC_NEW_AT, update_dc))
         self.pending.append(("gain", cycle + GAIN_NEW_AT, update_gain))

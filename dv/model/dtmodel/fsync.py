@@ -42,7 +42,7 @@ class FsyncParams:
         self.depth = -(-(train_len - 1) // P)
         self.words = frame_len // P
         self.log2p = int(np.log2(P))
-        self.act_delay = 5 + self.log2p
+        self.act_delay = 4 + self.log2p
         self.frame = Frame(frame_len, train_len, pilot_gap)
         self.steps = [training_steps(seq) for seq in self.frame.training]
         self.energy = 2 * (train_len - 1)
@@ -109,7 +109,8 @@ class Fsync:
         found = False
         timeline = [(0, False, 0, 0, 0)]
         previous_act = -1
-        for w in range(metrics.shape[0]):
+        # The cleared history delivers no candidate until D + 1 words are in
+        for w in range(fp.depth, metrics.shape[0]):
             act = int(cycles[w]) + fp.act_delay
             counter = (w - fp.depth) % fp.words
             was_found = found

@@ -142,12 +142,11 @@ and missing or empty files.
 
 ## 6 Known issues
 
-The following issues are known. Each failing test is marked as an expected
-failure so that it does not fail CI.
+The following issues are known. A failing test is marked as an expected
+failure so that it does not fail CI, and is listed here.
 
 | issue | test |
 |---|---|
-| The dt_cde metric of the Design Specification, section 4.4.5, rounds to 0 in every block at an ADC level of 40 LSB per unit amplitude, because `A'` stays near 40 and `Q` needs about 181. Every candidate then ties and the scan returns the lowest candidate. | `test_model_units.py::test_cd_scan_finds_dispersion` |
 | A reset after cycle 0 (hard reset or the datapath soft reset) is not modelled, so a record that contains one mismatches from that point. | none |
 
 ## 7 Open questions
@@ -159,7 +158,6 @@ the interpretation given in the following table.
 |---|---|---|
 | 4.3.5 | Which writes of a fill still happen when a load restarts it | writes at or before the load clock happen, later ones are dropped, and the old request is made only if its clock is at or before the load |
 | 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
-| 4.8.4 | Counter value of the candidates that come from the reset history | every valid word delivers a candidate word with counter `(w - D) mod NW` |
 | 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
 | 4.9.6 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |

@@ -249,8 +249,8 @@ int dt_adc_word(int cycle, int synth_freq, uint32_t *data) {
   double last = model.time + (p2 + reach + 1.0) * step + LAGRANGE_TAPS;
   if (first < 0.0 || last >= (double)model.n_samples) {
     snprintf(model.error, sizeof(model.error),
-             "cycle %d needs field time %.1f beyond the record of %lld samples", cycle, last,
-             (long long)model.n_samples);
+             "cycle %d needs field time %.1f to %.1f outside the record of %lld samples", cycle,
+             first, last, (long long)model.n_samples);
     return -1;
   }
 

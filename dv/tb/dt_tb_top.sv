@@ -339,6 +339,10 @@ module dt_tb_top;
             fail($sformatf("poll %h: %h under mask %h never reached %h", addr, rdata, mask, data));
           $fwrite(results, "%0d polled %h %h\n", now(), addr, rdata);
         end
+        "wait_until": begin
+          void'($sscanf(line, "%s %d", command, count));
+          while (now() < count) @(negedge clk);
+        end
         "hard_reset": begin
           void'($sscanf(line, "%s %d", command, count));
           hard_reset(int'(count));

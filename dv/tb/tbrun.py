@@ -97,8 +97,10 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
             with open(stamp_path) as handle:
                 if handle.read() == stamp:
                     return binary
-        shutil.rmtree(directory, ignore_errors=True)
-        os.makedirs(directory)
+        # The folder is kept so that make recompiles only what changed
+        os.makedirs(directory, exist_ok=True)
+        if os.path.exists(stamp_path):
+            os.remove(stamp_path)
 
         model_object = os.path.join(directory, "dt_adc_model.o")
         subprocess.run(["gcc", "-O2", "-c", "-o", model_object, ADC_MODEL], check=True,

@@ -1,0 +1,279 @@
+# ============================================================================
+# tbcheck.py : stimulus setup and output analysis for top-level tests
+# ============================================================================
+import dataclasses
+import math
+import os
+import re
+
+import numpy as np
+
+import emu
+import tbrun
+
+REGS_FILE = os.path.join(tbrun.ROOT, "rtl", "include", "dt_regs.vh")
+
+
+def read_registers():
+    """Register offsets and field positions of the register include file."""
+    values = {}
+    with open(REGS_FILE) as handle:
+        text = handle.read()
+    for name, width, digits in re.findall(
+            r"localparam\s+\[\d+:0\]\s+(DT_\w+)\s*=\s*(\d+)'h([0-9A-Fa-f_]+)", text):
+        values[name] = int(digits.replace("_", ""), 16)
+    for name, number in re.findall(r"localparam\s+integer\s+(DT_\w+)\s*=\s*(\d+)\s*;", text):
+        values[name] = int(number)
+    return values
+
+
+REG = read_registers()
+
+
+# ---- Frame arithmetic --------------------------------------------------------
+
+@dataclasses.dataclass
+class Sizes:
+    P: int
+    frame_len: int = 8192
+    train_len: int = 64
+    pilot_gap: int = 32
+
+    @property
+    def n_word(self):
+        return self.frame_len // self.P
+
+    @property
+    def cnt_w(self):
+        return int(math.log2(self.P)) + 1
+
+    @property
+    def tuser_w(self):
+        return 2 + self.cnt_w + 48
+
+    @property
+    def tdata_w(self):
+        return 2 * self.P * 4 * 5
+
+    def payload_counts(self):
+        """Payload symbols of each word of a superframe that produces a beat."""
+        layout = emu.FrameLayout(self.frame_len, self.train_len, self.pilot_gap)
+        counts = layout.word_counts(self.P)
+        return counts[counts > 0]
+
+    def args(self):
+        return (self.P, self.frame_len, self.train_len, self.pilot_gap)
+
+
+# ---- Stimulus ------------------------------------------------------------------
+
+def make_stimulus(run_dir, sizes, config, n_clocks, seed, start_symbol=None, **adc):
+    """Emulator field for n_clocks of ADC words and the ADC model settings."""
+    field_dir = os.path.join(run_dir, "field")
+    n_symbols = int(n_clocks * sizes.P * 1.01) + 4 * sizes.P + 256
+    info = emu.generate(field_dir, config, n_symbols, seed, sizes.frame_len, sizes.train_len,
+                        sizes.pilot_gap, start_symbol=start_symbol)
+    settings = {"start_time": 64.0, "scale": 40.0, "seed": seed}
+    settings.update(adc)
+    config_path = os.path.join(run_dir, "adc.cfg")
+    tbrun.write_adc_config(config_path, field_dir, os.path.join(run_dir, "truth.txt"),
+                           **settings)
+    return info, config_path
+
+
+def read_truth(run_dir):
+    """Receive-grid sample position of every training arrival, by superframe."""
+    truth = {}
+    with open(os.path.join(run_dir, "truth.txt")) as handle:
+        for line in handle:
+            frame, position = line.split()
+            truth[int(frame)] = float(position)
+    return truth
+
+
+# ---- Script lines --------------------------------------------------------------
+
+def write(name, value, strb=0xF, error=0):
+    return "write %03x %08x %x %d" % (REG["DT_REG_" + name], value & 0xFFFFFFFF, strb, error)
+
+
+def read(name_or_addr, value, mask=0xFFFFFFFF, error=0):
+    addr = REG["DT_REG_" + name_or_addr] if isinstance(name_or_addr, str) else name_or_addr
+    return "read %03x %08x %08x %d" % (addr, value & 0xFFFFFFFF, mask, error)
+
+
+def log(name):
+    return "log %03x %s" % (REG["DT_REG_" + name], name)
+
+
+def poll(name, mask, value, limit):
+    return "poll %03x %08x %08x %d" % (REG["DT_REG_" + name], mask, value, limit)
+
+
+def ctrl(run=True, mod16=False, cd_fixed=True, tr_loop=False, dp_reset=False):
+    return ((run << REG["DT_CTRL_RUN"]) | (dp_reset << REG["DT_CTRL_DP_RESET"])
+            | (mod16 << REG["DT_CTRL_MOD16"]) | (cd_fixed << REG["DT_CTRL_CD_FIXED"])
+            | (tr_loop << REG["DT_CTRL_TR_LOOP"]))
+
+
+FRAME_LOCK_BIT = 1 << REG["DT_STAT_FRAME_LOCK"]
+
+
+def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=60000,
+                       los_threshold=None):
+    """Configure, start the sequencer and wait for frame lock."""
+    lines = [write("TR_CFG", 0x0084 | (synth_latency << 8))]
+    if los_threshold is not None:
+        lines.append(write("FE_LOS", los_threshold))
+    if cd_ps_nm is not None:
+        lines.append(write("CD_SET", cd_ps_nm & 0xFFFF))
+    lines.append(write("CTRL", ctrl(mod16=mod16, cd_fixed=cd_ps_nm is not None)))
+    lines.append(poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, lock_limit))
+    lines.append("mark locked")
+    return lines
+
+
+# ---- Output stream -------------------------------------------------------------
+
+@dataclasses.dataclass
+class Beat:
+    cycle: int
+    tdata: str
+    tuser: int
+    tlast: int
+    tready: int
+
+
+def read_axis(rec_dir):
+    beats = []
+    with open(os.path.join(rec_dir, "axis.rec")) as handle:
+        for line in handle:
+            cycle, tdata, tuser, tlast, tready = line.split()
+            beats.append(Beat(int(cycle), tdata, int(tuser, 16), int(tlast, 16),
+                              int(tready, 16)))
+    return beats
+
+
+def tuser_fields(tuser, sizes):
+    sof = tuser & 1
+    abort = (tuser >> 1) & 1
+    count = (tuser >> 2) & ((1 << sizes.cnt_w) - 1)
+    stamp = tuser >> (2 + sizes.cnt_w)
+    return sof, abort, count, stamp
+
+
+def beat_llrs(beats, sizes):
+    """Signed LLRs as an array (beats, pol, slot, bit)."""
+    width = sizes.tdata_w
+    digits = (width + 3) // 4
+    raw = "".join(beat.tdata.rjust(digits + (digits & 1), "0") for beat in beats)
+    data = np.frombuffer(bytes.fromhex(raw), dtype=np.uint8).reshape(len(beats), -1)[:, ::-1]
+    bits = np.unpackbits(data, axis=1, bitorder="little")[:, :width]
+    fields = bits.reshape(len(beats), -1, 5).astype(np.int64)
+    values = fields @ (1 << np.arange(5))
+    values = np.where(values >= 16, values - 32, values)
+    return values.reshape(len(beats), 2, sizes.P, 4)
+
+
+@dataclasses.dataclass
+class Superframe:
+    sof_cycle: int
+    stamp: int
+    beats: list
+    complete: bool
+
+
+def superframes(beats, sizes):
+    """Group beats into superframes; aborted or unfinished ones are incomplete."""
+    frames = []
+    current = None
+    for beat in beats:
+        sof, abort, _, stamp = tuser_fields(beat.tuser, sizes)
+        if abort:
+            if current is not None:
+                frames.append(current)
+            current = None
+            continue
+        if sof:
+            if current is not None:
+                frames.append(current)
+            current = Superframe(beat.cycle, stamp, [], False)
+        if current is None:
+            continue
+        current.beats.append(beat)
+        if beat.tlast:
+            current.complete = True
+            frames.append(current)
+            current = None
+    if current is not None:
+        frames.append(current)
+    return frames
+
+
+def frame_bits(frame, sizes, mod16):
+    """Hard decisions of one superframe, (pol, bits), in transmit order."""
+    llrs = beat_llrs(frame.beats, sizes)
+    per_symbol = 4 if mod16 else 2
+    out = [[], []]
+    for index, beat in enumerate(frame.beats):
+        count = tuser_fields(beat.tuser, sizes)[2]
+        for pol in range(2):
+            out[pol].append((llrs[index, pol, :count, :per_symbol] < 0).reshape(-1))
+    return [np.concatenate(bits).astype(np.uint8) for bits in out]
+
+
+def unused_llrs_zero(frame, sizes, mod16):
+    """Slots past the count, and bits 2 and 3 in QPSK, must carry zeros."""
+    llrs = beat_llrs(frame.beats, sizes)
+    for index, beat in enumerate(frame.beats):
+        count = tuser_fields(beat.tuser, sizes)[2]
+        if np.any(llrs[index, :, count:, :]):
+            return False
+        if not mod16 and np.any(llrs[index, :, :, 2:]):
+            return False
+    return True
+
+
+@dataclasses.dataclass
+class BerResult:
+    errors: int
+    bits: int
+    frames: list
+
+    @property
+    def ber(self):
+        return self.errors / self.bits if self.bits else float("nan")
+
+
+def measure_ber(frames, info, sizes, mod16, first_cycle=0):
+    """Bit errors of complete superframes against the emulator's payload.
+
+    The transmit superframe of each received one is the one whose payload
+    matches its first 256 bits best, so a lost superframe cannot shift the count.
+    """
+    errors = 0
+    total = 0
+    matched = []
+    for frame in frames:
+        if not frame.complete or frame.sof_cycle < first_cycle:
+            continue
+        received = frame_bits(frame, sizes, mod16)
+        head = min(256, received[0].size)
+        scores = [np.count_nonzero(info.bits[k, 0, :head] != received[0][:head])
+                  for k in range(info.bits.shape[0])]
+        best = int(np.argmin(scores))
+        for pol in range(2):
+            sent = info.bits[best, pol]
+            if received[pol].size != sent.size:
+                raise AssertionError("superframe at cycle %d carries %d bits, expected %d"
+                                     % (frame.sof_cycle, received[pol].size, sent.size))
+            errors += int(np.count_nonzero(received[pol] != sent))
+            total += sent.size
+        matched.append((frame.sof_cycle, best))
+    return BerResult(errors, total, matched)
+
+
+def format_mismatches(mismatches, limit=8):
+    lines = ["%(stage)s cycle %(cycle)s word %(word)s %(field)s expected %(expected)s "
+             "actual %(actual)s" % item for item in mismatches[:limit]]
+    return "\n".join(lines)

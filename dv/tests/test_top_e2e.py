@@ -1,0 +1,94 @@
+# ============================================================================
+# test_top_e2e.py : DP-QPSK from ADC word to LLR against model and theory
+# ============================================================================
+import json
+import os
+
+import numpy as np
+import pytest
+
+import emu
+import tbrun
+from tbcheck import (Sizes, acquisition_script, log, make_stimulus, measure_ber, read_truth,
+                     superframes, read_axis, unused_llrs_zero, format_mismatches)
+from dtmodel.check import check_stages
+from dtmodel.theory import ber as theory_ber
+from dtmodel.theory import implementation_penalty
+
+# The requirement allows DP-QPSK 0.5 dB above theory at a BER of 1e-3.
+QPSK_PENALTY_DB = 0.5
+
+LOCK_LIMIT = {16: 24000, 64: 12000}
+FRAMES_AFTER_LOCK = {16: 3, 64: 4}
+
+
+def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
+                   random_reset=False, check_model=True):
+    """Acquire, collect superframes after lock and check every stage and the BER."""
+    binary = tb_build(*sizes.args())
+    frames_after = FRAMES_AFTER_LOCK[sizes.P]
+    limit = LOCK_LIMIT[sizes.P]
+    n_clocks = limit + (frames_after + 2) * sizes.n_word + 1000
+    settings = {"start_time": 37.25, "latency": 4}
+    settings.update(adc or {})
+    info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, **settings)
+    script = acquisition_script(config.cd_ps_nm if cd_fixed else None, config.mod16,
+                                synth_latency=settings["latency"], lock_limit=limit)
+    script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * sizes.n_word),
+               log("STATUS"), log("CD_APPLIED"), log("CDE_RESULT"), log("FSYNC_STAT"),
+               log("DROP_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed,
+                       random_reset=random_reset, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # ---- Framing and LLR packing ------------------------------------------
+    frames = superframes(read_axis(result.rec_dir), sizes)
+    locked = result.entries("mark")[0][0]
+    complete = [frame for frame in frames if frame.complete and frame.sof_cycle >= locked]
+    assert len(complete) >= frames_after, "only %d complete superframes" % len(complete)
+    assert all(unused_llrs_zero(frame, sizes, config.mod16) for frame in complete)
+
+    # ---- Stages against the model -------------------------------------------
+    if check_model:
+        mismatches = check_stages(result.rec_dir, *sizes.args())
+        assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+    # ---- BER against theory ---------------------------------------------------
+    measured = measure_ber(complete, info, sizes, config.mod16)
+    expected = float(theory_ber(config.esn0_db, config.mod16))
+    penalty = implementation_penalty(max(measured.ber, 1e-9), config.esn0_db, config.mod16)
+    report = {"esn0_db": config.esn0_db, "errors": measured.errors, "bits": measured.bits,
+              "ber": measured.ber, "theory": expected, "penalty_db": penalty}
+    print("BER %(ber).3e over %(bits)d bits, theory %(theory).3e, penalty %(penalty_db).2f dB"
+          % report)
+    with open(os.path.join(run_dir, "ber.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+
+    # ---- Marker latency from the training arrival ------------------------------
+    truth = read_truth(run_dir)
+    latencies = {frame.sof_cycle - int(truth[index] // (2 * sizes.P))
+                 for frame, (_, index) in zip(complete, measured.frames)}
+    print("ADC word to marker latency %s clocks" % sorted(latencies))
+    assert len(latencies) == 1, "marker latency varies: %s" % sorted(latencies)
+    return measured, penalty
+
+
+def test_qpsk_cd_fixed_p16(tb_build, run_dir):
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1500.0, freq_offset_hz=0.8e9,
+                               linewidth_hz=100e3)
+    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=101, cd_fixed=True)
+    assert penalty <= QPSK_PENALTY_DB
+
+
+def test_qpsk_cd_scan_p16(tb_build, run_dir):
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-1200.0, freq_offset_hz=-0.6e9,
+                               linewidth_hz=100e3)
+    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=102, cd_fixed=False)
+    assert penalty <= QPSK_PENALTY_DB
+
+
+def test_qpsk_cd_fixed_p64_short(tb_build, run_dir):
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=6000.0, freq_offset_hz=0.8e9,
+                               linewidth_hz=100e3)
+    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(64), config, seed=103, cd_fixed=True)
+    assert penalty <= QPSK_PENALTY_DB

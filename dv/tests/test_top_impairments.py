@@ -1,0 +1,72 @@
+# ============================================================================
+# test_top_impairments.py : swaps, conjugation, offsets and a phase jump
+# ============================================================================
+import numpy as np
+import pytest
+
+import emu
+import tbrun
+from tbcheck import (Sizes, acquisition_script, make_stimulus, measure_ber, read_axis,
+                     superframes, frame_bits)
+from test_top_e2e import QPSK_PENALTY_DB, run_end_to_end
+
+SIZES = Sizes(16)
+LOCK_LIMIT = 24000
+
+#            offset Hz   ADC model settings               seed
+CASES = {
+    "xy_swap":   (0.7e9,   {"xy_swap": 1},                  601),
+    "iq_swap":   (0.7e9,   {"iq_swap_x": 1, "iq_swap_y": 1}, 602),
+    "offset_hi": (2.5e9,   {},                              603),
+    "offset_lo": (-2.5e9,  {},                              604),
+}
+
+
+@pytest.mark.parametrize("case", list(CASES))
+def test_qpsk_swaps_and_offsets(tb_build, run_dir, case):
+    offset, adc, seed = CASES[case]
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=900.0, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    _, penalty = run_end_to_end(tb_build, run_dir, SIZES, config, seed=seed, cd_fixed=True,
+                                adc=adc)
+    assert penalty <= QPSK_PENALTY_DB
+
+
+def test_quarter_turn_before_training(tb_build, run_dir):
+    """A pi/2 jump 8 symbols before a training: no error past the next pilot."""
+    binary = tb_build(*SIZES.args())
+    start_symbol = 3000
+
+    # The jump goes in after the lock limit, before the training of a superframe
+    jump_frame = (LOCK_LIMIT * SIZES.P) // SIZES.frame_len + 2
+    jump_symbol = jump_frame * SIZES.frame_len - start_symbol - 8
+    jump_clock = jump_symbol // SIZES.P
+    n_clocks = jump_clock + 6 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=16.0, cd_ps_nm=700.0, freq_offset_hz=0.5e9,
+                               phase_jumps=((jump_symbol, np.pi / 2),))
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, 605,
+                                     start_symbol=start_symbol, start_time=30.0, latency=4)
+    script = acquisition_script(700, lock_limit=LOCK_LIMIT)
+    script += ["wait_until %d" % jump_clock, "wait_sof 4 %d" % (5 * SIZES.n_word), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=605, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    assert jump_frame in [index for _, index in measured.frames], \
+        "the superframe after the jump was not received"
+
+    # Payload symbols after the first pilot of the superframe behind the jump
+    # and every later superframe must be error free at this SNR.
+    layout = info.layout
+    payload_positions = np.nonzero(layout.is_payload)[0]
+    first_pilot = layout.train_len
+    for frame, (_, index) in zip(frames, measured.frames):
+        if index < jump_frame:
+            continue
+        received = frame_bits(frame, SIZES, False)
+        for pol in range(2):
+            wrong = np.nonzero(received[pol] != info.bits[index, pol])[0] // 2
+            late = payload_positions[wrong] > first_pilot
+            assert not np.any(late), "superframe %d pol %d: %d symbol errors after the pilot" % (
+                index, pol, int(np.count_nonzero(late)))

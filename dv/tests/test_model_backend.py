@@ -291,3 +291,17 @@ def test_enable_drop_closes_superframe(tmp_path):
     following = [b for b in beats if b.cycle > abort.cycle]
     assert following and following[0].sof
     assert check_stages(str(tmp_path), *SIZES, stages=["dmap"]) == []
+
+
+def test_time_base_step_error_is_reported(chain, tmp_path):
+    rec_dir, _ = chain
+    target = str(tmp_path / "time")
+    shutil.copytree(rec_dir, target)
+    path = os.path.join(target, "cfg.rec")
+    lines = open(path).read().splitlines()
+    rows = [k for k, line in enumerate(lines) if " ctl_symtime " in line]
+    cycle, name, value = lines[rows[50]].split()
+    lines[rows[50]] = "%s %s %011x" % (cycle, name, int(value, 16) + 1)
+    open(path, "w").write("\n".join(lines) + "\n")
+    found = check_stages(target, *SIZES, stages=["ctl"])
+    assert found and found[0]["field"] == "ctl_symtime"

@@ -489,14 +489,28 @@ def check_dmap(ctx, report):
 
 
 def check_ctl(ctx, report):
+    """ctl_symtime adds P every clock. Its value at cycle 0 depends on the
+    reset synchronizer, so the first value sets the offset."""
     p = ctx.params
     if not ctx.cfg.has("ctl_symtime"):
         raise RecordError("no cfg record for ctl_symtime")
     cycles, values = ctx.cfg.changes["ctl_symtime"]
-    expected = (p.P * np.asarray(cycles, dtype=np.int64)) % (1 << p.DT_TIME_W)
-    for index, (cycle, want, got) in enumerate(zip(cycles, expected, values)):
+    cycles = np.asarray(cycles, dtype=np.int64)
+    values = np.array([int(v) for v in values], dtype=np.int64)
+    running = values[0] != 0
+    start = 0
+    if not running:
+        start = 1
+    if start >= len(cycles):
+        raise RecordError("ctl_symtime never advanced")
+    origin_cycle, origin = int(cycles[start]), int(values[start])
+    expected = (origin + p.P * (cycles[start:] - origin_cycle)) % (1 << p.DT_TIME_W)
+    for index, (cycle, want, got) in enumerate(zip(cycles[start:], expected, values[start:])):
         if int(want) != int(got):
             report.add(int(cycle), index, "ctl_symtime", int(want), int(got))
+    if len(cycles) > start + 1 and int(cycles[-1]) - origin_cycle != len(cycles) - 1 - start:
+        report.add(int(cycles[-1]), len(cycles) - 1, "ctl_symtime.changes",
+                   int(cycles[-1]) - origin_cycle + 1, len(cycles) - start)
 
 
 CHECKS = {

@@ -81,7 +81,7 @@ table.
 | foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
 | cpr | foe, cfg, events `fsync_quad_valid` | cpr, events `cpr_pilot_valid` |
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
-| ctl | cfg | `ctl_symtime` against `P` times the cycle |
+| ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 
 The records are read as the testbench writes them: one file per stream,
 `<cycle> <field> ...` with every field in hex at its full width, and

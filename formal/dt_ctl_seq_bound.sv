@@ -17,6 +17,7 @@ module dt_ctl_seq_bound (
     cde_fail,
     cde_cd_value,
     cdc_swap_ack,
+    cdg_busy,
     tr_lock,
     fsync_found,
     foe_coarse_done,
@@ -48,6 +49,7 @@ module dt_ctl_seq_bound (
   input wire cde_fail;
   input wire [DT_CD_W-1:0] cde_cd_value;
   input wire cdc_swap_ack;
+  input wire cdg_busy;
   input wire tr_lock;
   input wire fsync_found;
   input wire foe_coarse_done;
@@ -92,6 +94,7 @@ module dt_ctl_seq_bound (
       .cde_fail       (cde_fail),
       .cde_cd_value   (cde_cd_value),
       .cdc_swap_ack   (cdc_swap_ack),
+      .cdg_busy       (cdg_busy),
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
       .foe_coarse_done(foe_coarse_done),

@@ -41,7 +41,7 @@ state      outputs asserted                              leaves when            
 IDLE       none                                          RUN set, no datapath reset        FLUSH
 FLUSH      ``ctl_eq_init`` in the first clock            timer reaches T0                  CD_SCAN or CD_LOAD
 CD_SCAN    ``ctl_cde_start`` in the first clock          ``cde_done`` without ``cde_fail`` CD_LOAD
-CD_LOAD    ``ctl_cd_load`` in the first clock            ``cdc_swap_ack``                  TIMING
+CD_LOAD    ``ctl_cd_load`` in the first clock            acknowledge accepted              TIMING
 TIMING     ``ctl_tr_loop_en``                            ``tr_lock``                       CMA
 CMA        as TIMING, eq mode CMA                        timer reaches T4                  FRAME_SRCH
 FRAME_SRCH as CMA, ``ctl_fsync_en``                      ``fsync_found``                   CARRIER
@@ -54,10 +54,16 @@ FAIL       none                                          after one clock        
 FLUSH goes to CD_LOAD when CTRL.CD_FIXED is set and to CD_SCAN otherwise.
 ``ctl_cd_value`` is a register. It loads CD_SET on the transition from
 FLUSH to CD_LOAD, and ``cde_cd_value`` at the ``cde_done`` that ends
-CD_SCAN. ``ctl_cd_applied`` loads ``ctl_cd_value`` at the ``cdc_swap_ack``
-that ends CD_LOAD. ``cde_done`` in the first clock of CD_SCAN and
-``cdc_swap_ack`` in the first clock of CD_LOAD are ignored, because they
+CD_SCAN. ``cde_done`` in the first clock of CD_SCAN is ignored, because it
 can only belong to an earlier attempt.
+
+In CD_LOAD an acknowledge is accepted when ``cdc_swap_ack`` is high after
+the first clock of the state and ``cdg_busy`` is low in the clock after it.
+An acknowledge followed by ``cdg_busy`` high belongs to a fill of an earlier
+attempt that was replaced by this one, and it is ignored. The state ends in
+the clock after the accepted ``cdc_swap_ack``, and ``ctl_cd_applied`` loads
+``ctl_cd_value`` at that transition, so CD_APPLIED changes two clocks after
+the first clock in which the new bank is active.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` is 0 (hold) up to TIMING, 1 (CMA) in CMA, 2

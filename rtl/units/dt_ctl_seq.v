@@ -18,6 +18,7 @@ module dt_ctl_seq (
     cde_fail,
     cde_cd_value,
     cdc_swap_ack,
+    cdg_busy,
     tr_lock,
     fsync_found,
     foe_coarse_done,
@@ -70,6 +71,7 @@ module dt_ctl_seq (
   input wire cde_fail;
   input wire [DT_CD_W-1:0] cde_cd_value;
   input wire cdc_swap_ack;
+  input wire cdg_busy;
   input wire tr_lock;
   input wire fsync_found;
   input wire foe_coarse_done;
@@ -106,6 +108,7 @@ module dt_ctl_seq (
   reg  [TIMEOUT_W-1:0] limit;
   reg                  first_q;
   reg                  coarse_q;
+  reg                  ack_q;
   wire                 to_idle;
   wire                 restart;
   wire                 enter;
@@ -158,7 +161,7 @@ module dt_ctl_seq (
       DT_SEQ_CD_LOAD: begin
         if (fe_los) begin
           state_next = DT_SEQ_FLUSH;
-        end else if (cdc_swap_ack && !first_q) begin
+        end else if (ack_q && !cdg_busy) begin
           state_next = DT_SEQ_TIMING;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
@@ -232,6 +235,7 @@ module dt_ctl_seq (
       timer_q  <= {TIMEOUT_W{1'b0}};
       first_q  <= 1'b0;
       coarse_q <= 1'b0;
+      ack_q    <= 1'b0;
     end else begin
       state_q <= state_next;
       first_q <= enter;
@@ -245,6 +249,11 @@ module dt_ctl_seq (
       end else if (state_q == DT_SEQ_CARRIER && foe_coarse_done) begin
         coarse_q <= 1'b1;
       end
+
+      // An acknowledge counts only if the generator then goes idle. One
+      // left over from a fill of an earlier attempt is followed by the busy
+      // flag of the fill just started.
+      ack_q <= (state_q == DT_SEQ_CD_LOAD) & ~enter & ~first_q & cdc_swap_ack;
     end
   end
 

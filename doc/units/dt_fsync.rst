@@ -104,17 +104,28 @@ sequence ``s`` (X or Y) the differential training quadrant is
 
 so that ``t_s[n] * conj(t_s[n-1]) = 2 * j^k_s[n]``.
 
-**Quantization.** Every received symbol is reduced to its quadrant
-``q = quad(I, Q)`` of its 10-bit parts, and its differential quadrant is
-``dq[m] = (q[m] - q[m-1]) mod 4`` along the stream of one output
-polarization. This is the hard-limited differential product
-``r[m] * conj(r[m-1])``. A frequency offset turns every product by the same
-angle, below a quarter turn at ±0.098 turn per symbol, so it spreads the
-terms over two neighbouring quadrants and the correlation stays coherent.
+**Quantization.** Every part of a received symbol is reduced to 6 bits,
+``r' = r >>> 4``. Along the stream of one output polarization the
+differential product of symbol ``m`` with the symbol before it is
+``d = r'[m] * conj(r'[m-1])``, and its sector is the quadrant of
+``d * (1 + j)``:
+
+``re = I'[m]*(I'[m-1] + Q'[m-1]) - Q'[m]*(I'[m-1] - Q'[m-1])``
+
+``im = I'[m]*(I'[m-1] - Q'[m-1]) + Q'[m]*(I'[m-1] + Q'[m-1])``
+
+``s[m] = quad(re, im)``
+
+which are exact in 14 bits. For lane 0 the symbol before is the last lane of
+the previous valid word. Sector ``k`` covers the angles from ``90k - 45`` to
+``90k + 45`` degrees, so the training difference ``2 * j^k`` lies at its
+centre. A frequency offset turns every product by the same angle, at most
+35 degrees at ±0.098 turn per symbol, and the products stay in the sector of
+the training difference whatever the carrier phase.
 
 **Correlation.** For a candidate start at stream symbol ``m``, output
 polarization ``o`` and sequence ``s``, the terms are
-``e[n] = (dq[m+n] - k_s[n]) mod 4`` for ``n = 1 .. TRAIN_LEN-1``, and each term
+``e[n] = (s[m+n] - k_s[n]) mod 4`` for ``n = 1 .. TRAIN_LEN-1``, and each term
 counts as ``j^e``. The sums over the terms with ``k_s[n]`` even and with
 ``k_s[n]`` odd are kept apart:
 
@@ -123,8 +134,8 @@ counts as ``j^e``. The sums over the terms with ``k_s[n]`` even and with
 Both are Gaussian integers, since a term adds 1 to the real or imaginary
 part or takes 1 away. The correlation against the sequence is ``A + B``,
 and against its conjugate ``A - B``, because a conjugated input negates
-every ``dq`` and ``j^(dq + k) = j^(dq - k)`` for even ``k`` and
-``-j^(dq - k)`` for odd ``k``. The metric of one correlation ``C`` is
+every product, which takes ``s`` to ``-s``, and ``j^(s + k) = j^(s - k)``
+for even ``k`` and ``-j^(s - k)`` for odd ``k``. The metric of one correlation ``C`` is
 ``|Re C| + |Im C|``, at most ``TRAIN_LEN - 1``.
 
 **Hypotheses.** The four joint hypotheses ``h`` and their metrics are given
@@ -145,15 +156,15 @@ h     swap   conj   metric ``M_h``
 of a candidate window is the fixed value ``E = 2*(TRAIN_LEN - 1)`` and a
 threshold relative to it is a constant. A candidate matches when
 
-``32 * M_h >= 11 * E``
+``8 * M_h >= 5 * E``
 
-which is ``M_h >= 44`` for the product. At a carrier phase that puts the
-received points on the quadrant boundaries, half the terms are lost and
-the metric of the true training falls to about ``E/2``. At an Es/N0 of
-6 dB it still stays above the threshold in all but about 2 of 10,000
-trainings, while a random window passes with a probability of about
-8e-4. These figures come from a floating-point Monte Carlo of the
-quantizer, not from the RTL.
+which is ``M_h >= 79`` for the product and ``M_h >= 19`` for
+``TRAIN_LEN = 16``. In a floating-point Monte Carlo of this quantizer (not of
+the RTL) at an Es/N0 of 6 dB, offsets of 0, 0.05 and 0.098 turn per symbol
+and random carrier phases, the product training never fell below a metric
+of 90 in 3,000 trials per offset, and no random window out of 100,000
+reached 76. With ``TRAIN_LEN = 16`` a random window passes with a
+probability of about 1%, which the three hits at one offset absorb.
 
 **Lanes.** Every clock the search evaluates the ``P`` candidates whose
 training symbol 0 falls in one word. A history of the quadrants of the
@@ -161,7 +172,7 @@ last ``D + 1`` valid words is kept per polarization. When word ``w`` has
 entered, the candidates are lanes ``L = 0 .. P-1`` of word ``w - D``, whose
 counter value is carried with them. After reset no candidate is delivered
 until ``D + 1`` valid words have entered, because the cleared history would
-look like a run of equal symbols (see section 4.8.9). A tree over the
+look like a constant input (see section 4.8.9). A tree over the
 lanes finds the best candidate of the word, which is the one with the
 largest ``M_h``. Ties go to the lower lane and then to the lower ``h``.
 
@@ -347,15 +358,10 @@ ignored while ``fsync_valid`` is 0.
 4.8.9 Limitations
 ~~~~~~~~~~~~~~~~~
 
-The training sequences of section 2.2 begin with long runs of equal
-symbols, because the X generator starts from a seed with a single set bit.
-Of the 63 differential quadrants, 33 (X) and 37 (Y) are 0. A constant input
-therefore gives every differential quadrant 0 and a metric of 86 for
-hypothesis 0, above the threshold. The search must only be enabled on a
-modulated stream, which the sequencer ensures by enabling it after the
-equalizer has converged.
-
-Hard limiting to quadrants halves the metric when the carrier phase puts
-the received points on the quadrant boundaries (a static phase near 45
-degrees with no frequency offset). The true training then passes with less
-margin, and a check can fail, which costs a further superframe.
+The training sequences of section 2.2 begin with runs of equal symbols,
+because the X generator starts from a seed with a single set bit. Of the 63
+differential quadrants ``k``, 33 (X) and 37 (Y) are 0. A constant input puts
+every product in sector 0 and gives hypothesis 0 a metric of 86, above the
+threshold. The search must therefore only be enabled on a modulated stream,
+which the sequencer ensures by enabling it after the equalizer has
+converged.

@@ -50,11 +50,12 @@ localparam integer DT_FS_D      = (TRAIN_LEN + P - 2) / P;
 localparam integer DT_FS_NTW    = DT_FS_D + 1;
 
 // ---- Search ----------------------------------------------------------------------
+localparam integer DT_FS_RED_SHIFT = 4;
 localparam integer DT_FS_CORR_W = $clog2(TRAIN_LEN) + 1;
 localparam integer DT_FS_MET_W  = $clog2(TRAIN_LEN) + 2;
 localparam integer DT_FS_ENERGY = 2 * (TRAIN_LEN - 1);
-localparam integer DT_FS_THR_NUM = 11;
-localparam integer DT_FS_THR_DEN = 32;
+localparam integer DT_FS_THR_NUM = 5;
+localparam integer DT_FS_THR_DEN = 8;
 localparam integer DT_FS_THR    = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_DEN - 1)
                                 / DT_FS_THR_DEN;
 localparam integer DT_FS_MISS_MAX = 3;

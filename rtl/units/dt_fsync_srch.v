@@ -24,8 +24,11 @@ module dt_fsync_srch (
   input wire clk;
   input wire rst_n;
   input wire srch_in_valid;
+  // The four low bits of every part are dropped by the reduction to 6 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DT_SYM_BUS_W-1:0] srch_in_x;
   input wire [DT_SYM_BUS_W-1:0] srch_in_y;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DT_WIDX_W-1:0] srch_in_count;
   output wire srch_valid;
   output wire [DT_WIDX_W-1:0] srch_count;
@@ -42,13 +45,23 @@ module dt_fsync_srch (
   localparam integer LOG = DT_LANE_W;
 
   // ==========================================================================
-  // Quadrant history
+  // Sectors of the differential products
   // ==========================================================================
-  // Element 0 is lane 0 of the oldest word, the candidate word of the window.
+  // Parts are reduced to 6 bits. The sector of d = r[m] * conj(r[m-1]) is
+  // the quadrant of d * (1 + j), so that a frequency offset within a quarter
+  // turn per symbol keeps d in the sector of the training difference.
+  localparam integer RW = DT_SYM_W - DT_FS_RED_SHIFT;
+  localparam integer UW = RW + 1;
+  localparam integer PW = RW + UW + 1;
+
   reg  [HIST_W-1:0] hist_x;
   reg  [HIST_W-1:0] hist_y;
-  wire [   2*P-1:0] quad_x;
-  wire [   2*P-1:0] quad_y;
+  reg  [  2*RW-1:0] last_x;
+  reg  [  2*RW-1:0] last_y;
+  wire [   2*P-1:0] sector_x;
+  wire [   2*P-1:0] sector_y;
+  wire [(P+1)*2*RW-1:0] red_x;
+  wire [(P+1)*2*RW-1:0] red_y;
 
   genvar gl;
   genvar go;
@@ -56,14 +69,39 @@ module dt_fsync_srch (
   genvar gh;
   genvar gn;
 
+  // Element l + 1 of red is lane l, element 0 the last lane of the last word
+  assign red_x[2*RW-1:0] = last_x;
+  assign red_y[2*RW-1:0] = last_y;
+
   generate
-    for (gl = 0; gl < P; gl = gl + 1) begin : g_quad
-      wire sign_xi = srch_in_x[gl*DT_CSYM_W+DT_SYM_W-1];
-      wire sign_xq = srch_in_x[gl*DT_CSYM_W+DT_CSYM_W-1];
-      wire sign_yi = srch_in_y[gl*DT_CSYM_W+DT_SYM_W-1];
-      wire sign_yq = srch_in_y[gl*DT_CSYM_W+DT_CSYM_W-1];
-      assign quad_x[2*gl+:2] = {sign_xq, sign_xi ^ sign_xq};
-      assign quad_y[2*gl+:2] = {sign_yq, sign_yi ^ sign_yq};
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_reduce
+      assign red_x[(gl+1)*2*RW+:RW] = srch_in_x[gl*DT_CSYM_W+DT_FS_RED_SHIFT+:RW];
+      assign red_x[(gl+1)*2*RW+RW+:RW] = srch_in_x[gl*DT_CSYM_W+DT_SYM_W+DT_FS_RED_SHIFT+:RW];
+      assign red_y[(gl+1)*2*RW+:RW] = srch_in_y[gl*DT_CSYM_W+DT_FS_RED_SHIFT+:RW];
+      assign red_y[(gl+1)*2*RW+RW+:RW] = srch_in_y[gl*DT_CSYM_W+DT_SYM_W+DT_FS_RED_SHIFT+:RW];
+    end
+
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_sector
+      for (go = 0; go < 2; go = go + 1) begin : g_pol
+        wire [4*RW-1:0] pair = (go == 0) ? red_x[gl*2*RW+:4*RW] : red_y[gl*2*RW+:4*RW];
+        wire signed [RW-1:0] old_i = pair[0*RW+:RW];
+        wire signed [RW-1:0] old_q = pair[1*RW+:RW];
+        wire signed [RW-1:0] cur_i = pair[2*RW+:RW];
+        wire signed [RW-1:0] cur_q = pair[3*RW+:RW];
+        wire signed [UW-1:0] old_sum = old_i + old_q;
+        wire signed [UW-1:0] old_diff = old_i - old_q;
+
+        // d*(1 + j) = (dI - dQ) + j(dI + dQ)
+        wire signed [PW-1:0] rot_re = cur_i * old_sum - cur_q * old_diff;
+        wire signed [PW-1:0] rot_im = cur_i * old_diff + cur_q * old_sum;
+        wire [1:0] sector = {rot_im[PW-1], rot_re[PW-1] ^ rot_im[PW-1]};
+
+        if (go == 0) begin : g_x
+          assign sector_x[2*gl+:2] = sector;
+        end else begin : g_y
+          assign sector_y[2*gl+:2] = sector;
+        end
+      end
     end
   endgenerate
 
@@ -82,6 +120,8 @@ module dt_fsync_srch (
     if (!rst_n) begin
       hist_x   <= {HIST_W{1'b0}};
       hist_y   <= {HIST_W{1'b0}};
+      last_x   <= {(2 * RW) {1'b0}};
+      last_y   <= {(2 * RW) {1'b0}};
       s0_valid <= 1'b0;
       s0_count <= {DT_WIDX_W{1'b0}};
       fill     <= {FILL_W{1'b0}};
@@ -91,8 +131,10 @@ module dt_fsync_srch (
         fill <= fill + 1'b1;
       end
       if (srch_in_valid) begin
-        hist_x   <= {quad_x, hist_x[HIST_W-1:2*P]};
-        hist_y   <= {quad_y, hist_y[HIST_W-1:2*P]};
+        hist_x   <= {sector_x, hist_x[HIST_W-1:2*P]};
+        hist_y   <= {sector_y, hist_y[HIST_W-1:2*P]};
+        last_x   <= red_x[P*2*RW+:2*RW];
+        last_y   <= red_y[P*2*RW+:2*RW];
         s0_count <= srch_in_count - DT_FS_D[DT_WIDX_W-1:0];
       end
     end
@@ -119,7 +161,6 @@ module dt_fsync_srch (
           reg  [CW-1:0] sum_aq;
           reg  [CW-1:0] sum_bi;
           reg  [CW-1:0] sum_bq;
-          reg  [   1:0] diff;
           reg  [   1:0] term;
           integer n;
 
@@ -128,11 +169,9 @@ module dt_fsync_srch (
             sum_aq = {CW{1'b0}};
             sum_bi = {CW{1'b0}};
             sum_bq = {CW{1'b0}};
-            diff   = 2'd0;
             term   = 2'd0;
             for (n = 1; n < TRAIN_LEN; n = n + 1) begin
-              diff = hist[2*(gl+n)+:2] - hist[2*(gl+n-1)+:2];
-              term = diff - tk[2*n+:2];
+              term = hist[2*(gl+n)+:2] - tk[2*n+:2];
               if (tk[2*n] == 1'b0) begin
                 sum_ai = sum_ai + {{(CW - 1) {1'b0}}, term == 2'd0}
                     - {{(CW - 1) {1'b0}}, term == 2'd2};

@@ -97,8 +97,8 @@ sets IRQ_STATUS.ACQ_FAIL and STATUS.ACQ_FAIL and adds one to RETRY_COUNT
 (saturating at 0xFFFF). STATUS.ACQ_FAIL clears when LOCKED is reached or
 RUN rises, and RETRY_COUNT clears when RUN rises.
 
-The status flags that the sequencer keeps are CD_DONE, set at the
-``cdc_swap_ack`` that ends CD_LOAD, and EQ_LOCK, set when CMA ends. Both
+The status flags that the sequencer keeps are CD_DONE, set when CD_LOAD
+ends, and EQ_LOCK, set when CMA ends. Both
 clear in IDLE and FLUSH. STATUS.CAR_LOCK is ``cpr_lock``, and the other
 STATUS bits are the unit outputs of the same name.
 
@@ -165,8 +165,9 @@ The following choices complete the register map.
   saturating at 0xFFFF. A decrease (the unit was reset) adds nothing. A
   write clears it, and an increase in the clock of the write is counted
   after the clear.
-- EQ_CFG.INIT is a write-one pulse. A write with bit 8 set pulses
-  ``ctl_eq_init`` for one clock, and the bit reads 0.
+- EQ_CFG.INIT is an ordinary RW bit. A write that changes it from 0 to 1
+  pulses ``ctl_eq_init`` in the next clock, so a second reload needs a
+  write of 0 first.
 - RC and W1C side effects need no byte strobe. A W1C bit is cleared only
   if its byte strobe is set.
 - The other outputs follow their fields directly, as listed in the

@@ -15,7 +15,7 @@ drives the loss-of-signal flag.
 
 Every data register loads only when it receives a valid word. A gap in
 ``adc_valid`` therefore does not enter the data path, and the interpolator
-history after a gap holds the last valid words before it. In this section
+history after a gap holds the last valid samples before it. In this section
 ``w`` counts the valid words since reset, lane ``l`` (0 XI, 1 XQ, 2 YI, 3 YQ)
 of word ``w`` holds the samples ``x_l(n)`` with ``n = 2P*w + k`` for
 ``k = 0 .. 2P-1``, and ``x_l(n) = 0`` for ``n < 0`` because the input

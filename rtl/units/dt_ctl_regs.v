@@ -274,7 +274,7 @@ module dt_ctl_regs (
   reg  [         9:0] gain_target_q;
   reg  [        14:0] fe_loop_q;
   reg  [        15:0] fe_los_q;
-  reg  [         6:0] eq_cfg_q;
+  reg  [         8:0] eq_cfg_q;
   reg  [        15:0] eq_cma_r2_q;
   reg  [         7:0] foe_cfg_q;
   reg  [    8*TW-1:0] timeouts_q;
@@ -300,7 +300,7 @@ module dt_ctl_regs (
       gain_target_q <= DT_RST_FE_CFG[9:0];
       fe_loop_q <= DT_RST_FE_CFG[30:16];
       fe_los_q <= DT_RST_FE_LOS[15:0];
-      eq_cfg_q <= DT_RST_EQ_CFG[6:0];
+      eq_cfg_q <= DT_RST_EQ_CFG[8:0];
       eq_cma_r2_q <= DT_RST_EQ_CMA_R2[15:0];
       foe_cfg_q <= DT_RST_FOE_CFG[7:0];
       timeouts_q <= {
@@ -320,7 +320,7 @@ module dt_ctl_regs (
       mode_change_q <= wr_ctrl & ctrl_q[DT_CTRL_RUN] & merged[DT_CTRL_RUN] &
           ((merged[DT_CTRL_MOD16] != ctrl_q[DT_CTRL_MOD16]) |
            (merged[DT_CTRL_CD_FIXED] != ctrl_q[DT_CTRL_CD_FIXED]));
-      eq_init_q <= wr_eq_cfg & pstrb[1] & pwdata[8];
+      eq_init_q <= wr_eq_cfg & merged[8] & ~eq_cfg_q[8];
 
       if (wr && !in_snap) begin
         case (addr)
@@ -340,7 +340,7 @@ module dt_ctl_regs (
             fe_loop_q     <= merged[30:16];
           end
           DT_REG_FE_LOS:     fe_los_q <= merged[15:0];
-          DT_REG_EQ_CFG:     eq_cfg_q <= merged[6:0];
+          DT_REG_EQ_CFG:     eq_cfg_q <= merged[8:0] & 9'h17F;
           DT_REG_EQ_CMA_R2:  eq_cma_r2_q <= merged[15:0];
           DT_REG_FOE_CFG:    foe_cfg_q <= merged[7:0];
           DT_REG_SNAP_CTRL: begin
@@ -513,7 +513,7 @@ module dt_ctl_regs (
       DT_REG_FE_SKEW23: rdata = {7'd0, skew_q[35:27], 7'd0, skew_q[26:18]};
       DT_REG_FE_CFG: rdata = {1'b0, fe_loop_q, 6'd0, gain_target_q};
       DT_REG_FE_LOS: rdata = {16'd0, fe_los_q};
-      DT_REG_EQ_CFG: rdata = {25'd0, eq_cfg_q};
+      DT_REG_EQ_CFG: rdata = {23'd0, eq_cfg_q};
       DT_REG_EQ_CMA_R2: rdata = {16'd0, eq_cma_r2_q};
       DT_REG_FOE_CFG: rdata = {24'd0, foe_cfg_q};
       DT_REG_FOE_FREQ: rdata = {8'd0, foe_nco_freq};

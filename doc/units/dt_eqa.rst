@@ -11,10 +11,10 @@ symbol, sums the products over the block of ``P`` symbols, averages over 1 to
 and leave on ``eqa_taps`` rounded to the 12-bit format of section 4.6.2. The
 unit also reports the tap-energy centroid and the mean CMA error power.
 
-The error in this release is the constant-modulus (CMA) error. The
-radius-directed and decision-directed errors, singularity detection and tap
-recentering are not built yet. Their inputs are connected but unused, and
-their outputs are held at 0.
+The error in this release is the constant-modulus (CMA) error or its
+radius-directed (RDE) form for 16QAM. The decision-directed error,
+singularity detection and tap recentering are not built yet. Their inputs
+are connected but unused, and their outputs are held at 0.
 
 The ports are listed in the following table.
 
@@ -46,13 +46,13 @@ eqa_shift_req   out   1                 0 in this release
 eqa_shift_dir   out   1                 0 in this release
 eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_singular    out   1                 0 in this release
-eqa_err_power   out   16                mean CMA error power, symbol LSB squared
+eqa_err_power   out   16                mean error power, symbol LSB squared
 =============== ===== ================= ======================================
 
-Modes 2 (RDE) and 3 (DD) behave exactly as mode 0 (hold) in this release.
+Mode 3 (DD) behaves exactly as mode 0 (hold) in this release.
 
-4.7.2 CMA error
-~~~~~~~~~~~~~~~
+4.7.2 CMA and RDE error
+~~~~~~~~~~~~~~~~~~~~~~~
 
 For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
 ``yQ`` in the symbol LSB) the error is
@@ -60,16 +60,36 @@ For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
 .. code-block:: none
 
    p = yI^2 + yQ^2                          u20
-   d = R2 - p                               s21, R2 = ctl_eq_cma_r2 (u16)
+   d = T - p                                s21
    f = y * d  (both parts)                  s30
    e = sat10((f + 2^13) >>> 14)             s10 per part
 
-``R2`` is in units of the symbol LSB squared, so a constellation whose
-``E|y|^4 / E|y|^2`` is 16,384 (radius 128 LSB) needs ``ctl_eq_cma_r2 =
-16384``. The shift by 14 scales the error so that it is in the symbol LSB
-when ``|y|^2`` is near ``2^14``. ``ctl_eq_cma_r2`` is sampled in the clock
-that forms ``d``. The error is computed for every valid word, whatever the
-mode.
+In CMA mode, and in every mode other than RDE, the target ``T`` is ``R2 =
+ctl_eq_cma_r2`` (u16). ``R2`` is in units of the symbol LSB squared, so a
+constellation whose ``E|y|^4 / E|y|^2`` is 16,384 (radius 128 LSB) needs
+``ctl_eq_cma_r2 = 16384``. The shift by 14 scales the error so that it is in
+the symbol LSB when ``|y|^2`` is near ``2^14``. ``ctl_eq_cma_r2`` and
+``ctl_eq_mode`` are sampled in the clock that forms ``d``. The error is
+computed for every valid word, whatever the mode.
+
+In RDE mode (``ctl_eq_mode = 2``) the target is the 16QAM ring nearest to
+``p``. The rings lie at 0.2, 1.0 and 1.8 times the mean symbol power, which
+is ``R2 / 1.32`` for 16QAM, so every ring and threshold is a fixed fraction
+of ``R2``. The constants are given in the following table, each
+``round(65536 * k / 33)``.
+
+============ ===== ======= =====================================
+quantity     k     K       use
+============ ===== ======= =====================================
+ring 1       5     9930    ``T`` when ``p < thr12``
+ring 2       25    49648   ``T`` when ``thr12 <= p < thr23``
+ring 3       45    89367   ``T`` when ``p >= thr23``
+thr12        15    29789   threshold between rings 1 and 2
+thr23        35    69508   threshold between rings 2 and 3
+============ ===== ======= =====================================
+
+Each value is ``(ctl_eq_cma_r2 * K) >> 16`` (u17), registered from
+``ctl_eq_cma_r2`` one clock before the clock that forms ``d``.
 
 4.7.3 Gradient
 ~~~~~~~~~~~~~~
@@ -122,8 +142,8 @@ The tap bus is taken from the internal taps one clock later as
 
    eqa_taps part = sat12((h_int + 2^9) >>> 10)
 
-A block takes part in an average only if ``ctl_eq_mode`` is 1 in the clock
-that the block's error enters the select stage. A valid block that does not
+A block takes part in an average only if ``ctl_eq_mode`` is 1 or 2 in the
+clock that the block's error enters the select stage. A valid block that does not
 take part discards any partial average, so the next adapting block starts a
 new one. Words with ``mimo_valid`` low are not blocks and change nothing.
 
@@ -147,12 +167,12 @@ in between. Reset sets it to 0.
 4.7.6 Pipeline and loop latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-CMA uses the same stage plan as the decision-directed path will, so both
-modes have the same loop latency. The CMA error is computed in the clocks in
-which the decision-directed error is still in dt_fsync, dt_foe and dt_cpr,
-and it waits in a RAM of 8 words until the select stage. The stages of word
-``w`` are listed in the following table, with ``t`` the clock at which ``w``
-is on ``tr_x`` with ``tr_valid``.
+The CMA and RDE errors follow the stage plan laid out for the
+decision-directed error, whose select stage is 10 clocks after dt_mimo's
+output. The blind error is computed in those clocks and waits in a RAM of 8
+words until the select stage. The stages of word ``w`` are listed in the
+following table, with ``t`` the clock at which ``w`` is on ``tr_x`` with
+``tr_valid``.
 
 ======= ========= ==========================================================
 clock   stage     action

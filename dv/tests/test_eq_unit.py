@@ -456,3 +456,93 @@ def test_reset_mid_traffic(harness):
     bad = [k for k in range(tail_count) if not np.array_equal(taps[release + k], expected_taps[k])]
     assert not bad, "eqa_taps differ from the model at clocks %s after release" % bad[:8]
     assert np.array_equal(power[release:], power_series(power_changes, tail_count))
+
+
+# ============================================================================
+# Radius-directed error
+# ============================================================================
+RDE_K = (9930, 49648, 89367, 29789, 69508)
+
+
+def rde_error(symbols, r2):
+    """Nearest-ring error for 16QAM, written from the ring definition."""
+    real = np.asarray(symbols.real, dtype=np.int64)
+    imag = np.asarray(symbols.imag, dtype=np.int64)
+    r2 = np.asarray(r2, dtype=np.int64)
+    if r2.ndim == 1:
+        r2 = r2[:, None]
+    ring1, ring2, ring3, thr12, thr23 = [(r2 * k) >> 16 for k in RDE_K]
+    power = real * real + imag * imag
+    target = np.where(power < thr12, ring1, np.where(power < thr23, ring2, ring3))
+    distance = target - power
+    err_real = np.clip((real * distance + (1 << 13)) >> 14, -512, 511)
+    err_imag = np.clip((imag * distance + (1 << 13)) >> 14, -512, 511)
+    return err_real + 1j * err_imag
+
+
+def qam16_channel(rng, count, level=36, noise=3.0):
+    nsym = count * P + 8
+    values = np.array([-3, -1, 1, 3])
+    symbols = level * (values[rng.integers(0, 4, (2, nsym))]
+                       + 1j * values[rng.integers(0, 4, (2, nsym))])
+    up = np.zeros((2, 2 * nsym), dtype=complex)
+    up[:, ::2] = symbols
+    pulse = np.array([0.05, -0.1, 0.5, 1.0, 0.5, -0.1, 0.05])
+    shaped = np.array([np.convolve(up[pol], pulse, mode="same") for pol in range(2)])
+    theta = 0.3
+    mix = np.array([[np.cos(theta), np.sin(theta)], [-np.sin(theta), np.cos(theta)]])
+    mixed = mix @ shaped
+    mixed += rng.normal(0, noise, mixed.shape) + 1j * rng.normal(0, noise, mixed.shape)
+    real = np.clip(np.round(mixed.real), -512, 511)
+    imag = np.clip(np.round(mixed.imag), -512, 511)
+    samples = (real + 1j * imag)[:, 16:16 + count * 2 * P]
+    return samples[0].reshape(count, 2 * P), samples[1].reshape(count, 2 * P)
+
+
+def test_rde_against_model(harness, monkeypatch):
+    """CMA on a 16QAM input, then RDE from clock SWITCH on. The model has no
+    RDE error of its own, so the words whose error is formed after the
+    switch are replayed with its CMA error replaced by rde_error above, and
+    its mode 1 stands for mode 2. R2 is held constant, so that the one-clock
+    difference between the ring and R2 sampling does not matter."""
+    rng = np.random.default_rng(61)
+    count = 3500
+    switch = 1500
+    r2 = round(1.32 * 10 * 36 * 36)
+    words_x, words_y = qam16_channel(rng, count)
+    rows = [(1, 0, 1 if k < switch else 2, 7, 0, r2, words_x[k], words_y[k])
+            for k in range(count)]
+    records = run(harness, "rde", rows)
+    out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
+    out_cycles = np.flatnonzero(out_valid)
+    config = config_from_rows(rows)
+
+    def as_cma(name, cycle):
+        value = config(name, cycle)
+        return 1 if name == "ctl_eq_mode" and value == 2 else value
+
+    # The error type follows the mode one clock after the word leaves dt_mimo
+    model = eqa_model.Eqa(P)
+    first = out_cycles + 1 < switch
+    parts = []
+    for select, error in ((first, eqa_model.cma_error), (~first, rde_error)):
+        monkeypatch.setattr(eqa_model, "cma_error", error)
+        cycles = out_cycles[select]
+        index = np.flatnonzero(select)
+        parts.append(model.run(
+            words_x[index], words_y[index], np.array([mimo_x[c] for c in cycles]),
+            np.array([mimo_y[c] for c in cycles]), cycles, as_cma))
+    timeline = parts[0][0] + parts[1][0][1:]
+    power_changes = parts[0][1] + parts[1][1]
+
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+
+    rde_power = [value for cycle, value in parts[1][1] if cycle < count]
+    print("RDE error power: first average %d, last %d" % (rde_power[0], power[-1]))
+    assert power[-1] * 4 < rde_power[0]

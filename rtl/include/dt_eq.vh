@@ -20,6 +20,16 @@ localparam integer DT_EQA_ERR_W    = 10;
 localparam integer DT_EQA_CERR_W   = 2 * DT_EQA_ERR_W;
 localparam integer DT_EQA_ERR_BUS_W = P * DT_EQA_CERR_W;
 
+// Radius-directed rings and thresholds as multiples of the CMA radius
+// squared in 2^-16, round(65536 * k / 33) for k = 5, 25, 45 and 15, 35
+localparam integer DT_EQA_RING_W   = 17;
+localparam integer DT_EQA_RDE_K_W  = 17;
+localparam [16:0]  DT_EQA_RING1_K  = 17'd9930;
+localparam [16:0]  DT_EQA_RING2_K  = 17'd49648;
+localparam [16:0]  DT_EQA_RING3_K  = 17'd89367;
+localparam [16:0]  DT_EQA_THR12_K  = 17'd29789;
+localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
+
 // ---- Gradient and update ---------------------------------------------------------
 localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
 localparam integer DT_EQA_GRP      = (P < 8) ? P : 8;

@@ -70,6 +70,7 @@ module dt_eqa (
   output wire [DT_CNT16_W-1:0] eqa_err_power;
 
   localparam [1:0] MODE_CMA = 2'd1;
+  localparam [1:0] MODE_RDE = 2'd2;
   localparam integer SMP_WORD_W = 2 * DT_SMP_BUS_W;
   localparam integer ERR_WORD_W = 2 * DT_EQA_ERR_BUS_W;
   localparam integer SADDR_W = $clog2(DT_EQA_SRAM_DEPTH);
@@ -77,7 +78,7 @@ module dt_eqa (
   localparam integer HIST_W = DT_EQ_HIST * DT_CPX_W;
   localparam integer NERR = 2 * P;
 
-  // Singularity and recentering are not built
+  // Singularity detection and recentering are not built
   assign eqa_shift_req = 1'b0;
   assign eqa_shift_dir = 1'b0;
   assign eqa_singular  = 1'b0;
@@ -100,6 +101,7 @@ module dt_eqa (
       .mimo_valid   (mimo_valid),
       .mimo_x       (mimo_x),
       .mimo_y       (mimo_y),
+      .ctl_eq_mode  (ctl_eq_mode),
       .ctl_eq_cma_r2(ctl_eq_cma_r2),
       .cma_valid    (cma_valid),
       .cma_err_x    (cma_err_x),
@@ -185,7 +187,7 @@ module dt_eqa (
       s3_adapt <= 1'b0;
     end else begin
       s1_valid <= err_rd_valid;
-      s1_adapt <= err_rd_valid & (ctl_eq_mode == MODE_CMA);
+      s1_adapt <= err_rd_valid & ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
       s2_valid <= s1_valid;
       s2_adapt <= s1_adapt;
       s3_valid <= s2_valid;

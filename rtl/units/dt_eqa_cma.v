@@ -7,6 +7,7 @@ module dt_eqa_cma (
     mimo_valid,
     mimo_x,
     mimo_y,
+    ctl_eq_mode,
     ctl_eq_cma_r2,
     cma_valid,
     cma_err_x,
@@ -23,6 +24,7 @@ module dt_eqa_cma (
   input wire mimo_valid;
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
+  input wire [1:0] ctl_eq_mode;
   input wire [15:0] ctl_eq_cma_r2;
   output reg cma_valid;
   output wire [DT_EQA_ERR_BUS_W-1:0] cma_err_x;
@@ -37,6 +39,53 @@ module dt_eqa_cma (
   reg  [    NSYM*DT_CSYM_W-1:0] c2_sym;
   reg  [NSYM*DT_EQA_CERR_W-1:0] c4_err;
 
+  localparam [1:0] MODE_RDE = 2'd2;
+  localparam integer RPROD_W = 16 + DT_EQA_RDE_K_W;
+
+  // ==========================================================================
+  // Radius-directed rings
+  // ==========================================================================
+  reg  [DT_EQA_RING_W-1:0] ring1;
+  reg  [DT_EQA_RING_W-1:0] ring2;
+  reg  [DT_EQA_RING_W-1:0] ring3;
+  reg  [DT_EQA_RING_W-1:0] thr12;
+  reg  [DT_EQA_RING_W-1:0] thr23;
+  // Product bits below 2^16 are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      RPROD_W-1:0] ring1_full;
+  wire [      RPROD_W-1:0] ring2_full;
+  wire [      RPROD_W-1:0] ring3_full;
+  wire [      RPROD_W-1:0] thr12_full;
+  wire [      RPROD_W-1:0] thr23_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     rde;
+
+  assign ring1_full = ctl_eq_cma_r2 * DT_EQA_RING1_K;
+  assign ring2_full = ctl_eq_cma_r2 * DT_EQA_RING2_K;
+  assign ring3_full = ctl_eq_cma_r2 * DT_EQA_RING3_K;
+  assign thr12_full = ctl_eq_cma_r2 * DT_EQA_THR12_K;
+  assign thr23_full = ctl_eq_cma_r2 * DT_EQA_THR23_K;
+  assign rde        = (ctl_eq_mode == MODE_RDE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring1 <= {DT_EQA_RING_W{1'b0}};
+      ring2 <= {DT_EQA_RING_W{1'b0}};
+      ring3 <= {DT_EQA_RING_W{1'b0}};
+      thr12 <= {DT_EQA_RING_W{1'b0}};
+      thr23 <= {DT_EQA_RING_W{1'b0}};
+    end else begin
+      ring1 <= ring1_full[RPROD_W-1:16];
+      ring2 <= ring2_full[RPROD_W-1:16];
+      ring3 <= ring3_full[RPROD_W-1:16];
+      thr12 <= thr12_full[RPROD_W-1:16];
+      thr23 <= thr23_full[RPROD_W-1:16];
+    end
+  end
+
+  // ==========================================================================
+  // Error per symbol
+  // ==========================================================================
   assign sym_in = {mimo_y, mimo_x};
   assign cma_err_x = c4_err[0+:DT_EQA_ERR_BUS_W];
   assign cma_err_y = c4_err[DT_EQA_ERR_BUS_W+:DT_EQA_ERR_BUS_W];
@@ -75,9 +124,15 @@ module dt_eqa_cma (
         c1_mag <= in_re * in_re + in_im * in_im;
       end
 
-      // Radius difference
+      // Radius difference to R2 or to the nearest ring
+      wire [DT_EQA_RING_W-1:0] ring;
+      wire [DT_EQA_RING_W-1:0] target;
+
+      assign ring = (c1_mag < {3'b000, thr12}) ? ring1 : (c1_mag < {3'b000, thr23}) ? ring2 : ring3;
+      assign target = rde ? ring : {1'b0, ctl_eq_cma_r2};
+
       always @(posedge clk) begin
-        c2_diff <= $signed({5'b00000, ctl_eq_cma_r2}) - $signed({1'b0, c1_mag});
+        c2_diff <= $signed({4'b0000, target}) - $signed({1'b0, c1_mag});
       end
 
       // Error before scaling

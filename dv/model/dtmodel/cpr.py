@@ -101,52 +101,78 @@ class Cpr:
         pilot_index = (number[lanes] - self.frame.train_len) // self.frame.pilot_gap
         return lanes, pilot_index
 
+    def lane_numbers(self, tags, tag_layout):
+        """Superframe symbol number and pilot mask of every lane of every word."""
+        index_bits, lane_bits = tag_layout
+        tags = np.asarray(tags, dtype=np.int64)
+        word = tags & ((1 << index_bits) - 1)
+        start = (tags >> index_bits) & ((1 << lane_bits) - 1)
+        tag_valid = ((tags >> (index_bits + lane_bits)) & 1).astype(bool)
+        number = (self.P * word[:, None] + np.arange(self.P)[None, :] - start[:, None]) \
+            % self.frame_len
+        pilot = (self.frame.kind[number] == 2) & tag_valid[:, None]
+        return number, pilot, tag_valid
+
+    def unwrap(self, tp, active, segment):
+        """Quadrant count per lane of the active words, carry reset per segment."""
+        rows = np.nonzero(active)[0]
+        out = np.zeros(tp.shape, dtype=np.int64)
+        if not rows.size:
+            return out
+        flat = tp[rows].reshape(-1)
+        seg = np.repeat(segment[rows], self.P)
+        previous = np.concatenate([[0], flat[:-1]])
+        first = np.concatenate([[True], seg[1:] != seg[:-1]])
+        previous[first] = 0
+        d = flat - previous
+        delta = np.where(d < -16, 1, np.where(d > 15, -1, 0))
+        total = np.cumsum(delta)
+        start = np.maximum.accumulate(np.where(first, np.arange(flat.size), 0))
+        qu = (total - (total[start] - delta[start])) % 4
+        out[rows] = qu.reshape(-1, self.P)
+        return out
+
     def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout):
         """Clock-indexed inputs from reset. Returns per clock the outputs
         (cpr_x, cpr_y) for valid words and the pilot error per word."""
         clocks = foe_x.shape[0]
-        index_bits, lane_bits = tag_layout
-        valid_bit = index_bits + lane_bits
-        tp_x, yx_real, yx_imag = self.estimates(foe_x, valid)
-        tp_y, yy_real, yy_imag = self.estimates(foe_y, valid)
-        tp = (tp_x, tp_y)
-        y_real = (yx_real, yy_real)
-        y_imag = (yx_imag, yy_imag)
+        valid = np.asarray(valid, dtype=bool)
         words = (foe_x, foe_y)
+        enabled = np.array([bool(enable(t)) for t in range(clocks)])
+        active = valid & enabled
+        segment = np.cumsum(~enabled)
 
-        out = np.zeros((2, clocks, self.P), dtype=complex)
+        estimates = [self.estimates(w, valid) for w in words]
+        tp = [e[0] for e in estimates]
+        y_real = [e[1] for e in estimates]
+        y_imag = [e[2] for e in estimates]
+        qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
+        number, pilot, tag_valid = self.lane_numbers(tags, tag_layout)
+
         pilot_errors = {}
-        carry_qu = [0, 0]
-        carry_tp = [0, 0]
+        for t in np.nonzero(valid & tag_valid & pilot.any(axis=1))[0]:
+            lane = int(np.argmax(pilot[t]))
+            index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
+            errors = []
+            for pol in range(2):
+                known = self.frame.pilots[pol][index]
+                p_i, p_q = int(known.real), int(known.imag)
+                i, q = int(words[pol][t, lane].real), int(words[pol][t, lane].imag)
+                errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
+                               int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
+            pilot_errors[int(t)] = errors
+
+        lane_offset = np.zeros((2, clocks, self.P), dtype=np.int64)
         offset = [0, 0]
-        phase_diff = 0
-        phase_valid = False
-        quad_applied = False
+        phase_diff, phase_valid, quad_applied = 0, False, False
         quads = sorted(quad_events)
-        lanes_all = np.arange(self.P)
-
-        enabled_since = None
         quad_choice = None
-        for t in range(clocks):
-            if not enable(t):
-                carry_qu, carry_tp, offset = [0, 0], [0, 0], [0, 0]
+        previous_segment = None
+        for t in np.nonzero(active)[0]:
+            if segment[t] != previous_segment:
+                previous_segment = segment[t]
+                offset = [0, 0]
                 phase_diff, phase_valid, quad_applied = 0, False, False
-                enabled_since = quad_choice = None
-                if valid[t]:
-                    out[0, t] = words[0][t]
-                    out[1, t] = words[1][t]
-                    self._pilot_error(words, t, tags, tag_layout, pilot_errors)
-                continue
-            if not valid[t]:
-                continue
-            self._pilot_error(words, t, tags, tag_layout, pilot_errors)
-            tag = int(tags[t])
-            tag_valid = (tag >> valid_bit) & 1
-            lanes, pilot_index = self.pilot_lanes(tag, tag_layout) if tag_valid else ([], [])
-
-            # Initial quadrant: the first quad_valid after the enable rose
-            if enabled_since is None:
-                enabled_since = t
                 later = [item for item in quads if item[0] >= t]
                 quad_choice = later[0] if later else None
             if quad_choice is not None and not quad_applied and \
@@ -154,68 +180,45 @@ class Cpr:
                 offset[0] = (offset[0] - (quad_choice[1] & 3)) % 4
                 offset[1] = (offset[1] - ((quad_choice[1] >> 2) & 3)) % 4
                 quad_applied = True
-
-            # Unwrap
-            qu = []
-            for pol in range(2):
-                previous = np.concatenate([[carry_tp[pol]], tp[pol][t, :-1]])
-                d = tp[pol][t] - previous
-                delta = np.where(d < -16, 1, np.where(d > 15, -1, 0))
-                qu.append((carry_qu[pol] + np.cumsum(delta)) % 4)
-                carry_qu[pol] = int(qu[pol][-1])
-                carry_tp[pol] = int(tp[pol][t, -1])
-
-            # Pilot decisions
-            lane_offset = [np.full(self.P, offset[0]), np.full(self.P, offset[1])]
-            if tag_valid and quad_applied and len(lanes):
-                last_d = None
-                for lane, index in zip(lanes, pilot_index):
-                    z = []
-                    for pol in range(2):
-                        known = self.frame.pilots[pol][index]
-                        p_i, p_q = int(known.real), int(known.imag)
-                        yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
-                        z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
-                        z.append((z_i, z_q, -z_i, -z_q))
-                    tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
-                    qux, quy = int(qu[0][lane]), int(qu[1][lane])
-                    if phase_valid:
-                        kappa = ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
-                    else:
-                        kappa = (qux - quy + offset[0] - offset[1]) % 4
-                    scores = [z[0][turn] + z[1][(turn - kappa) % 4] for turn in range(4)]
-                    turn_x = int(np.argmax(scores))
-                    turn_y = (turn_x - kappa) % 4
-                    o_x, o_y = (turn_x - qux) % 4, (turn_y - quy) % 4
-                    last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
-                    lane_offset[0][lanes_all >= lane] = o_x
-                    lane_offset[1][lanes_all >= lane] = o_y
-                offset = [int(lane_offset[0][-1]), int(lane_offset[1][-1])]
-                if not phase_valid:
-                    phase_diff, phase_valid = last_d, True
+            lane_offset[0, t] = offset[0]
+            lane_offset[1, t] = offset[1]
+            if not (quad_applied and pilot[t].any()):
+                continue
+            last_d = None
+            for lane in np.nonzero(pilot[t])[0]:
+                index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
+                z = []
+                for pol in range(2):
+                    known = self.frame.pilots[pol][index]
+                    p_i, p_q = int(known.real), int(known.imag)
+                    yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
+                    z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
+                    z.append((z_i, z_q, -z_i, -z_q))
+                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                qux, quy = int(qu[0][t, lane]), int(qu[1][t, lane])
+                if phase_valid:
+                    kappa = ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
                 else:
-                    error = ((last_d - phase_diff + 512) % 1024) - 512
-                    phase_diff = (phase_diff + (error >> 3)) % 1024
+                    kappa = (qux - quy + offset[0] - offset[1]) % 4
+                scores = [z[0][turn] + z[1][(turn - kappa) % 4] for turn in range(4)]
+                turn_x = scores.index(max(scores))
+                turn_y = (turn_x - kappa) % 4
+                lane_offset[0, t, lane:] = (turn_x - qux) % 4
+                lane_offset[1, t, lane:] = (turn_y - quy) % 4
+                last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
+            offset = [int(lane_offset[0, t, -1]), int(lane_offset[1, t, -1])]
+            if not phase_valid:
+                phase_diff, phase_valid = last_d, True
+            else:
+                error = ((last_d - phase_diff + 512) % 1024) - 512
+                phase_diff = (phase_diff + (error >> 3)) % 1024
 
-            for pol in range(2):
-                turns = (qu[pol] + lane_offset[pol]) % 4
-                o_real, o_imag = quarter_turns(y_real[pol][t], y_imag[pol][t], turns)
-                out[pol, t] = o_real + 1j * o_imag
-        return out[0], out[1], pilot_errors
-
-    def _pilot_error(self, words, t, tags, tag_layout, pilot_errors):
-        index_bits, lane_bits = tag_layout
-        tag = int(tags[t])
-        if not (tag >> (index_bits + lane_bits)) & 1:
-            return
-        lanes, pilot_index = self.pilot_lanes(tag, tag_layout)
-        if not len(lanes):
-            return
-        errors = []
+        out = []
         for pol in range(2):
-            known = self.frame.pilots[pol][pilot_index[0]]
-            p_i, p_q = int(known.real), int(known.imag)
-            i, q = int(words[pol][t, lanes[0]].real), int(words[pol][t, lanes[0]].imag)
-            errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
-                           int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
-        pilot_errors[t] = errors
+            turns = (qu[pol] + lane_offset[pol]) % 4
+            o_real, o_imag = quarter_turns(y_real[pol], y_imag[pol], turns)
+            result = o_real + 1j * o_imag
+            passthrough = valid & ~enabled
+            result[passthrough] = words[pol][passthrough]
+            out.append(result)
+        return out[0], out[1], pilot_errors

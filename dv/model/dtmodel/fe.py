@@ -20,9 +20,12 @@ C_WIDTH      = 16
 GAIN_MAX     = 65535
 
 DC_NEW_AT    = 9
-DC_USED_AT   = 3
 GAIN_NEW_AT  = 12
-GAIN_USED_AT = 4
+
+# A word accepted at c uses D as held at c + 3, and G and C as held at c + 4,
+# which follow g and rho of c + 3. Both therefore include every update whose
+# new value is visible by c + 3.
+APPLIED_AT   = 3
 
 
 def interpolator_table():
@@ -75,8 +78,12 @@ class Fe:
         base = self.history.shape[1]
         integer = np.empty((count, 4), dtype=np.int64)
         phase = np.empty((count, 4), dtype=np.int64)
+        fields = {}
         for index, word in enumerate(skew_words):
-            integer[index], phase[index] = skew_fields(int(word))
+            word = int(word)
+            if word not in fields:
+                fields[word] = skew_fields(word)
+            integer[index], phase[index] = fields[word]
         sample = (np.arange(count)[:, None] * self.nsmp + np.arange(self.nsmp)[None, :])
         out = np.zeros((4, count, self.nsmp), dtype=np.int64)
         for lane in range(4):
@@ -88,15 +95,6 @@ class Fe:
         return out
 
     # ---- Word processing -------------------------------------------------------
-    def _apply_pending(self, now, kind):
-        keep = []
-        for item in self.pending:
-            if item[0] == kind and item[1] <= now:
-                item[2]()
-            else:
-                keep.append(item)
-        self.pending = keep
-
     def step(self, adc_words, cycles=None, config=None):
         """adc_words: (n, 4, 2P) int samples; cycles: accept clock per word;
         config: callable (name, cycle) -> value, or an FeConfig for all clocks."""
@@ -104,6 +102,7 @@ class Fe:
         count = adc_words.shape[0]
         if cycles is None:
             cycles = np.arange(count)
+        cycles = np.asarray(cycles, dtype=np.int64)
         if config is None:
             config = FeConfig()
         if isinstance(config, FeConfig):
@@ -114,44 +113,65 @@ class Fe:
         lanes = np.transpose(adc_words, (1, 0, 2))
         u = self.interpolate(lanes, skews)
 
+        # Loop settings at each word's update clocks
+        dc_en = [int(config("ctl_fe_loop_en", int(c) + 8)) & 1 for c in cycles]
+        dc_k = [int(config("ctl_fe_loop_shift", int(c) + 8)) & 15 for c in cycles]
+        gain_en = [int(config("ctl_fe_loop_en", int(c) + 11)) for c in cycles]
+        gain_shift = [int(config("ctl_fe_loop_shift", int(c) + 11)) for c in cycles]
+        target = [int(config("ctl_fe_gain_target", int(c) + 11)) for c in cycles]
+
+        if not self.pending and not any(dc_en) and not any(e & 6 for e in gain_en):
+            return self._static(u)
+
+        shift_l = self.shift_l
         out = np.zeros((4, count, self.nsmp), dtype=np.int64)
         for index in range(count):
             cycle = int(cycles[index])
-            self._apply_pending(cycle + DC_USED_AT, "dc")
-            self._apply_pending(cycle + GAIN_USED_AT - 1, "gain")
-            applied_gain = self.gain.copy()
-            cross = sat((self.gain[[1, 3]] * self.rho + (1 << 13)) >> 14, C_WIDTH)
-
+            while self.pending and self.pending[0][1] <= cycle + APPLIED_AT:
+                self._apply(self.pending.pop(0))
+            gain = self.gain[:, None]
+            cross = sat((self.gain[1::2] * self.rho + (1 << 13)) >> 14, C_WIDTH)[:, None]
             v = sat((u[:, index] - (self.dc >> 4)[:, None] + 128) >> 8, V_WIDTH)
-            o = np.empty_like(v)
-            o[[0, 2]] = sat((applied_gain[[0, 2]][:, None] * v[[0, 2]] + 2048) >> 12, O_WIDTH)
-            o[[1, 3]] = sat((applied_gain[[1, 3]][:, None] * v[[1, 3]]
-                             - cross[:, None] * v[[0, 2]] + 2048) >> 12, O_WIDTH)
-            out[:, index] = o
+            o = out[:, index]
+            o[0::2] = sat((gain[0::2] * v[0::2] + 2048) >> 12, O_WIDTH)
+            o[1::2] = sat((gain[1::2] * v[1::2] - cross * v[0::2] + 2048) >> 12, O_WIDTH)
 
-            self._schedule(cycle, v.sum(axis=1), np.abs(o).sum(axis=1),
-                           np.array([np.sum(o[0] * o[1]), np.sum(o[2] * o[3])]), config)
+            if dc_en[index]:
+                step = (v.sum(axis=1) << 12) >> (shift_l + dc_k[index])
+                self._queue(("dc", cycle + DC_NEW_AT, step))
+            enable = gain_en[index]
+            if enable & 6:
+                gain_step = None
+                rho_step = None
+                if enable & 2:
+                    k1 = (gain_shift[index] >> 4) & 15
+                    gain_step = (((target[index] << shift_l) - np.abs(o).sum(axis=1)) << 8) \
+                        >> (shift_l + k1)
+                if enable & 4:
+                    k2 = (gain_shift[index] >> 8) & 15
+                    cross_sum = np.sum(o[0::2] * o[1::2], axis=1)
+                    rho_step = (cross_sum << 4) >> (shift_l + k2)
+                self._queue(("gain", cycle + GAIN_NEW_AT, gain_step, rho_step))
         return (out[0] + 1j * out[1]), (out[2] + 1j * out[3])
 
-    def _schedule(self, cycle, dc_sum, abs_sum, cross_sum, config):
-        shift_l = self.shift_l
+    def _queue(self, item):
+        self.pending.append(item)
+        self.pending.sort(key=lambda entry: entry[1])
 
-        def update_dc():
-            if int(config("ctl_fe_loop_en", cycle + 8)) & 1:
-                k0 = int(config("ctl_fe_loop_shift", cycle + 8)) & 15
-                self.dc = sat(self.dc + ((dc_sum << 12) >> (shift_l + k0)), D_WIDTH)
+    def _apply(self, item):
+        if item[0] == "dc":
+            self.dc = sat(self.dc + item[2], D_WIDTH)
+            return
+        if item[2] is not None:
+            self.gain = np.clip(self.gain + item[2], 0, GAIN_MAX)
+        if item[3] is not None:
+            self.rho = sat(self.rho + item[3], RHO_WIDTH)
 
-        def update_gain():
-            enable = int(config("ctl_fe_loop_en", cycle + 11))
-            shifts = int(config("ctl_fe_loop_shift", cycle + 11))
-            if enable & 2:
-                k1 = (shifts >> 4) & 15
-                target = int(config("ctl_fe_gain_target", cycle + 11))
-                step = (((target << shift_l) - abs_sum) << 8) >> (shift_l + k1)
-                self.gain = np.clip(self.gain + step, 0, GAIN_MAX)
-            if enable & 4:
-                k2 = (shifts >> 8) & 15
-                self.rho = sat(self.rho + ((cross_sum << 4) >> (shift_l + k2)), RHO_WIDTH)
-
-        self.pending.append(("dc", cycle + DC_NEW_AT, update_dc))
-        self.pending.append(("gain", cycle + GAIN_NEW_AT, update_gain))
+    def _static(self, u):
+        cross = sat((self.gain[[1, 3]] * self.rho + (1 << 13)) >> 14, C_WIDTH)
+        v = sat((u - (self.dc >> 4)[:, None, None] + 128) >> 8, V_WIDTH)
+        o = np.empty_like(v)
+        o[[0, 2]] = sat((self.gain[[0, 2]][:, None, None] * v[[0, 2]] + 2048) >> 12, O_WIDTH)
+        o[[1, 3]] = sat((self.gain[[1, 3]][:, None, None] * v[[1, 3]]
+                         - cross[:, None, None] * v[[0, 2]] + 2048) >> 12, O_WIDTH)
+        return (o[0] + 1j * o[1]), (o[2] + 1j * o[3])

@@ -13,7 +13,7 @@ def smax(width):
 
 
 def sat(value, width):
-    return np.clip(np.asarray(value, dtype=np.int64), smin(width), smax(width))
+    return np.minimum(np.maximum(np.asarray(value, dtype=np.int64), smin(width)), smax(width))
 
 
 def wrap(value, width):

@@ -63,12 +63,13 @@ when input word ``j + 1`` arrives, whatever ``L`` is, so it is valid when
 both words have their valid bit and their tag's valid bit high and the first
 directly precedes the second.
 
-The ADC word that holds training symbol 0 depends on ``L`` through the
-datapath's sample-grid delay ``G = DT_GRID_DLY_SMP``. With ``f(L) =
-floor((2L - G) / (2P))`` the ADC word is ``f(L)`` words later, relative to
-the word's arrival, than a word with ``f = 0`` would be. The aligned word is
-therefore held for ``d(L) = f(L) + ceil(G / (2P))`` more words, which is 0
-or 1 (at ``P = 64``, ``d = 1`` for ``L >= 41``). The beat of aligned word
+Which ADC word held training symbol 0 depends on ``L`` through the
+datapath's sample-grid delay ``G = DT_GRID_DLY_SMP``. A word that is on
+dt_fsync's input at clock ``c`` holds symbol 0 at lane ``L``, which came
+from the ADC word of clock ``c - DT_LAT_FE - DT_LAT_CDC - DT_LAT_TR -
+DT_LAT_MIMO + f(L)`` with ``f(L) = floor((2L - G) / (2P))``. The aligned
+word is therefore held for ``d(L) = f(L) + ceil(G / (2P))`` more words,
+which is 0 or 1 (at ``P = 64``, ``d = 1`` for ``L >= 41``). The beat of aligned word
 ``j`` leaves ``2 + d(L) + DT_LAT_DMAP`` clocks after input word ``j + 1``
 is on ``cpr_x``.
 
@@ -157,7 +158,8 @@ seen gives no estimate. Before the first estimate ``K = 4096`` and
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
 decision (a bit is 1 when its part is negative) differs from the known bit,
 over every pilot of the superframe. It is loaded when aligned word
-``FRAME_LEN/P - 1`` passes and holds until the next superframe ends. It
+``FRAME_LEN/P - 1`` of a superframe whose word 0 was seen passes, and holds
+until the next superframe ends. It
 saturates at 65535 and is 0 after reset.
 
 4.11.6 Output stream
@@ -166,8 +168,11 @@ saturates at 65535 and is 0 after reset.
 A superframe opens with its marker beat, which is sent when ``ctl_llr_en``
 is high, and every later beat of the superframe is sent while it stays high.
 The marker beat has ``tuser`` bit ``DT_TUSER_SOF`` set and carries the
-timestamp, the last ``fsync_ts`` that came with ``fsync_ts_valid``, in the
-field at ``DT_TUSER_TS_LSB``. Every other beat has a zero timestamp. The beat
+timestamp in the field at ``DT_TUSER_TS_LSB``. The timestamp is the last
+``fsync_ts`` that came with ``fsync_ts_valid`` two or more clocks before the
+marker beat. dt_fsync raises ``fsync_ts_valid`` 17 clocks after the training
+enters it (section 4.8.8), which is at least 11 clocks before the marker, so
+the timestamp belongs to the same superframe. Every other beat has a zero timestamp. The beat
 of aligned word ``FRAME_LEN/P - 1`` has ``m_axis_tlast`` set and closes the
 superframe. The count field at ``DT_TUSER_CNT_LSB`` holds the symbols per
 polarization in the beat.

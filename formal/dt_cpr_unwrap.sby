@@ -11,7 +11,7 @@ prep -top dt_cpr_unwrap_prop
 async2sync
 
 [files]
-../rtl/include/dt_params.vh
-../rtl/include/dt_cpr.vh
-../rtl/units/dt_cpr_unwrap.v
-dt_cpr_unwrap_prop.sv
+rtl/include/dt_params.vh
+rtl/include/dt_cpr.vh
+rtl/units/dt_cpr_unwrap.v
+formal/dt_cpr_unwrap_prop.sv

@@ -4,11 +4,15 @@
 module dt_ctl_chk #(
     parameter int P         = 64,
     parameter int TIME_W    = 42,
-    parameter int TIMEOUT_W = 24
+    parameter int TIMEOUT_W = 24,
+    parameter bit [3:0] SEQ_IDLE       = 4'd0,
+    parameter bit [3:0] SEQ_CD_SCAN    = 4'd2,
+    parameter bit [3:0] SEQ_FRAME_LOCK = 4'd8,
+    parameter bit [3:0] SEQ_LOCKED     = 4'd9
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [           12:0] paddr,
+    input logic                   in_snap,
     input logic                   psel,
     input logic                   penable,
     input logic                   pwrite,
@@ -29,10 +33,8 @@ module dt_ctl_chk #(
     input logic                   snap_rd_en,
     input logic                   snap_busy
 );
-  `include "dt_regs.vh"
-
   function automatic bit in_acq(input logic [3:0] st);
-    return st >= DT_SEQ_CD_SCAN && st <= DT_SEQ_FRAME_LOCK;
+    return st >= SEQ_CD_SCAN && st <= SEQ_FRAME_LOCK;
   endfunction
 
   wire access = psel & penable;
@@ -41,18 +43,18 @@ module dt_ctl_chk #(
   // APB
   // ==========================================================================
   a_reg_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !paddr[12] |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) access && !in_snap |-> pready);
 
   a_snap_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && paddr[12] && !pwrite && !pready |=> access && pready);
+      access && in_snap && !pwrite && !pready |=> access && pready);
 
   a_err_only_on_complete :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
 
   a_snap_write_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && pready && pwrite && paddr[12] |-> pslverr);
+      access && pready && pwrite && in_snap |-> pslverr);
 
   a_snap_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) snap_rd_en |-> !snap_busy);
@@ -84,7 +86,7 @@ module dt_ctl_chk #(
   // LLR gate and soft reset
   // ==========================================================================
   a_llr_only_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_llr_en |-> state == DT_SEQ_LOCKED);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_llr_en |-> state == SEQ_LOCKED);
 
   a_llr_off_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_dp_reset |-> !ctl_llr_en);
@@ -126,7 +128,7 @@ module dt_ctl_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_state_q     <= DT_SEQ_IDLE;
+      prev_state_q     <= SEQ_IDLE;
       state_count_q    <= 0;
       acq_count_q      <= 0;
       held_q           <= 1'b0;
@@ -151,20 +153,24 @@ module dt_ctl_chk #(
   for (genvar s = 1; s < 8; s++) begin : g_state
     a_state_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state == 4'(s + 1) && held |->
+        state == SEQ_CD_SCAN + 4'(s - 1) && held |->
             state_clocks <= 32'(timeouts[s*TIMEOUT_W+:TIMEOUT_W]) + 1);
   end
 
 endmodule
 
 bind dt_ctl dt_ctl_chk #(
-    .P        (P),
-    .TIME_W   (DT_TIME_W),
-    .TIMEOUT_W(DT_CTL_TIMEOUT_W)
+    .P             (P),
+    .TIME_W        (DT_TIME_W),
+    .TIMEOUT_W     (DT_CTL_TIMEOUT_W),
+    .SEQ_IDLE      (DT_SEQ_IDLE),
+    .SEQ_CD_SCAN   (DT_SEQ_CD_SCAN),
+    .SEQ_FRAME_LOCK(DT_SEQ_FRAME_LOCK),
+    .SEQ_LOCKED    (DT_SEQ_LOCKED)
 ) u_ctl_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .paddr        (paddr),
+    .in_snap      (paddr[12]),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),

@@ -133,10 +133,12 @@ k     rotated term
 ===== ==============
 
 ``z`` is the exact sum of the rotated terms over both polarizations and
-``n = 1 .. TRAIN_LEN-1``, 22 bits signed.
+``n = 1 .. TRAIN_LEN-1``, which needs ``15 + log2(2*TRAIN_LEN)`` bits (22 for
+the product).
 
-**Angle.** ``arg(z)`` is taken by a vectoring CORDIC of 24-bit signed ``x``
-and ``y`` and a 24-bit angle ``a`` in 2^-24 turn, one iteration per clock:
+**Angle.** ``arg(z)`` is taken by a vectoring CORDIC with ``x`` and ``y`` two
+bits wider than ``z`` (24 for the product), which cannot overflow, and a
+24-bit angle ``a`` in 2^-24 turn, one iteration per clock:
 
 1. ``x = Re z``, ``y = Im z``, ``a = 0``. If ``x < 0`` the vector is turned
    half a turn, ``x = -Re z``, ``y = -Im z``, ``a = 2^23``.

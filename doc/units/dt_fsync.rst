@@ -114,7 +114,7 @@ differential product of symbol ``m`` with the symbol before it is
 
 ``im = I'[m]*(I'[m-1] - Q'[m-1]) + Q'[m]*(I'[m-1] + Q'[m-1])``
 
-``s[m] = quad(re, im)``
+``p[m] = quad(re, im)``
 
 which are exact in 14 bits. For lane 0 the symbol before is the last lane of
 the previous valid word. Sector ``k`` covers the angles from ``90k - 45`` to
@@ -125,7 +125,7 @@ the training difference whatever the carrier phase.
 
 **Correlation.** For a candidate start at stream symbol ``m``, output
 polarization ``o`` and sequence ``s``, the terms are
-``e[n] = (s[m+n] - k_s[n]) mod 4`` for ``n = 1 .. TRAIN_LEN-1``, and each term
+``e[n] = (p[m+n] - k_s[n]) mod 4`` for ``n = 1 .. TRAIN_LEN-1``, and each term
 counts as ``j^e``. The sums over the terms with ``k_s[n]`` even and with
 ``k_s[n]`` odd are kept apart:
 
@@ -134,9 +134,9 @@ counts as ``j^e``. The sums over the terms with ``k_s[n]`` even and with
 Both are Gaussian integers, since a term adds 1 to the real or imaginary
 part or takes 1 away. The correlation against the sequence is ``A + B``,
 and against its conjugate ``A - B``, because a conjugated input negates
-every product, which takes ``s`` to ``-s``, and ``j^(s + k) = j^(s - k)``
-for even ``k`` and ``-j^(s - k)`` for odd ``k``. The metric of one correlation ``C`` is
-``|Re C| + |Im C|``, at most ``TRAIN_LEN - 1``.
+every product, which takes ``p`` to ``-p``, and ``j^(p + k) = j^(p - k)``
+for even ``k`` and ``-j^(p - k)`` for odd ``k``. The metric of one
+correlation ``C`` is ``|Re C| + |Im C|``, at most ``TRAIN_LEN - 1``.
 
 **Hypotheses.** The four joint hypotheses ``h`` and their metrics are given
 in the following table. ``Mx(s, c)`` is the metric of output X against
@@ -159,15 +159,18 @@ threshold relative to it is a constant. A candidate matches when
 ``8 * M_h >= 5 * E``
 
 which is ``M_h >= 79`` for the product and ``M_h >= 19`` for
-``TRAIN_LEN = 16``. In a floating-point Monte Carlo of this quantizer (not of
-the RTL) at an Es/N0 of 6 dB, offsets of 0, 0.05 and 0.098 turn per symbol
-and random carrier phases, the product training never fell below a metric
-of 90 in 3,000 trials per offset, and no random window out of 100,000
-reached 76. With ``TRAIN_LEN = 16`` a random window passes with a
-probability of about 1%, which the three hits at one offset absorb.
+``TRAIN_LEN = 16``. Without noise every term of the true training falls in
+sector 0 and the metric is ``E``, so the threshold leaves room for 3/16 of
+the terms to be pushed into a wrong sector. For a random window each part
+of a correlation is a sum of ``TRAIN_LEN - 1`` terms that are +1 or -1 with
+probability 1/4 each, so the metric has a mean of about ``1.6*sqrt(E)`` (18
+for the product) and a standard deviation of about ``0.6*sqrt(E)`` (7). The
+threshold is about 9 of these deviations above the mean for the product,
+but only about 3 for ``TRAIN_LEN = 16``, where random windows pass often
+enough that the three hits at one offset do most of the rejection.
 
 **Lanes.** Every clock the search evaluates the ``P`` candidates whose
-training symbol 0 falls in one word. A history of the quadrants of the
+training symbol 0 falls in one word. A history of the sectors of the
 last ``D + 1`` valid words is kept per polarization. When word ``w`` has
 entered, the candidates are lanes ``L = 0 .. P-1`` of word ``w - D``, whose
 counter value is carried with them. After reset no candidate is delivered
@@ -235,9 +238,9 @@ sums are
 which is ``sum of r[n] * conj(t[n])``, summed exactly. The received
 training is turned by ``q0`` quarter turns from the known one, with
 ``q0 = quad(S_I - S_Q, S_I + S_Q)``, which picks the quarter turn nearest
-to ``arg(S)``. The value sent for
-the polarization is ``q = (4 - q0) mod 4``, the number of quarter turns
-counter-clockwise by which the stream must be turned. Polarization X goes
+to ``arg(S)``. The value sent for the polarization is
+``q = (4 - q0) mod 4``, the number of quarter turns counter-clockwise by
+which the stream must be turned. Polarization X goes
 to ``fsync_quad[1:0]`` and Y to ``fsync_quad[3:2]``.
 
 **Acquisition.** A training is marked for sending when ``ctl_quad_en`` is
@@ -288,11 +291,12 @@ which rounds the whole sum once to 1/64 symbol, half up. ``fsync_ts_valid``
 is high for one clock at ``t0 + 17``, and ``fsync_ts`` holds its value until
 the next timestamp.
 
-**Group delay.** The fiber's field transfer at baseband frequency ``f``
-(relative to the local oscillator) is ``exp(-j*pi*lambda^2*D*f^2/c)``, whose
-group delay ``-(1/(2*pi)) * d(phase)/df`` is ``+lambda^2*D*f/c``. The CD
-bank applies the inverse, with group delay ``-lambda^2*Da*f/c`` for the
-applied dispersion ``Da``, which is zero at the local oscillator. A signal
+**Group delay.** For a fiber with accumulated dispersion ``CD``, the field
+transfer at baseband frequency ``f`` (relative to the local oscillator) is
+``exp(-j*pi*lambda^2*CD*f^2/c)``, whose group delay
+``-(1/(2*pi)) * d(phase)/df`` is ``+lambda^2*CD*f/c``. The CD bank applies
+the inverse for the applied dispersion ``Da``, with group delay
+``-lambda^2*Da*f/c``, which is zero at the local oscillator. A signal
 whose carrier lies at ``f_c`` is therefore moved earlier by
 ``lambda^2*Da*f_c/c`` in the compensated stream, and the arrival at the
 carrier is recovered by adding that amount back. ``f_c`` is the carrier as

@@ -46,28 +46,28 @@ localparam [2*TRAIN_LEN-1:0] DT_FS_TK_Y = dt_fs_train_diff(DT_FS_TQ_Y);
 
 // ---- Training span -------------------------------------------------------------
 // Words after the one holding symbol 0 that can still hold training
-localparam integer DT_FS_D      = (TRAIN_LEN + P - 2) / P;
-localparam integer DT_FS_NTW    = DT_FS_D + 1;
+localparam integer DT_FS_D         = (TRAIN_LEN + P - 2) / P;
+localparam integer DT_FS_NTW       = DT_FS_D + 1;
 
 // ---- Search ----------------------------------------------------------------------
 localparam integer DT_FS_RED_SHIFT = 4;
-localparam integer DT_FS_CORR_W = $clog2(TRAIN_LEN) + 1;
-localparam integer DT_FS_MET_W  = $clog2(TRAIN_LEN) + 2;
-localparam integer DT_FS_ENERGY = 2 * (TRAIN_LEN - 1);
-localparam integer DT_FS_THR_NUM = 5;
-localparam integer DT_FS_THR_DEN = 8;
-localparam integer DT_FS_THR    = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_DEN - 1)
-                                / DT_FS_THR_DEN;
-localparam integer DT_FS_MISS_MAX = 3;
+localparam integer DT_FS_CORR_W    = $clog2(TRAIN_LEN) + 1;
+localparam integer DT_FS_MET_W     = $clog2(TRAIN_LEN) + 2;
+localparam integer DT_FS_ENERGY    = 2 * (TRAIN_LEN - 1);
+localparam integer DT_FS_THR_NUM   = 5;
+localparam integer DT_FS_THR_DEN   = 8;
+localparam integer DT_FS_THR       = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_DEN - 1)
+                                    / DT_FS_THR_DEN;
+localparam integer DT_FS_MISS_MAX  = 3;
 
 // ---- Quadrant ----------------------------------------------------------------------
-localparam integer DT_FS_QSUM_W = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
+localparam integer DT_FS_QSUM_W    = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
 
 // ---- Timestamp ----------------------------------------------------------------------
 // dt_eqa reports the centroid of a word's taps this many clocks after the word
 // leaves dt_mimo.
-localparam integer DT_FS_CENT_DLY = 14;
-localparam integer DT_FS_GD_K     = 352454;
+localparam integer DT_FS_CENT_DLY  = 14;
+localparam integer DT_FS_GD_K      = 352454;
 localparam integer DT_FS_GD_SHIFT1 = 14;
 localparam integer DT_FS_GD_SHIFT2 = 26;
 localparam integer DT_FS_CORR_TS_W = 32;

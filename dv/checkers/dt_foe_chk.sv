@@ -58,10 +58,10 @@ module dt_foe_chk #(
   function automatic logic [CSYM_W-1:0] rotate(input logic [CSYM_W-1:0] sym,
                                                input logic [CPH_W-1:0] ph);
     int ri, rq, ei, eq, yi, yq;
-    ri = $signed(sym[SYM_W-1:0]);
-    rq = $signed(sym[CSYM_W-1:SYM_W]);
-    ei = $signed(ph[PH_W-1:0]);
-    eq = $signed(ph[CPH_W-1:PH_W]);
+    ri = int'($signed(sym[SYM_W-1:0]));
+    rq = int'($signed(sym[CSYM_W-1:SYM_W]));
+    ei = int'($signed(ph[PH_W-1:0]));
+    eq = int'($signed(ph[CPH_W-1:PH_W]));
     yi = (ri * ei - rq * eq + 256) >>> 9;
     yq = (ri * eq + rq * ei + 256) >>> 9;
     if (yi > 511) yi = 511;
@@ -81,8 +81,8 @@ module dt_foe_chk #(
       int ei, eq;
       want_x[i*CSYM_W+:CSYM_W] = rotate(s1_x[i*CSYM_W+:CSYM_W], s1_phasor[i*CPH_W+:CPH_W]);
       want_y[i*CSYM_W+:CSYM_W] = rotate(s1_y[i*CSYM_W+:CSYM_W], s1_phasor[i*CPH_W+:CPH_W]);
-      ei = $signed(s1_phasor[i*CPH_W+:PH_W]);
-      eq = $signed(s1_phasor[i*CPH_W+PH_W+:PH_W]);
+      ei = int'($signed(s1_phasor[i*CPH_W+:PH_W]));
+      eq = int'($signed(s1_phasor[i*CPH_W+PH_W+:PH_W]));
       if (ei * ei + eq * eq < 260100 || ei * ei + eq * eq > 262144) phasor_norm_ok = 1'b0;
     end
   end

@@ -62,8 +62,8 @@ frequency ``F_w`` used for that word, follow
 
 where ``F_w`` is the value of ``foe_nco_freq`` two clocks before word ``w``
 is presented at the input. A change of ``F`` is therefore phase-continuous.
-The phases are formed and looked up one clock before the word arrives, so
-the data sees only the multiply.
+The lane phases are formed in the clock before the word arrives and looked
+up while the word is registered, so the data sees only the multiply.
 
 The phasor of a lane uses the top 10 bits, ``p = theta[23:14]``, split into
 the quarter ``h = p[9:8]`` and the index ``k = p[7:0]``. The quarter-wave

@@ -116,7 +116,7 @@ module dt_foe_coarse (
   // ==========================================================================
   // Differential products
   // ==========================================================================
-  // Parts reduced to 7 bits; element i of red is lane i - 1, element 0 the
+  // Element i of red is lane i - 1 reduced to 7 bits, and element 0 is the
   // last lane of the previous valid word.
   reg [2*RW-1:0] prev_x;
   reg [2*RW-1:0] prev_y;

@@ -105,8 +105,9 @@ module dt_fsync_srch (
     end
   endgenerate
 
-  // Candidates wait until the history holds D + 1 real words after reset, so
-  // that the cleared history cannot pose as a run of equal training symbols.
+  // Candidates wait until the history holds D + 1 real words after reset,
+  // because a cleared history looks like a constant input, which matches the
+  // training.
   localparam integer FILL_W = $clog2(DT_FS_NTW);
   localparam integer FILL_LAST_INT = DT_FS_NTW - 1;
   localparam [FILL_W-1:0] FILL_LAST = FILL_LAST_INT[FILL_W-1:0];
@@ -263,8 +264,9 @@ module dt_fsync_srch (
   // Best candidate of the word
   // ==========================================================================
   // Heap of registered nodes {metric, hyp, lane}, node n at slot n - 1. Node 1
-  // is the root and lane l enters at node P + l. A node takes its right child only when that is
-  // strictly larger, which keeps ties on the lower lane and hypothesis.
+  // is the root and lane l enters at node P + l. A node takes its right child
+  // only when that is strictly larger, which keeps ties on the lower lane and
+  // hypothesis.
   reg  [(2*P-1)*NODE_W-1:0] heap;
   wire [           4*P-1:0] hits_now;
 

@@ -1,12 +1,6 @@
-[tasks]
-prove
-cover
-
 [options]
-prove: mode prove
-prove: depth 40
-cover: mode cover
-cover: depth 40
+mode prove
+depth 40
 
 [engines]
 smtbmc

@@ -172,3 +172,30 @@ def test_empty_record_is_an_error(records, tmp_path):
 def test_unmodelled_stage_is_an_error(records):
     found = check_stages(records, *SIZES, stages=["ctl"])
     assert found and found[0]["field"] == "error"
+
+
+def test_soft_reset_splits_the_record(records, tmp_path):
+    from dtmodel.check import Context
+    target = str(tmp_path / "reset")
+    shutil.copytree(records, target)
+    with open(os.path.join(target, "cfg.rec"), "a") as handle:
+        handle.write("150 ctl_dp_reset 1\n160 ctl_dp_reset 0\n")
+    context = Context(target, Params(*SIZES))
+    spans = context.epochs()
+    assert spans[0] == (4, 150)
+    assert spans[1][0] == 162
+    # The records carry no reset, so the restarted models must disagree
+    found = check_stages(target, *SIZES, stages=["fe"])
+    assert found and all(item["cycle"] >= 162 or item["cycle"] == -1 for item in found)
+
+
+def test_words_before_reset_release_are_ignored(records, tmp_path):
+    target = str(tmp_path / "early")
+    shutil.copytree(records, target)
+    path = os.path.join(target, "adc.rec")
+    lines = open(path).read().splitlines()
+    early = lines[0].split()
+    early[0] = "2"
+    open(path, "w").write("\n".join([" ".join(early)] + lines) + "\n")
+    # The word at cycle 2 reaches dt_fe while it is still in reset
+    assert check_stages(target, *SIZES, stages=["fe"]) == []

@@ -2,6 +2,7 @@
 # check.py : stage-by-stage replay of recorded DUT streams
 # ============================================================================
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -20,11 +21,39 @@ from . import tr as tr_model
 from .edge import unpack_edges
 from .pack import int_to_hex, pack_cpx, pack_real, signed_int, unpack_cpx, unpack_real
 from .params import Params
-from .record import RecordError, Signal, read_cfg, read_events, read_stream
+from .record import Events, RecordError, Signal, read_cfg, read_events, read_stream
 
 MAX_REPORT = 5
 STAGES = ["fe", "cdc", "cdg", "cde", "tr", "mimo", "eqa",
           "fsync", "foe", "cpr", "dmap", "ctl"]
+
+
+# The hard reset reaches the datapath through two synchronizers of two
+# stages each (dt_rst_sync), so the units take their first word at cycle 4.
+# A soft reset released at cycle r lets them take words from r + 2.
+SYNC_STAGES = 2
+FIRST_WORD = 2 * SYNC_STAGES
+CHANGE_ONLY = ("taps",)
+
+
+def last_recorded_cycle(rec_dir):
+    """Latest cycle on the last line of any record, read from the file tails."""
+    last = -1
+    for name in os.listdir(rec_dir):
+        if not name.endswith(".rec"):
+            continue
+        with open(os.path.join(rec_dir, name), "rb") as handle:
+            handle.seek(0, os.SEEK_END)
+            size = handle.tell()
+            handle.seek(max(0, size - 65536))
+            lines = handle.read().split(b"\n")
+        for line in reversed(lines):
+            if line.strip():
+                last = max(last, int(line.split()[0]))
+                break
+    if last < 0:
+        raise RecordError("no record in %s" % rec_dir)
+    return last
 
 
 class Context:
@@ -34,36 +63,90 @@ class Context:
         self._streams = {}
         self._events = None
         self._cfg = None
+        self.start = 0
+        self.end = None
+
+    def window(self, start, end):
+        """The same records seen between two datapath resets."""
+        view = Context(self.rec_dir, self.params)
+        view._streams = self._streams
+        view._events = self._events
+        view._cfg = self._cfg
+        view.start = start
+        view.end = end
+        view.parent = self
+        return view
+
+    def _full_stream(self, name):
+        owner = getattr(self, "parent", self)
+        if name not in owner._streams:
+            owner._streams[name] = read_stream(self.rec_dir, name, self.params)
+        return owner._streams[name]
 
     def stream(self, name, allow_empty=False):
-        if name not in self._streams:
-            self._streams[name] = read_stream(self.rec_dir, name, self.params)
-        stream = self._streams[name]
+        stream = self._full_stream(name)
+        inside = (stream.cycles >= self.start) & (stream.cycles < self.end)
+        if name in CHANGE_ONLY:
+            before = np.nonzero(stream.cycles < self.start)[0]
+            if before.size:
+                inside[before[-1]] = True
+        stream = stream.select(inside)
+        if name in CHANGE_ONLY and len(stream) and stream.cycles[0] < self.start:
+            stream.cycles = stream.cycles.copy()
+            stream.cycles[0] = self.start
         if not len(stream) and not allow_empty:
-            raise RecordError("record %s.rec is empty" % name)
+            raise RecordError("record %s.rec is empty between cycles %d and %d"
+                              % (name, self.start, self.end))
         return stream
 
     @property
     def events(self):
-        if self._events is None:
-            self._events = read_events(self.rec_dir, self.params)
-        return self._events
+        owner = getattr(self, "parent", self)
+        if owner._events is None:
+            owner._events = read_events(self.rec_dir, self.params)
+        return Events([entry for entry in owner._events.entries
+                       if self.start <= entry[0] < self.end])
 
     @property
     def cfg(self):
-        if self._cfg is None:
-            self._cfg = read_cfg(self.rec_dir, self.params)
-        return self._cfg
+        owner = getattr(self, "parent", self)
+        if owner._cfg is None:
+            owner._cfg = read_cfg(self.rec_dir, self.params)
+        return owner._cfg
 
     def config(self, name, cycle):
         return self.cfg.value(name, cycle)
 
+    def epochs(self):
+        """(first cycle, end cycle) of each stretch without a datapath reset."""
+        cfg = self.cfg
+        end = last_recorded_cycle(self.rec_dir) + 1
+        spans = []
+        start = FIRST_WORD
+        if cfg.has("ctl_dp_reset"):
+            cycles, values = cfg.changes["ctl_dp_reset"]
+            asserted = None
+            for cycle, value in zip(cycles, values):
+                cycle = int(cycle)
+                if value and asserted is None:
+                    asserted = cycle
+                    if cycle > start:
+                        spans.append((start, cycle))
+                elif not value and asserted is not None:
+                    start = max(cycle + SYNC_STAGES, FIRST_WORD)
+                    asserted = None
+            if asserted is not None:
+                return spans
+        spans.append((start, end))
+        return spans
+
 
 class Report:
-    def __init__(self, stage):
+    def __init__(self, stage, end=None):
         self.stage = stage
         self.items = []
         self.counts = {}
+        self.end = end
 
     def add(self, cycle, word, field, expected, actual):
         self.counts[field] = self.counts.get(field, 0) + 1
@@ -75,6 +158,9 @@ class Report:
         """Compare valid clocks. Returns the number of words that line up."""
         expected = np.asarray(expected, dtype=np.int64)
         actual = np.asarray(actual, dtype=np.int64)
+        if self.end is not None:
+            # Words whose output would come after the record ends are not expected
+            expected = expected[expected < self.end]
         if expected.size != actual.size:
             self.add(int(actual[0]) if actual.size else -1, -1, field + ".count",
                      int(expected.size), int(actual.size))
@@ -533,16 +619,23 @@ def check_stages(rec_dir, P, FRAME_LEN=8192, TRAIN_LEN=64, PILOT_GAP=32, stages=
     params = Params(P, FRAME_LEN, TRAIN_LEN, PILOT_GAP)
     ctx = Context(rec_dir, params)
     mismatches = []
+    try:
+        epochs = ctx.epochs()
+    except (RecordError, OSError, ValueError) as error:
+        return [{"stage": stage, "cycle": -1, "word": -1, "field": "error",
+                 "expected": "a complete replay", "actual": str(error)}
+                for stage in stages or STAGES]
     for stage in stages or STAGES:
-        report = Report(stage)
         check = CHECKS.get(stage)
-        try:
-            if check is None:
-                raise RecordError("stage %s has no model" % stage)
-            check(ctx, report)
-        except (RecordError, OSError, ValueError, IndexError) as error:
-            report.add(-1, -1, "error", "a complete replay", str(error))
-        mismatches.extend(report.items)
+        for start, end in epochs:
+            report = Report(stage, end)
+            try:
+                if check is None:
+                    raise RecordError("stage %s has no model" % stage)
+                check(ctx.window(start, end), report)
+            except (RecordError, OSError, ValueError, IndexError, KeyError) as error:
+                report.add(-1, -1, "error", "a complete replay", str(error))
+            mismatches.extend(report.items)
     return mismatches
 
 

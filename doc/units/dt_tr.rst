@@ -14,15 +14,14 @@ symbol. The interpolator removes the residual phase, which is the smoothed
 phase minus the target phase, over a range of ±2 samples. The target phase
 collects dt_eqa's recentering shifts of one sample each.
 
+A PI loop steers the synthesizer word so that the smoothed phase settles at
+zero. Its delay model is a line of the words sent but not yet in effect, and
+the phase that their proportional parts will still add is summed into the
+error. With the loop disabled, ``synth_freq`` is ``ctl_synth_base``
+registered and a clock offset moves the measured phase steadily.
+
 Phases are in 1/1024 symbol (512 per sample) unless stated. Two samples per
 symbol are assumed throughout.
-
-The timing loop that steers the synthesizer word is not built in this
-release. ``synth_freq`` is ``ctl_synth_base`` registered, and
-``ctl_tr_loop_en``, ``ctl_tr_kp``, ``ctl_tr_ki`` and ``ctl_tr_synth_lat`` are
-not used. A clock offset then moves the measured phase steadily, and timing
-lock is held only while that drift stays within the lock tolerance of
-section 4.5.6.
 
 4.5.2 Ports
 ~~~~~~~~~~~
@@ -40,10 +39,10 @@ cdc_y              in    DT_SMP_BUS_W  Y samples, ``2P`` x {Q, I} of 10 bits
 cdc_edge_valid     in    1             band-edge block valid
 cdc_cmp_edge       in    DT_EDGE_BUS_W compensated band-edge bins
 ctl_synth_base     in    DT_SYNTH_W    base synthesizer word
-ctl_tr_loop_en     in    1             timing loop enable (not used)
-ctl_tr_kp          in    4             loop proportional shift (not used)
-ctl_tr_ki          in    4             loop integral shift (not used)
-ctl_tr_synth_lat   in    6             synthesizer latency (not used)
+ctl_tr_loop_en     in    1             timing loop enable
+ctl_tr_kp          in    4             ``KP``, proportional shift
+ctl_tr_ki          in    4             ``KI``, integral shift
+ctl_tr_synth_lat   in    6             ``L``, synthesizer latency in clocks
 eqa_shift_req      in    1             recentering request, one clock
 eqa_shift_dir      in    1             recentering direction
 tr_valid           out   1             output word valid
@@ -159,11 +158,46 @@ or later. ``tr_shift_ack`` is high with that word's ``tr_valid``, at
 ``t_q + 1 + DT_LAT_TR`` when words arrive on every clock. Requests on
 several clocks before one word all apply to it, with one acknowledge.
 
-4.5.8 Synthesizer word and reset
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.5.8 Timing loop
+~~~~~~~~~~~~~~~~~
 
-``synth_freq`` is ``ctl_synth_base`` delayed by one register. The reset
-values are given in the following table. The sample pipeline is not reset,
+A positive word raises the sampling frequency, which makes the measured
+phase grow by ``P * w * 2^-32`` symbol per clock, that is ``w * 2^-PTW`` in
+units of 2^-18 symbol with ``PTW = 14 - log2(P)``. The loop works on the
+smoothed phase ``s`` and drives it to zero. Because ``s`` is unwrapped, drift
+that built up before the loop was enabled is removed as well.
+
+The loop registers change at the end of each clock as listed below. Every
+shift is arithmetic (rounding toward minus infinity), and ``sat24`` clamps to
+the 24-bit word range.
+
+1. The line ``line[0..63]`` shifts every clock. ``line[0]`` takes
+   ``p_sent``, the proportional part of the word in ``synth_freq`` during
+   that clock, and ``line[i]`` takes ``line[i-1]``.
+2. ``pend`` is the sum of ``line[i]`` for ``i < L``, with ``line`` and ``L``
+   taken three clocks earlier (a three-stage adder tree).
+3. At a clock on which a new ``s`` is present (clock ``t_e + 22 + TL`` for a
+   block at ``t_e``), ``ep = sat24(s + (pend >>> PTW))``. Otherwise ``ep``
+   holds.
+4. At the clock after that, if the loop is enabled, with ``n = -ep``:
+   ``p = sat24((n * 2^PTW) >>> (KP + 2))`` and
+   ``I = clamp(I + ((n * 2^(PTW+16)) >>> (KI + 5)))``, where the integrator
+   ``I`` has 16 fractional bits and clamps to ±(2^23 - 1) * 2^16.
+   Otherwise ``p`` and ``I`` hold.
+5. Every clock ``w = sat24((I >>> 16) + p)``, and ``p_w = p``.
+6. Every clock ``synth_freq = sat24(ctl_synth_base + w)`` and
+   ``p_sent = p_w``.
+
+While ``ctl_tr_loop_en`` is 0, ``I`` and ``p`` are 0, ``synth_freq`` takes
+``ctl_synth_base`` every clock and ``p_sent`` is 0, so the line fills with
+zeros. The reset values of ``TR_CFG`` give ``KP + 2 = 6`` and
+``KI + 5 = 13`` at ``L = 16``. The integrator rail is the word range and is
+not programmable.
+
+4.5.9 Reset
+~~~~~~~~~~~
+
+The reset values are given in the following table. The sample pipeline is not reset,
 and its output is ignored while ``tr_valid`` is low.
 
 ================ =======
@@ -176,5 +210,6 @@ tr_lock          0
 synth_freq       0
 ================ =======
 
-The smoothed phase, the target, the lock state and the history of the
-previous word reset to 0, and the first block after reset loads ``s``.
+The smoothed phase, the target, the lock state, the history of the previous
+word and every loop register reset to 0, and the first block after reset
+loads ``s``.

@@ -40,6 +40,21 @@ module dt_tr_chk (
   // ==========================================================================
   logic [DT_LAT_TR-1:0] valid_line;
   logic [DT_SYNTH_W-1:0] base_q;
+  logic loop_en_q;
+  logic [DT_SYNTH_W-1:0] loop_word_q_expect;
+  logic [DT_SYNTH_W-1:0] synth_expect;
+
+  function automatic logic [DT_SYNTH_W-1:0] clamp_word(input logic signed [DT_SYNTH_W:0] sum);
+    if (sum > $signed({2'b00, {(DT_SYNTH_W - 1) {1'b1}}})) return {1'b0, {(DT_SYNTH_W - 1) {1'b1}}};
+    if (sum < $signed({2'b11, {(DT_SYNTH_W - 1) {1'b0}}})) return {1'b1, {(DT_SYNTH_W - 1) {1'b0}}};
+    return sum[DT_SYNTH_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    loop_en_q          <= dt_tr.ctl_tr_loop_en;
+    loop_word_q_expect <= clamp_word(dt_tr.u_loop.loop_sum);
+    synth_expect       <= clamp_word(dt_tr.u_loop.synth_sum);
+  end
   logic [31:0] age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,7 +93,27 @@ module dt_tr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dt_tr.clamp |=> !tr_lock);
 
   a_synth_word :
-  assert property (@(posedge clk) disable iff (!rst_n) age > 0 |-> synth_freq == base_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age > 0 && !loop_en_q |-> synth_freq == base_q);
+
+  a_integrator_rail :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      dt_tr.u_loop.int_q
+  ) <= $signed(
+      dt_tr.u_loop.I_MAX
+  ) && $signed(
+      dt_tr.u_loop.int_q
+  ) >= $signed(
+      dt_tr.u_loop.I_MIN
+  ));
+
+  a_loop_word_sat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age > 0 |-> loop_word_q_expect == dt_tr.u_loop.loop_word_q);
+
+  a_synth_sat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age > 0 && loop_en_q |-> synth_freq == synth_expect);
 
   // ==========================================================================
   // Narrowing saturates

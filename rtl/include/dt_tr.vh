@@ -34,3 +34,14 @@ localparam integer TR_ACC_W        = 26;
 localparam integer TR_SHIFT_STEP   = 512;
 localparam integer TR_LOCK_CNT_W   = 6;
 localparam integer TR_LOCK_TOL     = 64;
+
+// ---- Timing loop ---------------------------------------------------------------------
+// The loop shifts are ctl_tr_kp + TR_KP_BASE and ctl_tr_ki + TR_KI_BASE
+localparam integer TR_LINE         = 64;
+localparam integer TR_PEND_W       = 30;
+localparam integer TR_EP_W         = 24;
+localparam integer TR_I_FRAC       = 16;
+localparam integer TR_I_W          = 40;
+localparam integer TR_KP_BASE      = 2;
+localparam integer TR_KI_BASE      = 5;
+localparam integer TR_WORD_SHIFT   = 14;

@@ -40,13 +40,10 @@ module dt_tr (
   input wire cdc_edge_valid;
   input wire [DT_EDGE_BUS_W-1:0] cdc_cmp_edge;
   input wire [DT_SYNTH_W-1:0] ctl_synth_base;
-  // The timing loop is not built yet, so its controls are not read
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire ctl_tr_loop_en;
   input wire [3:0] ctl_tr_kp;
   input wire [3:0] ctl_tr_ki;
   input wire [5:0] ctl_tr_synth_lat;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire eqa_shift_req;
   input wire eqa_shift_dir;
   output wire tr_valid;
@@ -55,7 +52,7 @@ module dt_tr (
   output wire [DT_TPHASE_W-1:0] tr_phase;
   output wire tr_shift_ack;
   output reg tr_lock;
-  output reg [DT_SYNTH_W-1:0] synth_freq;
+  output wire [DT_SYNTH_W-1:0] synth_freq;
 
   // ==========================================================================
   // Local sizes
@@ -375,11 +372,21 @@ module dt_tr (
   end
 
   // ==========================================================================
-  // Synthesizer word
+  // Timing loop
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) synth_freq <= {DT_SYNTH_W{1'b0}};
-    else synth_freq <= ctl_synth_base;
-  end
+  dt_tr_loop #(
+      .P(P)
+  ) u_loop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .loop_update     (smooth_valid_q),
+      .loop_phase      (smooth_q),
+      .ctl_synth_base  (ctl_synth_base),
+      .ctl_tr_loop_en  (ctl_tr_loop_en),
+      .ctl_tr_kp       (ctl_tr_kp),
+      .ctl_tr_ki       (ctl_tr_ki),
+      .ctl_tr_synth_lat(ctl_tr_synth_lat),
+      .synth_freq      (synth_freq)
+  );
 
 endmodule

@@ -283,14 +283,14 @@ clock       stage
 t+1         ``A``, ``B`` products, pilot lanes from the tag
 t+2         ``C``, ``D`` products, pilot symbol selected
 t+3         ``a4``, ``b4``, ``cpr_pilot_err`` with ``cpr_pilot_valid``
-t+W+4       window sums of 2 and 4 symbols
-t+W+5       window sums of 8 and 16 symbols
+t+W+4       sums of 4 symbols
+t+W+5       sums of 16 symbols
 t+W+6       ``V``
 t+W+7       octant fold
 t+W+8       tangent compares
 t+W+9       ``tp`` and its phasor
-t+W+10      unwrap ``Qu``, products of the phasor multiply, lock score
-t+W+11      ``y'`` rounded, pilot lanes selected
+t+W+10      unwrap ``Qu``, products of the phasor multiply
+t+W+11      ``y'`` rounded, pilot lanes selected, lock score
 t+W+12      pilot decisions, ``cpr_dec_err``, ``cpr_test_phase``, ``cpr_eq_valid``
 t+W+13      ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
 =========== ===========================================================

@@ -85,7 +85,9 @@ ADC word that held training symbol 0 is one constant for every ``L``:
 This is 69 clocks at the product size and 77 clocks at ``P = 4`` with a
 superframe of 256, a training of 16 and a pilot gap of 8. It holds for a
 given CD and tap centroid, because the sample-grid delay assumes zero timing
-phase and the center tap.
+phase and the center tap. ``formal/dt_dmap_marker.sby`` proves at ``P = 4``
+that the marker leaves ``TRAIN_LEN/P + 3 + DT_LAT_DMAP + d(L)`` clocks after
+the word with index 0 enters, for every start lane.
 
 The stages after the aligned word are listed in the following table, with
 ``a`` the clock at which the aligned word, after its delay ``d(L)``, is in

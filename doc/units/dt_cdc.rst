@@ -242,7 +242,7 @@ P      N     F    core stages    delay line     edge latency
 8      32    7    16             8              8
 16     64    8    18             6              9
 32     128   10   22             2              11
-64     256  11    24             0              12
+64     256   11   24             0              12
 ====== ===== ==== ============== ============== =================
 
 ``cdc_valid`` at clock ``t`` equals ``fe_valid`` at clock ``t - 24``.
@@ -256,3 +256,44 @@ Reset clears the valid pipeline, the previous-word registers, the bank
 select and the pending swap, and loads both banks with unity. The data
 pipeline registers are not reset, because nothing leaves them with a valid
 bit set until they hold a valid block.
+
+4.2.9 Verification
+~~~~~~~~~~~~~~~~~~
+
+The unit has its own testbench (``dv/unit/cdc``), driven by
+``dv/tests/test_cdc_unit.py`` under ``make test``. Its cases are listed in
+the following table.
+
+=================================== ===== =====================================
+case                                P     reference
+=================================== ===== =====================================
+FFT alone: impulses, tones, random  8     numpy FFT, error bound per case
+IFFT alone: bins, constant, random  8     numpy inverse FFT, error bound per case
+whole unit with two bank fills      8     model class ``Cdc``, bit-exact
+whole unit with one bank fill       16    model class ``Cdc``, bit-exact
+unity banks after reset             8     input delayed by ``P``, within 1 LSB
+swap in traffic, all-pass to delay  8     each block equals one bank's run
+swap requested during a fill        8     acknowledge timing and model
+=================================== ===== =====================================
+
+The error bound of a transform case is the sum over its twiddle stages of
+one rounding (half an LSB per part) and the twiddle table error times the
+peak magnitude at that stage, with the growth of the later levels for the
+IFFT. In the swap case the delay bank is also checked against the input
+delayed by ``P + 3`` samples.
+
+The bound checker ``dv/checkers/dt_cdc_chk.sv`` keeps its own copy of both
+banks from the swap rule of 4.2.7 and asserts at every clock that the
+coefficients read by the multiply equal the active bank, that the select and
+acknowledge follow the rule, and that ``cdc_valid`` and ``cdc_edge_valid``
+keep their latencies. Every saturating narrowing (twiddle stages, bank
+multiply, raw bins and output) is checked to equal the clamp of its full
+value.
+
+``make formal`` proves with ``formal/dt_cdc_bank.sby`` at ``P = 4``, without
+a depth bound (PDR), that the coefficient vector read by the multiply always
+equals the active bank of a reference record kept from the swap rule, that it
+changes only with ``cdc_swap_ack``, and that the acknowledge and select
+follow the rule. The proof covers the bank and swap logic. That the multiply
+reads the vector in one stage only is a property of the structure and is
+checked in simulation by the bound checker.

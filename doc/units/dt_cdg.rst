@@ -64,7 +64,7 @@ P      K_P            K
 64     1.60278e-07    176227
 ====== ============== ===============
 
-At a load, ``D`` is the two's complement value of ``ctl_cd_value``. The
+No other build of ``P`` is supported. At a load, ``D`` is the two's complement value of ``ctl_cd_value``. The
 fill gain is ``G = (K * D) mod 2^40``, an unsigned 40-bit number. For each
 lane with its ``f^2`` (unsigned, at most ``4P^2``) the phase is
 
@@ -141,3 +141,16 @@ A load at the clock of an acknowledge restarts the fill too.
 
 Reset clears the pipeline valid bits, the request and the busy flag. No
 write or request leaves dt_cdg until the first load.
+
+4.3.6 Verification
+~~~~~~~~~~~~~~~~~~
+
+``dv/tests/test_cdc_unit.py`` (``make test``) runs dt_cdg with dt_cdc's
+banks at ``P = 8`` and ``P = 64`` for dispersions of 0, ``+/-8000 P/64``,
+32767 and -32768 ps/nm. Every write is compared bit-exactly with the model
+class ``Cdg``, every coefficient is within 2 LSB of
+``1024 exp(+j 2 pi K_P D f^2)`` computed in floating point, and the write,
+request, acknowledge and busy clocks are those of 4.3.5. A second case loads
+a new value in the middle of a fill and checks the restart. The bound checker
+``dv/checkers/dt_cdg_chk.sv`` asserts the request time after every load,
+contiguous writes, the busy flag and the coefficient saturation.

@@ -36,11 +36,11 @@ def records(tmp_path_factory):
     rng = np.random.default_rng(3)
 
     cycles = np.array([c for c in range(4, 4 + WORDS + 4) if not GAP[0] <= c < GAP[1]])
-    symbols = rng.choice([-30, 30], size=(cycles.size, 4, 2 * P))
+    symbols = rng.choice([-20, 20], size=(cycles.size, 4, 2 * P))
     adc = np.clip(symbols + rng.integers(-6, 7, symbols.shape), -128, 127)
 
     config = {"ctl_fe_skew": 0x0041 | (0x1F3 << 9), "ctl_fe_loop_en": 7,
-              "ctl_fe_loop_shift": 0x444, "ctl_fe_gain_target": 120,
+              "ctl_fe_loop_shift": 0x444, "ctl_fe_gain_target": 40,
               "ctl_synth_base": 0x123456, "ctl_eq_mode": 1, "ctl_eq_mu": 6,
               "ctl_eq_avg": 1, "ctl_eq_cma_r2": 16000, "ctl_eq_init": 0,
               "ctl_cde_blocks": 1, "ctl_cde_flat_ratio": 0}
@@ -199,3 +199,11 @@ def test_words_before_reset_release_are_ignored(records, tmp_path):
     open(path, "w").write("\n".join([" ".join(early)] + lines) + "\n")
     # The word at cycle 2 reaches dt_fe while it is still in reset
     assert check_stages(target, *SIZES, stages=["fe"]) == []
+
+
+def test_float_twins_on_recorded_inputs(records):
+    from dtmodel.float_model import compare_records
+    result = compare_records(records, *SIZES)
+    assert isinstance(result["fe"], str)
+    for stage in ("cdc", "tr", "mimo"):
+        assert result[stage] > 30, stage

@@ -14,6 +14,7 @@ from . import foe as foe_fixed
 from . import mimo as mimo_fixed
 from . import tr as tr_fixed
 from .frame import gray_map, unit_power_scale
+from .pack import unpack_cpx
 
 
 QPSK_REFERENCE_ESN0 = 9.8
@@ -239,13 +240,91 @@ def compare_phase_recovery(P=16, words=400, esn0_db=12.0, seed=2):
     return {"ser_fixed": errors(out_x), "ser_float": errors(floated)}
 
 
+def compare_records(rec_dir, P, frame_len=8192, train_len=64, pilot_gap=32):
+    """Float twins driven by a run's recorded stage inputs, each against the
+    recorded stage output. Returns the SNR of each stage in dB."""
+    from .check import Context, FIRST_WORD
+    from .params import Params
+    from .pack import signed_int, unpack_real
+
+    params = Params(P, frame_len, train_len, pilot_gap)
+    ctx = Context(rec_dir, params).window(FIRST_WORD, 1 << 62)
+
+    def words(name, field, count):
+        stream = ctx.stream(name)
+        real, imag = unpack_cpx(stream.fields[field], 10, count)
+        return stream, real + 1j * imag
+
+    result = {}
+    adc = ctx.stream("adc")
+    fe = ctx.stream("fe")
+    lanes = unpack_real(adc.fields["adc_data"], 8, 8 * P).reshape(-1, 4, 2 * P)
+    skew_word = int(ctx.config("ctl_fe_skew", int(adc.cycles[0])))
+    skews = [signed_int(skew_word >> (9 * lane), 9) for lane in range(4)]
+    if not int(ctx.config("ctl_fe_loop_en", int(adc.cycles[0]))):
+        fl_x, fl_y = fe_float(lanes, skews)
+        _, fe_x = words("fe", "fe_x", 2 * P)
+        count = min(len(fe), fl_x.shape[0])
+        result["fe"] = snr_db(fl_x[:count], fe_x[:count])
+    else:
+        result["fe"] = "skipped, the float twin has no DC, gain or Gram-Schmidt loop"
+
+    loads = ctx.events.of("ctl_cd_load")
+    fe_stream, fe_x = words("fe", "fe_x", 2 * P)
+    _, fe_y = words("fe", "fe_y", 2 * P)
+    cdc_stream, cdc_x = words("cdc", "cdc_x", 2 * P)
+    if loads:
+        acks = ctx.events.cycles("cdc_swap_ack")
+        geometry_f = cdc_fixed.Geometry(P).F
+        after = fe_stream.cycles + geometry_f >= (acks[0] if acks.size else 1 << 62)
+        value = signed_int(loads[0][1][0], 16)
+        fc_x, _ = cdc_float(fe_x, fe_y, cd_bank(P, value))
+        rows = np.nonzero(after)[0][2:]
+        rows = rows[rows < len(cdc_stream)]
+        result["cdc"] = snr_db(fc_x[rows], cdc_x[rows])
+    else:
+        result["cdc"] = "skipped, no bank was loaded"
+
+    tr_stream, tr_x = words("tr", "tr_x", 2 * P)
+    _, cdc_y = words("cdc", "cdc_y", 2 * P)
+    rho = unpack_real(tr_stream.fields["tr_phase"], 16, 1)[:, 0]
+    count = min(len(tr_stream), cdc_x.shape[0])
+    ft_x, _ = tr_float(cdc_x[:count], cdc_y[:count], rho[:count])
+    result["tr"] = snr_db(ft_x[1:count], tr_x[1:count])
+
+    mimo_stream, mimo_x = words("mimo", "mimo_x", P)
+    _, tr_y = words("tr", "tr_y", 2 * P)
+    taps_stream = ctx.stream("taps")
+    tap_values = mimo_fixed.unpack_taps(taps_stream.fields["eqa_taps"])
+    position = np.searchsorted(taps_stream.cycles, tr_stream.cycles + 1, side="right") - 1
+    count = min(len(mimo_stream), tr_x.shape[0])
+    float_x = np.zeros((count, P), dtype=complex)
+    back = -(-13 // (2 * P))
+    for index in range(count):
+        first = max(0, index - back)
+        fx, _ = mimo_float(tr_x[first:index + 1], tr_y[first:index + 1],
+                           tap_values[position[index]] / 1024)
+        float_x[index] = fx[-1]
+    result["mimo"] = snr_db(float_x[back:], mimo_x[back:count])
+    return result
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.float_model")
     parser.add_argument("--P", type=int, default=16)
     parser.add_argument("--words", type=int, default=400)
     parser.add_argument("--esn0", type=float, default=15.0,
                         help="Es/N0 per polarization at which the penalty is estimated")
+    parser.add_argument("--rec", default=None, help="record folder of a testbench run")
     args = parser.parse_args(argv)
+    if args.rec:
+        print("stage  recorded output vs float twin")
+        for name, value in compare_records(args.rec, args.P).items():
+            if isinstance(value, str):
+                print("%-6s %s" % (name, value))
+            else:
+                print("%-6s %10.2f dB %14.3f dB" % (name, value, penalty_db(value, args.esn0)))
+        return 0
     stages = compare_datapath(args.P, args.words)
     print("stage  fixed vs float SNR  penalty at %.1f dB Es/N0" % args.esn0)
     for name, value in stages.items():

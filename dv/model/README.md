@@ -83,6 +83,12 @@ table.
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 
+The replay follows the datapath resets. The hard reset reaches the units
+through two reset synchronizers, so they take their first word at cycle 4.
+A datapath soft reset (`ctl_dp_reset` in `cfg.rec`) ends a stretch, and the
+next one starts two clocks after its release, with fresh models. Words that
+would leave a unit after the last recorded cycle are not expected.
+
 The records are read as the testbench writes them: one file per stream,
 `<cycle> <field> ...` with every field in hex at its full width, and
 `events.rec` and `cfg.rec` as `<cycle> <name> <value> ...`. A field with the
@@ -122,7 +128,14 @@ the fixed and the float phase estimator.
 
 ```
 python3 -m dtmodel.float_model --P 16 --esn0 15
+python3 -m dtmodel.float_model --P 16 --rec REC_DIR
 ```
+
+The first form drives both chains from a synthetic signal. The second drives
+each float twin with the recorded inputs of its stage in a testbench run and
+compares it with the recorded output. A stage whose twin cannot run on that
+record (dt_fe with its loops enabled, dt_cdc without a loaded bank) is
+reported as skipped, with the reason.
 
 `theory.ber_qpsk` and `theory.ber_16qam` give the per-bit BER with Gray
 mapping. The SNR is Es/N0 per polarization, the mean symbol energy of one
@@ -147,7 +160,7 @@ failure so that it does not fail CI, and is listed here.
 
 | issue | test |
 |---|---|
-| A reset after cycle 0 (hard reset or the datapath soft reset) is not modelled, so a record that contains one mismatches from that point. | none |
+| A hard reset after cycle 0 is not visible in the records and is not modelled, so a record that contains one mismatches from that point. | none |
 
 ## 7 Open questions
 

@@ -146,6 +146,7 @@ class Report:
         self.stage = stage
         self.items = []
         self.counts = {}
+        self.compared = {}
         self.end = end
 
     def add(self, cycle, word, field, expected, actual):
@@ -170,6 +171,7 @@ class Report:
             self.add(int(actual[index]), int(index), field + ".cycle",
                      int(expected[index]), int(actual[index]))
         self.counts[field + ".cycle"] = bad.size
+        self.compared[field] = self.compared.get(field, 0) + common
         return common
 
     def words(self, field, cycles, expected_hex, actual_hex, element_width=None):
@@ -594,6 +596,7 @@ def check_ctl(ctx, report):
     for index, (cycle, want, got) in enumerate(zip(cycles[start:], expected, values[start:])):
         if int(want) != int(got):
             report.add(int(cycle), index, "ctl_symtime", int(want), int(got))
+    report.compared["ctl_symtime"] = len(cycles) - start
     if len(cycles) > start + 1 and int(cycles[-1]) - origin_cycle != len(cycles) - 1 - start:
         report.add(int(cycles[-1]), len(cycles) - 1, "ctl_symtime.changes",
                    int(cycles[-1]) - origin_cycle + 1, len(cycles) - start)
@@ -616,17 +619,24 @@ CHECKS = {
 
 
 def check_stages(rec_dir, P, FRAME_LEN=8192, TRAIN_LEN=64, PILOT_GAP=32, stages=None):
+    return check_stages_detail(rec_dir, P, FRAME_LEN, TRAIN_LEN, PILOT_GAP, stages)[0]
+
+
+def check_stages_detail(rec_dir, P, FRAME_LEN=8192, TRAIN_LEN=64, PILOT_GAP=32, stages=None):
+    """Mismatches, and per stage the number of words or events compared."""
     params = Params(P, FRAME_LEN, TRAIN_LEN, PILOT_GAP)
     ctx = Context(rec_dir, params)
     mismatches = []
+    compared = {}
     try:
         epochs = ctx.epochs()
     except (RecordError, OSError, ValueError) as error:
         return [{"stage": stage, "cycle": -1, "word": -1, "field": "error",
                  "expected": "a complete replay", "actual": str(error)}
-                for stage in stages or STAGES]
+                for stage in stages or STAGES], compared
     for stage in stages or STAGES:
         check = CHECKS.get(stage)
+        compared[stage] = {}
         for start, end in epochs:
             report = Report(stage, end)
             try:
@@ -636,7 +646,9 @@ def check_stages(rec_dir, P, FRAME_LEN=8192, TRAIN_LEN=64, PILOT_GAP=32, stages=
             except (RecordError, OSError, ValueError, IndexError, KeyError) as error:
                 report.add(-1, -1, "error", "a complete replay", str(error))
             mismatches.extend(report.items)
-    return mismatches
+            for field, count in report.compared.items():
+                compared[stage][field] = compared[stage].get(field, 0) + count
+    return mismatches, compared
 
 
 def main(argv=None):
@@ -649,11 +661,13 @@ def main(argv=None):
     parser.add_argument("--stages", default=None, help="comma-separated list")
     args = parser.parse_args(argv)
     stages = args.stages.split(",") if args.stages else None
-    mismatches = check_stages(args.rec_dir, args.P, args.FRAME_LEN, args.TRAIN_LEN,
-                              args.PILOT_GAP, stages)
+    mismatches, compared = check_stages_detail(args.rec_dir, args.P, args.FRAME_LEN,
+                                               args.TRAIN_LEN, args.PILOT_GAP, stages)
     for stage in stages or STAGES:
         found = [m for m in mismatches if m["stage"] == stage]
-        print("%-6s %s" % (stage, "match" if not found else "%d mismatch(es) shown" % len(found)))
+        counts = ", ".join("%s %d" % item for item in compared.get(stage, {}).items())
+        print("%-6s %-24s %s" % (stage, "match" if not found else
+                                 "%d mismatch(es) shown" % len(found), counts))
         for item in found:
             print("       cycle %(cycle)d word %(word)d %(field)s expected %(expected)s "
                   "actual %(actual)s" % item)

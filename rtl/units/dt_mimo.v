@@ -65,82 +65,85 @@ module dt_mimo (
   end
 
   // ==========================================================================
-  // Complex products
+  // Complex products and sums
   // ==========================================================================
-  localparam integer NALL = 2 * P * NPROD;
+  // Products of output q sit at q*NPROD + i*DT_NTAP + m for input i (0 X,
+  // 1 Y) and tap m. Output q is symbol q of X for q < P, else of Y.
+  reg signed [DT_MIMO_PROD_W-1:0] s2_re    [0:2*P*NPROD-1];
+  reg signed [DT_MIMO_PROD_W-1:0] s2_im    [0:2*P*NPROD-1];
+  reg signed [ DT_MIMO_ACC_W-1:0] s3_re    [      0:2*P-1];
+  reg signed [ DT_MIMO_ACC_W-1:0] s3_im    [      0:2*P-1];
+  reg                             s2_valid;
+  reg                             s3_valid;
 
-  reg signed [DT_MIMO_PROD_W-1:0] prod_re[0:NALL-1];
-  reg signed [DT_MIMO_PROD_W-1:0] prod_im[0:NALL-1];
-  reg signed [DT_MIMO_PROD_W-1:0] s2_re[0:NALL-1];
-  reg signed [DT_MIMO_PROD_W-1:0] s2_im[0:NALL-1];
-  reg s2_valid;
-  reg signed [DT_TAP_W-1:0] tap_re;
-  reg signed [DT_TAP_W-1:0] tap_im;
-  reg signed [DT_SMP_W-1:0] smp_re;
-  reg signed [DT_SMP_W-1:0] smp_im;
-  integer o;
-  integer n;
-  integer i;
-  integer m;
-  integer t;
-  integer k;
+  genvar go;
+  genvar gn;
 
-  always @(*) begin
-    for (o = 0; o < 2; o = o + 1) begin
-      for (n = 0; n < P; n = n + 1) begin
-        for (i = 0; i < 2; i = i + 1) begin
-          for (m = 0; m < DT_NTAP; m = m + 1) begin
-            t = (2 * o + i) * DT_NTAP + m;
-            k = 2 * n + 1 - m + DT_EQ_HIST;
-            tap_re = eqa_taps[t*2*DT_TAP_W+:DT_TAP_W];
-            tap_im = eqa_taps[t*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-            smp_re = (i == 0) ? s1_win_x[k*DT_CPX_W+:DT_SMP_W] : s1_win_y[k*DT_CPX_W+:DT_SMP_W];
-            smp_im = (i == 0) ? s1_win_x[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W] : s1_win_y[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-            prod_re[(o*P+n)*NPROD+i*DT_NTAP+m] = tap_re * smp_re - tap_im * smp_im;
-            prod_im[(o*P+n)*NPROD+i*DT_NTAP+m] = tap_re * smp_im + tap_im * smp_re;
+  generate
+    for (go = 0; go < 2; go = go + 1) begin : g_pol
+      for (gn = 0; gn < P; gn = gn + 1) begin : g_sym
+        localparam integer Q = go * P + gn;
+
+        reg signed [DT_MIMO_PROD_W-1:0] prod_re[0:NPROD-1];
+        reg signed [DT_MIMO_PROD_W-1:0] prod_im[0:NPROD-1];
+        reg signed [DT_MIMO_ACC_W-1:0] sum_re;
+        reg signed [DT_MIMO_ACC_W-1:0] sum_im;
+        reg signed [DT_TAP_W-1:0] tap_re;
+        reg signed [DT_TAP_W-1:0] tap_im;
+        reg signed [DT_SMP_W-1:0] smp_re;
+        reg signed [DT_SMP_W-1:0] smp_im;
+        integer i;
+        integer m;
+        integer t;
+        integer k;
+        integer c;
+        integer j;
+
+        always @(*) begin
+          for (i = 0; i < 2; i = i + 1) begin
+            for (m = 0; m < DT_NTAP; m = m + 1) begin
+              t = (2 * go + i) * DT_NTAP + m;
+              k = 2 * gn + 1 - m + DT_EQ_HIST;
+              tap_re = eqa_taps[t*2*DT_TAP_W+:DT_TAP_W];
+              tap_im = eqa_taps[t*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+              if (i == 0) begin
+                smp_re = s1_win_x[k*DT_CPX_W+:DT_SMP_W];
+                smp_im = s1_win_x[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
+              end else begin
+                smp_re = s1_win_y[k*DT_CPX_W+:DT_SMP_W];
+                smp_im = s1_win_y[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
+              end
+              prod_re[i*DT_NTAP+m] = tap_re * smp_re - tap_im * smp_im;
+              prod_im[i*DT_NTAP+m] = tap_re * smp_im + tap_im * smp_re;
+            end
           end
+        end
+
+        always @(posedge clk) begin
+          for (c = 0; c < NPROD; c = c + 1) begin
+            s2_re[Q*NPROD+c] <= prod_re[c];
+            s2_im[Q*NPROD+c] <= prod_im[c];
+          end
+        end
+
+        always @(*) begin
+          sum_re = {DT_MIMO_ACC_W{1'b0}};
+          sum_im = {DT_MIMO_ACC_W{1'b0}};
+          for (j = 0; j < NPROD; j = j + 1) begin
+            sum_re = sum_re + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W) {s2_re[Q*NPROD+j][DT_MIMO_PROD_W-1]}},
+                               s2_re[Q*NPROD+j]};
+            sum_im = sum_im + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W) {s2_im[Q*NPROD+j][DT_MIMO_PROD_W-1]}},
+                               s2_im[Q*NPROD+j]};
+          end
+        end
+
+        always @(posedge clk) begin
+          s3_re[Q] <= sum_re;
+          s3_im[Q] <= sum_im;
         end
       end
     end
-  end
-
-  integer c;
-  always @(posedge clk) begin
-    for (c = 0; c < NALL; c = c + 1) begin
-      s2_re[c] <= prod_re[c];
-      s2_im[c] <= prod_im[c];
-    end
-  end
-
-  // ==========================================================================
-  // Product sums, rounding and saturation
-  // ==========================================================================
-  reg signed [DT_MIMO_ACC_W-1:0] s3_re[0:2*P-1];
-  reg signed [DT_MIMO_ACC_W-1:0] s3_im[0:2*P-1];
-  reg signed [DT_MIMO_ACC_W-1:0] sum_re[0:2*P-1];
-  reg signed [DT_MIMO_ACC_W-1:0] sum_im[0:2*P-1];
-  reg s3_valid;
-  integer q;
-  integer j;
-  integer a;
-
-  always @(*) begin
-    for (q = 0; q < 2 * P; q = q + 1) begin
-      sum_re[q] = {DT_MIMO_ACC_W{1'b0}};
-      sum_im[q] = {DT_MIMO_ACC_W{1'b0}};
-      for (j = 0; j < NPROD; j = j + 1) begin
-        sum_re[q] = sum_re[q] + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W){s2_re[q*NPROD+j][DT_MIMO_PROD_W-1]}}, s2_re[q*NPROD+j]};
-        sum_im[q] = sum_im[q] + {{(DT_MIMO_ACC_W - DT_MIMO_PROD_W){s2_im[q*NPROD+j][DT_MIMO_PROD_W-1]}}, s2_im[q*NPROD+j]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (a = 0; a < 2 * P; a = a + 1) begin
-      s3_re[a] <= sum_re[a];
-      s3_im[a] <= sum_im[a];
-    end
-  end
+  endgenerate
 
   genvar gq;
   generate

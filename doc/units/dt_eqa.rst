@@ -238,3 +238,19 @@ are overwritten by the spike. Blocks that reach S1 after ``c`` are used
 normally. The error and sample RAMs are not cleared, and their read pointers
 follow the writes. Reset alone clears the two history registers, the valid
 chains and ``eqa_err_power``.
+
+4.7.9 Measured results
+~~~~~~~~~~~~~~~~~~~~~~
+
+The loop latency is measured at the ports by ``make test`` (unit test
+``test_eq_unit.py``, ``P = 8``). A single nonzero word is sent into an
+otherwise zero stream with CMA running, and the latency is counted from the
+last word of the average that contains it to the first change of
+``eqa_taps``. The results are given in the following table.
+
+================== ========= ========
+average            measured  limit
+================== ========= ========
+1 block            23        24
+3 blocks           23        24
+================== ========= ========

@@ -41,7 +41,8 @@ def records(tmp_path_factory):
 
     config = {"ctl_fe_skew": 0x0041 | (0x1F3 << 9), "ctl_fe_loop_en": 7,
               "ctl_fe_loop_shift": 0x444, "ctl_fe_gain_target": 40,
-              "ctl_synth_base": 0x123456, "ctl_eq_mode": 1, "ctl_eq_mu": 6,
+              "ctl_synth_base": 0x123456, "ctl_tr_loop_en": 1, "ctl_tr_kp": 4,
+              "ctl_tr_ki": 8, "ctl_tr_synth_lat": 16, "ctl_eq_mode": 1, "ctl_eq_mu": 6,
               "ctl_eq_avg": 1, "ctl_eq_cma_r2": 16000, "ctl_eq_init": 0,
               "ctl_cde_blocks": 1, "ctl_cde_flat_ratio": 0}
     cfg_changes = [(0, name, value) for name, value in config.items()]
@@ -87,8 +88,8 @@ def records(tmp_path_factory):
     write_stream(rec_dir, "tr", tr_cycles,
                  _cpx_columns(tr_x, tr_y, 10) + [pack_real(rho[:, None], 16)])
     synth_cycles = np.arange(0, tr_cycles[-1])
-    write_stream(rec_dir, "synth", synth_cycles,
-                 [[int_to_hex(0 if c == 0 else config["ctl_synth_base"], 24) for c in synth_cycles]])
+    synth = tr.synth_words(P, timing.smoothed_at, int(synth_cycles[-1]), lookup, 4)
+    write_stream(rec_dir, "synth", synth_cycles, [[int_to_hex(int(v), 24) for v in synth]])
 
     # The loop is closed by iterating to the fixed point: an update reaches
     # the filter 22 words after its block, so each pass settles more words.
@@ -127,17 +128,19 @@ def _corrupt(source, target, name, line, field):
     tokens[field] = ("%x" % (int(tokens[field][-1], 16) ^ 1)).join([tokens[field][:-1], ""])
     lines[line] = " ".join(tokens)
     open(path, "w").write("\n".join(lines) + "\n")
+    return int(tokens[0])
 
 
 @pytest.mark.parametrize("name,stage,field", [("fe", "fe", 1), ("cdc", "cdc", 2),
+                                               ("synth", "tr", 1),
                                                ("tr", "tr", 3), ("mimo", "mimo", 1),
                                                ("cdc_edge", "cdc", 1)])
 def test_single_bit_error_is_reported(records, tmp_path, name, stage, field):
     target = str(tmp_path / "bad")
-    _corrupt(records, target, name, 40, field)
+    cycle = _corrupt(records, target, name, 40, field)
     found = check_stages(target, *SIZES, stages=[stage])
     assert found and all(item["stage"] == stage for item in found)
-    assert found[0]["word"] == 40
+    assert found[0]["cycle"] == cycle
 
 
 def test_late_word_is_reported(records, tmp_path):

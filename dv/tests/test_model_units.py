@@ -305,3 +305,28 @@ def test_phase_recovery_close_to_float():
     result = float_model.compare_phase_recovery(16, 1500, float_model.QPSK_REFERENCE_ESN0)
     assert result["ser_float"] > 0
     assert result["ser_fixed"] < 1.3 * result["ser_float"] + 5e-4
+
+
+def test_timing_loop_first_steps():
+    P = 16
+    base = 0x000100
+    settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": base, "ctl_tr_kp": 4,
+                "ctl_tr_ki": 8, "ctl_tr_synth_lat": 2}
+    words = tr.synth_words(P, [(10, 1000)], 30, lambda name, cycle: settings[name])
+    # PTW is 10 at P = 16. ep = 1000 from clock 11, so from clock 12
+    # p = (-1000 * 2^10) >> 6 and I = (-1000 * 2^26) >> 13, which is -125 words.
+    p = (-1000 << 10) >> 6
+    word = (((-1000 << 26) >> 13) >> 16) + p
+    assert list(words[:14]) == [0] + [base] * 13
+    assert words[14] == base + word
+    # The new proportional part is sent at 14, enters the line at 15 and is
+    # counted in pend three clocks later, which a new s would then see.
+    assert words[20] == base + word
+
+
+def test_timing_loop_disabled_passes_base():
+    settings = {"ctl_tr_loop_en": 0, "ctl_synth_base": 0x7FFFF0, "ctl_tr_kp": 0,
+                "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0}
+    words = tr.synth_words(16, [(5, 1 << 20)], 12, lambda name, cycle: settings[name], 4)
+    assert list(words[:4]) == [0] * 4
+    assert all(w == 0x7FFFF0 for w in words[4:])

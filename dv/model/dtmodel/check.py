@@ -320,11 +320,11 @@ def check_tr(ctx, report):
                   ctx.events.cycles("tr_shift_ack"))
 
     synth = ctx.stream("synth")
-    later = synth.cycles >= 1
-    expected = [int(ctx.config("ctl_synth_base", int(c) - 1)) for c in synth.cycles[later]]
-    report.words("synth_freq", synth.cycles[later],
-                 [int_to_hex(v, p.DT_SYNTH_W) for v in expected],
-                 [h for h, keep in zip(synth.fields["synth_freq"], later) if keep])
+    words = tr_model.synth_words(p.P, model.smoothed_at, int(synth.cycles[-1]), ctx.config,
+                                 ctx.start)
+    expected = [int_to_hex(int(words[c]), p.DT_SYNTH_W) for c in synth.cycles]
+    report.compared["synth_freq"] = len(expected)
+    report.words("synth_freq", synth.cycles, expected, synth.fields["synth_freq"])
 
 
 def _taps_at(taps_stream, cycles):

@@ -9,7 +9,7 @@ LLR_LIMIT  = 15
 K_START    = 4096
 NC_MIN     = 128
 SCALE_MAX  = 65535
-TS_LEAD    = 3
+TS_LEAD    = 2
 
 
 class Beat:

@@ -22,19 +22,49 @@ LOOP_WORDS = 22
 
 MODE_HOLD = 0
 MODE_CMA  = 1
+MODE_RDE  = 2
+
+# 16QAM rings and thresholds as fractions k/33 of R2, each round(65536 k / 33)
+RING_1    = 9930
+RING_2    = 49648
+RING_3    = 89367
+THRESH_12 = 29789
+THRESH_23 = 69508
 
 
-def cma_error(symbols, r2):
-    """Per-symbol CMA error of complex integer symbols, as complex integers."""
+def cma_error(symbols, r2, rde=None, r2_before=None):
+    """Per-symbol blind error as complex integers. r2 is ctl_eq_cma_r2 at the
+    clock that forms d; where rde is set, the target is the nearest 16QAM ring,
+    with the ring constants from r2_before, the value one clock earlier."""
     real = np.asarray(symbols.real, dtype=np.int64)
     imag = np.asarray(symbols.imag, dtype=np.int64)
     r2 = np.asarray(r2, dtype=np.int64)
     if r2.ndim == 1:
         r2 = r2[:, None]
-    distance = r2 - (real * real + imag * imag)
+    power = real * real + imag * imag
+    target = np.broadcast_to(r2, power.shape)
+    if rde is not None and np.any(rde):
+        base = np.asarray(r2_before, dtype=np.int64)
+        base = base[:, None] if base.ndim == 1 else base
+        rings = np.where(power < (base * THRESH_12) >> 16, (base * RING_1) >> 16,
+                         np.where(power < (base * THRESH_23) >> 16, (base * RING_2) >> 16,
+                                  (base * RING_3) >> 16))
+        rde = np.asarray(rde, dtype=bool)
+        rde = rde[:, None] if rde.ndim == 1 else rde
+        target = np.where(rde, rings, target)
+    distance = target - power
     err_real = sat((real * distance + (1 << 13)) >> 14, ERR_WIDTH)
     err_imag = sat((imag * distance + (1 << 13)) >> 14, ERR_WIDTH)
     return err_real + 1j * err_imag
+
+
+def blind_errors(symbols_x, symbols_y, cycles, config):
+    """Errors of both outputs for words on mimo_x at the given clocks."""
+    r2 = np.array([int(config("ctl_eq_cma_r2", int(c) + R2_AT)) for c in cycles], dtype=np.int64)
+    r2_before = np.array([int(config("ctl_eq_cma_r2", int(c) + R2_AT - 1)) for c in cycles],
+                         dtype=np.int64)
+    rde = np.array([int(config("ctl_eq_mode", int(c) + R2_AT)) == MODE_RDE for c in cycles])
+    return (cma_error(symbols_x, r2, rde, r2_before), cma_error(symbols_y, r2, rde, r2_before))
 
 
 def spike_taps():
@@ -119,7 +149,7 @@ class Eqa:
     # ---- One block through select, average and update -----------------------------
     def block(self, gradient, energy, mode, read_avg_mu):
         """Returns True when this block completes an average and updates."""
-        if mode != MODE_CMA:
+        if mode not in (MODE_CMA, MODE_RDE):
             self._reset_average()
             return False
         if self.avg_count == 0:
@@ -154,10 +184,7 @@ class Eqa:
         (cycle, (4, 15) complex taps) and the error power changes."""
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
-        r2 = np.array([int(config("ctl_eq_cma_r2", int(c) + R2_AT)) for c in mimo_cycles],
-                      dtype=np.int64)
-        errors_x = cma_error(mimo_x[:count], r2)
-        errors_y = cma_error(mimo_y[:count], r2)
+        errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
         grads, energies = self.gradients(tr_x[:count], tr_y[:count], errors_x, errors_y)
 
         pulses = sorted(int(c) for c in init_cycles)
@@ -231,9 +258,8 @@ class MimoEqa:
             mx, my = self.mimo.step(tr_x[chunk], tr_y[chunk], self.taps)
             taps_used.extend([self.taps] * size)
             cycles = self.word + 4 + np.arange(size)
-            r2 = np.array([int(self.config("ctl_eq_cma_r2", int(c) + R2_AT)) for c in cycles])
-            grads, energies = self.eqa.gradients(tr_x[chunk], tr_y[chunk],
-                                                 cma_error(mx, r2), cma_error(my, r2))
+            errors_x, errors_y = blind_errors(mx, my, cycles, self.config)
+            grads, energies = self.eqa.gradients(tr_x[chunk], tr_y[chunk], errors_x, errors_y)
             for offset in range(size):
                 cycle = int(cycles[offset])
                 mode = int(self.config("ctl_eq_mode", cycle + SELECT_AT))

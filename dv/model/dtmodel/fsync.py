@@ -30,6 +30,18 @@ def training_steps(symbols):
     return (q[1:] - q[:-1]) % 4
 
 
+def sectors(words):
+    """Sector of each differential product along one output stream, the
+    first symbol taken against zero."""
+    real = np.asarray(words.real, dtype=np.int64).reshape(-1) >> 4
+    imag = np.asarray(words.imag, dtype=np.int64).reshape(-1) >> 4
+    before_real = np.concatenate([[0], real[:-1]])
+    before_imag = np.concatenate([[0], imag[:-1]])
+    re = real * (before_real + before_imag) - imag * (before_real - before_imag)
+    im = real * (before_real - before_imag) + imag * (before_real + before_imag)
+    return quadrant(re, im)
+
+
 def hypothesis_flags(h):
     return h >> 1, h & 1
 
@@ -56,10 +68,7 @@ def search_metrics(fp, words_x, words_y):
     length = fp.train_len - 1
     correlations = []
     for words in (words_x, words_y):
-        q = quadrant(words.real, words.imag).reshape(-1)
-        q = np.concatenate([np.zeros(history, dtype=np.int64), q])
-        dq = np.zeros_like(q)
-        dq[1:] = (q[1:] - q[:-1]) % 4
+        dq = np.concatenate([np.zeros(history, dtype=np.int64), sectors(words)])
         phasor = np.array([1, 1j, -1, -1j])[dq]
         starts = history + (np.arange(count)[:, None] - fp.depth) * P + np.arange(P)[None, :]
         per_sequence = []
@@ -91,7 +100,7 @@ class Fsync:
         self.fp = FsyncParams(P, frame_len, train_len, pilot_gap)
 
     def matches(self, metric):
-        return 32 * int(metric) >= 11 * self.fp.energy
+        return 8 * int(metric) >= 5 * self.fp.energy
 
     # ---- Frame state ---------------------------------------------------------------
     def frame_state(self, metrics, cycles, enable):

@@ -78,6 +78,7 @@ class Tr:
         self.smoothed = None
         self.target = 0
         self.updates = []
+        self.smoothed_at = []
 
     def phase_updates(self, edges, edge_cycles):
         """(cycle from which u applies, u) per edge block."""
@@ -92,6 +93,7 @@ class Tr:
                 self.smoothed = int(sat(self.smoothed + ((error + 8) >> 4), 24))
             u = int(sat((self.smoothed + 128) >> 8, 16))
             updates.append((int(cycle) + self.update_delay, u))
+            self.smoothed_at.append((int(cycle) + self.update_delay - 1, self.smoothed))
         return updates
 
     def interpolate(self, words_x, words_y, rho):
@@ -143,3 +145,69 @@ class Tr:
         rho = np.clip(u - target, -PHASE_RANGE, PHASE_RANGE)
         out_x, out_y = self.interpolate(np.atleast_2d(cdc_x), np.atleast_2d(cdc_y), rho)
         return out_x, out_y, rho, ack
+
+
+# ---- Timing loop ----------------------------------------------------------------
+LINE_LENGTH = 64
+PEND_DELAY  = 3
+WORD_WIDTH  = 24
+RAIL        = ((1 << 23) - 1) << 16
+
+
+def synth_words(P, smoothed_at, last_cycle, config, start=0):
+    """synth_freq for clocks 0 .. last_cycle, as signed 24-bit values. The
+    registers hold their reset values until they first load at clock start.
+    smoothed_at: (clock at which a new s is present, s)."""
+    ptw = 14 - int(np.log2(P))
+    new_s = dict(smoothed_at)
+    line = [0] * LINE_LENGTH
+    history = []
+    pend = 0
+    ep = 0
+    p = 0
+    integrator = 0
+    word = 0
+    p_word = 0
+    synth = 0
+    p_sent = 0
+    s_value = 0
+    out = np.zeros(last_cycle + 1, dtype=np.int64)
+    for clock in range(last_cycle + 1):
+        out[clock] = synth
+        if clock + 1 < start:
+            continue
+        enable = int(config("ctl_tr_loop_en", clock))
+        base = int(config("ctl_synth_base", clock))
+        base = base - (1 << 24) if base >> 23 else base
+        kp = int(config("ctl_tr_kp", clock))
+        ki = int(config("ctl_tr_ki", clock))
+        latency = int(config("ctl_tr_synth_lat", clock))
+
+        # Values for the next clock, from this clock's registers
+        history.append((list(line), latency))
+        if len(history) > PEND_DELAY:
+            history.pop(0)
+        if clock in new_s:
+            s_value = new_s[clock]
+        next_line = [p_sent] + line[:-1]
+        old_line, old_latency = history[0] if len(history) == PEND_DELAY else ([0] * 64, 0)
+        next_pend = sum(old_line[:old_latency])
+        next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if clock in new_s else ep
+        next_p, next_integrator = p, integrator
+        if not enable:
+            next_p, next_integrator = 0, 0
+        elif clock - 1 in new_s:
+            n = -ep
+            next_p = int(sat((n << ptw) >> (kp + 2), WORD_WIDTH))
+            next_integrator = max(-RAIL, min(RAIL, integrator + ((n << (ptw + 16)) >> (ki + 5))))
+        next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
+        next_p_word = p
+        if enable:
+            next_synth = int(sat(base + word, WORD_WIDTH))
+            next_p_sent = p_word
+        else:
+            next_synth = base
+            next_p_sent = 0
+        line, pend, ep, p, integrator = next_line, next_pend, next_ep, next_p, next_integrator
+        word, p_word, synth, p_sent = next_word, next_p_word, next_synth, next_p_sent
+    return out

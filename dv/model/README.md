@@ -31,10 +31,10 @@ that is not listed is not modelled.
 | dt_cdc | FFT, bank multiply, IFFT, band-edge bins, bank swap and acknowledge | |
 | dt_cdg | bank writes and swap requests, restart on load | `cdg_busy` |
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
-| dt_tr | phase detector, smoothing, interpolator, recentering target, `synth_freq` | `tr_lock` |
+| dt_tr | phase detector, smoothing, interpolator, recentering target, PI timing loop and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
-| dt_eqa | CMA error, gradient, averaging, update timing, init, error power, centroid | radius-directed and decision-directed modes (not in the specification yet) |
-| dt_fsync | search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count` |
+| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, error power, centroid | decision-directed mode, singularity and recentering (not in the specification yet) |
+| dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
 | dt_dmap | alignment, LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
@@ -176,4 +176,3 @@ the interpretation given in the following table.
 | 4.9.6 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
 | 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
-| 4.11.6 | Which `fsync_ts` the marker carries | the last one with `fsync_ts_valid` at or before three clocks before the marker beat |

@@ -26,44 +26,55 @@ module dt_cpr_chk #(
   `include "dt_cpr.vh"
 
   // Cycles since reset, so that $past never reaches into reset
-  reg [7:0] age;
+  reg [31:0] age;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) age <= 8'd0;
-    else if (age != 8'hFF) age <= age + 8'd1;
+    if (!rst_n) age <= 32'd0;
+    else if (age < 32'd1000) age <= age + 32'd1;
   end
 
   // ==========================================================================
   // Latency of data, tag and side outputs
   // ==========================================================================
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > DT_LAT_CPR |-> cpr_valid == $past(foe_valid, DT_LAT_CPR));
+  assert property (@(posedge clk) disable iff (!rst_n) age > DT_LAT_CPR |-> cpr_valid == $past(
+      foe_valid, DT_LAT_CPR
+  ));
 
   a_tag_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age > DT_LAT_CPR && cpr_valid |-> cpr_tag == $past(foe_tag, DT_LAT_CPR));
+      age > DT_LAT_CPR && cpr_valid |-> cpr_tag == $past(
+      foe_tag, DT_LAT_CPR
+  ));
 
   a_eq_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > CPR_LAT_EQ |-> cpr_eq_valid == $past(foe_valid && ctl_cpr_en, CPR_LAT_EQ));
+  assert property (@(posedge clk) disable iff (!rst_n) age > CPR_LAT_EQ |-> cpr_eq_valid == $past(
+      foe_valid && ctl_cpr_en, CPR_LAT_EQ
+  ));
 
   a_pilot_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       age > CPR_LAT_PERR && cpr_pilot_valid
-      |-> $past(foe_valid && foe_tag[DT_TAG_VLD_BIT], CPR_LAT_PERR));
+      |-> $past(
+      foe_valid && foe_tag[DT_TAG_VLD_BIT], CPR_LAT_PERR
+  ));
 
   // A disabled word passes unchanged
   a_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > DT_LAT_CPR && cpr_valid && $past(!ctl_cpr_en, DT_LAT_CPR)
-      |-> cpr_x == $past(foe_x, DT_LAT_CPR) && cpr_y == $past(foe_y, DT_LAT_CPR));
+  assert property (@(posedge clk) disable iff (!rst_n) age > DT_LAT_CPR && cpr_valid && $past(
+      !ctl_cpr_en, DT_LAT_CPR
+  ) |-> cpr_x == $past(
+      foe_x, DT_LAT_CPR
+  ) && cpr_y == $past(
+      foe_y, DT_LAT_CPR
+  ));
 
   // ==========================================================================
   // Saturating count
   // ==========================================================================
   a_slip_count_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > 1 |-> cpr_slip_count >= $past(cpr_slip_count));
+  assert property (@(posedge clk) disable iff (!rst_n) age > 1 |-> cpr_slip_count >= $past(
+      cpr_slip_count
+  ));
 
 endmodule
 

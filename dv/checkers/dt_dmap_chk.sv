@@ -30,10 +30,10 @@ module dt_dmap_chk #(
   // DMAP_LAT_ADC_MARKER from the ADC word that held training symbol 0.
   localparam integer MARKER_BASE = DMAP_FIRST_WORD + 1 + 2 + DT_LAT_DMAP;
 
-  reg [15:0] age;
+  reg [31:0] age;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) age <= 16'd0;
-    else if (age != 16'hFFFF) age <= age + 16'd1;
+    if (!rst_n) age <= 32'd0;
+    else if (age < 32'd1000) age <= age + 32'd1;
   end
 
   wire sof = m_axis_tuser[DT_TUSER_SOF];
@@ -52,16 +52,18 @@ module dt_dmap_chk #(
       m_axis_tvalid && abort |-> m_axis_tlast && count == 0 && !sof && m_axis_tdata == 0);
 
   a_stamp_on_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !sof |-> stamp == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !sof |-> stamp == 0);
 
   a_marker_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > 1 && m_axis_tvalid && sof |-> !$past(dmap_sf_open));
+  assert property (@(posedge clk) disable iff (!rst_n) age > 1 && m_axis_tvalid && sof |-> !$past(
+      dmap_sf_open
+  ));
 
   a_beat_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      age > 1 && m_axis_tvalid && !sof && !abort |-> $past(dmap_sf_open));
+      age > 1 && m_axis_tvalid && !sof && !abort |-> $past(
+      dmap_sf_open
+  ));
 
   // After an abort only a marker may open the stream again
   reg aborted;
@@ -72,19 +74,22 @@ module dt_dmap_chk #(
   end
 
   a_quiet_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aborted && m_axis_tvalid |-> sof);
+  assert property (@(posedge clk) disable iff (!rst_n) aborted && m_axis_tvalid |-> sof);
 
   // ==========================================================================
   // Drops
   // ==========================================================================
   a_drop_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > 1 |-> dmap_drop_evt == $past(m_axis_tvalid && !m_axis_tready));
+  assert property (@(posedge clk) disable iff (!rst_n) age > 1 |-> dmap_drop_evt == $past(
+      m_axis_tvalid && !m_axis_tready
+  ));
 
   a_drop_count_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      age > 1 && !$past(ctl_drop_clear) |-> dmap_drop_count >= $past(dmap_drop_count));
+  assert property (@(posedge clk) disable iff (!rst_n) age > 1 && !$past(
+      ctl_drop_clear
+  ) |-> dmap_drop_count >= $past(
+      dmap_drop_count
+  ));
 
   // ==========================================================================
   // Marker latency
@@ -92,7 +97,7 @@ module dt_dmap_chk #(
   function automatic integer late_lane(input integer lane);
     integer shifted;
     begin
-      shifted = 2 * lane - DT_GRID_DLY_SMP + 2 * P * DMAP_GRID_WORDS;
+      shifted   = 2 * lane - DT_GRID_DLY_SMP + 2 * P * DMAP_GRID_WORDS;
       late_lane = shifted / (2 * P);
     end
   endfunction
@@ -104,8 +109,11 @@ module dt_dmap_chk #(
   a_marker_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       age > MARKER_BASE + 1 && m_axis_tvalid && sof
-      |-> $past(start_word && !start_late, MARKER_BASE)
-          || $past(start_word && start_late, MARKER_BASE + 1));
+      |-> $past(
+      start_word && !start_late, MARKER_BASE
+  ) || $past(
+      start_word && start_late, MARKER_BASE + 1
+  ));
 
 endmodule
 
@@ -120,8 +128,7 @@ module dt_dmap_noise_chk (
     input wire [1:0] engine
 );
   a_estimate_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      term_valid && term_first |-> engine == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid && term_first |-> engine == 2'd0);
 endmodule
 
 bind dt_dmap dt_dmap_chk #(

@@ -352,16 +352,20 @@ module dt_cde (
       end
 
       // ---- Power -----------------------------------------------------------------
-      wire signed [CDE_PWR_W-1:0] a_pwr = a_rnd_re_q * a_rnd_re_q + a_rnd_im_q * a_rnd_im_q;
-      reg [CDE_PWR_W-1:0] a_pwr_q;
+      localparam integer SQ_W = 2 * CDE_A_W - 1;
       localparam [CDE_PWR_W-1:0] Q_HALF = 1 << (CDE_Q_SHIFT - 1);
+      wire signed [SQ_W-1:0] sq_re = a_rnd_re_q * a_rnd_re_q;
+      wire signed [SQ_W-1:0] sq_im = a_rnd_im_q * a_rnd_im_q;
+      reg [SQ_W-1:0] sq_re_q;
+      reg [SQ_W-1:0] sq_im_q;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [CDE_PWR_W-1:0] q_round = a_pwr_q + Q_HALF;
+      wire [CDE_PWR_W-1:0] q_round = {1'b0, sq_re_q} + {1'b0, sq_im_q} + Q_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg  [  CDE_Q_W-1:0] q_q;
+      reg [CDE_Q_W-1:0] q_q;
 
       always @(posedge clk) begin
-        a_pwr_q <= a_pwr;
+        sq_re_q <= sq_re;
+        sq_im_q <= sq_im;
         q_q <= q_round[CDE_PWR_W-1:CDE_Q_SHIFT];
       end
 

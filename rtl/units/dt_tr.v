@@ -171,13 +171,14 @@ module dt_tr (
   reg smooth_valid_q;
   reg smooth_weak_q;
 
+  // The rounding of (err + 8) >>> 4 enters as the carry err[3], so the
+  // feedback path holds one subtract and one add.
   wire [TR_M_W-1:0] err = meas_q - smooth_q[TR_M_W-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [TR_M_W:0] err_round = $signed({err[TR_M_W-1], err}) + 19'sd8;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TR_M_W-TR_SMOOTH_SHIFT:0] step = err_round[TR_M_W:TR_SMOOTH_SHIFT];
-  wire signed [TR_S_W:0] smooth_sum = {smooth_q[TR_S_W-1], smooth_q}
-                                    + {{(TR_S_W - TR_M_W + TR_SMOOTH_SHIFT) {step[TR_M_W-TR_SMOOTH_SHIFT]}}, step};
+  wire [TR_S_W:0] step = {
+    {(TR_S_W - TR_M_W + TR_SMOOTH_SHIFT + 1) {err[TR_M_W-1]}}, err[TR_M_W-1:TR_SMOOTH_SHIFT]
+  };
+  wire [TR_S_W:0] step_carry = {{TR_S_W{1'b0}}, err[TR_SMOOTH_SHIFT-1]};
+  wire [TR_S_W:0] smooth_sum = {smooth_q[TR_S_W-1], smooth_q} + step + step_carry;
   wire smooth_over = (smooth_sum[TR_S_W] != smooth_sum[TR_S_W-1]);
   wire [TR_S_W-1:0] smooth_sat = smooth_over ? {smooth_sum[TR_S_W], {(TR_S_W - 1) {~smooth_sum[TR_S_W]}}}
                                              : smooth_sum[TR_S_W-1:0];

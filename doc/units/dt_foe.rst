@@ -14,9 +14,12 @@ word itself, so no conversion multiply is needed. The unambiguous range is
 half a turn per symbol (±12.8 GHz at 25.6 GBd), well beyond the ±2.5 GHz
 that the receiver must pull in.
 
-The fine pilot-aided PLL is not built in this release. ``cpr_pilot_valid``,
-``cpr_pilot_err``, ``ctl_foe_pll_en``, ``ctl_foe_kp`` and ``ctl_foe_ki`` are
-connected but not used, and the frequency changes only at coarse estimates.
+A fine pilot-aided loop then refines the frequency. It measures the phase
+step between consecutive pilot errors from dt_cpr and steers the frequency
+word through a proportional and integral filter. The loop works on the phase
+step rather than on the pilot phase itself, because after CMA the two
+polarizations carry unrelated static phases and a common phase error of
+both could cancel. The carrier phase is left to dt_cpr.
 
 4.9.2 Ports
 ~~~~~~~~~~~
@@ -31,12 +34,12 @@ rst_n              in    1                 asynchronous reset, active low
 fsync_valid        in    1                 input word valid
 fsync_x, fsync_y   in    DT_SYM_BUS_W      input symbols
 fsync_tag          in    DT_TAG_W          input tag
-cpr_pilot_valid    in    1                 not used in this release
-cpr_pilot_err      in    DT_PERR_BUS_W     not used in this release
+cpr_pilot_valid    in    1                 pilot error valid
+cpr_pilot_err      in    DT_PERR_BUS_W     pilot error per polarization
 ctl_foe_en         in    1                 coarse estimate and NCO enable
-ctl_foe_pll_en     in    1                 not used in this release
-ctl_foe_kp         in    4                 not used in this release
-ctl_foe_ki         in    4                 not used in this release
+ctl_foe_pll_en     in    1                 fine loop enable
+ctl_foe_kp         in    4                 proportional shift
+ctl_foe_ki         in    4                 integral shift
 foe_valid          out   1                 output word valid
 foe_x, foe_y       out   DT_SYM_BUS_W      derotated symbols
 foe_tag            out   DT_TAG_W          output tag
@@ -160,29 +163,65 @@ i   c(i)      i   c(i)      i   c(i)      i   c(i)
 4   166669    9   5215      14  163       19  5
 === ========= === ========= === ========= === =========
 
-**Loading.** The first estimate after ``ctl_foe_en`` rises is loaded
-directly, ``F = Fe``. Every later superframe is estimated again and
-averaged in with a weight of 1/4:
+**Loading.** The coarse word ``C`` takes the first estimate after
+``ctl_foe_en`` rises directly, ``C = Fe``. Every later superframe is
+estimated again. While ``ctl_foe_pll_en`` is 0 the estimate is averaged in
+with a weight of 1/4,
 
-``e = (Fe - F) mod 2^24`` as signed 24 bits, ``F = (F + (e >>> 2)) mod 2^24``
+``e = (Fe - C) mod 2^24`` as signed 24 bits, ``C = (C + (e >>> 2)) mod 2^24``
 
-``foe_coarse_done`` is high for one clock, the clock in which the new ``F``
-first appears on ``foe_nco_freq``. This is 26 clocks after the last
-training word was presented at the input when words arrive on every clock.
+and while it is 1 the fine loop owns the frequency and later estimates only
+judge ``foe_lock``. ``foe_coarse_done`` is high for one clock, the clock in
+which ``foe_nco_freq`` first reflects the estimate. This is 27 clocks after
+the last training word was presented at the input when words arrive on
+every clock.
 
-4.9.5 Lock
+4.9.5 Fine loop
+~~~~~~~~~~~~~~~
+
+The loop runs while ``ctl_foe_en`` and ``ctl_foe_pll_en`` are 1 and an
+estimate has been loaded. Otherwise its integral ``G``, its proportional
+term ``R`` and the stored pilot error are cleared, so that ``F = C``.
+
+Element ``p`` of ``cpr_pilot_err`` is the error ``e_p`` of polarization
+``p``, 10-bit parts ``{eQ, eI}``. At every clock with ``cpr_pilot_valid``
+high, a stored error ``o_p`` from the previous pilot gives the phase step
+
+``eps = sum over p of (eQ_p*oI_p - eI_p*oQ_p)``
+
+which is ``Im(sum of e_p * conj(o_p))``, exact in 21 bits, and the new
+errors are stored. The first pilot after the loop starts is only stored.
+With ``kp = ctl_foe_kp`` and ``ki = ctl_foe_ki``, each step updates
+
+``G = clamp(G + (eps >>> ki), -2^20, 2^20 - 1)``
+
+``R = eps >>> kp``
+
+and the frequency word is ``F = (C + G + R) mod 2^24``. A pilot error
+presented at clock ``t`` changes ``foe_nco_freq`` at ``t + 3``. A positive
+step means that the signal still turns counter-clockwise after the rotator,
+so ``F`` grows. The gain of ``eps`` grows with the square of the pilot
+amplitude, so ``kp`` and ``ki`` are set for the equalizer's output level.
+
+The pilot spacing is constant except across the training, where one step
+spans two or three spacings. That step has a larger gain but the same sign,
+and the loop still settles at zero frequency error. The integral is limited
+to about ±1.6 GHz, around the coarse word.
+
+4.9.6 Lock
 ~~~~~~~~~~
 
 ``foe_lock`` is judged at every estimate. It becomes 1 when the estimate
 differs from the previous estimate by at most 2^16 (``|(Fe - Fe_prev) mod
 2^24| <= 65536``, about 100 MHz) and 0 when it differs by more. The first
-estimate after ``ctl_foe_en`` rises sets it to 0. With both polarizations and
+estimate after ``ctl_foe_en`` rises sets it to 0. ``foe_lock`` changes in
+the clock in which ``foe_coarse_done`` is high. With both polarizations and
 63 differential products each, the estimate has a standard deviation of
 about 15 MHz at an Es/N0 of 10 dB, from a first-order estimate, so the
 tolerance is several standard deviations of the difference of two
 estimates.
 
-4.9.6 Latency, enable and reset
+4.9.7 Latency, enable and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A word presented at clock ``t`` leaves at ``t + 2`` (``DT_LAT_FOE``) with its

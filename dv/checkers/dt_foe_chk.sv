@@ -13,6 +13,8 @@ module dt_foe_chk #(
     input logic                 fsync_valid,
     input logic [    TAG_W-1:0] fsync_tag,
     input logic                 ctl_foe_en,
+    input logic                 ctl_foe_pll_en,
+    input logic [    NCO_W-1:0] fine_int,
     input logic [P*2*SYM_W-1:0] s1_x,
     input logic [P*2*SYM_W-1:0] s1_y,
     input logic [ P*2*PH_W-1:0] s1_phasor,
@@ -112,11 +114,24 @@ module dt_foe_chk #(
       !ctl_foe_en |=> foe_nco_freq == '0 && !foe_lock && !foe_coarse_done);
 
   a_freq_at_estimate :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 1 && foe_nco_freq != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 3 && foe_nco_freq != $past(
       foe_nco_freq
   ) |-> foe_coarse_done || !$past(
       ctl_foe_en
+  ) || $past(
+      ctl_foe_pll_en
+  ) || $past(
+      ctl_foe_pll_en, 2
+  ) || $past(
+      ctl_foe_pll_en, 3
   ));
+
+  a_fine_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      fine_int
+  ) <= 1048575 && $signed(
+      fine_int
+  ) >= -1048576);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) foe_coarse_done |=> !foe_coarse_done);
@@ -135,6 +150,8 @@ bind dt_foe dt_foe_chk #(
     .fsync_valid    (fsync_valid),
     .fsync_tag      (fsync_tag),
     .ctl_foe_en     (ctl_foe_en),
+    .ctl_foe_pll_en (ctl_foe_pll_en),
+    .fine_int       (fine_int),
     .s1_x           (s1_x),
     .s1_y           (s1_y),
     .s1_phasor      (s1_phasor),

@@ -34,14 +34,11 @@ module dt_foe (
   input wire [DT_SYM_BUS_W-1:0] fsync_x;
   input wire [DT_SYM_BUS_W-1:0] fsync_y;
   input wire [DT_TAG_W-1:0] fsync_tag;
-  // The pilot-aided PLL that uses these inputs is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire cpr_pilot_valid;
   input wire [DT_PERR_BUS_W-1:0] cpr_pilot_err;
   input wire ctl_foe_pll_en;
   input wire [3:0] ctl_foe_kp;
   input wire [3:0] ctl_foe_ki;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire ctl_foe_en;
   output reg foe_valid;
   output reg [DT_SYM_BUS_W-1:0] foe_x;
@@ -91,36 +88,70 @@ module dt_foe (
       .coarse_freq    (coarse_freq)
   );
 
-  // Later estimates move the word by a quarter of their difference
-  wire signed [NW-1:0] pull = coarse_freq - foe_nco_freq;
+  // Fine loop, active once a coarse estimate is in
+  wire [NW-1:0] fine_int;
+  wire [NW-1:0] fine_prop;
+  wire          fine_en = ctl_foe_en & ctl_foe_pll_en & have_estimate;
+
+  dt_foe_fine #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_fine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fine_en         (fine_en),
+      .fine_pilot_valid(cpr_pilot_valid),
+      .fine_pilot_err  (cpr_pilot_err),
+      .fine_kp         (ctl_foe_kp),
+      .fine_ki         (ctl_foe_ki),
+      .fine_int        (fine_int),
+      .fine_prop       (fine_prop)
+  );
+
+  // Later estimates move the coarse word by a quarter of their difference,
+  // unless the fine loop owns the frequency.
+  reg         [NW-1:0] coarse_word;
+  reg                  lock_next;
+  reg                  done_next;
+  wire signed [NW-1:0] pull = coarse_freq - coarse_word;
   wire signed [NW-1:0] pull_step = pull >>> 2;
   wire signed [NW-1:0] spread = coarse_freq - last_estimate;
   wire                 agree = (spread <= TOL_HI) && (spread >= TOL_LO);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      coarse_word     <= {NW{1'b0}};
       foe_nco_freq    <= {NW{1'b0}};
       foe_coarse_done <= 1'b0;
       foe_lock        <= 1'b0;
+      lock_next       <= 1'b0;
+      done_next       <= 1'b0;
       have_estimate   <= 1'b0;
       last_estimate   <= {NW{1'b0}};
     end else if (!ctl_foe_en) begin
+      coarse_word     <= {NW{1'b0}};
       foe_nco_freq    <= {NW{1'b0}};
       foe_coarse_done <= 1'b0;
       foe_lock        <= 1'b0;
+      lock_next       <= 1'b0;
+      done_next       <= 1'b0;
       have_estimate   <= 1'b0;
       last_estimate   <= {NW{1'b0}};
     end else begin
-      foe_coarse_done <= coarse_valid;
+      done_next       <= coarse_valid;
+      foe_coarse_done <= done_next;
+      foe_lock        <= lock_next;
+      foe_nco_freq    <= coarse_word + fine_int + fine_prop;
       if (coarse_valid) begin
         have_estimate <= 1'b1;
         last_estimate <= coarse_freq;
-        if (have_estimate) begin
-          foe_nco_freq <= foe_nco_freq + pull_step;
-          foe_lock     <= agree;
-        end else begin
-          foe_nco_freq <= coarse_freq;
-          foe_lock     <= 1'b0;
+        lock_next     <= have_estimate & agree;
+        if (!have_estimate) begin
+          coarse_word <= coarse_freq;
+        end else if (!ctl_foe_pll_en) begin
+          coarse_word <= coarse_word + pull_step;
         end
       end
     end

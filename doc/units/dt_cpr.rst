@@ -164,11 +164,12 @@ therefore decided together. Their carrier is the same laser, so the phase
 difference of their estimates ``phi_x - phi_y`` moves only slowly, while a
 slip on one polarization moves it by a quarter turn. dt_cpr tracks this
 difference in ``R`` and keeps every correction consistent with it. A slip on
-one polarization then shows in the difference itself, which the 33-symbol
-estimates measure with a noise of about 1.4 steps against a threshold of 16.
-The common quadrant is decided from the coherent sum of both pilots, which
-is 3 dB stronger than one pilot and brings the false-correction rate to about
-1.2e-5 per pilot at a BER of 1e-3. The added BER is then about 6e-6.
+one polarization then shows in the difference itself. The 33-symbol
+estimates give that difference with a noise of roughly 1.4 steps (estimated
+for Gaussian noise at a BER of 1e-3), against a threshold of 16 steps. The
+common quadrant is decided from the coherent sum of both pilots, which is
+3 dB stronger than one pilot. For Gaussian noise at a BER of 1e-3 this gives
+about 1.2e-5 false corrections per pilot and an added BER of about 6e-6.
 
 The decision at a pilot symbol of both polarizations takes, per polarization,
 ``y'``, ``tp``, ``Qu`` and the known pilot ``p = pI + j pQ`` (section 2.2):

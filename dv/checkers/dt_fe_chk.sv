@@ -20,6 +20,10 @@ module dt_fe_chk #(
     input logic                         adc_valid,
     input logic                         fe_valid,
     input logic                         fe_los,
+    input logic [15:0]                  fe_power,
+    input logic [15:0]                  los_thresh,
+    input logic                         window_end,
+    input logic                         los_state,
     input logic                         v_valid,
     input logic                         o_valid,
     input logic [4*NSMP*V_FULL_W-1:0]   v_full,
@@ -67,6 +71,16 @@ module dt_fe_chk #(
 
   a_los_on_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !adc_valid |=> fe_los);
+
+  a_power_at_window_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !window_end |=> $stable(fe_power));
+
+  // The power state clears only at a window end at twice the threshold
+  a_los_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(los_state) |-> $past(window_end) &&
+          {1'b0, fe_power} >= {$past(los_thresh), 1'b0});
 
   // ==========================================================================
   // Saturating narrowings
@@ -140,6 +154,10 @@ bind dt_fe dt_fe_chk #(
     .adc_valid (adc_valid),
     .fe_valid  (fe_valid),
     .fe_los    (fe_los),
+    .fe_power  (fe_power),
+    .los_thresh(ctl_fe_los_thresh),
+    .window_end(u_los.window_end),
+    .los_state (u_los.los_q),
     .v_valid   (valid_q[3]),
     .o_valid   (valid_q[5]),
     .v_full    ({g_lane[3].u_lane.v_full, g_lane[2].u_lane.v_full,

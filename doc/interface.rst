@@ -152,7 +152,7 @@ offset  name            access reset        fields
 ======= =============== ====== ============ ======================================
 0x000   ID              RO     0x44540100   identification
 0x004   CTRL            RW     0x00000000   RUN, DP_RESET, MOD16, CD_FIXED, TR_LOOP
-0x008   STATUS          RO     0x00000000   sequencer state and lock flags
+0x008   STATUS          RO     0x00000010   sequencer state and lock flags
 0x00C   IRQ_STATUS      W1C    0x00000000   sticky interrupt flags
 0x010   IRQ_ENABLE      RW     0x00000000   interrupt enables
 0x014   CD_SET          RW     0x00000000   [15:0] dispersion for CD_FIXED, ps/nm
@@ -194,7 +194,8 @@ offset  name            access reset        fields
 0x1000  SNAP_DATA       RO     undefined    1,024 snapshot entries
 ======= =============== ====== ============ ======================================
 
-Unlisted bits read as zero and ignore writes. Signed fields are two's
+Unlisted bits read as zero and ignore writes. STATUS resets to 0x00000010
+because loss of signal is reported while ``adc_valid`` is low. Signed fields are two's
 complement. A status register that reflects the datapath reads the
 datapath's reset value while the datapath is in reset.
 

@@ -53,7 +53,8 @@ cde_cd_value         out   DT_CD_W       estimated dispersion, signed ps/nm
 
 With ``N = DT_NEDGE``, element ``(p*2 + e)*N + j`` of ``cdc_raw_edge`` is bin
 ``j`` of edge ``e`` of polarization ``p`` (0 X, 1 Y). Edge 0 is the upper
-edge (bin ``P - N/2 + j``), edge 1 the lower edge (bin ``3P - N/2 + j``).
+edge (bin ``P - M + j``), edge 1 the lower edge (bin ``3P - M + j``), with
+``M = floor(N/2)``.
 Each element is ``{Q, I}`` with both parts 16-bit two's complement. Below,
 ``U(p,j)`` is the upper and ``L(p,j)`` the lower element.
 
@@ -78,16 +79,18 @@ saturates. dt_tr uses the same ``S(j)`` on the compensated bins.
 
 A candidate is an integer ``n`` on the refine grid, with the dispersion
 ``D = n * 20*P/64`` ps/nm. The CD bank for ``D`` multiplies bin ``k`` by
-``exp(+j*2*pi*K_P*D*f(k)^2)``, and ``f(u_j)^2 - f(l_j)^2 = 2P*(2j - N)``, so
-compensation with ``D`` rotates ``S(j)`` by ``n*(2j - N)*h`` turns with
+``exp(+j*2*pi*K_P*D*f(k)^2)``, and ``f(u_j)^2 - f(l_j)^2 = 2P*(2j - 2M)``, so
+compensation with ``D`` rotates ``S(j)`` by ``n*(2j - 2M)*h`` turns with
 
 ``h = K_P * 2P * 20*P/64`` with ``K_P = lambda^2 * (fs/(4P))^2 * 1e-3 / (2*c)``
 
 where ``lambda = 1550 nm``, ``fs = 51.2 GS/s``, ``c = 299,792,458 m/s`` and
 the factor 1e-3 converts ps/nm to s/m. The product does not depend on ``P``
 and is ``h = 4.1031e-4`` turn. In 2^-24 turn it is the constant
-``H = round(h * 2^24) = 6884``. The phase and the table index of candidate
-``n`` at bin ``j`` are
+``H = round(h * 2^24) = 6884``. The ramp below uses ``2j - N`` in place of
+``2j - 2M``. The two differ only at ``P = 4`` (odd ``N``), by a phase common
+to all ``j`` that the power removes. The phase and the table index of
+candidate ``n`` at bin ``j`` are
 
 ``theta(n,j) = (n * (2j - N) * 6884) mod 2^24``
 

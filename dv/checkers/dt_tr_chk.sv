@@ -96,16 +96,18 @@ module dt_tr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       age > 0 && !loop_en_q |-> synth_freq == base_q);
 
-  a_integrator_rail :
-  assert property (@(posedge clk) disable iff (!rst_n) $signed(
-      dt_tr.u_loop.int_q
-  ) <= $signed(
-      dt_tr.u_loop.I_MAX
-  ) && $signed(
-      dt_tr.u_loop.int_q
-  ) >= $signed(
-      dt_tr.u_loop.I_MIN
+  logic signed [TR_I_W-1:0] integrator;
+  logic integrator_in_rail;
+
+  assign integrator = dt_tr.u_loop.int_q;
+  assign integrator_in_rail = (integrator <= $signed(
+      TR_I_W'(dt_tr.u_loop.I_MAX)
+  )) && (integrator >= $signed(
+      TR_I_W'(dt_tr.u_loop.I_MIN)
   ));
+
+  a_integrator_rail :
+  assert property (@(posedge clk) disable iff (!rst_n) integrator_in_rail);
 
   a_loop_word_sat :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -89,6 +89,24 @@ module dt_tr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       eqa_shift_req ##1 cdc_valid |-> ##DT_LAT_TR tr_shift_ack);
 
+  // Acknowledge expected from the request and the next valid word
+  logic req_open;
+  logic [DT_LAT_TR-1:0] ack_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_open <= 1'b0;
+      ack_line <= '0;
+    end else begin
+      ack_line <= {ack_line[DT_LAT_TR-2:0], cdc_valid && req_open};
+      if (eqa_shift_req) req_open <= 1'b1;
+      else if (cdc_valid) req_open <= 1'b0;
+    end
+  end
+
+  a_ack_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_shift_ack == ack_line[DT_LAT_TR-1]);
+
   a_clamp_drops_lock :
   assert property (@(posedge clk) disable iff (!rst_n) dt_tr.clamp |=> !tr_lock);
 

@@ -6,7 +6,7 @@ PYTHON  ?= python3
 BUILDS  := p64 p16 p8 p4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab formal sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -22,11 +22,17 @@ lint-%:
 test:
 	$(PYTEST) dv/tests
 
-elab: elab-p16 elab-p64
+# The flattened checks run at P = 16 and 4. The product size takes about ten
+# minutes even without flattening, so it runs per module in its own target.
+elab: elab-p16 elab-p4
 
 elab-%:
 	mkdir -p build/elab
 	yosys -q -l build/elab/elab_$*.log -p "read_slang -f rtl/dt_rx_$*.f --top dt_rx; tcl syn/elab.tcl"
+
+elab-product:
+	mkdir -p build/elab
+	yosys -q -l build/elab/elab_p64.log -p "read_slang -f rtl/dt_rx_p64.f --top dt_rx; tcl syn/elab_hier.tcl"
 
 # ---- Outside per-landing CI --------------------------------------------------
 formal:

@@ -75,7 +75,8 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
     count = mimo_x.shape[0]
     cycles = START + np.arange(count)
     last = int(cycles[-1]) + 60
-    config = {"ctl_fsync_en": 1, "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_cpr_en": 1,
+    config = {"ctl_fsync_en": 1, "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_foe_pll_en": 0,
+              "ctl_foe_kp": 4, "ctl_foe_ki": 8, "ctl_cpr_en": 1,
               "ctl_llr_en": 0, "ctl_cd_applied": 1000, "ctl_eq_init": 0}
     changes = [(0, name, value) for name, value in config.items()]
     # LLRs are enabled only after frame lock, as the sequencer does
@@ -108,7 +109,9 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
                   [str(int(v)) for v in swap_bits], [str(int(v)) for v in conj_bits]])
 
     rotator = foe.Foe(*SIZES)
-    estimates = rotator.estimates(fs_x, fs_y, tag, fs_cycles, lookup.signal("ctl_foe_en"), layout)
+    raw = rotator.estimates(fs_x, fs_y, tag, fs_cycles, lookup.signal("ctl_foe_en"), layout)
+    _, estimates = rotator.frequency(raw, [], lookup.signal("ctl_foe_en"),
+                                     lookup.signal("ctl_foe_pll_en"), lookup.config.value)
     done_cycles = np.array([c for c, _ in estimates])
 
     def frequency(cycle):

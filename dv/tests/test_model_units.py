@@ -330,3 +330,41 @@ def test_timing_loop_disabled_passes_base():
     words = tr.synth_words(16, [(5, 1 << 20)], 12, lambda name, cycle: settings[name], 4)
     assert list(words[:4]) == [0] * 4
     assert all(w == 0x7FFFF0 for w in words[4:])
+
+
+class _Level:
+    def __init__(self, value):
+        self.value = value
+
+    def __call__(self, cycle):
+        return self.value
+
+    def first_low(self, after, upto=None):
+        return None if self.value else after + 1
+
+
+def test_fine_loop_follows_pilot_rotation():
+    pilots = []
+    for k in range(6):
+        turn = np.exp(1j * (0.3 + 0.05 * k))
+        error = (int(round(200 * turn.real)), int(round(200 * turn.imag)))
+        pilots.append((100 + 16 * k, [error, error]))
+    settings = {"ctl_foe_kp": 2, "ctl_foe_ki": 6}
+    changes, done = foe.Foe.frequency([(50, 1000)], pilots, _Level(1), _Level(1),
+                                      lambda name, cycle: settings[name])
+    assert done == [(50, 1000)]
+    assert changes[1] == (50, 1000)
+    # The first pilot is only stored, so the first step lands at 116 + 3
+    assert changes[2][0] == 119
+    assert all(value > 1000 for _, value in changes[2:])
+    first, second = pilots[0][1][0], pilots[1][1][0]
+    eps = 2 * (second[1] * first[0] - second[0] * first[1])
+    assert changes[2][1] == 1000 + (eps >> 6) + (eps >> 2)
+
+
+def test_fine_loop_off_keeps_coarse_average():
+    settings = {"ctl_foe_kp": 2, "ctl_foe_ki": 6}
+    pilots = [(100, [(100, 0), (100, 0)]), (120, [(90, 40), (90, 40)])]
+    changes, done = foe.Foe.frequency([(50, 1000), (300, 2000)], pilots, _Level(1), _Level(0),
+                                      lambda name, cycle: settings[name])
+    assert [value for _, value in done] == [1000, 1000 + ((2000 - 1000) >> 2)]

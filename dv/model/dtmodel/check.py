@@ -398,21 +398,33 @@ def _hex_ints(values):
     return np.array([int(v, 16) for v in values], dtype=np.int64)
 
 
-def _foe_frequency(ctx):
-    """foe_nco_freq per clock from the recorded coarse estimates."""
-    enable = Signal(ctx.cfg, "ctl_foe_en")
-    done = [(cycle, signed_int(values[0], 24)) for cycle, values in ctx.events.of("foe_coarse_done")]
-    done_cycles = np.array([c for c, _ in done], dtype=np.int64)
+def _pilot_errors(ctx):
+    """cpr_pilot_valid events as (clock, [(eI, eQ) per polarization])."""
+    out = []
+    for cycle, values in ctx.events.of("cpr_pilot_valid"):
+        packed = values[0]
+        out.append((cycle, [(signed_int(packed >> (20 * pol), 10),
+                             signed_int(packed >> (20 * pol + 10), 10)) for pol in range(2)]))
+    return out
 
-    def frequency(cycle):
-        position = int(np.searchsorted(done_cycles, cycle, side="right")) - 1
-        if position < 0:
-            return 0
-        since = int(done_cycles[position])
-        if enable.first_low(since - 1, cycle - 1) is not None:
-            return 0
-        return done[position][1]
-    return frequency
+
+def _foe_model(ctx):
+    """dt_foe's estimates and frequency word from its recorded inputs."""
+    p = ctx.params
+    fsync = ctx.stream("fsync")
+    model = foe_model.Foe(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
+    words_x = _cpx(fsync, "fsync_x", p.DT_SYM_W, p.P)
+    words_y = _cpx(fsync, "fsync_y", p.DT_SYM_W, p.P)
+    tags = _hex_ints(fsync.fields["fsync_tag"])
+    enable = Signal(ctx.cfg, "ctl_foe_en")
+    estimates = model.estimates(words_x, words_y, tags, fsync.cycles, enable, _tag_layout(p))
+    changes, done = model.frequency(estimates, _pilot_errors(ctx), enable,
+                                    Signal(ctx.cfg, "ctl_foe_pll_en"), ctx.config)
+    return model, fsync, words_x, words_y, done, foe_model.step_function(changes)
+
+
+def _foe_frequency(ctx):
+    return _foe_model(ctx)[5]
 
 
 def check_fsync(ctx, report):
@@ -485,22 +497,15 @@ def check_fsync(ctx, report):
 
 def check_foe(ctx, report):
     p = ctx.params
-    fsync = ctx.stream("fsync")
     foe = ctx.stream("foe")
-    model = foe_model.Foe(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
-    words_x = _cpx(fsync, "fsync_x", p.DT_SYM_W, p.P)
-    words_y = _cpx(fsync, "fsync_y", p.DT_SYM_W, p.P)
-    tags = _hex_ints(fsync.fields["fsync_tag"])
-    estimates = model.estimates(words_x, words_y, tags, fsync.cycles,
-                                Signal(ctx.cfg, "ctl_foe_en"), _tag_layout(p))
+    model, fsync, words_x, words_y, done, frequency = _foe_model(ctx)
     recorded = ctx.events.of("foe_coarse_done")
-    report.cycles("foe_coarse_done", [c for c, _ in estimates], [c for c, _ in recorded])
-    for index, ((_, want), (cycle, values)) in enumerate(zip(estimates, recorded)):
+    report.cycles("foe_coarse_done", [c for c, _ in done], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(done, recorded)):
         if want != signed_int(values[0], p.DT_NCO_W):
             report.add(cycle, index, "foe_nco_freq", want, signed_int(values[0], p.DT_NCO_W))
 
-    out_x, out_y, e_real, e_imag = model.rotator(words_x, words_y, fsync.cycles,
-                                                 _foe_frequency(ctx))
+    out_x, out_y, e_real, e_imag = model.rotator(words_x, words_y, fsync.cycles, frequency)
     common = report.cycles("foe_valid", fsync.cycles + p.DT_LAT_FOE, foe.cycles)
     for field, out in (("foe_x", out_x), ("foe_y", out_y)):
         expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SYM_W)

@@ -10,7 +10,9 @@ from .frame import Frame
 NCO_WIDTH    = 24
 NCO_MASK     = (1 << NCO_WIDTH) - 1
 CORDIC_STEPS = 20
-DONE_DELAY   = 26
+DONE_DELAY   = 27
+PILOT_DELAY  = 3
+G_LIMIT      = 1 << 20
 FREQ_DELAY   = 2
 LOCK_SPAN    = 1 << 16
 
@@ -93,13 +95,10 @@ class Foe:
         return z_real, z_imag
 
     def estimates(self, words_x, words_y, tags, cycles, enable, tag_layout):
-        """Coarse estimates as [(done clock, F)] from the input stream."""
+        """Raw coarse estimates Fe as [(done clock, Fe)] from the input stream."""
         index_bits, lane_bits = tag_layout
         valid_bit = index_bits + lane_bits
         out = []
-        freq = 0
-        first = True
-        last_seen = -1
         k = 0
         while k < len(cycles):
             cycle = int(cycles[k])
@@ -110,27 +109,66 @@ class Foe:
                 k += 1
                 continue
             done = int(cycles[rows[-1]]) + DONE_DELAY
-            if enable.low_between(last_seen, cycle):
-                first = True
-            if not enable.high_through(cycle, done):
-                k += 1
-                continue
-            if any(not (int(tags[r]) >> valid_bit) & 1 for r in rows):
+            if not enable.high_through(cycle, done) or \
+                    any(not (int(tags[r]) >> valid_bit) & 1 for r in rows):
                 k += 1
                 continue
             start_lane = (tag >> index_bits) & ((1 << lane_bits) - 1)
             z_real, z_imag = self.differential_sum(words_x[rows], words_y[rows], start_lane)
-            estimate = coarse_angle(z_real, z_imag)
-            if first:
-                freq = estimate
-                first = False
-            else:
-                error = signed24(estimate - freq)
-                freq = signed24(freq + (error >> 2))
-            out.append((done, freq))
-            last_seen = done
+            out.append((done, coarse_angle(z_real, z_imag)))
             k = rows[-1] + 1
         return out
+
+    @staticmethod
+    def frequency(estimates, pilots, enable, pll_enable, config):
+        """foe_nco_freq as a step function. estimates: (done clock, Fe);
+        pilots: (clock, [(eI, eQ) per polarization]). Returns the changes
+        [(clock, F)] and the coarse_done events [(clock, F)]."""
+        events = [(cycle, 0, value) for cycle, value in estimates]
+        events += [(cycle, 1, errors) for cycle, errors in pilots]
+        events.sort(key=lambda item: (item[0], item[1]))
+        coarse = grown = proportional = 0
+        stored = None
+        loaded = False
+        changes = [(0, 0)]
+        done = []
+        last = -1
+        for cycle, kind, payload in events:
+            if enable.first_low(last, cycle) is not None:
+                coarse = grown = proportional = 0
+                stored = None
+                loaded = False
+                changes.append((enable.first_low(last, cycle) + 1, 0))
+            if pll_enable.first_low(last, cycle) is not None:
+                grown = proportional = 0
+                stored = None
+                changes.append((pll_enable.first_low(last, cycle) + 1, coarse))
+            last = cycle
+            if kind == 0:
+                if not loaded:
+                    coarse, loaded = payload, True
+                elif not pll_enable(cycle):
+                    coarse = signed24(coarse + (signed24(payload - coarse) >> 2))
+                value = signed24(coarse + grown + proportional)
+                changes.append((cycle, value))
+                done.append((cycle, value))
+                continue
+            if not (loaded and pll_enable(cycle)):
+                continue
+            if stored is not None:
+                eps = sum(e_q * o_i - e_i * o_q
+                          for (e_i, e_q), (o_i, o_q) in zip(payload, stored))
+                ki = int(config("ctl_foe_ki", cycle))
+                kp = int(config("ctl_foe_kp", cycle))
+                grown = max(-G_LIMIT, min(G_LIMIT - 1, grown + (eps >> ki)))
+                proportional = eps >> kp
+                changes.append((cycle + PILOT_DELAY, signed24(coarse + grown + proportional)))
+            stored = payload
+        if enable.first_low(last, None) is not None:
+            changes.append((enable.first_low(last, None) + 1, 0))
+        changes.sort(key=lambda item: item[0])
+        return changes, done
+
 
     def rotator(self, words_x, words_y, cycles, freq_at):
         """Derotated words and their phasors, the accumulator from reset."""
@@ -143,3 +181,14 @@ class Foe:
         theta = (phase[:, None] + np.arange(self.P)[None, :] * freq[:, None]) & NCO_MASK
         e_real, e_imag = phasor(theta, self.table)
         return rotate(words_x, e_real, e_imag), rotate(words_y, e_real, e_imag), e_real, e_imag
+
+
+def step_function(changes):
+    """Callable value(clock) of a sorted (clock, value) change list."""
+    cycles = np.array([cycle for cycle, _ in changes], dtype=np.int64)
+    values = [value for _, value in changes]
+
+    def value(clock):
+        position = int(np.searchsorted(cycles, clock, side="right")) - 1
+        return values[position] if position >= 0 else 0
+    return value

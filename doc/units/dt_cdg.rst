@@ -151,6 +151,8 @@ banks at ``P = 8`` and ``P = 64`` for dispersions of 0, ``+/-8000 P/64``,
 class ``Cdg``, every coefficient is within 2 LSB of
 ``1024 exp(+j 2 pi K_P D f^2)`` computed in floating point, and the write,
 request, acknowledge and busy clocks are those of 4.3.5. A second case loads
-a new value in the middle of a fill and checks the restart. The bound checker
+a new value in the middle of a fill and checks the restart, and a third
+resets the unit in the middle of a fill and loads in the first clock after
+the reset. The bound checker
 ``dv/checkers/dt_cdg_chk.sv`` asserts the request time after every load,
 contiguous writes, the busy flag and the coefficient saturation.

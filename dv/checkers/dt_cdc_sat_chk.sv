@@ -17,19 +17,24 @@ module dt_cdc_sat_chk (
   localparam longint MAX = (64'sd1 <<< (OUT_W - 1)) - 1;
   localparam longint MIN = -(64'sd1 <<< (OUT_W - 1));
 
-  // The stages have no reset, so the check runs on every clock
-  genvar idx;
-  generate
-    for (idx = 0; idx < NUM; idx = idx + 1) begin : g_elem
-      wire signed [IN_W-1:0] wide = sat_wide[idx*IN_W+:IN_W];
-      wire signed [OUT_W-1:0] out = sat_out[idx*OUT_W+:OUT_W];
-      wire signed [63:0] wide64 = 64'(wide);
-      wire signed [63:0] clamp = (wide64 > MAX) ? MAX : (wide64 < MIN) ? MIN : wide64;
-
-      a_clamp :
-      assert property (@(posedge clk) 64'(out) == clamp)
-      else $error("dt_cdc_sat_chk: element %0d wide %0d out %0d", idx, wide, out);
+  // Index of the first element that is not the clamp of its full value, or -1
+  function automatic int first_wrap(input logic [NUM*IN_W-1:0] wide_bus,
+                                    input logic [NUM*OUT_W-1:0] out_bus);
+    logic signed [IN_W-1:0] wide;
+    logic signed [OUT_W-1:0] out;
+    longint clamp;
+    for (int idx = 0; idx < NUM; idx++) begin
+      wide  = wide_bus[idx*IN_W+:IN_W];
+      out   = out_bus[idx*OUT_W+:OUT_W];
+      clamp = (longint'(wide) > MAX) ? MAX : (longint'(wide) < MIN) ? MIN : longint'(wide);
+      if (longint'(out) != clamp) return idx;
     end
-  endgenerate
+    return -1;
+  endfunction
+
+  // The stages have no reset, so the check runs on every clock
+  a_clamp :
+  assert property (@(posedge clk) first_wrap(sat_wide, sat_out) < 0)
+  else $error("dt_cdc_sat_chk: element %0d wraps", first_wrap(sat_wide, sat_out));
 
 endmodule

@@ -41,7 +41,7 @@ def build(top, params, sources):
     obj.mkdir(parents=True, exist_ok=True)
     # The runs are short, so an unoptimized C++ build is the faster choice
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(os.cpu_count() or 4), "-Wno-fatal",
-           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "--x-initial", "unique",
            "-I%s" % (REPO / "rtl" / "include"), "--top-module", top, "-Mdir", str(obj), "-o", "tb"]
     cmd += ["-G%s=%d" % (key, value) for key, value in params.items()]
     cmd += [str(path) for path in sources]
@@ -50,11 +50,13 @@ def build(top, params, sources):
     return exe
 
 
-def run(exe, lines, tmp_path, name):
+def run(exe, lines, tmp_path, name, seed=1):
     stim = tmp_path / ("%s.in" % name)
     resp = tmp_path / ("%s.out" % name)
     stim.write_text("\n".join(lines) + "\n")
-    result = subprocess.run([str(exe), "+in=%s" % stim, "+out=%s" % resp],
+    # Every register starts from a random value, so nothing can rely on it
+    result = subprocess.run([str(exe), "+in=%s" % stim, "+out=%s" % resp,
+                             "+verilator+rand+reset+2", "+verilator+seed+%d" % seed],
                             capture_output=True, text=True, timeout=RUN_TIMEOUT)
     assert result.returncode == 0, (result.stdout + result.stderr)[-4000:]
     assert "%Error" not in result.stdout + result.stderr, (result.stdout + result.stderr)[-4000:]
@@ -186,8 +188,9 @@ def random_words(rng, count, P, amp=400):
     return x, y
 
 
-def unit_lines(x, y, P, events=None, lead=0, tail=LAT_CDC + 8):
-    """One line per clock. events maps a clock to (we, addr, data, req)."""
+def unit_lines(x, y, P, events=None, lead=0, tail=LAT_CDC + 8, resets=()):
+    """One line per clock. events maps a clock to (we, addr, data, req), and
+    the datapath reset is asserted at the clocks in resets."""
     events = events or {}
     zero = pack(np.zeros(2 * P), 10)
     total = lead + len(x) + tail
@@ -199,7 +202,7 @@ def unit_lines(x, y, P, events=None, lead=0, tail=LAT_CDC + 8):
         else:
             head = "0 %s %s" % (zero, zero)
         we, addr, data, req = events.get(clock, (0, 0, 0, 0))
-        lines.append("%s %x %x %x %x" % (head, we, addr, data, req))
+        lines.append("%s %x %x %x %x %d" % (head, we, addr, data, req, clock in resets))
     return lines
 
 
@@ -408,13 +411,14 @@ LIGHT = 299792458.0
 SAMPLE_RATE = 51.2e9
 
 
-def cdg_lines(loads, total):
+def cdg_lines(loads, total, resets=()):
     lines = []
     for clock in range(total):
+        reset = int(clock in resets)
         if clock in loads:
-            lines.append("1 %x" % (loads[clock] & 0xFFFF))
+            lines.append("1 %x %d" % (loads[clock] & 0xFFFF, reset))
         else:
-            lines.append("0 0")
+            lines.append("0 0 %d" % reset)
     return lines
 
 
@@ -489,3 +493,66 @@ def test_cdg_load_while_busy_restarts(tmp_path):
     assert reqs == [second + fill]
     assert all(rows[c]["busy"] for c in range(first + 1, second + fill + 2))
     assert rows[second + fill + 2]["busy"] == 0
+
+
+# ==========================================================================
+# Reset in traffic
+# ==========================================================================
+def test_unit_reset_in_traffic(tmp_path):
+    P = 8
+    N = 4 * P
+    rng = np.random.default_rng(8)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    lead = 2
+    x, y = random_words(rng, 110, P)
+    reset_at, reset_len = 60, 3
+    release = reset_at + reset_len
+    events = fill_events(random_bank(rng, N), 5, P)
+    partial = random_bank(rng, N)
+    for pair in range(4):
+        events[reset_at - 4 + pair] = (1, pair, coefficient_word(partial[2 * pair], partial[2 * pair + 1]), 0)
+    # A write in the first clock after the reset ends
+    after = fill_events(random_bank(rng, N), release, P)
+    events.update(after)
+    resets = set(range(reset_at, release))
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead, resets=resets), tmp_path, "reset", seed=5)
+    out = parse_unit(rows, P)
+    cycles, ox, oy = valid_blocks(out, P)
+
+    inputs = np.arange(len(x)) + lead
+    before = [t for t in inputs if t + LAT_CDC <= reset_at]
+    later = [t for t in inputs if t >= release]
+    assert cycles == [t + LAT_CDC for t in before + later]
+    assert all(s == 0 for s in out["sel"][reset_at + 1:release + 2 * P + 1])
+
+    model = Cdc(P)
+    timeline = model_timeline({c: e for c, e in events.items() if c < reset_at}, N)
+    words = np.array(before) - lead
+    mx, my, _, _ = model.step(x[words], y[words], cycles=np.array(before), banks=timeline)
+    assert np.array_equal(ox[:len(before)], mx) and np.array_equal(oy[:len(before)], my)
+
+    model = Cdc(P)
+    timeline = model_timeline(after, N)
+    words = np.array(later) - lead
+    mx, my, _, _ = model.step(x[words], y[words], cycles=np.array(later), banks=timeline)
+    assert np.array_equal(ox[len(before):], mx) and np.array_equal(oy[len(before):], my)
+    acks = [c for c, a in enumerate(out["ack"]) if a]
+    assert acks == [5 + 2 * P + 1, release + 2 * P + 1]
+
+
+def test_cdg_reset_in_fill(tmp_path):
+    P = 8
+    exe = build("tb_cdg", {"P": P}, [UNIT / "tb_cdg.sv"] + CDG_RTL + [REPO / "rtl" / "units" / "dt_cdc_bank.v"]
+                + CDG_CHECKERS + [REPO / "dv" / "checkers" / "dt_cdc_sat_chk.sv"])
+    fill = CDG_WRITE_DELAY + 2 * P
+    first = 2
+    reset_at = first + CDG_WRITE_DELAY + 3
+    release = reset_at + 2
+    loads = {first: 4000, release: -1234}
+    rows = parse_cdg(run(exe, cdg_lines(loads, release + fill + 6, resets={reset_at, reset_at + 1}),
+                         tmp_path, "cdg_reset", seed=3))
+    assert all(r["we"] == 0 and r["req"] == 0 and r["busy"] == 0 for r in rows[reset_at + 1:release + 1])
+    late = [(c, r) for c, r in enumerate(rows) if r["we"] and c > release]
+    assert [c for c, _ in late] == [release + CDG_WRITE_DELAY + a for a in range(2 * P)]
+    assert [r["data"] for _, r in late] == Cdg(P).bank_pairs(-1234)
+    assert [c for c, r in enumerate(rows) if r["req"]] == [release + fill]

@@ -63,10 +63,12 @@ module tb_cdc;
   integer fin;
   integer fout;
   integer code;
+  string  line;
   integer cycle;
   logic   v_in;
   logic   we_in;
   logic   req_in;
+  logic   rst_in;
 
   initial begin
     if (!$value$plusargs("in=%s", in_name)) $fatal(1, "tb_cdc: +in= missing");
@@ -88,23 +90,28 @@ module tb_cdc;
 
     cycle = 0;
     while (cycle < WATCHDOG) begin
-      code = $fscanf(
-          fin,
-          "%h %h %h %h %h %h %h\n",
+      if ($fgets(line, fin) == 0) break;
+
+      // Outputs of this clock first, then the inputs sampled at its end
+      $fwrite(fout, "%0d %h %h %h %h %h %h %h %h\n", cycle, cdc_valid, cdc_x, cdc_y,
+              cdc_edge_valid, cdc_raw_edge, cdc_cmp_edge, cdc_bank_sel, cdc_swap_ack);
+      code = $sscanf(
+          line,
+          "%h %h %h %h %h %h %h %h",
           v_in,
           fe_x,
           fe_y,
           we_in,
           cdg_bank_addr,
           cdg_bank_data,
-          req_in
+          req_in,
+          rst_in
       );
-      if (code != 7) break;
+      if (code != 8) $fatal(1, "tb_cdc: bad stimulus line %0d", cycle);
+      rst_n        = ~rst_in;
       fe_valid     = v_in;
       cdg_bank_we  = we_in;
       cdg_swap_req = req_in;
-      $fwrite(fout, "%0d %h %h %h %h %h %h %h %h\n", cycle, cdc_valid, cdc_x, cdc_y,
-              cdc_edge_valid, cdc_raw_edge, cdc_cmp_edge, cdc_bank_sel, cdc_swap_ack);
       @(negedge clk);
       cycle = cycle + 1;
     end

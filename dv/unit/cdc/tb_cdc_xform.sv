@@ -59,6 +59,7 @@ module tb_cdc_xform;
   integer fin;
   integer fout;
   integer code;
+  string  line;
   integer cycle;
   logic   v_in;
 
@@ -77,8 +78,9 @@ module tb_cdc_xform;
 
     cycle = 0;
     while (cycle < WATCHDOG) begin
-      code = $fscanf(fin, "%h %h\n", v_in, in_data);
-      if (code != 2) break;
+      if ($fgets(line, fin) == 0) break;
+      code = $sscanf(line, "%h %h", v_in, in_data);
+      if (code != 2) $fatal(1, "tb_cdc_xform: bad stimulus line %0d", cycle);
       in_valid = v_in;
       $fwrite(fout, "%0d %h %h\n", cycle, out_valid, out_data);
       @(negedge clk);

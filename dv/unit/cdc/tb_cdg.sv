@@ -65,8 +65,10 @@ module tb_cdg;
   integer fin;
   integer fout;
   integer code;
+  string  line;
   integer cycle;
   logic   load_in;
+  logic   rst_in;
 
   initial begin
     if (!$value$plusargs("in=%s", in_name)) $fatal(1, "tb_cdg: +in= missing");
@@ -83,11 +85,13 @@ module tb_cdg;
 
     cycle = 0;
     while (cycle < WATCHDOG) begin
-      code = $fscanf(fin, "%h %h\n", load_in, ctl_cd_value);
-      if (code != 2) break;
-      ctl_cd_load = load_in;
+      if ($fgets(line, fin) == 0) break;
       $fwrite(fout, "%0d %h %h %h %h %h %h %h\n", cycle, cdg_bank_we, cdg_bank_addr, cdg_bank_data,
               cdg_swap_req, cdg_busy, cdc_swap_ack, bank_coef);
+      code = $sscanf(line, "%h %h %h", load_in, ctl_cd_value, rst_in);
+      if (code != 3) $fatal(1, "tb_cdg: bad stimulus line %0d", cycle);
+      rst_n       = ~rst_in;
+      ctl_cd_load = load_in;
       @(negedge clk);
       cycle = cycle + 1;
     end

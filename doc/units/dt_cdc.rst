@@ -274,7 +274,7 @@ whole unit with one bank fill       16    model class ``Cdc``, bit-exact
 unity banks after reset             8     input delayed by ``P``, within 1 LSB
 swap in traffic, all-pass to delay  8     each block equals one bank's run
 swap requested during a fill        8     acknowledge timing and model
-reset in traffic and during a fill  8     fresh model after the reset
+reset in traffic after a part fill   8     fresh model after the reset
 =================================== ===== =====================================
 
 Every register of the harness starts from a random value, and the reset case

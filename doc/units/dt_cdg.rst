@@ -134,7 +134,9 @@ the acknowledge that follows the fill's own request. It then falls.
 
 A load while busy restarts the fill. The new value is sampled, every pair
 still in the pipeline is discarded, and the writes restart from pair 0 at
-``t0 + 21``. A request that was already made is not withdrawn. Its swap
+``t0 + 21``. A write or request that is on the outputs at the clock of the
+load still takes place, and every later one of the old fill is dropped. A
+request that was already made is not withdrawn. Its swap
 takes place in dt_cdc as usual, the acknowledge is ignored by dt_cdg, and
 the restarted fill then writes the other bank and asks for its own swap.
 A load at the clock of an acknowledge restarts the fill too.

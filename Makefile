@@ -15,7 +15,7 @@ ci: lint test elab
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module dt_rx rtl/dt_rx.vlt -f rtl/dt_rx_$*.f
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
@@ -26,7 +26,7 @@ test:
 # minutes even without flattening, so it runs per module in its own target.
 elab: elab-p16 elab-p4
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p build/elab
 	yosys -q -l build/elab/elab_$*.log -p "read_slang -f rtl/dt_rx_$*.f --top dt_rx; tcl syn/elab.tcl"
 

@@ -12,9 +12,10 @@ and leave on ``eqa_taps`` rounded to the 12-bit format of section 4.6.2. The
 unit also reports the tap-energy centroid and the mean CMA error power.
 
 The error in this release is the constant-modulus (CMA) error or its
-radius-directed (RDE) form for 16QAM. The decision-directed error,
-singularity detection and tap recentering are not built yet. Their inputs
-are connected but unused, and their outputs are held at 0.
+radius-directed (RDE) form for 16QAM. Singularity is detected and the Y
+filters are then reinitialized. The decision-directed error and tap
+recentering are not built yet. Their inputs are connected but unused, and
+their outputs are held at 0.
 
 The ports are listed in the following table.
 
@@ -45,7 +46,7 @@ eqa_taps        out   DT_TAPS_BUS_W     taps to dt_mimo
 eqa_shift_req   out   1                 0 in this release
 eqa_shift_dir   out   1                 0 in this release
 eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
-eqa_singular    out   1                 0 in this release
+eqa_singular    out   1                 pulse, Y filters reinitialized
 eqa_err_power   out   16                mean error power, symbol LSB squared
 =============== ===== ================= ======================================
 
@@ -224,7 +225,46 @@ at clock ``k - 14``. Between tap changes it holds, and it changes 17 clocks
 after each change of ``eqa_taps``. Reset clears the pipeline, so
 ``eqa_centroid`` is 0 after reset.
 
-4.7.8 Reset and initialization
+4.7.8 Singularity
+~~~~~~~~~~~~~~~~~
+
+The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
+when both outputs lock to the same polarization. The unit compares them
+every clock on the 12-bit bus taps:
+
+.. code-block:: none
+
+   E_X = sum_m |h_xx[m]|^2 + |h_xy[m]|^2                          u28
+   E_Y = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                          u28
+   C   = sum_m h_xx[m] * conj(h_yx[m]) + h_xy[m] * conj(h_yy[m])  s29 per part
+   ex  = E_X >> 12,  ey = E_Y >> 12                               u16
+   cr  = Re(C) >>> 12,  ci = Im(C) >>> 12                         s17
+   singular = 4 * (cr^2 + ci^2) > 3 * ex * ey
+
+This is a squared normalized correlation above 3/4, compared without
+division. The flag for the taps on ``eqa_taps`` at clock ``c`` is ready at
+clock ``c + 4``. It fires at that clock when ``ctl_eq_mode`` is 1 or 2,
+``ctl_eq_init`` is low and the hold-off count is 0.
+
+When it fires at clock ``k``, the internal Y taps are loaded at the end of
+``k`` from the internal X taps as their time-reversed conjugate orthogonal
+pair:
+
+.. code-block:: none
+
+   h_yx[m] <- -conj(h_xy[14 - m])
+   h_yy[m] <-  conj(h_xx[14 - m])
+
+A negation saturates, so ``-2^21`` becomes ``2^21 - 1``. The X taps keep
+their values. The firing discards the partial average and the blocks in S1
+to S8, exactly as ``ctl_eq_init`` does (section 4.7.9), so no update is
+applied at ``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and
+the new Y taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is
+loaded with 63 at ``k`` and counts down by one every clock, and the detector
+cannot fire again until it is 0. Reset and ``ctl_eq_init`` clear the count
+and the flag pipeline.
+
+4.7.9 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Reset and a ``ctl_eq_init`` pulse load the center spike, ``h_xx[7] =
@@ -239,8 +279,8 @@ normally. The error and sample RAMs are not cleared, and their read pointers
 follow the writes. Reset alone clears the two history registers, the valid
 chains and ``eqa_err_power``.
 
-4.7.9 Measured results
-~~~~~~~~~~~~~~~~~~~~~~
+4.7.10 Measured results
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The loop latency is measured at the ports by ``make test`` (unit test
 ``test_eq_unit.py``, ``P = 8``). A single nonzero word is sent into an

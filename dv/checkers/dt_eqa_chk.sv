@@ -34,6 +34,7 @@ module dt_eqa_chk #(
     input logic [NPART*TAP_W-1:0]  eqa_taps,
     input logic [CENT_W-1:0]       eqa_centroid,
     input logic                    ctl_eq_init,
+    input logic                    sing_fire,
     input logic                    eqa_shift_req,
     input logic                    eqa_shift_dir,
     input logic                    tr_shift_ack
@@ -120,11 +121,46 @@ module dt_eqa_chk #(
 
   a_update_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_apply && !ctl_eq_init |=> h_all == $past(h_expected));
+      upd_apply && !ctl_eq_init && !sing_fire |=> h_all == $past(h_expected));
 
   a_bus_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= 1 && !ctl_eq_init |=> eqa_taps == $past(bus_expected));
+
+  // ==========================================================================
+  // Singular reinitialization
+  // ==========================================================================
+  function automatic logic [NPART*HINT_W-1:0] expect_pair(input logic [NPART*HINT_W-1:0] h);
+    logic [NPART*HINT_W-1:0] out;
+    longint value;
+    out = h;
+    for (int k = NPART / 2; k < NPART; k++) begin
+      int filt;
+      int tap;
+      int part;
+      int src;
+      filt = k / (2 * NTAP);
+      tap = (k / 2) % NTAP;
+      part = k % 2;
+      src = ((3 - filt) * NTAP + NTAP - 1 - tap) * 2 + part;
+      value = longint'($signed(h[src*HINT_W+:HINT_W]));
+      if ((filt == 2 && part == 0) || (filt == 3 && part == 1)) value = -value;
+      if (value > HINT_MAX) value = HINT_MAX;
+      out[k*HINT_W+:HINT_W] = value[HINT_W-1:0];
+    end
+    return out;
+  endfunction
+
+  logic [NPART*HINT_W-1:0] pair_expected;
+
+  assign pair_expected = expect_pair(h_all);
+
+  a_reinit_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sing_fire && !ctl_eq_init |=> h_all == $past(pair_expected));
+
+  a_reinit_not_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_eq_init |-> !sing_fire);
 
   a_centroid_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,6 +242,7 @@ bind dt_eqa dt_eqa_chk #(
     .eqa_taps     (eqa_taps),
     .eqa_centroid (eqa_centroid),
     .ctl_eq_init  (ctl_eq_init),
+    .sing_fire    (u_sing.sing_fire),
     .eqa_shift_req(eqa_shift_req),
     .eqa_shift_dir(eqa_shift_dir),
     .tr_shift_ack (tr_shift_ack)

@@ -34,6 +34,7 @@ RTL = [
     "rtl/units/dt_eqa_grad.v",
     "rtl/units/dt_eqa_upd.v",
     "rtl/units/dt_eqa_cent.v",
+    "rtl/units/dt_eqa_sing.v",
     "dv/checkers/dt_mimo_chk.sv",
     "dv/checkers/dt_eqa_chk.sv",
     "dv/unit/eq/tb_eq.sv",
@@ -136,7 +137,7 @@ def harness():
     return build(P)
 
 
-def run(harness, name, rows, taps=None, resets=()):
+def run(harness, name, rows, taps=None, resets=(), load=None):
     """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y).
     resets: the rows in which rst_n is held low."""
     work = BUILD / name
@@ -153,6 +154,11 @@ def run(harness, name, rows, taps=None, resets=()):
         taps_file = work / "taps.txt"
         taps_file.write_text(pack(np.asarray(taps).reshape(-1), TAP_W) + "\n")
         args += ["+fixed_taps", "+taps=%s" % taps_file]
+    if load is not None:
+        load_row, load_taps = load
+        load_file = work / "load.txt"
+        load_file.write_text(pack_internal(load_taps) + "\n")
+        args += ["+load=%s" % load_file, "+load_row=%d" % load_row]
     result = subprocess.run(args, capture_output=True, text=True, timeout=600)
     log = result.stdout + result.stderr
     assert result.returncode == 0 and "Assertion failed" not in log, log[-4000:]
@@ -161,11 +167,20 @@ def run(harness, name, rows, taps=None, resets=()):
         if not line.strip():
             continue
         fields = line.split()
-        assert len(fields) == 7, "unparsed output line: %r" % line
+        assert len(fields) == 8, "unparsed output line: %r" % line
         records.append(fields)
     assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
         len(records), len(rows))
     return records
+
+
+def pack_internal(taps):
+    """(4, 15) complex internal taps, 22 bits per part, to the h_all layout."""
+    word = 0
+    mask = (1 << 22) - 1
+    for k, value in enumerate(np.asarray(taps).reshape(-1)):
+        word |= ((int(value.real) & mask) | ((int(value.imag) & mask) << 22)) << (44 * k)
+    return format(word, "0%dx" % ((44 * 60 + 3) // 4))
 
 
 def decode(records, width=P):
@@ -499,12 +514,22 @@ def qam16_channel(rng, count, level=36, noise=3.0):
     return samples[0].reshape(count, 2 * P), samples[1].reshape(count, 2 * P)
 
 
-def test_rde_against_model(harness, monkeypatch):
-    """CMA on a 16QAM input, then RDE from clock SWITCH on. The model has no
-    RDE error of its own, so the words whose error is formed after the
-    switch are replayed with its CMA error replaced by rde_error above, and
-    its mode 1 stands for mode 2. R2 is held constant, so that the one-clock
-    difference between the ring and R2 sampling does not matter."""
+def test_rde_error_two_implementations():
+    """The model's RDE error and rde_error above, written separately from
+    the ring table, agree on random symbols and radii."""
+    rng = np.random.default_rng(62)
+    symbols = rng.integers(-512, 512, (200, 2 * P)) + 1j * rng.integers(-512, 512, (200, 2 * P))
+    r2 = rng.integers(0, 65536, 200)
+    rde = np.ones(200, dtype=bool)
+    model = eqa_model.cma_error(symbols, r2, rde, r2)
+    assert np.array_equal(model, rde_error(symbols, r2))
+
+
+def test_rde_against_model(harness):
+    """CMA on a 16QAM input, then RDE from clock SWITCH on, against the
+    model. At the end the RDE error power must be below a quarter of the CMA
+    error power before the switch, which a 16QAM input cannot reach with a
+    single radius."""
     rng = np.random.default_rng(61)
     count = 3500
     switch = 1500
@@ -515,25 +540,10 @@ def test_rde_against_model(harness, monkeypatch):
     records = run(harness, "rde", rows)
     out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
     out_cycles = np.flatnonzero(out_valid)
-    config = config_from_rows(rows)
-
-    def as_cma(name, cycle):
-        value = config(name, cycle)
-        return 1 if name == "ctl_eq_mode" and value == 2 else value
-
-    # The error type follows the mode one clock after the word leaves dt_mimo
-    model = eqa_model.Eqa(P)
-    first = out_cycles + 1 < switch
-    parts = []
-    for select, error in ((first, eqa_model.cma_error), (~first, rde_error)):
-        monkeypatch.setattr(eqa_model, "cma_error", error)
-        cycles = out_cycles[select]
-        index = np.flatnonzero(select)
-        parts.append(model.run(
-            words_x[index], words_y[index], np.array([mimo_x[c] for c in cycles]),
-            np.array([mimo_y[c] for c in cycles]), cycles, as_cma))
-    timeline = parts[0][0] + parts[1][0][1:]
-    power_changes = parts[0][1] + parts[1][1]
+    timeline, power_changes = eqa_model.Eqa(P).run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows))
 
     expected_taps = [None] * count
     for start, value in timeline:
@@ -543,6 +553,74 @@ def test_rde_against_model(harness, monkeypatch):
     assert not bad, "eqa_taps differ at clocks %s" % bad[:8]
     assert np.array_equal(power, power_series(power_changes, count))
 
-    rde_power = [value for cycle, value in parts[1][1] if cycle < count]
-    print("RDE error power: first average %d, last %d" % (rde_power[0], power[-1]))
-    assert power[-1] * 4 < rde_power[0]
+    cma_power = power[switch]
+    print("error power: CMA before the switch %d, RDE at the end %d" % (cma_power, power[-1]))
+    assert power[-1] * 4 < cma_power
+
+
+# ============================================================================
+# Singularity
+# ============================================================================
+SING_LAT = 4
+SING_HOLD = 63
+
+
+def singular_flag(taps):
+    """4 (cr^2 + ci^2) > 3 ex ey on the bus taps, written from the rule."""
+    real = taps.real.astype(np.int64)
+    imag = taps.imag.astype(np.int64)
+    e_x = int(np.sum(real[0:2] ** 2 + imag[0:2] ** 2))
+    e_y = int(np.sum(real[2:4] ** 2 + imag[2:4] ** 2))
+    c_re = int(np.sum(real[0:2] * real[2:4] + imag[0:2] * imag[2:4]))
+    c_im = int(np.sum(imag[0:2] * real[2:4] - real[0:2] * imag[2:4]))
+    ex, ey = e_x >> 12, e_y >> 12
+    cr, ci = c_re >> 12, c_im >> 12
+    return 4 * (cr * cr + ci * ci) > 3 * ex * ey
+
+
+def test_singularity(harness):
+    """Parallel rows are loaded into the internal taps through the harness
+    backdoor while CMA runs. eqa_singular must follow the rule and the
+    hold-off clock for clock, before and after the load, and the Y bus taps
+    must become the orthogonal pair of the X taps within the one-LSB
+    rounding of the bus."""
+    rng = np.random.default_rng(71)
+    count = 400
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = []
+    for k in range(count):
+        mode = 0 if 240 <= k < 250 else 1
+        rows.append((1, 0, mode, 15, 0, 16384, words_x[k], words_y[k]))
+    base = np.round(rng.normal(0, 40000, (2, NTAP))) + 1j * np.round(rng.normal(0, 40000, (2, NTAP)))
+    base[0, 7] += 1 << 20
+    parallel = np.zeros((NFILT, NTAP), dtype=complex)
+    parallel[0:2] = base
+    parallel[2:4] = np.round(base * 0.8j)
+    records = run(harness, "sing_parallel", rows, load=(60, parallel))
+    _, _, _, taps, _, _ = decode(records)
+    singular = np.array([int(r[7]) for r in records])
+
+    expected = np.zeros(count, dtype=int)
+    hold = 0
+    for k in range(count):
+        fire = (k >= SING_LAT and singular_flag(taps[k - SING_LAT]) and hold == 0
+                and rows[k][2] in (1, 2))
+        if fire:
+            hold = SING_HOLD
+            if k + 1 < count:
+                expected[k + 1] = 1
+        elif hold:
+            hold -= 1
+    assert expected.sum() >= 1, "the loaded rows did not reach the threshold"
+    bad = np.flatnonzero(singular != expected)
+    assert bad.size == 0, "eqa_singular differs at clocks %s" % bad[:8]
+
+    for k in np.flatnonzero(singular):
+        before = taps[k]
+        after = taps[k + 1]
+        pair_yx = -np.conj(before[1][::-1])
+        pair_yy = np.conj(before[0][::-1])
+        assert np.max(np.abs(after[2] - pair_yx)) <= np.sqrt(2), "h_yx is not the pair"
+        assert np.max(np.abs(after[3] - pair_yy)) <= np.sqrt(2), "h_yy is not the pair"
+        assert np.array_equal(after[0:2], before[0:2]), "the X row changed at the reinit"
+        assert not singular_flag(after), "the pair is still singular"

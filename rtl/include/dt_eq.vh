@@ -55,6 +55,13 @@ localparam integer DT_EQA_SRAM_DLY   = 16;
 localparam integer DT_EQA_ERAM_DEPTH = 8;
 localparam integer DT_EQA_ERAM_DLY   = 5;
 
+// ---- Singularity detector ---------------------------------------------------------
+localparam integer DT_EQA_SE_W     = 28;
+localparam integer DT_EQA_SC_W     = 29;
+localparam integer DT_EQA_SSHIFT   = 12;
+localparam integer DT_EQA_SHOLD    = 63;
+localparam integer DT_EQA_SING_LAT = 4;
+
 // ---- Loop and centroid latencies ------------------------------------------------------
 localparam integer DT_EQA_LOOP     = 23;
 localparam integer DT_EQA_DIV_STG  = 12;

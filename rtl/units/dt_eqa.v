@@ -78,10 +78,15 @@ module dt_eqa (
   localparam integer HIST_W = DT_EQ_HIST * DT_CPX_W;
   localparam integer NERR = 2 * P;
 
-  // Singularity detection and recentering are not built
+  // Recentering is not built
   assign eqa_shift_req = 1'b0;
   assign eqa_shift_dir = 1'b0;
-  assign eqa_singular  = 1'b0;
+
+  // Blocks in flight are discarded by an init and by a singular reinit
+  wire sing_fire;
+  wire flush;
+
+  assign flush = ctl_eq_init | sing_fire;
 
   // ==========================================================================
   // CMA error
@@ -178,7 +183,7 @@ module dt_eqa (
       s2_adapt <= 1'b0;
       s3_valid <= 1'b0;
       s3_adapt <= 1'b0;
-    end else if (ctl_eq_init) begin
+    end else if (flush) begin
       s1_valid <= 1'b0;
       s1_adapt <= 1'b0;
       s2_valid <= 1'b0;
@@ -287,7 +292,7 @@ module dt_eqa (
   );
 
   // ==========================================================================
-  // Gradient, update and centroid
+  // Gradient, update, singularity and centroid
   // ==========================================================================
   wire                                  grad_valid;
   wire                                  grad_adapt;
@@ -307,7 +312,7 @@ module dt_eqa (
   ) u_grad (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (ctl_eq_init),
+      .flush     (flush),
       .in_valid  (s3_valid),
       .in_adapt  (s3_adapt),
       .in_err_x  (s3_err[0+:DT_EQA_ERR_BUS_W]),
@@ -329,7 +334,8 @@ module dt_eqa (
   ) u_upd (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (ctl_eq_init),
+      .init         (ctl_eq_init),
+      .reinit       (sing_fire),
       .in_valid     (grad_valid),
       .in_adapt     (grad_adapt),
       .in_grad      (grad),
@@ -340,6 +346,21 @@ module dt_eqa (
       .upd_bus      (upd_bus),
       .eqa_taps     (eqa_taps),
       .eqa_err_power(eqa_err_power)
+  );
+
+  dt_eqa_sing #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_sing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .eqa_taps    (eqa_taps),
+      .ctl_eq_mode (ctl_eq_mode),
+      .ctl_eq_init (ctl_eq_init),
+      .sing_fire   (sing_fire),
+      .eqa_singular(eqa_singular)
   );
 
   dt_eqa_cent #(

@@ -4,7 +4,8 @@
 module dt_eqa_upd (
     clk,
     rst_n,
-    flush,
+    init,
+    reinit,
     in_valid,
     in_adapt,
     in_grad,
@@ -24,7 +25,8 @@ module dt_eqa_upd (
   `include "dt_eq.vh"
   input wire clk;
   input wire rst_n;
-  input wire flush;
+  input wire init;
+  input wire reinit;
   input wire in_valid;
   input wire in_adapt;
   input wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] in_grad;
@@ -76,7 +78,7 @@ module dt_eqa_upd (
       avg_n     <= 3'd0;
       mu_n      <= 4'd0;
       upd_apply <= 1'b0;
-    end else if (flush) begin
+    end else if (init | reinit) begin
       count     <= 3'd0;
       upd_apply <= 1'b0;
     end else begin
@@ -120,6 +122,7 @@ module dt_eqa_upd (
       wire signed [ DT_EQA_ACC_W-1:0] step;
       wire signed [        SUM_W-1:0] sum;
       wire        [DT_EQA_HINT_W-1:0] h_next;
+      wire        [DT_EQA_HINT_W-1:0] h_pair;
       wire        [     DT_TAP_W-1:0] tap_next;
 
       // Bits below the rounding position are dropped
@@ -149,11 +152,29 @@ module dt_eqa_upd (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
-        end else if (flush) begin
+        end else if (init) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
+        end else if (reinit) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_pair;
         end else if (upd_apply) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_next;
         end
+      end
+
+      // Orthogonal pair of the X row for the Y filters, X holds
+      if (gk < DT_EQA_NPART / 2) begin : g_row_x
+        assign h_pair = h_int;
+      end else begin : g_row_y
+        localparam integer FILT = gk / (2 * DT_NTAP);
+        localparam integer TAP = (gk / 2) % DT_NTAP;
+        localparam integer PART = gk % 2;
+        localparam integer SRC = ((3 - FILT) * DT_NTAP + DT_NTAP - 1 - TAP) * 2 + PART;
+        localparam [0:0] NEG = ((FILT == 2) && (PART == 0)) || ((FILT == 3) && (PART == 1));
+
+        wire [DT_EQA_HINT_W-1:0] source;
+
+        assign source = h_all[SRC*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        assign h_pair = NEG ? neg_hint(source) : source;
       end
 
       // Bus rounding
@@ -163,7 +184,7 @@ module dt_eqa_upd (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
-        end else if (flush) begin
+        end else if (init) begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
         end else begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_next;
@@ -181,6 +202,17 @@ module dt_eqa_upd (
         sat_hint = value[DT_EQA_HINT_W-1:0];
       end else begin
         sat_hint = {value[SUM_W-1], {(DT_EQA_HINT_W - 1) {~value[SUM_W-1]}}};
+      end
+    end
+  endfunction
+
+  function [DT_EQA_HINT_W-1:0] neg_hint;
+    input [DT_EQA_HINT_W-1:0] value;
+    begin
+      if (value == {1'b1, {(DT_EQA_HINT_W - 1) {1'b0}}}) begin
+        neg_hint = {1'b0, {(DT_EQA_HINT_W - 1) {1'b1}}};
+      end else begin
+        neg_hint = ~value + 1'b1;
       end
     end
   endfunction
@@ -222,7 +254,7 @@ module dt_eqa_upd (
       upd_bus       <= 1'b0;
       eqa_err_power <= {DT_CNT16_W{1'b0}};
     end else begin
-      upd_bus <= upd_apply & ~flush;
+      upd_bus <= upd_apply & ~init & ~reinit;
       if (upd_bus) begin
         eqa_err_power <= power_next;
       end

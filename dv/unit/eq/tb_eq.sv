@@ -97,6 +97,12 @@ module tb_eq;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Optional backdoor load of the internal taps, to reach tap states such as
+  // parallel rows that the loop does not produce in a short run
+  localparam integer HALL_W = DT_NFILT * DT_NTAP * 2 * 22;
+  logic [HALL_W-1:0] load_taps;
+  int load_row;
+
   string stim_path;
   string out_path;
   int stim_fd;
@@ -128,6 +134,16 @@ module tb_eq;
       $fclose(taps_fd);
       use_fixed = 1'b1;
     end
+    load_row = -1;
+    if ($value$plusargs("load_row=%d", load_row)) begin
+      string load_path;
+      int load_fd;
+      if (!$value$plusargs("load=%s", load_path)) $fatal(1, "no +load file");
+      load_fd = $fopen(load_path, "r");
+      if (load_fd == 0) $fatal(1, "cannot open %s", load_path);
+      if ($fscanf(load_fd, "%h", load_taps) != 1) $fatal(1, "bad load file");
+      $fclose(load_fd);
+    end
     stim_fd = $fopen(stim_path, "r");
     if (stim_fd == 0) $fatal(1, "cannot open %s", stim_path);
     out_fd = $fopen(out_path, "w");
@@ -155,8 +171,15 @@ module tb_eq;
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
-      $fwrite(out_fd, "%0d %0d %h %h %h %h %h\n", cycle, mimo_valid, mimo_x, mimo_y, eqa_taps,
-              eqa_centroid, eqa_err_power);
+      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d\n", cycle, mimo_valid, mimo_x, mimo_y, eqa_taps,
+              eqa_centroid, eqa_err_power, eqa_singular);
+      // The bound checks compare each clock with the one before, so they are
+      // paused across the backdoor load
+      if (cycle == load_row) begin
+        $assertoff;
+        u_eqa.u_upd.h_all = load_taps;
+      end
+      if (cycle == load_row + 3) $asserton;
       rst_n         = ~line_reset[0];
       tr_valid      = line_valid[0];
       ctl_eq_init   = line_init[0];

@@ -67,13 +67,20 @@ class Sizes:
 
 # ---- Stimulus ------------------------------------------------------------------
 
-def make_stimulus(run_dir, sizes, config, n_clocks, seed, start_symbol=None, **adc):
-    """Emulator field for n_clocks of ADC words and the ADC model settings."""
+# Emulator samples ahead of the first ADC sample, for the interpolator and skew
+FIELD_GUARD = 64.0
+
+
+def make_stimulus(run_dir, sizes, config, n_clocks, seed, start_symbol=None, phase=0.0, **adc):
+    """Emulator field for n_clocks of ADC words and the ADC model settings.
+
+    phase is the first ADC sampling instant in emulator samples after the guard.
+    """
     field_dir = os.path.join(run_dir, "field")
     n_symbols = int(n_clocks * sizes.P * 1.01) + 4 * sizes.P + 256
     info = emu.generate(field_dir, config, n_symbols, seed, sizes.frame_len, sizes.train_len,
                         sizes.pilot_gap, start_symbol=start_symbol)
-    settings = {"start_time": 64.0, "scale": 40.0, "seed": seed}
+    settings = {"start_time": FIELD_GUARD + phase, "scale": 40.0, "seed": seed}
     settings.update(adc)
     config_path = os.path.join(run_dir, "adc.cfg")
     tbrun.write_adc_config(config_path, field_dir, os.path.join(run_dir, "truth.txt"),
@@ -126,7 +133,7 @@ def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=6
     if los_threshold is not None:
         lines.append(write("FE_LOS", los_threshold))
     if cd_ps_nm is not None:
-        lines.append(write("CD_SET", cd_ps_nm & 0xFFFF))
+        lines.append(write("CD_SET", int(round(cd_ps_nm)) & 0xFFFF))
     lines.append(write("CTRL", ctrl(mod16=mod16, cd_fixed=cd_ps_nm is not None)))
     lines.append(poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, lock_limit))
     lines.append("mark locked")
@@ -249,7 +256,8 @@ def measure_ber(frames, info, sizes, mod16, first_cycle=0):
     """Bit errors of complete superframes against the emulator's payload.
 
     The transmit superframe of each received one is the one whose payload
-    matches its first 256 bits best, so a lost superframe cannot shift the count.
+    matches the first 256 bits of both polarizations best, so a lost
+    superframe cannot shift the count.
     """
     errors = 0
     total = 0
@@ -259,18 +267,44 @@ def measure_ber(frames, info, sizes, mod16, first_cycle=0):
             continue
         received = frame_bits(frame, sizes, mod16)
         head = min(256, received[0].size)
-        scores = [np.count_nonzero(info.bits[k, 0, :head] != received[0][:head])
-                  for k in range(info.bits.shape[0])]
+        scores = [sum(np.count_nonzero(info.bits[k, pol, :head] != received[pol][:head])
+                      for pol in range(2)) for k in range(info.bits.shape[0])]
         best = int(np.argmin(scores))
+        frame_errors = 0
         for pol in range(2):
             sent = info.bits[best, pol]
             if received[pol].size != sent.size:
                 raise AssertionError("superframe at cycle %d carries %d bits, expected %d"
                                      % (frame.sof_cycle, received[pol].size, sent.size))
-            errors += int(np.count_nonzero(received[pol] != sent))
-            total += sent.size
-        matched.append((frame.sof_cycle, best))
+            frame_errors += int(np.count_nonzero(received[pol] != sent))
+        errors += frame_errors
+        total += 2 * info.bits.shape[2]
+        matched.append((frame.sof_cycle, best, frame_errors))
     return BerResult(errors, total, matched)
+
+
+def time_base_offset(rec_dir, P):
+    """Symbol-counter value minus P times the cycle, from the cfg record."""
+    with open(os.path.join(rec_dir, "cfg.rec")) as handle:
+        for line in handle:
+            cycle, name, value = line.split()
+            if name == "ctl_symtime" and int(value, 16) > 0:
+                return int(value, 16) - P * int(cycle)
+    raise AssertionError("cfg record holds no running ctl_symtime")
+
+
+def timestamp_errors(frames, matched, truth, offset):
+    """Marker timestamp minus the true arrival, in 1/64 symbol.
+
+    Receive-grid sample s sits at symbol time s/2 on the counter, so the true
+    arrival is 64 * (position / 2 + offset).
+    """
+    errors = []
+    for frame, (_, index, _) in zip(frames, matched):
+        expected = 64.0 * (truth[index] / 2.0 + offset)
+        difference = (frame.stamp - expected + 2.0 ** 47) % 2.0 ** 48 - 2.0 ** 47
+        errors.append(difference)
+    return errors
 
 
 def format_mismatches(mismatches, limit=8):

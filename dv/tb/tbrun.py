@@ -12,7 +12,11 @@ import subprocess
 ROOT      = os.path.normpath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TB_DIR    = os.path.join(ROOT, "dv", "tb")
 BUILD_DIR = os.path.join(ROOT, "build", "tb")
-RTL_LIST  = os.path.join(ROOT, "rtl", "dt_rx.f")
+
+# DT_TB_RTL_ROOT names another folder that holds an rtl/ tree to build
+# against, for bring-up on a frozen copy of the design.
+RTL_ROOT  = os.path.abspath(os.environ.get("DT_TB_RTL_ROOT", ROOT))
+RTL_LIST  = os.path.join(RTL_ROOT, "rtl", "dt_rx.f")
 
 TB_SOURCES = [
     os.path.join(ROOT, "dv", "checkers", "dt_rx_chk.sv"),
@@ -36,7 +40,7 @@ class BuildError(Exception):
 
 
 def _read_list(path, seen=None):
-    """Source files and options of a Verilator file list, paths from the root."""
+    """Source files and options of a Verilator file list, paths from the RTL root."""
     seen = seen if seen is not None else set()
     items = []
     with open(path) as handle:
@@ -44,7 +48,7 @@ def _read_list(path, seen=None):
     iterator = iter(tokens)
     for token in iterator:
         if token == "-f":
-            nested = os.path.join(ROOT, next(iterator))
+            nested = os.path.join(RTL_ROOT, next(iterator))
             if nested not in seen:
                 seen.add(nested)
                 items += _read_list(nested, seen)
@@ -75,15 +79,16 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
     A file lock keeps parallel tests from building the same set twice.
     """
     name = "sim_p%d_f%d_t%d_g%d" % (P, frame_len, train_len, pilot_gap)
-    if rtl_list != RTL_LIST:
-        name += "_" + os.path.basename(os.path.dirname(os.path.abspath(rtl_list)))
+    if rtl_list != RTL_LIST or RTL_ROOT != ROOT:
+        name += "_" + hashlib.sha256(os.path.abspath(rtl_list).encode()).hexdigest()[:8]
     directory = os.path.join(BUILD_DIR, name)
     os.makedirs(BUILD_DIR, exist_ok=True)
 
     items = rtl_items(rtl_list)
-    sources = [os.path.join(ROOT, item) for item in items if not item.startswith(("-", "+"))]
-    includes = [os.path.join(ROOT, "rtl", "include", name) for name in
-                os.listdir(os.path.join(ROOT, "rtl", "include"))]
+    sources = [os.path.join(RTL_ROOT, item) for item in items
+               if not item.startswith(("-", "+"))]
+    include_dir = os.path.join(RTL_ROOT, "rtl", "include")
+    includes = [os.path.join(include_dir, name) for name in os.listdir(include_dir)]
     parameters = ["-GP=%d" % P, "-GFRAME_LEN=%d" % frame_len,
                   "-GTRAIN_LEN=%d" % train_len, "-GPILOT_GAP=%d" % pilot_gap]
     stamp = _digest(sources + includes + TB_SOURCES + [ADC_MODEL, __file__],
@@ -103,8 +108,7 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
             os.remove(stamp_path)
 
         model_object = os.path.join(directory, "dt_adc_model.o")
-        subprocess.run(["gcc", "-O2", "-c", "-o", model_object, ADC_MODEL], check=True,
-                       cwd=ROOT)
+        subprocess.run(["gcc", "-O2", "-c", "-o", model_object, ADC_MODEL], check=True)
         command = (["verilator"] + VERILATOR_FLAGS + parameters
                    + ["--top-module", "dt_tb_top", "-Irtl/include", "-Irtl/common",
                       "--Mdir", directory, "-o", "Vdt_tb_top",
@@ -112,7 +116,7 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
                    + items + TB_SOURCES + [model_object])
         log_path = os.path.join(directory, "build.log")
         with open(log_path, "w") as log:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            result = subprocess.run(command, cwd=RTL_ROOT, stdout=log, stderr=subprocess.STDOUT)
         if result.returncode != 0 or not os.path.isfile(binary):
             with open(log_path) as log:
                 tail = log.read()[-4000:]

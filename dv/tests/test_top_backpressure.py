@@ -22,7 +22,7 @@ def test_tready_low_single_and_bursts(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     n_clocks = LOCK_LIMIT + 8 * SIZES.n_word
     config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=800.0, freq_offset_hz=0.3e9)
-    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, 301, start_time=20.0,
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, 301, phase=20.0,
                                   latency=4)
     script = [write("IRQ_ENABLE", DROP_IRQ)]
     script += acquisition_script(800, lock_limit=LOCK_LIMIT)

@@ -10,13 +10,16 @@ import pytest
 import emu
 import tbrun
 from tbcheck import (Sizes, acquisition_script, log, make_stimulus, measure_ber, read_truth,
-                     superframes, read_axis, unused_llrs_zero, format_mismatches)
-from dtmodel.check import check_stages
+                     superframes, read_axis, unused_llrs_zero, format_mismatches,
+                     time_base_offset, timestamp_errors)
+from dtmodel.check import STAGES, check_stages
 from dtmodel.theory import ber as theory_ber
 from dtmodel.theory import implementation_penalty
 
-# The requirement allows DP-QPSK 0.5 dB above theory at a BER of 1e-3.
+# The requirement allows DP-QPSK 0.5 dB above theory at a BER of 1e-3, and a
+# training timestamp within 2/64 symbol of the true arrival.
 QPSK_PENALTY_DB = 0.5
+TIMESTAMP_LIMIT = 2.0
 
 LOCK_LIMIT = {16: 24000, 64: 12000}
 FRAMES_AFTER_LOCK = {16: 3, 64: 4}
@@ -29,7 +32,7 @@ def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
     frames_after = FRAMES_AFTER_LOCK[sizes.P]
     limit = LOCK_LIMIT[sizes.P]
     n_clocks = limit + (frames_after + 2) * sizes.n_word + 1000
-    settings = {"start_time": 37.25, "latency": 4}
+    settings = {"phase": 37.25, "latency": 4}
     settings.update(adc or {})
     info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, **settings)
     script = acquisition_script(config.cd_ps_nm if cd_fixed else None, config.mod16,
@@ -49,8 +52,10 @@ def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
     assert all(unused_llrs_zero(frame, sizes, config.mod16) for frame in complete)
 
     # ---- Stages against the model -------------------------------------------
+    # With CD_FIXED the scan never runs, so dt_cde has nothing to compare
     if check_model:
-        mismatches = check_stages(result.rec_dir, *sizes.args())
+        stages = [stage for stage in STAGES if not (cd_fixed and stage == "cde")]
+        mismatches = check_stages(result.rec_dir, *sizes.args(), stages=stages)
         assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
 
     # ---- BER against theory ---------------------------------------------------
@@ -59,36 +64,58 @@ def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
     penalty = implementation_penalty(max(measured.ber, 1e-9), config.esn0_db, config.mod16)
     report = {"esn0_db": config.esn0_db, "errors": measured.errors, "bits": measured.bits,
               "ber": measured.ber, "theory": expected, "penalty_db": penalty}
+    report["per_superframe"] = [[cycle, index, count] for cycle, index, count in measured.frames]
     print("BER %(ber).3e over %(bits)d bits, theory %(theory).3e, penalty %(penalty_db).2f dB"
           % report)
+    print("bit errors per superframe (marker cycle, superframe, errors): %s"
+          % report["per_superframe"])
     with open(os.path.join(run_dir, "ber.json"), "w") as handle:
         json.dump(report, handle, indent=1)
 
     # ---- Marker latency from the training arrival ------------------------------
     truth = read_truth(run_dir)
     latencies = {frame.sof_cycle - int(truth[index] // (2 * sizes.P))
-                 for frame, (_, index) in zip(complete, measured.frames)}
+                 for frame, (_, index, _) in zip(complete, measured.frames)}
     print("ADC word to marker latency %s clocks" % sorted(latencies))
     assert len(latencies) == 1, "marker latency varies: %s" % sorted(latencies)
-    return measured, penalty
+
+    # ---- Timestamps -------------------------------------------------------------
+    offset = time_base_offset(result.rec_dir, sizes.P)
+    stamps = timestamp_errors(complete, measured.frames, truth, offset)
+    print("timestamp error in 1/64 symbol: %s" % ["%.2f" % error for error in stamps])
+    report["timestamp_errors"] = stamps
+    with open(os.path.join(run_dir, "ber.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+    return measured, penalty, stamps
+
+
+def check_targets(penalty, stamps):
+    """Penalty and timestamp against the requirement's figures."""
+    worst = max(abs(error) for error in stamps)
+    assert penalty <= QPSK_PENALTY_DB and worst <= TIMESTAMP_LIMIT, \
+        "penalty %.2f dB (limit %.1f), worst timestamp error %.2f/64 symbol (limit %.0f)" % (
+            penalty, QPSK_PENALTY_DB, worst, TIMESTAMP_LIMIT)
 
 
 def test_qpsk_cd_fixed_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1500.0, freq_offset_hz=0.8e9,
                                linewidth_hz=100e3)
-    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=101, cd_fixed=True)
-    assert penalty <= QPSK_PENALTY_DB
+    _, penalty, stamps = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=101,
+                                        cd_fixed=True)
+    check_targets(penalty, stamps)
 
 
 def test_qpsk_cd_scan_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-1200.0, freq_offset_hz=-0.6e9,
                                linewidth_hz=100e3)
-    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=102, cd_fixed=False)
-    assert penalty <= QPSK_PENALTY_DB
+    _, penalty, stamps = run_end_to_end(tb_build, run_dir, Sizes(16), config, seed=102,
+                                        cd_fixed=False)
+    check_targets(penalty, stamps)
 
 
 def test_qpsk_cd_fixed_p64_short(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=6000.0, freq_offset_hz=0.8e9,
                                linewidth_hz=100e3)
-    _, penalty = run_end_to_end(tb_build, run_dir, Sizes(64), config, seed=103, cd_fixed=True)
-    assert penalty <= QPSK_PENALTY_DB
+    _, penalty, stamps = run_end_to_end(tb_build, run_dir, Sizes(64), config, seed=103,
+                                        cd_fixed=True)
+    check_targets(penalty, stamps)

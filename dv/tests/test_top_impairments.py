@@ -8,28 +8,30 @@ import emu
 import tbrun
 from tbcheck import (Sizes, acquisition_script, make_stimulus, measure_ber, read_axis,
                      superframes, frame_bits)
-from test_top_e2e import QPSK_PENALTY_DB, run_end_to_end
+from test_top_e2e import check_targets, run_end_to_end
 
 SIZES = Sizes(16)
 LOCK_LIMIT = 24000
 
-#            offset Hz   ADC model settings               seed
+# A conjugated input shows the negated dispersion, so the IQ swap case finds
+# its CD by the scan instead of CD_SET.
+#            offset Hz  ADC model settings                CD_FIXED  seed
 CASES = {
-    "xy_swap":   (0.7e9,   {"xy_swap": 1},                  601),
-    "iq_swap":   (0.7e9,   {"iq_swap_x": 1, "iq_swap_y": 1}, 602),
-    "offset_hi": (2.5e9,   {},                              603),
-    "offset_lo": (-2.5e9,  {},                              604),
+    "xy_swap":   (0.7e9,  {"xy_swap": 1},                   True,     601),
+    "iq_swap":   (0.7e9,  {"iq_swap_x": 1, "iq_swap_y": 1}, False,    602),
+    "offset_hi": (2.5e9,  {},                               True,     603),
+    "offset_lo": (-2.5e9, {},                               True,     604),
 }
 
 
 @pytest.mark.parametrize("case", list(CASES))
 def test_qpsk_swaps_and_offsets(tb_build, run_dir, case):
-    offset, adc, seed = CASES[case]
+    offset, adc, cd_fixed, seed = CASES[case]
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=900.0, freq_offset_hz=offset,
                                linewidth_hz=100e3)
-    _, penalty = run_end_to_end(tb_build, run_dir, SIZES, config, seed=seed, cd_fixed=True,
-                                adc=adc)
-    assert penalty <= QPSK_PENALTY_DB
+    _, penalty, stamps = run_end_to_end(tb_build, run_dir, SIZES, config, seed=seed,
+                                        cd_fixed=cd_fixed, adc=adc)
+    check_targets(penalty, stamps)
 
 
 def test_quarter_turn_before_training(tb_build, run_dir):
@@ -45,7 +47,7 @@ def test_quarter_turn_before_training(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=16.0, cd_ps_nm=700.0, freq_offset_hz=0.5e9,
                                phase_jumps=((jump_symbol, np.pi / 2),))
     info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, 605,
-                                     start_symbol=start_symbol, start_time=30.0, latency=4)
+                                     start_symbol=start_symbol, phase=30.0, latency=4)
     script = acquisition_script(700, lock_limit=LOCK_LIMIT)
     script += ["wait_until %d" % jump_clock, "wait_sof 4 %d" % (5 * SIZES.n_word), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=605, max_cycles=n_clocks)
@@ -53,7 +55,7 @@ def test_quarter_turn_before_training(tb_build, run_dir):
 
     frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
     measured = measure_ber(frames, info, SIZES, False)
-    assert jump_frame in [index for _, index in measured.frames], \
+    assert jump_frame in [index for _, index, _ in measured.frames], \
         "the superframe after the jump was not received"
 
     # Payload symbols after the first pilot of the superframe behind the jump
@@ -61,7 +63,7 @@ def test_quarter_turn_before_training(tb_build, run_dir):
     layout = info.layout
     payload_positions = np.nonzero(layout.is_payload)[0]
     first_pilot = layout.train_len
-    for frame, (_, index) in zip(frames, measured.frames):
+    for frame, (_, index, _) in zip(frames, measured.frames):
         if index < jump_frame:
             continue
         received = frame_bits(frame, SIZES, False)

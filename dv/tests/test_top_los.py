@@ -32,7 +32,7 @@ def test_loss_of_signal_at_word_60(tb_build, run_dir, mode):
     n_clocks = 2 * LOCK_LIMIT + 6 * SIZES.n_word
     config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=500.0, freq_offset_hz=0.4e9)
     seed = 401 + MODES[mode]
-    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, start_time=5.0,
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.0,
                                   latency=4)
     script = acquisition_script(500, lock_limit=LOCK_LIMIT, los_threshold=LOS_THRESHOLD)
     script += ["wait_sof 1 %d" % (2 * SIZES.n_word),

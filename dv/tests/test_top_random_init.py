@@ -7,7 +7,7 @@ import emu
 import tbrun
 from tbcheck import Sizes
 from test_top_apb import check_register_run, register_script
-from test_top_e2e import QPSK_PENALTY_DB, run_end_to_end
+from test_top_e2e import check_targets, run_end_to_end
 
 SIZES = Sizes(16)
 
@@ -27,6 +27,7 @@ def test_registers_from_random_state(tb_build, run_dir, seed):
 def test_acquisition_from_random_state(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1100.0, freq_offset_hz=0.9e9,
                                linewidth_hz=100e3)
-    _, penalty = run_end_to_end(tb_build, run_dir, SIZES, config, seed=ACQUISITION_SEED,
-                                cd_fixed=True, random_reset=True)
-    assert penalty <= QPSK_PENALTY_DB
+    _, penalty, stamps = run_end_to_end(tb_build, run_dir, SIZES, config,
+                                        seed=ACQUISITION_SEED, cd_fixed=True,
+                                        random_reset=True)
+    check_targets(penalty, stamps)

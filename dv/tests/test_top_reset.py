@@ -11,9 +11,9 @@ LOCK_LIMIT = 24000
 CD_PS_NM = 1000
 DP_RESET_BIT = 1 << REG["DT_STAT_DP_RESET"]
 
-# Clocks from the DP_RESET write to the abort beat: the gate closes, the
-# abort leaves on the next clock, and the demapper's pipeline is allowed.
-ABORT_WINDOW = 16
+# Clocks from the DP_RESET write to the abort beat: the sequencer closes the
+# gate in the next clock and waits at most 16 clocks for the abort.
+ABORT_WINDOW = 20
 
 
 def channel():
@@ -28,7 +28,7 @@ def start(tb_build, run_dir, seed, extra_clocks):
     binary = tb_build(*SIZES.args())
     n_clocks = 2 * LOCK_LIMIT + extra_clocks
     _, adc_config = make_stimulus(run_dir, SIZES, channel(), n_clocks, seed,
-                                  start_time=11.5, latency=4)
+                                  phase=11.5, latency=4)
     return binary, adc_config, n_clocks
 
 
@@ -41,7 +41,7 @@ def test_hard_reset_mid_traffic(tb_build, run_dir):
                read("CTRL", 0), read("ID", REG["DT_ID_VALUE"]), read("CD_SET", 0),
                read("STATUS", 0, FRAME_LOCK_BIT)]
     script += acquisition_script(CD_PS_NM, lock_limit=LOCK_LIMIT)
-    script += ["wait_sof 2 %d" % (3 * SIZES.n_word), "end"]
+    script += ["wait_sof 3 %d" % (4 * SIZES.n_word), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=201, max_cycles=n_clocks)
     assert result.passed(), result.summary()
 

@@ -368,3 +368,41 @@ def test_fine_loop_off_keeps_coarse_average():
     changes, done = foe.Foe.frequency([(50, 1000), (300, 2000)], pilots, _Level(1), _Level(0),
                                       lambda name, cycle: settings[name])
     assert [value for _, value in done] == [1000, 1000 + ((2000 - 1000) >> 2)]
+
+
+def test_singularity_rule_and_reinit():
+    taps = np.zeros((4, 15), dtype=complex)
+    taps[0, 7] = 1024
+    taps[1, 6] = 300j
+    assert not eqa.singular(taps)
+    parallel = taps.copy()
+    parallel[2], parallel[3] = taps[0], taps[1]
+    assert eqa.singular(parallel)
+    h_int = parallel * 1024
+    h_int[1, 3] = -(1 << 21) + 5j
+    fresh = eqa.reinit_y(h_int)
+    assert np.array_equal(fresh[:2], h_int[:2])
+    assert fresh[2, 14 - 6] == -np.conj(h_int[1, 6])
+    assert fresh[3, 14 - 7] == np.conj(h_int[0, 7])
+    # -2^21 saturates on negation
+    assert fresh[2, 11].real == (1 << 21) - 1
+    assert not eqa.singular(eqa.bus_from_internal(fresh))
+
+
+def test_singularity_fires_once_on_a_parallel_start():
+    P = 4
+    model = eqa.Eqa(P)
+    h_int = np.zeros((4, 15), dtype=complex)
+    h_int[0, 7] = h_int[2, 7] = 1 << 20
+    h_int[1, 5] = h_int[3, 5] = 1 << 18
+    model.h_int = h_int
+    words = 40
+    symbols = np.full((words, P), 128 + 0j)
+    samples = np.zeros((words, 2 * P), dtype=complex)
+    cycles = 20 + np.arange(words)
+    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
+                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384))
+    assert model.singular_cycles == [4]
+    assert timeline[1][0] == 6
+    assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.reinit_y(h_int)))
+    assert len(timeline) == 2

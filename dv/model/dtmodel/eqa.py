@@ -1,6 +1,8 @@
 # ============================================================================
 # eqa.py : tap adaptation model (CMA), centroid and error power
 # ============================================================================
+import bisect
+
 import numpy as np
 
 from .fixed import sat
@@ -19,6 +21,8 @@ AVERAGE_AT = 16
 UPDATE_AT  = 17
 VISIBLE_AT = 19
 LOOP_WORDS = 22
+SINGULAR_READY   = 4
+SINGULAR_HOLDOFF = 63
 
 MODE_HOLD = 0
 MODE_CMA  = 1
@@ -179,25 +183,35 @@ class Eqa:
         self._reset_average()
 
     # ---- Recorded streams -------------------------------------------------------------
-    def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=()):
+    def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None):
         """Open-loop replay. Returns the tap bus changes as a list of
         (cycle, (4, 15) complex taps) and the error power changes."""
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
         grads, energies = self.gradients(tr_x[:count], tr_y[:count], errors_x, errors_y)
+        if end is None:
+            end = (int(mimo_cycles[-1]) if count else 0) + VISIBLE_AT + 1
 
         pulses = sorted(int(c) for c in init_cycles)
         pulse_index = 0
-        changes = [(0, 0, bus_from_internal(self.h_int))]
+        changes = _Changes(bus_from_internal(self.h_int))
         power = []
+        watch = SingularWatch(config, pulses)
         for index in range(count):
             cycle = int(mimo_cycles[index])
             select = cycle + SELECT_AT
             while pulse_index < len(pulses) and pulses[pulse_index] < select:
                 self.init()
+                watch.cleared(pulses[pulse_index])
                 changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
                 pulse_index += 1
+            limit = cycle + UPDATE_AT
+            if pulse_index < len(pulses):
+                limit = min(limit, pulses[pulse_index] - 1)
+            fired = self._fires(watch, changes, limit)
+            if fired is not None and fired >= select:
+                continue
             if pulse_index < len(pulses) and pulses[pulse_index] <= cycle + UPDATE_AT:
                 continue
             mode = int(config("ctl_eq_mode", select))
@@ -209,10 +223,113 @@ class Eqa:
                 changes.append((cycle + VISIBLE_AT, 0, bus_from_internal(self.h_int)))
                 power.append((cycle + VISIBLE_AT, self.err_power))
         while pulse_index < len(pulses):
+            self._fires(watch, changes, pulses[pulse_index] - 1)
             self.init()
+            watch.cleared(pulses[pulse_index])
             changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
             pulse_index += 1
-        return _bus_timeline(changes), power
+        self._fires(watch, changes, end)
+        self.singular_cycles = watch.fired
+        return _bus_timeline(changes.items), power
+
+    def _fires(self, watch, changes, until):
+        """Apply every singularity firing up to clock until; return the last."""
+        last = None
+        while True:
+            fire = watch.next_fire(changes, until)
+            if fire is None:
+                return last
+            self.h_int = reinit_y(self.h_int)
+            self._reset_average()
+            changes.append((fire + 2, 0, bus_from_internal(self.h_int)))
+            last = fire
+
+
+def reinit_y(h_int):
+    """Y filters as the time-reversed conjugate orthogonal pair of X."""
+    real = h_int.real.astype(np.int64)
+    imag = h_int.imag.astype(np.int64)
+    out_real, out_imag = real.copy(), imag.copy()
+    out_real[2] = sat(-real[1, ::-1], HINT_WIDTH)
+    out_imag[2] = imag[1, ::-1]
+    out_real[3] = real[0, ::-1]
+    out_imag[3] = sat(-imag[0, ::-1], HINT_WIDTH)
+    return out_real + 1j * out_imag
+
+
+def singular(bus_taps):
+    real = np.asarray(bus_taps.real, dtype=np.int64)
+    imag = np.asarray(bus_taps.imag, dtype=np.int64)
+    energy = real * real + imag * imag
+    e_x = int(energy[0].sum() + energy[1].sum()) >> 12
+    e_y = int(energy[2].sum() + energy[3].sum()) >> 12
+    c_real = int((real[0] * real[2] + imag[0] * imag[2] + real[1] * real[3]
+                  + imag[1] * imag[3]).sum()) >> 12
+    c_imag = int((imag[0] * real[2] - real[0] * imag[2] + imag[1] * real[3]
+                  - real[1] * imag[3]).sum()) >> 12
+    return 4 * (c_real * c_real + c_imag * c_imag) > 3 * e_x * e_y
+
+
+class _Changes:
+    """Tap bus changes (cycle, priority, taps) kept in time order. At one
+    cycle the entry sorted last is the value on the bus."""
+
+    def __init__(self, first):
+        self.items = [(0, 0, first)]
+        self.keys = [(0, 0)]
+
+    def append(self, item):
+        key = (item[0], item[1])
+        position = bisect.bisect_right(self.keys, key)
+        self.keys.insert(position, key)
+        self.items.insert(position, item)
+
+    def index_at(self, cycle):
+        """Index of the entry on the bus at a clock."""
+        return bisect.bisect_right(self.keys, (cycle, 2)) - 1
+
+
+class SingularWatch:
+    """Firing rule of the singularity detector over a tap bus timeline."""
+
+    def __init__(self, config, pulses):
+        self.config = config
+        self.pulses = pulses
+        self.scanned = -1
+        self.holdoff_end = 0
+        self.fired = []
+
+    def cleared(self, pulse):
+        self.holdoff_end = 0
+        self.scanned = max(self.scanned, pulse)
+
+    def allowed(self, k):
+        if k < self.holdoff_end:
+            return False
+        if any(k - SINGULAR_READY <= pulse <= k for pulse in self.pulses):
+            return False
+        return int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE)
+
+    def next_fire(self, changes, until):
+        items = changes.items
+        begin = max(0, changes.index_at(self.scanned + 1 - SINGULAR_READY))
+        for position in range(begin, len(items)):
+            start, _, taps = items[position]
+            stop = items[position + 1][0] if position + 1 < len(items) else None
+            if stop is not None and stop == start:
+                continue
+            first = max(start + SINGULAR_READY, self.scanned + 1, self.holdoff_end)
+            last = until if stop is None else min(until, stop - 1 + SINGULAR_READY)
+            if first > last or not singular(taps):
+                continue
+            for k in range(first, last + 1):
+                if self.allowed(k):
+                    self.scanned = k
+                    self.holdoff_end = k + SINGULAR_HOLDOFF + 1
+                    self.fired.append(k)
+                    return k
+        self.scanned = max(self.scanned, until)
+        return None
 
 
 def _bus_timeline(changes):

@@ -33,7 +33,7 @@ that is not listed is not modelled.
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | phase detector, smoothing, interpolator, recentering target, PI timing loop and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
-| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, error power, centroid | decision-directed mode, singularity and recentering (not in the specification yet) |
+| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, error power, centroid | `eqa_singular` as a port, decision-directed mode and recentering (not in the specification yet) |
 | dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |

@@ -270,7 +270,7 @@ case                                P     reference
 FFT alone: impulses, tones, random  8     numpy FFT, error bound per case
 IFFT alone: bins, constant, random  8     numpy inverse FFT, error bound per case
 whole unit with two bank fills      8     model class ``Cdc``, bit-exact
-whole unit with one bank fill       16    model class ``Cdc``, bit-exact
+whole unit with one bank fill       4, 16 model class ``Cdc``, bit-exact
 unity banks after reset             8     input delayed by ``P``, within 1 LSB
 swap in traffic, all-pass to delay  8     each block equals one bank's run
 swap requested during a fill        8     acknowledge timing and model

@@ -301,15 +301,15 @@ def test_unit_against_model(tmp_path):
     check_against_model(parse_unit(rows, P), x, y, P, lead, events)
 
 
-def test_unit_against_model_p16(tmp_path):
-    P = 16
+@pytest.mark.parametrize("P", [4, 16])
+def test_unit_against_model_short(P, tmp_path):
     N = 4 * P
     rng = np.random.default_rng(4)
     exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
     x, y = random_words(rng, 60, P)
     events = fill_events(random_bank(rng, N), 10, P)
     lead = 3
-    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "unit16")
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "short")
     check_against_model(parse_unit(rows, P), x, y, P, lead, events)
 
 

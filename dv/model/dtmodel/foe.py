@@ -130,28 +130,31 @@ class Foe:
         coarse = grown = proportional = 0
         stored = None
         loaded = False
-        changes = [(0, 0)]
-        done = []
+        coarse_changes = [(0, 0)]
+        fine_changes = [(0, 0)]
+        done_cycles = []
         last = -1
         for cycle, kind, payload in events:
-            if enable.first_low(last, cycle) is not None:
+            low = enable.first_low(last, cycle)
+            if low is not None:
                 coarse = grown = proportional = 0
                 stored = None
                 loaded = False
-                changes.append((enable.first_low(last, cycle) + 1, 0))
-            if pll_enable.first_low(last, cycle) is not None:
+                coarse_changes.append((low + 1, 0))
+                fine_changes.append((low + 1, 0))
+            low = pll_enable.first_low(last, cycle)
+            if low is not None:
                 grown = proportional = 0
                 stored = None
-                changes.append((pll_enable.first_low(last, cycle) + 1, coarse))
+                fine_changes.append((low + 1, 0))
             last = cycle
             if kind == 0:
                 if not loaded:
                     coarse, loaded = payload, True
                 elif not pll_enable(cycle):
                     coarse = signed24(coarse + (signed24(payload - coarse) >> 2))
-                value = signed24(coarse + grown + proportional)
-                changes.append((cycle, value))
-                done.append((cycle, value))
+                coarse_changes.append((cycle, coarse))
+                done_cycles.append(cycle)
                 continue
             if not (loaded and pll_enable(cycle)):
                 continue
@@ -162,13 +165,19 @@ class Foe:
                 kp = int(config("ctl_foe_kp", cycle))
                 grown = max(-G_LIMIT, min(G_LIMIT - 1, grown + (eps >> ki)))
                 proportional = eps >> kp
-                changes.append((cycle + PILOT_DELAY, signed24(coarse + grown + proportional)))
+                fine_changes.append((cycle + PILOT_DELAY, grown + proportional))
             stored = payload
-        if enable.first_low(last, None) is not None:
-            changes.append((enable.first_low(last, None) + 1, 0))
-        changes.sort(key=lambda item: item[0])
-        return changes, done
+        low = enable.first_low(last, None)
+        if low is not None:
+            coarse_changes.append((low + 1, 0))
+            fine_changes.append((low + 1, 0))
 
+        coarse_at = step_function(sorted(coarse_changes, key=lambda item: item[0]))
+        fine_at = step_function(sorted(fine_changes, key=lambda item: item[0]))
+        clocks = sorted({cycle for cycle, _ in coarse_changes + fine_changes})
+        changes = [(clock, signed24(coarse_at(clock) + fine_at(clock))) for clock in clocks]
+        done = [(clock, signed24(coarse_at(clock) + fine_at(clock))) for clock in done_cycles]
+        return changes, done
 
     def rotator(self, words_x, words_y, cycles, freq_at):
         """Derotated words and their phasors, the accumulator from reset."""

@@ -16,8 +16,8 @@ measured on the pilots of each superframe, and the LLR scale that they give
 is used for the next superframe.
 
 The unit requires ``P <= TRAIN_LEN`` with ``TRAIN_LEN`` a multiple of ``P``,
-and ``PILOT_GAP`` a power of two. Only QPSK is built. ``ctl_mod16`` is
-ignored and every beat carries QPSK LLRs.
+and ``PILOT_GAP`` a power of two. ``ctl_mod16`` selects 16QAM LLRs. It is
+sampled with the aligned word at the packing stage.
 
 4.11.2 Ports
 ~~~~~~~~~~~~
@@ -35,7 +35,7 @@ cpr_tag          in    DT_TAG_W         frame tag of the input word
 fsync_ts         in    DT_TS_W          training timestamp
 fsync_ts_valid   in    1                ``fsync_ts`` is valid (one clock)
 ctl_llr_en       in    1                LLR output enable
-ctl_mod16        in    1                16QAM mode (not used yet)
+ctl_mod16        in    1                16QAM LLRs when high
 ctl_drop_clear   in    1                clears ``dmap_drop_count``
 m_axis_tvalid    out   1                beat valid
 m_axis_tready    in    1                sink ready, sampled only for the drop count
@@ -97,11 +97,11 @@ its register.
 clock   stage
 ======= ===========================================================
 a       aligned word
-a+1     slot classes, payload packing, pilot sums
-a+2     LLR products
-a+3     LLRs rounded and saturated
-a+4     beat formed: data, count, marker and last flags
-a+5     delay
+a+1     slot classes, payload packing, pilot terms, ``ctl_mod16``
+a+2     LLR products, 16QAM segment
+a+3     16QAM terms
+a+4     LLRs rounded and saturated
+a+5     beat formed: data, count, marker and last flags
 a+6     delay, enable sampled for the beat
 a+7     ``m_axis_*`` register
 ======= ===========================================================
@@ -116,18 +116,36 @@ hold only training and give no beat. In every other word the payload
 symbols are packed in order from slot 0, and the count of symbols per
 polarization in the beat is ``P`` less the number of pilots.
 
-QPSK carries bit ``b0`` on I and ``b1`` on Q, and a positive LLR means a zero
-bit. For a part ``v`` (I or Q, s10) of a payload symbol the LLR is
+A positive LLR means a zero bit, and one LSB of the LLR is one nat. QPSK
+carries bit ``b0`` on I and ``b1`` on Q. For a part ``v`` (I or Q, s10) of a
+payload symbol the LLR is
 
 .. code-block:: none
 
    LLR = clamp((v * K + 8192) >>> 14, -15, 15)
 
-where ``K`` is the polarization's 16-bit unsigned scale. One LSB of the LLR
-is one nat, ``K = a * 2^16 / N`` in the notation below, and the exact LLR
-for a Gaussian channel is ``4 a v / N``. Element ``((pol*P + slot)*4 + b)``
-of ``m_axis_tdata`` holds LLR ``b`` of that slot (``b = 0`` from I, ``b = 1``
-from Q). Elements ``b = 2, 3`` and slots beyond the count are zero.
+where ``K = a * 2^16 / N`` is the polarization's 16-bit unsigned scale in
+the notation of section 4.11.5. The exact LLR for a Gaussian channel is
+``4 a v / N``. Element ``((pol*P + slot)*4 + b)`` of ``m_axis_tdata`` holds
+LLR ``b`` of that slot (``b = 0`` from I, ``b = 1`` from Q), and elements
+``b = 2, 3`` are zero.
+
+16QAM carries ``b0 b1`` on I and ``b2 b3`` on Q (section 2.3). The pilots
+are corner points, so the inner level is ``d = a/3`` and the scale is
+``K16 = d * 2^16 / N``. For a part ``v`` with ``X = v * K16``:
+
+.. code-block:: none
+
+   X0   = X                          if |v| <= 2d
+   X0   = 2X - sign(v) * C           if |v| >  2d
+   X1   = |X| - C
+   LLR0 = clamp((X0 + 8192) >>> 14, -15, 15)     sign bit (b0, b2)
+   LLR1 = clamp((X1 + 8192) >>> 14, -15, 15)     level bit (b1, b3)
+
+with ``C = 2 d K16``. These are the max-log LLRs ``4dv/N`` (inner segment),
+``8d(v - d sign(v))/N`` (outer segment) and ``4d(|v| - 2d)/N``. Elements
+``b = 0, 1`` hold LLR0 and LLR1 of I, and ``b = 2, 3`` those of Q. Slots
+beyond the count are zero in both modes.
 
 4.11.5 Noise variance and scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -141,21 +159,26 @@ received symbol ``r = I + j Q`` of a polarization, with ``n = log2(NPU)``:
 
    S1 = sum (pI * I + pQ * Q)                 s19
    S2 = sum (I^2 + Q^2)                       u27
-   a  = clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
-   N  = (S2 >> n) - 2 * a^2
+   a   = clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
+   N   = (S2 >> n) - ((S1 * S1) >> (2n + 1))
    dmap_noise_var = clamp(N, 0, 65535)
-   Nc = clamp(N, 128, 65535)
-   Rn = floor(2^24 / Nc)                      u18, restoring divider
-   K  = min((a * Rn) >> 8, 65535)
+   Nc  = clamp(N, 128, 65535)
+   Rn  = floor(2^24 / Nc)                     u18, restoring divider
+   K   = min((a * Rn) >> 8, 65535)
+   d   = (a * 21846) >> 16                    u9, 16QAM inner level
+   K16 = min((d * Rn) >> 8, 65535)
+   C   = 2 * d * K16                          u26
 
 ``a`` is the amplitude per part and ``N`` the complex noise variance, both in
-the input LSB (``N`` in LSB squared). ``Nc`` bounds the scale at high SNR,
+the input LSB (``N`` in LSB squared). ``N`` is the mean of ``|r - a p|^2``
+with the unrounded ``a = S1/(2 NPU)``, which keeps the rounding of ``a`` out
+of the variance. ``Nc`` bounds the scale at high SNR,
 where the LLRs saturate anyway. ``Rn`` comes from a restoring shift-subtract
 divider of one quotient bit per clock, which starts after the last pilot of
 the estimate. ``K`` and ``dmap_noise_var_x/y`` take their new values at the
 aligned word 0 of the next superframe. A superframe whose word 0 was not
-seen gives no estimate. Before the first estimate ``K = 4096`` and
-``dmap_noise_var`` is 0.
+seen gives no estimate. Before the first estimate ``K = 4096``, ``d = 42``,
+``K16 = 1344``, ``C = 112896`` and ``dmap_noise_var`` is 0.
 
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
 decision (a bit is 1 when its part is negative) differs from the known bit,
@@ -198,5 +221,6 @@ because the receiver has no storage for a held beat.
 
 Reset clears every valid bit, ``m_axis_tvalid``, ``dmap_sf_open``,
 ``dmap_drop_count``, ``dmap_drop_evt``, the pilot sums, the monitors and the
-timestamp register. It sets ``K`` to 4096. Aligned words are formed again
+timestamp register. It sets ``K``, ``d``, ``K16`` and ``C`` to their values
+before the first estimate. Aligned words are formed again
 from the first two valid words after reset.

@@ -125,10 +125,10 @@ module dt_dmap_noise_chk (
     input wire rst_n,
     input wire term_valid,
     input wire term_first,
-    input wire [1:0] engine
+    input wire [2:0] engine
 );
   a_estimate_done :
-  assert property (@(posedge clk) disable iff (!rst_n) term_valid && term_first |-> engine == 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid && term_first |-> engine == 3'd0);
 endmodule
 
 bind dt_dmap dt_dmap_chk #(

@@ -17,6 +17,15 @@ localparam integer DMAP_K_INIT    = 4096;
 localparam integer DMAP_LLR_SHIFT = 14;
 localparam integer DMAP_LLR_MAX   = 15;
 
+// ---- 16QAM ------------------------------------------------------------------------
+// Corner pilots sit at three times the inner level, and 21846 / 2^16 is 1/3.
+localparam integer DMAP_THIRD     = 21846;
+localparam integer DMAP_INNER_W   = 9;
+localparam integer DMAP_BIAS_W    = 26;
+localparam integer DMAP_INNER_INIT = 42;
+localparam integer DMAP_K16_INIT  = 1344;
+localparam integer DMAP_BIAS_INIT = 112896;
+
 // ---- Noise estimate --------------------------------------------------------------
 localparam integer DMAP_NPU_LOG   = $clog2(DT_NPILOT + 1) - 1;
 localparam integer DMAP_NPU       = 1 << DMAP_NPU_LOG;

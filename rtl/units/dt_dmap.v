@@ -1,5 +1,5 @@
 // ============================================================================
-// dt_dmap.v : superframe alignment, QPSK LLRs and LLR stream
+// dt_dmap.v : superframe alignment, LLRs and LLR stream
 // ============================================================================
 module dt_dmap (
     clk,
@@ -37,8 +37,9 @@ module dt_dmap (
   localparam integer NS = CPR_NSLOT;
   localparam integer LANE_W = (DT_LANE_W > 0) ? DT_LANE_W : 1;
   localparam integer PROD_W = DT_SYM_W + DMAP_K_W + 1;
-  localparam integer RND_W = PROD_W - DMAP_LLR_SHIFT;
-  localparam signed [PROD_W-1:0] HALF_LSB = 1 << (DMAP_LLR_SHIFT - 1);
+  localparam integer TERM_W = PROD_W + 2;
+  localparam integer RND_W = TERM_W - DMAP_LLR_SHIFT;
+  localparam signed [TERM_W-1:0] HALF_LSB = 1 << (DMAP_LLR_SHIFT - 1);
   localparam signed [RND_W-1:0] LLR_HIGH = DMAP_LLR_MAX[RND_W-1:0];
   localparam [DT_WIDX_W-1:0] LAST_WORD = DT_NWORD[DT_WIDX_W-1:0] - 1'b1;
   localparam [DT_WIDX_W-1:0] FIRST_WORD = DMAP_FIRST_WORD[DT_WIDX_W-1:0];
@@ -52,10 +53,7 @@ module dt_dmap (
   input wire [DT_TS_W-1:0] fsync_ts;
   input wire fsync_ts_valid;
   input wire ctl_llr_en;
-  // 16QAM demapping is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire ctl_mod16;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire ctl_drop_clear;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -153,6 +151,12 @@ module dt_dmap (
   // ==========================================================================
   wire [DMAP_K_W-1:0] scale_x;
   wire [DMAP_K_W-1:0] scale_y;
+  wire [DMAP_K_W-1:0] scale16_x;
+  wire [DMAP_K_W-1:0] scale16_y;
+  wire [DMAP_INNER_W-1:0] inner_x;
+  wire [DMAP_INNER_W-1:0] inner_y;
+  wire [DMAP_BIAS_W-1:0] bias_x;
+  wire [DMAP_BIAS_W-1:0] bias_y;
 
   dt_dmap_noise #(
       .P        (P),
@@ -168,6 +172,12 @@ module dt_dmap (
       .noise_y         (al_y),
       .noise_scale_x   (scale_x),
       .noise_scale_y   (scale_y),
+      .noise_scale16_x (scale16_x),
+      .noise_scale16_y (scale16_y),
+      .noise_inner_x   (inner_x),
+      .noise_inner_y   (inner_y),
+      .noise_bias_x    (bias_x),
+      .noise_bias_y    (bias_y),
       .dmap_noise_var_x(dmap_noise_var_x),
       .dmap_noise_var_y(dmap_noise_var_y),
       .dmap_pilot_err_x(dmap_pilot_err_x),
@@ -229,76 +239,128 @@ module dt_dmap (
   // ==========================================================================
   // LLRs
   // ==========================================================================
+  // Element ((pol*P + slot)*2 + part) of the arrays, part 0 for I and 1 for Q
   reg signed [PROD_W-1:0] prod[0:4*P-1];
-  reg [DT_LLR_W-1:0] llr[0:4*P-1];
-  reg [1:0] llr_valid;
-  reg [1:0] llr_first;
-  reg [1:0] llr_last;
-  reg [DT_CNT_W-1:0] llr_count[0:1];
+  reg [4*P-1:0] prod_outer;
+  reg [4*P-1:0] prod_neg;
+  reg signed [TERM_W-1:0] term0[0:4*P-1];
+  reg signed [TERM_W-1:0] term1[0:4*P-1];
+  reg [DT_LLR_W-1:0] llr0[0:4*P-1];
+  reg [DT_LLR_W-1:0] llr1[0:4*P-1];
+  reg [DT_SYM_W-1:0] parts[0:4*P-1];
 
-  // Element ((pol*P + slot)*2 + b) of prod and llr, b = 0 from I, 1 from Q
+  always @(*) begin : part_select
+    integer n;
+    for (n = 0; n < 4 * P; n = n + 1) parts[n] = sym_part(n);
+  end
+
   always @(posedge clk) begin : llr_stages
     integer n;
-    for (n = 0; n < P; n = n + 1) begin
-      prod[4*n]   <= weigh(pk_x[n*DT_CSYM_W+:DT_SYM_W], scale_x);
-      prod[4*n+1] <= weigh(pk_x[n*DT_CSYM_W+DT_SYM_W+:DT_SYM_W], scale_x);
-      prod[4*n+2] <= weigh(pk_y[n*DT_CSYM_W+:DT_SYM_W], scale_y);
-      prod[4*n+3] <= weigh(pk_y[n*DT_CSYM_W+DT_SYM_W+:DT_SYM_W], scale_y);
+    for (n = 0; n < 4 * P; n = n + 1) begin
+      if (n < 2 * P) begin
+        prod[n] <= weigh(parts[n], pk_mod16 ? scale16_x : scale_x);
+        prod_outer[n] <= outer(parts[n], inner_x);
+      end else begin
+        prod[n] <= weigh(parts[n], pk_mod16 ? scale16_y : scale_y);
+        prod_outer[n] <= outer(parts[n], inner_y);
+      end
+      prod_neg[n] <= parts[n][DT_SYM_W-1];
+
+      // 16QAM: sign bit from the inner or outer segment, level bit from |v|
+      if (!llr_mod16[0]) begin
+        term0[n] <= ext_term(prod[n]);
+        term1[n] <= {TERM_W{1'b0}};
+      end else begin
+        term0[n] <= outer_term(prod[n], prod_outer[n], prod_neg[n], n < 2 * P ? bias_x : bias_y);
+        term1[n] <= level_term(prod[n], n < 2 * P ? bias_x : bias_y);
+      end
+
+      llr0[n] <= clamp_llr(term0[n]);
+      llr1[n] <= clamp_llr(term1[n]);
     end
-    for (n = 0; n < 4 * P; n = n + 1) llr[n] <= clamp_llr(prod[n]);
   end
+
+  // Flags of the word from packing to the beat
+  reg [2:0] llr_valid;
+  reg [2:0] llr_first;
+  reg [2:0] llr_last;
+  reg [2:0] llr_mod16;
+  reg [DT_CNT_W-1:0] llr_count[0:2];
+  reg pk_mod16;
+
+  always @(posedge clk) pk_mod16 <= ctl_mod16;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_valid <= 2'b00;
+      llr_valid <= 3'b000;
     end else begin
-      llr_valid <= {llr_valid[0], pk_valid};
+      llr_valid <= {llr_valid[1:0], pk_valid};
     end
   end
 
   always @(posedge clk) begin
-    llr_first    <= {llr_first[0], pk_first};
-    llr_last     <= {llr_last[0], pk_last};
+    llr_first    <= {llr_first[1:0], pk_first};
+    llr_last     <= {llr_last[1:0], pk_last};
+    llr_mod16    <= {llr_mod16[1:0], pk_mod16};
     llr_count[0] <= pk_count;
     llr_count[1] <= llr_count[0];
+    llr_count[2] <= llr_count[1];
   end
 
   // ---- Beat -----------------------------------------------------------------------------
   reg [DT_TDATA_W-1:0] beat_data;
-  reg [DT_TDATA_W-1:0] beat_data_d[0:2];
-  reg [2:0] beat_valid;
-  reg [2:0] beat_first;
-  reg [2:0] beat_last;
-  reg [DT_CNT_W-1:0] beat_count[0:2];
+  reg [DT_TDATA_W-1:0] beat_data_d[0:1];
+  reg [1:0] beat_valid;
+  reg [1:0] beat_first;
+  reg [1:0] beat_last;
+  reg [DT_CNT_W-1:0] beat_count[0:1];
 
+  // Slots past the count carry zero LLRs
+  wire [P-1:0] slot_used;
+
+  genvar u;
+  generate
+    for (u = 0; u < P; u = u + 1) begin : g_used
+      localparam integer SLOT_INT = u;
+      localparam [DT_CNT_W:0] SLOT = SLOT_INT[DT_CNT_W:0];
+      assign slot_used[u] = SLOT < {1'b0, llr_count[2]};
+    end
+  endgenerate
+
+  // QPSK puts I and Q in LLRs 0 and 1, 16QAM puts b0 b1 of I and b2 b3 of Q
   always @(*) begin : beat_pack
     integer n;
     beat_data = {DT_TDATA_W{1'b0}};
-    for (n = 0; n < P; n = n + 1) begin
-      beat_data[(n*DT_NLLR)*DT_LLR_W+:DT_LLR_W]       = llr[4*n];
-      beat_data[(n*DT_NLLR+1)*DT_LLR_W+:DT_LLR_W]     = llr[4*n+1];
-      beat_data[((P+n)*DT_NLLR)*DT_LLR_W+:DT_LLR_W]   = llr[4*n+2];
-      beat_data[((P+n)*DT_NLLR+1)*DT_LLR_W+:DT_LLR_W] = llr[4*n+3];
+    for (n = 0; n < 2 * P; n = n + 1) begin
+      if (slot_used[n%P]) begin
+        if (llr_mod16[2]) begin
+          beat_data[(n*DT_NLLR)*DT_LLR_W+:DT_LLR_W]   = llr0[2*n];
+          beat_data[(n*DT_NLLR+1)*DT_LLR_W+:DT_LLR_W] = llr1[2*n];
+          beat_data[(n*DT_NLLR+2)*DT_LLR_W+:DT_LLR_W] = llr0[2*n+1];
+          beat_data[(n*DT_NLLR+3)*DT_LLR_W+:DT_LLR_W] = llr1[2*n+1];
+        end else begin
+          beat_data[(n*DT_NLLR)*DT_LLR_W+:DT_LLR_W]   = llr0[2*n];
+          beat_data[(n*DT_NLLR+1)*DT_LLR_W+:DT_LLR_W] = llr0[2*n+1];
+        end
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid <= 3'b000;
+      beat_valid <= 2'b00;
     end else begin
-      beat_valid <= {beat_valid[1:0], llr_valid[1]};
+      beat_valid <= {beat_valid[0], llr_valid[2]};
     end
   end
 
   always @(posedge clk) begin
     beat_data_d[0] <= beat_data;
     beat_data_d[1] <= beat_data_d[0];
-    beat_data_d[2] <= beat_data_d[1];
-    beat_first     <= {beat_first[1:0], llr_first[1]};
-    beat_last      <= {beat_last[1:0], llr_last[1]};
-    beat_count[0]  <= llr_count[1];
+    beat_first     <= {beat_first[0], llr_first[2]};
+    beat_last      <= {beat_last[0], llr_last[2]};
+    beat_count[0]  <= llr_count[2];
     beat_count[1]  <= beat_count[0];
-    beat_count[2]  <= beat_count[1];
   end
 
   // ==========================================================================
@@ -312,11 +374,11 @@ module dt_dmap (
   ) u_out (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_valid     (beat_valid[2]),
-      .beat_first     (beat_first[2]),
-      .beat_last      (beat_last[2]),
-      .beat_count     (beat_count[2]),
-      .beat_data      (beat_data_d[2]),
+      .beat_valid     (beat_valid[1]),
+      .beat_first     (beat_first[1]),
+      .beat_last      (beat_last[1]),
+      .beat_count     (beat_count[1]),
+      .beat_data      (beat_data_d[1]),
       .fsync_ts       (fsync_ts),
       .fsync_ts_valid (fsync_ts_valid),
       .ctl_llr_en     (ctl_llr_en),
@@ -342,17 +404,72 @@ module dt_dmap (
     end
   endfunction
 
-  // clamp((v * K + 2^13) >>> 14, -15, 15)
-  function automatic [DT_LLR_W-1:0] clamp_llr;
+  // Part n of the packed word, X then Y, I for even n and Q for odd n
+  function automatic [DT_SYM_W-1:0] sym_part;
+    input integer n;
+    begin
+      if (n < 2 * P) sym_part = pk_x[(n/2)*DT_CSYM_W+(n%2)*DT_SYM_W+:DT_SYM_W];
+      else sym_part = pk_y[(n/2-P)*DT_CSYM_W+(n%2)*DT_SYM_W+:DT_SYM_W];
+    end
+  endfunction
+
+  // |v| > 2d
+  function automatic outer;
+    input [DT_SYM_W-1:0] value;
+    input [DMAP_INNER_W-1:0] inner;
+    reg [DT_SYM_W:0] magnitude;
+    begin
+      magnitude = value[DT_SYM_W-1] ? -{1'b1, value} : {1'b0, value};
+      outer = magnitude > {1'b0, inner, 1'b0};
+    end
+  endfunction
+
+  function automatic signed [TERM_W-1:0] ext_term;
+    input signed [PROD_W-1:0] value;
+    begin
+      ext_term = {{(TERM_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  // v*K16 inside +-2d, else 2*v*K16 - sign(v)*C
+  function automatic signed [TERM_W-1:0] outer_term;
     input signed [PROD_W-1:0] product;
+    input is_outer;
+    input is_negative;
+    input [DMAP_BIAS_W-1:0] bias_value;
+    reg signed [TERM_W-1:0] twice;
+    reg signed [TERM_W-1:0] offset;
+    begin
+      twice  = {product[PROD_W-1], product, 1'b0};
+      offset = {{(TERM_W - DMAP_BIAS_W) {1'b0}}, bias_value};
+      if (!is_outer) outer_term = ext_term(product);
+      else if (is_negative) outer_term = twice + offset;
+      else outer_term = twice - offset;
+    end
+  endfunction
+
+  // |v*K16| - C
+  function automatic signed [TERM_W-1:0] level_term;
+    input signed [PROD_W-1:0] product;
+    input [DMAP_BIAS_W-1:0] bias_value;
+    reg signed [TERM_W-1:0] magnitude;
+    begin
+      magnitude  = product[PROD_W-1] ? -ext_term(product) : ext_term(product);
+      level_term = magnitude - {{(TERM_W - DMAP_BIAS_W) {1'b0}}, bias_value};
+    end
+  endfunction
+
+  // clamp((x + 2^13) >>> 14, -15, 15)
+  function automatic [DT_LLR_W-1:0] clamp_llr;
+    input signed [TERM_W-1:0] value;
     // The fraction below the LLR LSB is dropped after the rounding add
     /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [PROD_W-1:0] biased;
+    reg signed [TERM_W-1:0] biased;
     /* verilator lint_on UNUSEDSIGNAL */
     reg signed [ RND_W-1:0] rounded;
     begin
-      biased  = product + HALF_LSB;
-      rounded = biased[PROD_W-1:DMAP_LLR_SHIFT];
+      biased  = value + HALF_LSB;
+      rounded = biased[TERM_W-1:DMAP_LLR_SHIFT];
       if (rounded > LLR_HIGH) clamp_llr = LLR_HIGH[DT_LLR_W-1:0];
       else if (rounded < -LLR_HIGH) clamp_llr = -LLR_HIGH[DT_LLR_W-1:0];
       else clamp_llr = rounded[DT_LLR_W-1:0];

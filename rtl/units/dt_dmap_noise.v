@@ -1,5 +1,5 @@
 // ============================================================================
-// dt_dmap_noise.v : pilot noise variance, LLR scale and pilot errors
+// dt_dmap_noise.v : pilot noise variance, LLR scales and pilot errors
 // ============================================================================
 module dt_dmap_noise (
     clk,
@@ -10,6 +10,12 @@ module dt_dmap_noise (
     noise_y,
     noise_scale_x,
     noise_scale_y,
+    noise_scale16_x,
+    noise_scale16_y,
+    noise_inner_x,
+    noise_inner_y,
+    noise_bias_x,
+    noise_bias_y,
     dmap_noise_var_x,
     dmap_noise_var_y,
     dmap_pilot_err_x,
@@ -43,6 +49,12 @@ module dt_dmap_noise (
   input wire [DT_SYM_BUS_W-1:0] noise_y;
   output reg [DMAP_K_W-1:0] noise_scale_x;
   output reg [DMAP_K_W-1:0] noise_scale_y;
+  output reg [DMAP_K_W-1:0] noise_scale16_x;
+  output reg [DMAP_K_W-1:0] noise_scale16_y;
+  output reg [DMAP_INNER_W-1:0] noise_inner_x;
+  output reg [DMAP_INNER_W-1:0] noise_inner_y;
+  output reg [DMAP_BIAS_W-1:0] noise_bias_x;
+  output reg [DMAP_BIAS_W-1:0] noise_bias_y;
   output reg [DT_CNT16_W-1:0] dmap_noise_var_x;
   output reg [DT_CNT16_W-1:0] dmap_noise_var_y;
   output reg [DT_CNT16_W-1:0] dmap_pilot_err_x;
@@ -204,15 +216,21 @@ module dt_dmap_noise (
   // ==========================================================================
   // The sums are complete when start_estimate is seen, so the engine reads
   // them from the registers one clock later.
-  localparam [1:0] ENG_IDLE = 2'd0;
-  localparam [1:0] ENG_LOAD = 2'd1;
-  localparam [1:0] ENG_DIV = 2'd2;
-  localparam [1:0] ENG_SCALE = 2'd3;
+  localparam [2:0] ENG_IDLE = 3'd0;
+  localparam [2:0] ENG_LOAD = 3'd1;
+  localparam [2:0] ENG_DIV = 3'd2;
+  localparam [2:0] ENG_SCALE = 3'd3;
+  localparam [2:0] ENG_BIAS = 3'd4;
+  localparam [2:0] ENG_NOISE = 3'd5;
 
-  reg [1:0] engine;
+  reg [2:0] engine;
   reg [STEP_W-1:0] step;
   reg [DMAP_AMP_W-1:0] amp_x;
   reg [DMAP_AMP_W-1:0] amp_y;
+  reg [DMAP_INNER_W-1:0] inner_x;
+  reg [DMAP_INNER_W-1:0] inner_y;
+  reg [2*DMAP_S1_W-1:0] square_x;
+  reg [2*DMAP_S1_W-1:0] square_y;
   reg [DMAP_VAR_W-1:0] divisor_x;
   reg [DMAP_VAR_W-1:0] divisor_y;
   reg [DMAP_VAR_W-1:0] var_x;
@@ -224,6 +242,12 @@ module dt_dmap_noise (
   reg pending;
   reg [DMAP_K_W-1:0] pending_scale_x;
   reg [DMAP_K_W-1:0] pending_scale_y;
+  reg [DMAP_K_W-1:0] pending_scale16_x;
+  reg [DMAP_K_W-1:0] pending_scale16_y;
+  reg [DMAP_INNER_W-1:0] pending_inner_x;
+  reg [DMAP_INNER_W-1:0] pending_inner_y;
+  reg [DMAP_BIAS_W-1:0] pending_bias_x;
+  reg [DMAP_BIAS_W-1:0] pending_bias_y;
   reg [DMAP_VAR_W-1:0] pending_var_x;
   reg [DMAP_VAR_W-1:0] pending_var_y;
 
@@ -237,27 +261,36 @@ module dt_dmap_noise (
   always @(*) begin
     amp_x_next  = amplitude(sum1_x);
     amp_y_next  = amplitude(sum1_y);
-    noise_x_est = variance(sum2_x, amp_x_next);
-    noise_y_est = variance(sum2_y, amp_y_next);
+    noise_x_est = variance(sum2_x, square_x);
+    noise_y_est = variance(sum2_y, square_y);
     shift_x     = {rem_x, 1'b0};
     shift_y     = {rem_y, 1'b0};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine          <= ENG_IDLE;
-      step            <= {STEP_W{1'b0}};
-      pending         <= 1'b0;
-      pending_scale_x <= DMAP_K_INIT[DMAP_K_W-1:0];
-      pending_scale_y <= DMAP_K_INIT[DMAP_K_W-1:0];
-      pending_var_x   <= {DMAP_VAR_W{1'b0}};
-      pending_var_y   <= {DMAP_VAR_W{1'b0}};
+      engine            <= ENG_IDLE;
+      step              <= {STEP_W{1'b0}};
+      pending           <= 1'b0;
+      pending_scale_x   <= DMAP_K_INIT[DMAP_K_W-1:0];
+      pending_scale_y   <= DMAP_K_INIT[DMAP_K_W-1:0];
+      pending_scale16_x <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      pending_scale16_y <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      pending_inner_x   <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      pending_inner_y   <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      pending_bias_x    <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      pending_bias_y    <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      pending_var_x     <= {DMAP_VAR_W{1'b0}};
+      pending_var_y     <= {DMAP_VAR_W{1'b0}};
     end else begin
       case (engine)
         ENG_IDLE: begin
           if (start_estimate) engine <= ENG_LOAD;
         end
         ENG_LOAD: begin
+          engine <= ENG_NOISE;
+        end
+        ENG_NOISE: begin
           engine <= ENG_DIV;
           step   <= {STEP_W{1'b0}};
         end
@@ -265,13 +298,22 @@ module dt_dmap_noise (
           step <= step + 1'b1;
           if (step == DMAP_RECIP_W[STEP_W-1:0] - 1'b1) engine <= ENG_SCALE;
         end
+        ENG_SCALE: begin
+          engine            <= ENG_BIAS;
+          pending_scale_x   <= scale(amp_x, quot_x);
+          pending_scale_y   <= scale(amp_y, quot_y);
+          pending_scale16_x <= scale({1'b0, inner_x}, quot_x);
+          pending_scale16_y <= scale({1'b0, inner_y}, quot_y);
+          pending_inner_x   <= inner_x;
+          pending_inner_y   <= inner_y;
+          pending_var_x     <= var_x;
+          pending_var_y     <= var_y;
+        end
         default: begin
-          engine          <= ENG_IDLE;
-          pending         <= 1'b1;
-          pending_scale_x <= scale(amp_x, quot_x);
-          pending_scale_y <= scale(amp_y, quot_y);
-          pending_var_x   <= var_x;
-          pending_var_y   <= var_y;
+          engine         <= ENG_IDLE;
+          pending        <= 1'b1;
+          pending_bias_x <= bias(pending_inner_x, pending_scale16_x);
+          pending_bias_y <= bias(pending_inner_y, pending_scale16_y);
         end
       endcase
       if (term_valid && term_first) pending <= 1'b0;
@@ -282,8 +324,13 @@ module dt_dmap_noise (
   // The quotient is below 2^18 because the divisor is at least 128.
   always @(posedge clk) begin
     if (engine == ENG_LOAD) begin
-      amp_x     <= amp_x_next;
-      amp_y     <= amp_y_next;
+      amp_x    <= amp_x_next;
+      amp_y    <= amp_y_next;
+      inner_x  <= third(amp_x_next);
+      inner_y  <= third(amp_y_next);
+      square_x <= sum1_x * sum1_x;
+      square_y <= sum1_y * sum1_y;
+    end else if (engine == ENG_NOISE) begin
       var_x     <= clamp_var(noise_x_est, {DMAP_VAR_W{1'b0}});
       var_y     <= clamp_var(noise_y_est, {DMAP_VAR_W{1'b0}});
       divisor_x <= clamp_var(noise_x_est, DMAP_VAR_MIN[DMAP_VAR_W-1:0]);
@@ -315,11 +362,23 @@ module dt_dmap_noise (
     if (!rst_n) begin
       noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
       noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
+      noise_scale16_x  <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      noise_scale16_y  <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      noise_inner_x    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      noise_inner_y    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      noise_bias_x     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      noise_bias_y     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
       dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
       dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
     end else if (term_valid && term_first && pending) begin
       noise_scale_x    <= pending_scale_x;
       noise_scale_y    <= pending_scale_y;
+      noise_scale16_x  <= pending_scale16_x;
+      noise_scale16_y  <= pending_scale16_y;
+      noise_inner_x    <= pending_inner_x;
+      noise_inner_y    <= pending_inner_y;
+      noise_bias_x     <= pending_bias_x;
+      noise_bias_y     <= pending_bias_y;
       dmap_noise_var_x <= pending_var_x;
       dmap_noise_var_y <= pending_var_y;
     end
@@ -408,19 +467,19 @@ module dt_dmap_noise (
     end
   endfunction
 
-  // (S2 >> n) - 2 a^2
+  // (S2 >> n) - (S1^2 >> (2n + 1))
   function automatic signed [N_W-1:0] variance;
     input [DMAP_S2_W-1:0] sum2;
-    input [DMAP_AMP_W-1:0] amp;
-    reg [2*DMAP_AMP_W-1:0] square;
-    reg [2*DMAP_AMP_W:0] twice_square;
-    reg [DMAP_S2_W-1:0] mean_power;
+    input [2*DMAP_S1_W-1:0] square;
+    // Only the part of S1^2 / (2 NPU^2) that can be nonzero is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [2*DMAP_S1_W-1:0] scaled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [  DMAP_S2_W-1:0] mean_power;
     begin
-      square = amp * amp;
-      twice_square = {square, 1'b0};
+      scaled = square >> (2 * DMAP_NPU_LOG + 1);
       mean_power = sum2 >> DMAP_NPU_LOG;
-      variance = $signed({1'b0, mean_power}) -
-          $signed({{(N_W - 2 * DMAP_AMP_W - 1) {1'b0}}, twice_square});
+      variance = $signed({1'b0, mean_power}) - $signed({1'b0, scaled[DMAP_S2_W-1:0]});
     end
   endfunction
 
@@ -441,6 +500,30 @@ module dt_dmap_noise (
     input [DMAP_VAR_W-1:0] divisor;
     begin
       rem_diff = shifted - divisor;
+    end
+  endfunction
+
+  // Inner level of 16QAM, (a * 21846) >> 16
+  function automatic [DMAP_INNER_W-1:0] third;
+    input [DMAP_AMP_W-1:0] amp;
+    // Only the integer part of the product is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [DMAP_AMP_W+15:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      product = amp * DMAP_THIRD[15:0];
+      third   = product[16+:DMAP_INNER_W];
+    end
+  endfunction
+
+  // C = 2 * d * K16
+  function automatic [DMAP_BIAS_W-1:0] bias;
+    input [DMAP_INNER_W-1:0] inner;
+    input [DMAP_K_W-1:0] scale16;
+    reg [DMAP_INNER_W+DMAP_K_W-1:0] product;
+    begin
+      product = inner * scale16;
+      bias = {product[DMAP_BIAS_W-2:0], 1'b0};
     end
   endfunction
 

@@ -13,9 +13,9 @@ unit also reports the tap-energy centroid and the mean CMA error power.
 
 The error in this release is the constant-modulus (CMA) error or its
 radius-directed (RDE) form for 16QAM. Singularity is detected and the Y
-filters are then reinitialized. The decision-directed error and tap
-recentering are not built yet. Their inputs are connected but unused, and
-their outputs are held at 0.
+filters are then reinitialized, and the taps are recentered together with
+dt_tr's sampling phase. The decision-directed error is not built yet. Its
+inputs are connected but unused.
 
 The ports are listed in the following table.
 
@@ -36,15 +36,15 @@ foe_phasor      in    DT_PHASOR_BUS_W   unused in this release
 cpr_eq_valid    in    1                 unused in this release
 cpr_test_phase  in    DT_TPI_BUS_W      unused in this release
 cpr_dec_err     in    DT_DERR_BUS_W     unused in this release
-tr_shift_ack    in    1                 unused in this release
+tr_shift_ack    in    1                 dt_tr's first word with the new phase
 ctl_eq_mode     in    2                 0 hold, 1 CMA, 2 RDE, 3 DD
 ctl_eq_mu       in    4                 step exponent
 ctl_eq_avg      in    3                 blocks per average minus one
 ctl_eq_cma_r2   in    16                CMA radius squared, symbol LSB squared
 ctl_eq_init     in    1                 pulse, reload the center spike
 eqa_taps        out   DT_TAPS_BUS_W     taps to dt_mimo
-eqa_shift_req   out   1                 0 in this release
-eqa_shift_dir   out   1                 0 in this release
+eqa_shift_req   out   1                 recentering request, one clock
+eqa_shift_dir   out   1                 1 samples one earlier, 0 one later
 eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_singular    out   1                 pulse, Y filters reinitialized
 eqa_err_power   out   16                mean error power, symbol LSB squared
@@ -257,15 +257,51 @@ pair:
 
 A negation saturates, so ``-2^21`` becomes ``2^21 - 1``. The X taps keep
 their values. The firing discards the partial average and the blocks in S1
-to S8, exactly as ``ctl_eq_init`` does (section 4.7.9), so no update is
+to S8, exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is
 applied at ``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and
 the new Y taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is
 loaded with 63 at ``k`` and counts down by one every clock, and the detector
 cannot fire again until it is 0. Reset and ``ctl_eq_init`` clear the count
 and the flag pipeline.
 
-4.7.9 Reset and initialization
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.7.9 Recentering
+~~~~~~~~~~~~~~~~~
+
+When the centroid leaves ±0.75 sample, dt_eqa asks dt_tr to move its
+sampling by one sample and moves every tap by one position at the clock
+that dt_tr's first moved word meets the taps in dt_mimo's multiply.
+
+A request is decided at clock ``q`` when ``ctl_eq_mode`` is 1 or 2,
+``ctl_eq_init`` is low, no request is pending and the settle count is 0, and
+``eqa_centroid`` is above 384 (direction 1) or below -384 (direction 0).
+``eqa_shift_req`` is then high for the one clock ``q + 1`` with
+``eqa_shift_dir``, and the request is pending until ``tr_shift_ack``. In
+direction 1 dt_tr takes every sample from one input sample earlier, which
+moves the filter's energy to one tap lower, so the taps move down:
+
+.. code-block:: none
+
+   direction 1:  h'[m] = h[m + 1] for m < 14,  h'[14] = 0
+   direction 0:  h'[m] = h[m - 1] for m > 0,   h'[0] = 0
+
+``tr_shift_ack`` at clock ``a`` while a request is pending applies the move
+at the end of ``a`` to the four filters. ``eqa_taps`` at ``a + 1`` is the
+move of ``eqa_taps`` at ``a``, which is the set that the acknowledged word
+meets (``DT_LAT_TR_MIMO = 1``), and the internal taps move likewise. The
+move discards the partial average and the blocks in S1 to S8 as
+``ctl_eq_init`` does (section 4.7.10), and the blocks whose S1 clock is
+``a + 1`` to ``a + 16`` do not adapt, because they were filtered or sampled
+across the move. The request is no longer pending, and the settle count is
+loaded with 255 and counts down by one every clock. The move changes the
+centroid by 512 toward 0, so the next request, if any, comes at least 255
+clocks later and the two loops never push against each other. A
+``tr_shift_ack`` without a pending request is ignored. Reset and
+``ctl_eq_init`` clear the pending request and the settle count. A move and
+a singular reinitialization never share a clock, because the move
+suppresses the detector at that clock.
+
+4.7.10 Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Reset and a ``ctl_eq_init`` pulse load the center spike, ``h_xx[7] =
 h_yy[7] = 1.0`` with every other tap 0, into ``h_int`` and ``eqa_taps`` at the
@@ -279,7 +315,7 @@ normally. The error and sample RAMs are not cleared, and their read pointers
 follow the writes. Reset alone clears the two history registers, the valid
 chains and ``eqa_err_power``.
 
-4.7.10 Measured results
+4.7.11 Measured results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The loop latency is measured at the ports by ``make test`` (unit test

@@ -35,6 +35,7 @@ module dt_eqa_chk #(
     input logic [CENT_W-1:0]       eqa_centroid,
     input logic                    ctl_eq_init,
     input logic                    sing_fire,
+    input logic                    shift_apply,
     input logic                    eqa_shift_req,
     input logic                    eqa_shift_dir,
     input logic                    tr_shift_ack
@@ -121,11 +122,11 @@ module dt_eqa_chk #(
 
   a_update_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_apply && !ctl_eq_init && !sing_fire |=> h_all == $past(h_expected));
+      upd_apply && !ctl_eq_init && !sing_fire && !shift_apply |=> h_all == $past(h_expected));
 
   a_bus_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && !ctl_eq_init |=> eqa_taps == $past(bus_expected));
+      since_reset >= 1 && !ctl_eq_init && !shift_apply |=> eqa_taps == $past(bus_expected));
 
   // ==========================================================================
   // Singular reinitialization
@@ -169,8 +170,8 @@ module dt_eqa_chk #(
   // ==========================================================================
   // Recentering handshake and meeting point
   // ==========================================================================
-  // A later sampling phase (direction 1) moves every tap one position up,
-  // h'[m] = h[m-1], and an earlier one moves them down.
+  // In direction 1 dt_tr takes each sample from one input sample earlier, so
+  // the taps move one position down, h'[m] = h[m+1], and up in direction 0.
   function automatic logic [NPART*TAP_W-1:0] shift_taps(input logic [NPART*TAP_W-1:0] taps,
                                                         input logic dir);
     logic [NPART*TAP_W-1:0] out;
@@ -178,8 +179,8 @@ module dt_eqa_chk #(
     for (int k = 0; k < NPART; k++) begin
       int tap;
       tap = (k / 2) % NTAP;
-      src = dir ? k - 2 : k + 2;
-      if ((dir && tap == 0) || (!dir && tap == NTAP - 1)) out[k*TAP_W+:TAP_W] = '0;
+      src = dir ? k + 2 : k - 2;
+      if ((dir && tap == NTAP - 1) || (!dir && tap == 0)) out[k*TAP_W+:TAP_W] = '0;
       else out[k*TAP_W+:TAP_W] = taps[src*TAP_W+:TAP_W];
     end
     return out;
@@ -205,8 +206,12 @@ module dt_eqa_chk #(
 
   a_shift_meets_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_shift_ack |-> ##LAT_TR_MIMO eqa_taps == shift_taps(
+      tr_shift_ack && pending && !ctl_eq_init |-> ##LAT_TR_MIMO eqa_taps == shift_taps(
       $past(eqa_taps, LAT_TR_MIMO), $past(pending_dir, LAT_TR_MIMO)));
+
+  a_shift_only_on_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_apply == (tr_shift_ack && pending && !ctl_eq_init));
 
 endmodule
 
@@ -243,6 +248,7 @@ bind dt_eqa dt_eqa_chk #(
     .eqa_centroid (eqa_centroid),
     .ctl_eq_init  (ctl_eq_init),
     .sing_fire    (u_sing.sing_fire),
+    .shift_apply  (u_ctr.shift_apply),
     .eqa_shift_req(eqa_shift_req),
     .eqa_shift_dir(eqa_shift_dir),
     .tr_shift_ack (tr_shift_ack)

@@ -35,6 +35,7 @@ RTL = [
     "rtl/units/dt_eqa_upd.v",
     "rtl/units/dt_eqa_cent.v",
     "rtl/units/dt_eqa_sing.v",
+    "rtl/units/dt_eqa_ctr.v",
     "dv/checkers/dt_mimo_chk.sv",
     "dv/checkers/dt_eqa_chk.sv",
     "dv/unit/eq/tb_eq.sv",
@@ -137,7 +138,7 @@ def harness():
     return build(P)
 
 
-def run(harness, name, rows, taps=None, resets=(), load=None):
+def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0):
     """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y).
     resets: the rows in which rst_n is held low."""
     work = BUILD / name
@@ -159,6 +160,8 @@ def run(harness, name, rows, taps=None, resets=(), load=None):
         load_file = work / "load.txt"
         load_file.write_text(pack_internal(load_taps) + "\n")
         args += ["+load=%s" % load_file, "+load_row=%d" % load_row]
+    if ack_delay:
+        args += ["+ack_delay=%d" % ack_delay]
     result = subprocess.run(args, capture_output=True, text=True, timeout=600)
     log = result.stdout + result.stderr
     assert result.returncode == 0 and "Assertion failed" not in log, log[-4000:]
@@ -167,7 +170,7 @@ def run(harness, name, rows, taps=None, resets=(), load=None):
         if not line.strip():
             continue
         fields = line.split()
-        assert len(fields) == 8, "unparsed output line: %r" % line
+        assert len(fields) == 10, "unparsed output line: %r" % line
         records.append(fields)
     assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
         len(records), len(rows))
@@ -624,3 +627,66 @@ def test_singularity(harness):
         assert np.max(np.abs(after[3] - pair_yy)) <= np.sqrt(2), "h_yy is not the pair"
         assert np.array_equal(after[0:2], before[0:2]), "the X row changed at the reinit"
         assert not singular_flag(after), "the pair is still singular"
+
+
+# ============================================================================
+# Recentering
+# ============================================================================
+CTR_LIMIT = 384
+CTR_SETTLE = 255
+ACK_DELAY = 7
+
+
+def test_recentering(harness):
+    """Taps with their energy two samples late are loaded through the
+    backdoor, and the harness acknowledges every request after ACK_DELAY
+    clocks as dt_tr does with words on every clock. The input samples are
+    not moved, so this checks the handshake, the move at the meeting clock
+    and the settle time, not the data across the move. Requests must follow
+    the centroid rule clock for clock, and every move must turn the taps on
+    the bus exactly one position."""
+    rng = np.random.default_rng(81)
+    count = 900
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = [(1, 0, 1, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    late = np.zeros((NFILT, NTAP), dtype=complex)
+    late[0, 9] = late[3, 9] = 1 << 20
+    late[0, 8] = late[3, 8] = 1 << 17
+    records = run(harness, "recenter", rows, load=(40, late), ack_delay=ACK_DELAY)
+    _, _, _, taps, centroid, _ = decode(records)
+    req = np.array([int(r[8]) for r in records])
+    direction = np.array([int(r[9]) for r in records])
+
+    expected = np.zeros(count, dtype=int)
+    pending = False
+    settle = 0
+    ack = -1
+    for k in range(count):
+        applied = k == ack and pending
+        decide = (not pending and not expected[k] and settle == 0
+                  and abs(int(centroid[k])) > CTR_LIMIT and rows[k][2] in (1, 2))
+        if expected[k]:
+            pending = True
+            ack = k + ACK_DELAY
+        if applied:
+            pending = False
+            settle = CTR_SETTLE
+            after = taps[k + 1]
+            before = taps[k]
+            moved = np.zeros_like(before)
+            if direction[k]:
+                moved[:, :-1] = before[:, 1:]
+            else:
+                moved[:, 1:] = before[:, :-1]
+            assert np.array_equal(after, moved), "taps at clock %d are not the move" % (k + 1)
+        elif settle:
+            settle -= 1
+        if decide and k + 1 < count:
+            expected[k + 1] = 1
+            assert direction[k + 1] == (1 if centroid[k] > 0 else 0)
+    bad = np.flatnonzero(req != expected)
+    assert bad.size == 0, "eqa_shift_req differs at clocks %s" % bad[:8]
+    moves = int(expected.sum())
+    print("recentering moves: %d, final centroid %d" % (moves, centroid[-1]))
+    assert moves == 2, "expected two moves from two samples late"
+    assert abs(int(centroid[-1])) <= CTR_LIMIT

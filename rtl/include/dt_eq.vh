@@ -62,6 +62,11 @@ localparam integer DT_EQA_SSHIFT   = 12;
 localparam integer DT_EQA_SHOLD    = 63;
 localparam integer DT_EQA_SING_LAT = 4;
 
+// ---- Recentering ------------------------------------------------------------------
+localparam integer DT_EQA_CTR_LIMIT  = 384;
+localparam integer DT_EQA_CTR_SETTLE = 255;
+localparam integer DT_EQA_CTR_SKIP   = 16;
+
 // ---- Loop and centroid latencies ------------------------------------------------------
 localparam integer DT_EQA_LOOP     = 23;
 localparam integer DT_EQA_DIV_STG  = 12;

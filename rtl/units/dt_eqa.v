@@ -45,7 +45,7 @@ module dt_eqa (
   input wire mimo_valid;
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
-  // Decision-directed and recentering inputs, not used until those paths exist
+  // Decision-directed inputs, not used until that path exists
   /* verilator lint_off UNUSEDSIGNAL */
   input wire fsync_valid;
   input wire [DT_TAG_W-1:0] fsync_tag;
@@ -55,8 +55,8 @@ module dt_eqa (
   input wire cpr_eq_valid;
   input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
   input wire [DT_DERR_BUS_W-1:0] cpr_dec_err;
-  input wire tr_shift_ack;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire tr_shift_ack;
   input wire [1:0] ctl_eq_mode;
   input wire [3:0] ctl_eq_mu;
   input wire [2:0] ctl_eq_avg;
@@ -78,15 +78,13 @@ module dt_eqa (
   localparam integer HIST_W = DT_EQ_HIST * DT_CPX_W;
   localparam integer NERR = 2 * P;
 
-  // Recentering is not built
-  assign eqa_shift_req = 1'b0;
-  assign eqa_shift_dir = 1'b0;
-
-  // Blocks in flight are discarded by an init and by a singular reinit
+  // Blocks in flight are discarded by an init, a singular reinit and a move
   wire sing_fire;
+  wire shift_apply;
+  wire shift_skip;
   wire flush;
 
-  assign flush = ctl_eq_init | sing_fire;
+  assign flush = ctl_eq_init | sing_fire | shift_apply;
 
   // ==========================================================================
   // CMA error
@@ -192,7 +190,7 @@ module dt_eqa (
       s3_adapt <= 1'b0;
     end else begin
       s1_valid <= err_rd_valid;
-      s1_adapt <= err_rd_valid & ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
+      s1_adapt <= err_rd_valid & ~shift_skip & ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
       s2_valid <= s1_valid;
       s2_adapt <= s1_adapt;
       s3_valid <= s2_valid;
@@ -292,7 +290,7 @@ module dt_eqa (
   );
 
   // ==========================================================================
-  // Gradient, update, singularity and centroid
+  // Gradient, update, singularity, recentering and centroid
   // ==========================================================================
   wire                                  grad_valid;
   wire                                  grad_adapt;
@@ -336,6 +334,8 @@ module dt_eqa (
       .rst_n        (rst_n),
       .init         (ctl_eq_init),
       .reinit       (sing_fire),
+      .shift        (shift_apply),
+      .shift_dir    (eqa_shift_dir),
       .in_valid     (grad_valid),
       .in_adapt     (grad_adapt),
       .in_grad      (grad),
@@ -359,8 +359,27 @@ module dt_eqa (
       .eqa_taps    (eqa_taps),
       .ctl_eq_mode (ctl_eq_mode),
       .ctl_eq_init (ctl_eq_init),
+      .shift_apply (shift_apply),
       .sing_fire   (sing_fire),
       .eqa_singular(eqa_singular)
+  );
+
+  dt_eqa_ctr #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_ctr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eqa_centroid (eqa_centroid),
+      .ctl_eq_mode  (ctl_eq_mode),
+      .ctl_eq_init  (ctl_eq_init),
+      .tr_shift_ack (tr_shift_ack),
+      .eqa_shift_req(eqa_shift_req),
+      .eqa_shift_dir(eqa_shift_dir),
+      .shift_apply  (shift_apply),
+      .shift_skip   (shift_skip)
   );
 
   dt_eqa_cent #(

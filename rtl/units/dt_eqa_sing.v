@@ -7,6 +7,7 @@ module dt_eqa_sing (
     eqa_taps,
     ctl_eq_mode,
     ctl_eq_init,
+    shift_apply,
     sing_fire,
     eqa_singular
 );
@@ -21,6 +22,7 @@ module dt_eqa_sing (
   input wire [DT_TAPS_BUS_W-1:0] eqa_taps;
   input wire [1:0] ctl_eq_mode;
   input wire ctl_eq_init;
+  input wire shift_apply;
   output wire sing_fire;
   output reg eqa_singular;
 
@@ -166,7 +168,7 @@ module dt_eqa_sing (
   // ==========================================================================
   reg [HOLD_W-1:0] hold;
 
-  assign sing_fire = flag & ~ctl_eq_init & (hold == {HOLD_W{1'b0}}) &
+  assign sing_fire = flag & ~ctl_eq_init & ~shift_apply & (hold == {HOLD_W{1'b0}}) &
                      ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
 
   always @(posedge clk or negedge rst_n) begin

@@ -6,6 +6,8 @@ module dt_eqa_upd (
     rst_n,
     init,
     reinit,
+    shift,
+    shift_dir,
     in_valid,
     in_adapt,
     in_grad,
@@ -27,6 +29,8 @@ module dt_eqa_upd (
   input wire rst_n;
   input wire init;
   input wire reinit;
+  input wire shift;
+  input wire shift_dir;
   input wire in_valid;
   input wire in_adapt;
   input wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] in_grad;
@@ -78,7 +82,7 @@ module dt_eqa_upd (
       avg_n     <= 3'd0;
       mu_n      <= 4'd0;
       upd_apply <= 1'b0;
-    end else if (init | reinit) begin
+    end else if (init | reinit | shift) begin
       count     <= 3'd0;
       upd_apply <= 1'b0;
     end else begin
@@ -123,6 +127,8 @@ module dt_eqa_upd (
       wire signed [        SUM_W-1:0] sum;
       wire        [DT_EQA_HINT_W-1:0] h_next;
       wire        [DT_EQA_HINT_W-1:0] h_pair;
+      wire        [DT_EQA_HINT_W-1:0] h_moved;
+      wire        [     DT_TAP_W-1:0] tap_moved;
       wire        [     DT_TAP_W-1:0] tap_next;
 
       // Bits below the rounding position are dropped
@@ -154,11 +160,29 @@ module dt_eqa_upd (
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
         end else if (init) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
+        end else if (shift) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_moved;
         end else if (reinit) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_pair;
         end else if (upd_apply) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_next;
         end
+      end
+
+      // One tap position down (direction 1) or up (direction 0)
+      localparam integer TAP_POS = (gk / 2) % DT_NTAP;
+
+      if (TAP_POS == DT_NTAP - 1) begin : g_top
+        assign h_moved = shift_dir ? {DT_EQA_HINT_W{1'b0}} : h_all[(gk-2)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        assign tap_moved = shift_dir ? {DT_TAP_W{1'b0}} : eqa_taps[(gk-2)*DT_TAP_W+:DT_TAP_W];
+      end else if (TAP_POS == 0) begin : g_bottom
+        assign h_moved = shift_dir ? h_all[(gk+2)*DT_EQA_HINT_W+:DT_EQA_HINT_W] : {DT_EQA_HINT_W{1'b0}};
+        assign tap_moved = shift_dir ? eqa_taps[(gk+2)*DT_TAP_W+:DT_TAP_W] : {DT_TAP_W{1'b0}};
+      end else begin : g_middle
+        assign h_moved = shift_dir ? h_all[(gk+2)*DT_EQA_HINT_W+:DT_EQA_HINT_W] :
+                                     h_all[(gk-2)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        assign tap_moved = shift_dir ? eqa_taps[(gk+2)*DT_TAP_W+:DT_TAP_W] :
+                                       eqa_taps[(gk-2)*DT_TAP_W+:DT_TAP_W];
       end
 
       // Orthogonal pair of the X row for the Y filters, X holds
@@ -186,6 +210,8 @@ module dt_eqa_upd (
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
         end else if (init) begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
+        end else if (shift) begin
+          eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_moved;
         end else begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_next;
         end
@@ -254,7 +280,7 @@ module dt_eqa_upd (
       upd_bus       <= 1'b0;
       eqa_err_power <= {DT_CNT16_W{1'b0}};
     end else begin
-      upd_bus <= upd_apply & ~init & ~reinit;
+      upd_bus <= upd_apply & ~init & ~reinit & ~shift;
       if (upd_bus) begin
         eqa_err_power <= power_next;
       end

@@ -32,6 +32,9 @@ module tb_eq;
   logic [               15:0] ctl_eq_cma_r2;
   logic                       ctl_eq_init;
   logic                       use_fixed;
+  logic                       tr_shift_ack;
+  int                         ack_delay;
+  int                         ack_row;
 
   // ==========================================================================
   // Units
@@ -77,7 +80,7 @@ module tb_eq;
       .cpr_eq_valid  (1'b0),
       .cpr_test_phase({DT_TPI_BUS_W{1'b0}}),
       .cpr_dec_err   ({DT_DERR_BUS_W{1'b0}}),
-      .tr_shift_ack  (1'b0),
+      .tr_shift_ack  (tr_shift_ack),
       .ctl_eq_mode   (ctl_eq_mode),
       .ctl_eq_mu     (ctl_eq_mu),
       .ctl_eq_avg    (ctl_eq_avg),
@@ -144,6 +147,11 @@ module tb_eq;
       if ($fscanf(load_fd, "%h", load_taps) != 1) $fatal(1, "bad load file");
       $fclose(load_fd);
     end
+    // dt_tr's acknowledge, ack_delay clocks after a request (0: never)
+    ack_delay = 0;
+    ack_row = -1;
+    tr_shift_ack = 1'b0;
+    void'($value$plusargs("ack_delay=%d", ack_delay));
     stim_fd = $fopen(stim_path, "r");
     if (stim_fd == 0) $fatal(1, "cannot open %s", stim_path);
     out_fd = $fopen(out_path, "w");
@@ -171,8 +179,10 @@ module tb_eq;
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
-      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d\n", cycle, mimo_valid, mimo_x, mimo_y, eqa_taps,
-              eqa_centroid, eqa_err_power, eqa_singular);
+      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d %0d %0d\n", cycle, mimo_valid, mimo_x, mimo_y,
+              eqa_taps, eqa_centroid, eqa_err_power, eqa_singular, eqa_shift_req, eqa_shift_dir);
+      if (eqa_shift_req && ack_delay > 0) ack_row = cycle + ack_delay;
+      tr_shift_ack = (cycle == ack_row);
       // The bound checks compare each clock with the one before, so they are
       // paused across the backdoor load
       if (cycle == load_row) begin

@@ -165,7 +165,10 @@ class Foe:
                 kp = int(config("ctl_foe_kp", cycle))
                 grown = max(-G_LIMIT, min(G_LIMIT - 1, grown + (eps >> ki)))
                 proportional = eps >> kp
-                fine_changes.append((cycle + PILOT_DELAY, grown + proportional))
+                # A clear before the step lands wins over the step
+                if enable.first_low(cycle, cycle + PILOT_DELAY - 1) is None and \
+                        pll_enable.first_low(cycle, cycle + PILOT_DELAY - 1) is None:
+                    fine_changes.append((cycle + PILOT_DELAY, grown + proportional))
             stored = payload
         low = enable.first_low(last, None)
         if low is not None:

@@ -173,6 +173,8 @@ the interpretation given in the following table.
 | 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
 | 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
-| 4.9.6 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
+| 4.9.5 | A fine-loop step whose pilot comes less than three clocks before the loop is cleared | the clear wins and the step never reaches `foe_nco_freq` |
+| 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
+| 4.5.8 | Which clock's `ctl_tr_loop_en` gates the update of `p` and `I` in step 4 | the clock of the update itself, as written. A recorded DUT run updates `p` and `I` with the enable of one clock earlier, while `synth_freq` follows the enable at once, so the tr stage reports a mismatch from the first loop update |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
 | 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |

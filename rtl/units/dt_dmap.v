@@ -239,6 +239,14 @@ module dt_dmap (
   // ==========================================================================
   // LLRs
   // ==========================================================================
+  // Flags of the word from packing to the beat
+  reg [2:0] llr_valid;
+  reg [2:0] llr_first;
+  reg [2:0] llr_last;
+  reg [2:0] llr_mod16;
+  reg [DT_CNT_W-1:0] llr_count[0:2];
+  reg pk_mod16;
+
   // Element ((pol*P + slot)*2 + part) of the arrays, part 0 for I and 1 for Q
   reg signed [PROD_W-1:0] prod[0:4*P-1];
   reg [4*P-1:0] prod_outer;
@@ -279,14 +287,6 @@ module dt_dmap (
       llr1[n] <= clamp_llr(term1[n]);
     end
   end
-
-  // Flags of the word from packing to the beat
-  reg [2:0] llr_valid;
-  reg [2:0] llr_first;
-  reg [2:0] llr_last;
-  reg [2:0] llr_mod16;
-  reg [DT_CNT_W-1:0] llr_count[0:2];
-  reg pk_mod16;
 
   always @(posedge clk) pk_mod16 <= ctl_mod16;
 

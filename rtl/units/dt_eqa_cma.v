@@ -1,5 +1,5 @@
 // ============================================================================
-// dt_eqa_cma.v : constant-modulus error per output symbol
+// dt_eqa_cma.v : CMA and RDE error per output symbol
 // ============================================================================
 module dt_eqa_cma (
     clk,

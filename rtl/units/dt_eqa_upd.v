@@ -273,8 +273,8 @@ module dt_eqa_upd (
     power_prod <= avg_e * recip;
   end
 
-  // A block already past the update stage keeps its error power when
-  // ctl_eq_init arrives, because its taps are only overwritten.
+  // A block already past the update stage keeps its error power when a
+  // flush arrives, because only its taps are overwritten.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_bus       <= 1'b0;

@@ -76,6 +76,7 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
     cycles = START + np.arange(count)
     last = int(cycles[-1]) + 60
     config = {"ctl_fsync_en": 1, "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_foe_pll_en": 0,
+              "ctl_mod16": 0,
               "ctl_foe_kp": 4, "ctl_foe_ki": 8, "ctl_cpr_en": 1,
               "ctl_llr_en": 0, "ctl_cd_applied": 1000, "ctl_eq_init": 0}
     changes = [(0, name, value) for name, value in config.items()]
@@ -308,3 +309,30 @@ def test_time_base_step_error_is_reported(chain, tmp_path):
     open(path, "w").write("\n".join(lines) + "\n")
     found = check_stages(target, *SIZES, stages=["ctl"])
     assert found and found[0]["field"] == "ctl_symtime"
+
+
+def test_16qam_llrs_follow_gray_bits_and_max_log():
+    p = Params(*SIZES)
+    demapper = dmap.Dmap(p)
+    a = 300
+    noise = 900
+    n = demapper.log2_estimate
+    s1 = 2 * a << n
+    s2 = (noise + 2 * a * a) << n
+    scale, variance = demapper.scale(s1, s2)
+    assert variance == noise
+    inner = scale[1]
+    levels = np.array([-3, -1, 1, 3])
+    values = levels * inner
+    llr0, llr1 = demapper.llr16(values, scale)
+    bits = frame.gray_demap(levels + 1j * levels, True).reshape(-1, 4)
+    assert np.array_equal(llr0 < 0, bits[:, 0] == 1)
+    assert np.array_equal(llr1 < 0, bits[:, 1] == 1)
+    # Max-log values 4dv/N, 8d(v - d sign v)/N and 4d(|v| - 2d)/N, before clamping
+    v = np.arange(-5 * inner, 5 * inner, 7)
+    llr0, llr1 = demapper.llr16(v, scale)
+    d = inner
+    ideal0 = np.where(np.abs(v) <= 2 * d, 4 * d * v / noise, 8 * d * (v - d * np.sign(v)) / noise)
+    ideal1 = 4 * d * (np.abs(v) - 2 * d) / noise
+    assert np.max(np.abs(llr0 - np.clip(ideal0, -15, 15))) <= 1.0
+    assert np.max(np.abs(llr1 - np.clip(ideal1, -15, 15))) <= 1.0

@@ -7,9 +7,13 @@ from .frame import PAYLOAD, PILOT, Frame
 
 LLR_LIMIT  = 15
 K_START    = 4096
+D_START    = 42
+K16_START  = 1344
+THIRD      = 21846
 NC_MIN     = 128
 SCALE_MAX  = 65535
 TS_LEAD    = 2
+MOD16_LEAD = 6
 
 
 class Beat:
@@ -49,12 +53,31 @@ class Dmap:
                        -LLR_LIMIT, LLR_LIMIT)
 
     def scale(self, s1, s2):
+        """(K, d, K16, C) and the noise variance from the pilot sums."""
         n = self.log2_estimate
         amplitude = min(max((s1 + (1 << n)) >> (n + 1), 0), 1023)
-        noise = (s2 >> n) - 2 * amplitude * amplitude
+        noise = (s2 >> n) - ((s1 * s1) >> (2 * n + 1))
         clamped = min(max(noise, NC_MIN), 65535)
         reciprocal = (1 << 24) // clamped
-        return min((amplitude * reciprocal) >> 8, SCALE_MAX), min(max(noise, 0), 65535)
+        inner = (amplitude * THIRD) >> 16
+        k16 = min((inner * reciprocal) >> 8, SCALE_MAX)
+        return ((min((amplitude * reciprocal) >> 8, SCALE_MAX), inner, k16, 2 * inner * k16),
+                min(max(noise, 0), 65535))
+
+    @staticmethod
+    def start_scale():
+        return (K_START, D_START, K16_START, 2 * D_START * K16_START)
+
+    def llr16(self, values, scale):
+        """Sign and level LLRs of 16QAM parts."""
+        _, inner, k16, offset = scale
+        v = np.asarray(values, dtype=np.int64)
+        x = v * k16
+        sign = np.where(v < 0, -1, 1)
+        x0 = np.where(np.abs(v) <= 2 * inner, x, 2 * x - sign * offset)
+        x1 = np.abs(x) - offset
+        return (np.clip((x0 + 8192) >> 14, -LLR_LIMIT, LLR_LIMIT),
+                np.clip((x1 + 8192) >> 14, -LLR_LIMIT, LLR_LIMIT))
 
     def aligned_words(self, words_x, words_y, tags, cycles, tag_layout):
         """(clock of beat, index j, aligned x, aligned y) for each aligned word."""
@@ -75,12 +98,13 @@ class Dmap:
             out.append((beat_cycle, index, aligned_x, aligned_y))
         return out
 
-    def run(self, words_x, words_y, tags, cycles, tag_layout, llr_enable, timestamps):
+    def run(self, words_x, words_y, tags, cycles, tag_layout, llr_enable, timestamps,
+            mod16=lambda cycle: 0):
         """Returns the beats that leave on m_axis, in order."""
         aligned = self.aligned_words(words_x, words_y, tags, cycles, tag_layout)
         ts_cycles = np.array([c for c, _ in timestamps], dtype=np.int64)
         beats = []
-        scale = [K_START, K_START]
+        scale = [self.start_scale(), self.start_scale()]
         pending_scale = None
         sums = None
         open_frame = False
@@ -121,10 +145,17 @@ class Dmap:
                 continue
             data = np.zeros((2, self.P, 4), dtype=np.int64)
             slots = self.payload_slots[index]
+            sixteen = int(mod16(beat_cycle - MOD16_LEAD))
             for pol, symbols in enumerate((aligned_x, aligned_y)):
                 picked = symbols[slots]
-                data[pol, :len(slots), 0] = self.llr(picked.real, scale[pol])
-                data[pol, :len(slots), 1] = self.llr(picked.imag, scale[pol])
+                if sixteen:
+                    data[pol, :len(slots), 0], data[pol, :len(slots), 1] = \
+                        self.llr16(picked.real, scale[pol])
+                    data[pol, :len(slots), 2], data[pol, :len(slots), 3] = \
+                        self.llr16(picked.imag, scale[pol])
+                else:
+                    data[pol, :len(slots), 0] = self.llr(picked.real, scale[pol][0])
+                    data[pol, :len(slots), 1] = self.llr(picked.imag, scale[pol][0])
             timestamp = 0
             if marker:
                 position = int(np.searchsorted(ts_cycles, beat_cycle - TS_LEAD, side="right")) - 1

@@ -37,7 +37,7 @@ that is not listed is not modelled.
 | dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
-| dt_dmap | alignment, LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
+| dt_dmap | alignment, QPSK and 16QAM LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
 | dt_ctl | time base `ctl_symtime` | registers, sequencer |
 
 ## 2 Stage check
@@ -169,7 +169,6 @@ the interpretation given in the following table.
 
 | section | question | interpretation in the model |
 |---|---|---|
-| 4.3.5 | Which writes of a fill still happen when a load restarts it | writes at or before the load clock happen, later ones are dropped, and the old request is made only if its clock is at or before the load |
 | 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
 | 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |

@@ -76,6 +76,19 @@ module dt_dmap_chk #(
   a_quiet_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) aborted && m_axis_tvalid |-> sof);
 
+  // LLRs saturate symmetrically, so -16 never appears
+  function automatic logic llr_in_range(input logic [2*P*4*5-1:0] data);
+    llr_in_range = 1'b1;
+    for (int n = 0; n < 2 * P * 4; n++) begin
+      if (data[n*5+:5] == 5'b10000) llr_in_range = 1'b0;
+    end
+  endfunction
+
+  a_llr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> llr_in_range(
+      m_axis_tdata
+  ));
+
   // ==========================================================================
   // Drops
   // ==========================================================================

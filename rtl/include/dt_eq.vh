@@ -60,7 +60,6 @@ localparam integer DT_EQA_SE_W     = 28;
 localparam integer DT_EQA_SC_W     = 29;
 localparam integer DT_EQA_SSHIFT   = 12;
 localparam integer DT_EQA_SHOLD    = 63;
-localparam integer DT_EQA_SING_LAT = 4;
 
 // ---- Recentering ------------------------------------------------------------------
 localparam integer DT_EQA_CTR_LIMIT  = 384;
@@ -70,7 +69,6 @@ localparam integer DT_EQA_CTR_SKIP   = 16;
 // ---- Loop and centroid latencies ------------------------------------------------------
 localparam integer DT_EQA_LOOP     = 23;
 localparam integer DT_EQA_DIV_STG  = 12;
-localparam integer DT_EQA_CENT_LAT = DT_EQA_DIV_STG + 5;
 localparam integer DT_EQA_E_W      = 2 * DT_TAP_W;
 localparam integer DT_EQA_DEN_W    = 29;
 localparam integer DT_EQA_NUM_W    = 32;

@@ -9,7 +9,7 @@ symbol, multiplies it by the conjugate of the input samples that produced the
 symbol, sums the products over the block of ``P`` symbols, averages over 1 to
 8 blocks and then updates the taps once. The taps are held inside at 22 bits
 and leave on ``eqa_taps`` rounded to the 12-bit format of section 4.6.2. The
-unit also reports the tap-energy centroid and the mean CMA error power.
+unit also reports the tap-energy centroid and the mean error power.
 
 The error in this release is the constant-modulus (CMA) error or its
 radius-directed (RDE) form for 16QAM. Singularity is detected and the Y
@@ -44,7 +44,7 @@ ctl_eq_cma_r2   in    16                CMA radius squared, symbol LSB squared
 ctl_eq_init     in    1                 pulse, reload the center spike
 eqa_taps        out   DT_TAPS_BUS_W     taps to dt_mimo
 eqa_shift_req   out   1                 recentering request, one clock
-eqa_shift_dir   out   1                 1 samples one earlier, 0 one later
+eqa_shift_dir   out   1                 request direction, section 4.7.9
 eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_singular    out   1                 pulse, Y filters reinitialized
 eqa_err_power   out   16                mean error power, symbol LSB squared
@@ -144,9 +144,11 @@ The tap bus is taken from the internal taps one clock later as
    eqa_taps part = sat12((h_int + 2^9) >>> 10)
 
 A block takes part in an average only if ``ctl_eq_mode`` is 1 or 2 in the
-clock that the block's error enters the select stage. A valid block that does not
-take part discards any partial average, so the next adapting block starts a
-new one. Words with ``mimo_valid`` low are not blocks and change nothing.
+clock that the block's error enters the select stage, and if it is not in
+the window after a recentering move (section 4.7.9). A valid block that does
+not take part discards any partial average, so the next adapting block
+starts a new one. Words with ``mimo_valid`` low are not blocks and change
+nothing.
 
 4.7.5 Error power
 ~~~~~~~~~~~~~~~~~
@@ -294,7 +296,7 @@ move discards the partial average and the blocks in S1 to S8 as
 across the move. The request is no longer pending, and the settle count is
 loaded with 255 and counts down by one every clock. The move changes the
 centroid by 512 toward 0, so the next request, if any, comes at least 255
-clocks later and the two loops never push against each other. A
+clocks later and the two loops do not push against each other. A
 ``tr_shift_ack`` without a pending request is ignored. Reset and
 ``ctl_eq_init`` clear the pending request and the settle count. A move and
 a singular reinitialization never share a clock, because the move

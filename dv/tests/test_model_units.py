@@ -406,3 +406,23 @@ def test_singularity_fires_once_on_a_parallel_start():
     assert timeline[1][0] == 6
     assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.reinit_y(h_int)))
     assert len(timeline) == 2
+
+
+def test_recentering_request_and_move():
+    P = 4
+    model = eqa.Eqa(P)
+    h_int = np.zeros((4, 15), dtype=complex)
+    h_int[0, 8] = h_int[3, 8] = 1 << 20
+    model.h_int = h_int
+    words = 60
+    symbols = np.full((words, P), 128 + 0j)
+    samples = np.zeros((words, 2 * P), dtype=complex)
+    cycles = 100 + np.arange(words)
+    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
+                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384), acks=[10, 40])
+    # The centroid of +512 is seen 17 clocks after the bus, so the request
+    # is decided at 17 and leaves at 18. The ack at 10 comes before it and is ignored.
+    assert model.requests == [(18, 1)]
+    assert [cycle for cycle, _ in timeline] == [0, 41]
+    assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.shift_taps(h_int, 1)))
+    assert timeline[1][1][0, 7] == 1024

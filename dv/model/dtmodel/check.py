@@ -384,7 +384,13 @@ def check_eqa(ctx, report):
                             _cpx(tr, "tr_y", p.DT_SMP_W, 2 * p.P),
                             _cpx(mimo, "mimo_x", p.DT_SYM_W, p.P),
                             _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P),
-                            mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"))
+                            mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"),
+                            end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"))
+    recorded = ctx.events.of("eqa_shift_req")
+    report.cycles("eqa_shift_req", [c for c, _ in model.requests], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(model.requests, recorded)):
+        if not values or want != values[0]:
+            report.add(cycle, index, "eqa_shift_dir", want, values[0] if values else None)
     model_hex = [(cycle, pack_cpx(t.real.reshape(1, -1), t.imag.reshape(1, -1), p.DT_TAP_W)[0])
                  for cycle, t in timeline]
     _compare_timeline(report, "eqa_taps", model_hex, taps, "eqa_taps", p.DT_TAP_W)

@@ -23,6 +23,10 @@ VISIBLE_AT = 19
 LOOP_WORDS = 22
 SINGULAR_READY   = 4
 SINGULAR_HOLDOFF = 63
+CENT_PIPE        = 17
+RECENTER_LIMIT   = 384
+RECENTER_SETTLE  = 255
+RECENTER_SKIP    = 16
 
 MODE_HOLD = 0
 MODE_CMA  = 1
@@ -103,6 +107,7 @@ class EqaConfig:
         self.mu = mu
         self.avg = avg
         self.cma_r2 = cma_r2
+        self.init = 0
 
     def __call__(self, name, cycle):
         return getattr(self, name[7:])
@@ -183,9 +188,11 @@ class Eqa:
         self._reset_average()
 
     # ---- Recorded streams -------------------------------------------------------------
-    def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None):
-        """Open-loop replay. Returns the tap bus changes as a list of
-        (cycle, (4, 15) complex taps) and the error power changes."""
+    def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
+            acks=()):
+        """Open-loop replay. acks: clocks of tr_shift_ack. Returns the tap bus
+        changes as a list of (cycle, (4, 15) complex taps) and the error power
+        changes. The recentering requests are left in self.requests."""
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
@@ -194,25 +201,15 @@ class Eqa:
             end = (int(mimo_cycles[-1]) if count else 0) + VISIBLE_AT + 1
 
         pulses = sorted(int(c) for c in init_cycles)
-        pulse_index = 0
+        self._control = _Control(config, pulses, sorted(int(c) for c in acks))
         changes = _Changes(bus_from_internal(self.h_int))
         power = []
-        watch = SingularWatch(config, pulses)
         for index in range(count):
             cycle = int(mimo_cycles[index])
             select = cycle + SELECT_AT
-            while pulse_index < len(pulses) and pulses[pulse_index] < select:
-                self.init()
-                watch.cleared(pulses[pulse_index])
-                changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
-                pulse_index += 1
-            limit = cycle + UPDATE_AT
-            if pulse_index < len(pulses):
-                limit = min(limit, pulses[pulse_index] - 1)
-            fired = self._fires(watch, changes, limit)
-            if fired is not None and fired >= select:
-                continue
-            if pulse_index < len(pulses) and pulses[pulse_index] <= cycle + UPDATE_AT:
+            update = cycle + UPDATE_AT
+            self._advance(changes, update)
+            if self._control.disturbed(select, update):
                 continue
             mode = int(config("ctl_eq_mode", select))
 
@@ -222,15 +219,39 @@ class Eqa:
             if self.block(grads[index], energies[index], mode, read_avg_mu):
                 changes.append((cycle + VISIBLE_AT, 0, bus_from_internal(self.h_int)))
                 power.append((cycle + VISIBLE_AT, self.err_power))
-        while pulse_index < len(pulses):
-            self._fires(watch, changes, pulses[pulse_index] - 1)
-            self.init()
-            watch.cleared(pulses[pulse_index])
-            changes.append((pulses[pulse_index] + 1, 1, bus_from_internal(self.h_int)))
-            pulse_index += 1
-        self._fires(watch, changes, end)
-        self.singular_cycles = watch.fired
+        self._advance(changes, end)
+        self.singular_cycles = self._control.watch.fired
+        self.requests = self._control.requests
         return _bus_timeline(changes.items), power
+
+    def _advance(self, changes, until):
+        """Apply every control event (init, singularity, recentering request
+        and move) up to clock until, in time order."""
+        control = self._control
+        while True:
+            fixed = control.next_fixed()
+            if fixed is not None and fixed <= control.clock + 1 and fixed <= until:
+                kind, at = control.take_fixed()
+                if kind == "init":
+                    self.init()
+                    control.watch.cleared(at)
+                    control.cleared(at)
+                    changes.append((at + 1, 1, bus_from_internal(self.h_int)))
+                elif control.pending is not None:
+                    self.h_int = shift_taps(self.h_int, control.pending)
+                    self._reset_average()
+                    control.moved(at)
+                    changes.append((at + 1, 1, bus_from_internal(self.h_int)))
+                control.clock = max(control.clock, at)
+                continue
+            if control.clock >= until:
+                return
+            stop = min(until, control.clock + SINGULAR_READY)
+            if fixed is not None:
+                stop = min(stop, fixed - 1)
+            self._fires(control.watch, changes, stop)
+            control.scan_requests(changes, stop)
+            control.clock = stop
 
     def _fires(self, watch, changes, until):
         """Apply every singularity firing up to clock until; return the last."""
@@ -243,6 +264,92 @@ class Eqa:
             self._reset_average()
             changes.append((fire + 2, 0, bus_from_internal(self.h_int)))
             last = fire
+
+def shift_taps(h_int, direction):
+    """Move every filter by one tap: down for direction 1, up for 0."""
+    out = np.zeros_like(h_int)
+    if direction:
+        out[:, :-1] = h_int[:, 1:]
+    else:
+        out[:, 1:] = h_int[:, :-1]
+    return out
+
+
+class _Control:
+    """Clock-ordered control state of dt_eqa: init pulses, tap moves on
+    tr_shift_ack, recentering requests and the singularity watch."""
+
+    def __init__(self, config, pulses, acks):
+        self.config = config
+        self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks])
+        self.fixed_index = 0
+        self.watch = SingularWatch(config, pulses)
+        self.clock = -1
+        self.pending = None
+        self.settle_end = 0
+        self.requests = []
+        self.scanned = -1
+        self.events = []
+        self.moves = []
+
+    def next_fixed(self):
+        if self.fixed_index < len(self.fixed):
+            return self.fixed[self.fixed_index][0]
+        return None
+
+    def take_fixed(self):
+        at, _, kind = self.fixed[self.fixed_index]
+        self.fixed_index += 1
+        if kind == "init":
+            self.events.append(at)
+        return kind, at
+
+    def cleared(self, at):
+        self.pending = None
+        self.settle_end = 0
+        self.scanned = max(self.scanned, at)
+
+    def moved(self, at):
+        self.pending = None
+        self.settle_end = at + RECENTER_SETTLE + 1
+        self.events.append(at)
+        self.moves.append(at)
+        self.watch.blocked.add(at)
+
+    def disturbed(self, select, update):
+        """Whether a block with these S1 and S8 clocks is discarded."""
+        for at in self.events + self.watch.fired:
+            if select <= at <= update:
+                return True
+        return any(select - RECENTER_SKIP <= at < select for at in self.moves)
+
+    def scan_requests(self, changes, until):
+        items = changes.items
+        first_clock = max(self.scanned + 1, self.settle_end)
+        if self.pending is not None or first_clock > until:
+            self.scanned = max(self.scanned, until)
+            return
+        begin = max(0, changes.index_at(first_clock - CENT_PIPE))
+        for position in range(begin, len(items)):
+            start, _, taps = items[position]
+            stop = items[position + 1][0] if position + 1 < len(items) else None
+            if stop is not None and stop == start:
+                continue
+            low = max(first_clock, start + CENT_PIPE)
+            high = until if stop is None else min(until, stop - 1 + CENT_PIPE)
+            if low > high:
+                continue
+            value = centroid(taps)
+            if abs(value) <= RECENTER_LIMIT:
+                continue
+            for k in range(low, high + 1):
+                if int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE) and \
+                        not int(self.config("ctl_eq_init", k)):
+                    self.pending = 1 if value > 0 else 0
+                    self.requests.append((k + 1, self.pending))
+                    self.scanned = until
+                    return
+        self.scanned = max(self.scanned, until)
 
 
 def reinit_y(h_int):
@@ -298,13 +405,14 @@ class SingularWatch:
         self.scanned = -1
         self.holdoff_end = 0
         self.fired = []
+        self.blocked = set()
 
     def cleared(self, pulse):
         self.holdoff_end = 0
         self.scanned = max(self.scanned, pulse)
 
     def allowed(self, k):
-        if k < self.holdoff_end:
+        if k < self.holdoff_end or k in self.blocked:
             return False
         if any(k - SINGULAR_READY <= pulse <= k for pulse in self.pulses):
             return False

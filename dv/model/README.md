@@ -33,7 +33,7 @@ that is not listed is not modelled.
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | phase detector, smoothing, interpolator, recentering target, PI timing loop and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
-| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, error power, centroid | `eqa_singular` as a port, decision-directed mode and recentering (not in the specification yet) |
+| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port, decision-directed mode (not in the specification yet) |
 | dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
@@ -76,7 +76,7 @@ table.
 | cde | cdc_edge, cfg, events `ctl_cde_start` | events `cde_done` |
 | tr | cdc, cdc_edge, cfg, events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
 | mimo | tr, taps | mimo |
-| eqa | tr, mimo, cfg | taps |
+| eqa | tr, mimo, cfg, events `tr_shift_ack` | taps, events `eqa_shift_req` |
 | fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done` | fsync, events `fsync_quad_valid`, `fsync_ts_valid` |
 | foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
 | cpr | foe, cfg, events `fsync_quad_valid` | cpr, events `cpr_pilot_valid` |

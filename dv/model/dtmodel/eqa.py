@@ -1,5 +1,5 @@
 # ============================================================================
-# eqa.py : tap adaptation model (CMA), centroid and error power
+# eqa.py : tap adaptation, singularity and recentering model
 # ============================================================================
 import bisect
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# foe.py : frequency offset model (coarse estimate and NCO rotator)
+# foe.py : frequency offset model (coarse, fine loop, rotator)
 # ============================================================================
 import numpy as np
 

@@ -87,10 +87,6 @@ def from_complex(values):
     return np.rint(values.real).astype(np.int64), np.rint(values.imag).astype(np.int64)
 
 
-def hex_to_int(word):
-    return int(word, 16) if word else 0
-
-
 def int_to_hex(value, width):
     return format(value & ((1 << width) - 1), "0%dx" % hex_digits(width))
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# tr.py : timing recovery model (phase detector, smoothing, interpolator)
+# tr.py : timing recovery model (detector, interpolator, loop)
 # ============================================================================
 from fractions import Fraction
 

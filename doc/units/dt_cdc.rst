@@ -261,8 +261,9 @@ bit set until they hold a valid block.
 ~~~~~~~~~~~~~~~~~~
 
 The unit has its own testbench (``dv/unit/cdc``), driven by
-``dv/tests/test_cdc_unit.py`` under ``make test``. Its cases are listed in
-the following table.
+``dv/tests/test_cdc_unit.py`` under ``make test``, except for the ``P = 64``
+case, which runs under ``make sweep``. The cases are listed in the following
+table.
 
 =================================== ===== =====================================
 case                                P     reference
@@ -271,6 +272,7 @@ FFT alone: impulses, tones, random  8     numpy FFT, error bound per case
 IFFT alone: bins, constant, random  8     numpy inverse FFT, error bound per case
 whole unit with two bank fills      8     model class ``Cdc``, bit-exact
 whole unit with one bank fill       4, 16 model class ``Cdc``, bit-exact
+whole unit                          64    model class ``Cdc``, bit-exact
 unity banks after reset             8     input delayed by ``P``, within 1 LSB
 swap in traffic, all-pass to delay  8     each block equals one bank's run
 swap requested during a fill        8     acknowledge timing and model

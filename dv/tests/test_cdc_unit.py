@@ -556,3 +556,19 @@ def test_cdg_reset_in_fill(tmp_path):
     assert [c for c, _ in late] == [release + CDG_WRITE_DELAY + a for a in range(2 * P)]
     assert [r["data"] for _, r in late] == Cdg(P).bank_pairs(-1234)
     assert [c for c, r in enumerate(rows) if r["req"]] == [release + fill]
+
+
+@pytest.mark.sweep
+def test_unit_against_model_p64(tmp_path):
+    """The product size, outside per-landing CI because the build takes
+    several minutes."""
+    P = 64
+    N = 4 * P
+    rng = np.random.default_rng(11)
+    exe = build("tb_cdc", {"P": P}, [UNIT / "tb_cdc.sv"] + RTL + CHECKERS)
+    x, y = random_words(rng, 40, P)
+    x[20] = 511 + 511j
+    events = fill_events(random_bank(rng, N), 3, P)
+    lead = 2
+    rows = run(exe, unit_lines(x, y, P, events, lead=lead), tmp_path, "p64", seed=7)
+    check_against_model(parse_unit(rows, P), x, y, P, lead, events)

@@ -11,7 +11,6 @@ COEF_ONE   = 1024
 PART_WIDTH = 16
 OUT_WIDTH  = 10
 IN_SCALE   = 32
-TW_FRAC    = 12
 TW_SIZE    = 256
 R_OF_M     = (0, 2, 1, 3)
 

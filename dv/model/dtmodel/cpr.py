@@ -8,8 +8,6 @@ from .frame import Frame
 
 HALF_WINDOW = 16
 TANGENTS    = (403, 1243, 2189, 3362)
-AMP_START   = 128
-LOCK_START  = 255
 
 
 def phasor_table():

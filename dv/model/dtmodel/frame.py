@@ -3,8 +3,6 @@
 # ============================================================================
 import numpy as np
 
-TRAIN_POLY  = (15, 14, 13)
-PILOT_POLY  = (9, 8, 4)
 TRAIN_SEEDS = (0x0001, 0x2AAB)
 PILOT_SEEDS = (0x1FF, 0x0AA)
 

@@ -42,10 +42,6 @@ def sectors(words):
     return quadrant(re, im)
 
 
-def hypothesis_flags(h):
-    return h >> 1, h & 1
-
-
 class FsyncParams:
     def __init__(self, P, frame_len, train_len, pilot_gap):
         self.P = P

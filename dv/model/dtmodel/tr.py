@@ -11,10 +11,7 @@ from .fixed import sat
 CORDIC_STEPS = 16
 HISTORY      = 8
 PHASE_RANGE  = 1024
-LOCK_BLOCKS  = 64
 LOCK_SPAN    = 64
-WEAK_TONE    = 256
-LAT_TR       = 6
 
 
 def atan_table():

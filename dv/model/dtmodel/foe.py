@@ -14,7 +14,6 @@ DONE_DELAY   = 27
 PILOT_DELAY  = 3
 G_LIMIT      = 1 << 20
 FREQ_DELAY   = 2
-LOCK_SPAN    = 1 << 16
 
 
 def sincos_table():

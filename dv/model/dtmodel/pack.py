@@ -78,15 +78,6 @@ def pack_cpx(real, imag, part_width):
     return pack_real(flat, part_width)
 
 
-def to_complex(real, imag):
-    return np.asarray(real) + 1j * np.asarray(imag)
-
-
-def from_complex(values):
-    values = np.asarray(values)
-    return np.rint(values.real).astype(np.int64), np.rint(values.imag).astype(np.int64)
-
-
 def int_to_hex(value, width):
     return format(value & ((1 << width) - 1), "0%dx" % hex_digits(width))
 

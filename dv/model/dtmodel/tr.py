@@ -11,7 +11,6 @@ from .fixed import sat
 CORDIC_STEPS = 16
 HISTORY      = 8
 PHASE_RANGE  = 1024
-LOCK_SPAN    = 64
 
 
 def atan_table():
@@ -187,7 +186,7 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
         if clock in new_s:
             s_value = new_s[clock]
         next_line = [p_sent] + line[:-1]
-        old_line, old_latency = history[0] if len(history) == PEND_DELAY else ([0] * 64, 0)
+        old_line, old_latency = history[0] if len(history) == PEND_DELAY else ([0] * LINE_LENGTH, 0)
         next_pend = sum(old_line[:old_latency])
         next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if clock in new_s else ep
         next_p, next_integrator = p, integrator

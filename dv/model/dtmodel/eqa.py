@@ -209,6 +209,7 @@ class Eqa:
             update = cycle + UPDATE_AT
             self._advance(changes, update)
             if self._control.disturbed(select, update):
+                self._reset_average()
                 continue
             mode = int(config("ctl_eq_mode", select))
 

@@ -6,7 +6,7 @@ PYTHON  ?= python3
 BUILDS  := p64 p16 p8 p4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab elab-product formal sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal coverage mutants sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -20,7 +20,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
 test:
-	$(PYTEST) dv/tests
+	$(PYTEST) -m "not sweep" dv/tests
 
 # The flattened checks run at P = 16 and 4. The product size takes about ten
 # minutes even without flattening, so it runs per module in its own target.
@@ -35,9 +35,46 @@ elab-product:
 	yosys -q -l build/elab/elab_p64.log -p "read_slang -f rtl/dt_rx_p64.f --top dt_rx; tcl syn/elab_hier.tcl"
 
 # ---- Outside per-landing CI --------------------------------------------------
+# Every proof runs. A result other than PASS fails the target at the end.
+FORMAL := $(basename $(notdir $(wildcard formal/*.sby)))
+
 formal:
+	@test -n "$(FORMAL)" || { echo "no proofs in formal/"; exit 1; }
 	mkdir -p build/formal
-	set -e; for f in formal/*.sby; do sby -f -d build/formal/$$(basename $$f .sby) $$f; done
+	@for name in $(FORMAL); do \
+	  sby -f -d build/formal/$$name formal/$$name.sby >build/formal/$$name.log 2>&1; \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' build/formal/$$name.log | tail -1); \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' formal/$$name.sby); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' formal/$$name.sby); \
+	  engine=$$(awk '/^\[engines\]/ {getline; print; exit}' formal/$$name.sby); \
+	  printf '%-22s %-8s %-6s %-12s depth %s\n' $$name "$${result:-ERROR}" \
+	    "$$mode" "$$engine" "$${depth:-20}"; \
+	done | tee build/formal/summary.txt; \
+	! grep -q -v ' PASS ' build/formal/summary.txt
+
+# ---- Coverage ------------------------------------------------------------------
+# Top-level tests on a line and branch coverage build at P = 16, in two shards.
+# Only runs of tests that pass are merged. The P = 64 test is left out because
+# its coverage build would double the target's time.
+COVERAGE_SHARD1 := dv/tests/test_top_e2e.py dv/tests/test_top_impairments.py
+COVERAGE_SHARD2 := dv/tests/test_top_apb.py dv/tests/test_top_backpressure.py \
+                   dv/tests/test_top_los.py dv/tests/test_top_random_init.py \
+                   dv/tests/test_top_reset.py
+COVERAGE_PYTEST := PYTHONPATH=dv/coverage $(PYTEST) -p line_coverage -k 'not p64'
+
+coverage:
+	rm -rf build/coverage/data
+	-$(COVERAGE_PYTEST) $(COVERAGE_SHARD1) & \
+	$(COVERAGE_PYTEST) $(COVERAGE_SHARD2); wait
+	$(PYTHON) dv/coverage/line_coverage.py report
+
+# ---- Mutants ---------------------------------------------------------------------
+# Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated design
+MUTANT_ROWS :=
+
+mutants:
+	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }
+	dv/mutants/run.sh -j 2 $(MUTANT_ROWS)
 
 sweep:
 	$(PYTEST) dv/tests -m sweep

@@ -2,43 +2,192 @@
 # ============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
-# Usage: dv/mutants/run.sh [ID ...]   (all rows of the table by default)
+# Usage: dv/mutants/run.sh [-j JOBS] [ID ...]   (all rows of the table by default)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=$root/build/mutants
-mkdir -p "$work"
-result=$work/results.tsv
-printf 'id\tresult\n' >"$result"
+limit=${MUTANT_TIMEOUT:-1800}
+jobs=1
+if [ "${1:-}" = "-j" ]; then
+  jobs=$2
+  shift 2
+fi
+selected=" $* "
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id class file line old new test; do
-  if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then continue; fi
-  copy=$work/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+rm -rf "$work/tree" "$work/done"
+mkdir -p "$work/tree" "$work/done" "$work/logs"
 
-  # The drawn line must still read as drawn
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
-  if [ "$current" != "$old" ]; then
-    printf '%s\tline gone\n' "$id" >>"$result"
-    continue
-  fi
-  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^(\s*).*/\1/')
-  NEW="$indent$new" LINE="$line" python3 - "$copy/$file" <<'PY'
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split('\n')
-lines[int(os.environ['LINE']) - 1] = os.environ['NEW']
-open(path, 'w').write('\n'.join(lines))
-PY
+# ---- Snapshot ----------------------------------------------------------------
+# Tracked files and new files that are not ignored, as they stand in the work
+# tree, because the file lists can name sources that are not committed yet.
+(cd "$root" && git ls-files -z -c -o --exclude-standard | xargs -0 cp --parents -t "$work/tree")
+{
+  printf 'commit\t%s\n' "$(git -C "$root" rev-parse HEAD)"
+  printf 'changed files\t%s\n' "$(git -C "$root" status --porcelain | wc -l)"
+} >"$work/snapshot.txt"
 
-  if (cd "$copy" && python3 -m pytest -q -x -p no:cacheprovider "$test" >"$copy.log" 2>&1); then
-    printf '%s\tsurvived\n' "$id" >>"$result"
-  elif grep -q -E 'BUILD FAILED|%Error' "$copy.log"; then
-    printf '%s\tno build\n' "$id" >>"$result"
+rows=$(grep -v -E '^(#|id\b)' "$table" | awk -F'\t' -v s="$selected" \
+  's == "  " || index(s, " " $1 " ")')
+[ -n "$rows" ] || { echo "run.sh: no rows selected" >&2; exit 1; }
+
+# A copy builds when the unit that holds the mutated file elaborates at P = 16
+unit_top() { basename "$1" .v | sed -E 's/^(dt_[a-z]+).*/\1/'; }
+elaborates() {
+  local top
+  top=$(unit_top "$2")
+  (cd "$1" && timeout 600 verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
+    -Irtl/include -Irtl/common -y rtl/units -GP=16 --top-module "$top" "rtl/units/$top.v") \
+    >"$3" 2>&1
+}
+
+# Result of one pytest run: survived, killed, timeout or error
+verdict() {
+  local code=$1 log=$2
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ] \
+    || grep -q -E 'wall-clock time-out|TimeoutExpired' "$log"; then
+    echo timeout
+  elif grep -q -E 'build failed|BuildError' "$log"; then
+    echo "no build"
+  elif [ "$code" -eq 0 ] && grep -q -E '[0-9]+ passed' "$log" \
+    && ! grep -q -E '[0-9]+ (skipped|deselected)' "$log"; then
+    echo survived
+  elif [ "$code" -eq 1 ]; then
+    echo killed
   else
-    printf '%s\tkilled\n' "$id" >>"$result"
+    echo error
+  fi
+}
+
+run_test() {
+  local copy=$1 test=$2 log=$3 code
+  (cd "$copy" && timeout --kill-after=30 "$limit" python3 -m pytest -q -x -rA \
+    -p no:cacheprovider "$test") </dev/null >"$log" 2>&1
+  code=$?
+  verdict "$code" "$log"
+}
+
+# ---- Baseline ------------------------------------------------------------------
+# Every unit must elaborate and every test named by a selected row must pass
+# on the unmutated copy, or the rows that need it are not run.
+for file in $(printf '%s\n' "$rows" | cut -f3 | sort -u); do
+  top=$(unit_top "$file")
+  [ -f "$work/done/unit_$top" ] && continue
+  if elaborates "$work/tree" "$file" "$work/logs/base_$top.log"; then
+    echo ok >"$work/done/unit_$top"
+  else
+    echo failed >"$work/done/unit_$top"
   fi
 done
-cat "$result"
+tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
+index=0
+while IFS= read -r test; do
+  index=$((index + 1))
+  (
+    copy=$work/base$index
+    rm -rf "$copy"
+    cp -a "$work/tree" "$copy"
+    start=$(date +%s)
+    result=$(run_test "$copy" "$test" "$work/logs/base$index.log")
+    printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
+    rm -rf "$copy"
+  ) &
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+done <<<"$tests"
+wait
+cat "$work"/done/base* >"$work/baseline.tsv"
+
+# ---- Mutants ---------------------------------------------------------------------
+mutate() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$work/$1 at base
+  if [ "$(cat "$work/done/unit_$(unit_top "$file")")" != ok ]; then
+    echo "not run, unit does not elaborate unmutated"
+    return
+  fi
+  base=$(awk -F'\t' -v t="$test" '$1 == t {print $2}' "$work/baseline.tsv")
+  if [ "$base" != survived ]; then
+    echo "not run, test fails unmutated"
+    return
+  fi
+  rm -rf "$copy"
+  cp -a "$work/tree" "$copy"
+
+  # The drawn line is found by its text, nearest to its drawn number
+  at=$(OLD="$old" awk -v want="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
+    END { print best }' "$copy/$file")
+  if [ -z "$at" ]; then
+    rm -rf "$copy"
+    echo "line gone"
+    return
+  fi
+  NEW="$new" OLD="$old" LINE="$at" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+with open(path) as handle:
+    lines = handle.read().split('\n')
+index = int(os.environ['LINE']) - 1
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + os.environ['NEW']
+with open(path, 'w') as handle:
+    handle.write('\n'.join(lines))
+PY
+
+  if ! elaborates "$copy" "$file" "$work/logs/$id.build.log"; then
+    rm -rf "$copy"
+    echo "no build"
+    return
+  fi
+  run_test "$copy" "$test" "$work/logs/$id.log"
+  rm -rf "$copy"
+}
+
+while IFS=$'\t' read -r id class file line old new test; do
+  (
+    start=$(date +%s)
+    result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test")
+    printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" >"$work/done/$id"
+  ) &
+  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+done <<<"$rows"
+wait
+
+{
+  printf 'id\tresult\tseconds\ttest\n'
+  cat "$work"/done/M*
+} >"$work/results.tsv"
+printf 'baseline:\n'
+cat "$work/baseline.tsv"
+printf '\n'
+cat "$work/results.tsv"
+
+# ---- Verdict ---------------------------------------------------------------------
+# A survivor passes only as a listed waiver or a proved equivalent, and at most
+# two rows are waived. A time-out, an error or a row left unrun fails.
+waivers=$root/dv/mutants/waivers.tsv
+waived=$(grep -c -P '^M\d+\twaived\t\S' "$waivers" || true)
+status=0
+if [ "$waived" -gt 2 ]; then
+  echo "run.sh: $waived rows are waived, at most 2 may be" >&2
+  status=1
+fi
+while IFS=$'\t' read -r id result _; do
+  case $result in
+    killed) ;;
+    "no build" | "line gone") echo "$id: $result, the row leaves the table" ;;
+    survived)
+      if grep -q -P "^$id\t(waived|equivalent)\t\S" "$waivers"; then
+        echo "$id: survived, $(grep -P "^$id\t" "$waivers" | cut -f2)"
+      else
+        echo "$id: SURVIVED" >&2
+        status=1
+      fi
+      ;;
+    *)
+      echo "$id: $result" >&2
+      status=1
+      ;;
+  esac
+done < <(tail -n +2 "$work/results.tsv")
+exit $status

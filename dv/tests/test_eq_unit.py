@@ -289,7 +289,8 @@ def cma_rows(rng, count):
 
 
 def config_from_rows(rows):
-    names = {"ctl_eq_mode": 2, "ctl_eq_mu": 3, "ctl_eq_avg": 4, "ctl_eq_cma_r2": 5}
+    names = {"ctl_eq_init": 1, "ctl_eq_mode": 2, "ctl_eq_mu": 3, "ctl_eq_avg": 4,
+             "ctl_eq_cma_r2": 5}
 
     def config(name, cycle):
         cycle = min(max(int(cycle), 0), len(rows) - 1)
@@ -583,10 +584,11 @@ def singular_flag(taps):
 
 def test_singularity(harness):
     """Parallel rows are loaded into the internal taps through the harness
-    backdoor while CMA runs. eqa_singular must follow the rule and the
-    hold-off clock for clock, before and after the load, and the Y bus taps
-    must become the orthogonal pair of the X taps within the one-LSB
-    rounding of the bus."""
+    backdoor at reset release, and CMA runs. eqa_singular must follow the
+    rule and the hold-off clock for clock, the Y bus taps must become the
+    orthogonal pair of the X taps within the one-LSB rounding of the bus,
+    and the taps, firings and error power must match the model replayed
+    from the same taps."""
     rng = np.random.default_rng(71)
     count = 400
     words_x, words_y = qpsk_channel(rng, count)
@@ -599,8 +601,8 @@ def test_singularity(harness):
     parallel = np.zeros((NFILT, NTAP), dtype=complex)
     parallel[0:2] = base
     parallel[2:4] = np.round(base * 0.8j)
-    records = run(harness, "sing_parallel", rows, load=(60, parallel))
-    _, _, _, taps, _, _ = decode(records)
+    records = run(harness, "sing_parallel", rows, load=(0, parallel))
+    out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
     singular = np.array([int(r[7]) for r in records])
 
     expected = np.zeros(count, dtype=int)
@@ -628,6 +630,23 @@ def test_singularity(harness):
         assert np.array_equal(after[0:2], before[0:2]), "the X row changed at the reinit"
         assert not singular_flag(after), "the pair is still singular"
 
+    # The model replayed from the same loaded taps
+    model = eqa_model.Eqa(P)
+    model.h_int = parallel.copy()
+    out_cycles = np.flatnonzero(out_valid)
+    timeline, power_changes = model.run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows), end=count)
+    assert [k + 1 for k in model.singular_cycles if k + 1 < count] == list(np.flatnonzero(singular))
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+
 
 # ============================================================================
 # Recentering
@@ -639,12 +658,13 @@ ACK_DELAY = 7
 
 def test_recentering(harness):
     """Taps with their energy two samples late are loaded through the
-    backdoor, and the harness acknowledges every request after ACK_DELAY
-    clocks as dt_tr does with words on every clock. The input samples are
+    backdoor at reset release, and the harness acknowledges every request
+    after ACK_DELAY clocks as dt_tr does with words on every clock. The input samples are
     not moved, so this checks the handshake, the move at the meeting clock
     and the settle time, not the data across the move. Requests must follow
     the centroid rule clock for clock, and every move must turn the taps on
-    the bus exactly one position."""
+    the bus exactly one position. Taps, requests and error power must match
+    the model replayed from the same taps and acknowledges."""
     rng = np.random.default_rng(81)
     count = 900
     words_x, words_y = qpsk_channel(rng, count)
@@ -652,8 +672,8 @@ def test_recentering(harness):
     late = np.zeros((NFILT, NTAP), dtype=complex)
     late[0, 9] = late[3, 9] = 1 << 20
     late[0, 8] = late[3, 8] = 1 << 17
-    records = run(harness, "recenter", rows, load=(40, late), ack_delay=ACK_DELAY)
-    _, _, _, taps, centroid, _ = decode(records)
+    records = run(harness, "recenter", rows, load=(0, late), ack_delay=ACK_DELAY)
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
     req = np.array([int(r[8]) for r in records])
     direction = np.array([int(r[9]) for r in records])
 
@@ -690,3 +710,59 @@ def test_recentering(harness):
     print("recentering moves: %d, final centroid %d" % (moves, centroid[-1]))
     assert moves == 2, "expected two moves from two samples late"
     assert abs(int(centroid[-1])) <= CTR_LIMIT
+
+    # The model replayed from the same loaded taps and acknowledges
+    model = eqa_model.Eqa(P)
+    model.h_int = late.copy()
+    out_cycles = np.flatnonzero(out_valid)
+    acks = [k + ACK_DELAY for k in np.flatnonzero(req)]
+    timeline, power_changes = model.run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows), end=count, acks=acks)
+    assert [k for k, _ in model.requests] == list(np.flatnonzero(req))
+    assert [d for _, d in model.requests] == [int(direction[k]) for k in np.flatnonzero(req)]
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+
+
+# ============================================================================
+# Wider build
+# ============================================================================
+@pytest.mark.sweep
+def test_cma_model_p16():
+    """A short CMA run at P = 16 against the model and the filter reference.
+    Its build takes several minutes, so it runs with the release sweep."""
+    width = 16
+    harness = build(width)
+    rng = np.random.default_rng(91)
+    count = 300
+    words_x, words_y = qpsk_channel(rng, count, width)
+    rows = [(1, 0, 1, 8, 1 if k >= 150 else 0, 16384, words_x[k], words_y[k])
+            for k in range(count)]
+    records = run(harness, "cma_p16", rows)
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records, width)
+    out_cycles = np.flatnonzero(out_valid)
+    met = [taps[c + 1] for c in range(len(out_cycles))]
+    expected = filter_reference(words_x[:len(out_cycles)], words_y[:len(out_cycles)], met)
+    for index, cycle in enumerate(out_cycles):
+        assert np.array_equal(mimo_x[cycle], expected[index][0]), "X word %d" % index
+        assert np.array_equal(mimo_y[cycle], expected[index][1]), "Y word %d" % index
+    timeline, power_changes = eqa_model.Eqa(width).run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows))
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+    updates = sum(1 for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1]))
+    assert updates > 50

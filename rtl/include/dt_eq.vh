@@ -32,7 +32,7 @@ localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
 
 // ---- Gradient and update ---------------------------------------------------------
 localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
-localparam integer DT_EQA_GRP      = (P < 8) ? P : 8;
+localparam integer DT_EQA_GRP      = (P <= 16) ? P / 2 : 8;
 localparam integer DT_EQA_NGRP     = P / DT_EQA_GRP;
 localparam integer DT_EQA_GSUM_W   = DT_EQA_GPROD_W + $clog2(DT_EQA_GRP);
 localparam integer DT_EQA_GRAD_W   = DT_EQA_GPROD_W + DT_LANE_W;

@@ -168,6 +168,10 @@ module tb_eq;
     ctl_eq_init   = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    if (load_row == 0) begin
+      $assertoff;
+      u_eqa.u_upd.h_all = load_taps;
+    end
 
     // Row k holds the outputs seen during clock k and the inputs driven in it
     cycle = 0;
@@ -185,7 +189,7 @@ module tb_eq;
       tr_shift_ack = (cycle == ack_row);
       // The bound checks compare each clock with the one before, so they are
       // paused across the backdoor load
-      if (cycle == load_row) begin
+      if (cycle == load_row && load_row > 0) begin
         $assertoff;
         u_eqa.u_upd.h_all = load_taps;
       end

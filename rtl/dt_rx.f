@@ -30,7 +30,9 @@ rtl/units/dt_dmap_out.v
 rtl/units/dt_eqa.v
 rtl/units/dt_eqa_cent.v
 rtl/units/dt_eqa_cma.v
+rtl/units/dt_eqa_ctr.v
 rtl/units/dt_eqa_grad.v
+rtl/units/dt_eqa_sing.v
 rtl/units/dt_eqa_upd.v
 rtl/units/dt_fe.v
 rtl/units/dt_fe_lane.v
@@ -40,6 +42,7 @@ rtl/units/dt_fe_taps.v
 rtl/units/dt_fe_tree.v
 rtl/units/dt_foe.v
 rtl/units/dt_foe_coarse.v
+rtl/units/dt_foe_fine.v
 rtl/units/dt_foe_sincos_rom.v
 rtl/units/dt_fsync.v
 rtl/units/dt_fsync_quad.v
@@ -50,5 +53,6 @@ rtl/units/dt_tr.v
 rtl/units/dt_tr_atan_rom.v
 rtl/units/dt_tr_cordic.v
 rtl/units/dt_tr_farrow.v
+rtl/units/dt_tr_loop.v
 rtl/units/dt_tr_weight_rom.v
 rtl/dt_rx.v

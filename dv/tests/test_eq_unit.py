@@ -734,18 +734,19 @@ def test_recentering(harness):
 # ============================================================================
 # Wider build
 # ============================================================================
-@pytest.mark.sweep
-def test_cma_model_p16():
-    """A short CMA run at P = 16 against the model and the filter reference.
-    Its build takes several minutes, so it runs with the release sweep."""
-    width = 16
+@pytest.mark.parametrize("width", [4, pytest.param(16, marks=pytest.mark.sweep)])
+def test_cma_model_width(width):
+    """A short CMA run against the model and the filter reference at P = 4,
+    where the 13-sample history spans two words, and at P = 16, where the
+    block sum has more groups. The P = 16 build takes several minutes, so
+    that case runs with the release sweep."""
     harness = build(width)
     rng = np.random.default_rng(91)
     count = 300
     words_x, words_y = qpsk_channel(rng, count, width)
     rows = [(1, 0, 1, 8, 1 if k >= 150 else 0, 16384, words_x[k], words_y[k])
             for k in range(count)]
-    records = run(harness, "cma_p16", rows)
+    records = run(harness, "cma_p%d" % width, rows)
     out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records, width)
     out_cycles = np.flatnonzero(out_valid)
     met = [taps[c + 1] for c in range(len(out_cycles))]

@@ -277,7 +277,8 @@ A request is decided at clock ``q`` when ``ctl_eq_mode`` is 1 or 2,
 ``ctl_eq_init`` is low, no request is pending and the settle count is 0, and
 ``eqa_centroid`` is above 384 (direction 1) or below -384 (direction 0).
 ``eqa_shift_req`` is then high for the one clock ``q + 1`` with
-``eqa_shift_dir``, and the request is pending until ``tr_shift_ack``. In
+``eqa_shift_dir``, and the request is pending from ``q + 2`` until
+``tr_shift_ack``. In
 direction 1 dt_tr takes every sample from one input sample earlier, which
 moves the filter's energy to one tap lower, so the taps move down:
 

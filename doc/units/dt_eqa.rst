@@ -275,13 +275,12 @@ that dt_tr's first moved word meets the taps in dt_mimo's multiply.
 
 A request is decided at clock ``q`` when ``ctl_eq_mode`` is 1 or 2,
 ``ctl_eq_init`` and ``eqa_shift_req`` are low, no request is pending, the
-settle count is 0, and
-``eqa_centroid`` is above 384 (direction 1) or below -384 (direction 0).
-``eqa_shift_req`` is then high for the one clock ``q + 1`` with
-``eqa_shift_dir``, and the request is pending from ``q + 2`` until
-``tr_shift_ack``. In
-direction 1 dt_tr takes every sample from one input sample earlier, which
-moves the filter's energy to one tap lower, so the taps move down:
+settle count is 0, and ``eqa_centroid`` is above 384 (direction 1) or below
+-384 (direction 0). ``eqa_shift_req`` is then high for the one clock ``q +
+1`` with ``eqa_shift_dir``, and the request is pending from ``q + 2`` until
+``tr_shift_ack``. In direction 1 dt_tr takes every sample from one input
+sample earlier, which moves the filter's energy to one tap lower, so the
+taps move down:
 
 .. code-block:: none
 

@@ -161,6 +161,7 @@ failure so that it does not fail CI, and is listed here.
 | issue | test |
 |---|---|
 | A hard reset after cycle 0 is not visible in the records and is not modelled, so a record that contains one mismatches from that point. | none |
+| On records with the timing loop enabled, the tr stage reports `synth_freq` mismatches from the first loop update, because the recorded DUT gates the update of `p` and `I` with `ctl_tr_loop_en` of one clock earlier than the model (open question on section 4.5.8). | none, seen on a top-level testbench record |
 
 ## 7 Open questions
 

@@ -104,6 +104,10 @@ PENALTY_ISSUE = (
     "every stage matches the model, but the first superframe after lock carries all-zero "
     "X LLRs and a zero timestamp, and later superframes run near 1e-2 at Es/N0 10 dB "
     "(theory 7.8e-4): penalty about 7.5 dB against 0.5 dB")
+SCAN_ISSUE = (
+    "the scan finds -1145 ps/nm for a -1200 ps/nm channel and frame lock is reached, but "
+    "it is lost after the first marker (abort beat at cycle 8877, STATUS 0x4842 "
+    "with the sequencer back in CD_SCAN) and no further marker arrives")
 
 
 @pytest.mark.xfail(reason=PENALTY_ISSUE, strict=False)
@@ -115,7 +119,7 @@ def test_qpsk_cd_fixed_p16(tb_build, run_dir):
     check_targets(penalty, stamps)
 
 
-@pytest.mark.xfail(reason=PENALTY_ISSUE, strict=False)
+@pytest.mark.xfail(reason=SCAN_ISSUE, strict=False)
 def test_qpsk_cd_scan_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-1200.0, freq_offset_hz=-0.6e9,
                                linewidth_hz=100e3)

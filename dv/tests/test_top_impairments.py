@@ -27,9 +27,9 @@ CASES = {
 
 
 KNOWN_ISSUES = {
-    "xy_swap": "foe differs from the model with X and Y swapped: foe_coarse_done comes one "
-               "clock early (cycle 6578, model 6579) and foe_nco_freq reads 485529 against "
-               "489867 from the second estimate",
+    "xy_swap": "every stage matches the model, but the first superframe after lock "
+               "carries all-zero X LLRs and a zero timestamp, and later ones run near "
+               "1e-2: penalty 7.3 dB",
     "iq_swap": "with both polarizations IQ-swapped the scan reports -665 ps/nm for a "
                "+900 ps/nm channel, and frame lock is lost after two superframes (abort "
                "beat, no further marker)",
@@ -52,9 +52,9 @@ def test_qpsk_swaps_and_offsets(tb_build, run_dir, case):
     check_targets(penalty, stamps)
 
 
-@pytest.mark.xfail(reason="every stage matches the model, but after the jump before the "
-                   "training of superframe 54 about 5,900 symbols per polarization stay "
-                   "wrong past the first pilot", strict=False)
+@pytest.mark.xfail(reason="every stage matches the model, but a superframe after the jump "
+                   "has about 5,900 of 7,874 payload symbols per polarization wrong past "
+                   "its first pilot, so the quarter turn is not corrected", strict=False)
 def test_quarter_turn_before_training(tb_build, run_dir):
     """A pi/2 jump 8 symbols before a training: no error past the next pilot."""
     binary = tb_build(*SIZES.args())

@@ -181,14 +181,14 @@ offset  name            access reset        fields
 0x070   PILOT_ERR_Y     RO     0x00000000   [15:0] pilot bit errors, Y
 0x074   EQ_STATUS       RO     0x00000000   [15:0] error power, [31:16] centroid
 0x078   FE_POWER        RO     0x00000000   [15:0] input power
-0x080   TIMEOUT0        RW     0x000000C8   FLUSH settle, clocks
-0x084   TIMEOUT1        RW     0x00001000   CD_SCAN limit, clocks
-0x088   TIMEOUT2        RW     0x00000200   CD_LOAD limit, clocks
-0x08C   TIMEOUT3        RW     0x00002000   TIMING limit, clocks
-0x090   TIMEOUT4        RW     0x00001000   CMA dwell, clocks
-0x094   TIMEOUT5        RW     0x00002000   FRAME_SRCH limit, clocks
-0x098   TIMEOUT6        RW     0x00002000   CARRIER limit, clocks
-0x09C   TIMEOUT7        RW     0x00002000   FRAME_LOCK limit, clocks
+0x080   TIMEOUT0        RW     0x000000C8   [23:0] FLUSH settle, clocks
+0x084   TIMEOUT1        RW     0x00001000   [23:0] CD_SCAN limit, clocks
+0x088   TIMEOUT2        RW     0x00000200   [23:0] CD_LOAD limit, clocks
+0x08C   TIMEOUT3        RW     0x00002000   [23:0] TIMING limit, clocks
+0x090   TIMEOUT4        RW     0x00001000   [23:0] CMA dwell, clocks
+0x094   TIMEOUT5        RW     0x00002000   [23:0] FRAME_SRCH limit, clocks
+0x098   TIMEOUT6        RW     0x00002000   [23:0] CARRIER limit, clocks
+0x09C   TIMEOUT7        RW     0x00002000   [23:0] FRAME_LOCK limit, clocks
 0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
 0x0A4   SNAP_STATUS     RO     0x00000000   [0] BUSY, [1] DONE
 0x1000  SNAP_DATA       RO     undefined    1,024 snapshot entries

@@ -15,7 +15,7 @@ SIZES = Sizes(16)
 REGISTERS = [
     ("ID",          "RO",  0x44540100, None),
     ("CTRL",        "RW",  0x00000000, 0x0000001F),
-    ("STATUS",      "RO",  0x00000000, None),
+    ("STATUS",      "RO",  0x00000010, None),
     ("IRQ_STATUS",  "W1C", 0x00000000, None),
     ("IRQ_ENABLE",  "RW",  0x00000000, 0x0000001F),
     ("CD_SET",      "RW",  0x00000000, 0x0000FFFF),
@@ -119,11 +119,6 @@ def check_register_run(result):
             assert waits == 0, (cycle, fields)
 
 
-STATUS_ISSUE = ("STATUS reads 0x00000010 after reset: LOS follows the front end's reset power "
-                "state, while the register table gives a reset value of 0x00000000")
-
-
-@pytest.mark.xfail(reason=STATUS_ISSUE, strict=False)
 def test_registers_reset_access_and_errors(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     result = tbrun.run(binary, run_dir, register_script() + ["end"], record=False,

@@ -6,7 +6,7 @@ import pytest
 import emu
 import tbrun
 from tbcheck import Sizes
-from test_top_apb import STATUS_ISSUE, check_register_run, register_script
+from test_top_apb import check_register_run, register_script
 from test_top_e2e import check_targets, run_end_to_end
 
 SIZES = Sizes(16)
@@ -16,7 +16,6 @@ REGISTER_SEEDS = [801, 802]
 ACQUISITION_SEED = 803
 
 
-@pytest.mark.xfail(reason=STATUS_ISSUE, strict=False)
 @pytest.mark.parametrize("seed", REGISTER_SEEDS)
 def test_registers_from_random_state(tb_build, run_dir, seed):
     binary = tb_build(*SIZES.args())

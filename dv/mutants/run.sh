@@ -79,22 +79,20 @@ for file in $(printf '%s\n' "$rows" | cut -f3 | sort -u); do
     echo failed >"$work/done/unit_$top"
   fi
 done
+
+# The baseline tests run one after another in one copy, so that they share
+# its testbench builds.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
+rm -rf "$work/base"
+cp -a "$work/tree" "$work/base"
 index=0
 while IFS= read -r test; do
   index=$((index + 1))
-  (
-    copy=$work/base$index
-    rm -rf "$copy"
-    cp -a "$work/tree" "$copy"
-    start=$(date +%s)
-    result=$(run_test "$copy" "$test" "$work/logs/base$index.log")
-    printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
-    rm -rf "$copy"
-  ) &
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
+  start=$(date +%s)
+  result=$(run_test "$work/base" "$test" "$work/logs/base$index.log")
+  printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
 done <<<"$tests"
-wait
+rm -rf "$work/base"
 cat "$work"/done/base* >"$work/baseline.tsv"
 
 # ---- Mutants ---------------------------------------------------------------------

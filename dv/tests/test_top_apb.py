@@ -51,6 +51,9 @@ REGISTERS = [
 ]
 TIMEOUT_RESETS = [0xC8, 0x1000, 0x200, 0x2000, 0x1000, 0x2000, 0x2000, 0x2000]
 
+# Cycle from which the synchronized hard reset is released
+SYNC_RELEASE = 3
+
 UNMAPPED = [0x07C, 0x0A8, 0x0FC, 0x400, 0xFFC]
 
 # CTRL bits that would start the sequencer or reset the datapath are left out
@@ -109,11 +112,15 @@ def register_script():
 def check_register_run(result):
     assert result.passed(), result.summary()
 
-    # Register accesses have no wait state and a snapshot read has one
+    # Register accesses have no wait state and a snapshot read has one. An
+    # access that meets the two-clock reset synchronizer is held by PREADY
+    # until the synchronized reset is released (interface section 3).
     for cycle, fields in result.entries("apb"):
         address = int(fields[1], 16)
         waits = int(fields[5])
-        if fields[0] == "r" and address >= REG["DT_REG_SNAP_BASE"]:
+        if cycle < SYNC_RELEASE:
+            assert waits <= SYNC_RELEASE - cycle, (cycle, fields)
+        elif fields[0] == "r" and address >= REG["DT_REG_SNAP_BASE"]:
             assert waits == 1, (cycle, fields)
         else:
             assert waits == 0, (cycle, fields)

@@ -71,6 +71,7 @@ module dt_tr (
   localparam [U_W-1:0] SHIFT_STEP = TR_SHIFT_STEP[U_W-1:0];
   localparam [TR_CORDIC_W-1:0] TONE_MIN = TR_TONE_MIN[TR_CORDIC_W-1:0];
   localparam signed [U_W:0] LOCK_TOL = TR_LOCK_TOL[U_W:0];
+  localparam signed [U_W:0] HOLD_TOL = TR_HOLD_TOL[U_W:0];
 
   // ==========================================================================
   // Clock-tone sum
@@ -342,7 +343,11 @@ module dt_tr (
   ) - $signed(
       {lock_ref_q[U_W-1], lock_ref_q}
   );
-  wire lock_still = (lock_move <= LOCK_TOL) && (lock_move >= -LOCK_TOL);
+  // A held lock tolerates four times the movement of a new one, because at
+  // P = 16 the smoothed phase is noisy enough to fail the narrow tolerance
+  // in a few percent of the windows.
+  wire signed [U_W:0] lock_tol = tr_lock ? HOLD_TOL : LOCK_TOL;
+  wire lock_still = (lock_move <= lock_tol) && (lock_move >= -lock_tol);
   wire window_end = (lock_cnt_q == {TR_LOCK_CNT_W{1'b1}});
 
   always @(posedge clk or negedge rst_n) begin

@@ -138,18 +138,18 @@ a signal that arrives late.
 
 Lock is judged over windows of 64 updates of ``u``. The first update after
 reset opens a window and records ``u`` as its reference. At the 64th update
-of a window ``tr_lock`` becomes 1 if the window was clean and ``|u -
-reference|`` is within the tolerance, and 0 otherwise, and the next update
-opens a new window. The tolerance is 64 (1/16 symbol) while ``tr_lock`` is 0
-and 256 (1/4 symbol) while it is 1. The wider hold tolerance keeps the noise
-of the smoothed phase from dropping the lock. In the records of ``make
-test`` (``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0 of 10 dB) that phase
-moves by 26 units RMS across one window, so a single tolerance of 64 failed
-a few percent of the windows. A window is not clean when any of its blocks
-had a CORDIC output ``x`` below 256 (a weak or missing tone) or when a word
-was clamped during it. A clamp (``r`` outside ±1024) sets ``tr_lock`` to 0
-at once. Lock therefore needs at least 64 blocks after reset or after a
-clamp.
+of a window ``tr_lock`` becomes 1 if the window was clean and
+``|u - reference|`` is within the tolerance, and 0 otherwise, and the next
+update opens a new window. The tolerance is 64 (1/16 symbol) while
+``tr_lock`` is 0 and 256 (1/4 symbol) while it is 1. The wider hold
+tolerance keeps the noise of the smoothed phase from dropping the lock. In
+the records of ``make test`` (``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0
+of 10 dB) that phase moves by 26 units RMS across one window, so a single
+tolerance of 64 failed a few percent of the windows. A window is not clean
+when any of its blocks had a CORDIC output ``x`` below 256 (a weak or
+missing tone) or when a word was clamped during it. A clamp (``r`` outside
+±1024) sets ``tr_lock`` to 0 at once. Lock therefore needs at least 64
+blocks after reset or after a clamp.
 
 4.5.7 Recentering
 ~~~~~~~~~~~~~~~~~

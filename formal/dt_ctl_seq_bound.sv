@@ -22,7 +22,8 @@ module dt_ctl_seq_bound (
     fsync_found,
     foe_coarse_done,
     cpr_lock,
-    fsync_lock
+    fsync_lock,
+    fsync_ts_valid
 );
   localparam integer P = 4;
   localparam integer FRAME_LEN = 256;
@@ -55,6 +56,7 @@ module dt_ctl_seq_bound (
   input wire foe_coarse_done;
   input wire cpr_lock;
   input wire fsync_lock;
+  input wire fsync_ts_valid;
 
   // ==========================================================================
   // Timeouts: registers with a free initial value that never change
@@ -100,6 +102,7 @@ module dt_ctl_seq_bound (
       .foe_coarse_done(foe_coarse_done),
       .cpr_lock       (cpr_lock),
       .fsync_lock     (fsync_lock),
+      .fsync_ts_valid (fsync_ts_valid),
       .seq_state      (seq_state),
       .seq_eq_init    (),
       .seq_evt_fail   (),

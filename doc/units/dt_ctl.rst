@@ -46,7 +46,7 @@ TIMING     ``ctl_tr_loop_en``                            ``tr_lock``            
 CMA        as TIMING, eq mode CMA                        timer reaches T4                  FRAME_SRCH
 FRAME_SRCH as CMA, ``ctl_fsync_en``                      ``fsync_found``                   CARRIER
 CARRIER    as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en`` coarse estimate and ``cpr_lock``  FRAME_LOCK
-FRAME_LOCK as CARRIER, ``ctl_quad_en``, eq mode DD       ``fsync_lock``                    LOCKED
+FRAME_LOCK as CARRIER, ``ctl_quad_en``, eq mode DD       stamp with ``fsync_lock``         LOCKED
 LOCKED     as FRAME_LOCK, ``ctl_llr_en``                 loss of lock                      FLUSH
 FAIL       none                                          after one clock                   FLUSH
 ========== ============================================= ================================= ==================
@@ -75,6 +75,16 @@ exit from CARRIER needs that coarse estimate and ``cpr_lock`` in the same
 clock or the coarse estimate earlier in the state. ``ctl_quad_en`` is
 asserted only after ``cpr_lock``, because dt_fsync picks the quadrant at
 the first training it sees with the enable high.
+
+FRAME_LOCK leaves for LOCKED in a clock in which ``fsync_ts_valid`` and
+``fsync_lock`` are both high. dt_fsync stamps only the trainings that enter
+it in frame lock, so the first stamp belongs to the superframe after the one
+whose training set the quadrant. dt_dmap scales each superframe from the
+pilots of the one before it, and the superframe that set the quadrant is
+scaled from pilots that were still in the old quadrant, possibly with a
+scale of zero, so LLRs are never enabled for it. The superframe of the stamp
+is the first that is sent. Its scale comes from pilots that were corrected,
+except for those that left dt_cpr before the correction took effect.
 
 A timed state that has not met its exit condition when its timer reaches
 its timeout goes to FAIL. The timeouts are listed in the following table.

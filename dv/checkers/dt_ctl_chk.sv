@@ -31,7 +31,9 @@ module dt_ctl_chk #(
     input logic                   ctl_cde_start,
     input logic                   ctl_cd_load,
     input logic                   snap_rd_en,
-    input logic                   snap_busy
+    input logic                   snap_busy,
+    input logic                   fsync_lock,
+    input logic                   fsync_ts_valid
 );
   function automatic bit in_acq(input logic [3:0] st);
     return st >= SEQ_CD_SCAN && st <= SEQ_FRAME_LOCK;
@@ -102,6 +104,12 @@ module dt_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(ctl_dp_reset) && $past(dmap_sf_open) |-> $past(drain) == 4'd15);
 
+  // LOCKED is entered only with a training stamped in frame lock
+  a_locked_at_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_FRAME_LOCK ##1 state == SEQ_LOCKED |->
+          $past(fsync_lock) && $past(fsync_ts_valid));
+
   // ==========================================================================
   // Sequencer progress bound
   // ==========================================================================
@@ -168,26 +176,28 @@ bind dt_ctl dt_ctl_chk #(
     .SEQ_FRAME_LOCK(DT_SEQ_FRAME_LOCK),
     .SEQ_LOCKED    (DT_SEQ_LOCKED)
 ) u_ctl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_snap      (paddr[12]),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq),
-    .irq_status   (u_regs.irq_status_q),
-    .irq_enable   (u_regs.irq_enable_q),
-    .ctl_symtime  (ctl_symtime),
-    .state        (u_seq.state_q),
-    .timeouts     (u_regs.timeouts_q),
-    .ctl_llr_en   (ctl_llr_en),
-    .ctl_dp_reset (ctl_dp_reset),
-    .dmap_sf_open (dmap_sf_open),
-    .drain        (drain_q),
-    .ctl_cde_start(ctl_cde_start),
-    .ctl_cd_load  (ctl_cd_load),
-    .snap_rd_en   (u_regs.reg_snap_rd_en),
-    .snap_busy    (u_snap.busy_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_snap       (paddr[12]),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .irq           (irq),
+    .irq_status    (u_regs.irq_status_q),
+    .irq_enable    (u_regs.irq_enable_q),
+    .ctl_symtime   (ctl_symtime),
+    .state         (u_seq.state_q),
+    .timeouts      (u_regs.timeouts_q),
+    .ctl_llr_en    (ctl_llr_en),
+    .ctl_dp_reset  (ctl_dp_reset),
+    .dmap_sf_open  (dmap_sf_open),
+    .drain         (drain_q),
+    .ctl_cde_start (ctl_cde_start),
+    .ctl_cd_load   (ctl_cd_load),
+    .snap_rd_en    (u_regs.reg_snap_rd_en),
+    .snap_busy     (u_snap.busy_q),
+    .fsync_lock    (fsync_lock),
+    .fsync_ts_valid(fsync_ts_valid)
 );

@@ -391,6 +391,7 @@ module dt_ctl (
       .foe_coarse_done(foe_coarse_done),
       .cpr_lock       (cpr_lock),
       .fsync_lock     (fsync_lock),
+      .fsync_ts_valid (fsync_ts_valid),
       .seq_state      (seq_state),
       .seq_eq_init    (seq_eq_init),
       .seq_evt_fail   (seq_evt_fail),

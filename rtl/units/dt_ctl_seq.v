@@ -24,6 +24,7 @@ module dt_ctl_seq (
     foe_coarse_done,
     cpr_lock,
     fsync_lock,
+    fsync_ts_valid,
     seq_state,
     seq_eq_init,
     seq_evt_fail,
@@ -77,6 +78,7 @@ module dt_ctl_seq (
   input wire foe_coarse_done;
   input wire cpr_lock;
   input wire fsync_lock;
+  input wire fsync_ts_valid;
   output wire [3:0] seq_state;
   output wire seq_eq_init;
   output wire seq_evt_fail;
@@ -204,7 +206,9 @@ module dt_ctl_seq (
       DT_SEQ_FRAME_LOCK: begin
         if (fe_los) begin
           state_next = DT_SEQ_FLUSH;
-        end else if (fsync_lock) begin
+        end else if (fsync_lock && fsync_ts_valid) begin
+          // Open the gate at the next stamped training. dt_dmap scales the
+          // superframe that set the quadrant from pilots still unturned.
           state_next = DT_SEQ_LOCKED;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;

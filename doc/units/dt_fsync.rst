@@ -369,3 +369,13 @@ every product in sector 0 and gives hypothesis 0 a metric of 86, above the
 threshold. The search must therefore only be enabled on a modulated stream,
 which the sequencer ensures by enabling it after the equalizer has
 converged.
+
+The timestamp takes the smoothed timing phase of the training word itself
+(section 4.8.7), not its average over the superframe, so the noise of that
+phase enters every timestamp. In the records of ``make test``
+(``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0 of 10 dB) ``tr_phase`` has a
+standard deviation of about 19 in 1/1024 symbol, which is 1.2/64 symbol,
+and timestamp errors of -2/64 symbol were seen against a limit of ±2/64.
+The precision budget of ±1/128 symbol plus three standard deviations within
+1.5/64 symbol allows about 5 in 1/1024 symbol. Averaging the phase over the
+superframe is not built yet.

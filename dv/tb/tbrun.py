@@ -3,6 +3,7 @@
 # ============================================================================
 import dataclasses
 import fcntl
+import glob
 import hashlib
 import os
 import re
@@ -18,8 +19,8 @@ BUILD_DIR = os.path.join(ROOT, "build", "tb")
 RTL_ROOT  = os.path.abspath(os.environ.get("DT_TB_RTL_ROOT", ROOT))
 RTL_LIST  = os.path.join(RTL_ROOT, "rtl", "dt_rx.f")
 
-TB_SOURCES = [
-    os.path.join(ROOT, "dv", "checkers", "dt_rx_chk.sv"),
+# Every unit's bound checker runs in every top-level test
+TB_SOURCES = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "dt_*_chk.sv"))) + [
     os.path.join(TB_DIR, "dt_tb_sink.sv"),
     os.path.join(TB_DIR, "dt_tb_rec.sv"),
     os.path.join(TB_DIR, "dt_tb_top.sv"),

@@ -4,6 +4,7 @@
 
 PYTHON  ?= python3
 BUILDS  := p64 p16 p8 p4
+PYTEST_JOBS ?= 4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
 .PHONY: all ci lint test elab elab-product formal coverage mutants sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -20,7 +21,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
 test:
-	$(PYTEST) -m "not sweep" dv/tests
+	$(PYTEST) -n $(PYTEST_JOBS) -m "not sweep" dv/tests
 
 # The flattened checks run at P = 16 and 4. The product size takes about ten
 # minutes even without flattening, so it runs per module in its own target.
@@ -47,8 +48,12 @@ formal:
 	  mode=$$(awk '$$1 == "mode" {print $$2}' formal/$$name.sby); \
 	  depth=$$(awk '$$1 == "depth" {print $$2}' formal/$$name.sby); \
 	  engine=$$(awk '/^\[engines\]/ {getline; print; exit}' formal/$$name.sby); \
-	  printf '%-22s %-8s %-6s %-12s depth %s\n' $$name "$${result:-ERROR}" \
-	    "$$mode" "$$engine" "$${depth:-20}"; \
+	  case "$$mode $$engine" in \
+	    "prove abc pdr") depth="unbounded" ;; \
+	    "prove "*) depth="induction $${depth:-20}" ;; \
+	    *) depth="bounded $${depth:-20}" ;; \
+	  esac; \
+	  printf '%-22s %-8s %-6s %-8s %s\n' $$name "$${result:-ERROR}" "$$mode" "$$engine" "$$depth"; \
 	done | tee build/formal/summary.txt; \
 	! grep -q -v ' PASS ' build/formal/summary.txt
 
@@ -69,8 +74,10 @@ coverage:
 	$(PYTHON) dv/coverage/line_coverage.py report
 
 # ---- Mutants ---------------------------------------------------------------------
-# Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated design
-MUTANT_ROWS :=
+# Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated
+# design. These are the rows of dt_cdc and dt_eqa with dt_mimo. The other units
+# join when the top-level tests of their rows pass.
+MUTANT_ROWS := M06 M17 M25 M27
 
 mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }

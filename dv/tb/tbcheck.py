@@ -127,9 +127,12 @@ FRAME_LOCK_BIT = 1 << REG["DT_STAT_FRAME_LOCK"]
 
 
 def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=60000,
-                       los_threshold=None):
+                       los_threshold=None, eq_mu=6):
     """Configure, start the sequencer and wait for frame lock."""
-    lines = [write("TR_CFG", 0x0084 | (synth_latency << 8))]
+    # The CMA step's reset value suits the product size. A block of P = 16
+    # symbols sums a quarter of the gradient terms, so it takes a step one
+    # binade larger to converge within the acquisition budget.
+    lines = [write("TR_CFG", 0x0084 | (synth_latency << 8)), write("EQ_CFG", eq_mu)]
     if los_threshold is not None:
         lines.append(write("FE_LOS", los_threshold))
     if cd_ps_nm is not None:

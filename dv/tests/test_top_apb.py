@@ -29,7 +29,7 @@ REGISTERS = [
     ("FE_SKEW23",   "RW",  0x00000000, 0x01FF01FF),
     ("FE_CFG",      "RW",  0x7A880060, 0x7FFF03FF),
     ("FE_LOS",      "RW",  0x00000100, 0x0000FFFF),
-    ("EQ_CFG",      "RW",  0x0000000A, 0x0000017F),
+    ("EQ_CFG",      "RW",  0x00000007, 0x0000017F),
     ("EQ_CMA_R2",   "RW",  0x00004000, 0x0000FFFF),
     ("FOE_CFG",     "RW",  0x00000084, 0x000000FF),
     ("FOE_FREQ",    "RO",  0x00000000, None),

@@ -24,6 +24,9 @@ TIMESTAMP_LIMIT = 2.0
 LOCK_LIMIT = {16: 24000, 64: 12000}
 FRAMES_AFTER_LOCK = {16: 3, 64: 4}
 
+# CMA step shift per size (EQ_CFG.MU)
+EQ_MU = {16: 6, 64: 7}
+
 
 def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
                    random_reset=False, check_model=True):
@@ -36,7 +39,8 @@ def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
     settings.update(adc or {})
     info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, **settings)
     script = acquisition_script(config.cd_ps_nm if cd_fixed else None, config.mod16,
-                                synth_latency=settings["latency"], lock_limit=limit)
+                                synth_latency=settings["latency"], lock_limit=limit,
+                                eq_mu=EQ_MU[sizes.P])
     script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * sizes.n_word),
                log("STATUS"), log("CD_APPLIED"), log("CDE_RESULT"), log("FSYNC_STAT"),
                log("DROP_COUNT"), "end"]

@@ -114,22 +114,29 @@ def pytest_configure(config):
     checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "dt_*_chk.sv")))
     tbrun.TB_SOURCES = [path for path in checkers if path not in tbrun.TB_SOURCES] \
         + tbrun.TB_SOURCES
-    tbrun.VERILATOR_FLAGS = tbrun.VERILATOR_FLAGS + ["--coverage-line"]
+    # The coverage counters make the largest generated files very slow to
+    # compile at -O2 (over 20 CPU minutes each), so this build uses -O1.
+    flags = ["OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" if flag.startswith("OPT_FAST=")
+             else flag for flag in tbrun.VERILATOR_FLAGS]
+    tbrun.VERILATOR_FLAGS = flags + ["--coverage-line"]
     tbrun.BUILD_DIR = os.path.join(COVERAGE_DIR, "tb")
     tbrun.run = _run_with_coverage(tbrun.run)
 
 
+def _write_outcomes():
+    path = os.path.join(DATA_DIR, "outcomes-%d.json" % os.getpid())
+    with open(path, "w") as handle:
+        json.dump(_outcomes, handle, indent=1)
+
+
+# Outcomes are written after every test, so that an interrupted session still
+# reports the tests it finished.
 def pytest_runtest_logreport(report):
     test = re.sub(r"[^A-Za-z0-9_.-]+", "_", report.nodeid.split("::", 1)[-1])
     if report.when == "call" or report.outcome != "passed":
         if _outcomes.get(test) in (None, "passed"):
             _outcomes[test] = report.outcome
-
-
-def pytest_sessionfinish(session):
-    path = os.path.join(DATA_DIR, "outcomes-%d.json" % os.getpid())
-    with open(path, "w") as handle:
-        json.dump(_outcomes, handle, indent=1)
+            _write_outcomes()
 
 
 # ---- Report ----------------------------------------------------------------------
@@ -221,9 +228,9 @@ def report():
     merged = os.path.join(COVERAGE_DIR, "merged.dat")
     annotated = os.path.join(COVERAGE_DIR, "annotated")
     shutil.rmtree(annotated, ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
+    subprocess.run(["verilator_coverage", "--write", merged] + data, check=True, cwd=ROOT)
     subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
-                    merged], check=True, stdout=subprocess.DEVNULL)
+                    merged], check=True, stdout=subprocess.DEVNULL, cwd=ROOT)
 
     # A point is hit where any instance of it is hit
     exclusions = read_exclusions()
@@ -235,6 +242,10 @@ def report():
             continue
         key = (relative, line, column, kind, comment)
         best[key] = max(best.get(key, 0), count)
+
+    if not best:
+        print("coverage: the merged data holds no point of rtl/")
+        return 1
 
     totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
     used = set()
@@ -250,10 +261,13 @@ def report():
         totals[unit][slot + 1] += count > 0
     for row in exclusions:
         if row not in used:
-            print("coverage: exclusion %s %d-%d matches no point" % row[:3])
+            print("coverage: exclusion of %s matches no point" % row[0])
 
     def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
+        return "%7.1f%%" % (100.0 * hit / total) if total else "    n/a "
+
+    def below_target(hit, total):
+        return total > 0 and 100.0 * hit / total < TARGET
 
     print("\n%-8s %15s %8s %15s %8s %9s" % ("unit", "lines hit", "lines", "branches hit",
                                            "branches", "excluded"))
@@ -262,12 +276,12 @@ def report():
     for unit in sorted(totals):
         line_total, line_hit, branch_total, branch_hit, skipped = totals[unit]
         overall = [a + b for a, b in zip(overall, totals[unit])]
-        line_pct, branch_pct = percent(line_hit, line_total), percent(branch_hit, branch_total)
-        if line_pct < TARGET or branch_pct < TARGET:
+        if below_target(line_hit, line_total) or below_target(branch_hit, branch_total):
             below.append(unit)
-        print("%-8s %7d / %5d %7.1f%% %7d / %5d %7.1f%% %9d" % (
-            unit, line_hit, line_total, line_pct, branch_hit, branch_total, branch_pct, skipped))
-    print("%-8s %7d / %5d %7.1f%% %7d / %5d %7.1f%% %9d" % (
+        print("%-8s %7d / %5d %s %7d / %5d %s %9d" % (
+            unit, line_hit, line_total, percent(line_hit, line_total), branch_hit,
+            branch_total, percent(branch_hit, branch_total), skipped))
+    print("%-8s %7d / %5d %s %7d / %5d %s %9d" % (
         "rtl", overall[1], overall[0], percent(overall[1], overall[0]),
         overall[3], overall[2], percent(overall[3], overall[2]), overall[4]))
 

@@ -222,21 +222,18 @@ def read_tr_phase(rec_dir, first_cycle):
 # Known issues
 # ============================================================================
 
-GATE_DROPS = "the LLR gate drops %d clocks after lock and no marker follows in the wait"
+PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s dB"
 
 KNOWN_ISSUES = {
-    "dgd_pdl_sop": (GATE_DROPS % 341) + " (dt_fsync still has the frame, so tr_lock, cpr_lock "
-                   "or loss of signal)",
-    "phase_0p3": "tr_phase RMS error 18.0/1024 symbol and every stage matches the model, but "
-                 "BER 1.3e-1 at Es/N0 10 dB: penalty 8.9 dB",
-    "phase_0p7": "tr_phase RMS error 16.2/1024 symbol, but " + GATE_DROPS % 1443
-                 + " (BER 1.4e-1 before it)",
-    "m2400": GATE_DROPS % 1047 + " (BER 2.5e-1 before it)",
-    "m900": GATE_DROPS % 739 + " (BER 5.0e-1 before it)",
-    "p700": "every stage matches the model, but BER 1.8e-1 at Es/N0 10 dB: penalty 10.6 dB",
-    "p2300": "STATUS.FRAME_LOCK is seen but the LLR gate never opens, and the sequencer is "
-             "back in CMA at the end",
-    "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50)",
+    "dgd_pdl_sop": PENALTY % ("1.5e-2", "9.94", "3.1") + " against the PDL-aware curve",
+    "phase_0p3": "tr_phase RMS error 18.0/1024 symbol, " + PENALTY % ("4.2e-3", "10", "1.6"),
+    "phase_0p7": "tr_phase RMS error 16.0/1024 symbol, " + PENALTY % ("1.4e-2", "10", "3.2"),
+    "m2400": PENALTY % ("1.0e-2", "10", "2.7"),
+    "m900": PENALTY % ("1.6e-2", "10", "3.4"),
+    "p700": PENALTY % ("1.4e-2", "10", "3.1"),
+    "p2300": PENALTY % ("6.0e-3", "10", "2.0"),
+    "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
+             "matches the model",
     "m1365": "the scan gives -1140 ps/nm for -1365 (error +225, tolerance 50), and dt_cde "
              "matches the model, so the specified estimator is off at P = 16",
 }

@@ -90,6 +90,7 @@ while IFS= read -r test; do
   index=$((index + 1))
   start=$(date +%s)
   result=$(run_test "$work/base" "$test" "$work/logs/base$index.log")
+  [ "$result" = survived ] && result=passed
   printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
 done <<<"$tests"
 rm -rf "$work/base"
@@ -103,7 +104,7 @@ mutate() {
     return
   fi
   base=$(awk -F'\t' -v t="$test" '$1 == t {print $2}' "$work/baseline.tsv")
-  if [ "$base" != survived ]; then
+  if [ "$base" != passed ]; then
     echo "not run, test fails unmutated"
     return
   fi

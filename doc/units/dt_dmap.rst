@@ -13,7 +13,8 @@ that depends on the start lane keeps the marker at a constant latency from
 the ADC. Each aligned word with payload gives one beat, with the payload
 symbols packed from slot 0. The noise variance and the signal amplitude are
 measured on the pilots of each superframe, and the LLR scale that they give
-is used for the next superframe.
+is used for the next superframe. A superframe is sent only when LLRs were
+enabled from its training on (section 4.11.6).
 
 The unit requires ``P <= TRAIN_LEN`` with ``TRAIN_LEN`` a multiple of ``P``,
 and ``PILOT_GAP`` a power of two. ``ctl_mod16`` selects 16QAM LLRs. It is
@@ -97,7 +98,7 @@ its register.
 clock   stage
 ======= ===========================================================
 a       aligned word
-a+1     slot classes, payload packing, pilot terms, ``ctl_mod16``
+a+1     slot classes, payload packing, pilot terms, ``ctl_mod16``, marker flag
 a+2     LLR products, 16QAM segment
 a+3     16QAM terms
 a+4     LLRs rounded and saturated
@@ -177,8 +178,17 @@ where the LLRs saturate anyway. ``Rn`` comes from a restoring shift-subtract
 divider of one quotient bit per clock, which starts after the last pilot of
 the estimate. ``K`` and ``dmap_noise_var_x/y`` take their new values at the
 aligned word 0 of the next superframe. A superframe whose word 0 was not
-seen gives no estimate. Before the first estimate ``K = 4096``, ``d = 42``,
-``K16 = 1344``, ``C = 112896`` and ``dmap_noise_var`` is 0.
+seen gives no estimate.
+
+An estimate is used only when ``ctl_llr_en`` was high at every clock from
+clock ``a`` of the measured superframe's aligned word 0 to clock ``a`` of
+the next superframe's aligned word 0 (section 4.11.3). Before frame lock the
+pilots can be turned by a quarter or half turn, which gives ``a`` near zero
+or clamped to zero, and such an estimate would silence the LLRs of a whole
+superframe. While ``ctl_llr_en`` is low, and before the first estimate
+after reset, ``K = 4096``, ``d = 42``, ``K16 = 1344``, ``C = 112896`` and
+``dmap_noise_var`` is 0. ``K = 4096`` is the exact scale for ``a = 80`` at
+an Es/N0 of 10 dB (``N = 1280``), near the QPSK operating point.
 
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
 decision (a bit is 1 when its part is negative) differs from the known bit,
@@ -191,23 +201,37 @@ saturates at 65535 and is 0 after reset.
 ~~~~~~~~~~~~~~~~~~~~
 
 A superframe opens with its marker beat, which is sent when ``ctl_llr_en``
-is high, and every later beat of the superframe is sent while it stays high.
+is high in the clock before the beat and was also high at every clock from
+clock ``a`` of the superframe's aligned word 0 to clock ``a`` of the
+marker's aligned word (section 4.11.3). Every later beat of the superframe
+is sent while ``ctl_llr_en`` stays high.
+
 The marker beat has ``tuser`` bit ``DT_TUSER_SOF`` set and carries the
 timestamp in the field at ``DT_TUSER_TS_LSB``. The timestamp is the last
 ``fsync_ts`` that came with ``fsync_ts_valid`` two or more clocks before the
 marker beat. dt_fsync raises ``fsync_ts_valid`` 17 clocks after the training
 enters it (section 4.8.8), which is at least 11 clocks before the marker, so
-the timestamp belongs to the same superframe. Every other beat has a zero timestamp. The beat
-of aligned word ``FRAME_LEN/P - 1`` has ``m_axis_tlast`` set and closes the
-superframe. The count field at ``DT_TUSER_CNT_LSB`` holds the symbols per
-polarization in the beat.
+the timestamp belongs to the same superframe. Every other beat has a zero
+timestamp. The beat of aligned word ``FRAME_LEN/P - 1`` has
+``m_axis_tlast`` set and closes the superframe. The count field at
+``DT_TUSER_CNT_LSB`` holds the symbols per polarization in the beat.
+
+The superframe whose training gives dt_fsync its quadrant is never sent.
+Its training and first pilots pass dt_cpr before the quadrant is applied,
+dt_fsync takes no timestamp for that training (section 4.8.7), and the
+quadrant, and with it ``ctl_llr_en``, comes after the superframe's aligned
+word 0. The first superframe sent after frame lock is the next one. Its
+marker carries the timestamp of its own training, and its LLRs use the
+initial scale of section 4.11.5 (``K = 4096``), because no superframe
+before it was measured with LLRs enabled. The estimate from its pilots
+scales the superframe after it.
 
 When ``ctl_llr_en`` is low at clock ``c`` while a superframe is open, clock
 ``c + 1`` carries a closing beat with ``m_axis_tlast``, ``DT_TUSER_ABORT``,
 a count of zero and zero data, whether or not aligned words still arrive. No
-beat follows until the marker of a superframe that starts with
-``ctl_llr_en`` high. ``dmap_sf_open`` is high on the marker beat and every
-clock after it, up to the clock before the beat with ``m_axis_tlast``.
+beat follows until a marker that meets the rule above. ``dmap_sf_open`` is
+high on the marker beat and every clock after it, up to the clock before the
+beat with ``m_axis_tlast``.
 
 The sink must always accept. A beat is presented for one clock. If
 ``m_axis_tready`` is low in that clock, the beat is lost, ``dmap_drop_evt``
@@ -221,6 +245,7 @@ because the receiver has no storage for a held beat.
 
 Reset clears every valid bit, ``m_axis_tvalid``, ``dmap_sf_open``,
 ``dmap_drop_count``, ``dmap_drop_evt``, the pilot sums, the monitors and the
-timestamp register. It sets ``K``, ``d``, ``K16`` and ``C`` to their values
-before the first estimate. Aligned words are formed again
-from the first two valid words after reset.
+timestamp register and the flags that record ``ctl_llr_en`` since the last
+aligned word 0. It sets ``K``, ``d``, ``K16`` and ``C`` to their values
+before the first estimate. Aligned words are formed again from the first
+two valid words after reset.

@@ -17,6 +17,7 @@ module dt_dmap_chk #(
     input wire [2+$clog2(P)+1+48-1:0] m_axis_tuser,
     input wire m_axis_tlast,
     input wire ctl_drop_clear,
+    input wire ctl_llr_en,
     input wire dmap_sf_open,
     input wire [15:0] dmap_drop_count,
     input wire dmap_drop_evt
@@ -75,6 +76,21 @@ module dt_dmap_chk #(
 
   a_quiet_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) aborted && m_axis_tvalid |-> sof);
+
+  // A marker needs LLRs enabled from its aligned word 0 to its own aligned
+  // word, which is DT_LAT_DMAP clocks before the beat.
+  reg [7:0] enabled_run;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enabled_run <= 8'd0;
+    else if (!ctl_llr_en) enabled_run <= 8'd0;
+    else if (enabled_run != 8'hFF) enabled_run <= enabled_run + 8'd1;
+  end
+
+  a_marker_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age > DT_LAT_DMAP && m_axis_tvalid && sof |-> $past(
+      enabled_run, DT_LAT_DMAP - 1
+  ) > 8'(DMAP_FIRST_WORD));
 
   // LLRs saturate symmetrically, so -16 never appears
   function automatic logic llr_in_range(input logic [2*P*4*5-1:0] data);
@@ -160,6 +176,7 @@ bind dt_dmap dt_dmap_chk #(
     .m_axis_tuser   (m_axis_tuser),
     .m_axis_tlast   (m_axis_tlast),
     .ctl_drop_clear (ctl_drop_clear),
+    .ctl_llr_en     (ctl_llr_en),
     .dmap_sf_open   (dmap_sf_open),
     .dmap_drop_count(dmap_drop_count),
     .dmap_drop_evt  (dmap_drop_evt)

@@ -147,6 +147,23 @@ module dt_dmap (
   end
 
   // ==========================================================================
+  // Superframes that start with LLRs enabled
+  // ==========================================================================
+  // The superframe of the training that brings frame lock left dt_cpr before
+  // its quadrant was applied and has no timestamp, so it must not open.
+  reg armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+    end else if (!ctl_llr_en) begin
+      armed <= 1'b0;
+    end else if (al_valid && al_index == {DT_WIDX_W{1'b0}}) begin
+      armed <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Noise variance and scale
   // ==========================================================================
   wire [DMAP_K_W-1:0] scale_x;
@@ -166,6 +183,7 @@ module dt_dmap (
   ) u_noise (
       .clk             (clk),
       .rst_n           (rst_n),
+      .noise_en        (ctl_llr_en),
       .noise_valid     (al_valid),
       .noise_index     (al_index),
       .noise_x         (al_x),
@@ -229,7 +247,7 @@ module dt_dmap (
   end
 
   always @(posedge clk) begin
-    pk_first <= al_index == FIRST_WORD;
+    pk_first <= al_index == FIRST_WORD && armed && ctl_llr_en;
     pk_last  <= al_index == LAST_WORD;
     pk_count <= has_pilot ? P[DT_CNT_W-1:0] - NS[DT_CNT_W-1:0] : P[DT_CNT_W-1:0];
     pk_x     <= packed_x;

@@ -4,6 +4,7 @@
 module dt_dmap_noise (
     clk,
     rst_n,
+    noise_en,
     noise_valid,
     noise_index,
     noise_x,
@@ -43,6 +44,7 @@ module dt_dmap_noise (
 
   input wire clk;
   input wire rst_n;
+  input wire noise_en;
   input wire noise_valid;
   input wire [DT_WIDX_W-1:0] noise_index;
   input wire [DT_SYM_BUS_W-1:0] noise_x;
@@ -112,6 +114,7 @@ module dt_dmap_noise (
   end
 
   reg term_valid;
+  reg term_en;
   reg term_pilot;
   reg term_first;
   reg term_last;
@@ -125,8 +128,10 @@ module dt_dmap_noise (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       term_valid <= 1'b0;
+      term_en    <= 1'b0;
     end else begin
       term_valid <= noise_valid;
+      term_en    <= noise_en;
     end
   end
 
@@ -208,6 +213,20 @@ module dt_dmap_noise (
         dmap_pilot_err_y <= err_total_y[DT_CNT16_W] ? {DT_CNT16_W{1'b1}}
                                                       : err_total_y[DT_CNT16_W-1:0];
       end
+    end
+  end
+
+  // An estimate is kept only from a superframe that began with LLRs enabled
+  // and kept them enabled until the estimate is used.
+  reg armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+    end else if (!term_en) begin
+      armed <= 1'b0;
+    end else if (term_valid && term_first) begin
+      armed <= 1'b1;
     end
   end
 
@@ -311,12 +330,12 @@ module dt_dmap_noise (
         end
         default: begin
           engine         <= ENG_IDLE;
-          pending        <= 1'b1;
+          pending        <= armed;
           pending_bias_x <= bias(pending_inner_x, pending_scale16_x);
           pending_bias_y <= bias(pending_inner_y, pending_scale16_y);
         end
       endcase
-      if (term_valid && term_first) pending <= 1'b0;
+      if (!term_en || (term_valid && term_first)) pending <= 1'b0;
     end
   end
 
@@ -360,6 +379,17 @@ module dt_dmap_noise (
   // ---- Scale in use ------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
+      noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
+      noise_scale16_x  <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      noise_scale16_y  <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      noise_inner_x    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      noise_inner_y    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      noise_bias_x     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      noise_bias_y     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
+      dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
+    end else if (!term_en) begin
       noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
       noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
       noise_scale16_x  <= DMAP_K16_INIT[DMAP_K_W-1:0];

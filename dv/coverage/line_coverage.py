@@ -115,8 +115,9 @@ def pytest_configure(config):
     tbrun.TB_SOURCES = [path for path in checkers if path not in tbrun.TB_SOURCES] \
         + tbrun.TB_SOURCES
     # The coverage counters make the largest generated files very slow to
-    # compile at -O2 (over 20 CPU minutes each), so this build uses -O1.
-    flags = ["OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" if flag.startswith("OPT_FAST=")
+    # compile at -O2 (over 20 CPU minutes each), so this build uses -O1, and -O0
+    # for the code that runs once.
+    flags = ["OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" if flag.startswith("OPT_FAST=")
              else flag for flag in tbrun.VERILATOR_FLAGS]
     tbrun.VERILATOR_FLAGS = flags + ["--coverage-line"]
     tbrun.BUILD_DIR = os.path.join(COVERAGE_DIR, "tb")

@@ -21,7 +21,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
 test:
-	$(PYTEST) -n $(PYTEST_JOBS) -m "not sweep" dv/tests
+	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup -m "not sweep" dv/tests
 
 # The flattened checks run at P = 16 and 4. The product size takes about ten
 # minutes even without flattening, so it runs per module in its own target.

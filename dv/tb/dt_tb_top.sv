@@ -395,7 +395,7 @@ module dt_tb_top;
     string config_path;
     string results_path;
 
-    rst_n         = 1'b0;
+    rst_n         = 1'b1;
     adc_valid     = 1'b0;
     adc_data      = '0;
     m_axis_tready = 1'b1;
@@ -415,6 +415,11 @@ module dt_tb_top;
     ready_length  = 0;
     ready_phase   = 0;
     los_mode_q    = 0;
+
+    // Drive a falling edge on rst_n before the first clock edge, because a
+    // random initial value of 0 gives the asynchronous resets no edge and
+    // leaves every flop at its random value until the first rising clock.
+    #0.25 rst_n = 1'b0;
 
     if (!$value$plusargs("results=%s", results_path)) results_path = "results.txt";
     results = $fopen(results_path, "w");

@@ -15,6 +15,9 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from dtmodel.cdc import BankTimeline, Cdc  # noqa: E402
 from dtmodel.cdg import Cdg  # noqa: E402
 
+# The harness builds of this file share folders, so one worker runs them all
+pytestmark = pytest.mark.xdist_group("cdc_unit")
+
 BUILD = Path(os.environ.get("DT_CDC_BUILD", REPO / "build" / "cdc_unit"))
 UNIT = REPO / "dv" / "unit" / "cdc"
 RTL = sorted((REPO / "rtl" / "units").glob("dt_cdc*.v"))

@@ -15,6 +15,9 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dtmodel import eqa as eqa_model  # noqa: E402
 
+# The harness builds of this file share folders, so one worker runs them all
+pytestmark = pytest.mark.xdist_group("eq_unit")
+
 P = 8
 NTAP = 15
 NFILT = 4

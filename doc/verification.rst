@@ -1,0 +1,624 @@
+=================================
+Dittany-DSP Verification Plan
+=================================
+
+1 Design
+========
+
+The receiver is verified at three levels. Unit testbenches drive the two
+hardest blocks alone (``dt_cdc`` with ``dt_cdg``, and ``dt_mimo`` with
+``dt_eqa``) and compare them with the bit-accurate model. The top-level
+testbench runs ``dt_rx`` in Verilator from the channel emulator through the
+ADC model to the FEC sink, and the model replays the recorded ADC words and
+must match every stage. Bound checkers hold each unit's invariants as
+concurrent SVA, and SymbiYosys proves at ``P = 4`` the properties that
+simulation reaches least easily.
+
+Three sign-off measurements sit on top of the tests. Line and branch coverage
+shows what the top-level tests exercise, the cover points show that the
+events of the plan occur, and planted faults (mutants) show whether the tests
+notice a wrong line. Expected values come from the model or from an
+independent reference in every test, never from the design.
+
+2 Make targets
+==============
+
+The targets that run verification are listed in the following table. The
+first three form the per-landing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - target
+     - runs
+     - fails when
+   * - ``lint``
+     - Verilator ``-Wall`` and slang on the builds at ``P`` = 64, 16, 8 and 4
+     - any warning or error
+   * - ``test``
+     - every test in ``dv/tests`` except the release sweep
+     - any test fails
+   * - ``elab``
+     - Yosys elaboration at ``P`` = 16 and 4
+     - a latch, a combinational loop, or an undriven or multiply driven net
+   * - ``formal``
+     - every proof in ``formal/`` with SymbiYosys, into ``build/formal``
+     - any result other than PASS, including an undecided proof or one that
+       does not elaborate
+   * - ``coverage``
+     - the top-level tests on a coverage build at ``P = 16``, then the
+       coverage report
+     - no passing run or no coverage data (a figure below target is
+       printed, not failed)
+   * - ``mutants``
+     - the mutant rows whose unit's own tests pass, each on a copy
+     - a survivor that is neither waived nor proved equivalent, a time-out,
+       an error, or a row that could not run
+   * - ``sweep``
+     - the release sweep at ``P = 64``
+     - any test fails
+
+3 Cover points
+==============
+
+The cover points of this plan are events that the requirements or the
+design review call out. ``make coverage`` reads them from the records of
+every passing top-level run (``events.rec``, ``axis.rec`` and ``cfg.rec``).
+They are listed in the following table with the last measured result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - cover point
+     - event
+     - result
+   * - ``bank_swap``
+     - CD bank swap requested and acknowledged
+     - not measured
+   * - ``scan_found``
+     - CD scan ends with a result
+     - not measured
+   * - ``scan_failed``
+     - CD scan reports a flat metric
+     - not measured
+   * - ``coarse_offset``
+     - coarse frequency estimate done
+     - not measured
+   * - ``timestamp``
+     - training timestamp reported
+     - not measured
+   * - ``initial_quadrant``
+     - initial quadrant handed to dt_cpr
+     - not measured
+   * - ``recenter``
+     - tap recentering requested and acknowledged
+     - not measured
+   * - ``pilot_error``
+     - pilot decision error reported
+     - not measured
+   * - ``marker_beat``
+     - beat with the start-of-superframe marker
+     - not measured
+   * - ``last_beat``
+     - beat with tlast
+     - not measured
+   * - ``abort_beat``
+     - closing beat with the abort bit
+     - not measured
+   * - ``dropped_beat``
+     - beat offered with tready low
+     - not measured
+   * - ``dp_reset``
+     - datapath soft reset asserted
+     - not measured
+   * - ``mod16``
+     - 16QAM mode selected
+     - not measured
+
+4 Line and branch coverage
+==========================
+
+4.1 Method
+----------
+
+The coverage build is the top-level testbench of ``dv/tb/tbrun.py`` built
+with Verilator ``--coverage-line``, which counts every statement block and
+every arm of each ``if`` and ``case``. ``tbrun.py`` takes no extra Verilator
+flags, so ``dv/coverage/line_coverage.py`` is loaded as a pytest plugin that
+adds the flag, moves the build to ``build/coverage`` and keeps each run's
+coverage file. The plugin also binds every unit checker of ``dv/checkers``,
+which the plain testbench build leaves out, so that their concurrent
+assertions run at the top level.
+
+Two pytest shards run the top-level tests at ``P = 16`` (the ``P = 64``
+test is left out to keep the target near half an hour). Only runs of tests
+that pass are merged, with ``verilator_coverage --write``. The report counts
+a point as hit when any instance of it is hit, and prints the line and
+branch figures per unit against the target of 90%. Annotated sources are
+written to ``build/coverage/annotated``.
+
+4.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one file or line
+range per row with its reason. The only exclusions are the six generated
+constant tables (``dt_cde_ramp_rom``, ``dt_cpr_phasor``, ``dt_fe_taps``,
+``dt_foe_sincos_rom``, ``dt_tr_atan_rom`` and ``dt_tr_weight_rom``). An entry
+of such a table is reached only when a test drives its address, and it holds
+a constant rather than logic. The report prints the excluded point count of
+each unit.
+
+4.3 Results
+-----------
+
+No figure has been measured yet. The first coverage build at ``-O2`` did
+not finish within 80 minutes on a shared machine, because gcc spent over 20
+CPU minutes on each of its largest generated files. The build now uses
+``-O1``, and ``-O0`` for the code that runs once, and no run with it has
+finished yet. The 90% target is therefore unmet until ``make coverage``
+reports a figure.
+
+5 Formal proofs
+===============
+
+Each proof runs the designer's property wrapper at ``P = 4`` with a short
+superframe (256 symbols, 16 training symbols, a pilot every 8 symbols). A
+proof by PDR or by k-induction holds for every depth. The induction length is
+given for the k-induction proofs, and the search depth for the cover run. The
+proofs are listed in the following table with the result of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 16 12 12
+
+   * - proof
+     - property
+     - mode and engine
+     - depth
+     - result
+   * - ``dt_cdc_bank``
+     - Every block is filtered with coefficients of one bank. The active
+       coefficients, the bank select and the swap acknowledge equal a
+       reference kept from the swap rule alone.
+     - prove, abc pdr
+     - unbounded
+     - PASS
+   * - ``dt_cpr_unwrap``
+     - The parallel prefix unwrap equals a sequential unwrap, lane by lane,
+       in quadrant and in carried phase.
+     - prove, smtbmc
+     - induction 8
+     - PASS
+   * - ``dt_ctl_seq_bound``
+     - An acquisition attempt never outlasts the sum of its state timeouts
+       plus 7 clocks, and it ends in LOCKED, FAIL, or a restart with its
+       cause. LLRs are enabled only in LOCKED.
+     - prove, smtbmc
+     - induction 32
+     - PASS
+   * - ``dt_dmap_marker``
+     - The start-of-superframe marker leaves a constant number of clocks
+       after word 0 enters, plus one for a late start lane, for every start
+       lane and first word.
+     - prove, smtbmc
+     - induction 40
+     - PASS
+   * - ``dt_dmap_marker_cover``
+     - A marker of a superframe that started after reset is reached, so the
+       marker proof is not vacuous.
+     - cover, smtbmc
+     - bounded 40
+     - PASS (reached at step 16)
+
+The requirements ask for each proved property to exist also as concurrent
+SVA that runs in Verilator. The following table gives the bound checker that
+holds each one and the Verilator run in which it is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - proof
+     - concurrent SVA
+     - Verilator run
+   * - ``dt_cdc_bank``
+     - ``dt_cdc_chk``: ``a_one_bank``, ``a_sel``, ``a_ack``
+     - the ``dt_cdc`` unit testbench in ``make test``, and ``make coverage``
+   * - ``dt_cpr_unwrap``
+     - ``dt_cpr_unwrap_chk``: ``a_unwrap_equal``, ``a_carry_equal``
+     - ``make coverage`` only
+   * - ``dt_ctl_seq_bound``
+     - ``dt_ctl_chk``: ``a_acq_bound``, ``a_llr_only_locked``
+     - ``make coverage`` only
+   * - ``dt_dmap_marker``
+     - ``dt_dmap_chk``: ``a_marker_latency``
+     - ``make coverage`` only
+
+The plain top-level build of ``dv/tb/tbrun.py`` compiles ``dt_rx_chk`` and
+no unit checker, so ``make test`` does not run the last three.
+
+6 Mutants
+=========
+
+6.1 Drawing
+-----------
+
+The mutants are deliberate test bugs. They are kept in
+``dv/mutants/table.tsv`` as the file, the line number, the old text, the
+new text and the test that must catch the fault. Every mutant is applied to
+a copy of the design in ``build/mutants``, never to the design itself.
+
+``dv/mutants/draw.sh COUNT SEED`` draws the rows. Its candidates are the
+lines of the committed unit sources (``rtl/units``) that hold one of the
+operators below, without comments, declarations, loop headers and the
+generated constant tables. A line counts as control logic when it lies in
+``dt_ctl`` or names control state (valid, state, enable, lock, request,
+acknowledge, count, tag, select, busy, done, flag, open, abort, last or
+start). Half of the rows are drawn from the control lines and half from the
+rest. Each pool is shuffled with ``shuf`` from a random stream seeded by
+``SEED``, and the first lines that take an operator are kept. The operators
+are tried in the following order, and the first one found on the line is
+applied to its first occurrence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30
+
+   * - old
+     - new
+   * - ``==``
+     - ``!=``
+   * - ``!=``
+     - ``==``
+   * - ``&&``
+     - ``||``
+   * - ``||``
+     - ``&&``
+   * - ``+``
+     - ``-``
+   * - ``-``
+     - ``+``
+   * - ``>=``
+     - ``>``
+   * - ``>``
+     - ``>=``
+   * - ``<``
+     - ``>=``
+   * - ``&``
+     - ``|``
+   * - ``|``
+     - ``&``
+   * - ``1'b1``
+     - ``1'b0``
+   * - ``1'b0``
+     - ``1'b1``
+   * - ``~`` (removed)
+     -
+   * - ``!`` (removed)
+     -
+
+The first draw was ``draw.sh 30 dittany`` at commit ``d56c5ef``, and the
+table was committed before any run. A later draw appends rows with a new
+seed and skips lines already drawn. A row leaves the table only when it does
+not build or its line is gone.
+
+6.2 Running
+-----------
+
+``dv/mutants/run.sh [-j JOBS] [ID ...]`` copies the work tree (tracked files
+and new files that are not ignored) to ``build/mutants/tree``. It first
+elaborates every unit named by the selected rows and runs every named test
+on the unmutated copy. A row whose unit does not elaborate or whose test
+fails unmutated is reported as not run. Each row then gets its own copy, in
+which the drawn line is found by its text (nearest to its drawn number) and
+replaced. The result of a row is decided by the rules in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60
+
+   * - result
+     - condition
+   * - no build
+     - the mutated unit does not elaborate in Verilator at ``P = 16``, or
+       the test reports a failed build
+   * - killed
+     - the test fails, including on an assertion or on the testbench's cycle
+       watchdog
+   * - survived
+     - the test passes, with nothing skipped or deselected
+   * - timeout
+     - the wall-clock limit (``MUTANT_TIMEOUT``, 1,800 s by default) or the
+       test's own wall-clock limit is reached. This is never a kill.
+   * - error
+     - pytest ends in any other way, for example a test id that no longer
+       exists
+
+Waivers and equivalence proofs are listed in ``dv/mutants/waivers.tsv``
+with a reason each. At most two rows can be waived.
+
+6.3 Results
+-----------
+
+The table was run once, row by row, with ``run.sh -j 1``. The rows of the
+unit testbenches ran on the work tree at commit ``6597488`` and the top-level
+rows at commit ``3a5813a``, each with a few uncommitted files of other units
+in the tree. The baseline results of the tests named in the table are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - test
+     - unmutated result
+   * - ``test_cdc_unit.py::test_unit_against_model``
+     - passes
+   * - ``test_eq_unit.py::test_eqa_cma_against_model``
+     - passes
+   * - ``test_eq_unit.py::test_mimo_fixed_taps``
+     - passes
+   * - ``test_top_apb.py::test_registers_reset_access_and_errors``
+     - fails, because the first register read after reset completes with one
+       wait state where the test expects none
+   * - ``test_top_e2e.py::test_qpsk_cd_fixed_p16``
+     - marked as an expected failure (the penalty is about 7.5 dB against
+       0.5 dB)
+   * - ``test_top_e2e.py::test_qpsk_cd_scan_p16``
+     - marked as an expected failure (frame lock is lost after the first
+       marker)
+
+An expected failure cannot tell a mutant from the design, so the 26 rows
+whose test is a top-level test were not run. Of the 4 rows that ran, 3 were
+killed and one survived. No row failed to build and no line was gone. The
+rows and their results are listed in the following table. The full old and
+new text of each row is in ``dv/mutants/table.tsv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 26 18 22 20
+
+   * - id
+     - class
+     - line
+     - fault
+     - test
+     - result
+   * - M01
+     - control
+     - ``dt_ctl_regs.v:293``
+     - ``1'b0`` to ``1'b1``
+     - top apb registers
+     - not run (test fails unmutated)
+   * - M02
+     - control
+     - ``dt_ctl_seq.v:316``
+     - ``==`` to ``!=``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M03
+     - control
+     - ``dt_cde.v:481``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD scan
+     - not run (test fails unmutated)
+   * - M04
+     - control
+     - ``dt_cpr_slip.v:225``
+     - ``&&`` to ``||``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M05
+     - control
+     - ``dt_tr_loop.v:113``
+     - ``&&`` to ``||``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M06
+     - control
+     - ``dt_eqa_grad.v:160``
+     - ``1'b0`` to ``1'b1``
+     - eq unit CMA model
+     - survived
+   * - M07
+     - control
+     - ``dt_cde.v:488``
+     - ``&&`` to ``||``
+     - top e2e CD scan
+     - not run (test fails unmutated)
+   * - M08
+     - control
+     - ``dt_foe_coarse.v:283``
+     - ``&`` to ``|``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M09
+     - control
+     - ``dt_ctl_regs.v:258``
+     - ``==`` to ``!=``
+     - top apb registers
+     - not run (test fails unmutated)
+   * - M10
+     - control
+     - ``dt_fsync_quad.v:148``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M11
+     - control
+     - ``dt_ctl_regs.v:414``
+     - ``1'b0`` to ``1'b1``
+     - top apb registers
+     - not run (test fails unmutated)
+   * - M12
+     - control
+     - ``dt_ctl_seq.v:295``
+     - ``==`` to ``!=``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M13
+     - control
+     - ``dt_foe.v:198``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M14
+     - control
+     - ``dt_tr.v:279``
+     - ``&&`` to ``||``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M15
+     - control
+     - ``dt_cde.v:157``
+     - ``1'b1`` to ``1'b0``
+     - top e2e CD scan
+     - not run (test fails unmutated)
+   * - M16
+     - data
+     - ``dt_cpr.v:673``
+     - ``+`` to ``-``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M17
+     - data
+     - ``dt_cdc_bfly.v:52``
+     - ``-`` to ``+``
+     - cdc unit model
+     - killed
+   * - M18
+     - data
+     - ``dt_fe_los.v:121``
+     - ``1'b1`` to ``1'b0``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M19
+     - data
+     - ``dt_tr_loop.v:37``
+     - ``+`` to ``-``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M20
+     - data
+     - ``dt_cpr_slip.v:255``
+     - ``+`` to ``-``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M21
+     - data
+     - ``dt_tr_loop.v:147``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M22
+     - data
+     - ``dt_dmap_noise.v:287``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M23
+     - data
+     - ``dt_tr.v:178``
+     - ``+`` to ``-``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M24
+     - data
+     - ``dt_fsync_ts.v:81``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M25
+     - data
+     - ``dt_mimo.v:109``
+     - ``==`` to ``!=``
+     - eq unit fixed taps
+     - killed
+   * - M26
+     - data
+     - ``dt_dmap_noise.v:378``
+     - ``-`` to ``+``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M27
+     - data
+     - ``dt_cdc.v:88``
+     - ``1'b0`` to ``1'b1``
+     - cdc unit model
+     - killed
+   * - M28
+     - data
+     - ``dt_cpr_vv.v:160``
+     - ``+`` to ``-``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M29
+     - data
+     - ``dt_dmap.v:222``
+     - ``==`` to ``!=``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+   * - M30
+     - data
+     - ``dt_fsync.v:310``
+     - ``1'b0`` to ``1'b1``
+     - top e2e CD fixed
+     - not run (test fails unmutated)
+
+Mutant M06 changes ``s5_valid <= 1'b0`` to ``1'b1`` on line 160 of
+``dt_eqa_grad``, the valid of the gradient pipeline's fifth stage. It
+survived its test and every other test of ``test_eq_unit.py`` (13 tests),
+and also a probe that releases ``rst_n`` in mid-traffic without an
+``EQ_CFG.INIT`` pulse and compares the taps with the model. It is neither
+waived nor proved equivalent, so ``make mutants`` fails on it. The proposed
+killing test is a bound assertion in ``dt_eqa_chk`` that ``s5_valid``
+follows the gradient input valid by the stage latency on every clock,
+including the clocks around a reset. No equivalence run was made.
+
+6.4 Rows in ``make mutants``
+----------------------------
+
+``make mutants`` runs M06, M17, M25 and M27 with ``run.sh -j 2``. These
+are the rows whose tests are the unit testbenches of ``dt_cdc`` and of
+``dt_mimo`` with ``dt_eqa``, which pass on the unmutated design. The other
+26 rows belong to units whose own tests are the top-level tests, and they
+join when ``test_top_apb.py`` and ``test_top_e2e.py`` pass. The four rows
+took about 10 minutes with one job.
+
+7 Known issues
+==============
+
+The open items of sign-off are listed in the following table, each with
+its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - issue
+     - reason
+   * - Line and branch coverage and the cover points are not measured.
+     - The coverage build did not finish in the time available (section 4.3).
+   * - Mutant M06 survives.
+     - No test observes the gradient stage's valid on the clock where the
+       mutant differs. A new bound assertion is proposed in section 6.3.
+   * - The 26 mutant rows of the top-level units have not run.
+     - Their tests (``test_top_apb.py`` and ``test_top_e2e.py``) do not pass
+       on the unmutated design.
+   * - The unit checkers of ``dt_cde``, ``dt_cpr``, ``dt_ctl``, ``dt_dmap``,
+       ``dt_fe``, ``dt_foe``, ``dt_fsync`` and ``dt_tr`` run only in
+       ``make coverage``.
+     - The testbench build in ``dv/tb/tbrun.py`` compiles ``dt_rx_chk`` alone.
+       The concurrent SVA of three proofs (section 5) is therefore not run by
+       ``make test``.
+   * - The coverage build depends on module globals of ``dv/tb/tbrun.py``.
+     - ``tbrun.py`` takes no extra Verilator flags or sources, so the plugin
+       replaces ``VERILATOR_FLAGS``, ``TB_SOURCES``, ``BUILD_DIR`` and
+       ``run``. A change of those names breaks ``make coverage``, which then
+       fails rather than measuring nothing.
+   * - ``make coverage`` leaves out ``test_qpsk_cd_fixed_p64_short``.
+     - A second coverage build at ``P = 64`` would double the target's time.
+       Coverage at the product size is not measured.

@@ -17,8 +17,7 @@ simulation reaches least easily.
 Three sign-off measurements sit on top of the tests. Line and branch coverage
 shows what the top-level tests exercise, the cover points show that the
 events of the plan occur, and planted faults (mutants) show whether the tests
-notice a wrong line. Expected values come from the model or from an
-independent reference in every test, never from the design.
+notice a wrong line.
 
 2 Make targets
 ==============

@@ -87,6 +87,16 @@ module dt_tb_top;
   // ==========================================================================
   // Clock, cycle count and results
   // ==========================================================================
+  // Flops whose asynchronous reset is low from time zero see no edge in
+  // simulation and keep their random initial value until the first rising
+  // clock, where the checkers would sample it. Assertions start after the
+  // first two edges, when every reset has been applied.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 

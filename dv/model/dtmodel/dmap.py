@@ -109,12 +109,22 @@ class Dmap:
         sums = None
         open_frame = False
         last_clock = -1
+        word0_clock = None
         for beat_cycle, index, aligned_x, aligned_y in aligned:
+            # Clock a of this aligned word (section 4.11.3)
+            clock_a = beat_cycle - self.p.DT_LAT_DMAP
             if index == 0:
-                if pending_scale is not None:
+                # An estimate counts only if LLRs stayed enabled from the
+                # measured superframe's word 0 to this one (section 4.11.5)
+                enabled = word0_clock is not None and \
+                    llr_enable.first_low(word0_clock - 1, clock_a) is None
+                if not enabled:
+                    scale = [self.start_scale(), self.start_scale()]
+                elif pending_scale is not None:
                     scale = pending_scale
                 pending_scale = None
                 sums = [[0, 0], [0, 0]]
+                word0_clock = clock_a
             if sums is not None:
                 for pol, symbols in enumerate((aligned_x, aligned_y)):
                     for slot in self.pilot_slots[index]:
@@ -139,7 +149,10 @@ class Dmap:
             if index < self.train_words:
                 continue
             marker = index == self.train_words
-            if marker and not open_frame and llr_enable(beat_cycle - 1):
+            # A marker needs LLRs enabled since its own word 0 (section 4.11.6)
+            since_word0 = word0_clock is not None and \
+                llr_enable.first_low(word0_clock - 1, clock_a) is None
+            if marker and not open_frame and llr_enable(beat_cycle - 1) and since_word0:
                 open_frame = True
             elif not open_frame:
                 continue

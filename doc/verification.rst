@@ -152,12 +152,13 @@ each unit.
 4.3 Results
 -----------
 
-No figure has been measured yet. The first coverage build at ``-O2`` did
-not finish within 80 minutes on a shared machine, because gcc spent over 20
-CPU minutes on each of its largest generated files. The build now uses
-``-O1``, and ``-O0`` for the code that runs once, and no run with it has
-finished yet. The 90% target is therefore unmet until ``make coverage``
-reports a figure.
+No figure has been measured yet. The first coverage build, at ``-O2``, was
+stopped after 80 minutes on a shared machine, when gcc had spent over 25 CPU
+minutes on each of its three largest generated files. A second build, at
+``-O1`` throughout, was stopped after 35 minutes with its largest run-once
+file still compiling after 24 CPU minutes. The committed build compiles the
+run-once code at ``-O0``, and it has not been run yet. The 90% target is
+therefore unmet until ``make coverage`` reports a figure.
 
 5 Formal proofs
 ===============

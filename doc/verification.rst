@@ -153,9 +153,9 @@ each unit.
 -----------
 
 No figure has been measured yet. The first coverage build, at ``-O2``, was
-stopped after 80 minutes on a shared machine, when gcc had spent over 25 CPU
+stopped after 88 minutes on a shared machine, when gcc had spent over 25 CPU
 minutes on each of its three largest generated files. A second build, at
-``-O1`` throughout, was stopped after 35 minutes with its largest run-once
+``-O1`` throughout, was stopped after 32 minutes with its largest run-once
 file still compiling after 24 CPU minutes. The committed build compiles the
 run-once code at ``-O0``, and it has not been run yet. The 90% target is
 therefore unmet until ``make coverage`` reports a figure.

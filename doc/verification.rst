@@ -127,9 +127,9 @@ with Verilator ``--coverage-line``, which counts every statement block and
 every arm of each ``if`` and ``case``. ``tbrun.py`` takes no extra Verilator
 flags, so ``dv/coverage/line_coverage.py`` is loaded as a pytest plugin that
 adds the flag, moves the build to ``build/coverage`` and keeps each run's
-coverage file. The plugin also binds every unit checker of ``dv/checkers``,
-which the plain testbench build leaves out, so that their concurrent
-assertions run at the top level.
+coverage file. Every unit checker of ``dv/checkers`` is bound in this build
+as in the plain testbench build, so their concurrent assertions run at the
+top level.
 
 Two pytest shards run the top-level tests at ``P = 16`` (the ``P = 64``
 test is left out to keep the target near half an hour). Only runs of tests

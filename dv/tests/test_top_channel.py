@@ -225,13 +225,10 @@ def read_tr_phase(rec_dir, first_cycle):
 PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s dB"
 
 KNOWN_ISSUES = {
-    "dgd_pdl_sop": PENALTY % ("1.5e-2", "9.94", "3.1") + " against the PDL-aware curve",
-    "phase_0p3": "tr_phase RMS error 18.0/1024 symbol, " + PENALTY % ("4.2e-3", "10", "1.6"),
-    "phase_0p7": "tr_phase RMS error 16.0/1024 symbol, " + PENALTY % ("1.4e-2", "10", "3.2"),
-    "m2400": PENALTY % ("1.0e-2", "10", "2.7"),
-    "m900": PENALTY % ("1.6e-2", "10", "3.4"),
-    "p700": PENALTY % ("1.4e-2", "10", "3.1"),
-    "p2300": PENALTY % ("6.0e-3", "10", "2.0"),
+    "dgd_pdl_sop": PENALTY % ("2.3e-3", "9.94", "0.77") + " against the PDL-aware curve",
+    "phase_0p3": "tr_phase RMS error 18.0/1024 symbol, " + PENALTY % ("1.4e-3", "10", "0.52"),
+    "m2400": PENALTY % ("1.6e-3", "10", "0.60"),
+    "p2300": PENALTY % ("1.6e-3", "10", "0.62"),
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",
     "m1365": "the scan gives -1140 ps/nm for -1365 (error +225, tolerance 50), and dt_cde "
@@ -240,6 +237,8 @@ KNOWN_ISSUES = {
 
 
 def known(case):
+    if case not in KNOWN_ISSUES:
+        return []
     return pytest.mark.xfail(reason=KNOWN_ISSUES[case], strict=False)
 
 

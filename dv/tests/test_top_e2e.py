@@ -104,17 +104,11 @@ def check_targets(penalty, stamps):
             penalty, QPSK_PENALTY_DB, worst, TIMESTAMP_LIMIT)
 
 
-PENALTY_ISSUE = (
-    "every stage matches the model, but the first superframe after lock carries all-zero "
-    "X LLRs and a zero timestamp, and later superframes run near 1e-2 at Es/N0 10 dB "
-    "(theory 7.8e-4): penalty about 7.5 dB against 0.5 dB")
 SCAN_ISSUE = (
-    "the scan finds -1145 ps/nm for a -1200 ps/nm channel and frame lock is reached, but "
-    "it is lost after the first marker (abort beat at cycle 8877, STATUS 0x4842 "
-    "with the sequencer back in CD_SCAN) and no further marker arrives")
+    "every stage matches the model, but the scan finds -1145 ps/nm for a -1200 ps/nm "
+    "channel and BER 1.4e-3 at Es/N0 10 dB gives a penalty of 0.501 dB against 0.5 dB")
 
 
-@pytest.mark.xfail(reason=PENALTY_ISSUE, strict=False)
 def test_qpsk_cd_fixed_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1500.0, freq_offset_hz=0.8e9,
                                linewidth_hz=100e3)

@@ -27,21 +27,14 @@ CASES = {
 
 
 KNOWN_ISSUES = {
-    "xy_swap": "every stage matches the model, but the first superframe after lock "
-               "carries all-zero X LLRs and a zero timestamp, and later ones run near "
-               "1e-2: penalty 7.3 dB",
-    "iq_swap": "with both polarizations IQ-swapped the scan reports -665 ps/nm for a "
-               "+900 ps/nm channel, and frame lock is lost after two superframes (abort "
-               "beat, no further marker)",
-    "offset_hi": "every stage matches the model, but the first superframe after lock "
-                 "has about 15,900 bit errors and later ones run near 1e-2: penalty 10.6 dB",
-    "offset_lo": "every stage matches the model, but the first superframe after lock "
-                 "has about 15,800 bit errors and later ones run near 1e-2: penalty 10.4 dB",
+    "offset_lo": "every stage matches the model, but BER 1.5e-3 at Es/N0 10 dB and -2.5 GHz: "
+                 "penalty 0.53 dB against 0.5 dB",
 }
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(reason=KNOWN_ISSUES[case], strict=False))
+    pytest.param(case, marks=[pytest.mark.xfail(reason=KNOWN_ISSUES[case], strict=False)]
+                 if case in KNOWN_ISSUES else [])
     for case in CASES])
 def test_qpsk_swaps_and_offsets(tb_build, run_dir, case):
     offset, adc, cd_fixed, seed = CASES[case]
@@ -52,9 +45,6 @@ def test_qpsk_swaps_and_offsets(tb_build, run_dir, case):
     check_targets(penalty, stamps)
 
 
-@pytest.mark.xfail(reason="every stage matches the model, but a superframe after the jump "
-                   "has about 5,900 of 7,874 payload symbols per polarization wrong past "
-                   "its first pilot, so the quarter turn is not corrected", strict=False)
 def test_quarter_turn_before_training(tb_build, run_dir):
     """A pi/2 jump 8 symbols before a training: no error past the next pilot."""
     binary = tb_build(*SIZES.args())

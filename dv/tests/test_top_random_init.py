@@ -24,9 +24,6 @@ def test_registers_from_random_state(tb_build, run_dir, seed):
     check_register_run(result)
 
 
-@pytest.mark.xfail(reason="every stage matches the model, but the first superframe after "
-                   "lock has about 15,900 bit errors and later ones run near 1e-2: "
-                   "penalty 10.5 dB", strict=False)
 def test_acquisition_from_random_state(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1100.0, freq_offset_hz=0.9e9,
                                linewidth_hz=100e3)

@@ -127,9 +127,10 @@ def longest_run(flags):
     return best
 
 
-@pytest.mark.xfail(reason="BER 1.3e-2 at Es/N0 9.8 dB, and 10 whole intervals after a pilot "
-                   "are turned (both polarizations at the same pilot), with CPR_SLIPS at 21 "
-                   "over 6,622 pilot decisions", strict=False)
+@pytest.mark.xfail(reason="BER 1.6e-3 at Es/N0 9.8 dB, and one whole interval after a pilot "
+                   "is turned on both polarizations at the same pilot, with CPR_SLIPS at 4 "
+                   "over 6,622 pilot decisions (6.0e-4 per pilot against about 1.2e-5 "
+                   "predicted)", strict=False)
 def test_no_false_slip_corrections(tb_build, run_dir):
     """At a QPSK BER near 1e-3 with no real slips, the pilots must not turn the
     phase: CPR_SLIPS stays at the real slips, and no interval between pilots
@@ -207,9 +208,6 @@ def group_delay_term():
     return CD_TIMESTAMP * word * 3.2055510e-7
 
 
-@pytest.mark.xfail(reason="without IQ swap the first timestamp after lock is 3/64 symbol off "
-                   "(limit 2/64), the later ones -1 and +1; the IQ-swapped run gives +1, -1 "
-                   "and 0", strict=False)
 def test_timestamp_with_iq_swap(tb_build, run_dir):
     """With both polarizations IQ-swapped at +2,000 ps/nm and +1.5 GHz the
     training timestamp must stay within 2/64 symbol of the arrival at the

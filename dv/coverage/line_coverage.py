@@ -130,7 +130,7 @@ def _write_outcomes():
         json.dump(_outcomes, handle, indent=1)
 
 
-# Outcomes are written after every test, so that an interrupted session still
+# Outcomes are written after every test, so that an interrupted run still
 # reports the tests it finished.
 def pytest_runtest_logreport(report):
     test = re.sub(r"[^A-Za-z0-9_.-]+", "_", report.nodeid.split("::", 1)[-1])

@@ -23,9 +23,9 @@ every superframe's training arrival.
 
 The parallelism parameter `P` (symbols per polarization per clock) is 64 in
 the product, and every unit also builds at 4, 8, 16 and 32. The design is
-described in `doc/spec.rst`, the ports and registers in `doc/interface.rst`,
-the review findings in `doc/design_review.rst` and the test plan in
-`doc/verification.rst`.
+described in the Design Specification, the ports and registers in the
+Interface Specification, the review findings in the Design Review and the
+test plan in the Verification Plan, all in `doc/`.
 
 | unit | built |
 |---|---|

@@ -90,7 +90,7 @@ coefficient bank (PDR, unbounded), that the parallel unwrap equals a
 sequential unwrap (k-induction, depth 8), that the sequencer reaches LOCKED
 or reports failure within the sum of its timeouts (k-induction, depth 32),
 and that the superframe marker keeps its latency for every start lane
-(k-induction, depth 40). `make ci` took 16 minutes on an 8-core machine.
+(k-induction, depth 40). `make ci` took 16 to 19 minutes on an 8-core machine.
 
 ## Known issues
 
@@ -107,7 +107,7 @@ Missed targets and checks not met:
 
 - Coverage has not been measured. The coverage build of the top-level testbench did not finish compiling within the time available, so the 90% line and branch target is unmet.
 - Mutants are not in CI. Of the 30 rows of `dv/mutants/table.tsv` (deliberate test bugs, applied to copies), the four of dt_cdc and dt_eqa were run: three were killed and M06 (`s5_valid` reset value in `dt_eqa_grad.v`) survived with no test that catches it. The other 26 have not been run.
-- `make ci` takes about 16 minutes against an aim of ten.
+- `make ci` takes 16 to 19 minutes against an aim of ten.
 - The short `P = 64` end-to-end test is in `make sweep`, not in CI, because its Verilator build took over 40 minutes on a loaded machine. Every stage matched the model over a short `P = 64` window in one manual run.
 - No synthesis or layout has been run (`make synth` and `make pnr` do not exist), so 400 MHz is not shown. The dt_cpr pilot-decision stage and the dt_fe cross-term stage are the likeliest long paths.
 - The timestamp uses the instantaneous timing phase, not its superframe average. Its standard deviation is about 1.2/64 symbol at `P = 16`.

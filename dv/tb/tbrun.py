@@ -17,6 +17,7 @@ BUILD_DIR = os.path.join(ROOT, "build", "tb")
 # DT_TB_RTL_ROOT names another folder that holds an rtl/ tree to build
 # against, for bring-up on a frozen copy of the design.
 RTL_ROOT  = os.path.abspath(os.environ.get("DT_TB_RTL_ROOT", ROOT))
+BUILD_JOBS = int(os.environ.get("DT_TB_BUILD_JOBS", min(8, os.cpu_count() or 1)))
 RTL_LIST  = os.path.join(RTL_ROOT, "rtl", "dt_rx.f")
 
 # Every unit's bound checker runs in every top-level test
@@ -113,7 +114,7 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
         command = (["verilator"] + VERILATOR_FLAGS + parameters
                    + ["--top-module", "dt_tb_top", "-Irtl/include", "-Irtl/common",
                       "--Mdir", directory, "-o", "Vdt_tb_top",
-                      "--build-jobs", str(jobs or min(8, os.cpu_count() or 1))]
+                      "--build-jobs", str(jobs or BUILD_JOBS)]
                    + items + TB_SOURCES + [model_object])
         log_path = os.path.join(directory, "build.log")
         with open(log_path, "w") as log:

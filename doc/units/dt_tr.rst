@@ -15,10 +15,12 @@ phase minus the target phase, over a range of ±2 samples. The target phase
 collects dt_eqa's recentering shifts of one sample each.
 
 A PI loop steers the synthesizer word so that the smoothed phase settles at
-zero. Its delay model is a line of the words sent but not yet in effect, and
-the phase that their proportional parts will still add is summed into the
-error. With the loop disabled, ``synth_freq`` is ``ctl_synth_base``
-registered and a clock offset moves the measured phase steadily.
+zero. Its delay model is a line of the words sent but not yet seen in the
+smoothed phase, which covers the synthesizer latency and the fixed latency
+of the receive path, and the phase that their proportional parts will still
+add is summed into the error. The integrator stops at a programmable rail.
+With the loop disabled, ``synth_freq`` is ``ctl_synth_base`` registered and
+a clock offset moves the measured phase steadily.
 
 Phases are in 1/1024 symbol (512 per sample) unless stated. Two samples per
 symbol are assumed throughout.
@@ -43,6 +45,7 @@ ctl_tr_loop_en     in    1             timing loop enable
 ctl_tr_kp          in    4             ``KP``, proportional shift
 ctl_tr_ki          in    4             ``KI``, integral shift
 ctl_tr_synth_lat   in    6             ``L``, synthesizer latency in clocks
+ctl_tr_rail        in    23            ``RAIL``, integrator rail in word units
 eqa_shift_req      in    1             recentering request, one clock
 eqa_shift_dir      in    1             recentering direction
 tr_valid           out   1             output word valid
@@ -85,11 +88,17 @@ later block updates
 
 ``e = (m - s) mod 2^18``, taken as signed 18 bits
 
-``s = sat24(s + ((e + 8) >>> 4))``
+``s = s + ((e + 8) >>> 4) - W``
 
+where ``W`` comes from ``s`` before the update: ``W = 2^18`` if
+``s >= 2^18``, ``W = -2^18`` if ``s < -2^18`` and ``W = 0`` otherwise.
 Because the error wraps at half a symbol and ``s`` does not, ``s`` is the
-unwrapped phase. The filter shift is the fixed value 4. The phase in
-1/1024 symbol is ``u = sat16((s + 128) >>> 8)``.
+unwrapped phase within one symbol of zero. ``W`` drops one symbol at a time
+the drift that builds up while the loop is open, so the loop closes on an
+error of at most about one symbol. ``s`` stays within ±(2^18 + 2^13) and
+needs no saturation. The filter shift is the fixed value 4. The phase in
+1/1024 symbol is ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
+it by 1024.
 
 For a block presented at clock ``t_e``, the new ``u`` is used by the words
 presented from clock ``t_e + 23 + TL`` on, with ``TL`` as in section 4.4.6.
@@ -180,16 +189,19 @@ the 24-bit word range.
 1. The line ``line[0..63]`` shifts every clock. ``line[0]`` takes
    ``p_sent``, the proportional part of the word in ``synth_freq`` during
    that clock, and ``line[i]`` takes ``line[i-1]``.
-2. ``pend`` is the sum of ``line[i]`` for ``i < L``, with ``line`` and ``L``
-   taken three clocks earlier (a three-stage adder tree).
+2. ``pend`` is the sum of ``line[i]`` for ``i < min(L + D, 64)``, with
+   ``line`` and ``L`` taken three clocks earlier (a three-stage adder tree).
+   ``D`` is the latency of the receive path given below.
 3. At a clock on which a new ``s`` is present (clock ``t_e + 22 + TL`` for a
    block at ``t_e``), ``ep = sat24(s + (pend >>> PTW))``. Otherwise ``ep``
    holds.
-4. At the clock after that, if the loop is enabled, with ``n = -ep``:
-   ``p = sat24((n * 2^PTW) >>> (KP + 2))`` and
+4. At the clock after that, if ``ctl_tr_loop_en`` is 1 at that clock, with
+   ``n = -ep``: ``p = sat24((n * 2^PTW) >>> (KP + 2))`` and
    ``I = clamp(I + ((n * 2^(PTW+16)) >>> (KI + 5)))``, where the integrator
-   ``I`` has 16 fractional bits and clamps to ±(2^23 - 1) * 2^16.
-   Otherwise ``p`` and ``I`` hold.
+   ``I`` has 16 fractional bits and clamps to ±``RAIL`` * 2^16 with ``RAIL``
+   taken at that clock. Otherwise ``p`` and ``I`` hold. The enable is not
+   sampled at the clock of step 3, so an update whose ``s`` arrived one
+   clock before the loop was enabled is applied.
 5. Every clock ``w = sat24((I >>> 16) + p)``, and ``p_w = p``.
 6. Every clock ``synth_freq = sat24(ctl_synth_base + w)`` and
    ``p_sent = p_w``.
@@ -197,8 +209,38 @@ the 24-bit word range.
 While ``ctl_tr_loop_en`` is 0, ``I`` and ``p`` are 0, ``synth_freq`` takes
 ``ctl_synth_base`` every clock and ``p_sent`` is 0, so the line fills with
 zeros. The reset values of ``TR_CFG`` give ``KP + 2 = 6`` and
-``KI + 5 = 13`` at ``L = 16``. The integrator rail is the word range and is
-not programmable.
+``KI + 5 = 13`` at ``L = 16``.
+
+A word in ``synth_freq`` at clock ``t`` sets the sampling period of the ADC
+word sampled at ``t + 1 + L``, and it is first seen in a new ``s`` at
+``t + 1 + L + DT_LAT_FE + (F + 1) + 22 + TL``, with ``F`` and ``TL`` as in
+sections 4.2.8 and 4.4.6. The line entry and the pending sum take four of
+those clocks, so the window counts ``D = DT_LAT_FE + F + TL + 20`` clocks
+beyond ``L``. The values per build are given in the following table.
+
+====== ===== ==== =====
+P      F     TL   D
+====== ===== ==== =====
+4      5     1    32
+8      7     2    35
+16     8     2    36
+32     10    3    39
+64     11    3    40
+====== ===== ==== =====
+
+Without the receive latency in the window the loop is unstable at the reset
+gains, because about 40 clocks of delay are left outside its model. With
+``L + D`` above 64 the oldest words are left out, which the loop tolerates
+at the reset gains.
+
+The rail bounds the integrator only. With a clock offset beyond the rail
+the proportional part holds the rest, so the loop settles with a constant
+smoothed phase of ``(offset - RAIL) * (2^(KP + 2) + min(L + D, 64)) * 2^-PTW``
+units of 2^-18 symbol (offset and rail in word units) and keeps its lock.
+At the reset gains with ``L = 4``, a 100 ppm offset and a rail of 80 ppm
+this is about 34/1024 symbol. When the rail is
+raised or the offset returns inside it, the integrator moves on from the
+rail at once, because it was clamped and not wound up.
 
 4.5.9 Reset
 ~~~~~~~~~~~

@@ -114,18 +114,43 @@ module dt_tr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       age > 0 && !loop_en_q |-> synth_freq == base_q);
 
+  // ---- Integrator against its rail and the error it was given ---------------------
+  localparam integer RAIL_EXT_W = TR_EP_W + TR_WORD_SHIFT + TR_I_FRAC + 3;
+
   logic signed [TR_I_W-1:0] integrator;
-  logic integrator_in_rail;
+  logic signed [RAIL_EXT_W-1:0] rail_wide;
+  logic signed [RAIL_EXT_W-1:0] int_wide_expect;
+  logic signed [TR_EP_W:0] neg_expect;
+  logic neg_check;
+  logic int_check;
 
   assign integrator = dt_tr.u_loop.int_q;
-  assign integrator_in_rail = (integrator <= $signed(
-      TR_I_W'(dt_tr.u_loop.I_MAX)
-  )) && (integrator >= $signed(
-      TR_I_W'(dt_tr.u_loop.I_MIN)
-  ));
+
+  function automatic logic signed [TR_EP_W:0] negate_sat(input logic signed [TR_EP_W:0] sum);
+    if (sum > $signed({2'b00, {(TR_EP_W - 1) {1'b1}}})) return -$signed({2'b00, {(TR_EP_W - 1) {1'b1}}});
+    if (sum < $signed({2'b11, {(TR_EP_W - 1) {1'b0}}})) return $signed({2'b01, {(TR_EP_W - 1) {1'b0}}});
+    return -sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    rail_wide <= $signed({{(RAIL_EXT_W - TR_RAIL_W - TR_I_FRAC) {1'b0}}, dt_tr.ctl_tr_rail, {TR_I_FRAC{1'b0}}});
+    int_wide_expect <= RAIL_EXT_W'($signed(dt_tr.u_loop.int_q)) + RAIL_EXT_W'($signed(dt_tr.u_loop.int_step));
+    int_check <= dt_tr.u_loop.ep_valid_q && dt_tr.ctl_tr_loop_en;
+    neg_expect <= negate_sat(dt_tr.u_loop.ep_sum);
+    neg_check <= dt_tr.u_loop.loop_update;
+  end
+
+  a_error_negated :
+  assert property (@(posedge clk) disable iff (!rst_n) neg_check |-> $signed(dt_tr.u_loop.neg_q) == neg_expect);
+
+  a_integrator_update :
+  assert property (@(posedge clk) disable iff (!rst_n) int_check |->
+      RAIL_EXT_W'(integrator) == (int_wide_expect > rail_wide ? rail_wide :
+                                  int_wide_expect < -rail_wide ? -rail_wide : int_wide_expect));
 
   a_integrator_rail :
-  assert property (@(posedge clk) disable iff (!rst_n) integrator_in_rail);
+  assert property (@(posedge clk) disable iff (!rst_n) int_check |->
+      RAIL_EXT_W'(integrator) <= rail_wide && RAIL_EXT_W'(integrator) >= -rail_wide);
 
   a_loop_word_sat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,10 +169,17 @@ module dt_tr_chk (
   logic [DT_TPHASE_W-1:0] target_expect;
   logic target_check;
 
-  function automatic logic [TR_S_W-1:0] clamp_smooth(input logic signed [TR_S_W:0] sum);
-    if (sum > $signed({2'b00, {(TR_S_W - 1) {1'b1}}})) return {1'b0, {(TR_S_W - 1) {1'b1}}};
-    if (sum < $signed({2'b11, {(TR_S_W - 1) {1'b0}}})) return {1'b1, {(TR_S_W - 1) {1'b0}}};
-    return sum[TR_S_W-1:0];
+  localparam logic signed [TR_S_W-1:0] ONE_SYMBOL = TR_S_W'(1 << TR_M_W);
+  localparam logic signed [TR_S_W-1:0] SMOOTH_REACH = TR_S_W'((1 << TR_M_W) + (1 << (TR_M_W - TR_SMOOTH_SHIFT - 1)));
+
+  // Update of section 4.5.4, from the measurement and the old phase
+  function automatic logic [TR_S_W-1:0] smooth_update(input logic [TR_M_W-1:0] meas,
+                                                      input logic signed [TR_S_W-1:0] old);
+    logic signed [TR_M_W-1:0] error;
+    logic signed [TR_S_W-1:0] wrap;
+    error = meas - old[TR_M_W-1:0];
+    wrap = old >= ONE_SYMBOL ? ONE_SYMBOL : old < -ONE_SYMBOL ? -ONE_SYMBOL : '0;
+    return old + ((TR_S_W'(error) + 8) >>> TR_SMOOTH_SHIFT) - wrap;
   endfunction
 
   function automatic logic [DT_TPHASE_W-1:0] clamp_phase(input logic signed [TR_S_W:0] wide);
@@ -157,7 +189,7 @@ module dt_tr_chk (
   endfunction
 
   always_ff @(posedge clk) begin
-    smooth_expect <= clamp_smooth(dt_tr.smooth_sum);
+    smooth_expect <= smooth_update(dt_tr.meas_q, dt_tr.smooth_q);
     smooth_check <= dt_tr.meas_valid_q && dt_tr.primed_q;
     phase_expect <= clamp_phase($signed(dt_tr.smooth_round) >>> TR_S_FRAC);
     target_expect <= clamp_phase(
@@ -166,8 +198,12 @@ module dt_tr_chk (
     target_check <= eqa_shift_req;
   end
 
-  a_smooth_sat :
+  a_smooth_update :
   assert property (@(posedge clk) disable iff (!rst_n) smooth_check |-> dt_tr.smooth_q == smooth_expect);
+
+  a_smooth_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $signed(dt_tr.smooth_q) <= SMOOTH_REACH && $signed(dt_tr.smooth_q) >= -SMOOTH_REACH);
 
   a_phase_sat :
   assert property (@(posedge clk) disable iff (!rst_n) age > 1 |-> dt_tr.phase_q == phase_expect);

@@ -46,3 +46,4 @@ localparam integer TR_I_W          = 40;
 localparam integer TR_KP_BASE      = 2;
 localparam integer TR_KI_BASE      = 5;
 localparam integer TR_WORD_SHIFT   = 14;
+localparam integer TR_RAIL_W       = 23;

@@ -14,6 +14,7 @@ module dt_tr (
     ctl_tr_kp,
     ctl_tr_ki,
     ctl_tr_synth_lat,
+    ctl_tr_rail,
     eqa_shift_req,
     eqa_shift_dir,
     tr_valid,
@@ -29,6 +30,7 @@ module dt_tr (
   parameter integer TRAIN_LEN = 64;
   parameter integer PILOT_GAP = 32;
   `include "dt_params.vh"
+  `include "dt_cdc.vh"
   `include "dt_cde.vh"
   `include "dt_tr.vh"
 
@@ -44,6 +46,7 @@ module dt_tr (
   input wire [3:0] ctl_tr_kp;
   input wire [3:0] ctl_tr_ki;
   input wire [5:0] ctl_tr_synth_lat;
+  input wire [TR_RAIL_W-1:0] ctl_tr_rail;
   input wire eqa_shift_req;
   input wire eqa_shift_dir;
   output wire tr_valid;
@@ -63,6 +66,11 @@ module dt_tr (
 
   // Blocks travel from the input register to the CORDIC input
   localparam integer EDGE_LAT = 2 + TREE_LAT;
+
+  // A word sent at clock t is first seen in the smoothed phase at
+  // t + 1 + L + DT_LAT_FE + DT_CDC_EDGE_LAT + 22 + TREE_LAT. The line
+  // entry and the pending sum take four of those clocks.
+  localparam integer MEAS_LAT = 1 + DT_LAT_FE + DT_CDC_EDGE_LAT + 22 + TREE_LAT - 4;
 
   localparam integer U_W = DT_TPHASE_W;
   localparam integer RHO_MIN_INT = -TR_RHO_MAX;
@@ -175,14 +183,19 @@ module dt_tr (
   // The rounding of (err + 8) >>> 4 enters as the carry err[3], so the
   // feedback path holds one subtract and one add.
   wire [TR_M_W-1:0] err = meas_q - smooth_q[TR_M_W-1:0];
-  wire [TR_S_W:0] step = {
-    {(TR_S_W - TR_M_W + TR_SMOOTH_SHIFT + 1) {err[TR_M_W-1]}}, err[TR_M_W-1:TR_SMOOTH_SHIFT]
+  wire [TR_S_W-1:0] step = {
+    {(TR_S_W - TR_M_W + TR_SMOOTH_SHIFT) {err[TR_M_W-1]}}, err[TR_M_W-1:TR_SMOOTH_SHIFT]
   };
-  wire [TR_S_W:0] step_carry = {{TR_S_W{1'b0}}, err[TR_SMOOTH_SHIFT-1]};
-  wire [TR_S_W:0] smooth_sum = {smooth_q[TR_S_W-1], smooth_q} + step + step_carry;
-  wire smooth_over = (smooth_sum[TR_S_W] != smooth_sum[TR_S_W-1]);
-  wire [TR_S_W-1:0] smooth_sat = smooth_over ? {smooth_sum[TR_S_W], {(TR_S_W - 1) {~smooth_sum[TR_S_W]}}}
-                                             : smooth_sum[TR_S_W-1:0];
+  wire [TR_S_W-1:0] step_carry = {{(TR_S_W - 1) {1'b0}}, err[TR_SMOOTH_SHIFT-1]};
+
+  // Keep s within one symbol of zero. Drift that builds up while the loop
+  // is open is dropped a symbol at a time, so the loop closes on an error of
+  // at most about one symbol instead of the whole drift.
+  localparam [TR_S_W-1:0] ONE_SYMBOL = 1 << TR_M_W;
+  wire wrap_down = !smooth_q[TR_S_W-1] && (|smooth_q[TR_S_W-2:TR_M_W]);
+  wire wrap_up = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:TR_M_W]);
+  wire [TR_S_W-1:0] wrap = wrap_down ? -ONE_SYMBOL : wrap_up ? ONE_SYMBOL : {TR_S_W{1'b0}};
+  wire [TR_S_W-1:0] smooth_next = smooth_q + step + step_carry + wrap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,7 +210,7 @@ module dt_tr (
       smooth_weak_q  <= meas_weak_q;
       if (meas_valid_q) begin
         primed_q <= 1'b1;
-        if (primed_q) smooth_q <= smooth_sat;
+        if (primed_q) smooth_q <= smooth_next;
         else smooth_q <= {{(TR_S_W - TR_M_W) {meas_q[TR_M_W-1]}}, meas_q};
       end
     end
@@ -381,7 +394,8 @@ module dt_tr (
   // Timing loop
   // ==========================================================================
   dt_tr_loop #(
-      .P(P)
+      .P       (P),
+      .MEAS_LAT(MEAS_LAT)
   ) u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -392,6 +406,7 @@ module dt_tr (
       .ctl_tr_kp       (ctl_tr_kp),
       .ctl_tr_ki       (ctl_tr_ki),
       .ctl_tr_synth_lat(ctl_tr_synth_lat),
+      .ctl_tr_rail     (ctl_tr_rail),
       .synth_freq      (synth_freq)
   );
 

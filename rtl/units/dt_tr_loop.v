@@ -11,9 +11,11 @@ module dt_tr_loop (
     ctl_tr_kp,
     ctl_tr_ki,
     ctl_tr_synth_lat,
+    ctl_tr_rail,
     synth_freq
 );
   parameter integer P = 64;
+  parameter integer MEAS_LAT = 36;
   `include "dt_tr.vh"
 
   localparam integer WORD_W = 24;
@@ -32,14 +34,6 @@ module dt_tr_loop (
   localparam [SCALED_W-1:0] WORD_MAX = {{(SCALED_W - WORD_W + 1) {1'b0}}, {(WORD_W - 1) {1'b1}}};
   localparam [SCALED_W-1:0] WORD_MIN = {{(SCALED_W - WORD_W + 1) {1'b1}}, {(WORD_W - 1) {1'b0}}};
 
-  // The integrator rail is the word range, (2^23 - 1) * 2^16 either way
-  localparam [INT_SUM_W-1:0] I_MAX = {
-    {(INT_SUM_W - WORD_W - TR_I_FRAC + 1) {1'b0}}, {(WORD_W - 1) {1'b1}}, {TR_I_FRAC{1'b0}}
-  };
-  localparam [INT_SUM_W-1:0] I_MIN = {
-    {(INT_SUM_W - WORD_W - TR_I_FRAC + 1) {1'b1}}, {(WORD_W - 2) {1'b0}}, 1'b1, {TR_I_FRAC{1'b0}}
-  };
-
   input wire clk;
   input wire rst_n;
   input wire loop_update;
@@ -49,6 +43,7 @@ module dt_tr_loop (
   input wire [3:0] ctl_tr_kp;
   input wire [3:0] ctl_tr_ki;
   input wire [5:0] ctl_tr_synth_lat;
+  input wire [WORD_W-2:0] ctl_tr_rail;
   output reg [WORD_W-1:0] synth_freq;
 
   // ==========================================================================
@@ -69,11 +64,20 @@ module dt_tr_loop (
     end
   end
 
+  // The window covers the synthesizer latency and the fixed latency from
+  // the ADC word to the smoothed phase. Slot i is summed when
+  // i < L + MEAS_LAT, which is compared against L alone to keep the adder
+  // off the path.
   genvar i;
   generate
     for (i = 0; i < TR_LINE; i = i + 1) begin : g_leaf
-      localparam [LINE_LEVELS:0] SLOT = i;
-      assign line_leaves[i*WORD_W+:WORD_W] = (SLOT < {1'b0, ctl_tr_synth_lat}) ? line_q[i] : {WORD_W{1'b0}};
+      if (i < MEAS_LAT) begin : g_fixed
+        assign line_leaves[i*WORD_W+:WORD_W] = line_q[i];
+      end else begin : g_synth
+        localparam integer SYNTH_SLOT = i - MEAS_LAT;
+        localparam [LINE_LEVELS:0] SLOT = SYNTH_SLOT[LINE_LEVELS:0];
+        assign line_leaves[i*WORD_W+:WORD_W] = (SLOT < {1'b0, ctl_tr_synth_lat}) ? line_q[i] : {WORD_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -93,27 +97,32 @@ module dt_tr_loop (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TR_PEND_W-1:0] pend_shift = $signed(pend_sum) >>> PTW;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [TR_EP_W:0] ep_sum = $signed(
-      {loop_phase[TR_S_W-1], loop_phase}
-  ) + $signed(
-      pend_shift[TR_EP_W:0]
-  );
+  wire signed [TR_EP_W:0] phase_ext = $signed({loop_phase[TR_S_W-1], loop_phase});
+  wire signed [TR_EP_W:0] pend_ext = $signed(pend_shift[TR_EP_W:0]);
+  wire signed [TR_EP_W:0] ep_sum = phase_ext + pend_ext;
   wire ep_over = (ep_sum[TR_EP_W] != ep_sum[TR_EP_W-1]);
 
-  reg signed [TR_EP_W-1:0] ep_q;
+  // The negated error -(a + b) = ~a + ~b + 2 is formed beside the sum, so
+  // the registered error is already negated and no negation follows it.
+  localparam [TR_EP_W:0] TWO = 2;
+  localparam [TR_EP_W:0] NEG_OF_MIN = 1 << (TR_EP_W - 1);
+  localparam [TR_EP_W:0] NEG_OF_MAX = -NEG_OF_MIN + 1;
+  wire [TR_EP_W:0] neg_sum = ~phase_ext + ~pend_ext + TWO;
+
+  reg [TR_EP_W:0] neg_q;
   reg ep_valid_q;
   reg [TR_I_W-1:0] int_q;
   reg [WORD_W-1:0] prop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ep_q       <= {TR_EP_W{1'b0}};
+      neg_q      <= {(TR_EP_W + 1) {1'b0}};
       ep_valid_q <= 1'b0;
     end else begin
-      ep_valid_q <= loop_update && ctl_tr_loop_en;
+      ep_valid_q <= loop_update;
       if (loop_update) begin
-        if (ep_over) ep_q <= {ep_sum[TR_EP_W], {(TR_EP_W - 1) {~ep_sum[TR_EP_W]}}};
-        else ep_q <= ep_sum[TR_EP_W-1:0];
+        if (ep_over) neg_q <= ep_sum[TR_EP_W] ? NEG_OF_MIN : NEG_OF_MAX;
+        else neg_q <= neg_sum;
       end
     end
   end
@@ -121,22 +130,29 @@ module dt_tr_loop (
   // ==========================================================================
   // Proportional and integral paths
   // ==========================================================================
-  wire signed [TR_EP_W:0] ep_neg = -$signed({ep_q[TR_EP_W-1], ep_q});
   wire [SHIFT_W-1:0] kp_shift = {1'b0, ctl_tr_kp} + KP_BASE;
   wire [SHIFT_W-1:0] ki_shift = {1'b0, ctl_tr_ki} + KI_BASE;
-  wire signed [SCALED_W-1:0] prop_scaled = $signed({ep_neg, {PTW{1'b0}}}) >>> kp_shift;
-  wire signed [INC_W-1:0] int_step = $signed({ep_neg, {(PTW + TR_I_FRAC) {1'b0}}}) >>> ki_shift;
+  wire signed [SCALED_W-1:0] prop_scaled = $signed({neg_q, {PTW{1'b0}}}) >>> kp_shift;
+  wire signed [INC_W-1:0] int_step = $signed({neg_q, {(PTW + TR_I_FRAC) {1'b0}}}) >>> ki_shift;
   wire prop_hi = prop_scaled > $signed(WORD_MAX);
   wire prop_lo = prop_scaled < $signed(WORD_MIN);
   wire [WORD_W-1:0] prop = prop_hi ? WORD_MAX[WORD_W-1:0] : prop_lo ? WORD_MIN[WORD_W-1:0] : prop_scaled[WORD_W-1:0];
 
-  wire signed [INT_SUM_W-1:0] int_sum = $signed(
-      {{(INT_SUM_W - TR_I_W) {int_q[TR_I_W-1]}}, int_q}
-  ) + $signed(
-      {int_step[INC_W-1], int_step}
-  );
-  wire int_hi = int_sum > $signed(I_MAX);
-  wire int_lo = int_sum < $signed(I_MIN);
+  // Integrator rail. Each comparison is a three-operand sum, one carry-save
+  // level and one carry-propagate add beside the integrator sum, and
+  // I > RAIL is tested as I + ~RAIL >= 0.
+  wire signed [INT_SUM_W:0] int_ext = $signed({{(INT_SUM_W + 1 - TR_I_W) {int_q[TR_I_W-1]}}, int_q});
+  wire signed [INT_SUM_W:0] step_ext = $signed({{2{int_step[INC_W-1]}}, int_step});
+  wire signed [INT_SUM_W:0] rail_ext = $signed({{(INT_SUM_W + 2 - WORD_W - TR_I_FRAC) {1'b0}}, ctl_tr_rail, {TR_I_FRAC{1'b0}}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [INT_SUM_W:0] int_sum = int_ext + step_ext;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [INT_SUM_W:0] int_above = int_ext + step_ext + ~rail_ext;
+  wire signed [INT_SUM_W:0] int_below = int_ext + step_ext + rail_ext;
+  wire int_hi = !int_above[INT_SUM_W];
+  wire int_lo = int_below[INT_SUM_W];
+  wire [TR_I_W-1:0] rail_pos = rail_ext[TR_I_W-1:0];
+  wire [TR_I_W-1:0] rail_neg = -rail_pos;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +162,7 @@ module dt_tr_loop (
       int_q  <= {TR_I_W{1'b0}};
       prop_q <= {WORD_W{1'b0}};
     end else if (ep_valid_q) begin
-      int_q  <= int_hi ? I_MAX[TR_I_W-1:0] : int_lo ? I_MIN[TR_I_W-1:0] : int_sum[TR_I_W-1:0];
+      int_q  <= int_hi ? rail_pos : int_lo ? rail_neg : int_sum[TR_I_W-1:0];
       prop_q <= prop;
     end
   end

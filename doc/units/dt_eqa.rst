@@ -273,7 +273,7 @@ When the centroid leaves ±0.75 sample, dt_eqa asks dt_tr to move its
 sampling by one sample and moves every tap by one position at the clock
 that dt_tr's first moved word meets the taps in dt_mimo's multiply.
 
-A request is decided at clock ``q`` when ``ctl_eq_mode`` is 1 or 2,
+A request is decided at clock ``q`` when ``ctl_eq_mode`` is 1, 2 or 3,
 ``ctl_eq_init`` and ``eqa_shift_req`` are low, no request is pending, the
 settle count is 0, and ``eqa_centroid`` is above 384 (direction 1) or below
 -384 (direction 0). ``eqa_shift_req`` is then high for the one clock ``q +

@@ -191,6 +191,16 @@ offset  name            access reset        fields
 0x09C   TIMEOUT7        RW     0x00002000   [23:0] FRAME_LOCK limit, clocks
 0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
 0x0A4   SNAP_STATUS     RO     0x00000000   [0] BUSY, [1] DONE
+0x0A8   TR_RAIL         RW     0x007FFFFF   [22:0] timing-loop integrator rail
+0x0B0   EQ_DD_CFG       RW     0xFF5B0707   section 4.11
+0x0B8   SNR             RO     0x00000000   [15:0] X, [31:16] Y, section 4.9
+0x0BC   CD_CHANNEL      RO     0x00000000   [15:0] channel dispersion, section 4.9
+0x0C0   FREQ_OFFSET     RO     0x00000000   [23:0] carrier offset, section 4.9
+0x0E0   TIMEOUT8        RW     0x00000800   [23:0] RDE dwell, clocks
+0x0E4   TIMEOUT9        RW     0x00002000   [23:0] COARSE limit, clocks
+0x0E8   TIMEOUT10       RW     0x00002000   [23:0] PLL limit, clocks
+0x0EC   TIMEOUT11       RW     0x00000200   [23:0] DD dwell, clocks
+0x0F0   LOL_CFG         RW     0x01104010   section 4.10
 0x1000  SNAP_DATA       RO     undefined    1,024 snapshot entries
 ======= =============== ====== ============ ======================================
 
@@ -223,8 +233,9 @@ from FLUSH, without setting LOCK_LOST. RETRY_COUNT is cleared when RUN rises.
 
 STATUS bits [3:0] hold the sequencer state (the ``DT_SEQ_*`` encoding of the
 register include file: 0 IDLE, 1 FLUSH, 2 CD_SCAN, 3 CD_LOAD, 4 TIMING,
-5 CMA, 6 FRAME_SRCH, 7 CARRIER, 8 FRAME_LOCK, 9 LOCKED, 10 FAIL). The other
-bits are listed in the following table.
+5 CMA, 6 RDE, 7 FRAME_SRCH, 8 COARSE, 9 PLL, 10 CARRIER, 11 DD,
+12 FRAME_LOCK, 13 LOCKED, 14 FAIL). The other bits are listed in the
+following table.
 
 ===== ============ ============================================================
 bit   field        meaning
@@ -240,7 +251,16 @@ bit   field        meaning
 12    CDG_BUSY     a bank fill is running
 13    DP_RESET     the datapath is in reset
 14    CDE_BUSY     a CD scan is running
+19:16 FAIL_STATE   the state whose timeout or scan failure last went to FAIL
+26:20 CAUSE        the causes of the last loss of lock, one bit each
 ===== ============ ============================================================
+
+The CAUSE bits are, from bit 20: LOS, TR (timing lock lost), CAR (carrier
+lock lost), FRAME (frame lock lost), MISS (training misses reached
+LOL_CFG.MISS_LIMIT), SLIP (slip corrections reached LOL_CFG.SLIP_LIMIT) and
+SING (equalizer singularity). FAIL_STATE and CAUSE are zero after reset and
+clear when CTRL.RUN rises. The conditions and their timing are given in the
+Design Specification, section 4.12.3.
 
 4.4 Interrupts
 --------------
@@ -254,7 +274,7 @@ table.
 bit   field        event
 ===== ============ ============================================================
 0     DROP         a beat was dropped with ``tready`` low
-1     LOCK_LOST    loss of signal or of a lock while LOCKED
+1     LOCK_LOST    loss of lock while LOCKED, section 4.10
 2     ACQ_FAIL     a sequencer state timed out
 3     FRAME_LOCK   the sequencer reached LOCKED
 4     SNAP_DONE    a snapshot capture finished
@@ -266,6 +286,8 @@ bit   field        event
 The following outcomes hold wherever software and hardware meet on one
 register.
 
+- RETRY_COUNT adds one for every attempt that ends in FAIL and for every
+  loss of lock, and saturates at 0xFFFF. It clears when CTRL.RUN rises.
 - DROP_COUNT saturates at 0xFFFF. A write clears it. A drop in the same clock
   as the clearing write is counted after the clear, so the register reads 1.
 - CPR_SLIPS behaves the same way for slip corrections.
@@ -335,3 +357,106 @@ the eight most significant bits of the 10-bit part. A capture takes 1,024
 entries, then clears BUSY, sets DONE and raises SNAP_DONE. Starting a capture
 clears DONE. A START written during a capture is ignored. A capture is
 suspended while the tap point's stream is not valid.
+
+4.9 Monitors
+------------
+
+The monitor registers hold values that dt_ctl derives from the datapath.
+Each is zero after either reset. They are listed in the following table.
+
+============ ========= ==================================================================
+register     unit      value
+============ ========= ==================================================================
+SNR          1/256 dB  Es/N0 per polarization from the pilot estimate of dt_dmap
+CD_CHANNEL   ps/nm     dispersion of the fiber, CD_APPLIED with the conjugation undone
+FREQ_OFFSET  kHz       carrier frequency removed by dt_foe, coarse word and pilot loop
+============ ========= ==================================================================
+
+**SNR.** Let ``a`` and ``N`` be the amplitude and the clamped noise variance
+that dt_dmap estimated from the pilots of one superframe (Design
+Specification, section 4.11.5), where ``N`` is the value shown in NOISE_VAR.
+With the approximate base-2 logarithm ``L``, defined for an unsigned
+integer ``v`` with leading one at bit ``e`` as ``L(v) = 256 e + f``, where
+``f`` is the eight bits below the leading one (bits ``e-1`` to ``e-8``,
+zero-filled below bit 0), and ``L(0) = 0``, the field of each polarization
+is
+
+.. code-block:: none
+
+   S   = 2 * a * a
+   D   = ((L(S) - L(N)) * 771) >>> 8
+   SNR = 0                                  if a = 0 or N = 0
+   SNR = clamp(D - 654 * MOD16, 0, 65535)   otherwise
+
+where ``MOD16`` is CTRL.MOD16. The constant 771/256 converts an octave to
+decibels, and 654/256 dB is the ratio 9/5 between the power of the 16QAM
+corner pilots and the mean 16QAM symbol power. The field follows NOISE_VAR
+two clocks after it changes, so it holds the estimate of the superframe
+before the one on the output and is zero while LLRs are disabled. The
+logarithm is low by at most 0.086 octave, so the field is within 0.26 dB of
+``10 log10(2a^2/N)`` less the 16QAM ratio.
+
+**CD_CHANNEL.** The field is CD_APPLIED while FSYNC_STAT.CONJ is 0 and its
+negation while CONJ is 1, because a conjugated input turns the dispersion of
+the fiber into its negative. The negation of -32768 is 32767. The field is
+registered, so it follows either input one clock later. With frame lock the
+field holds the dispersion of the fiber in the sign convention of CD_SET.
+
+**FREQ_OFFSET.** The clocks after the hard reset is released are split into
+blocks of 1,024. At the last clock of each block, with ``F`` the signed
+value of ``foe_nco_freq`` (Design Specification, section 4.9.3) in every
+clock of the block,
+
+.. code-block:: none
+
+   M           = floor(sum of F over the block / 1024)
+   FREQ_OFFSET = clamp(floor(M * 100000 / 65536), -2^23, 2^23 - 1)
+
+and the register shows the new value from the next clock. A positive value
+means that the carrier lies above the local oscillator. The factor
+100000/65536 is 25.6 GHz over 2^24 in kHz. The word ``F`` is the coarse
+word plus the pilot loop's integral and proportional terms, and the mean
+over a block removes most of the proportional term. Before COARSE and
+after a loss of lock ``F`` is zero.
+
+4.10 Loss-of-lock configuration
+-------------------------------
+
+LOL_CFG sets the loss-of-lock causes that are counted in LOCKED. Frame
+misses and slip corrections are counted as given in the Design
+Specification, section 4.12.3. The fields are listed in the following
+table.
+
+======== ============ ======= ====================================================
+bits     field        reset   meaning
+======== ============ ======= ====================================================
+7:0      MISS_LIMIT   16      training misses in LOCKED that lose lock, 0 off
+15:8     SLIP_LIMIT   64      slip corrections per window that lose lock, 0 off
+20:16    SLIP_WIN     16      slip window of 2^SLIP_WIN clocks
+24       SING_EN      1       an equalizer singularity in LOCKED loses lock
+======== ============ ======= ====================================================
+
+4.11 EQ_DD_CFG
+--------------
+
+EQ_DD_CFG holds the equalizer settings of the radius-directed and
+decision-directed modes and the decision level of phase recovery. Their use
+is given in the dt_eqa and dt_cpr sections of the Design Specification. The
+fields are listed in the following table.
+
+======== ============ ======= ====================================================
+bits     field        reset   meaning
+======== ============ ======= ====================================================
+3:0      RDE_MU       7       step exponent in RDE mode
+6:4      RDE_AVG      0       blocks per gradient average minus one in RDE mode
+11:8     DD_MU        7       step exponent in DD mode
+14:12    DD_AVG       0       blocks per gradient average minus one in DD mode
+23:16    DD_LEVEL     91      decision level per part, symbol LSB
+31:24    DD_LIMIT     255     limit of each part of the decision error, symbol LSB
+======== ============ ======= ====================================================
+
+TR_RAIL[22:0] is the unsigned limit of the timing loop's integrator in
+synthesizer word units (section 2.3), and the integrator is clamped to
+±RAIL. The reset value leaves the word range as the only limit, and
+100 ppm is 429,497. A new TR_RAIL or EQ_DD_CFG value is used from the
+unit's next loop update.

@@ -193,10 +193,10 @@ proofs are listed in the following table with the result of ``make formal``.
      - PASS
    * - ``dt_ctl_seq_bound``
      - An acquisition attempt never outlasts the sum of its state timeouts
-       plus 7 clocks, and it ends in LOCKED, FAIL, or a restart with its
+       plus 11 clocks, and it ends in LOCKED, FAIL, or a restart with its
        cause. LLRs are enabled only in LOCKED.
      - prove, smtbmc
-     - induction 32
+     - induction 8
      - PASS
    * - ``dt_dmap_marker``
      - The start-of-superframe marker leaves a constant number of clocks

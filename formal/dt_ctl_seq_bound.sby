@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 32
+depth 8
 
 [engines]
 smtbmc

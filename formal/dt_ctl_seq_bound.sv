@@ -12,6 +12,10 @@ module dt_ctl_seq_bound (
     seq_cd_fixed,
     seq_tr_loop,
     seq_cd_set,
+    seq_miss_limit,
+    seq_slip_limit,
+    seq_slip_window,
+    seq_sing_en,
     fe_los,
     cde_done,
     cde_fail,
@@ -21,8 +25,12 @@ module dt_ctl_seq_bound (
     tr_lock,
     fsync_found,
     foe_coarse_done,
+    foe_lock,
     cpr_lock,
+    cpr_slip_count,
+    eqa_singular,
     fsync_lock,
+    fsync_miss_count,
     fsync_ts_valid
 );
   localparam integer P = 4;
@@ -45,6 +53,10 @@ module dt_ctl_seq_bound (
   input wire seq_cd_fixed;
   input wire seq_tr_loop;
   input wire [DT_CD_W-1:0] seq_cd_set;
+  input wire [7:0] seq_miss_limit;
+  input wire [7:0] seq_slip_limit;
+  input wire [4:0] seq_slip_window;
+  input wire seq_sing_en;
   input wire fe_los;
   input wire cde_done;
   input wire cde_fail;
@@ -54,14 +66,18 @@ module dt_ctl_seq_bound (
   input wire tr_lock;
   input wire fsync_found;
   input wire foe_coarse_done;
+  input wire foe_lock;
   input wire cpr_lock;
+  input wire [DT_CNT16_W-1:0] cpr_slip_count;
+  input wire eqa_singular;
   input wire fsync_lock;
+  input wire [7:0] fsync_miss_count;
   input wire fsync_ts_valid;
 
   // ==========================================================================
   // Timeouts: registers with a free initial value that never change
   // ==========================================================================
-  reg [8*TW-1:0] timeouts_q;
+  reg [DT_CTL_NTIMEOUT*TW-1:0] timeouts_q;
 
   always @(posedge clk) begin
     timeouts_q <= timeouts_q;
@@ -91,6 +107,10 @@ module dt_ctl_seq_bound (
       .seq_tr_loop    (seq_tr_loop),
       .seq_timeouts   (timeouts_q),
       .seq_cd_set     (seq_cd_set),
+      .seq_miss_limit (seq_miss_limit),
+      .seq_slip_limit (seq_slip_limit),
+      .seq_slip_window(seq_slip_window),
+      .seq_sing_en    (seq_sing_en),
       .fe_los         (fe_los),
       .cde_done       (cde_done),
       .cde_fail       (cde_fail),
@@ -100,8 +120,12 @@ module dt_ctl_seq_bound (
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
       .foe_coarse_done(foe_coarse_done),
+      .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),
+      .cpr_slip_count (cpr_slip_count),
+      .eqa_singular   (eqa_singular),
       .fsync_lock     (fsync_lock),
+      .fsync_miss_count(fsync_miss_count),
       .fsync_ts_valid (fsync_ts_valid),
       .seq_state      (seq_state),
       .seq_eq_init    (),
@@ -110,6 +134,8 @@ module dt_ctl_seq_bound (
       .seq_evt_locked (),
       .seq_retry_count(),
       .seq_acq_fail   (),
+      .seq_fail_state (),
+      .seq_lost_cause (),
       .seq_cd_done    (),
       .seq_eq_lock    (),
       .ctl_cde_start  (),
@@ -138,12 +164,54 @@ module dt_ctl_seq_bound (
   reg              restart_q;
   reg              idle_cause_q;
   reg              started_q;
+  reg  [      3:0] prev_state_q;
+  reg  [CNT_W-1:0] state_count_q;
+  wire [CNT_W-1:0] state_clocks;
+
+  // Timeout of a timed state, and the clocks that the states before it in
+  // the order can take at most
+  function automatic [CNT_W-1:0] limit_of;
+    input [3:0] state;
+    begin
+      case (state)
+        DT_SEQ_CD_SCAN:    limit_of = timeouts_q[1*TW+:TW];
+        DT_SEQ_CD_LOAD:    limit_of = timeouts_q[2*TW+:TW];
+        DT_SEQ_TIMING:     limit_of = timeouts_q[3*TW+:TW];
+        DT_SEQ_CMA:        limit_of = timeouts_q[4*TW+:TW];
+        DT_SEQ_RDE:        limit_of = timeouts_q[8*TW+:TW];
+        DT_SEQ_FRAME_SRCH: limit_of = timeouts_q[5*TW+:TW];
+        DT_SEQ_COARSE:     limit_of = timeouts_q[9*TW+:TW];
+        DT_SEQ_PLL:        limit_of = timeouts_q[10*TW+:TW];
+        DT_SEQ_CARRIER:    limit_of = timeouts_q[6*TW+:TW];
+        DT_SEQ_DD:         limit_of = timeouts_q[11*TW+:TW];
+        DT_SEQ_FRAME_LOCK: limit_of = timeouts_q[7*TW+:TW];
+        default:           limit_of = {CNT_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] prefix_of;
+    input [3:0] state;
+    integer earlier;
+    begin
+      prefix_of = {CNT_W{1'b0}};
+      for (earlier = DT_SEQ_CD_SCAN; earlier < DT_SEQ_FRAME_LOCK; earlier = earlier + 1) begin
+        if (earlier < state) begin
+          prefix_of = prefix_of + limit_of(earlier[3:0]) + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  assign state_clocks = (seq_state != prev_state_q) ? {{(CNT_W - 1) {1'b0}}, 1'b1} :
+      (&state_count_q) ? state_count_q : state_count_q + 1'b1;
 
   assign in_acq = (seq_state >= DT_SEQ_CD_SCAN) && (seq_state <= DT_SEQ_FRAME_LOCK);
   assign acq_clocks = in_acq ? acq_count_q + 1'b1 : {CNT_W{1'b0}};
   assign bound = timeouts_q[1*TW+:TW] + timeouts_q[2*TW+:TW] + timeouts_q[3*TW+:TW] +
       timeouts_q[4*TW+:TW] + timeouts_q[5*TW+:TW] + timeouts_q[6*TW+:TW] +
-      timeouts_q[7*TW+:TW] + 8'd7;
+      timeouts_q[7*TW+:TW] + timeouts_q[8*TW+:TW] + timeouts_q[9*TW+:TW] +
+      timeouts_q[10*TW+:TW] + timeouts_q[11*TW+:TW] + 8'd11;
 
   initial begin
     started_q = 1'b0;
@@ -151,6 +219,8 @@ module dt_ctl_seq_bound (
 
   always @(posedge clk) begin
     started_q    <= 1'b1;
+    prev_state_q <= seq_state;
+    state_count_q <= state_clocks;
     acq_count_q  <= acq_clocks;
     was_acq_q    <= in_acq;
     los_q        <= fe_los;
@@ -171,6 +241,13 @@ module dt_ctl_seq_bound (
     if (started_q && rst_n) begin
       // An attempt never outlasts the sum of the timed states
       assert (acq_clocks <= bound);
+
+      // Induction aids: a timed state lasts at most its timeout plus one,
+      // and an attempt has spent no more than its states before it allow
+      if (in_acq) begin
+        assert (state_clocks <= limit_of(seq_state) + 1'b1);
+        assert (acq_clocks <= prefix_of(seq_state) + state_clocks);
+      end
 
       // An attempt ends in LOCKED, FAIL, or a restart with its cause
       if (was_acq_q && !in_acq) begin

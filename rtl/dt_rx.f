@@ -23,6 +23,7 @@ rtl/units/dt_cpr_vv.v
 rtl/units/dt_ctl.v
 rtl/units/dt_ctl_regs.v
 rtl/units/dt_ctl_seq.v
+rtl/units/dt_ctl_mon.v
 rtl/units/dt_ctl_snap.v
 rtl/units/dt_dmap.v
 rtl/units/dt_dmap_noise.v

@@ -31,6 +31,7 @@ module dt_rx (
 
   `include "dt_params.vh"
   `include "dt_regs.vh"
+  `include "dt_ctl.vh"
 
   // ==========================================================================
   // Ports
@@ -164,6 +165,8 @@ module dt_rx (
   wire                       dmap_drop_evt;
   wire [     DT_CNT16_W-1:0] dmap_noise_var_x;
   wire [     DT_CNT16_W-1:0] dmap_noise_var_y;
+  wire [     DT_CTL_AMP_W-1:0] dmap_amp_x;
+  wire [     DT_CTL_AMP_W-1:0] dmap_amp_y;
   wire [     DT_CNT16_W-1:0] dmap_pilot_err_x;
   wire [     DT_CNT16_W-1:0] dmap_pilot_err_y;
 
@@ -191,6 +194,16 @@ module dt_rx (
   wire [                3:0] ctl_eq_mu;
   wire [                2:0] ctl_eq_avg;
   wire [               15:0] ctl_eq_cma_r2;
+  // The rail and the RDE and DD settings are read by dt_tr, dt_eqa and dt_cpr
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               22:0] ctl_tr_rail;
+  wire [                3:0] ctl_eq_rde_mu;
+  wire [                2:0] ctl_eq_rde_avg;
+  wire [                3:0] ctl_eq_dd_mu;
+  wire [                2:0] ctl_eq_dd_avg;
+  wire [                7:0] ctl_eq_dd_level;
+  wire [                7:0] ctl_eq_dd_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       ctl_eq_init;
   wire                       ctl_fsync_en;
   wire                       ctl_quad_en;
@@ -530,6 +543,8 @@ module dt_rx (
       .dmap_drop_evt   (dmap_drop_evt),
       .dmap_noise_var_x(dmap_noise_var_x),
       .dmap_noise_var_y(dmap_noise_var_y),
+      .dmap_amp_x      (dmap_amp_x),
+      .dmap_amp_y      (dmap_amp_y),
       .dmap_pilot_err_x(dmap_pilot_err_x),
       .dmap_pilot_err_y(dmap_pilot_err_y)
   );
@@ -576,10 +591,17 @@ module dt_rx (
       .ctl_tr_kp         (ctl_tr_kp),
       .ctl_tr_ki         (ctl_tr_ki),
       .ctl_tr_synth_lat  (ctl_tr_synth_lat),
+      .ctl_tr_rail       (ctl_tr_rail),
       .ctl_eq_mode       (ctl_eq_mode),
       .ctl_eq_mu         (ctl_eq_mu),
       .ctl_eq_avg        (ctl_eq_avg),
       .ctl_eq_cma_r2     (ctl_eq_cma_r2),
+      .ctl_eq_rde_mu     (ctl_eq_rde_mu),
+      .ctl_eq_rde_avg    (ctl_eq_rde_avg),
+      .ctl_eq_dd_mu      (ctl_eq_dd_mu),
+      .ctl_eq_dd_avg     (ctl_eq_dd_avg),
+      .ctl_eq_dd_level   (ctl_eq_dd_level),
+      .ctl_eq_dd_limit   (ctl_eq_dd_limit),
       .ctl_eq_init       (ctl_eq_init),
       .ctl_fsync_en      (ctl_fsync_en),
       .ctl_quad_en       (ctl_quad_en),
@@ -637,6 +659,8 @@ module dt_rx (
       .dmap_drop_evt     (dmap_drop_evt),
       .dmap_noise_var_x  (dmap_noise_var_x),
       .dmap_noise_var_y  (dmap_noise_var_y),
+      .dmap_amp_x        (dmap_amp_x),
+      .dmap_amp_y        (dmap_amp_y),
       .dmap_pilot_err_x  (dmap_pilot_err_x),
       .dmap_pilot_err_y  (dmap_pilot_err_y)
   );

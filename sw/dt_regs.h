@@ -36,9 +36,13 @@
 #define DT_REG_PILOT_ERR_Y   0x070u
 #define DT_REG_EQ_STATUS     0x074u
 #define DT_REG_FE_POWER      0x078u
-#define DT_REG_TIMEOUT(n)    (0x080u + 4u * (n))
+#define DT_REG_TIMEOUT(n)    ((n) < 8u ? 0x080u + 4u * (n) : 0x0E0u + 4u * ((n) - 8u))
 #define DT_REG_SNAP_CTRL     0x0A0u
 #define DT_REG_SNAP_STATUS   0x0A4u
+#define DT_REG_SNR           0x0B8u
+#define DT_REG_CD_CHANNEL    0x0BCu
+#define DT_REG_FREQ_OFFSET   0x0C0u
+#define DT_REG_LOL_CFG       0x0F0u
 #define DT_REG_SNAP_DATA(n)  (0x1000u + 4u * (n))
 
 #define DT_ID_VALUE          0x44540100u
@@ -64,6 +68,19 @@
 #define DT_STAT_CDG_BUSY     (1u << 12)
 #define DT_STAT_DP_RESET     (1u << 13)
 #define DT_STAT_CDE_BUSY     (1u << 14)
+#define DT_STAT_FAIL_MASK    0x000F0000u
+#define DT_STAT_FAIL_SHIFT   16
+#define DT_STAT_CAUSE_MASK   0x07F00000u
+#define DT_STAT_CAUSE_SHIFT  20
+
+/* ---- STATUS.CAUSE, after the shift -------------------------------------- */
+#define DT_LOST_LOS          (1u << 0)
+#define DT_LOST_TR           (1u << 1)
+#define DT_LOST_CAR          (1u << 2)
+#define DT_LOST_FRAME        (1u << 3)
+#define DT_LOST_MISS         (1u << 4)
+#define DT_LOST_SLIP         (1u << 5)
+#define DT_LOST_SING         (1u << 6)
 
 /* ---- Sequencer states ----------------------------------------------------- */
 #define DT_SEQ_IDLE          0u
@@ -72,11 +89,15 @@
 #define DT_SEQ_CD_LOAD       3u
 #define DT_SEQ_TIMING        4u
 #define DT_SEQ_CMA           5u
-#define DT_SEQ_FRAME_SRCH    6u
-#define DT_SEQ_CARRIER       7u
-#define DT_SEQ_FRAME_LOCK    8u
-#define DT_SEQ_LOCKED        9u
-#define DT_SEQ_FAIL          10u
+#define DT_SEQ_RDE           6u
+#define DT_SEQ_FRAME_SRCH    7u
+#define DT_SEQ_COARSE        8u
+#define DT_SEQ_PLL           9u
+#define DT_SEQ_CARRIER       10u
+#define DT_SEQ_DD            11u
+#define DT_SEQ_FRAME_LOCK    12u
+#define DT_SEQ_LOCKED        13u
+#define DT_SEQ_FAIL          14u
 
 /* ---- IRQ_STATUS and IRQ_ENABLE -------------------------------------------- */
 #define DT_IRQ_DROP          (1u << 0)
@@ -152,8 +173,24 @@
 #define DT_EQ_CENT_MASK      0xFFFF0000u
 #define DT_EQ_CENT_SHIFT     16
 
-/* ---- TIMEOUT0 to TIMEOUT7 ------------------------------------------------- */
+/* ---- TIMEOUT0 to TIMEOUT11 ------------------------------------------------ */
 #define DT_TIMEOUT_MASK      0x00FFFFFFu
+
+/* ---- LOL_CFG ---------------------------------------------------------------- */
+#define DT_LOL_MISS_MASK     0x000000FFu
+#define DT_LOL_MISS_SHIFT    0
+#define DT_LOL_SLIP_MASK     0x0000FF00u
+#define DT_LOL_SLIP_SHIFT    8
+#define DT_LOL_WIN_MASK      0x001F0000u
+#define DT_LOL_WIN_SHIFT     16
+#define DT_LOL_SING_EN       (1u << 24)
+
+/* ---- SNR, CD_CHANNEL and FREQ_OFFSET -------------------------------------- */
+#define DT_SNR_X_MASK        0x0000FFFFu
+#define DT_SNR_Y_MASK        0xFFFF0000u
+#define DT_SNR_Y_SHIFT       16
+#define DT_CD_CHANNEL_MASK   0x0000FFFFu
+#define DT_FREQ_OFFSET_MASK  0x00FFFFFFu
 
 /* ---- SNAP_CTRL and SNAP_STATUS -------------------------------------------- */
 #define DT_SNAP_START        (1u << 0)

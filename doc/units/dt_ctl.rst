@@ -12,10 +12,12 @@ return reset values then. The register map and the APB behavior seen at the
 ports are those of the Interface Specification, sections 2.5 and 4. This
 section adds what the interface leaves to the design.
 
-The unit is built from four parts: ``dt_ctl_regs`` (APB decode, registers,
-interrupt and monitors), ``dt_ctl_seq`` (sequencer), ``dt_ctl_snap``
-(snapshot capture and its memory) and the top ``dt_ctl``, which holds the
-time base and the soft-reset handshake.
+The unit is built from five parts: ``dt_ctl_regs`` (APB decode, registers,
+interrupt and the values kept for datapath units), ``dt_ctl_seq``
+(sequencer and loss-of-lock counts), ``dt_ctl_mon`` (SNR, channel CD and
+frequency-offset monitors), ``dt_ctl_snap`` (snapshot capture and its
+memory) and the top ``dt_ctl``, which holds the time base and the
+soft-reset handshake.
 
 4.12.2 Time base
 ~~~~~~~~~~~~~~~~
@@ -28,34 +30,39 @@ datapath reset does not touch it.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sequencer moves through the states of the register include file in a
-fixed order. Each state has a timer that is zero in its first clock and
-counts every clock. In FLUSH it counts only clocks with ``fe_los`` low and
-restarts from zero while ``fe_los`` is high. ``Tn`` is the value of
-TIMEOUTn. A condition is tested at every clock in the state, and the
-transition takes effect at the next clock. The states are listed in the
-following table.
+fixed order, and the states from TIMING to LOCKED are numbered in that
+order. Each state has a timer that is zero in its first clock and counts
+every clock. In FLUSH it counts only clocks with ``fe_los`` low and restarts
+from zero while ``fe_los`` is high. ``Tn`` is the value of TIMEOUTn. A
+condition is tested at every clock in the state, and the transition takes
+effect at the next clock. The states are listed in the following table.
 
-========== ============================================= ================================= ==================
-state      outputs asserted                              leaves when                       next state
-========== ============================================= ================================= ==================
-IDLE       none                                          RUN set, no datapath reset        FLUSH
-FLUSH      ``ctl_eq_init`` in the first clock            timer reaches T0                  CD_SCAN or CD_LOAD
-CD_SCAN    ``ctl_cde_start`` in the first clock          ``cde_done`` without ``cde_fail`` CD_LOAD
-CD_LOAD    ``ctl_cd_load`` in the first clock            acknowledge accepted              TIMING
-TIMING     ``ctl_tr_loop_en``                            ``tr_lock``                       CMA
-CMA        as TIMING, eq mode CMA                        timer reaches T4                  FRAME_SRCH
-FRAME_SRCH as CMA, ``ctl_fsync_en``                      ``fsync_found``                   CARRIER
-CARRIER    as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en`` coarse estimate and ``cpr_lock``  FRAME_LOCK
-FRAME_LOCK as CARRIER, ``ctl_quad_en``, eq mode DD       stamp with ``fsync_lock``         LOCKED
-LOCKED     as FRAME_LOCK, ``ctl_llr_en``                 loss of lock                      FLUSH
-FAIL       none                                          after one clock                   FLUSH
-========== ============================================= ================================= ==================
+========== =============================================== ================================= ==================
+state      outputs asserted                                leaves when                       next state
+========== =============================================== ================================= ==================
+IDLE       none                                            RUN set, no datapath reset        FLUSH
+FLUSH      ``ctl_eq_init`` in the first clock              timer reaches T0                  CD_SCAN or CD_LOAD
+CD_SCAN    ``ctl_cde_start`` in the first clock            ``cde_done`` without ``cde_fail`` CD_LOAD
+CD_LOAD    ``ctl_cd_load`` in the first clock              acknowledge accepted              TIMING
+TIMING     ``ctl_tr_loop_en``                              ``tr_lock``                       CMA
+CMA        as TIMING, eq mode CMA                          timer reaches T4                  RDE or FRAME_SRCH
+RDE        as TIMING, eq mode RDE                          timer reaches T8                  FRAME_SRCH
+FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``  ``fsync_found``                   COARSE
+COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``   ``foe_coarse_done``               PLL
+PLL        as COARSE, ``ctl_foe_pll_en``                   ``foe_lock``                      CARRIER
+CARRIER    as PLL                                          ``cpr_lock``                      DD
+DD         as PLL, eq mode DD                              timer reaches T11                 FRAME_LOCK
+FRAME_LOCK as DD, ``ctl_quad_en``                          stamp with ``fsync_lock``         LOCKED
+LOCKED     as FRAME_LOCK, ``ctl_llr_en``                   loss of lock                      FLUSH
+FAIL       none                                            after one clock                   FLUSH
+========== =============================================== ================================= ==================
 
 FLUSH goes to CD_LOAD when CTRL.CD_FIXED is set and to CD_SCAN otherwise.
-``ctl_cd_value`` is a register. It loads CD_SET on the transition from
-FLUSH to CD_LOAD, and ``cde_cd_value`` at the ``cde_done`` that ends
-CD_SCAN. ``cde_done`` in the first clock of CD_SCAN is ignored, because it
-can only belong to an earlier attempt.
+CMA goes to RDE when CTRL.MOD16 is set and to FRAME_SRCH otherwise, so a
+DP-QPSK attempt never enters RDE. ``ctl_cd_value`` is a register. It loads
+CD_SET on the transition from FLUSH to CD_LOAD, and ``cde_cd_value`` at the
+``cde_done`` that ends CD_SCAN. ``cde_done`` in the first clock of CD_SCAN
+is ignored, because it can only belong to an earlier attempt.
 
 In CD_LOAD an acknowledge is accepted when ``cdc_swap_ack`` is high after
 the first clock of the state and ``cdg_busy`` is low in the clock after it.
@@ -66,15 +73,21 @@ the clock after the accepted ``cdc_swap_ack``, and ``ctl_cd_applied`` loads
 the first clock in which the new bank is active.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
-0 elsewhere. ``ctl_eq_mode`` is 0 (hold) up to TIMING, 1 (CMA) in CMA, 2
-(RDE) with CTRL.MOD16 set or 1 (CMA) with it clear in FRAME_SRCH and
-CARRIER, and 3 (DD) in FRAME_LOCK and LOCKED. In CARRIER,
-``ctl_foe_pll_en`` is asserted from the clock after the first
-``foe_coarse_done`` in the state, and it stays asserted up to LOCKED. The
-exit from CARRIER needs that coarse estimate and ``cpr_lock`` in the same
-clock or the coarse estimate earlier in the state. ``ctl_quad_en`` is
-asserted only after ``cpr_lock``, because dt_fsync picks the quadrant at
-the first training it sees with the enable high.
+0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0
+hold, 1 CMA, 2 RDE, 3 DD). It is 0 up to TIMING, 1 in CMA, 2 in RDE, 2 with
+CTRL.MOD16 set or 1 with it clear from FRAME_SRCH to CARRIER, and 3 from DD
+to LOCKED. Every enable is low in IDLE, FLUSH and FAIL.
+
+The carrier is acquired in four steps. FRAME_SRCH waits for the training,
+so that dt_foe has a training to estimate on. COARSE turns the estimator,
+the rotator and phase recovery on and waits for the first coarse estimate.
+PLL closes the pilot loop in the clock after that estimate and waits until
+dt_foe judges two successive estimates to agree (``foe_lock``), which takes
+at least one more superframe. CARRIER waits for phase recovery to lock. DD
+then switches the equalizer to decision-directed adaptation for a dwell of
+T11 before the quadrant is fixed. ``ctl_quad_en`` is asserted only after
+``cpr_lock``, because dt_fsync picks the quadrant at the first training it
+sees with the enable high.
 
 FRAME_LOCK leaves for LOCKED in a clock in which ``fsync_ts_valid`` and
 ``fsync_lock`` are both high. dt_fsync stamps only the trainings that enter
@@ -86,39 +99,79 @@ scale of zero, so LLRs are never enabled for it. The superframe of the stamp
 is the first that is sent. Its scale comes from pilots that were corrected,
 except for those that left dt_cpr before the correction took effect.
 
-A timed state that has not met its exit condition when its timer reaches
-its timeout goes to FAIL. The timeouts are listed in the following table.
+**Timeouts.** A timed state that has not met its exit condition when its
+timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
+with no failure. The timeouts are listed in the following table.
 
-============ ========= =======================================
-state        timeout   result at the timeout
-============ ========= =======================================
-FLUSH        T0        settle complete, no failure
-CD_SCAN      T1        FAIL
-CD_LOAD      T2        FAIL
-TIMING       T3        FAIL
-CMA          T4        dwell complete, no failure
-FRAME_SRCH   T5        FAIL
-CARRIER      T6        FAIL
-FRAME_LOCK   T7        FAIL
-============ ========= =======================================
+============ ========= ========= =======================================
+state        timeout   register  result at the timeout
+============ ========= ========= =======================================
+FLUSH        T0        0x080     settle complete, no failure
+CD_SCAN      T1        0x084     FAIL
+CD_LOAD      T2        0x088     FAIL
+TIMING       T3        0x08C     FAIL
+CMA          T4        0x090     dwell complete, no failure
+FRAME_SRCH   T5        0x094     FAIL
+CARRIER      T6        0x098     FAIL
+FRAME_LOCK   T7        0x09C     FAIL
+RDE          T8        0x0E0     dwell complete, no failure
+COARSE       T9        0x0E4     FAIL
+PLL          T10       0x0E8     FAIL
+DD           T11       0x0EC     dwell complete, no failure
+============ ========= ========= =======================================
 
-``cde_done`` with ``cde_fail`` set also goes to FAIL. In FAIL the sequencer
-sets IRQ_STATUS.ACQ_FAIL and STATUS.ACQ_FAIL and adds one to RETRY_COUNT
-(saturating at 0xFFFF). STATUS.ACQ_FAIL clears when LOCKED is reached or
-RUN rises, and RETRY_COUNT clears when RUN rises.
+``cde_done`` with ``cde_fail`` set also goes to FAIL. The transition to
+FAIL loads the state that failed into STATUS.FAIL_STATE. In FAIL the
+sequencer sets IRQ_STATUS.ACQ_FAIL and STATUS.ACQ_FAIL and adds one to
+RETRY_COUNT (saturating at 0xFFFF). STATUS.ACQ_FAIL clears when LOCKED is
+reached or RUN rises. RETRY_COUNT, STATUS.FAIL_STATE and STATUS.CAUSE
+clear when RUN rises.
+
+A timeout of zero ends its state in the first clock unless the exit
+condition holds in that clock. CD_SCAN ignores ``cde_done`` in its first
+clock, so TIMEOUT1 = 0 fails every scan in its first clock, and a timeout
+of zero in a dwell state gives a dwell of one clock.
 
 The status flags that the sequencer keeps are CD_DONE, set when CD_LOAD
-ends, and EQ_LOCK, set when CMA ends. Both
-clear in IDLE and FLUSH. STATUS.CAR_LOCK is ``cpr_lock``, and the other
-STATUS bits are the unit outputs of the same name.
+ends, and EQ_LOCK, set when CMA ends. Both clear in IDLE and FLUSH.
+STATUS.CAR_LOCK is ``cpr_lock``, and the other lock flags of STATUS are the
+unit outputs of the same name.
 
-In LOCKED a loss of lock is ``fe_los`` high or ``tr_lock``, ``cpr_lock`` or
-``fsync_lock`` low. It drops ``ctl_llr_en`` in the same clock, sets
-IRQ_STATUS.LOCK_LOST and returns to FLUSH. Entering LOCKED sets
-IRQ_STATUS.FRAME_LOCK. In the states from CD_SCAN to FRAME_LOCK, ``fe_los``
-high returns to FLUSH with no failure, no retry and no interrupt.
+**Loss of lock.** In LOCKED, a loss of lock is any of the causes listed in
+the following table. The bit numbers are those of STATUS.CAUSE.
 
-Three events override the table from any state. They are listed in order
+===== ======== =============================================================
+bit   cause    condition in LOCKED
+===== ======== =============================================================
+0     LOS      ``fe_los`` high
+1     TR       ``tr_lock`` low
+2     CAR      ``cpr_lock`` low
+3     FRAME    ``fsync_lock`` low
+4     MISS     the miss count has reached LOL_CFG.MISS_LIMIT
+5     SLIP     the slip count has reached LOL_CFG.SLIP_LIMIT
+6     SING     ``eqa_singular`` high with LOL_CFG.SING_EN set
+===== ======== =============================================================
+
+A loss of lock drops ``ctl_llr_en`` in the same clock, sets
+IRQ_STATUS.LOCK_LOST, adds one to RETRY_COUNT (saturating), loads every
+cause present in that clock into STATUS.CAUSE and returns to FLUSH, from
+which a new attempt scans the CD again (or loads CD_SET with CD_FIXED set).
+Entering LOCKED sets IRQ_STATUS.FRAME_LOCK. In the states from CD_SCAN to
+FRAME_LOCK, ``fe_los`` high returns to FLUSH with no failure, no retry and
+no interrupt.
+
+The miss count and the slip count are zero in the first clock of LOCKED and
+count from its second clock. The miss count adds every increase of
+``fsync_miss_count`` and saturates at 255. The slip count adds every
+increase of ``cpr_slip_count`` and saturates at 255. Its window is
+``2^SLIP_WIN`` clocks, the first starting in the second clock of LOCKED,
+and the increase seen in the last clock of a window is the first count of
+the next one. A count is registered, so its cause is raised in the clock
+after the increase that brings it to the limit. A limit of zero turns the
+cause off, and a decrease of either unit count (the unit was reset) adds
+nothing.
+
+Three events override the tables from any state. They are listed in order
 of priority.
 
 1. CTRL.RUN low, CTRL.DP_RESET set or ``dp_rst_n`` low moves to IDLE.
@@ -130,18 +183,33 @@ of priority.
 lock, a mode-change write or either override, so it falls in the same clock
 as the cause.
 
+**Return at a different CD.** A protection switch shows as a loss of signal
+in LOCKED, possibly in the middle of a superframe. ``ctl_llr_en`` falls in
+the clock in which ``fe_los`` rises, and dt_dmap closes the open superframe
+with its abort beat in the next clock (Interface Specification, section
+2.4). The sequencer waits in FLUSH until the signal has been present for T0
+clocks, then scans again and loads the bank of the new CD. CD_APPLIED and
+CD_CHANNEL change when the new bank is active, and the attempt then runs as
+the first one did. The first superframe sent after the new lock carries its
+own timestamp and LLRs scaled as in the dt_dmap section, and from it on the
+ADC-to-marker latency is the constant of the dt_dmap section for the new CD
+and tap centroid.
+
 **Bound.** Every state from CD_SCAN to FRAME_LOCK lasts at most ``Tn + 1``
 clocks, and the order only moves forward. An attempt therefore leaves the
 states from CD_SCAN to FRAME_LOCK (for LOCKED, FAIL, FLUSH or IDLE) within
-``(T1 + 1) + (T2 + 1) + ... + (T7 + 1)`` clocks, provided the TIMEOUT
-registers do not change during the attempt. The timer compares with
-"greater than or equal", so a state also ends in time after a timeout is
-lowered. The proof ``formal/dt_ctl_seq_bound.sby`` proves this bound by
-k-induction (depth 32) on the sequencer alone with 2-bit timeouts held
-constant and every input free. It also proves that an attempt ends only in
-LOCKED, in FAIL, in FLUSH after ``fe_los`` or a mode change, or in IDLE
-after an override. The bound checker asserts the same bound in simulation
-while the TIMEOUT registers are unchanged.
+``(T1 + 1) + (T2 + 1) + ... + (T11 + 1)`` clocks, provided the TIMEOUT
+registers do not change during the attempt. The sum includes T8, although a
+DP-QPSK attempt skips RDE. The timer compares with "greater than or equal",
+so a state also ends in time after a timeout is lowered. The proof
+``formal/dt_ctl_seq_bound.sby`` proves this bound by k-induction (depth 8)
+on the sequencer alone with 2-bit timeouts held constant and every input
+free. Two further assertions make the induction short: a timed state lasts
+at most its timeout plus one clock, and an attempt has spent no more clocks
+than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
+after ``fe_los`` or a mode change, or in IDLE after an override. The bound
+checker asserts the same bound in simulation while the TIMEOUT registers
+are unchanged.
 
 4.12.4 Datapath soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -164,7 +232,11 @@ RETRY_COUNT and the configuration registers keep their values.
 
 The following choices complete the register map.
 
-- TIMEOUT0 to TIMEOUT7 implement bits [23:0].
+- TIMEOUT0 to TIMEOUT11 implement bits [23:0].
+- The monitors SNR, CD_CHANNEL and FREQ_OFFSET are computed in
+  ``dt_ctl_mon`` as the Interface Specification, section 4.9, gives them,
+  from ``dmap_amp_x/y``, ``dmap_noise_var_x/y``, ``ctl_cd_applied``,
+  ``fsync_conj`` and ``foe_nco_freq``.
 - CDE_RESULT loads ``cde_cd_value``, ``cde_fail`` and VALID = 1 at every
   ``cde_done``.
 - TS_LO and TS_HI load ``fsync_ts`` at every ``fsync_ts_valid``.
@@ -198,9 +270,16 @@ ctl_synth_base     SYNTH_BASE[23:0]
 ctl_tr_kp          TR_CFG[3:0]
 ctl_tr_ki          TR_CFG[7:4]
 ctl_tr_synth_lat   TR_CFG[13:8]
+ctl_tr_rail        TR_RAIL[22:0]
 ctl_eq_mu          EQ_CFG[3:0]
 ctl_eq_avg         EQ_CFG[6:4]
 ctl_eq_cma_r2      EQ_CMA_R2[15:0]
+ctl_eq_rde_mu      EQ_DD_CFG[3:0]
+ctl_eq_rde_avg     EQ_DD_CFG[6:4]
+ctl_eq_dd_mu       EQ_DD_CFG[11:8]
+ctl_eq_dd_avg      EQ_DD_CFG[14:12]
+ctl_eq_dd_level    EQ_DD_CFG[23:16]
+ctl_eq_dd_limit    EQ_DD_CFG[31:24]
 ctl_foe_kp         FOE_CFG[3:0]
 ctl_foe_ki         FOE_CFG[7:4]
 ================== ============================================

@@ -48,6 +48,8 @@ dmap_drop_count  out   16               beats sent with ``m_axis_tready`` low
 dmap_drop_evt    out   1                one clock per dropped beat
 dmap_noise_var_x out   16               noise variance of X, section 4.11.5
 dmap_noise_var_y out   16               noise variance of Y
+dmap_amp_x       out   10               pilot amplitude ``a`` of X, section 4.11.5
+dmap_amp_y       out   10               pilot amplitude ``a`` of Y
 dmap_pilot_err_x out   16               pilot bit errors of X, section 4.11.5
 dmap_pilot_err_y out   16               pilot bit errors of Y
 ================ ===== ================ ==========================================
@@ -177,7 +179,8 @@ of the variance. ``Nc`` bounds the scale at high SNR,
 where the LLRs saturate anyway. ``Rn`` comes from a restoring shift-subtract
 divider of one quotient bit per clock, which starts after the last pilot of
 the estimate. ``K`` and ``dmap_noise_var_x/y`` take their new values at the
-aligned word 0 of the next superframe. A superframe whose word 0 was not
+aligned word 0 of the next superframe, and ``dmap_amp_x/y`` take the ``a`` of the same
+estimate at the same clock. A superframe whose word 0 was not
 seen gives no estimate.
 
 An estimate is used only when ``ctl_llr_en`` was high at every clock from
@@ -187,7 +190,7 @@ pilots can be turned by a quarter or half turn, which gives ``a`` near zero
 or clamped to zero, and such an estimate would silence the LLRs of a whole
 superframe. While ``ctl_llr_en`` is low, and before the first estimate
 after reset, ``K = 4096``, ``d = 42``, ``K16 = 1344``, ``C = 112896`` and
-``dmap_noise_var`` is 0. ``K = 4096`` is the exact scale for ``a = 80`` at
+``dmap_noise_var`` and ``dmap_amp`` are 0. ``K = 4096`` is the exact scale for ``a = 80`` at
 an Es/N0 of 10 dB (``N = 1280``), near the QPSK operating point.
 
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard

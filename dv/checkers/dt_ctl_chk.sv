@@ -5,10 +5,20 @@ module dt_ctl_chk #(
     parameter int P         = 64,
     parameter int TIME_W    = 42,
     parameter int TIMEOUT_W = 24,
+    parameter int NTIMEOUT  = 12,
     parameter bit [3:0] SEQ_IDLE       = 4'd0,
     parameter bit [3:0] SEQ_CD_SCAN    = 4'd2,
-    parameter bit [3:0] SEQ_FRAME_LOCK = 4'd8,
-    parameter bit [3:0] SEQ_LOCKED     = 4'd9
+    parameter bit [3:0] SEQ_CD_LOAD    = 4'd3,
+    parameter bit [3:0] SEQ_TIMING     = 4'd4,
+    parameter bit [3:0] SEQ_CMA        = 4'd5,
+    parameter bit [3:0] SEQ_RDE        = 4'd6,
+    parameter bit [3:0] SEQ_FRAME_SRCH = 4'd7,
+    parameter bit [3:0] SEQ_COARSE     = 4'd8,
+    parameter bit [3:0] SEQ_PLL        = 4'd9,
+    parameter bit [3:0] SEQ_CARRIER    = 4'd10,
+    parameter bit [3:0] SEQ_DD         = 4'd11,
+    parameter bit [3:0] SEQ_FRAME_LOCK = 4'd12,
+    parameter bit [3:0] SEQ_LOCKED     = 4'd13
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -23,7 +33,7 @@ module dt_ctl_chk #(
     input logic [            4:0] irq_enable,
     input logic [     TIME_W-1:0] ctl_symtime,
     input logic [            3:0] state,
-    input logic [8*TIMEOUT_W-1:0] timeouts,
+    input logic [NTIMEOUT*TIMEOUT_W-1:0] timeouts,
     input logic                   ctl_llr_en,
     input logic                   ctl_dp_reset,
     input logic                   dmap_sf_open,
@@ -37,6 +47,24 @@ module dt_ctl_chk #(
 );
   function automatic bit in_acq(input logic [3:0] st);
     return st >= SEQ_CD_SCAN && st <= SEQ_FRAME_LOCK;
+  endfunction
+
+  // TIMEOUTn of each timed state, from the timeout table of the dt_ctl section
+  function automatic int timeout_of(input logic [3:0] st);
+    case (st)
+      SEQ_CD_SCAN:    return 1;
+      SEQ_CD_LOAD:    return 2;
+      SEQ_TIMING:     return 3;
+      SEQ_CMA:        return 4;
+      SEQ_FRAME_SRCH: return 5;
+      SEQ_CARRIER:    return 6;
+      SEQ_FRAME_LOCK: return 7;
+      SEQ_RDE:        return 8;
+      SEQ_COARSE:     return 9;
+      SEQ_PLL:        return 10;
+      SEQ_DD:         return 11;
+      default:        return -1;
+    endcase
   endfunction
 
   wire access = psel & penable;
@@ -122,7 +150,7 @@ module dt_ctl_chk #(
   logic [31:0] acq_clocks;
   logic [31:0] bound;
   logic        held_q;
-  logic [8*TIMEOUT_W-1:0] start_timeouts_q;
+  logic [NTIMEOUT*TIMEOUT_W-1:0] start_timeouts_q;
   logic        held;
 
   assign state_clocks = (state != prev_state_q) ? 32'd1 : state_count_q + 1;
@@ -131,7 +159,7 @@ module dt_ctl_chk #(
 
   always_comb begin
     bound = 0;
-    for (int i = 1; i < 8; i++) bound += 32'(timeouts[i*TIMEOUT_W+:TIMEOUT_W]) + 1;
+    for (int i = 1; i < NTIMEOUT; i++) bound += 32'(timeouts[i*TIMEOUT_W+:TIMEOUT_W]) + 1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,10 +186,10 @@ module dt_ctl_chk #(
   a_acq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> acq_clocks <= bound);
 
-  for (genvar s = 1; s < 8; s++) begin : g_state
+  for (genvar s = 1; s < NTIMEOUT; s++) begin : g_state
     a_state_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        state == SEQ_CD_SCAN + 4'(s - 1) && held |->
+        timeout_of(state) == s && held |->
             state_clocks <= 32'(timeouts[s*TIMEOUT_W+:TIMEOUT_W]) + 1);
   end
 
@@ -171,8 +199,18 @@ bind dt_ctl dt_ctl_chk #(
     .P             (P),
     .TIME_W        (DT_TIME_W),
     .TIMEOUT_W     (DT_CTL_TIMEOUT_W),
+    .NTIMEOUT      (DT_CTL_NTIMEOUT),
     .SEQ_IDLE      (DT_SEQ_IDLE),
     .SEQ_CD_SCAN   (DT_SEQ_CD_SCAN),
+    .SEQ_CD_LOAD   (DT_SEQ_CD_LOAD),
+    .SEQ_TIMING    (DT_SEQ_TIMING),
+    .SEQ_CMA       (DT_SEQ_CMA),
+    .SEQ_RDE       (DT_SEQ_RDE),
+    .SEQ_FRAME_SRCH(DT_SEQ_FRAME_SRCH),
+    .SEQ_COARSE    (DT_SEQ_COARSE),
+    .SEQ_PLL       (DT_SEQ_PLL),
+    .SEQ_CARRIER   (DT_SEQ_CARRIER),
+    .SEQ_DD        (DT_SEQ_DD),
     .SEQ_FRAME_LOCK(DT_SEQ_FRAME_LOCK),
     .SEQ_LOCKED    (DT_SEQ_LOCKED)
 ) u_ctl_chk (

@@ -48,13 +48,28 @@ REGISTERS = [
     ("TIMEOUT7",    "RW",  0x00002000, None),
     ("SNAP_CTRL",   "RW",  0x00000000, 0x0000FFFE),
     ("SNAP_STATUS", "RO",  0x00000000, None),
+    ("TR_RAIL",     "RW",  0x007FFFFF, 0x007FFFFF),
+    ("EQ_DD_CFG",   "RW",  0xFF5B0707, 0xFFFF7F7F),
+    ("SNR",         "RO",  0x00000000, None),
+    ("CD_CHANNEL",  "RO",  0x00000000, None),
+    ("FREQ_OFFSET", "RO",  0x00000000, None),
+    ("TIMEOUT8",    "RW",  0x00000800, None),
+    ("TIMEOUT11",   "RW",  0x00000200, None),
+    ("LOL_CFG",     "RW",  0x01104010, 0x011FFFFF),
 ]
-TIMEOUT_RESETS = [0xC8, 0x1000, 0x200, 0x2000, 0x1000, 0x2000, 0x2000, 0x2000]
+TIMEOUT_RESETS = [0xC8, 0x1000, 0x200, 0x2000, 0x1000, 0x2000, 0x2000, 0x2000,
+                  0x800, 0x2000, 0x2000, 0x200]
 
 # Cycle from which the synchronized hard reset is released
 SYNC_RELEASE = 3
 
-UNMAPPED = [0x07C, 0x0A8, 0x0FC, 0x400, 0xFFC]
+UNMAPPED = [0x07C, 0x0AC, 0x0B4, 0x0C4, 0x0DC, 0x0F4, 0x0FC, 0x400, 0xFFC]
+
+
+def timeout_address(index):
+    if index < 8:
+        return REG["DT_REG_TIMEOUT0"] + 4 * index
+    return REG["DT_REG_TIMEOUT8"] + 4 * (index - 8)
 
 # CTRL bits that would start the sequencer or reset the datapath are left out
 # of the write patterns.
@@ -69,7 +84,7 @@ def register_script():
         if not name.startswith("TIMEOUT"):
             lines.append(read(name, reset))
     for index, reset in enumerate(TIMEOUT_RESETS):
-        lines.append(read(REG["DT_REG_TIMEOUT0"] + 4 * index, reset))
+        lines.append(read(timeout_address(index), reset))
 
     # ---- Access types ----------------------------------------------------------
     for name, access, reset, mask in REGISTERS:

@@ -4,7 +4,7 @@
 
 // ---- Sequencer ---------------------------------------------------------------
 localparam integer DT_CTL_TIMEOUT_W   = 24;
-localparam integer DT_CTL_NTIMEOUT    = 8;
+localparam integer DT_CTL_NTIMEOUT    = 12;
 localparam integer DT_CTL_RETRY_W     = 16;
 
 // ---- Equalizer modes ---------------------------------------------------------
@@ -29,6 +29,17 @@ localparam [31:0]  DT_RST_FE_LOS      = 32'h0000_0100;
 localparam [31:0]  DT_RST_EQ_CFG      = 32'h0000_0007;
 localparam [31:0]  DT_RST_EQ_CMA_R2   = 32'h0000_4000;
 localparam [31:0]  DT_RST_FOE_CFG     = 32'h0000_0084;
-localparam [255:0] DT_RST_TIMEOUTS    = {32'h0000_2000, 32'h0000_2000, 32'h0000_2000,
-                                         32'h0000_1000, 32'h0000_2000, 32'h0000_0200,
-                                         32'h0000_1000, 32'h0000_00C8};
+localparam [31:0]  DT_RST_TR_RAIL     = 32'h007F_FFFF;
+localparam [31:0]  DT_RST_EQ_DD_CFG   = 32'hFF5B_0707;
+localparam [383:0] DT_RST_TIMEOUTS    = {32'h0000_0200, 32'h0000_2000, 32'h0000_2000,
+                                         32'h0000_0800, 32'h0000_2000, 32'h0000_2000,
+                                         32'h0000_2000, 32'h0000_1000, 32'h0000_2000,
+                                         32'h0000_0200, 32'h0000_1000, 32'h0000_00C8};
+localparam [31:0]  DT_RST_LOL_CFG     = 32'h0110_4010;
+
+// ---- Monitors ----------------------------------------------------------------
+localparam integer DT_CTL_AMP_W       = 10;
+localparam integer DT_CTL_FREQ_LOG    = 10;
+localparam [9:0]   DT_CTL_DB_STEP     = 10'd771;
+localparam [9:0]   DT_CTL_DB_16QAM    = 10'd654;
+localparam [16:0]  DT_CTL_KHZ_STEP    = 17'd100000;

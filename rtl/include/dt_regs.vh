@@ -39,6 +39,14 @@ localparam [12:0]  DT_REG_TIMEOUT0    = 13'h080;
 localparam [12:0]  DT_REG_TIMEOUT7    = 13'h09C;
 localparam [12:0]  DT_REG_SNAP_CTRL   = 13'h0A0;
 localparam [12:0]  DT_REG_SNAP_STATUS = 13'h0A4;
+localparam [12:0]  DT_REG_TR_RAIL     = 13'h0A8;
+localparam [12:0]  DT_REG_EQ_DD_CFG   = 13'h0B0;
+localparam [12:0]  DT_REG_SNR         = 13'h0B8;
+localparam [12:0]  DT_REG_CD_CHANNEL  = 13'h0BC;
+localparam [12:0]  DT_REG_FREQ_OFFSET = 13'h0C0;
+localparam [12:0]  DT_REG_TIMEOUT8    = 13'h0E0;
+localparam [12:0]  DT_REG_TIMEOUT11   = 13'h0EC;
+localparam [12:0]  DT_REG_LOL_CFG     = 13'h0F0;
 localparam [12:0]  DT_REG_SNAP_BASE   = 13'h1000;
 
 localparam [31:0]  DT_ID_VALUE        = 32'h4454_0100;
@@ -64,6 +72,24 @@ localparam integer DT_STAT_BANK_SEL   = 11;
 localparam integer DT_STAT_CDG_BUSY   = 12;
 localparam integer DT_STAT_DP_RESET   = 13;
 localparam integer DT_STAT_CDE_BUSY   = 14;
+localparam integer DT_STAT_FAIL_LSB   = 16;
+localparam integer DT_STAT_CAUSE_LSB  = 20;
+
+// ---- Loss-of-lock causes (STATUS.CAUSE) --------------------------------------
+localparam integer DT_LOST_LOS        = 0;
+localparam integer DT_LOST_TR         = 1;
+localparam integer DT_LOST_CAR        = 2;
+localparam integer DT_LOST_FRAME      = 3;
+localparam integer DT_LOST_MISS       = 4;
+localparam integer DT_LOST_SLIP       = 5;
+localparam integer DT_LOST_SING       = 6;
+localparam integer DT_LOST_W          = 7;
+
+// ---- LOL_CFG fields ----------------------------------------------------------
+localparam integer DT_LOL_MISS_LSB    = 0;
+localparam integer DT_LOL_SLIP_LSB    = 8;
+localparam integer DT_LOL_WIN_LSB     = 16;
+localparam integer DT_LOL_SING        = 24;
 
 // ---- Interrupt bits ----------------------------------------------------------
 localparam integer DT_IRQ_DROP        = 0;
@@ -80,11 +106,15 @@ localparam [3:0]   DT_SEQ_CD_SCAN     = 4'd2;
 localparam [3:0]   DT_SEQ_CD_LOAD     = 4'd3;
 localparam [3:0]   DT_SEQ_TIMING      = 4'd4;
 localparam [3:0]   DT_SEQ_CMA         = 4'd5;
-localparam [3:0]   DT_SEQ_FRAME_SRCH  = 4'd6;
-localparam [3:0]   DT_SEQ_CARRIER     = 4'd7;
-localparam [3:0]   DT_SEQ_FRAME_LOCK  = 4'd8;
-localparam [3:0]   DT_SEQ_LOCKED      = 4'd9;
-localparam [3:0]   DT_SEQ_FAIL        = 4'd10;
+localparam [3:0]   DT_SEQ_RDE         = 4'd6;
+localparam [3:0]   DT_SEQ_FRAME_SRCH  = 4'd7;
+localparam [3:0]   DT_SEQ_COARSE      = 4'd8;
+localparam [3:0]   DT_SEQ_PLL         = 4'd9;
+localparam [3:0]   DT_SEQ_CARRIER     = 4'd10;
+localparam [3:0]   DT_SEQ_DD          = 4'd11;
+localparam [3:0]   DT_SEQ_FRAME_LOCK  = 4'd12;
+localparam [3:0]   DT_SEQ_LOCKED      = 4'd13;
+localparam [3:0]   DT_SEQ_FAIL        = 4'd14;
 
 // ---- Snapshot tap points -----------------------------------------------------
 localparam [2:0]   DT_SNAP_FE         = 3'd0;

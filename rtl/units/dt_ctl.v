@@ -35,10 +35,17 @@ module dt_ctl (
     ctl_tr_kp,
     ctl_tr_ki,
     ctl_tr_synth_lat,
+    ctl_tr_rail,
     ctl_eq_mode,
     ctl_eq_mu,
     ctl_eq_avg,
     ctl_eq_cma_r2,
+    ctl_eq_rde_mu,
+    ctl_eq_rde_avg,
+    ctl_eq_dd_mu,
+    ctl_eq_dd_avg,
+    ctl_eq_dd_level,
+    ctl_eq_dd_limit,
     ctl_eq_init,
     ctl_fsync_en,
     ctl_quad_en,
@@ -96,6 +103,8 @@ module dt_ctl (
     dmap_drop_evt,
     dmap_noise_var_x,
     dmap_noise_var_y,
+    dmap_amp_x,
+    dmap_amp_y,
     dmap_pilot_err_x,
     dmap_pilot_err_y
 );
@@ -143,10 +152,17 @@ module dt_ctl (
   output wire [3:0] ctl_tr_kp;
   output wire [3:0] ctl_tr_ki;
   output wire [5:0] ctl_tr_synth_lat;
+  output wire [22:0] ctl_tr_rail;
   output wire [1:0] ctl_eq_mode;
   output wire [3:0] ctl_eq_mu;
   output wire [2:0] ctl_eq_avg;
   output wire [15:0] ctl_eq_cma_r2;
+  output wire [3:0] ctl_eq_rde_mu;
+  output wire [2:0] ctl_eq_rde_avg;
+  output wire [3:0] ctl_eq_dd_mu;
+  output wire [2:0] ctl_eq_dd_avg;
+  output wire [7:0] ctl_eq_dd_level;
+  output wire [7:0] ctl_eq_dd_limit;
   output wire ctl_eq_init;
   output wire ctl_fsync_en;
   output wire ctl_quad_en;
@@ -181,10 +197,7 @@ module dt_ctl (
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
   input wire [DT_CENT_W-1:0] eqa_centroid;
-  // No register carries this flag
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire eqa_singular;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DT_CNT16_W-1:0] eqa_err_power;
   input wire fsync_found;
   input wire fsync_lock;
@@ -196,10 +209,7 @@ module dt_ctl (
   input wire fsync_ts_valid;
   input wire [DT_NCO_W-1:0] foe_nco_freq;
   input wire foe_coarse_done;
-  // No register carries this flag
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire foe_lock;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire cpr_valid;
   input wire [DT_SYM_BUS_W-1:0] cpr_x;
   input wire [DT_SYM_BUS_W-1:0] cpr_y;
@@ -214,6 +224,8 @@ module dt_ctl (
   input wire dmap_drop_evt;
   input wire [DT_CNT16_W-1:0] dmap_noise_var_x;
   input wire [DT_CNT16_W-1:0] dmap_noise_var_y;
+  input wire [DT_CTL_AMP_W-1:0] dmap_amp_x;
+  input wire [DT_CTL_AMP_W-1:0] dmap_amp_y;
   input wire [DT_CNT16_W-1:0] dmap_pilot_err_x;
   input wire [DT_CNT16_W-1:0] dmap_pilot_err_y;
 
@@ -244,6 +256,10 @@ module dt_ctl (
   wire                                        reg_tr_loop;
   wire [DT_CTL_NTIMEOUT*DT_CTL_TIMEOUT_W-1:0] reg_timeouts;
   wire [                         DT_CD_W-1:0] reg_cd_set;
+  wire [                                 7:0] reg_miss_limit;
+  wire [                                 7:0] reg_slip_limit;
+  wire [                                 4:0] reg_slip_window;
+  wire                                        reg_sing_en;
   wire                                        reg_eq_init;
   wire                                        reg_snap_start;
   wire [                                 2:0] reg_snap_tap;
@@ -258,6 +274,12 @@ module dt_ctl (
   wire                                        seq_evt_locked;
   wire [                  DT_CTL_RETRY_W-1:0] seq_retry_count;
   wire                                        seq_acq_fail;
+  wire [                                 3:0] seq_fail_state;
+  wire [                       DT_LOST_W-1:0] seq_lost_cause;
+  wire [                      DT_CNT16_W-1:0] mon_snr_x;
+  wire [                      DT_CNT16_W-1:0] mon_snr_y;
+  wire [                         DT_CD_W-1:0] mon_cd_channel;
+  wire [                        DT_NCO_W-1:0] mon_freq_offset;
   wire                                        seq_cd_done;
   wire                                        seq_eq_lock;
   wire                                        snap_busy;
@@ -291,6 +313,10 @@ module dt_ctl (
       .reg_tr_loop(reg_tr_loop),
       .reg_timeouts(reg_timeouts),
       .reg_cd_set(reg_cd_set),
+      .reg_miss_limit(reg_miss_limit),
+      .reg_slip_limit(reg_slip_limit),
+      .reg_slip_window(reg_slip_window),
+      .reg_sing_en(reg_sing_en),
       .reg_eq_init(reg_eq_init),
       .reg_snap_start(reg_snap_start),
       .reg_snap_tap(reg_snap_tap),
@@ -310,9 +336,16 @@ module dt_ctl (
       .ctl_tr_kp(ctl_tr_kp),
       .ctl_tr_ki(ctl_tr_ki),
       .ctl_tr_synth_lat(ctl_tr_synth_lat),
+      .ctl_tr_rail(ctl_tr_rail),
       .ctl_eq_mu(ctl_eq_mu),
       .ctl_eq_avg(ctl_eq_avg),
       .ctl_eq_cma_r2(ctl_eq_cma_r2),
+      .ctl_eq_rde_mu(ctl_eq_rde_mu),
+      .ctl_eq_rde_avg(ctl_eq_rde_avg),
+      .ctl_eq_dd_mu(ctl_eq_dd_mu),
+      .ctl_eq_dd_avg(ctl_eq_dd_avg),
+      .ctl_eq_dd_level(ctl_eq_dd_level),
+      .ctl_eq_dd_limit(ctl_eq_dd_limit),
       .ctl_foe_kp(ctl_foe_kp),
       .ctl_foe_ki(ctl_foe_ki),
       .ctl_drop_clear(ctl_drop_clear),
@@ -322,6 +355,8 @@ module dt_ctl (
       .seq_evt_locked(seq_evt_locked),
       .seq_retry_count(seq_retry_count),
       .seq_acq_fail(seq_acq_fail),
+      .seq_fail_state(seq_fail_state),
+      .seq_lost_cause(seq_lost_cause),
       .seq_cd_done(seq_cd_done),
       .seq_eq_lock(seq_eq_lock),
       .ctl_cd_applied(ctl_cd_applied),
@@ -356,7 +391,36 @@ module dt_ctl (
       .dmap_noise_var_x(dmap_noise_var_x),
       .dmap_noise_var_y(dmap_noise_var_y),
       .dmap_pilot_err_x(dmap_pilot_err_x),
-      .dmap_pilot_err_y(dmap_pilot_err_y)
+      .dmap_pilot_err_y(dmap_pilot_err_y),
+      .mon_snr_x(mon_snr_x),
+      .mon_snr_y(mon_snr_y),
+      .mon_cd_channel(mon_cd_channel),
+      .mon_freq_offset(mon_freq_offset)
+  );
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  dt_ctl_mon #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_mon (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mon_mod16       (ctl_mod16),
+      .mon_cd_applied  (ctl_cd_applied),
+      .fsync_conj      (fsync_conj),
+      .foe_nco_freq    (foe_nco_freq),
+      .dmap_amp_x      (dmap_amp_x),
+      .dmap_amp_y      (dmap_amp_y),
+      .dmap_noise_var_x(dmap_noise_var_x),
+      .dmap_noise_var_y(dmap_noise_var_y),
+      .mon_snr_x       (mon_snr_x),
+      .mon_snr_y       (mon_snr_y),
+      .mon_cd_channel  (mon_cd_channel),
+      .mon_freq_offset (mon_freq_offset)
   );
 
   // ==========================================================================
@@ -380,6 +444,10 @@ module dt_ctl (
       .seq_tr_loop    (reg_tr_loop),
       .seq_timeouts   (reg_timeouts),
       .seq_cd_set     (reg_cd_set),
+      .seq_miss_limit (reg_miss_limit),
+      .seq_slip_limit (reg_slip_limit),
+      .seq_slip_window(reg_slip_window),
+      .seq_sing_en    (reg_sing_en),
       .fe_los         (fe_los),
       .cde_done       (cde_done),
       .cde_fail       (cde_fail),
@@ -389,8 +457,12 @@ module dt_ctl (
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
       .foe_coarse_done(foe_coarse_done),
+      .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),
+      .cpr_slip_count (cpr_slip_count),
+      .eqa_singular   (eqa_singular),
       .fsync_lock     (fsync_lock),
+      .fsync_miss_count(fsync_miss_count),
       .fsync_ts_valid (fsync_ts_valid),
       .seq_state      (seq_state),
       .seq_eq_init    (seq_eq_init),
@@ -399,6 +471,8 @@ module dt_ctl (
       .seq_evt_locked (seq_evt_locked),
       .seq_retry_count(seq_retry_count),
       .seq_acq_fail   (seq_acq_fail),
+      .seq_fail_state (seq_fail_state),
+      .seq_lost_cause (seq_lost_cause),
       .seq_cd_done    (seq_cd_done),
       .seq_eq_lock    (seq_eq_lock),
       .ctl_cde_start  (ctl_cde_start),

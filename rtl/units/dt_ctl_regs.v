@@ -22,6 +22,10 @@ module dt_ctl_regs (
     reg_tr_loop,
     reg_timeouts,
     reg_cd_set,
+    reg_miss_limit,
+    reg_slip_limit,
+    reg_slip_window,
+    reg_sing_en,
     reg_eq_init,
     reg_snap_start,
     reg_snap_tap,
@@ -41,9 +45,16 @@ module dt_ctl_regs (
     ctl_tr_kp,
     ctl_tr_ki,
     ctl_tr_synth_lat,
+    ctl_tr_rail,
     ctl_eq_mu,
     ctl_eq_avg,
     ctl_eq_cma_r2,
+    ctl_eq_rde_mu,
+    ctl_eq_rde_avg,
+    ctl_eq_dd_mu,
+    ctl_eq_dd_avg,
+    ctl_eq_dd_level,
+    ctl_eq_dd_limit,
     ctl_foe_kp,
     ctl_foe_ki,
     ctl_drop_clear,
@@ -53,6 +64,8 @@ module dt_ctl_regs (
     seq_evt_locked,
     seq_retry_count,
     seq_acq_fail,
+    seq_fail_state,
+    seq_lost_cause,
     seq_cd_done,
     seq_eq_lock,
     ctl_cd_applied,
@@ -87,7 +100,11 @@ module dt_ctl_regs (
     dmap_noise_var_x,
     dmap_noise_var_y,
     dmap_pilot_err_x,
-    dmap_pilot_err_y
+    dmap_pilot_err_y,
+    mon_snr_x,
+    mon_snr_y,
+    mon_cd_channel,
+    mon_freq_offset
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -120,6 +137,10 @@ module dt_ctl_regs (
   output wire reg_tr_loop;
   output wire [DT_CTL_NTIMEOUT*DT_CTL_TIMEOUT_W-1:0] reg_timeouts;
   output wire [DT_CD_W-1:0] reg_cd_set;
+  output wire [7:0] reg_miss_limit;
+  output wire [7:0] reg_slip_limit;
+  output wire [4:0] reg_slip_window;
+  output wire reg_sing_en;
   output wire reg_eq_init;
   output wire reg_snap_start;
   output wire [2:0] reg_snap_tap;
@@ -139,9 +160,16 @@ module dt_ctl_regs (
   output wire [3:0] ctl_tr_kp;
   output wire [3:0] ctl_tr_ki;
   output wire [5:0] ctl_tr_synth_lat;
+  output wire [22:0] ctl_tr_rail;
   output wire [3:0] ctl_eq_mu;
   output wire [2:0] ctl_eq_avg;
   output wire [15:0] ctl_eq_cma_r2;
+  output wire [3:0] ctl_eq_rde_mu;
+  output wire [2:0] ctl_eq_rde_avg;
+  output wire [3:0] ctl_eq_dd_mu;
+  output wire [2:0] ctl_eq_dd_avg;
+  output wire [7:0] ctl_eq_dd_level;
+  output wire [7:0] ctl_eq_dd_limit;
   output wire [3:0] ctl_foe_kp;
   output wire [3:0] ctl_foe_ki;
   output wire ctl_drop_clear;
@@ -151,6 +179,8 @@ module dt_ctl_regs (
   input wire seq_evt_locked;
   input wire [DT_CTL_RETRY_W-1:0] seq_retry_count;
   input wire seq_acq_fail;
+  input wire [3:0] seq_fail_state;
+  input wire [DT_LOST_W-1:0] seq_lost_cause;
   input wire seq_cd_done;
   input wire seq_eq_lock;
   input wire [DT_CD_W-1:0] ctl_cd_applied;
@@ -186,6 +216,10 @@ module dt_ctl_regs (
   input wire [DT_CNT16_W-1:0] dmap_noise_var_y;
   input wire [DT_CNT16_W-1:0] dmap_pilot_err_x;
   input wire [DT_CNT16_W-1:0] dmap_pilot_err_y;
+  input wire [DT_CNT16_W-1:0] mon_snr_x;
+  input wire [DT_CNT16_W-1:0] mon_snr_y;
+  input wire [DT_CD_W-1:0] mon_cd_channel;
+  input wire [DT_NCO_W-1:0] mon_freq_offset;
 
   localparam integer TW = DT_CTL_TIMEOUT_W;
 
@@ -227,7 +261,10 @@ module dt_ctl_regs (
   assign rd = complete & ~pwrite;
 
   assign mapped = ~in_snap & ((addr <= DT_REG_FE_POWER) |
-                              ((addr >= DT_REG_TIMEOUT0) & (addr <= DT_REG_SNAP_STATUS)));
+                              ((addr >= DT_REG_TIMEOUT0) & (addr <= DT_REG_TR_RAIL)) |
+                              (addr == DT_REG_EQ_DD_CFG) |
+                              ((addr >= DT_REG_SNR) & (addr <= DT_REG_FREQ_OFFSET)) |
+                              ((addr >= DT_REG_TIMEOUT8) & (addr <= DT_REG_LOL_CFG)));
 
   // Snapshot reads: memory read in the first access clock, data in the second
   always @(posedge clk or negedge rst_n) begin
@@ -277,12 +314,25 @@ module dt_ctl_regs (
   reg  [         8:0] eq_cfg_q;
   reg  [        15:0] eq_cma_r2_q;
   reg  [         7:0] foe_cfg_q;
-  reg  [    8*TW-1:0] timeouts_q;
+  reg  [        22:0] tr_rail_q;
+  reg  [        29:0] eq_dd_cfg_q;
+  reg  [DT_CTL_NTIMEOUT*TW-1:0] timeouts_q;
+  reg  [         7:0] miss_limit_q;
+  reg  [         7:0] slip_limit_q;
+  reg  [         4:0] slip_window_q;
+  reg                 sing_en_q;
+  wire                timeout_hit;
+  wire [         3:0] timeout_index;
   reg  [        14:0] snap_ctrl_q;
   reg                 mode_change_q;
   reg                 eq_init_q;
   reg  [        31:0] rdata;
   wire [        31:0] merged;
+
+  // TIMEOUT0 to TIMEOUT7 sit at 0x080, TIMEOUT8 to TIMEOUT11 at 0x0E0
+  assign timeout_hit = ((addr >= DT_REG_TIMEOUT0) & (addr <= DT_REG_TIMEOUT7)) |
+                       ((addr >= DT_REG_TIMEOUT8) & (addr <= DT_REG_TIMEOUT11));
+  assign timeout_index = addr[6] ? {2'b10, addr[3:2]} : {1'b0, addr[4:2]};
 
   // Writes merge their byte lanes into the register's read value
   assign merged = merge(rdata, pwdata, pstrb);
@@ -303,7 +353,13 @@ module dt_ctl_regs (
       eq_cfg_q <= DT_RST_EQ_CFG[8:0];
       eq_cma_r2_q <= DT_RST_EQ_CMA_R2[15:0];
       foe_cfg_q <= DT_RST_FOE_CFG[7:0];
+      tr_rail_q <= DT_RST_TR_RAIL[22:0];
+      eq_dd_cfg_q <= {DT_RST_EQ_DD_CFG[31:16], DT_RST_EQ_DD_CFG[14:8], DT_RST_EQ_DD_CFG[6:0]};
       timeouts_q <= {
+        DT_RST_TIMEOUTS[11*32+:TW],
+        DT_RST_TIMEOUTS[10*32+:TW],
+        DT_RST_TIMEOUTS[9*32+:TW],
+        DT_RST_TIMEOUTS[8*32+:TW],
         DT_RST_TIMEOUTS[7*32+:TW],
         DT_RST_TIMEOUTS[6*32+:TW],
         DT_RST_TIMEOUTS[5*32+:TW],
@@ -313,6 +369,10 @@ module dt_ctl_regs (
         DT_RST_TIMEOUTS[1*32+:TW],
         DT_RST_TIMEOUTS[0*32+:TW]
       };
+      miss_limit_q <= DT_RST_LOL_CFG[DT_LOL_MISS_LSB+:8];
+      slip_limit_q <= DT_RST_LOL_CFG[DT_LOL_SLIP_LSB+:8];
+      slip_window_q <= DT_RST_LOL_CFG[DT_LOL_WIN_LSB+:5];
+      sing_en_q <= DT_RST_LOL_CFG[DT_LOL_SING];
       snap_ctrl_q <= 15'd0;
       mode_change_q <= 1'b0;
       eq_init_q <= 1'b0;
@@ -343,14 +403,22 @@ module dt_ctl_regs (
           DT_REG_EQ_CFG:     eq_cfg_q <= merged[8:0] & 9'h17F;
           DT_REG_EQ_CMA_R2:  eq_cma_r2_q <= merged[15:0];
           DT_REG_FOE_CFG:    foe_cfg_q <= merged[7:0];
+          DT_REG_TR_RAIL:    tr_rail_q <= merged[22:0];
+          DT_REG_EQ_DD_CFG:  eq_dd_cfg_q <= {merged[31:16], merged[14:8], merged[6:0]};
+          DT_REG_LOL_CFG: begin
+            miss_limit_q  <= merged[DT_LOL_MISS_LSB+:8];
+            slip_limit_q  <= merged[DT_LOL_SLIP_LSB+:8];
+            slip_window_q <= merged[DT_LOL_WIN_LSB+:5];
+            sing_en_q     <= merged[DT_LOL_SING];
+          end
           DT_REG_SNAP_CTRL: begin
             if (!snap_busy) begin
               snap_ctrl_q <= merged[15:1];
             end
           end
           default: begin
-            if (addr >= DT_REG_TIMEOUT0 && addr <= DT_REG_TIMEOUT7) begin
-              timeouts_q[addr[4:2]*TW+:TW] <= merged[TW-1:0];
+            if (timeout_hit) begin
+              timeouts_q[timeout_index*TW+:TW] <= merged[TW-1:0];
             end
           end
         endcase
@@ -365,6 +433,10 @@ module dt_ctl_regs (
   assign reg_tr_loop = ctrl_q[DT_CTRL_TR_LOOP];
   assign reg_timeouts = timeouts_q;
   assign reg_cd_set = cd_set_q;
+  assign reg_miss_limit = miss_limit_q;
+  assign reg_slip_limit = slip_limit_q;
+  assign reg_slip_window = slip_window_q;
+  assign reg_sing_en = sing_en_q;
   assign reg_eq_init = eq_init_q;
 
   // A START needs its byte strobe, an idle snapshot and a listed tap point
@@ -389,6 +461,13 @@ module dt_ctl_regs (
   assign ctl_eq_mu = eq_cfg_q[3:0];
   assign ctl_eq_avg = eq_cfg_q[6:4];
   assign ctl_eq_cma_r2 = eq_cma_r2_q;
+  assign ctl_tr_rail = tr_rail_q;
+  assign ctl_eq_rde_mu = eq_dd_cfg_q[3:0];
+  assign ctl_eq_rde_avg = eq_dd_cfg_q[6:4];
+  assign ctl_eq_dd_mu = eq_dd_cfg_q[10:7];
+  assign ctl_eq_dd_avg = eq_dd_cfg_q[13:11];
+  assign ctl_eq_dd_level = eq_dd_cfg_q[21:14];
+  assign ctl_eq_dd_limit = eq_dd_cfg_q[29:22];
   assign ctl_foe_kp = foe_cfg_q[3:0];
   assign ctl_foe_ki = foe_cfg_q[7:4];
 
@@ -480,7 +559,10 @@ module dt_ctl_regs (
   wire [31:0] status;
 
   assign status = {
-    17'd0,
+    5'd0,
+    seq_lost_cause,
+    seq_fail_state,
+    1'b0,
     cde_busy,
     ~dp_rst_n,
     cdg_busy,
@@ -533,9 +615,23 @@ module dt_ctl_regs (
       DT_REG_FE_POWER: rdata = {16'd0, fe_power};
       DT_REG_SNAP_CTRL: rdata = {16'd0, snap_ctrl_q, snap_busy};
       DT_REG_SNAP_STATUS: rdata = {30'd0, snap_done, snap_busy};
+      DT_REG_TR_RAIL: rdata = {9'd0, tr_rail_q};
+      DT_REG_EQ_DD_CFG:
+      rdata = {
+        eq_dd_cfg_q[29:14],
+        1'b0,
+        eq_dd_cfg_q[13:7],
+        1'b0,
+        eq_dd_cfg_q[6:0]
+      };
+      DT_REG_SNR: rdata = {mon_snr_y, mon_snr_x};
+      DT_REG_CD_CHANNEL: rdata = {16'd0, mon_cd_channel};
+      DT_REG_FREQ_OFFSET: rdata = {8'd0, mon_freq_offset};
+      DT_REG_LOL_CFG:
+      rdata = {7'd0, sing_en_q, 3'd0, slip_window_q, slip_limit_q, miss_limit_q};
       default: begin
-        if (addr >= DT_REG_TIMEOUT0 && addr <= DT_REG_TIMEOUT7) begin
-          rdata = {{(32 - TW) {1'b0}}, timeouts_q[addr[4:2]*TW+:TW]};
+        if (timeout_hit) begin
+          rdata = {{(32 - TW) {1'b0}}, timeouts_q[timeout_index*TW+:TW]};
         end else begin
           rdata = 32'd0;
         end

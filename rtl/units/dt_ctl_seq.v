@@ -13,6 +13,10 @@ module dt_ctl_seq (
     seq_tr_loop,
     seq_timeouts,
     seq_cd_set,
+    seq_miss_limit,
+    seq_slip_limit,
+    seq_slip_window,
+    seq_sing_en,
     fe_los,
     cde_done,
     cde_fail,
@@ -22,8 +26,12 @@ module dt_ctl_seq (
     tr_lock,
     fsync_found,
     foe_coarse_done,
+    foe_lock,
     cpr_lock,
+    cpr_slip_count,
+    eqa_singular,
     fsync_lock,
+    fsync_miss_count,
     fsync_ts_valid,
     seq_state,
     seq_eq_init,
@@ -32,6 +40,8 @@ module dt_ctl_seq (
     seq_evt_locked,
     seq_retry_count,
     seq_acq_fail,
+    seq_fail_state,
+    seq_lost_cause,
     seq_cd_done,
     seq_eq_lock,
     ctl_cde_start,
@@ -67,6 +77,10 @@ module dt_ctl_seq (
   input wire seq_tr_loop;
   input wire [DT_CTL_NTIMEOUT*TIMEOUT_W-1:0] seq_timeouts;
   input wire [DT_CD_W-1:0] seq_cd_set;
+  input wire [7:0] seq_miss_limit;
+  input wire [7:0] seq_slip_limit;
+  input wire [4:0] seq_slip_window;
+  input wire seq_sing_en;
   input wire fe_los;
   input wire cde_done;
   input wire cde_fail;
@@ -76,8 +90,12 @@ module dt_ctl_seq (
   input wire tr_lock;
   input wire fsync_found;
   input wire foe_coarse_done;
+  input wire foe_lock;
   input wire cpr_lock;
+  input wire [DT_CNT16_W-1:0] cpr_slip_count;
+  input wire eqa_singular;
   input wire fsync_lock;
+  input wire [7:0] fsync_miss_count;
   input wire fsync_ts_valid;
   output wire [3:0] seq_state;
   output wire seq_eq_init;
@@ -86,6 +104,8 @@ module dt_ctl_seq (
   output wire seq_evt_locked;
   output wire [DT_CTL_RETRY_W-1:0] seq_retry_count;
   output wire seq_acq_fail;
+  output wire [3:0] seq_fail_state;
+  output wire [DT_LOST_W-1:0] seq_lost_cause;
   output wire seq_cd_done;
   output wire seq_eq_lock;
   output wire ctl_cde_start;
@@ -101,39 +121,45 @@ module dt_ctl_seq (
   output wire ctl_quad_en;
   output wire ctl_llr_en;
 
+  localparam integer TW = TIMEOUT_W;
+
   // ==========================================================================
   // State and timer
   // ==========================================================================
-  reg  [          3:0] state_q;
-  reg  [          3:0] state_next;
-  reg  [TIMEOUT_W-1:0] timer_q;
-  reg  [TIMEOUT_W-1:0] limit;
-  reg                  first_q;
-  reg                  coarse_q;
-  reg                  ack_q;
-  wire                 to_idle;
-  wire                 restart;
-  wire                 enter;
-  wire                 expired;
-  wire                 lock_loss;
+  reg  [   3:0] state_q;
+  reg  [   3:0] state_next;
+  reg  [TW-1:0] timer_q;
+  reg  [TW-1:0] limit;
+  reg           first_q;
+  reg           ack_q;
+  wire          to_idle;
+  wire          restart;
+  wire          enter;
+  wire          expired;
+  wire          lock_loss;
+  wire [DT_LOST_W-1:0] lost_now;
 
   assign to_idle   = ~seq_run | seq_dp_hold | ~dp_rst_n;
   assign restart   = seq_mode_change & (state_q != DT_SEQ_IDLE);
   assign enter     = (state_next != state_q) | restart;
   assign expired   = timer_q >= limit;
-  assign lock_loss = fe_los | ~tr_lock | ~cpr_lock | ~fsync_lock;
+  assign lock_loss = |lost_now;
 
   always @(*) begin
     case (state_q)
-      DT_SEQ_FLUSH:      limit = seq_timeouts[0*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_CD_SCAN:    limit = seq_timeouts[1*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_CD_LOAD:    limit = seq_timeouts[2*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_TIMING:     limit = seq_timeouts[3*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_CMA:        limit = seq_timeouts[4*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_FRAME_SRCH: limit = seq_timeouts[5*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_CARRIER:    limit = seq_timeouts[6*TIMEOUT_W+:TIMEOUT_W];
-      DT_SEQ_FRAME_LOCK: limit = seq_timeouts[7*TIMEOUT_W+:TIMEOUT_W];
-      default:           limit = {TIMEOUT_W{1'b1}};
+      DT_SEQ_FLUSH:      limit = seq_timeouts[0*TW+:TW];
+      DT_SEQ_CD_SCAN:    limit = seq_timeouts[1*TW+:TW];
+      DT_SEQ_CD_LOAD:    limit = seq_timeouts[2*TW+:TW];
+      DT_SEQ_TIMING:     limit = seq_timeouts[3*TW+:TW];
+      DT_SEQ_CMA:        limit = seq_timeouts[4*TW+:TW];
+      DT_SEQ_FRAME_SRCH: limit = seq_timeouts[5*TW+:TW];
+      DT_SEQ_CARRIER:    limit = seq_timeouts[6*TW+:TW];
+      DT_SEQ_FRAME_LOCK: limit = seq_timeouts[7*TW+:TW];
+      DT_SEQ_RDE:        limit = seq_timeouts[8*TW+:TW];
+      DT_SEQ_COARSE:     limit = seq_timeouts[9*TW+:TW];
+      DT_SEQ_PLL:        limit = seq_timeouts[10*TW+:TW];
+      DT_SEQ_DD:         limit = seq_timeouts[11*TW+:TW];
+      default:           limit = {TW{1'b1}};
     endcase
   end
 
@@ -152,61 +178,71 @@ module dt_ctl_seq (
         end
       end
       DT_SEQ_CD_SCAN: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (cde_done && !first_q) begin
+        if (cde_done && !first_q) begin
           state_next = cde_fail ? DT_SEQ_FAIL : DT_SEQ_CD_LOAD;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
         end
       end
       DT_SEQ_CD_LOAD: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (ack_q && !cdg_busy) begin
+        if (ack_q && !cdg_busy) begin
           state_next = DT_SEQ_TIMING;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
         end
       end
       DT_SEQ_TIMING: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (tr_lock) begin
+        if (tr_lock) begin
           state_next = DT_SEQ_CMA;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
         end
       end
       DT_SEQ_CMA: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (expired) begin
+        if (expired) begin
+          state_next = seq_mod16 ? DT_SEQ_RDE : DT_SEQ_FRAME_SRCH;
+        end
+      end
+      DT_SEQ_RDE: begin
+        if (expired) begin
           state_next = DT_SEQ_FRAME_SRCH;
         end
       end
       DT_SEQ_FRAME_SRCH: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (fsync_found) begin
+        if (fsync_found) begin
+          state_next = DT_SEQ_COARSE;
+        end else if (expired) begin
+          state_next = DT_SEQ_FAIL;
+        end
+      end
+      DT_SEQ_COARSE: begin
+        if (foe_coarse_done) begin
+          state_next = DT_SEQ_PLL;
+        end else if (expired) begin
+          state_next = DT_SEQ_FAIL;
+        end
+      end
+      DT_SEQ_PLL: begin
+        if (foe_lock) begin
           state_next = DT_SEQ_CARRIER;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
         end
       end
       DT_SEQ_CARRIER: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if ((coarse_q || foe_coarse_done) && cpr_lock) begin
-          state_next = DT_SEQ_FRAME_LOCK;
+        if (cpr_lock) begin
+          state_next = DT_SEQ_DD;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;
         end
       end
+      DT_SEQ_DD: begin
+        if (expired) begin
+          state_next = DT_SEQ_FRAME_LOCK;
+        end
+      end
       DT_SEQ_FRAME_LOCK: begin
-        if (fe_los) begin
-          state_next = DT_SEQ_FLUSH;
-        end else if (fsync_lock && fsync_ts_valid) begin
+        if (fsync_lock && fsync_ts_valid) begin
           // Open the gate at the next stamped training. dt_dmap scales the
           // superframe that set the quadrant from pilots still unturned.
           state_next = DT_SEQ_LOCKED;
@@ -224,6 +260,11 @@ module dt_ctl_seq (
       end
     endcase
 
+    // Loss of signal restarts an attempt without a failure
+    if (fe_los && state_q >= DT_SEQ_CD_SCAN && state_q <= DT_SEQ_FRAME_LOCK) begin
+      state_next = DT_SEQ_FLUSH;
+    end
+
     // Overrides, lowest priority first
     if (restart) begin
       state_next = DT_SEQ_FLUSH;
@@ -235,23 +276,17 @@ module dt_ctl_seq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= DT_SEQ_IDLE;
-      timer_q  <= {TIMEOUT_W{1'b0}};
-      first_q  <= 1'b0;
-      coarse_q <= 1'b0;
-      ack_q    <= 1'b0;
+      state_q <= DT_SEQ_IDLE;
+      timer_q <= {TW{1'b0}};
+      first_q <= 1'b0;
+      ack_q   <= 1'b0;
     end else begin
       state_q <= state_next;
       first_q <= enter;
       if (enter || (state_q == DT_SEQ_FLUSH && fe_los)) begin
-        timer_q <= {TIMEOUT_W{1'b0}};
+        timer_q <= {TW{1'b0}};
       end else if (!expired) begin
         timer_q <= timer_q + 1'b1;
-      end
-      if (enter) begin
-        coarse_q <= 1'b0;
-      end else if (state_q == DT_SEQ_CARRIER && foe_coarse_done) begin
-        coarse_q <= 1'b1;
       end
 
       // An acknowledge counts only if the generator then goes idle. One
@@ -262,38 +297,121 @@ module dt_ctl_seq (
   end
 
   // ==========================================================================
+  // Loss-of-lock monitors
+  // ==========================================================================
+  reg  [ 7:0] miss_prev_q;
+  reg  [ 7:0] miss_run_q;
+  reg  [15:0] slip_prev_q;
+  reg  [ 7:0] slip_run_q;
+  reg  [31:0] window_q;
+  wire [31:0] window_last;
+  wire        in_locked;
+  wire        window_end;
+  wire [ 7:0] miss_step;
+  wire [15:0] slip_step;
+  wire [ 8:0] miss_sum;
+  wire [16:0] slip_sum;
+  wire        miss_over;
+  wire        slip_over;
+
+  assign in_locked  = (state_q == DT_SEQ_LOCKED) & ~first_q;
+  assign window_last = ~({32{1'b1}} << seq_slip_window);
+  assign window_end  = window_q == window_last;
+  assign miss_step  = (fsync_miss_count > miss_prev_q) ? fsync_miss_count - miss_prev_q : 8'd0;
+  assign slip_step  = (cpr_slip_count > slip_prev_q) ? cpr_slip_count - slip_prev_q : 16'd0;
+  assign miss_sum   = {1'b0, miss_run_q} + {1'b0, miss_step};
+  assign slip_sum   = {9'd0, slip_run_q} + {1'b0, slip_step};
+  assign miss_over  = (seq_miss_limit != 8'd0) & (miss_run_q >= seq_miss_limit);
+  assign slip_over  = (seq_slip_limit != 8'd0) & (slip_run_q >= seq_slip_limit);
+
+  // Counts start afresh in the first clock of LOCKED, so that misses and
+  // slips of the acquisition are not held against the lock.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_prev_q <= 8'd0;
+      miss_run_q  <= 8'd0;
+      slip_prev_q <= 16'd0;
+      slip_run_q  <= 8'd0;
+      window_q    <= 32'd0;
+    end else begin
+      miss_prev_q <= fsync_miss_count;
+      slip_prev_q <= cpr_slip_count;
+      if (!in_locked) begin
+        miss_run_q <= 8'd0;
+        slip_run_q <= 8'd0;
+        window_q   <= 32'd0;
+      end else begin
+        miss_run_q <= miss_sum[8] ? 8'hFF : miss_sum[7:0];
+        if (window_end) begin
+          slip_run_q <= (slip_step[15:8] != 8'd0) ? 8'hFF : slip_step[7:0];
+          window_q   <= 32'd0;
+        end else begin
+          slip_run_q <= (slip_sum[16:8] != 9'd0) ? 8'hFF : slip_sum[7:0];
+          window_q   <= window_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lost_now[DT_LOST_LOS]   = (state_q == DT_SEQ_LOCKED) & fe_los;
+  assign lost_now[DT_LOST_TR]    = (state_q == DT_SEQ_LOCKED) & ~tr_lock;
+  assign lost_now[DT_LOST_CAR]   = (state_q == DT_SEQ_LOCKED) & ~cpr_lock;
+  assign lost_now[DT_LOST_FRAME] = (state_q == DT_SEQ_LOCKED) & ~fsync_lock;
+  assign lost_now[DT_LOST_MISS]  = in_locked & miss_over;
+  assign lost_now[DT_LOST_SLIP]  = in_locked & slip_over;
+  assign lost_now[DT_LOST_SING]  = (state_q == DT_SEQ_LOCKED) & seq_sing_en & eqa_singular;
+
+  // ==========================================================================
   // Retries, status and events
   // ==========================================================================
   reg  [DT_CTL_RETRY_W-1:0] retry_q;
   reg                       run_q;
   reg                       acq_fail_q;
+  reg  [               3:0] fail_state_q;
+  reg  [     DT_LOST_W-1:0] lost_cause_q;
   reg                       cd_done_q;
   reg                       eq_lock_q;
   wire                      scan_done;
   wire                      swap_done;
+  wire                      to_fail;
 
   assign scan_done = (state_q == DT_SEQ_CD_SCAN) & (state_next == DT_SEQ_CD_LOAD);
   assign swap_done = (state_q == DT_SEQ_CD_LOAD) & (state_next == DT_SEQ_TIMING);
+  assign to_fail   = (state_next == DT_SEQ_FAIL) & (state_q != DT_SEQ_FAIL);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry_q    <= {DT_CTL_RETRY_W{1'b0}};
-      run_q      <= 1'b0;
-      acq_fail_q <= 1'b0;
-      cd_done_q  <= 1'b0;
-      eq_lock_q  <= 1'b0;
+      retry_q      <= {DT_CTL_RETRY_W{1'b0}};
+      run_q        <= 1'b0;
+      acq_fail_q   <= 1'b0;
+      fail_state_q <= 4'd0;
+      lost_cause_q <= {DT_LOST_W{1'b0}};
+      cd_done_q    <= 1'b0;
+      eq_lock_q    <= 1'b0;
     end else begin
       run_q <= seq_run;
       if (seq_run && !run_q) begin
-        retry_q    <= {DT_CTL_RETRY_W{1'b0}};
-        acq_fail_q <= 1'b0;
-      end else if (state_q == DT_SEQ_FAIL) begin
-        acq_fail_q <= 1'b1;
-        if (~&retry_q) begin
-          retry_q <= retry_q + 1'b1;
+        retry_q      <= {DT_CTL_RETRY_W{1'b0}};
+        acq_fail_q   <= 1'b0;
+        fail_state_q <= 4'd0;
+        lost_cause_q <= {DT_LOST_W{1'b0}};
+      end else begin
+        if (state_q == DT_SEQ_FAIL || seq_evt_lost) begin
+          if (~&retry_q) begin
+            retry_q <= retry_q + 1'b1;
+          end
         end
-      end else if (state_q == DT_SEQ_LOCKED) begin
-        acq_fail_q <= 1'b0;
+        if (state_q == DT_SEQ_FAIL) begin
+          acq_fail_q <= 1'b1;
+        end else if (state_q == DT_SEQ_LOCKED) begin
+          acq_fail_q <= 1'b0;
+        end
+        if (to_fail) begin
+          fail_state_q <= state_q;
+        end
+        if (seq_evt_lost) begin
+          lost_cause_q <= lost_now;
+        end
       end
 
       if (state_q == DT_SEQ_IDLE || state_q == DT_SEQ_FLUSH) begin
@@ -303,7 +421,8 @@ module dt_ctl_seq (
         if (swap_done) begin
           cd_done_q <= 1'b1;
         end
-        if (state_q == DT_SEQ_CMA && state_next == DT_SEQ_FRAME_SRCH) begin
+        if (state_q == DT_SEQ_CMA &&
+            (state_next == DT_SEQ_RDE || state_next == DT_SEQ_FRAME_SRCH)) begin
           eq_lock_q <= 1'b1;
         end
       end
@@ -313,6 +432,8 @@ module dt_ctl_seq (
   assign seq_state       = state_q;
   assign seq_retry_count = retry_q;
   assign seq_acq_fail    = acq_fail_q;
+  assign seq_fail_state  = fail_state_q;
+  assign seq_lost_cause  = lost_cause_q;
   assign seq_cd_done     = cd_done_q;
   assign seq_eq_lock     = eq_lock_q;
   assign seq_evt_fail    = state_q == DT_SEQ_FAIL;
@@ -352,21 +473,24 @@ module dt_ctl_seq (
   // ==========================================================================
   wire from_timing;
   wire from_frame_srch;
-  wire from_carrier;
+  wire from_coarse;
+  wire from_pll;
   wire from_frame_lock;
 
+  // The states from TIMING to LOCKED are numbered in their order
   assign from_timing     = (state_q >= DT_SEQ_TIMING) & (state_q <= DT_SEQ_LOCKED);
   assign from_frame_srch = (state_q >= DT_SEQ_FRAME_SRCH) & (state_q <= DT_SEQ_LOCKED);
-  assign from_carrier    = (state_q >= DT_SEQ_CARRIER) & (state_q <= DT_SEQ_LOCKED);
+  assign from_coarse     = (state_q >= DT_SEQ_COARSE) & (state_q <= DT_SEQ_LOCKED);
+  assign from_pll        = (state_q >= DT_SEQ_PLL) & (state_q <= DT_SEQ_LOCKED);
   assign from_frame_lock = (state_q >= DT_SEQ_FRAME_LOCK) & (state_q <= DT_SEQ_LOCKED);
 
   assign ctl_cde_start   = (state_q == DT_SEQ_CD_SCAN) & first_q;
   assign ctl_cd_load     = (state_q == DT_SEQ_CD_LOAD) & first_q;
   assign ctl_tr_loop_en  = seq_tr_loop & from_timing;
   assign ctl_fsync_en    = from_frame_srch;
-  assign ctl_foe_en      = from_carrier;
-  assign ctl_cpr_en      = from_carrier;
-  assign ctl_foe_pll_en  = ((state_q == DT_SEQ_CARRIER) & coarse_q) | from_frame_lock;
+  assign ctl_foe_en      = from_coarse;
+  assign ctl_cpr_en      = from_coarse;
+  assign ctl_foe_pll_en  = from_pll;
   assign ctl_quad_en     = from_frame_lock;
 
   // The gate falls in the clock of the cause, ahead of the state change
@@ -375,9 +499,13 @@ module dt_ctl_seq (
   always @(*) begin
     case (state_q)
       DT_SEQ_CMA:        ctl_eq_mode = DT_EQ_MODE_CMA;
-      DT_SEQ_FRAME_SRCH: ctl_eq_mode = seq_mod16 ? DT_EQ_MODE_RDE : DT_EQ_MODE_CMA;
+      DT_SEQ_RDE:        ctl_eq_mode = DT_EQ_MODE_RDE;
+      DT_SEQ_FRAME_SRCH,
+      DT_SEQ_COARSE,
+      DT_SEQ_PLL,
       DT_SEQ_CARRIER:    ctl_eq_mode = seq_mod16 ? DT_EQ_MODE_RDE : DT_EQ_MODE_CMA;
-      DT_SEQ_FRAME_LOCK: ctl_eq_mode = DT_EQ_MODE_DD;
+      DT_SEQ_DD,
+      DT_SEQ_FRAME_LOCK,
       DT_SEQ_LOCKED:     ctl_eq_mode = DT_EQ_MODE_DD;
       default:           ctl_eq_mode = DT_EQ_MODE_HOLD;
     endcase

@@ -23,6 +23,8 @@ module dt_dmap (
     dmap_drop_evt,
     dmap_noise_var_x,
     dmap_noise_var_y,
+    dmap_amp_x,
+    dmap_amp_y,
     dmap_pilot_err_x,
     dmap_pilot_err_y
 );
@@ -65,6 +67,8 @@ module dt_dmap (
   output wire dmap_drop_evt;
   output wire [DT_CNT16_W-1:0] dmap_noise_var_x;
   output wire [DT_CNT16_W-1:0] dmap_noise_var_y;
+  output wire [DMAP_AMP_W-1:0] dmap_amp_x;
+  output wire [DMAP_AMP_W-1:0] dmap_amp_y;
   output wire [DT_CNT16_W-1:0] dmap_pilot_err_x;
   output wire [DT_CNT16_W-1:0] dmap_pilot_err_y;
 
@@ -198,6 +202,8 @@ module dt_dmap (
       .noise_bias_y    (bias_y),
       .dmap_noise_var_x(dmap_noise_var_x),
       .dmap_noise_var_y(dmap_noise_var_y),
+      .dmap_amp_x      (dmap_amp_x),
+      .dmap_amp_y      (dmap_amp_y),
       .dmap_pilot_err_x(dmap_pilot_err_x),
       .dmap_pilot_err_y(dmap_pilot_err_y)
   );

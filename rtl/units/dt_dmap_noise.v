@@ -19,6 +19,8 @@ module dt_dmap_noise (
     noise_bias_y,
     dmap_noise_var_x,
     dmap_noise_var_y,
+    dmap_amp_x,
+    dmap_amp_y,
     dmap_pilot_err_x,
     dmap_pilot_err_y
 );
@@ -59,6 +61,8 @@ module dt_dmap_noise (
   output reg [DMAP_BIAS_W-1:0] noise_bias_y;
   output reg [DT_CNT16_W-1:0] dmap_noise_var_x;
   output reg [DT_CNT16_W-1:0] dmap_noise_var_y;
+  output reg [DMAP_AMP_W-1:0] dmap_amp_x;
+  output reg [DMAP_AMP_W-1:0] dmap_amp_y;
   output reg [DT_CNT16_W-1:0] dmap_pilot_err_x;
   output reg [DT_CNT16_W-1:0] dmap_pilot_err_y;
 
@@ -269,6 +273,8 @@ module dt_dmap_noise (
   reg [DMAP_BIAS_W-1:0] pending_bias_y;
   reg [DMAP_VAR_W-1:0] pending_var_x;
   reg [DMAP_VAR_W-1:0] pending_var_y;
+  reg [DMAP_AMP_W-1:0] pending_amp_x;
+  reg [DMAP_AMP_W-1:0] pending_amp_y;
 
   reg [DMAP_AMP_W-1:0] amp_x_next;
   reg [DMAP_AMP_W-1:0] amp_y_next;
@@ -301,6 +307,8 @@ module dt_dmap_noise (
       pending_bias_y    <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
       pending_var_x     <= {DMAP_VAR_W{1'b0}};
       pending_var_y     <= {DMAP_VAR_W{1'b0}};
+      pending_amp_x     <= {DMAP_AMP_W{1'b0}};
+      pending_amp_y     <= {DMAP_AMP_W{1'b0}};
     end else begin
       case (engine)
         ENG_IDLE: begin
@@ -327,6 +335,8 @@ module dt_dmap_noise (
           pending_inner_y   <= inner_y;
           pending_var_x     <= var_x;
           pending_var_y     <= var_y;
+          pending_amp_x     <= amp_x;
+          pending_amp_y     <= amp_y;
         end
         default: begin
           engine         <= ENG_IDLE;
@@ -389,6 +399,8 @@ module dt_dmap_noise (
       noise_bias_y     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
       dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
       dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
+      dmap_amp_x       <= {DMAP_AMP_W{1'b0}};
+      dmap_amp_y       <= {DMAP_AMP_W{1'b0}};
     end else if (!term_en) begin
       noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
       noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
@@ -400,6 +412,8 @@ module dt_dmap_noise (
       noise_bias_y     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
       dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
       dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
+      dmap_amp_x       <= {DMAP_AMP_W{1'b0}};
+      dmap_amp_y       <= {DMAP_AMP_W{1'b0}};
     end else if (term_valid && term_first && pending) begin
       noise_scale_x    <= pending_scale_x;
       noise_scale_y    <= pending_scale_y;
@@ -411,6 +425,8 @@ module dt_dmap_noise (
       noise_bias_y     <= pending_bias_y;
       dmap_noise_var_x <= pending_var_x;
       dmap_noise_var_y <= pending_var_y;
+      dmap_amp_x       <= pending_amp_x;
+      dmap_amp_y       <= pending_amp_y;
     end
   end
 

@@ -145,7 +145,10 @@ are corner points, so the inner level is ``d = a/3`` and the scale is
    LLR0 = clamp((X0 + 8192) >>> 14, -15, 15)     sign bit (b0, b2)
    LLR1 = clamp((X1 + 8192) >>> 14, -15, 15)     level bit (b1, b3)
 
-with ``C = 2 d K16``. These are the max-log LLRs ``4dv/N`` (inner segment),
+with ``C = 2 d K16``. In both modes a term (``v * K``, ``X0`` or ``X1``)
+that is not zero but rounds to zero gives an LLR of +1 or -1 with the sign
+of the term instead of 0, so that the sign of every LLR follows its term
+and an LLR of 0 comes only from a term of 0. These are the max-log LLRs ``4dv/N`` (inner segment),
 ``8d(v - d sign(v))/N`` (outer segment) and ``4d(|v| - 2d)/N``. Elements
 ``b = 0, 1`` hold LLR0 and LLR1 of I, and ``b = 2, 3`` those of Q. Slots
 beyond the count are zero in both modes.
@@ -153,17 +156,21 @@ beyond the count are zero in both modes.
 4.11.5 Noise variance and scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The estimate uses the first ``NPU`` pilots of each superframe, with ``NPU``
-the largest power of two not above ``DT_NPILOT`` (128 at the product size,
-16 at the small size). For pilot ``p = pI + j pQ`` (section 2.2) and the
-received symbol ``r = I + j Q`` of a polarization, with ``n = log2(NPU)``:
+The estimate uses every pilot of a superframe, ``NP = DT_NPILOT`` pilots
+(254 at the product size, 30 at the small size). For pilot ``p = pI + j
+pQ`` (section 2.2) and the received symbol ``r = I + j Q`` of a
+polarization, with the constants ``QA = floor((2^24 + NP) / (2 NP))`` and
+``QN = floor((2^25 + NP) / (2 NP))`` (2^24/(2 NP) and 2^24/NP rounded half
+up, 33026 and 66052 at the product size, 279620 and 559241 at the small
+size):
 
 .. code-block:: none
 
-   S1 = sum (pI * I + pQ * Q)                 s19
-   S2 = sum (I^2 + Q^2)                       u27
-   a   = clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
-   N   = (S2 >> n) - ((S1 * S1) >> (2n + 1))
+   S1  = sum (pI * I + pQ * Q)                s20
+   S2  = sum (I^2 + Q^2)                      u28
+   m   = (S1 * QA + 2^15) >>> 16              s20, S1/(2 NP) with 8 fraction bits
+   a   = clamp((m + 128) >>> 8, 0, 1023)
+   N   = ((S2 * QN + 2^23) >> 24) - ((2 * m * m + 2^15) >> 16)
    dmap_noise_var = clamp(N, 0, 65535)
    Nc  = clamp(N, 128, 65535)
    Rn  = floor(2^24 / Nc)                     u18, restoring divider
@@ -173,32 +180,37 @@ received symbol ``r = I + j Q`` of a polarization, with ``n = log2(NPU)``:
    C   = 2 * d * K16                          u26
 
 ``a`` is the amplitude per part and ``N`` the complex noise variance, both in
-the input LSB (``N`` in LSB squared). ``N`` is the mean of ``|r - a p|^2``
-with the unrounded ``a = S1/(2 NPU)``, which keeps the rounding of ``a`` out
-of the variance. ``Nc`` bounds the scale at high SNR,
-where the LLRs saturate anyway. ``Rn`` comes from a restoring shift-subtract
-divider of one quotient bit per clock, which starts after the last pilot of
-the estimate. ``K`` and ``dmap_noise_var_x/y`` take their new values at the
-aligned word 0 of the next superframe, and ``dmap_amp_x/y`` take the ``a`` of the same
-estimate at the same clock. A superframe whose word 0 was not
+the input LSB (``N`` in LSB squared). ``N`` is the mean of ``|r - a p|^2``,
+taken with ``m`` rather than the rounded ``a`` to keep the rounding of ``a``
+out of the variance. ``Nc`` bounds the scale at high SNR, where the LLRs
+saturate anyway. The estimate starts in the clock after the last pilot of
+the superframe has been summed and takes 23 clocks: ``m`` and ``S2/NP`` in
+one clock, ``m * m``, ``a`` and ``d`` in the next, ``N`` in the next, then
+18 clocks of a restoring shift-subtract divider of one quotient bit per
+clock for ``Rn``, ``K`` and ``K16``, and ``C``. The last pilot lies in the
+last ``ceil(PILOT_GAP/P)`` words of the superframe, so the estimate ends
+after the next superframe's aligned word 0. ``K``, ``d``, ``K16``, ``C``,
+``dmap_noise_var_x/y`` and ``dmap_amp_x/y`` (``a``) of the estimate of
+superframe ``s`` therefore take their new values at aligned word 0 of
+superframe ``s + 2`` and hold through it. A superframe whose word 0 was not
 seen gives no estimate.
 
 An estimate is used only when ``ctl_llr_en`` was high at every clock from
 clock ``a`` of the measured superframe's aligned word 0 to clock ``a`` of
-the next superframe's aligned word 0 (section 4.11.3). Before frame lock the
-pilots can be turned by a quarter or half turn, which gives ``a`` near zero
-or clamped to zero, and such an estimate would silence the LLRs of a whole
-superframe. While ``ctl_llr_en`` is low, and before the first estimate
-after reset, ``K = 4096``, ``d = 42``, ``K16 = 1344``, ``C = 112896`` and
-``dmap_noise_var`` and ``dmap_amp`` are 0. ``K = 4096`` is the exact scale for ``a = 80`` at
-an Es/N0 of 10 dB (``N = 1280``), near the QPSK operating point.
+the aligned word 0 at which it is applied (section 4.11.3). Before frame
+lock the pilots can be turned by a quarter or half turn, which gives ``a``
+near zero or clamped to zero, and such an estimate would silence the LLRs
+of a whole superframe. While ``ctl_llr_en`` is low, and before the first
+estimate after reset, ``K = 4096``, ``d = 42``, ``K16 = 1344``, ``C =
+112896`` and ``dmap_noise_var`` and ``dmap_amp`` are 0. ``K = 4096`` is the
+exact scale for ``a = 80`` at an Es/N0 of 10 dB (``N = 1280``), near the
+QPSK operating point.
 
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
 decision (a bit is 1 when its part is negative) differs from the known bit,
 over every pilot of the superframe. It is loaded when aligned word
 ``FRAME_LEN/P - 1`` of a superframe whose word 0 was seen passes, and holds
-until the next superframe ends. It
-saturates at 65535 and is 0 after reset.
+until the next superframe ends. It saturates at 65535 and is 0 after reset.
 
 4.11.6 Output stream
 ~~~~~~~~~~~~~~~~~~~~
@@ -226,8 +238,9 @@ quadrant, and with it ``ctl_llr_en``, comes after the superframe's aligned
 word 0. The first superframe sent after frame lock is the next one. Its
 marker carries the timestamp of its own training, and its LLRs use the
 initial scale of section 4.11.5 (``K = 4096``), because no superframe
-before it was measured with LLRs enabled. The estimate from its pilots
-scales the superframe after it.
+before it was measured with LLRs enabled. The second superframe sent uses
+the initial scale as well, and the estimate from the pilots of the first
+scales the third.
 
 When ``ctl_llr_en`` is low at clock ``c`` while a superframe is open, clock
 ``c + 1`` carries a closing beat with ``m_axis_tlast``, ``DT_TUSER_ABORT``,

@@ -27,10 +27,15 @@ localparam integer DMAP_K16_INIT  = 1344;
 localparam integer DMAP_BIAS_INIT = 112896;
 
 // ---- Noise estimate --------------------------------------------------------------
-localparam integer DMAP_NPU_LOG   = $clog2(DT_NPILOT + 1) - 1;
-localparam integer DMAP_NPU       = 1 << DMAP_NPU_LOG;
-localparam integer DMAP_S1_W      = DT_SYM_W + 2 + DMAP_NPU_LOG;
-localparam integer DMAP_S2_W      = 2 * DT_SYM_W + DMAP_NPU_LOG;
+// QA and QN are 2^24 / (2 NP) and 2^24 / NP, rounded half up
+localparam integer DMAP_NP        = DT_NPILOT;
+localparam integer DMAP_NP_LOG    = $clog2(DMAP_NP);
+localparam integer DMAP_S1_W      = DT_SYM_W + 2 + DMAP_NP_LOG;
+localparam integer DMAP_S2_W      = 2 * DT_SYM_W + DMAP_NP_LOG;
+localparam integer DMAP_QA        = ((1 << 24) + DMAP_NP) / (2 * DMAP_NP);
+localparam integer DMAP_QN        = ((1 << 25) + DMAP_NP) / (2 * DMAP_NP);
+localparam integer DMAP_Q_W       = 25 - DMAP_NP_LOG + 1;
+localparam integer DMAP_MEAN_W    = DT_SYM_W + 2 + 8;
 localparam integer DMAP_AMP_W     = 10;
 localparam integer DMAP_VAR_W     = 16;
 localparam integer DMAP_VAR_MIN   = 128;

@@ -484,6 +484,8 @@ module dt_dmap (
   endfunction
 
   // clamp((x + 2^13) >>> 14, -15, 15)
+  // A term that rounds to zero keeps its sign as an LLR of one, so that
+  // a hard decision on the LLR follows the symbol.
   function automatic [DT_LLR_W-1:0] clamp_llr;
     input signed [TERM_W-1:0] value;
     // The fraction below the LLR LSB is dropped after the rounding add
@@ -496,6 +498,8 @@ module dt_dmap (
       rounded = biased[TERM_W-1:DMAP_LLR_SHIFT];
       if (rounded > LLR_HIGH) clamp_llr = LLR_HIGH[DT_LLR_W-1:0];
       else if (rounded < -LLR_HIGH) clamp_llr = -LLR_HIGH[DT_LLR_W-1:0];
+      else if (rounded == 0 && value < 0) clamp_llr = {DT_LLR_W{1'b1}};
+      else if (rounded == 0 && value > 0) clamp_llr = {{(DT_LLR_W - 1) {1'b0}}, 1'b1};
       else clamp_llr = rounded[DT_LLR_W-1:0];
     end
   endfunction

@@ -36,7 +36,9 @@ module dt_dmap_noise (
   localparam integer TERM1_W = DT_SYM_W + 2 + $clog2(NS + 1);
   localparam integer TERM2_W = 2 * DT_SYM_W + $clog2(NS + 1);
   localparam integer ERR_W = $clog2(2 * NS + 1);
-  localparam integer CNT_W = DMAP_NPU_LOG + 1;
+  localparam integer CNT_W = DMAP_NP_LOG + 1;
+  localparam integer QS1_W = DMAP_S1_W + DMAP_Q_W + 1;
+  localparam integer QS2_W = DMAP_S2_W + DMAP_Q_W;
   localparam integer PROD_W = DMAP_AMP_W + DMAP_RECIP_W;
   localparam integer N_W = DMAP_S2_W + 1;
   localparam integer REM_W = DMAP_VAR_W + 1;
@@ -172,8 +174,8 @@ module dt_dmap_noise (
     err_total_x = bit_err_x + {{(DT_CNT16_W + 1 - ERR_W) {1'b0}}, errors_x};
     err_total_y = bit_err_y + {{(DT_CNT16_W + 1 - ERR_W) {1'b0}}, errors_y};
     count_next = pilot_count + NS[CNT_W-1:0];
-    take = term_valid && term_pilot && started && (pilot_count < DMAP_NPU[CNT_W-1:0]);
-    start_estimate = take && (count_next == DMAP_NPU[CNT_W-1:0]);
+    take = term_valid && term_pilot && started && (pilot_count < DMAP_NP[CNT_W-1:0]);
+    start_estimate = take && (count_next == DMAP_NP[CNT_W-1:0]);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -223,14 +225,22 @@ module dt_dmap_noise (
   // An estimate is kept only from a superframe that began with LLRs enabled
   // and kept them enabled until the estimate is used.
   reg armed;
+  reg est_armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed <= 1'b0;
+      armed     <= 1'b0;
+      est_armed <= 1'b0;
     end else if (!term_en) begin
-      armed <= 1'b0;
-    end else if (term_valid && term_first) begin
-      armed <= 1'b1;
+      armed     <= 1'b0;
+      est_armed <= 1'b0;
+    end else begin
+      if (term_valid && term_first) begin
+        armed <= 1'b1;
+      end
+      if (start_estimate) begin
+        est_armed <= armed;
+      end
     end
   end
 
@@ -238,13 +248,15 @@ module dt_dmap_noise (
   // Estimate and reciprocal
   // ==========================================================================
   // The sums are complete when start_estimate is seen, so the engine reads
-  // them from the registers one clock later.
+  // them from the registers one clock later. The estimate ends after the
+  // next superframe's word 0, so it is applied at the word 0 after that.
   localparam [2:0] ENG_IDLE = 3'd0;
   localparam [2:0] ENG_LOAD = 3'd1;
   localparam [2:0] ENG_DIV = 3'd2;
   localparam [2:0] ENG_SCALE = 3'd3;
   localparam [2:0] ENG_BIAS = 3'd4;
   localparam [2:0] ENG_NOISE = 3'd5;
+  localparam [2:0] ENG_SQUARE = 3'd6;
 
   reg [2:0] engine;
   reg [STEP_W-1:0] step;
@@ -252,8 +264,12 @@ module dt_dmap_noise (
   reg [DMAP_AMP_W-1:0] amp_y;
   reg [DMAP_INNER_W-1:0] inner_x;
   reg [DMAP_INNER_W-1:0] inner_y;
-  reg [2*DMAP_S1_W-1:0] square_x;
-  reg [2*DMAP_S1_W-1:0] square_y;
+  reg signed [DMAP_MEAN_W-1:0] mean_amp_x;
+  reg signed [DMAP_MEAN_W-1:0] mean_amp_y;
+  reg [DMAP_MEAN_W-1:0] mean_power_x;
+  reg [DMAP_MEAN_W-1:0] mean_power_y;
+  reg [2*DMAP_MEAN_W-1:0] square_x;
+  reg [2*DMAP_MEAN_W-1:0] square_y;
   reg [DMAP_VAR_W-1:0] divisor_x;
   reg [DMAP_VAR_W-1:0] divisor_y;
   reg [DMAP_VAR_W-1:0] var_x;
@@ -284,10 +300,10 @@ module dt_dmap_noise (
   reg [REM_W-1:0] shift_y;
 
   always @(*) begin
-    amp_x_next  = amplitude(sum1_x);
-    amp_y_next  = amplitude(sum1_y);
-    noise_x_est = variance(sum2_x, square_x);
-    noise_y_est = variance(sum2_y, square_y);
+    amp_x_next  = amplitude(mean_amp_x);
+    amp_y_next  = amplitude(mean_amp_y);
+    noise_x_est = variance(mean_power_x, square_x);
+    noise_y_est = variance(mean_power_y, square_y);
     shift_x     = {rem_x, 1'b0};
     shift_y     = {rem_y, 1'b0};
   end
@@ -315,6 +331,9 @@ module dt_dmap_noise (
           if (start_estimate) engine <= ENG_LOAD;
         end
         ENG_LOAD: begin
+          engine <= ENG_SQUARE;
+        end
+        ENG_SQUARE: begin
           engine <= ENG_NOISE;
         end
         ENG_NOISE: begin
@@ -340,7 +359,7 @@ module dt_dmap_noise (
         end
         default: begin
           engine         <= ENG_IDLE;
-          pending        <= armed;
+          pending        <= est_armed;
           pending_bias_x <= bias(pending_inner_x, pending_scale16_x);
           pending_bias_y <= bias(pending_inner_y, pending_scale16_y);
         end
@@ -353,12 +372,17 @@ module dt_dmap_noise (
   // The quotient is below 2^18 because the divisor is at least 128.
   always @(posedge clk) begin
     if (engine == ENG_LOAD) begin
+      mean_amp_x   <= amp_mean(sum1_x);
+      mean_amp_y   <= amp_mean(sum1_y);
+      mean_power_x <= power_mean(sum2_x);
+      mean_power_y <= power_mean(sum2_y);
+    end else if (engine == ENG_SQUARE) begin
       amp_x    <= amp_x_next;
       amp_y    <= amp_y_next;
       inner_x  <= third(amp_x_next);
       inner_y  <= third(amp_y_next);
-      square_x <= sum1_x * sum1_x;
-      square_y <= sum1_y * sum1_y;
+      square_x <= mean_square(mean_amp_x);
+      square_y <= mean_square(mean_amp_y);
     end else if (engine == ENG_NOISE) begin
       var_x     <= clamp_var(noise_x_est, {DMAP_VAR_W{1'b0}});
       var_y     <= clamp_var(noise_y_est, {DMAP_VAR_W{1'b0}});
@@ -498,34 +522,68 @@ module dt_dmap_noise (
     end
   endfunction
 
-  // clamp((S1 + 2^n) >>> (n + 1), 0, 1023)
-  function automatic [DMAP_AMP_W-1:0] amplitude;
+  // m = (S1 * QA + 2^15) >>> 16, S1 / (2 NP) with 8 fractional bits
+  function automatic signed [DMAP_MEAN_W-1:0] amp_mean;
     input signed [DMAP_S1_W-1:0] sum1;
-    reg signed [DMAP_S1_W:0] biased;
-    reg signed [DMAP_S1_W:0] shifted;
+    // The product keeps the bits of m only
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [QS1_W-1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      biased  = {sum1[DMAP_S1_W-1], sum1} + (1 <<< DMAP_NPU_LOG);
-      shifted = biased >>> (DMAP_NPU_LOG + 1);
-      if (shifted[DMAP_S1_W]) amplitude = {DMAP_AMP_W{1'b0}};
-      else if (shifted > $signed({{(DMAP_S1_W + 1 - DMAP_AMP_W) {1'b0}}, {DMAP_AMP_W{1'b1}}}))
+      product  = sum1 * $signed({1'b0, DMAP_QA[DMAP_Q_W-1:0]});
+      product  = product + (1 <<< 15);
+      amp_mean = product[16+:DMAP_MEAN_W];
+    end
+  endfunction
+
+  // (S2 * QN + 2^23) >> 24, S2 / NP rounded
+  function automatic [DMAP_MEAN_W-1:0] power_mean;
+    input [DMAP_S2_W-1:0] sum2;
+    // The fraction below bit 24 is dropped after the rounding add
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [QS2_W-1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      product    = sum2 * DMAP_QN[DMAP_Q_W-1:0];
+      product    = product + (1 << 23);
+      power_mean = product[24+:DMAP_MEAN_W];
+    end
+  endfunction
+
+  function automatic [2*DMAP_MEAN_W-1:0] mean_square;
+    input signed [DMAP_MEAN_W-1:0] mean;
+    reg signed [2*DMAP_MEAN_W-1:0] product;
+    begin
+      product     = mean * mean;
+      mean_square = product;
+    end
+  endfunction
+
+  // clamp((m + 128) >>> 8, 0, 1023)
+  function automatic [DMAP_AMP_W-1:0] amplitude;
+    input signed [DMAP_MEAN_W-1:0] mean;
+    reg signed [DMAP_MEAN_W:0] shifted;
+    begin
+      shifted = ({mean[DMAP_MEAN_W-1], mean} + 128) >>> 8;
+      if (shifted[DMAP_MEAN_W]) amplitude = {DMAP_AMP_W{1'b0}};
+      else if (shifted > $signed({{(DMAP_MEAN_W + 1 - DMAP_AMP_W) {1'b0}}, {DMAP_AMP_W{1'b1}}}))
         amplitude = {DMAP_AMP_W{1'b1}};
       else amplitude = shifted[DMAP_AMP_W-1:0];
     end
   endfunction
 
-  // (S2 >> n) - (S1^2 >> (2n + 1))
+  // S2 / NP - ((2 m^2 + 2^15) >> 16)
   function automatic signed [N_W-1:0] variance;
-    input [DMAP_S2_W-1:0] sum2;
-    input [2*DMAP_S1_W-1:0] square;
-    // Only the part of S1^2 / (2 NPU^2) that can be nonzero is read
+    input [DMAP_MEAN_W-1:0] mean_power;
+    input [2*DMAP_MEAN_W-1:0] square;
+    // Only the part of 2 m^2 / 2^16 that can be nonzero is read
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [2*DMAP_S1_W-1:0] scaled;
+    reg [2*DMAP_MEAN_W-1:0] scaled;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [  DMAP_S2_W-1:0] mean_power;
     begin
-      scaled = square >> (2 * DMAP_NPU_LOG + 1);
-      mean_power = sum2 >> DMAP_NPU_LOG;
-      variance = $signed({1'b0, mean_power}) - $signed({1'b0, scaled[DMAP_S2_W-1:0]});
+      scaled   = (square + (1 << 14)) >> 15;
+      variance = $signed({{(N_W - DMAP_MEAN_W) {1'b0}}, mean_power})
+               - $signed({1'b0, scaled[N_W-2:0]});
     end
   endfunction
 

@@ -190,7 +190,7 @@ offset  name            access reset        fields
 0x098   TIMEOUT6        RW     0x00002000   [23:0] CARRIER limit, clocks
 0x09C   TIMEOUT7        RW     0x00002000   [23:0] FRAME_LOCK limit, clocks
 0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
-0x0A4   SNAP_STATUS     RO     0x00000000   [0] BUSY, [1] DONE
+0x0A4   SNAP_STATUS     RO     0x00000000   section 4.8
 0x0A8   TR_RAIL         RW     0x007FFFFF   [22:0] timing-loop integrator rail
 0x0B0   EQ_DD_CFG       RW     0xFF5B0707   section 4.11
 0x0B8   SNR             RO     0x00000000   [15:0] X, [31:16] Y, section 4.9
@@ -339,8 +339,9 @@ bits     field        meaning
 4.8 Snapshot
 ------------
 
-The snapshot captures one complex sample of each polarization per captured
-word into a 1,024-entry memory. The SNAP_CTRL fields are listed in the
+The snapshot captures one complex element of each polarization per captured
+word of a chosen stream into a 1,024-entry memory of 32-bit words (4 KiB),
+which software then reads over APB. The SNAP_CTRL fields are listed in the
 following table.
 
 ======== ============ =========================================================
@@ -350,13 +351,45 @@ bits     field        meaning
 3:1      TAP          0 fe, 1 cdc, 2 tr, 3 mimo, 4 cpr
 11:4     LANE         element index within the word, modulo the word's width
 15:12    DECIM        capture every 2^DECIM valid words
+16       TRIG         0 capture at once, 1 center the capture on a loss of lock
+======== ============ =========================================================
+
+The SNAP_STATUS fields are listed in the following table.
+
+======== ============ =========================================================
+bits     field        meaning
+======== ============ =========================================================
+0        BUSY         a capture is running or waiting for its trigger
+1        DONE         the last capture finished
+2        TRIGGERED    the loss of lock of a TRIG = 1 capture has been seen
+25:16    FIRST        entry index of the oldest entry of the last capture
 ======== ============ =========================================================
 
 Entry ``n`` is read at 0x1000 + 4n and holds ``{Y.Q, Y.I, X.Q, X.I}``, each
-the eight most significant bits of the 10-bit part. A capture takes 1,024
-entries, then clears BUSY, sets DONE and raises SNAP_DONE. Starting a capture
-clears DONE. A START written during a capture is ignored. A capture is
+the eight most significant bits of the 10-bit part. A write of SNAP_CTRL
+with START set (and its byte strobe set) and TAP at most 4 starts a capture
+with the TAP, LANE, DECIM and TRIG values of the same write, clears DONE,
+TRIGGERED and FIRST and sets BUSY. Any write of SNAP_CTRL during a capture
+is ignored, and a START with TAP above 4 starts nothing. A capture is
 suspended while the tap point's stream is not valid.
+
+With TRIG = 0 the capture writes entries 0 to 1,023 in order, and FIRST
+stays 0. With TRIG = 1 the capture writes the memory as a ring, wrapping
+from entry 1,023 to entry 0, until the sequencer reports a loss of lock
+(IRQ_STATUS.LOCK_LOST). TRIGGERED is set in the clock after it, and the
+capture then writes 512 more entries and stops, so that the 512 entries
+before the loss of lock are kept. FIRST is then the entry after the last one
+written, and the entry at index ``(FIRST + k) mod 1024`` is the ``k``-th
+oldest. If fewer than 512 entries were written before the trigger, the
+oldest entries are left from an earlier capture.
+
+When a capture ends, BUSY clears and DONE and IRQ_STATUS.SNAP_DONE are set
+in the same clock. A TRIG = 1 capture waits without limit, and software can
+end the wait only by a hard reset. A read of the snapshot window takes one
+wait state. While BUSY is set, such a read completes with ``pslverr`` and
+``prdata`` zero (section 2.5), because the capture owns the memory port.
+Writes to the window always fail. The snapshot runs on the hard reset only,
+so a datapath reset neither stops a capture nor changes the memory.
 
 4.9 Monitors
 ------------

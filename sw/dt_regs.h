@@ -200,6 +200,7 @@
 #define DT_SNAP_LANE_SHIFT   4
 #define DT_SNAP_DECIM_MASK   0x0000F000u
 #define DT_SNAP_DECIM_SHIFT  12
+#define DT_SNAP_TRIG_LOST    (1u << 16)
 #define DT_SNAP_TAP_FE       0u
 #define DT_SNAP_TAP_CDC      1u
 #define DT_SNAP_TAP_TR       2u
@@ -207,5 +208,8 @@
 #define DT_SNAP_TAP_CPR      4u
 #define DT_SNAP_BUSY         (1u << 0)
 #define DT_SNAP_DONE         (1u << 1)
+#define DT_SNAP_TRIGGERED    (1u << 2)
+#define DT_SNAP_FIRST_MASK   0x03FF0000u
+#define DT_SNAP_FIRST_SHIFT  16
 
 #endif /* DT_REGS_H */

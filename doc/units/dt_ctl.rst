@@ -85,7 +85,11 @@ PLL closes the pilot loop in the clock after that estimate and waits until
 dt_foe judges two successive estimates to agree (``foe_lock``), which takes
 at least one more superframe. CARRIER waits for phase recovery to lock. DD
 then switches the equalizer to decision-directed adaptation for a dwell of
-T11 before the quadrant is fixed. ``ctl_quad_en`` is asserted only after
+T11 before the quadrant is fixed. The switch comes after carrier lock
+rather than before it, because the decision error is taken on the
+phase-corrected symbols of dt_cpr. The swap and conjugation found in
+FRAME_SRCH already hold then, and frame lock changes only the quadrant, on
+which the decision error does not depend. ``ctl_quad_en`` is asserted only after
 ``cpr_lock``, because dt_fsync picks the quadrant at the first training it
 sees with the enable high.
 
@@ -307,10 +311,14 @@ above 4 is ignored.
 
 Valid words presented on the tap stream in clocks with BUSY high are
 numbered from 0. Word ``m`` is stored when ``m mod 2^DECIM = 0``, and the
-``n``-th stored word goes to entry ``n``. A word presented at clock ``t`` is
-written to the memory at the end of clock ``t + 1``. After entry 1,023 is written, BUSY
-clears and DONE and IRQ_STATUS.SNAP_DONE are set in the same clock. Words
-still in the pipeline then are dropped.
+``n``-th stored word goes to entry ``n mod 1024``. A word presented at clock
+``t`` is written to the memory at the end of clock ``t + 1``. With TRIG = 0,
+after entry 1,023 is written, BUSY clears and DONE and IRQ_STATUS.SNAP_DONE
+are set in the same clock. With TRIG = 1, TRIGGERED is set in the clock
+after the first ``seq_evt_lost`` (the clock that sets IRQ_STATUS.LOCK_LOST)
+with BUSY high, entries stored from then on are counted, and the capture
+ends in the clock that writes the 512th of them, loading FIRST with the
+entry index after it. Words still in the pipeline then are dropped.
 
 4.12.8 Reset
 ~~~~~~~~~~~~

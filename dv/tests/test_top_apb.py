@@ -46,7 +46,7 @@ REGISTERS = [
     ("FE_POWER",    "RO",  0x00000000, None),
     ("TIMEOUT0",    "RW",  0x000000C8, None),
     ("TIMEOUT7",    "RW",  0x00002000, None),
-    ("SNAP_CTRL",   "RW",  0x00000000, 0x0000FFFE),
+    ("SNAP_CTRL",   "RW",  0x00000000, 0x0001FFFE),
     ("SNAP_STATUS", "RO",  0x00000000, None),
     ("TR_RAIL",     "RW",  0x007FFFFF, 0x007FFFFF),
     ("EQ_DD_CFG",   "RW",  0xFF5B0707, 0xFFFF7F7F),

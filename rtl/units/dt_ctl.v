@@ -265,6 +265,9 @@ module dt_ctl (
   wire [                                 2:0] reg_snap_tap;
   wire [                                 7:0] reg_snap_lane;
   wire [                                 3:0] reg_snap_decim;
+  wire                                        reg_snap_on_lost;
+  wire                                        snap_triggered;
+  wire [                  DT_CTL_SNAP_AW-1:0] snap_first;
   wire                                        reg_snap_rd_en;
   wire [                  DT_CTL_SNAP_AW-1:0] reg_snap_rd_addr;
   wire [                                 3:0] seq_state;
@@ -322,6 +325,7 @@ module dt_ctl (
       .reg_snap_tap(reg_snap_tap),
       .reg_snap_lane(reg_snap_lane),
       .reg_snap_decim(reg_snap_decim),
+      .reg_snap_on_lost(reg_snap_on_lost),
       .reg_snap_rd_en(reg_snap_rd_en),
       .reg_snap_rd_addr(reg_snap_rd_addr),
       .ctl_mod16(ctl_mod16),
@@ -362,6 +366,8 @@ module dt_ctl (
       .ctl_cd_applied(ctl_cd_applied),
       .snap_busy(snap_busy),
       .snap_done(snap_done),
+      .snap_triggered(snap_triggered),
+      .snap_first(snap_first),
       .snap_evt_done(snap_evt_done),
       .snap_rd_data(snap_rd_data),
       .fe_los(fe_los),
@@ -552,11 +558,15 @@ module dt_ctl (
       .snap_tap(reg_snap_tap),
       .snap_lane(reg_snap_lane),
       .snap_decim(reg_snap_decim),
+      .snap_on_lost(reg_snap_on_lost),
+      .snap_lost_evt(seq_evt_lost),
       .snap_rd_en(reg_snap_rd_en),
       .snap_rd_addr(reg_snap_rd_addr),
       .snap_rd_data(snap_rd_data),
       .snap_busy(snap_busy),
       .snap_done(snap_done),
+      .snap_triggered(snap_triggered),
+      .snap_first(snap_first),
       .snap_evt_done(snap_evt_done),
       .fe_valid(fe_valid),
       .fe_x(fe_x),

@@ -31,6 +31,7 @@ module dt_ctl_regs (
     reg_snap_tap,
     reg_snap_lane,
     reg_snap_decim,
+    reg_snap_on_lost,
     reg_snap_rd_en,
     reg_snap_rd_addr,
     ctl_mod16,
@@ -71,6 +72,8 @@ module dt_ctl_regs (
     ctl_cd_applied,
     snap_busy,
     snap_done,
+    snap_triggered,
+    snap_first,
     snap_evt_done,
     snap_rd_data,
     fe_los,
@@ -146,6 +149,7 @@ module dt_ctl_regs (
   output wire [2:0] reg_snap_tap;
   output wire [7:0] reg_snap_lane;
   output wire [3:0] reg_snap_decim;
+  output wire reg_snap_on_lost;
   output wire reg_snap_rd_en;
   output wire [DT_CTL_SNAP_AW-1:0] reg_snap_rd_addr;
   output wire ctl_mod16;
@@ -186,6 +190,8 @@ module dt_ctl_regs (
   input wire [DT_CD_W-1:0] ctl_cd_applied;
   input wire snap_busy;
   input wire snap_done;
+  input wire snap_triggered;
+  input wire [DT_CTL_SNAP_AW-1:0] snap_first;
   input wire snap_evt_done;
   input wire [31:0] snap_rd_data;
   input wire fe_los;
@@ -323,7 +329,7 @@ module dt_ctl_regs (
   reg                 sing_en_q;
   wire                timeout_hit;
   wire [         3:0] timeout_index;
-  reg  [        14:0] snap_ctrl_q;
+  reg  [        15:0] snap_ctrl_q;
   reg                 mode_change_q;
   reg                 eq_init_q;
   reg  [        31:0] rdata;
@@ -373,7 +379,7 @@ module dt_ctl_regs (
       slip_limit_q <= DT_RST_LOL_CFG[DT_LOL_SLIP_LSB+:8];
       slip_window_q <= DT_RST_LOL_CFG[DT_LOL_WIN_LSB+:5];
       sing_en_q <= DT_RST_LOL_CFG[DT_LOL_SING];
-      snap_ctrl_q <= 15'd0;
+      snap_ctrl_q <= 16'd0;
       mode_change_q <= 1'b0;
       eq_init_q <= 1'b0;
     end else begin
@@ -413,7 +419,7 @@ module dt_ctl_regs (
           end
           DT_REG_SNAP_CTRL: begin
             if (!snap_busy) begin
-              snap_ctrl_q <= merged[15:1];
+              snap_ctrl_q <= merged[16:1];
             end
           end
           default: begin
@@ -445,6 +451,7 @@ module dt_ctl_regs (
   assign reg_snap_tap = snap_ctrl_q[2:0];
   assign reg_snap_lane = snap_ctrl_q[10:3];
   assign reg_snap_decim = snap_ctrl_q[14:11];
+  assign reg_snap_on_lost = snap_ctrl_q[15];
 
   assign ctl_mod16 = ctrl_q[DT_CTRL_MOD16];
   assign ctl_fe_skew = skew_q;
@@ -613,8 +620,9 @@ module dt_ctl_regs (
       DT_REG_PILOT_ERR_Y: rdata = {16'd0, dmap_pilot_err_y};
       DT_REG_EQ_STATUS: rdata = {eqa_centroid, eqa_err_power};
       DT_REG_FE_POWER: rdata = {16'd0, fe_power};
-      DT_REG_SNAP_CTRL: rdata = {16'd0, snap_ctrl_q, snap_busy};
-      DT_REG_SNAP_STATUS: rdata = {30'd0, snap_done, snap_busy};
+      DT_REG_SNAP_CTRL: rdata = {15'd0, snap_ctrl_q, snap_busy};
+      DT_REG_SNAP_STATUS:
+      rdata = {6'd0, snap_first, 13'd0, snap_triggered, snap_done, snap_busy};
       DT_REG_TR_RAIL: rdata = {9'd0, tr_rail_q};
       DT_REG_EQ_DD_CFG:
       rdata = {

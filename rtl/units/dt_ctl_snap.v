@@ -8,11 +8,15 @@ module dt_ctl_snap (
     snap_tap,
     snap_lane,
     snap_decim,
+    snap_on_lost,
+    snap_lost_evt,
     snap_rd_en,
     snap_rd_addr,
     snap_rd_data,
     snap_busy,
     snap_done,
+    snap_triggered,
+    snap_first,
     snap_evt_done,
     fe_valid,
     fe_x,
@@ -47,11 +51,15 @@ module dt_ctl_snap (
   input wire [7:0] snap_lane;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [3:0] snap_decim;
+  input wire snap_on_lost;
+  input wire snap_lost_evt;
   input wire snap_rd_en;
   input wire [DT_CTL_SNAP_AW-1:0] snap_rd_addr;
   output wire [31:0] snap_rd_data;
   output wire snap_busy;
   output wire snap_done;
+  output wire snap_triggered;
+  output wire [DT_CTL_SNAP_AW-1:0] snap_first;
   output wire snap_evt_done;
   input wire fe_valid;
   input wire [DT_SMP_BUS_W-1:0] fe_x;
@@ -139,26 +147,43 @@ module dt_ctl_snap (
   reg  [DT_CTL_DECIM_W-1:0] decim_q;
   reg  [DT_CTL_SNAP_AW-1:0] addr_q;
   reg                       done_q;
+  reg                       triggered_q;
+  reg  [DT_CTL_SNAP_AW-2:0] post_q;
+  reg  [DT_CTL_SNAP_AW-1:0] first_q;
   wire [DT_CTL_DECIM_W-1:0] decim_mask;
   wire                      store;
   wire                      last;
 
+  // A loss-of-lock capture writes the memory as a ring until the trigger
+  // and then fills its second half, so that half the entries precede it.
   assign decim_mask = ~({DT_CTL_DECIM_W{1'b1}} << snap_decim);
   assign store      = take_q & busy_q & ((decim_q & decim_mask) == {DT_CTL_DECIM_W{1'b0}});
-  assign last       = store & (&addr_q);
+  assign last       = store & (snap_on_lost ? triggered_q & (&post_q) : &addr_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q  <= 1'b0;
-      done_q  <= 1'b0;
-      decim_q <= {DT_CTL_DECIM_W{1'b0}};
-      addr_q  <= {DT_CTL_SNAP_AW{1'b0}};
+      busy_q      <= 1'b0;
+      done_q      <= 1'b0;
+      decim_q     <= {DT_CTL_DECIM_W{1'b0}};
+      addr_q      <= {DT_CTL_SNAP_AW{1'b0}};
+      triggered_q <= 1'b0;
+      post_q      <= {(DT_CTL_SNAP_AW - 1) {1'b0}};
+      first_q     <= {DT_CTL_SNAP_AW{1'b0}};
     end else if (snap_start) begin
-      busy_q  <= 1'b1;
-      done_q  <= 1'b0;
-      decim_q <= {DT_CTL_DECIM_W{1'b0}};
-      addr_q  <= {DT_CTL_SNAP_AW{1'b0}};
+      busy_q      <= 1'b1;
+      done_q      <= 1'b0;
+      decim_q     <= {DT_CTL_DECIM_W{1'b0}};
+      addr_q      <= {DT_CTL_SNAP_AW{1'b0}};
+      triggered_q <= 1'b0;
+      post_q      <= {(DT_CTL_SNAP_AW - 1) {1'b0}};
+      first_q     <= {DT_CTL_SNAP_AW{1'b0}};
     end else begin
+      if (busy_q && snap_on_lost && snap_lost_evt) begin
+        triggered_q <= 1'b1;
+      end
+      if (store && triggered_q) begin
+        post_q <= post_q + 1'b1;
+      end
       if (take_q && busy_q) begin
         decim_q <= decim_q + 1'b1;
       end
@@ -166,14 +191,17 @@ module dt_ctl_snap (
         addr_q <= addr_q + 1'b1;
       end
       if (last) begin
-        busy_q <= 1'b0;
-        done_q <= 1'b1;
+        busy_q  <= 1'b0;
+        done_q  <= 1'b1;
+        first_q <= snap_on_lost ? addr_q + 1'b1 : {DT_CTL_SNAP_AW{1'b0}};
       end
     end
   end
 
   assign snap_busy     = busy_q;
   assign snap_done     = done_q;
+  assign snap_triggered = triggered_q;
+  assign snap_first    = first_q;
   assign snap_evt_done = last;
 
   // ==========================================================================

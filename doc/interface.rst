@@ -196,6 +196,7 @@ offset  name            access reset        fields
 0x0B8   SNR             RO     0x00000000   [15:0] X, [31:16] Y, section 4.9
 0x0BC   CD_CHANNEL      RO     0x00000000   [15:0] channel dispersion, section 4.9
 0x0C0   FREQ_OFFSET     RO     0x00000000   [23:0] carrier offset, section 4.9
+0x0C4   DGD             RO     0x00000000   [15:0] differential group delay, section 4.9
 0x0E0   TIMEOUT8        RW     0x00000800   [23:0] RDE dwell, clocks
 0x0E4   TIMEOUT9        RW     0x00002000   [23:0] COARSE limit, clocks
 0x0E8   TIMEOUT10       RW     0x00002000   [23:0] PLL limit, clocks
@@ -395,7 +396,9 @@ so a datapath reset neither stops a capture nor changes the memory.
 ------------
 
 The monitor registers hold values that dt_ctl derives from the datapath.
-Each is zero after either reset. They are listed in the following table.
+Each is zero after the hard reset and while the datapath is in reset, and
+each block count restarts when either reset ends. They are listed in the
+following table, where T is the symbol period.
 
 ============ ========= ==================================================================
 register     unit      value
@@ -403,6 +406,7 @@ register     unit      value
 SNR          1/256 dB  Es/N0 per polarization from the pilot estimate of dt_dmap
 CD_CHANNEL   ps/nm     dispersion of the fiber, CD_APPLIED with the conjugation undone
 FREQ_OFFSET  kHz       carrier frequency removed by dt_foe, coarse word and pilot loop
+DGD          1/1024 T  differential group delay of the equalizer taps at the carrier
 ============ ========= ==================================================================
 
 **SNR.** Let ``a`` and ``N`` be the amplitude and the clamped noise variance
@@ -451,6 +455,36 @@ means that the carrier lies above the local oscillator. The factor
 word plus the pilot loop's integral and proportional terms, and the mean
 over a block removes most of the proportional term. Before COARSE and
 after a loss of lock ``F`` is zero.
+
+**DGD.** The estimate treats the 2x2 tap set of dt_eqa (Design
+Specification, section 4.7) as a Jones matrix ``W(w)`` and takes the
+spread of its group delays at the carrier, which for first-order PMD is
+the DGD that the equalizer undoes. With ``h_f[m]`` the complex taps of
+filter ``f`` (xx, xy, yx, yy) on ``eqa_taps``, integer parts of 12 bits, and
+``k = m - 7``:
+
+.. code-block:: none
+
+   A_f = sum over m of h_f[m]          B_f = sum over m of k * h_f[m]
+   W0  = [[A_xx, A_xy], [A_yx, A_yy]]  W1  = [[B_xx, B_xy], [B_yx, B_yy]]
+   M   = W1 * W0^H                     (exact complex integers)
+   u   = (Re M11 - Re M22) >>> 8
+   v   = (Re M12 + Re M21) >>> 8
+   w   = (Im M12 - Im M21) >>> 8
+   R   = floor(sqrt(u*u + v*v + w*w))
+   G   = |A_xx|^2 + |A_xy|^2 + |A_yx|^2 + |A_yy|^2
+   DGD = 0                                   if G = 0
+   DGD = min(floor((2^18 * R + floor(G/2)) / G), 65535)   otherwise
+
+The clocks after either reset ends are numbered from 0 in blocks of 64.
+The taps on ``eqa_taps`` at clock 0 of a block give the value that DGD
+shows from clock 52 of that block on. For a tap set ``c U D(w) V`` with
+``U`` and ``V`` unitary and ``D`` the delays ``d1`` and ``d2`` in samples,
+``M = c^2 U diag(d1, d2) U^H`` and ``G = 2 c^2``, so DGD is ``|d1 - d2|/2``
+symbols in units of 1/1024 symbol, up to the truncation of ``u``, ``v``,
+``w`` and ``R``. The estimate is exact for delays that the taps realize with
+a smooth interpolator. Its error against the DGD of the channel has not
+been measured.
 
 4.10 Loss-of-lock configuration
 -------------------------------

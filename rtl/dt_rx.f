@@ -24,6 +24,7 @@ rtl/units/dt_ctl.v
 rtl/units/dt_ctl_regs.v
 rtl/units/dt_ctl_seq.v
 rtl/units/dt_ctl_mon.v
+rtl/units/dt_ctl_dgd.v
 rtl/units/dt_ctl_snap.v
 rtl/units/dt_dmap.v
 rtl/units/dt_dmap_noise.v

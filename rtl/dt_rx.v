@@ -635,6 +635,7 @@ module dt_rx (
       .mimo_valid        (mimo_valid),
       .mimo_x            (mimo_x),
       .mimo_y            (mimo_y),
+      .eqa_taps          (eqa_taps),
       .eqa_centroid      (eqa_centroid),
       .eqa_singular      (eqa_singular),
       .eqa_err_power     (eqa_err_power),

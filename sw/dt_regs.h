@@ -42,6 +42,7 @@
 #define DT_REG_SNR           0x0B8u
 #define DT_REG_CD_CHANNEL    0x0BCu
 #define DT_REG_FREQ_OFFSET   0x0C0u
+#define DT_REG_DGD           0x0C4u
 #define DT_REG_LOL_CFG       0x0F0u
 #define DT_REG_SNAP_DATA(n)  (0x1000u + 4u * (n))
 
@@ -185,12 +186,13 @@
 #define DT_LOL_WIN_SHIFT     16
 #define DT_LOL_SING_EN       (1u << 24)
 
-/* ---- SNR, CD_CHANNEL and FREQ_OFFSET -------------------------------------- */
+/* ---- SNR, CD_CHANNEL, FREQ_OFFSET and DGD -------------------------------- */
 #define DT_SNR_X_MASK        0x0000FFFFu
 #define DT_SNR_Y_MASK        0xFFFF0000u
 #define DT_SNR_Y_SHIFT       16
 #define DT_CD_CHANNEL_MASK   0x0000FFFFu
 #define DT_FREQ_OFFSET_MASK  0x00FFFFFFu
+#define DT_DGD_MASK          0x0000FFFFu
 
 /* ---- SNAP_CTRL and SNAP_STATUS -------------------------------------------- */
 #define DT_SNAP_START        (1u << 0)

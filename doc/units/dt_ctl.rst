@@ -12,10 +12,10 @@ return reset values then. The register map and the APB behavior seen at the
 ports are those of the Interface Specification, sections 2.5 and 4. This
 section adds what the interface leaves to the design.
 
-The unit is built from five parts: ``dt_ctl_regs`` (APB decode, registers,
+The unit is built from six parts: ``dt_ctl_regs`` (APB decode, registers,
 interrupt and the values kept for datapath units), ``dt_ctl_seq``
 (sequencer and loss-of-lock counts), ``dt_ctl_mon`` (SNR, channel CD and
-frequency-offset monitors), ``dt_ctl_snap`` (snapshot capture and its
+frequency-offset monitors), ``dt_ctl_dgd`` (DGD monitor), ``dt_ctl_snap`` (snapshot capture and its
 memory) and the top ``dt_ctl``, which holds the time base and the
 soft-reset handshake.
 
@@ -240,7 +240,10 @@ The following choices complete the register map.
 - The monitors SNR, CD_CHANNEL and FREQ_OFFSET are computed in
   ``dt_ctl_mon`` as the Interface Specification, section 4.9, gives them,
   from ``dmap_amp_x/y``, ``dmap_noise_var_x/y``, ``ctl_cd_applied``,
-  ``fsync_conj`` and ``foe_nco_freq``.
+  ``fsync_conj`` and ``foe_nco_freq``. DGD is computed in ``dt_ctl_dgd``
+  from ``eqa_taps`` by a fixed 64-clock schedule: tap sums, products, the
+  three squares, a restoring square root of one bit per clock (29 clocks)
+  and a restoring division of sixteen quotient bits.
 - CDE_RESULT loads ``cde_cd_value``, ``cde_fail`` and VALID = 1 at every
   ``cde_done``.
 - TS_LO and TS_HI load ``fsync_ts`` at every ``fsync_ts_valid``.

@@ -53,6 +53,7 @@ REGISTERS = [
     ("SNR",         "RO",  0x00000000, None),
     ("CD_CHANNEL",  "RO",  0x00000000, None),
     ("FREQ_OFFSET", "RO",  0x00000000, None),
+    ("DGD",         "RO",  0x00000000, None),
     ("TIMEOUT8",    "RW",  0x00000800, None),
     ("TIMEOUT11",   "RW",  0x00000200, None),
     ("LOL_CFG",     "RW",  0x01104010, 0x011FFFFF),
@@ -63,7 +64,7 @@ TIMEOUT_RESETS = [0xC8, 0x1000, 0x200, 0x2000, 0x1000, 0x2000, 0x2000, 0x2000,
 # Cycle from which the synchronized hard reset is released
 SYNC_RELEASE = 3
 
-UNMAPPED = [0x07C, 0x0AC, 0x0B4, 0x0C4, 0x0DC, 0x0F4, 0x0FC, 0x400, 0xFFC]
+UNMAPPED = [0x07C, 0x0AC, 0x0B4, 0x0C8, 0x0DC, 0x0F4, 0x0FC, 0x400, 0xFFC]
 
 
 def timeout_address(index):

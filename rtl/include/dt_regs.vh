@@ -44,6 +44,7 @@ localparam [12:0]  DT_REG_EQ_DD_CFG   = 13'h0B0;
 localparam [12:0]  DT_REG_SNR         = 13'h0B8;
 localparam [12:0]  DT_REG_CD_CHANNEL  = 13'h0BC;
 localparam [12:0]  DT_REG_FREQ_OFFSET = 13'h0C0;
+localparam [12:0]  DT_REG_DGD         = 13'h0C4;
 localparam [12:0]  DT_REG_TIMEOUT8    = 13'h0E0;
 localparam [12:0]  DT_REG_TIMEOUT11   = 13'h0EC;
 localparam [12:0]  DT_REG_LOL_CFG     = 13'h0F0;

@@ -79,6 +79,7 @@ module dt_ctl (
     mimo_valid,
     mimo_x,
     mimo_y,
+    eqa_taps,
     eqa_centroid,
     eqa_singular,
     eqa_err_power,
@@ -196,6 +197,7 @@ module dt_ctl (
   input wire mimo_valid;
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
+  input wire [DT_TAPS_BUS_W-1:0] eqa_taps;
   input wire [DT_CENT_W-1:0] eqa_centroid;
   input wire eqa_singular;
   input wire [DT_CNT16_W-1:0] eqa_err_power;
@@ -283,6 +285,7 @@ module dt_ctl (
   wire [                      DT_CNT16_W-1:0] mon_snr_y;
   wire [                         DT_CD_W-1:0] mon_cd_channel;
   wire [                        DT_NCO_W-1:0] mon_freq_offset;
+  wire [                      DT_CNT16_W-1:0] mon_dgd;
   wire                                        seq_cd_done;
   wire                                        seq_eq_lock;
   wire                                        snap_busy;
@@ -401,7 +404,8 @@ module dt_ctl (
       .mon_snr_x(mon_snr_x),
       .mon_snr_y(mon_snr_y),
       .mon_cd_channel(mon_cd_channel),
-      .mon_freq_offset(mon_freq_offset)
+      .mon_freq_offset(mon_freq_offset),
+      .mon_dgd(mon_dgd)
   );
 
   // ==========================================================================
@@ -415,6 +419,7 @@ module dt_ctl (
   ) u_mon (
       .clk             (clk),
       .rst_n           (rst_n),
+      .dp_rst_n        (dp_rst_n),
       .mon_mod16       (ctl_mod16),
       .mon_cd_applied  (ctl_cd_applied),
       .fsync_conj      (fsync_conj),
@@ -427,6 +432,19 @@ module dt_ctl (
       .mon_snr_y       (mon_snr_y),
       .mon_cd_channel  (mon_cd_channel),
       .mon_freq_offset (mon_freq_offset)
+  );
+
+  dt_ctl_dgd #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_dgd (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .dp_rst_n(dp_rst_n),
+      .eqa_taps(eqa_taps),
+      .mon_dgd (mon_dgd)
   );
 
   // ==========================================================================

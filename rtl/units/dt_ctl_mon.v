@@ -4,6 +4,7 @@
 module dt_ctl_mon (
     clk,
     rst_n,
+    dp_rst_n,
     mon_mod16,
     mon_cd_applied,
     fsync_conj,
@@ -32,6 +33,7 @@ module dt_ctl_mon (
 
   input wire clk;
   input wire rst_n;
+  input wire dp_rst_n;
   input wire mon_mod16;
   input wire [DT_CD_W-1:0] mon_cd_applied;
   input wire fsync_conj;
@@ -75,8 +77,8 @@ module dt_ctl_mon (
       none_x       <= (dmap_amp_x == {DT_CTL_AMP_W{1'b0}}) | (dmap_noise_var_x == 16'd0);
       none_y       <= (dmap_amp_y == {DT_CTL_AMP_W{1'b0}}) | (dmap_noise_var_y == 16'd0);
       mod16_q      <= mon_mod16;
-      mon_snr_x    <= none_x ? 16'd0 : to_db(log_signal_x, log_noise_x, mod16_q);
-      mon_snr_y    <= none_y ? 16'd0 : to_db(log_signal_y, log_noise_y, mod16_q);
+      mon_snr_x    <= (none_x || !dp_rst_n) ? 16'd0 : to_db(log_signal_x, log_noise_x, mod16_q);
+      mon_snr_y    <= (none_y || !dp_rst_n) ? 16'd0 : to_db(log_signal_y, log_noise_y, mod16_q);
     end
   end
 
@@ -86,7 +88,7 @@ module dt_ctl_mon (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_cd_channel <= {DT_CD_W{1'b0}};
-    end else if (!fsync_conj) begin
+    end else if (!dp_rst_n || !fsync_conj) begin
       mon_cd_channel <= mon_cd_applied;
     end else if (mon_cd_applied == {1'b1, {(DT_CD_W - 1) {1'b0}}}) begin
       mon_cd_channel <= {1'b0, {(DT_CD_W - 1) {1'b1}}};
@@ -110,6 +112,10 @@ module dt_ctl_mon (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      block_count_q   <= {DT_CTL_FREQ_LOG{1'b0}};
+      freq_sum_q      <= {SUM_W{1'b0}};
+      mon_freq_offset <= {DT_NCO_W{1'b0}};
+    end else if (!dp_rst_n) begin
       block_count_q   <= {DT_CTL_FREQ_LOG{1'b0}};
       freq_sum_q      <= {SUM_W{1'b0}};
       mon_freq_offset <= {DT_NCO_W{1'b0}};

@@ -107,7 +107,8 @@ module dt_ctl_regs (
     mon_snr_x,
     mon_snr_y,
     mon_cd_channel,
-    mon_freq_offset
+    mon_freq_offset,
+    mon_dgd
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -226,6 +227,7 @@ module dt_ctl_regs (
   input wire [DT_CNT16_W-1:0] mon_snr_y;
   input wire [DT_CD_W-1:0] mon_cd_channel;
   input wire [DT_NCO_W-1:0] mon_freq_offset;
+  input wire [DT_CNT16_W-1:0] mon_dgd;
 
   localparam integer TW = DT_CTL_TIMEOUT_W;
 
@@ -269,7 +271,7 @@ module dt_ctl_regs (
   assign mapped = ~in_snap & ((addr <= DT_REG_FE_POWER) |
                               ((addr >= DT_REG_TIMEOUT0) & (addr <= DT_REG_TR_RAIL)) |
                               (addr == DT_REG_EQ_DD_CFG) |
-                              ((addr >= DT_REG_SNR) & (addr <= DT_REG_FREQ_OFFSET)) |
+                              ((addr >= DT_REG_SNR) & (addr <= DT_REG_DGD)) |
                               ((addr >= DT_REG_TIMEOUT8) & (addr <= DT_REG_LOL_CFG)));
 
   // Snapshot reads: memory read in the first access clock, data in the second
@@ -635,6 +637,7 @@ module dt_ctl_regs (
       DT_REG_SNR: rdata = {mon_snr_y, mon_snr_x};
       DT_REG_CD_CHANNEL: rdata = {16'd0, mon_cd_channel};
       DT_REG_FREQ_OFFSET: rdata = {8'd0, mon_freq_offset};
+      DT_REG_DGD: rdata = {16'd0, mon_dgd};
       DT_REG_LOL_CFG:
       rdata = {7'd0, sing_en_q, 3'd0, slip_window_q, slip_limit_q, miss_limit_q};
       default: begin

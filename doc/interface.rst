@@ -168,7 +168,7 @@ offset  name            access reset        fields
 0x03C   FE_LOS          RW     0x00000100   [15:0] loss-of-signal threshold
 0x040   EQ_CFG          RW     0x00000007   [3:0] MU, [6:4] AVG, [8] INIT
 0x044   EQ_CMA_R2       RW     0x00004000   [15:0] CMA radius squared
-0x048   FOE_CFG         RW     0x00000084   [3:0] KP, [7:4] KI
+0x048   FOE_CFG         RW     0x00000046   [3:0] KP, [7:4] KI
 0x04C   FOE_FREQ        RO     0x00000000   [23:0] NCO frequency word
 0x050   CPR_SLIPS       RC     0x00000000   [15:0] slip corrections
 0x054   FSYNC_STAT      RO     0x00000000   section 4.7

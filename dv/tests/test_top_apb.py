@@ -31,7 +31,7 @@ REGISTERS = [
     ("FE_LOS",      "RW",  0x00000100, 0x0000FFFF),
     ("EQ_CFG",      "RW",  0x00000007, 0x0000017F),
     ("EQ_CMA_R2",   "RW",  0x00004000, 0x0000FFFF),
-    ("FOE_CFG",     "RW",  0x00000084, 0x000000FF),
+    ("FOE_CFG",     "RW",  0x00000046, 0x000000FF),
     ("FOE_FREQ",    "RO",  0x00000000, None),
     ("CPR_SLIPS",   "RC",  0x00000000, None),
     ("FSYNC_STAT",  "RO",  0x00000000, None),

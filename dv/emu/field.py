@@ -29,6 +29,7 @@ class ChannelConfig:
     linewidth_hz: float = 0.0
     freq_offset_hz: float = 0.0
     phase_jumps: tuple = ()
+    pattern: str = "frame"
 
 
 @dataclasses.dataclass
@@ -54,6 +55,28 @@ class FieldInfo:
         return os.path.join(self.directory, "arrivals.txt")
 
 
+def transmit_pattern(symbols, pattern):
+    """Replace the superframes by an unmodulated stream when asked.
+
+    "constant" sends one QPSK point on both polarizations. "dotting" turns
+    the point by a half turn per symbol on X and a quarter turn on Y, which
+    keeps a clock tone and two independent polarizations, while every
+    differential product of a polarization is the same. The random draws are
+    made as for superframes, so the noise and oscillator of the same seed are
+    unchanged.
+    """
+    point = (1.0 + 1.0j) / np.sqrt(2.0)
+    if pattern == "frame":
+        return symbols
+    if pattern == "constant":
+        return np.full_like(symbols, point)
+    if pattern == "dotting":
+        index = np.arange(symbols.shape[1])
+        turns = np.stack([(-1.0) ** index, 1j ** index])
+        return (point * turns).astype(symbols.dtype)
+    raise ValueError("unknown transmit pattern %r" % pattern)
+
+
 def generate(directory, config, n_symbols, seed, frame_len=8192, train_len=64,
              pilot_gap=32, oversample=8, start_symbol=None):
     """Write field.bin, arrivals.txt, meta.json and meta.npz into directory.
@@ -71,6 +94,7 @@ def generate(directory, config, n_symbols, seed, frame_len=8192, train_len=64,
     n_frames = (start_symbol + n_symbols + frame_len - 1) // frame_len
     symbols, bits = build_symbols(layout, config.mod16, n_frames, rng)
     symbols = symbols[:, start_symbol:start_symbol + n_symbols]
+    symbols = transmit_pattern(symbols, config.pattern)
 
     # ---- Static channel in the frequency domain ------------------------------
     sample_rate = oversample * SYMBOL_RATE

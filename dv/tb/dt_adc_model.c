@@ -15,16 +15,22 @@
 #define MAX_LATENCY    64
 #define MAX_ARRIVALS   4096
 #define NUM_LANES      4
+#define MAX_PPM_STEPS  16
 
 /* ---- Model state --------------------------------------------------------- */
 typedef struct {
   float *field;
+  float *switch_field;
+  int switch_cycle;
   int64_t n_samples;
   int oversample;
   double noise_var;
 
   int p;
   double ppm;
+  int n_ppm_steps;
+  int ppm_step_cycle[MAX_PPM_STEPS];
+  double ppm_step_value[MAX_PPM_STEPS];
   int latency;
   double scale;
   double start_time;
@@ -102,7 +108,7 @@ static int quantize(double value) {
   return (int)rounded;
 }
 
-static int load_field(const char *path) {
+static int load_field(const char *path, float **target) {
   FILE *file = fopen(path, "rb");
   if (!file) return fail("cannot open field", path);
   unsigned char header[HEADER_BYTES];
@@ -117,12 +123,18 @@ static int load_field(const char *path) {
   memcpy(&oversample, header + 8, 4);
   memcpy(&n_samples, header + 16, 8);
   memcpy(&noise_var, header + 32, 8);
-  model.field = malloc((size_t)n_samples * NUM_LANES * sizeof(float));
-  if (!model.field) {
+  /* The switched field replaces the first one in place, so it must match it */
+  if (target == &model.switch_field &&
+      (!model.field || n_samples != model.n_samples || oversample != model.oversample)) {
+    fclose(file);
+    return fail("switched field does not match the first field", path);
+  }
+  *target = malloc((size_t)n_samples * NUM_LANES * sizeof(float));
+  if (!*target) {
     fclose(file);
     return fail("out of memory for field", path);
   }
-  size_t count = fread(model.field, sizeof(float), (size_t)n_samples * NUM_LANES, file);
+  size_t count = fread(*target, sizeof(float), (size_t)n_samples * NUM_LANES, file);
   fclose(file);
   if (count != (size_t)n_samples * NUM_LANES) return fail("short field file", path);
   model.oversample = oversample;
@@ -148,6 +160,29 @@ static int load_arrivals(const char *path) {
 }
 
 /* ---- Configuration -------------------------------------------------------- */
+/* Clock-offset steps as CYCLE:PPM pairs separated by commas, in cycle order */
+static int parse_ppm_steps(const char *text) {
+  const char *cursor = text;
+  model.n_ppm_steps = 0;
+  while (*cursor) {
+    int cycle;
+    double value;
+    int used;
+    if (sscanf(cursor, "%d:%lf%n", &cycle, &value, &used) != 2)
+      return fail("bad ppm_steps entry", cursor);
+    if (model.n_ppm_steps == MAX_PPM_STEPS) return fail("too many ppm_steps", text);
+    if (model.n_ppm_steps && cycle <= model.ppm_step_cycle[model.n_ppm_steps - 1])
+      return fail("ppm_steps out of order", text);
+    model.ppm_step_cycle[model.n_ppm_steps] = cycle;
+    model.ppm_step_value[model.n_ppm_steps] = value;
+    model.n_ppm_steps++;
+    cursor += used;
+    if (*cursor == ',') cursor++;
+    else if (*cursor) return fail("bad ppm_steps separator", cursor);
+  }
+  return 0;
+}
+
 static int parse_config(const char *path) {
   FILE *file = fopen(path, "r");
   if (!file) return fail("cannot open ADC config", path);
@@ -158,7 +193,10 @@ static int parse_config(const char *path) {
   while (status == 0 && fgets(line, sizeof(line), file)) {
     if (line[0] == '#' || sscanf(line, "%63s %899s", key, text) != 2) continue;
     double value = atof(text);
-    if (!strcmp(key, "field")) status = load_field(text);
+    if (!strcmp(key, "field")) status = load_field(text, &model.field);
+    else if (!strcmp(key, "field_switch")) status = load_field(text, &model.switch_field);
+    else if (!strcmp(key, "field_switch_cycle")) model.switch_cycle = (int)value;
+    else if (!strcmp(key, "ppm_steps")) status = parse_ppm_steps(text);
     else if (!strcmp(key, "arrivals")) status = load_arrivals(text);
     else if (!strcmp(key, "truth")) {
       model.truth = fopen(text, "w");
@@ -205,8 +243,18 @@ int dt_adc_open(const char *config_path, int p) {
 
 const char *dt_adc_error(void) { return model.error; }
 
+static void switch_field(void) {
+  free(model.field);
+  model.field = model.switch_field;
+  model.switch_field = NULL;
+}
+
 void dt_adc_los(int mode, int superframe_word) {
   if (superframe_word < 0) {
+    /* A protection switch: the signal comes back over the other path */
+    if (mode == DT_ADC_SIGNAL && model.los_mode != DT_ADC_SIGNAL && model.switch_field &&
+        model.switch_cycle <= 0)
+      switch_field();
     model.los_mode = mode;
     model.los_armed_mode = 0;
     return;
@@ -234,7 +282,13 @@ int dt_adc_word(int cycle, int synth_freq, uint32_t *data) {
   int applied = model.synth_line[(model.synth_head + MAX_LATENCY + 1 - model.latency) %
                                  (MAX_LATENCY + 1)];
   model.synth_head = (model.synth_head + 1) % (MAX_LATENCY + 1);
-  double rate = 1.0 + model.ppm * 1e-6 + (double)applied * 2.3283064365386963e-10;
+  /* A switch at a fixed cycle changes the channel without a loss of signal */
+  if (model.switch_field && model.switch_cycle > 0 && cycle >= model.switch_cycle) switch_field();
+
+  double ppm = model.ppm;
+  for (int step = 0; step < model.n_ppm_steps && cycle >= model.ppm_step_cycle[step]; step++)
+    ppm = model.ppm_step_value[step];
+  double rate = 1.0 + ppm * 1e-6 + (double)applied * 2.3283064365386963e-10;
   double step = 0.5 * model.oversample / rate;
 
   if (model.los_armed_mode && model.los_trigger_time >= 0.0 &&
@@ -314,5 +368,6 @@ int dt_adc_word(int cycle, int synth_freq, uint32_t *data) {
 void dt_adc_close(void) {
   if (model.truth) fclose(model.truth);
   free(model.field);
+  free(model.switch_field);
   memset(&model, 0, sizeof(model));
 }

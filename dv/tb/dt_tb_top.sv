@@ -296,6 +296,7 @@ module dt_tb_top;
     logic [31:0] data;
     logic [31:0] mask;
     logic [31:0] rdata;
+    logic [31:0] traced;
     logic [3:0]  strb;
     longint      count;
     longint      limit;
@@ -348,6 +349,21 @@ module dt_tb_top;
           if ((rdata & mask) != (data & mask))
             fail($sformatf("poll %h: %h under mask %h never reached %h", addr, rdata, mask, data));
           $fwrite(results, "%0d polled %h %h\n", now(), addr, rdata);
+        end
+        "trace": begin
+          if ($sscanf(line, "%s %h %h %h %d", command, addr, mask, data, limit) != 5)
+            fail($sformatf("script line %0d unparsed", number));
+          target = now() + limit;
+          apb_read(addr[DT_APB_ADDR_W-1:0], rdata, error);
+          $fwrite(results, "%0d trace %h %h\n", now(), addr, rdata);
+          traced = rdata;
+          while ((rdata & mask) != (data & mask) && now() < target) begin
+            apb_read(addr[DT_APB_ADDR_W-1:0], rdata, error);
+            if (rdata != traced) $fwrite(results, "%0d trace %h %h\n", now(), addr, rdata);
+            traced = rdata;
+          end
+          if ((rdata & mask) != (data & mask))
+            fail($sformatf("trace %h: %h under mask %h never reached %h", addr, rdata, mask, data));
         end
         "wait_until": begin
           void'($sscanf(line, "%s %d", command, count));

@@ -19,9 +19,9 @@ def read_registers():
     values = {}
     with open(REGS_FILE) as handle:
         text = handle.read()
-    for name, width, digits in re.findall(
-            r"localparam\s+\[\d+:0\]\s+(DT_\w+)\s*=\s*(\d+)'h([0-9A-Fa-f_]+)", text):
-        values[name] = int(digits.replace("_", ""), 16)
+    for name, width, base, digits in re.findall(
+            r"localparam\s+\[\d+:0\]\s+(DT_\w+)\s*=\s*(\d+)'([hd])([0-9A-Fa-f_]+)", text):
+        values[name] = int(digits.replace("_", ""), 16 if base == "h" else 10)
     for name, number in re.findall(r"localparam\s+integer\s+(DT_\w+)\s*=\s*(\d+)\s*;", text):
         values[name] = int(number)
     return values
@@ -127,7 +127,7 @@ FRAME_LOCK_BIT = 1 << REG["DT_STAT_FRAME_LOCK"]
 
 
 def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=60000,
-                       los_threshold=None, eq_mu=6):
+                       los_threshold=None, eq_mu=6, tr_loop=False, setup=()):
     """Configure, start the sequencer and wait for frame lock."""
     # The CMA step's reset value suits the product size. A block of P = 16
     # symbols sums a quarter of the gradient terms, so it takes a step one
@@ -137,10 +137,104 @@ def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=6
         lines.append(write("FE_LOS", los_threshold))
     if cd_ps_nm is not None:
         lines.append(write("CD_SET", int(round(cd_ps_nm)) & 0xFFFF))
-    lines.append(write("CTRL", ctrl(mod16=mod16, cd_fixed=cd_ps_nm is not None)))
+    lines += list(setup)
+    lines.append(write("CTRL", ctrl(mod16=mod16, cd_fixed=cd_ps_nm is not None,
+                                    tr_loop=tr_loop)))
     lines.append(poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, lock_limit))
     lines.append("mark locked")
     return lines
+
+
+def switch_stimulus(run_dir, sizes, config, n_clocks, seed, start_symbol=None, cycle=None):
+    """A second field of the same symbols, noise and oscillator through another
+    channel, taken by the ADC model at the end of a loss of signal or at a
+    fixed cycle. The seed and start symbol must be those of the first field."""
+    field_dir = os.path.join(run_dir, "field_switch")
+    n_symbols = int(n_clocks * sizes.P * 1.01) + 4 * sizes.P + 256
+    emu.generate(field_dir, config, n_symbols, seed, sizes.frame_len, sizes.train_len,
+                 sizes.pilot_gap, start_symbol=start_symbol)
+    with open(os.path.join(run_dir, "adc.cfg"), "a") as handle:
+        handle.write("field_switch %s\n" % os.path.join(os.path.abspath(field_dir), "field.bin"))
+        if cycle is not None:
+            handle.write("field_switch_cycle %d\n" % cycle)
+
+
+def ppm_steps(steps):
+    """ADC model setting for clock-offset steps [(cycle, ppm), ...]."""
+    return ",".join("%d:%g" % (cycle, ppm) for cycle, ppm in steps)
+
+
+# ---- Sampling instants -----------------------------------------------------------
+
+def read_synth(rec_dir):
+    """synth_freq per clock as signed values, from the synth record."""
+    cycles, words = [], []
+    with open(os.path.join(rec_dir, "synth.rec")) as handle:
+        for line in handle:
+            cycle, value = line.split()
+            word = int(value, 16)
+            cycles.append(int(cycle))
+            words.append(word - (1 << 24) if word >> 23 else word)
+    synth = np.zeros(max(cycles) + 1, dtype=np.int64)
+    synth[np.array(cycles)] = words
+    return synth
+
+
+def sampling_times(rec_dir, sizes, start_time, latency, ppm=0.0, steps=(), oversample=8):
+    """Field time of the first sample of every ADC word and the sample step.
+
+    This repeats the ADC model's clock: the word sampled at cycle w is spaced
+    by the synth_freq of cycle w - 1 - latency and the clock offset at w.
+    """
+    synth = read_synth(rec_dir)
+    count = synth.size + 1
+    words = np.arange(count)
+    applied = np.where(words - 1 - latency >= 0, synth[np.clip(words - 1 - latency, 0, None)], 0)
+    offset = np.full(count, float(ppm))
+    for cycle, value in steps:
+        offset[words >= cycle] = value
+    rate = 1.0 + offset * 1e-6 + applied * 2.0 ** -32
+    step = 0.5 * oversample / rate
+    times = np.zeros(count)
+    times[1:] = start_time + np.concatenate([[0.0], np.cumsum(2 * sizes.P * step[1:-1])])
+    return times, step
+
+
+def symbol_phase(times, step, oversample=8):
+    """Receive-sample offset of the nearest transmit symbol from each word's first
+    sample, in 1/1024 symbol, wrapped to [-512, 512)."""
+    nearest = np.round(times / oversample) * oversample
+    return wrap_symbol(512.0 * (nearest - times) / step)
+
+
+def wrap_symbol(value):
+    return (np.asarray(value, dtype=float) + 512.0) % 1024.0 - 512.0
+
+
+# ---- Sequencer trace ---------------------------------------------------------------
+
+SEQ_STATES = {REG[name]: name[len("DT_SEQ_"):] for name in REG if name.startswith("DT_SEQ_")}
+
+
+def trace(name, mask, value, limit):
+    return "trace %03x %08x %08x %d" % (REG["DT_REG_" + name], mask, value, limit)
+
+
+def state_dwell(result, start, end=None):
+    """Clocks spent in each sequencer state, from a trace of STATUS.
+
+    Each state is charged from the read that first showed it to the read that
+    showed the next one, so every figure is exact to the read period.
+    """
+    samples = [(cycle, int(fields[1], 16) & 0xF) for cycle, fields in result.entries("trace")
+               if int(fields[0], 16) == REG["DT_REG_STATUS"] and cycle >= start]
+    if end is not None:
+        samples = [sample for sample in samples if sample[0] <= end]
+    dwell = []
+    for (cycle, state), following in zip(samples, samples[1:] + [None]):
+        finish = following[0] if following else cycle
+        dwell.append((SEQ_STATES.get(state, str(state)), cycle, finish - cycle))
+    return dwell
 
 
 # ---- Output stream -------------------------------------------------------------

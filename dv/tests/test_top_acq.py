@@ -1,0 +1,534 @@
+# ============================================================================
+# test_top_acq.py : acquisition time, sequencer and acquisition corner cases
+# ============================================================================
+import json
+import os
+
+import numpy as np
+import pytest
+
+import emu
+import tbrun
+from tbcheck import (REG, Sizes, acquisition_script, ctrl, format_mismatches, log,
+                     make_stimulus, measure_ber, read, read_axis, read_truth, state_dwell,
+                     superframes, switch_stimulus, trace, tuser_fields, write, poll,
+                     FRAME_LOCK_BIT)
+from dtmodel.check import STAGES, check_stages
+from dtmodel.params import Params
+
+# ---- Requirement figures -------------------------------------------------------
+ACQ_LIMIT_P64 = 24000                    # clocks, signal present to first LLR
+
+# Threshold of FE_LOS: the signal reads about 3,300 in fe_power and noise
+# alone about 400.
+LOS_THRESHOLD = 1024
+LIGHT_LOST = 2
+
+EQ_MU = {16: 6, 64: 7}
+STATE_LOCKED = REG["DT_SEQ_LOCKED"]
+STATE_FAIL = REG["DT_SEQ_FAIL"]
+STATE_MASK = (1 << REG["DT_STAT_STATE_W"]) - 1
+ACQ_FAIL_BIT = 1 << REG["DT_STAT_ACQ_FAIL"]
+
+TIMEOUT_RESET = {0: 0xC8, 1: 0x1000, 2: 0x200, 3: 0x2000, 4: 0x1000, 5: 0x2000, 6: 0x2000,
+                 7: 0x2000}
+
+
+def timeout_write(index, value):
+    return "write %03x %08x f 0" % (REG["DT_REG_TIMEOUT0"] + 4 * index, value)
+
+
+def sequencer_bound():
+    """Longest attempt from CD_SCAN to FRAME_LOCK with the reset timeouts."""
+    return sum(TIMEOUT_RESET[index] + 1 for index in range(1, 8))
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def events(rec_dir, name):
+    found = []
+    with open(os.path.join(rec_dir, "events.rec")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[1] == name:
+                found.append((int(fields[0]), fields[2:]))
+    return found
+
+
+def cfg_changes(rec_dir, name):
+    changes = []
+    with open(os.path.join(rec_dir, "cfg.rec")) as handle:
+        for line in handle:
+            cycle, key, value = line.split()
+            if key == name:
+                changes.append((int(cycle), int(value, 16)))
+    return changes
+
+
+def model_mismatches(rec_dir, sizes, skip=()):
+    stages = [stage for stage in STAGES if stage not in skip]
+    return check_stages(rec_dir, *sizes.args(), stages=stages)
+
+
+def save_report(run_dir, report):
+    with open(os.path.join(run_dir, "report.json"), "w") as handle:
+        json.dump(report, handle, indent=1, default=float)
+
+
+def first_llr_cycle(beats, sizes, after):
+    for beat in beats:
+        if beat.cycle > after and tuser_fields(beat.tuser, sizes)[2] > 0:
+            return beat.cycle
+    return None
+
+
+def marker_latencies(frames, measured, truth, sizes):
+    return sorted({frame.sof_cycle - int(truth[index] // (2 * sizes.P))
+                   for frame, (_, index, _) in zip(frames, measured.frames)})
+
+
+# ============================================================================
+# Acquisition time on eight seeds
+# ============================================================================
+
+# CD at the product size across +-10,000 ps/nm, scaled by P/64 for smaller builds
+#               CD ps/nm   offset Hz   seed
+ACQ_SEEDS = {"cd_m9600": (-9600.0,  0.9e9,   3101),
+             "cd_m6800": (-6800.0, -1.8e9,   3102),
+             "cd_m3400": (-3400.0,  2.2e9,   3103),
+             "cd_m0600": (-600.0,  -0.4e9,   3104),
+             "cd_p1800": (1800.0,   1.5e9,   3105),
+             "cd_p4400": (4400.0,  -2.3e9,   3106),
+             "cd_p7200": (7200.0,   0.2e9,   3107),
+             "cd_p9800": (9800.0,  -1.1e9,   3108)}
+
+CI_SEEDS = ("cd_m6800", "cd_p4400")
+DARK_CLOCKS = 600
+
+
+def acquisition_run(tb_build, run_dir, sizes, name):
+    """Light lost while the sequencer runs, then signal, to the first LLR beat.
+
+    The sequencer is started in the dark so that it waits in FLUSH, and the
+    clock count starts with the first ADC word that carries signal.
+    """
+    cd_product, offset, seed = ACQ_SEEDS[name]
+    cd_ps_nm = round(cd_product * sizes.P / 64)
+    binary = tb_build(*sizes.args())
+    bound = sequencer_bound() + 4 * sizes.n_word
+    n_clocks = DARK_CLOCKS + bound + 3 * sizes.n_word
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, phase=2.5,
+                                     latency=4)
+    script = ["los %d -1" % LIGHT_LOST,
+              write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P]),
+              write("FE_LOS", LOS_THRESHOLD), write("CTRL", ctrl(cd_fixed=False)),
+              "wait_until %d" % DARK_CLOCKS, "los 0 -1", "mark signal",
+              trace("STATUS", STATE_MASK, STATE_LOCKED, bound), "mark locked",
+              "wait_beats 1 %d" % (2 * sizes.n_word),
+              "wait_sof 2 %d" % (3 * sizes.n_word),
+              log("CDE_RESULT"), log("CD_APPLIED"), log("RETRY_COUNT"), log("STATUS"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+
+    report = {"case": name, "P": sizes.P, "cd_ps_nm": cd_ps_nm, "offset_hz": offset,
+              "seed": seed, "passed": result.passed()}
+    signal = [cycle for cycle, fields in result.entries("los") if fields[0] == "0"]
+    beats = read_axis(result.rec_dir) if result.rec_dir else []
+    if signal:
+        start = signal[-1]
+        first = first_llr_cycle(beats, sizes, start)
+        report["signal_cycle"] = start
+        report["first_llr_cycle"] = first
+        report["clocks"] = first - start if first is not None else None
+        report["states"] = [[state, cycle, clocks]
+                            for state, cycle, clocks in state_dwell(result, start)]
+    scans = events(result.rec_dir, "cde_done")
+    report["scan_results"] = [signed(int(fields[0], 16), 16) for _, fields in scans]
+    retries = result.logged("RETRY_COUNT")
+    report["retries"] = retries[-1][1] & 0xFFFF if retries else None
+    save_report(run_dir, report)
+    print("%s at P = %d: %s clocks from signal to the first LLR, retries %s, scan %s, "
+          "states %s" % (name, sizes.P, report.get("clocks"), report["retries"],
+                         report["scan_results"],
+                         ["%s %d" % (state, clocks) for state, _, clocks in
+                          report.get("states", [])]))
+    return result, report, info, config
+
+
+def check_acquisition(result, report, info, config, sizes, limit):
+    assert result.passed(), result.summary()
+    assert report.get("clocks") is not None, "no LLR beat after the signal came"
+    visited = [state for state, _, _ in report["states"]]
+    assert "FAIL" not in visited, "an attempt failed: %s" % visited
+    order = ["FLUSH", "CD_SCAN", "CD_LOAD", "TIMING", "CMA", "FRAME_SRCH", "CARRIER",
+             "FRAME_LOCK", "LOCKED"]
+    seen = [state for state in order if state in visited]
+    assert seen == order, "states visited %s" % visited
+    assert report["clocks"] <= limit, "%d clocks from signal to the first LLR, limit %d" % (
+        report["clocks"], limit)
+
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), sizes) if frame.complete]
+    measured = measure_ber(frames, info, sizes, False)
+    assert frames and measured.ber < 1e-4, "BER %.2e over %d bits" % (measured.ber,
+                                                                      measured.bits)
+
+
+@pytest.mark.parametrize("name", CI_SEEDS)
+def test_acquisition_sequence_p16(tb_build, run_dir, name):
+    """CD unknown: the sequence runs in order to the first LLR at P = 16 within
+    the sequencer's own bound, and the clocks of each state are reported."""
+    sizes = Sizes(16)
+    result, report, info, config = acquisition_run(tb_build, run_dir, sizes, name)
+    check_acquisition(result, report, info, config, sizes, sequencer_bound())
+    mismatches = model_mismatches(result.rec_dir, sizes)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# The P = 64 build takes about half an hour, so these run from make acq and
+# with the release sweep, never in per-landing CI.
+@pytest.mark.sweep
+@pytest.mark.parametrize("name", list(ACQ_SEEDS))
+def test_acquisition_time_p64(tb_build, run_dir, name):
+    sizes = Sizes(64)
+    result, report, info, config = acquisition_run(tb_build, run_dir, sizes, name)
+    summary = os.path.join(tbrun.BUILD_DIR, "acq_p64.tsv")
+    with open(summary, "a") as handle:
+        handle.write("%s\t%s\t%s\t%s\n" % (name, report.get("clocks"), report["retries"],
+                                           " ".join("%s:%d" % (state, clocks) for state, _, clocks
+                                                    in report.get("states", []))))
+    check_acquisition(result, report, info, config, sizes, ACQ_LIMIT_P64)
+
+
+# ============================================================================
+# Loss of signal and a protection switch to another CD
+# ============================================================================
+
+SIZES = Sizes(16)
+PARAMS = Params(*SIZES.args())
+LOCK_LIMIT = 24000
+
+
+def test_protection_switch_to_new_cd(tb_build, run_dir):
+    """Light lost in mid-superframe, back over a path of another CD: abort beat,
+    a new scan that finds the new CD, lock, clean LLRs and one constant
+    marker latency before and one after."""
+    binary = tb_build(*SIZES.args())
+    seed = 3201
+    cd_before, cd_after = 1400.0, -1900.0
+    n_clocks = 3 * LOCK_LIMIT + 8 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=13.0, cd_ps_nm=cd_before, freq_offset_hz=0.6e9,
+                               linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed,
+                                     start_symbol=5000, phase=6.0, latency=4)
+    switched = emu.ChannelConfig(esn0_db=13.0, cd_ps_nm=cd_after, freq_offset_hz=0.6e9,
+                                 linewidth_hz=100e3)
+    switch_stimulus(run_dir, SIZES, switched, n_clocks, seed, start_symbol=5000)
+
+    script = acquisition_script(None, lock_limit=LOCK_LIMIT, los_threshold=LOS_THRESHOLD)
+    script += ["wait_sof 2 %d" % (3 * SIZES.n_word),
+               "los %d 60" % LIGHT_LOST, "wait %d" % (2 * SIZES.n_word), log("STATUS"),
+               "los 0 -1", "mark switched",
+               poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, 2 * LOCK_LIMIT), "mark relocked",
+               "wait_sof 3 %d" % (4 * SIZES.n_word),
+               log("CD_APPLIED"), log("CDE_RESULT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    lost = [cycle for cycle, fields in result.entries("los") if fields[0] != "0"][0]
+    beats = read_axis(result.rec_dir)
+    aborts = [beat.cycle for beat in beats if beat.cycle >= lost and tuser_fields(beat.tuser,
+                                                                                  SIZES)[1]]
+    scans = [(cycle, signed(int(fields[0], 16), 16)) for cycle, fields in
+             events(result.rec_dir, "cde_done")]
+    new_scans = [value for cycle, value in scans if cycle > marks["switched"]]
+    applied = signed(result.logged("CD_APPLIED")[-1][1], 16)
+
+    frames = [frame for frame in superframes(beats, SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    truth = read_truth(run_dir)
+    periods = {"before": [], "after": []}
+    for frame, matched in zip(frames, measured.frames):
+        if frame.sof_cycle < lost:
+            periods["before"].append((frame, matched))
+        elif frame.sof_cycle > marks["relocked"]:
+            periods["after"].append((frame, matched))
+    latencies = {key: sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                              for frame, (_, index, _) in entries})
+                 for key, entries in periods.items()}
+    errors = {key: sum(count for _, (_, _, count) in entries) for key, entries in periods.items()}
+    report = {"lost": lost, "aborts": aborts[:3], "scans": scans, "cd_applied": applied,
+              "latencies": latencies, "bit_errors": errors, "relocked": marks["relocked"]}
+    save_report(run_dir, report)
+    print("loss at %d, abort at %s, scans %s, CD_APPLIED %d, latencies %s, bit errors %s"
+          % (lost, aborts[:1], scans, applied, latencies, errors))
+
+    assert aborts, "no abort beat after the loss at cycle %d" % lost
+    assert new_scans, "no CD scan after the switch"
+    coarse = 200.0 * SIZES.P / 64
+    assert abs(new_scans[0] - cd_after) <= coarse, "scan found %d for %d ps/nm" % (
+        new_scans[0], cd_after)
+    assert applied == new_scans[-1]
+    assert periods["after"], "no complete superframe after relock"
+    assert errors["after"] == 0, "bit errors after relock: %d" % errors["after"]
+    assert len(latencies["before"]) == 1 and len(latencies["after"]) == 1, latencies
+    mismatches = model_mismatches(result.rec_dir, SIZES)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Negative CD against an IQ-swapped input
+# ============================================================================
+
+def test_negative_cd_scan_iq_swap(tb_build, run_dir):
+    """An IQ swap on both polarizations conjugates the field, so +2,100 ps/nm
+    shows as -2,100. The scan must find the negative value and lock."""
+    binary = tb_build(*SIZES.args())
+    seed = 3301
+    cd_ps_nm = 2100.0
+    n_clocks = LOCK_LIMIT + 5 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, freq_offset_hz=-0.9e9,
+                               linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=1.0,
+                                     latency=4, iq_swap_x=1, iq_swap_y=1)
+    script = acquisition_script(None, lock_limit=LOCK_LIMIT)
+    script += ["wait_sof 3 %d" % (4 * SIZES.n_word), log("CDE_RESULT"), log("CD_APPLIED"),
+               log("FSYNC_STAT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    scans = [signed(int(fields[0], 16), 16) for _, fields in events(result.rec_dir, "cde_done")]
+    print("scan results %s for a channel of %+d ps/nm seen conjugated" % (scans, cd_ps_nm))
+    assert result.passed(), result.summary()
+    coarse = 200.0 * SIZES.P / 64
+    assert scans and abs(scans[-1] + cd_ps_nm) <= coarse, "scan found %s" % scans
+    conj = (result.logged("FSYNC_STAT")[-1][1] >> 3) & 1
+    assert conj == 1, "FSYNC_STAT.CONJ is 0 for a conjugated input"
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    assert frames and measured.ber < 1e-4, "BER %.2e" % measured.ber
+    mismatches = model_mismatches(result.rec_dir, SIZES)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Frequency offset at the coarse estimator's edge
+# ============================================================================
+
+#                  offset Hz  seed
+EDGE_OFFSETS = {"p2p50": (2.5e9,   3401),
+                "m2p50": (-2.5e9,  3402),
+                "p2p45": (2.45e9,  3403),
+                "m2p45": (-2.45e9, 3404)}
+
+
+@pytest.mark.parametrize("case", list(EDGE_OFFSETS))
+def test_coarse_offset_edge_locks(tb_build, run_dir, case):
+    offset, seed = EDGE_OFFSETS[case]
+    binary = tb_build(*SIZES.args())
+    n_clocks = LOCK_LIMIT + 5 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=600.0, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=4.0,
+                                     latency=4)
+    script = acquisition_script(600, lock_limit=LOCK_LIMIT)
+    script += ["wait_sof 3 %d" % (4 * SIZES.n_word), log("FOE_FREQ"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+    word = signed(result.logged("FOE_FREQ")[-1][1], 24)
+    expected = offset / emu.SYMBOL_RATE * 2 ** 24
+    print("%s: FOE_FREQ %d, offset word %.0f" % (case, word, expected))
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    assert frames and measured.ber < 1e-4, "BER %.2e" % measured.ber
+    # The fine loop removes what the coarse estimate leaves, within 1 MHz
+    assert abs(word - expected) <= 1e6 / emu.SYMBOL_RATE * 2 ** 24, "FOE_FREQ %d" % word
+    mismatches = model_mismatches(result.rec_dir, SIZES, skip=("cde",))
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Unmodulated input
+# ============================================================================
+
+#                 pattern     seed
+UNMODULATED = {"constant": ("constant", 3501),
+               "dotting":  ("dotting",  3502)}
+
+
+@pytest.mark.parametrize("case", list(UNMODULATED))
+def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
+    """A constant point, or a dotting pattern whose differential products are all
+    equal, must never be taken for the training. The run lasts one whole
+    FRAME_SRCH timeout after the sequencer reaches frame search."""
+    pattern, seed = UNMODULATED[case]
+    binary = tb_build(*SIZES.args())
+    n_clocks = 4 * 0x2000 + 2000
+    config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=500.0, freq_offset_hz=0.3e9,
+                               pattern=pattern)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=2.0, latency=4)
+    script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 500),
+              write("CTRL", ctrl(cd_fixed=True)), "mark started",
+              trace("STATUS", STATE_MASK, 0xF, n_clocks - 1500),
+              log("FSYNC_STAT"), log("RETRY_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    # The trace waits for a state that does not exist, so it ends on its limit
+    failures = [line for line in result.errors() if "trace" not in line]
+    states = [state for state, _, _ in state_dwell(result, 0)]
+    quadrants = events(result.rec_dir, "fsync_quad_valid")
+    found = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_quad_en") if value]
+    fsync_stat = result.logged("FSYNC_STAT")
+    report = {"states": states, "quad_valid": [cycle for cycle, _ in quadrants],
+              "fsync_stat": fsync_stat[-1][1] if fsync_stat else None}
+    save_report(run_dir, report)
+    print("%s: states %s, FSYNC_STAT %s" % (case, states, report["fsync_stat"]))
+    assert not failures, "\n".join(failures)
+    assert fsync_stat and fsync_stat[-1][1] & 1 == 0, "FSYNC_STAT.FOUND set"
+    assert "CARRIER" not in states and not quadrants and not found, \
+        "a frame was declared on an unmodulated input: %s" % states
+    mismatches = model_mismatches(result.rec_dir, SIZES, skip=("cde",))
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Sequencer timeouts
+# ============================================================================
+
+#                  state        timeout  value
+TIMEOUT_CASES = (("CD_SCAN",    1,       16),
+                 ("CD_LOAD",    2,       1),
+                 ("TIMING",     3,       16),
+                 ("FRAME_SRCH", 5,       64),
+                 ("CARRIER",    6,       4),
+                 ("FRAME_LOCK", 7,       4))
+
+# Dwell timers that end a state without a failure, checked on the last attempt
+DWELL = {"FLUSH": (0, 300), "CMA": (4, 2000)}
+READ_PERIOD = 4
+
+
+def test_sequencer_timeouts(tb_build, run_dir):
+    """Each timed state runs into its timeout once: FAIL, ACQ_FAIL and one retry.
+    A final attempt with changed dwell timeouts locks."""
+    binary = tb_build(*SIZES.args())
+    seed = 3601
+    n_clocks = 7 * LOCK_LIMIT
+    config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=700.0, freq_offset_hz=0.5e9)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=3.0, latency=4)
+    script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 700)]
+    for state, index, value in TIMEOUT_CASES:
+        cd_fixed = state != "CD_SCAN"
+        script += [write("CTRL", ctrl(run=False, cd_fixed=cd_fixed)),
+                   write("IRQ_STATUS", 0xFFFFFFFF), timeout_write(index, value),
+                   write("CTRL", ctrl(cd_fixed=cd_fixed)), "mark start_%s" % state,
+                   trace("STATUS", ACQ_FAIL_BIT, ACQ_FAIL_BIT, LOCK_LIMIT),
+                   "mark failed_%s" % state,
+                   read("RETRY_COUNT", 1, 0xFFFF),
+                   read("IRQ_STATUS", 1 << REG["DT_IRQ_ACQ_FAIL"],
+                        1 << REG["DT_IRQ_ACQ_FAIL"]),
+                   timeout_write(index, TIMEOUT_RESET[index])]
+    script += [write("CTRL", ctrl(run=False, cd_fixed=True))]
+    script += [timeout_write(index, value) for index, value in DWELL.values()]
+    script += [write("CTRL", ctrl(cd_fixed=True)), "mark start_final",
+               trace("STATUS", STATE_MASK, STATE_LOCKED, LOCK_LIMIT), "mark locked",
+               read("RETRY_COUNT", 0, 0xFFFF), read("STATUS", 0, ACQ_FAIL_BIT), "end"]
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+
+    report = {}
+    problems = []
+    for state, index, value in TIMEOUT_CASES:
+        if "failed_" + state not in marks:
+            problems.append("%s: no failure" % state)
+            continue
+        dwell = state_dwell(result, marks["start_" + state], marks["failed_" + state])
+        visited = [name for name, _, _ in dwell]
+        before = [entry for entry in dwell if entry[0] == state]
+        report[state] = {"timeout": value, "states": [list(entry) for entry in dwell]}
+        if "FAIL" in visited and visited.index("FAIL") > 0:
+            failing = visited[visited.index("FAIL") - 1]
+        else:
+            failing = visited[-2] if len(visited) > 1 else None
+        if failing != state:
+            problems.append("%s: the state before the failure was %s (%s)" % (
+                state, failing, visited))
+        elif before and not value - READ_PERIOD <= before[-1][2] <= value + 1 + READ_PERIOD:
+            problems.append("%s: %d clocks in the state with a timeout of %d" % (
+                state, before[-1][2], value))
+    if "locked" in marks:
+        dwell = state_dwell(result, marks["start_final"], marks["locked"])
+        report["final"] = [list(entry) for entry in dwell]
+        for state, (index, value) in DWELL.items():
+            spent = [clocks for name, _, clocks in dwell if name == state]
+            if not spent or abs(spent[-1] - value) > READ_PERIOD + 1:
+                problems.append("%s dwell %s clocks, TIMEOUT%d %d" % (state, spent, index,
+                                                                       value))
+    save_report(run_dir, report)
+    for state, entry in report.items():
+        print("%s: %s" % (state, entry))
+    assert result.passed(), result.summary()
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Register access in the first clock after each reset
+# ============================================================================
+
+def apb_entries(result):
+    return [(cycle, fields) for cycle, fields in result.entries("apb")]
+
+
+def test_access_after_each_reset(tb_build, run_dir):
+    """A write and reads right after the hard reset is released and right after
+    the datapath reset is released, both in mid-traffic."""
+    binary = tb_build(*SIZES.args())
+    seed = 3701
+    n_clocks = 3 * LOCK_LIMIT + 6 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=900.0, freq_offset_hz=0.5e9)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=9.0, latency=4)
+    running = ctrl(cd_fixed=True)
+    dp_bit = 1 << REG["DT_STAT_DP_RESET"]
+    script = acquisition_script(900, lock_limit=LOCK_LIMIT)
+    script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 77", "hard_reset 2",
+               write("CD_SET", 900), read("CD_SET", 900), read("ID", REG["DT_ID_VALUE"])]
+    script += acquisition_script(900, lock_limit=LOCK_LIMIT)
+    script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 131",
+               write("CTRL", running | (1 << REG["DT_CTRL_DP_RESET"])), "wait 30",
+               write("CTRL", running), "mark dp_cleared"]
+    # Back-to-back reads across the release of the datapath reset
+    script += [log("STATUS") for _ in range(6)]
+    script += [write("CD_SET", 900), read("CD_SET", 900), read("TS_LO", 0)]
+    script += [poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, LOCK_LIMIT),
+               "wait_sof 1 %d" % (2 * SIZES.n_word), "end"]
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # ---- Hard reset ------------------------------------------------------------
+    release = result.entries("hard_reset_release")[0][0]
+    first = [(cycle, fields) for cycle, fields in apb_entries(result) if cycle >= release][0]
+    print("hard reset released at %d, first access %s" % (release, first))
+    assert first[1][0] == "w" and int(first[1][1], 16) == REG["DT_REG_CD_SET"]
+    assert first[1][4] == "0", "write after the hard reset raised pslverr"
+    assert first[0] <= release + 2, "first access completed %d clocks after the release" % (
+        first[0] - release)
+
+    # ---- Datapath reset --------------------------------------------------------
+    falls = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_dp_reset") if value == 0
+             and cycle > release]
+    assert falls, "ctl_dp_reset never fell"
+    reads = [(cycle, value) for cycle, value, _, _ in result.logged("STATUS")]
+    flags = [(cycle, bool(value & dp_bit)) for cycle, value in reads]
+    print("ctl_dp_reset fell at %d, STATUS.DP_RESET reads %s" % (falls[0], flags))
+    assert flags[0][1], "STATUS.DP_RESET was clear right after the clearing write"
+    assert not flags[-1][1], "STATUS.DP_RESET still set %d clocks after the release" % (
+        flags[-1][0] - falls[0])
+    ones = [cycle for cycle, flag in flags if flag]
+    zeros = [cycle for cycle, flag in flags if not flag]
+    assert max(ones) < min(zeros), "STATUS.DP_RESET is not monotonic: %s" % flags
+    # The first read that sees the datapath running comes within one read period
+    assert min(zeros) - max(ones) <= READ_PERIOD

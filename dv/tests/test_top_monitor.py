@@ -1,0 +1,267 @@
+# ============================================================================
+# test_top_monitor.py : monitor registers and the snapshot memory
+# ============================================================================
+import json
+import math
+import os
+
+import numpy as np
+
+import emu
+import tbrun
+from tbcheck import (REG, Sizes, acquisition_script, log, make_stimulus, read_axis,
+                     superframes, write)
+from dtmodel.frame import Frame
+from dtmodel.pack import unpack_cpx
+from dtmodel.params import Params
+from dtmodel.record import read_stream
+
+SIZES = Sizes(16)
+PARAMS = Params(*SIZES.args())
+LOCK_LIMIT = 24000
+PART_W = 10
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def save_report(run_dir, report):
+    with open(os.path.join(run_dir, "report.json"), "w") as handle:
+        json.dump(report, handle, indent=1, default=float)
+
+
+def tag_fields(tag):
+    index = tag & ((1 << PARAMS.DT_WIDX_W) - 1)
+    lane = (tag >> PARAMS.DT_TAG_LANE_LSB) & ((1 << PARAMS.DT_LANE_W) - 1)
+    valid = (tag >> PARAMS.DT_TAG_VLD_BIT) & 1
+    return valid, lane, index
+
+
+# ============================================================================
+# Pilot monitors from the recorded dt_cpr output
+# ============================================================================
+
+def cpr_superframes(rec_dir):
+    """Superframe symbols of each polarization from the cpr record, by the
+    clock of their tagged word 0. Only superframes whose words all arrived."""
+    stream = read_stream(rec_dir, "cpr", PARAMS)
+    x_re, x_im = unpack_cpx(stream.fields["cpr_x"], PART_W, SIZES.P)
+    y_re, y_im = unpack_cpx(stream.fields["cpr_y"], PART_W, SIZES.P)
+    tags = [int(tag, 16) for tag in stream.fields["cpr_tag"]]
+    frames = []
+    current = None
+    for row, tag in enumerate(tags):
+        valid, lane, index = tag_fields(tag)
+        if not valid:
+            current = None
+            continue
+        if index == 0:
+            current = {"cycle": int(stream.cycles[row]), "lane": lane,
+                       "symbols": np.zeros((2, SIZES.frame_len), dtype=complex), "seen": set()}
+            frames.append(current)
+        if current is None:
+            continue
+        numbers = (SIZES.P * index + np.arange(SIZES.P) - current["lane"])
+        keep = (numbers >= 0) & (numbers < SIZES.frame_len)
+        current["symbols"][0, numbers[keep]] = (x_re[row] + 1j * x_im[row])[keep]
+        current["symbols"][1, numbers[keep]] = (y_re[row] + 1j * y_im[row])[keep]
+        current["seen"].update(numbers[keep].tolist())
+    return [frame for frame in frames if len(frame["seen"]) == SIZES.frame_len]
+
+
+def pilot_monitors(symbols, frame):
+    """Noise variance and pilot bit errors of one superframe, per polarization,
+    from the formulas of the dt_dmap section (noise variance and scale)."""
+    npu = 1 << int(math.floor(math.log2(frame.n_pilot)))
+    shift = int(math.log2(npu))
+    noise, errors, amplitude = [], [], []
+    for pol in range(2):
+        received = symbols[pol, frame.pilot_positions]
+        known = frame.pilots[pol]
+        first = slice(0, npu)
+        re = received.real.astype(np.int64)[first]
+        im = received.imag.astype(np.int64)[first]
+        s1 = int(np.sum(known.real.astype(np.int64)[first] * re
+                        + known.imag.astype(np.int64)[first] * im))
+        s2 = int(np.sum(re * re + im * im))
+        variance = (s2 >> shift) - ((s1 * s1) >> (2 * shift + 1))
+        noise.append(min(max(variance, 0), 65535))
+        amplitude.append(s1 / (2.0 * npu))
+        wrong = (np.sign(received.real) != np.sign(known.real)).astype(int) + \
+                (np.sign(received.imag) != np.sign(known.imag)).astype(int)
+        errors.append(int(wrong.sum()))
+    return noise, errors, amplitude
+
+
+def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
+    """NOISE_VAR and PILOT_ERR against the pilots of the recorded dt_cpr output,
+    and the SNR, CD and frequency offset that they give against the channel."""
+    binary = tb_build(*SIZES.args())
+    seed = 4101
+    esn0_db, cd_ps_nm, offset = 9.0, -1700.0, 1.2e9
+    n_clocks = LOCK_LIMIT + 7 * SIZES.n_word
+    config = emu.ChannelConfig(esn0_db=esn0_db, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
+                               dgd_ps=10.0, pmd_angle=0.5, linewidth_hz=100e3)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.0, latency=4)
+    names = ("NOISE_VAR", "PILOT_ERR_X", "PILOT_ERR_Y", "CD_APPLIED", "CDE_RESULT", "FOE_FREQ",
+             "EQ_STATUS")
+    script = acquisition_script(None, lock_limit=LOCK_LIMIT)
+    for _ in range(3):
+        script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 60"]
+        script += [log(name) for name in names]
+    script.append("end")
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    frame = Frame(*SIZES.args()[1:])
+    captured = cpr_superframes(result.rec_dir)
+    starts = np.array([entry["cycle"] for entry in captured])
+    problems = []
+    report = {"reads": []}
+    for cycle, value, _, _ in result.logged("NOISE_VAR"):
+        # The register holds the estimate of the superframe before the one
+        # whose word 0 came last.
+        latest = int(np.searchsorted(starts, cycle, side="right")) - 1
+        if latest < 1:
+            problems.append("no complete superframe before the read at %d" % cycle)
+            continue
+        noise, errors, amplitude = pilot_monitors(captured[latest - 1]["symbols"], frame)
+        pilot_x = [v for c, v, _, _ in result.logged("PILOT_ERR_X") if c > cycle][0]
+        pilot_y = [v for c, v, _, _ in result.logged("PILOT_ERR_Y") if c > cycle][0]
+        read_noise = [value & 0xFFFF, value >> 16]
+        snr = [10 * math.log10(2 * a * a / n) if n > 0 else None
+               for a, n in zip(amplitude, read_noise)]
+        report["reads"].append({"cycle": cycle, "noise_var": read_noise, "expected": noise,
+                                "pilot_err": [pilot_x & 0xFFFF, pilot_y & 0xFFFF],
+                                "expected_err": errors, "snr_db": snr})
+        if read_noise != noise:
+            problems.append("NOISE_VAR %s at %d, pilots give %s" % (read_noise, cycle, noise))
+        if [pilot_x & 0xFFFF, pilot_y & 0xFFFF] != errors:
+            problems.append("PILOT_ERR %s at %d, pilots give %s" % (
+                [pilot_x & 0xFFFF, pilot_y & 0xFFFF], cycle, errors))
+
+    # ---- Channel figures --------------------------------------------------------
+    cde = result.logged("CDE_RESULT")[-1][1]
+    applied = signed(result.logged("CD_APPLIED")[-1][1], 16)
+    word = signed(result.logged("FOE_FREQ")[-1][1], 24)
+    centroid = signed(result.logged("EQ_STATUS")[-1][1] >> 16, 16)
+    report.update(cd_applied=applied, cde_result="%08x" % cde, foe_freq=word,
+                  offset_word=offset / emu.SYMBOL_RATE * 2 ** 24, centroid=centroid)
+    save_report(run_dir, report)
+    for entry in report["reads"]:
+        print("read at %(cycle)d: NOISE_VAR %(noise_var)s (pilots %(expected)s), PILOT_ERR "
+              "%(pilot_err)s (pilots %(expected_err)s), SNR %(snr_db)s dB" % entry)
+    print("Es/N0 %.1f dB, CD_APPLIED %d for %d ps/nm, FOE_FREQ %d for %.0f, centroid %d"
+          % (esn0_db, applied, cd_ps_nm, word, report["offset_word"], centroid))
+
+    coarse = 200.0 * SIZES.P / 64
+    if abs(applied - cd_ps_nm) > coarse:
+        problems.append("CD_APPLIED %d for %d ps/nm" % (applied, cd_ps_nm))
+    if abs(word - report["offset_word"]) > 1e6 / emu.SYMBOL_RATE * 2 ** 24:
+        problems.append("FOE_FREQ %d for %.0f" % (word, report["offset_word"]))
+    # The pilot SNR sees the receiver's own loss, so it may only read lower
+    for entry in report["reads"]:
+        for snr in entry["snr_db"]:
+            if snr is None or not esn0_db - 2.0 <= snr <= esn0_db + 0.5:
+                problems.append("pilot SNR %s dB at Es/N0 %.1f dB" % (snr, esn0_db))
+    assert report["reads"], "no monitor read"
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Snapshot
+# ============================================================================
+
+SNAP_TAP_TR = REG["DT_SNAP_TR"]
+SNAP_LANE = 37
+SNAP_DECIM = 1
+SNAP_DEPTH = REG["DT_SNAP_DEPTH"]
+BUSY = 1
+DONE = 2
+
+
+def snap_ctrl(tap, lane, decim, start=1):
+    return start | (tap << 1) | (lane << 4) | (decim << 12)
+
+
+def expected_entries(rec_dir, start_cycle, lane, decim):
+    """Entries from the recorded tr stream, words numbered from start_cycle."""
+    stream = read_stream(rec_dir, "tr", PARAMS)
+    keep = stream.cycles >= start_cycle
+    x_re, x_im = unpack_cpx(stream.fields["tr_x"], PART_W, 2 * SIZES.P)
+    y_re, y_im = unpack_cpx(stream.fields["tr_y"], PART_W, 2 * SIZES.P)
+    element = lane % (2 * SIZES.P)
+    parts = [x_re[keep, element], x_im[keep, element], y_re[keep, element], y_im[keep, element]]
+    parts = [np.asarray(part, dtype=np.int64)[::1 << decim][:SNAP_DEPTH] for part in parts]
+    entries = np.zeros(parts[0].size, dtype=np.int64)
+    for index, part in enumerate(parts):
+        entries |= ((part >> 2) & 0xFF) << (8 * index)
+    return entries, stream.cycles[keep][::1 << decim][:SNAP_DEPTH]
+
+
+def test_snapshot_capture_and_read(tb_build, run_dir):
+    """A capture of the tr stream read back whole, a read of an entry while the
+    capture runs, and a START during the capture that is ignored."""
+    binary = tb_build(*SIZES.args())
+    seed = 4201
+    n_clocks = LOCK_LIMIT + 8 * SIZES.n_word + 8 * SNAP_DEPTH
+    config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=800.0, freq_offset_hz=0.5e9)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=2.0, latency=4)
+    base = REG["DT_REG_SNAP_BASE"]
+    script = acquisition_script(800, lock_limit=LOCK_LIMIT)
+    script += ["wait_sof 1 %d" % (2 * SIZES.n_word),
+               write("SNAP_CTRL", snap_ctrl(SNAP_TAP_TR, SNAP_LANE, SNAP_DECIM)),
+               "mark started", "wait 40",
+               "log %03x during" % base,
+               log("SNAP_STATUS"),
+               write("SNAP_CTRL", snap_ctrl(1, 3, 0)), "mark ignored_start",
+               "poll %03x 00000003 00000002 %d" % (REG["DT_REG_SNAP_STATUS"], 4 * SNAP_DEPTH),
+               "mark done", log("IRQ_STATUS"), log("SNAP_CTRL")]
+    script += ["log %03x entry%d" % (base + 4 * index, index) for index in range(SNAP_DEPTH)]
+    script.append("end")
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    writes = [(cycle, fields) for cycle, fields in result.entries("apb")
+              if fields[0] == "w" and int(fields[1], 16) == REG["DT_REG_SNAP_CTRL"]]
+    start = writes[0][0] + 1
+    expected, word_cycles = expected_entries(result.rec_dir, start, SNAP_LANE, SNAP_DECIM)
+    assert expected.size == SNAP_DEPTH, "the tr record ends before the capture"
+    entries = {}
+    for cycle, value, error, _ in result.logged("entry%d" % 0):
+        pass
+    for _, fields in result.entries("log"):
+        if fields[0].startswith("entry"):
+            entries[int(fields[0][5:])] = (int(fields[1], 16), int(fields[2]))
+    wrong = [(index, "%08x" % entries[index][0], "%08x" % expected[index])
+             for index in range(SNAP_DEPTH) if entries[index][0] != expected[index]]
+    errors = [index for index in range(SNAP_DEPTH) if entries[index][1]]
+
+    during = [entry for entry in result.entries("log") if entry[1][0] == "during"][0]
+    status = result.logged("SNAP_STATUS")[0][1]
+    irq = result.logged("IRQ_STATUS")[0][1]
+    ctrl_after = result.logged("SNAP_CTRL")[0][1]
+    report = {"start": start, "last_word": int(word_cycles[-1]), "mismatches": wrong[:8],
+              "read_during": [during[0], during[1][1], during[1][2]],
+              "status_during": status, "irq": irq, "snap_ctrl": ctrl_after}
+    save_report(run_dir, report)
+    print("capture from %d to word %d, %d wrong entries %s, read during capture %s, "
+          "SNAP_STATUS %x, IRQ_STATUS %x, SNAP_CTRL %08x" % (
+              start, word_cycles[-1], len(wrong), wrong[:4], report["read_during"], status,
+              irq, ctrl_after))
+
+    assert not errors, "pslverr on snapshot reads %s" % errors[:8]
+    assert status & BUSY and not status & DONE, "SNAP_STATUS %x during the capture" % status
+    assert during[1][2] == "0", "read during the capture raised pslverr"
+    # Entry 0 was written long before the read during the capture
+    assert int(during[1][1], 16) == expected[0], "entry 0 read %s during the capture, " \
+        "captured %08x" % (during[1][1], expected[0])
+    assert irq & (1 << REG["DT_IRQ_SNAP_DONE"]), "SNAP_DONE not raised"
+    # The ignored START must not have changed the tap, lane or decimation
+    assert (ctrl_after >> 1) & 0x7FFF == snap_ctrl(SNAP_TAP_TR, SNAP_LANE, SNAP_DECIM) >> 1, \
+        "SNAP_CTRL %08x after a START during the capture" % ctrl_after
+    assert not wrong, "%d entries differ from the tr record, first %s" % (len(wrong), wrong[:4])

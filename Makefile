@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= 4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab elab-product formal coverage mutants sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal coverage mutants sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -85,6 +85,15 @@ mutants:
 
 sweep:
 	$(PYTEST) dv/tests -m sweep
+
+# Acquisition time on the eight seeds at P = 64, from signal present to the
+# first LLR. Each seed's clocks and state dwells go to build/tb/acq_p64.tsv,
+# which is printed whether or not every seed met the limit.
+acq:
+	mkdir -p build/tb
+	rm -f build/tb/acq_p64.tsv
+	$(PYTEST) -m sweep -k acquisition_time_p64 dv/tests/test_top_acq.py; \
+	status=$$?; cat build/tb/acq_p64.tsv; exit $$status
 
 clean:
 	rm -rf build

@@ -42,7 +42,7 @@ def records(tmp_path_factory):
     config = {"ctl_fe_skew": 0x0041 | (0x1F3 << 9), "ctl_fe_loop_en": 7,
               "ctl_fe_loop_shift": 0x444, "ctl_fe_gain_target": 40,
               "ctl_synth_base": 0x123456, "ctl_tr_loop_en": 1, "ctl_tr_kp": 4,
-              "ctl_tr_ki": 8, "ctl_tr_synth_lat": 16, "ctl_eq_mode": 1, "ctl_eq_mu": 6,
+              "ctl_tr_ki": 8, "ctl_tr_synth_lat": 16, "ctl_tr_rail": 0x300000, "ctl_eq_mode": 1, "ctl_eq_mu": 6,
               "ctl_eq_avg": 1, "ctl_eq_cma_r2": 16000, "ctl_eq_init": 0,
               "ctl_cde_blocks": 1, "ctl_cde_flat_ratio": 0}
     cfg_changes = [(0, name, value) for name, value in config.items()]

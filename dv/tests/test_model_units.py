@@ -311,7 +311,7 @@ def test_timing_loop_first_steps():
     P = 16
     base = 0x000100
     settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": base, "ctl_tr_kp": 4,
-                "ctl_tr_ki": 8, "ctl_tr_synth_lat": 2}
+                "ctl_tr_ki": 8, "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET}
     words = tr.synth_words(P, [(10, 1000)], 30, lambda name, cycle: settings[name])
     # PTW is 10 at P = 16. ep = 1000 from clock 11, so from clock 12
     # p = (-1000 * 2^10) >> 6 and I = (-1000 * 2^26) >> 13, which is -125 words.
@@ -326,10 +326,33 @@ def test_timing_loop_first_steps():
 
 def test_timing_loop_disabled_passes_base():
     settings = {"ctl_tr_loop_en": 0, "ctl_synth_base": 0x7FFFF0, "ctl_tr_kp": 0,
-                "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0}
+                "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0, "ctl_tr_rail": tr.RAIL_RESET}
     words = tr.synth_words(16, [(5, 1 << 20)], 12, lambda name, cycle: settings[name], 4)
     assert list(words[:4]) == [0] * 4
     assert all(w == 0x7FFFF0 for w in words[4:])
+
+
+def test_timing_loop_integrator_rail():
+    """A constant phase error drives the integrator into the rail at once. The
+    proportional part does not depend on the integrator, so two rails give
+    words that differ by exactly the difference of the rails."""
+    smoothed = [(10 + 4 * k, 200) for k in range(40)]
+    words = {}
+    for rail in (5000, 6000):
+        settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": 0, "ctl_tr_kp": 4,
+                    "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0, "ctl_tr_rail": rail}
+        words[rail] = tr.synth_words(16, smoothed, 200, lambda name, cycle: settings[name])
+    difference = words[5000][14:] - words[6000][14:]
+    assert np.all(difference == 1000)
+    assert words[5000][-1] < -5000
+
+
+def test_smoothing_wraps_after_one_symbol():
+    """s loses one symbol once it has drifted past one (section 4.5.4)."""
+    assert tr.symbol_wrap((1 << 18) + 5) == 1 << 18
+    assert tr.symbol_wrap(-(1 << 18) - 1) == -(1 << 18)
+    assert tr.symbol_wrap((1 << 18) - 1) == 0
+    assert tr.symbol_wrap(-(1 << 18)) == 0
 
 
 class _Level:

@@ -294,3 +294,180 @@ def test_rms_phase_error_loop_80ppm(tb_build, run_dir):
         figures["rms_error"])
     mismatches = model_mismatches(run.rec_dir)
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Training timestamps
+# ============================================================================
+
+def timestamp_figures(run):
+    offset = time_base_offset(run.rec_dir, SIZES.P)
+    errors = timestamp_errors(run.frames, run.measured.frames, run.truth, offset)
+    latencies = sorted({frame.sof_cycle - int(run.truth[index] // (2 * SIZES.P))
+                        for frame, (_, index, _) in zip(run.frames, run.measured.frames)})
+    return errors, latencies
+
+
+def stamp_summary(errors):
+    values = np.asarray(errors, dtype=float)
+    if values.size == 0:
+        return {"count": 0}
+    return {"count": int(values.size), "mean": float(values.mean()),
+            "std": float(values.std()), "worst": float(np.abs(values).max())}
+
+
+# CD across the range of the P = 16 build, with 15 ps DGD and +80 ppm, loop on
+#                 ps/nm     seed
+STAMP_CD = {"m2400": (-2400.0, 2201),
+            "m1100": (-1100.0, 2202),
+            "p0300": (300.0,   2203),
+            "p1300": (1300.0,  2204),
+            "p2450": (2450.0,  2205)}
+STAMP_CD_CI = ("m2400", "p2450")
+
+
+@pytest.mark.parametrize("case", [pytest.param(case, marks=[] if case in STAMP_CD_CI
+                                               else [pytest.mark.sweep]) for case in STAMP_CD])
+def test_timestamp_across_cd(tb_build, run_dir, case):
+    """Training timestamps within 2/64 symbol of the true arrival with 15 ps DGD
+    and +80 ppm with the loop on, and one marker latency in the run."""
+    cd_ps_nm, seed = STAMP_CD[case]
+    assert abs(cd_ps_nm) <= CD_RANGE
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0, pmd_angle=0.6,
+                               freq_offset_hz=0.9e9, linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=cd_ps_nm, ppm=80.0, phase=6.5,
+                     frames_after=4)
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    save_report(run_dir, {"errors": errors, "summary": summary, "latencies": latencies,
+                          "ber": run.measured.ber})
+    print("%s: timestamp error %s/64 symbol, mean %.2f, std %.2f, worst %.2f, marker "
+          "latency %s" % (case, ["%.2f" % error for error in errors], summary.get("mean", 0),
+                          summary.get("std", 0), summary.get("worst", 0), latencies))
+    run.require(frames=3)
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+    assert len(latencies) == 1, "marker latency varies: %s" % latencies
+
+
+#                   offset Hz  seed
+STAMP_OFFSETS = {"m2p5": (-2.5e9, 2301),
+                 "zero": (0.0,    2302),
+                 "p1p5": (1.5e9,  2303),
+                 "p2p5": (2.5e9,  2304)}
+
+
+@pytest.mark.parametrize("case", list(STAMP_OFFSETS))
+def test_timestamp_frequency_offset(tb_build, run_dir, case):
+    """The carrier term of the timestamp over the coarse estimator's range at
+    2,000 ps/nm, where +-2.5 GHz moves the arrival by about 4 symbols."""
+    offset, seed = STAMP_OFFSETS[case]
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=2000.0, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=2000.0, ppm=0.0, phase=1.5,
+                     frames_after=3)
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    shift = carrier_shift_samples(2000.0, offset) * 32.0
+    save_report(run_dir, {"errors": errors, "summary": summary, "carrier_term_64th": shift,
+                          "latencies": latencies})
+    print("%s: carrier term %.1f/64 symbol, timestamp error %s/64 symbol, worst %.2f"
+          % (case, shift, ["%.2f" % error for error in errors], summary.get("worst", 0)))
+    run.require(frames=2)
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+
+
+# ============================================================================
+# Timestamps and marker latency across re-acquisitions
+# ============================================================================
+
+LOS_THRESHOLD = 1024
+LIGHT_LOST = 2
+DP_RESET = 1 << REG["DT_CTRL_DP_RESET"]
+
+
+def reacquisition_script(count, cd_ps_nm):
+    """Lock, then count re-acquisitions, alternating a loss of light in
+    mid-superframe and a datapath soft reset, each followed by two superframes."""
+    running = ctrl(cd_fixed=True, tr_loop=True)
+    lines = acquisition_script(cd_ps_nm, lock_limit=LOCK_LIMIT, tr_loop=True,
+                               los_threshold=LOS_THRESHOLD)
+    lines += ["wait_sof 3 %d" % (4 * SIZES.n_word)]
+    for number in range(count):
+        if number % 2 == 0:
+            lines += ["los %d 70" % LIGHT_LOST, "wait %d" % (2 * SIZES.n_word), "los 0 -1"]
+        else:
+            lines += ["wait 211", write("CTRL", running | DP_RESET), "wait 40",
+                      write("CTRL", running)]
+        lines += ["mark lost%d" % number,
+                  poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, LOCK_LIMIT),
+                  "mark relocked%d" % number, "wait_sof 3 %d" % (4 * SIZES.n_word),
+                  log("EQ_STATUS")]
+    return lines + ["end"]
+
+
+def reacquisition_run(tb_build, run_dir, count, seed):
+    binary = tb_build(*SIZES.args())
+    cd_ps_nm = 1600.0
+    n_clocks = (count + 1) * (LOCK_LIMIT + 5 * SIZES.n_word)
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0, pmd_angle=0.3,
+                               freq_offset_hz=1.1e9, linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=4.5,
+                                     latency=4, ppm=80.0)
+    result = tbrun.run(binary, run_dir, reacquisition_script(count, cd_ps_nm), adc_config,
+                       seed=seed, max_cycles=n_clocks, timeout=3600)
+    assert result.passed(), result.summary()
+
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    truth = read_truth(run_dir)
+    offset = time_base_offset(result.rec_dir, SIZES.P)
+    # A superframe cut by a loss or a reset is never complete, so every
+    # complete one between two locks belongs to the first of them
+    bounds = [marks["locked"]] + [marks["relocked%d" % number] for number in range(count)]
+    ends = bounds[1:] + [None]
+    periods = []
+    for number, (first, last) in enumerate(zip(bounds, ends)):
+        chosen = [(frame, matched) for frame, matched in zip(frames, measured.frames)
+                  if frame.sof_cycle >= first and (last is None or frame.sof_cycle < last)]
+        errors = timestamp_errors([frame for frame, _ in chosen], [m for _, m in chosen], truth,
+                                  offset)
+        latencies = sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                            for frame, (_, index, _) in chosen})
+        centroids = [signed(value >> 16, 16) for cycle, value, _, _ in
+                     result.logged("EQ_STATUS")]
+        periods.append({"lock": number, "errors": errors, "latencies": latencies,
+                        "bit_errors": sum(count for _, (_, _, count) in chosen),
+                        "centroid": centroids[number - 1] if number else None})
+    return result, periods
+
+
+def check_reacquisitions(run_dir, periods, count):
+    every = [error for period in periods for error in period["errors"]]
+    summary = stamp_summary(every)
+    latencies = sorted({latency for period in periods for latency in period["latencies"]})
+    save_report(run_dir, {"periods": periods, "summary": summary, "latencies": latencies})
+    for period in periods:
+        print("lock %(lock)d: timestamp errors %(errors)s, latency %(latencies)s, "
+              "centroid %(centroid)s, bit errors %(bit_errors)d" % period)
+    print("%d re-acquisitions: timestamp error mean %.2f, std %.2f, worst %.2f/64 symbol over "
+          "%d stamps, marker latencies %s" % (count, summary.get("mean", 0),
+                                              summary.get("std", 0), summary.get("worst", 0),
+                                              summary["count"], latencies))
+    assert all(period["errors"] for period in periods), "a lock period gave no superframe"
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+    assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
+
+
+def test_timestamp_two_reacquisitions(tb_build, run_dir):
+    _, periods = reacquisition_run(tb_build, run_dir, 2, 2401)
+    check_reacquisitions(run_dir, periods, 2)
+
+
+@pytest.mark.sweep
+def test_timestamp_ten_reacquisitions(tb_build, run_dir):
+    _, periods = reacquisition_run(tb_build, run_dir, 10, 2402)
+    check_reacquisitions(run_dir, periods, 10)

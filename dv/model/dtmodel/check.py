@@ -319,8 +319,14 @@ def check_tr(ctx, report):
     report.cycles("tr_shift_ack", (cdc.cycles + p.DT_LAT_TR)[ack],
                   ctx.events.cycles("tr_shift_ack"))
 
+    # A build whose register map has no TR_RAIL ties the rail to its reset value
+    def config(name, cycle):
+        if name == "ctl_tr_rail" and not ctx.cfg.has(name):
+            return tr_model.RAIL_RESET
+        return ctx.config(name, cycle)
+
     synth = ctx.stream("synth")
-    words = tr_model.synth_words(p.P, model.smoothed_at, int(synth.cycles[-1]), ctx.config,
+    words = tr_model.synth_words(p.P, model.smoothed_at, int(synth.cycles[-1]), config,
                                  ctx.start)
     expected = [int_to_hex(int(words[c]), p.DT_SYNTH_W) for c in synth.cycles]
     report.compared["synth_freq"] = len(expected)

@@ -63,7 +63,7 @@ def cfg_widths(params):
         "ctl_cd_value": p.DT_CD_W, "ctl_cd_load": 1, "ctl_cd_applied": p.DT_CD_W,
         "ctl_cde_start": 1, "ctl_cde_blocks": 4, "ctl_cde_flat_ratio": 8,
         "ctl_synth_base": p.DT_SYNTH_W, "ctl_tr_loop_en": 1, "ctl_tr_kp": 4,
-        "ctl_tr_ki": 4, "ctl_tr_synth_lat": 6, "ctl_eq_mode": 2, "ctl_eq_mu": 4,
+        "ctl_tr_ki": 4, "ctl_tr_synth_lat": 6, "ctl_tr_rail": 23, "ctl_eq_mode": 2, "ctl_eq_mu": 4,
         "ctl_eq_avg": 3, "ctl_eq_cma_r2": 16, "ctl_eq_init": 1, "ctl_fsync_en": 1,
         "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_foe_pll_en": 1, "ctl_foe_kp": 4,
         "ctl_foe_ki": 4, "ctl_cpr_en": 1, "ctl_llr_en": 1, "ctl_drop_clear": 1,

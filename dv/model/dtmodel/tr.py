@@ -11,6 +11,7 @@ from .fixed import sat
 CORDIC_STEPS = 16
 HISTORY      = 8
 PHASE_RANGE  = 1024
+SYMBOL       = 1 << 18
 
 
 def atan_table():
@@ -55,6 +56,15 @@ def lagrange_weights():
     return table
 
 
+def symbol_wrap(smoothed):
+    """W of section 4.5.4: one symbol taken off s once it has drifted past one."""
+    if smoothed >= SYMBOL:
+        return SYMBOL
+    if smoothed < -SYMBOL:
+        return -SYMBOL
+    return 0
+
+
 def measured_phase(edges):
     """m per edge block, signed 18 bits in 2^-18 symbol, and CORDIC x."""
     s_real, s_imag = tone_products(edges)
@@ -63,7 +73,7 @@ def measured_phase(edges):
 
 
 class Tr:
-    """Word-level model of dt_tr with the timing loop open (this release)."""
+    """Word-level model of dt_tr's detector, smoothing and interpolator."""
 
     def __init__(self, P):
         self.P = P
@@ -86,7 +96,7 @@ class Tr:
                 self.smoothed = value
             else:
                 error = int(_signed(value - self.smoothed, 18))
-                self.smoothed = int(sat(self.smoothed + ((error + 8) >> 4), 24))
+                self.smoothed = self.smoothed + ((error + 8) >> 4) - symbol_wrap(self.smoothed)
             u = int(sat((self.smoothed + 128) >> 8, 16))
             updates.append((int(cycle) + self.update_delay, u))
             self.smoothed_at.append((int(cycle) + self.update_delay - 1, self.smoothed))
@@ -147,7 +157,15 @@ class Tr:
 LINE_LENGTH = 64
 PEND_DELAY  = 3
 WORD_WIDTH  = 24
-RAIL        = ((1 << 23) - 1) << 16
+RAIL_RESET  = (1 << 23) - 1
+
+
+def loop_delay(P):
+    """D of section 4.5.8, the clocks from a word to its smoothed phase that
+    the pending sum covers beyond the synthesizer latency."""
+    points = int(np.log2(4 * P))
+    fft_stages = points + (points + 1) // 2 - 1
+    return 6 + fft_stages + tree_stages((3 * P) // 4) + 20
 
 
 def synth_words(P, smoothed_at, last_cycle, config, start=0):
@@ -155,6 +173,7 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
     registers hold their reset values until they first load at clock start.
     smoothed_at: (clock at which a new s is present, s)."""
     ptw = 14 - int(np.log2(P))
+    delay = loop_delay(P)
     new_s = dict(smoothed_at)
     line = [0] * LINE_LENGTH
     history = []
@@ -178,6 +197,7 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
         kp = int(config("ctl_tr_kp", clock))
         ki = int(config("ctl_tr_ki", clock))
         latency = int(config("ctl_tr_synth_lat", clock))
+        rail = int(config("ctl_tr_rail", clock)) << 16
 
         # Values for the next clock, from this clock's registers
         history.append((list(line), latency))
@@ -187,7 +207,7 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
             s_value = new_s[clock]
         next_line = [p_sent] + line[:-1]
         old_line, old_latency = history[0] if len(history) == PEND_DELAY else ([0] * LINE_LENGTH, 0)
-        next_pend = sum(old_line[:old_latency])
+        next_pend = sum(old_line[:min(old_latency + delay, LINE_LENGTH)])
         next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if clock in new_s else ep
         next_p, next_integrator = p, integrator
         if not enable:
@@ -195,7 +215,7 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
         elif clock - 1 in new_s:
             n = -ep
             next_p = int(sat((n << ptw) >> (kp + 2), WORD_WIDTH))
-            next_integrator = max(-RAIL, min(RAIL, integrator + ((n << (ptw + 16)) >> (ki + 5))))
+            next_integrator = max(-rail, min(rail, integrator + ((n << (ptw + 16)) >> (ki + 5))))
         next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
         next_p_word = p
         if enable:

@@ -230,8 +230,10 @@ def state_dwell(result, start, end=None):
                if int(fields[0], 16) == REG["DT_REG_STATUS"] and cycle >= start]
     if end is not None:
         samples = [sample for sample in samples if sample[0] <= end]
+    changes = [sample for index, sample in enumerate(samples)
+               if index == 0 or sample[1] != samples[index - 1][1]]
     dwell = []
-    for (cycle, state), following in zip(samples, samples[1:] + [None]):
+    for (cycle, state), following in zip(changes, changes[1:] + [None]):
         finish = following[0] if following else cycle
         dwell.append((SEQ_STATES.get(state, str(state)), cycle, finish - cycle))
     return dwell

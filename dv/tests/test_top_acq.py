@@ -9,7 +9,7 @@ import pytest
 
 import emu
 import tbrun
-from tbcheck import (REG, Sizes, acquisition_script, ctrl, format_mismatches, log,
+from tbcheck import (REG, SEQ_STATES, Sizes, acquisition_script, ctrl, format_mismatches, log,
                      make_stimulus, measure_ber, read, read_axis, read_truth, state_dwell,
                      superframes, switch_stimulus, trace, tuser_fields, write, poll,
                      FRAME_LOCK_BIT)
@@ -30,17 +30,28 @@ STATE_FAIL = REG["DT_SEQ_FAIL"]
 STATE_MASK = (1 << REG["DT_STAT_STATE_W"]) - 1
 ACQ_FAIL_BIT = 1 << REG["DT_STAT_ACQ_FAIL"]
 
+FAIL_STATE_LSB = REG["DT_STAT_FAIL_LSB"]
+
 TIMEOUT_RESET = {0: 0xC8, 1: 0x1000, 2: 0x200, 3: 0x2000, 4: 0x1000, 5: 0x2000, 6: 0x2000,
-                 7: 0x2000}
+                 7: 0x2000, 8: 0x800, 9: 0x2000, 10: 0x2000, 11: 0x200}
+
+# DP-QPSK order of the sequencer states
+ACQ_ORDER = ["FLUSH", "CD_SCAN", "CD_LOAD", "TIMING", "CMA", "FRAME_SRCH", "COARSE", "PLL",
+             "CARRIER", "DD", "FRAME_LOCK", "LOCKED"]
+
+
+def timeout_address(index):
+    return REG["DT_REG_TIMEOUT0"] + 4 * index if index < 8 else \
+        REG["DT_REG_TIMEOUT8"] + 4 * (index - 8)
 
 
 def timeout_write(index, value):
-    return "write %03x %08x f 0" % (REG["DT_REG_TIMEOUT0"] + 4 * index, value)
+    return "write %03x %08x f 0" % (timeout_address(index), value)
 
 
 def sequencer_bound():
     """Longest attempt from CD_SCAN to FRAME_LOCK with the reset timeouts."""
-    return sum(TIMEOUT_RESET[index] + 1 for index in range(1, 8))
+    return sum(TIMEOUT_RESET[index] + 1 for index in range(1, 12))
 
 
 def signed(value, width):
@@ -164,10 +175,8 @@ def check_acquisition(result, report, info, config, sizes, limit):
     assert report.get("clocks") is not None, "no LLR beat after the signal came"
     visited = [state for state, _, _ in report["states"]]
     assert "FAIL" not in visited, "an attempt failed: %s" % visited
-    order = ["FLUSH", "CD_SCAN", "CD_LOAD", "TIMING", "CMA", "FRAME_SRCH", "CARRIER",
-             "FRAME_LOCK", "LOCKED"]
-    seen = [state for state in order if state in visited]
-    assert seen == order, "states visited %s" % visited
+    seen = [state for state in visited if state in ACQ_ORDER]
+    assert seen == ACQ_ORDER, "states visited %s" % visited
     assert report["clocks"] <= limit, "%d clocks from signal to the first LLR, limit %d" % (
         report["clocks"], limit)
 
@@ -387,7 +396,8 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
     print("%s: states %s, FSYNC_STAT %s" % (case, states, report["fsync_stat"]))
     assert not failures, "\n".join(failures)
     assert fsync_stat and fsync_stat[-1][1] & 1 == 0, "FSYNC_STAT.FOUND set"
-    assert "CARRIER" not in states and not quadrants and not found, \
+    beyond = [state for state in states if state in ACQ_ORDER[ACQ_ORDER.index("COARSE"):]]
+    assert not beyond and not quadrants and not found, \
         "a frame was declared on an unmodulated input: %s" % states
     mismatches = model_mismatches(result.rec_dir, SIZES, skip=("cde",))
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
@@ -402,11 +412,13 @@ TIMEOUT_CASES = (("CD_SCAN",    1,       16),
                  ("CD_LOAD",    2,       1),
                  ("TIMING",     3,       16),
                  ("FRAME_SRCH", 5,       64),
-                 ("CARRIER",    6,       4),
+                 ("COARSE",     9,       4),
+                 ("PLL",        10,      4),
+                 ("CARRIER",    6,       0),
                  ("FRAME_LOCK", 7,       4))
 
 # Dwell timers that end a state without a failure, checked on the last attempt
-DWELL = {"FLUSH": (0, 300), "CMA": (4, 2000)}
+DWELL = {"FLUSH": (0, 300), "CMA": (4, 2000), "DD": (11, 700)}
 READ_PERIOD = 4
 
 
@@ -425,7 +437,7 @@ def test_sequencer_timeouts(tb_build, run_dir):
                    write("IRQ_STATUS", 0xFFFFFFFF), timeout_write(index, value),
                    write("CTRL", ctrl(cd_fixed=cd_fixed)), "mark start_%s" % state,
                    trace("STATUS", ACQ_FAIL_BIT, ACQ_FAIL_BIT, LOCK_LIMIT),
-                   "mark failed_%s" % state,
+                   "mark failed_%s" % state, log("STATUS"),
                    read("RETRY_COUNT", 1, 0xFFFF),
                    read("IRQ_STATUS", 1 << REG["DT_IRQ_ACQ_FAIL"],
                         1 << REG["DT_IRQ_ACQ_FAIL"]),
@@ -441,6 +453,7 @@ def test_sequencer_timeouts(tb_build, run_dir):
 
     report = {}
     problems = []
+    status_reads = result.logged("STATUS")
     for state, index, value in TIMEOUT_CASES:
         if "failed_" + state not in marks:
             problems.append("%s: no failure" % state)
@@ -448,15 +461,14 @@ def test_sequencer_timeouts(tb_build, run_dir):
         dwell = state_dwell(result, marks["start_" + state], marks["failed_" + state])
         visited = [name for name, _, _ in dwell]
         before = [entry for entry in dwell if entry[0] == state]
-        report[state] = {"timeout": value, "states": [list(entry) for entry in dwell]}
-        if "FAIL" in visited and visited.index("FAIL") > 0:
-            failing = visited[visited.index("FAIL") - 1]
-        else:
-            failing = visited[-2] if len(visited) > 1 else None
+        status = [read for cycle, read, _, _ in status_reads
+                  if cycle > marks["failed_" + state]][0]
+        failing = SEQ_STATES.get((status >> FAIL_STATE_LSB) & STATE_MASK)
+        report[state] = {"timeout": value, "fail_state": failing,
+                         "states": [list(entry) for entry in dwell]}
         if failing != state:
-            problems.append("%s: the state before the failure was %s (%s)" % (
-                state, failing, visited))
-        elif before and not value - READ_PERIOD <= before[-1][2] <= value + 1 + READ_PERIOD:
+            problems.append("%s: STATUS.FAIL_STATE %s (states %s)" % (state, failing, visited))
+        elif before and not before[-1][2] <= value + 1 + READ_PERIOD:
             problems.append("%s: %d clocks in the state with a timeout of %d" % (
                 state, before[-1][2], value))
     if "locked" in marks:

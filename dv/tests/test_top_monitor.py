@@ -11,6 +11,8 @@ import emu
 import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, log, make_stimulus, read_axis,
                      superframes, write)
+from dtmodel.ctl import cd_channel, snr_field
+from dtmodel.dmap import Dmap
 from dtmodel.frame import Frame
 from dtmodel.pack import unpack_cpx
 from dtmodel.params import Params
@@ -72,25 +74,19 @@ def cpr_superframes(rec_dir):
 
 
 def pilot_monitors(symbols, frame):
-    """Noise variance and pilot bit errors of one superframe, per polarization,
-    from the formulas of the dt_dmap section (noise variance and scale)."""
-    npu = 1 << int(math.floor(math.log2(frame.n_pilot)))
-    shift = int(math.log2(npu))
+    """Noise variance, amplitude and pilot bit errors of one superframe, per
+    polarization. The estimate is the model's, the bit errors are counted here
+    (a bit is 1 when its part is negative)."""
+    model = Dmap(PARAMS)
     noise, errors, amplitude = [], [], []
     for pol in range(2):
+        a, variance = model.estimate(*model.pilot_sums(symbols[pol], pol))
+        noise.append(min(max(variance, 0), 65535))
+        amplitude.append(a)
         received = symbols[pol, frame.pilot_positions]
         known = frame.pilots[pol]
-        first = slice(0, npu)
-        re = received.real.astype(np.int64)[first]
-        im = received.imag.astype(np.int64)[first]
-        s1 = int(np.sum(known.real.astype(np.int64)[first] * re
-                        + known.imag.astype(np.int64)[first] * im))
-        s2 = int(np.sum(re * re + im * im))
-        variance = (s2 >> shift) - ((s1 * s1) >> (2 * shift + 1))
-        noise.append(min(max(variance, 0), 65535))
-        amplitude.append(s1 / (2.0 * npu))
-        wrong = (np.sign(received.real) != np.sign(known.real)).astype(int) + \
-                (np.sign(received.imag) != np.sign(known.imag)).astype(int)
+        wrong = ((received.real < 0) != (known.real < 0)).astype(int) + \
+                ((received.imag < 0) != (known.imag < 0)).astype(int)
         errors.append(int(wrong.sum()))
     return noise, errors, amplitude
 
@@ -105,8 +101,8 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=esn0_db, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
                                dgd_ps=10.0, pmd_angle=0.5, linewidth_hz=100e3)
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.0, latency=4)
-    names = ("NOISE_VAR", "PILOT_ERR_X", "PILOT_ERR_Y", "CD_APPLIED", "CDE_RESULT", "FOE_FREQ",
-             "EQ_STATUS")
+    names = ("NOISE_VAR", "SNR", "PILOT_ERR_X", "PILOT_ERR_Y", "CD_APPLIED", "CD_CHANNEL",
+             "CDE_RESULT", "FOE_FREQ", "FREQ_OFFSET", "FSYNC_STAT", "EQ_STATUS")
     script = acquisition_script(None, lock_limit=LOCK_LIMIT)
     for _ in range(3):
         script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 60"]
@@ -131,14 +127,19 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
         noise, errors, amplitude = pilot_monitors(captured[latest - 1]["symbols"], frame)
         pilot_x = [v for c, v, _, _ in result.logged("PILOT_ERR_X") if c > cycle][0]
         pilot_y = [v for c, v, _, _ in result.logged("PILOT_ERR_Y") if c > cycle][0]
+        snr_read = [v for c, v, _, _ in result.logged("SNR") if c > cycle][0]
         read_noise = [value & 0xFFFF, value >> 16]
-        snr = [10 * math.log10(2 * a * a / n) if n > 0 else None
-               for a, n in zip(amplitude, read_noise)]
+        read_snr = [snr_read & 0xFFFF, snr_read >> 16]
+        expected_snr = [snr_field(a, n, False) for a, n in zip(amplitude, noise)]
         report["reads"].append({"cycle": cycle, "noise_var": read_noise, "expected": noise,
                                 "pilot_err": [pilot_x & 0xFFFF, pilot_y & 0xFFFF],
-                                "expected_err": errors, "snr_db": snr})
+                                "expected_err": errors, "snr": read_snr,
+                                "expected_snr": expected_snr,
+                                "snr_db": [field / 256.0 for field in read_snr]})
         if read_noise != noise:
             problems.append("NOISE_VAR %s at %d, pilots give %s" % (read_noise, cycle, noise))
+        if read_snr != expected_snr:
+            problems.append("SNR %s at %d, pilots give %s" % (read_snr, cycle, expected_snr))
         if [pilot_x & 0xFFFF, pilot_y & 0xFFFF] != errors:
             problems.append("PILOT_ERR %s at %d, pilots give %s" % (
                 [pilot_x & 0xFFFF, pilot_y & 0xFFFF], cycle, errors))
@@ -146,27 +147,37 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     # ---- Channel figures --------------------------------------------------------
     cde = result.logged("CDE_RESULT")[-1][1]
     applied = signed(result.logged("CD_APPLIED")[-1][1], 16)
+    channel = signed(result.logged("CD_CHANNEL")[-1][1], 16)
+    conj = (result.logged("FSYNC_STAT")[-1][1] >> 3) & 1
     word = signed(result.logged("FOE_FREQ")[-1][1], 24)
+    khz = signed(result.logged("FREQ_OFFSET")[-1][1], 24)
     centroid = signed(result.logged("EQ_STATUS")[-1][1] >> 16, 16)
-    report.update(cd_applied=applied, cde_result="%08x" % cde, foe_freq=word,
+    report.update(cd_applied=applied, cd_channel=channel, cde_result="%08x" % cde,
+                  foe_freq=word, freq_offset_khz=khz,
                   offset_word=offset / emu.SYMBOL_RATE * 2 ** 24, centroid=centroid)
+    if channel != cd_channel(applied, conj):
+        problems.append("CD_CHANNEL %d with CD_APPLIED %d and CONJ %d" % (channel, applied,
+                                                                         conj))
+    # The block mean still holds part of the pilot loop's proportional term
+    if abs(khz - offset / 1e3) > 1000:
+        problems.append("FREQ_OFFSET %d kHz for %.0f kHz" % (khz, offset / 1e3))
     save_report(run_dir, report)
     for entry in report["reads"]:
         print("read at %(cycle)d: NOISE_VAR %(noise_var)s (pilots %(expected)s), PILOT_ERR "
               "%(pilot_err)s (pilots %(expected_err)s), SNR %(snr_db)s dB" % entry)
-    print("Es/N0 %.1f dB, CD_APPLIED %d for %d ps/nm, FOE_FREQ %d for %.0f, centroid %d"
-          % (esn0_db, applied, cd_ps_nm, word, report["offset_word"], centroid))
+    print("Es/N0 %.1f dB, CD_APPLIED %d, CD_CHANNEL %d for %d ps/nm, FOE_FREQ %d for %.0f, "
+          "FREQ_OFFSET %d kHz, centroid %d" % (esn0_db, applied, channel, cd_ps_nm, word,
+                                               report["offset_word"], khz, centroid))
 
     coarse = 200.0 * SIZES.P / 64
-    if abs(applied - cd_ps_nm) > coarse:
-        problems.append("CD_APPLIED %d for %d ps/nm" % (applied, cd_ps_nm))
-    if abs(word - report["offset_word"]) > 1e6 / emu.SYMBOL_RATE * 2 ** 24:
-        problems.append("FOE_FREQ %d for %.0f" % (word, report["offset_word"]))
-    # The pilot SNR sees the receiver's own loss, so it may only read lower
+    if abs(channel - cd_ps_nm) > coarse:
+        problems.append("CD_CHANNEL %d for %d ps/nm" % (channel, cd_ps_nm))
+    # The pilot SNR sees the receiver's own loss and the logarithm reads up to
+    # 0.26 dB low, so it may only read lower than the channel
     for entry in report["reads"]:
         for snr in entry["snr_db"]:
-            if snr is None or not esn0_db - 2.0 <= snr <= esn0_db + 0.5:
-                problems.append("pilot SNR %s dB at Es/N0 %.1f dB" % (snr, esn0_db))
+            if not esn0_db - 2.0 <= snr <= esn0_db + 0.5:
+                problems.append("SNR monitor %.2f dB at Es/N0 %.1f dB" % (snr, esn0_db))
     assert report["reads"], "no monitor read"
     assert not problems, "; ".join(problems)
 

@@ -52,11 +52,27 @@ class Dmap:
         return np.clip((np.asarray(values, dtype=np.int64) * scale + 8192) >> 14,
                        -LLR_LIMIT, LLR_LIMIT)
 
-    def scale(self, s1, s2):
-        """(K, d, K16, C) and the noise variance from the pilot sums."""
+    def estimate(self, s1, s2):
+        """Amplitude a and unclamped noise variance N from the pilot sums."""
         n = self.log2_estimate
         amplitude = min(max((s1 + (1 << n)) >> (n + 1), 0), 1023)
         noise = (s2 >> n) - ((s1 * s1) >> (2 * n + 1))
+        return amplitude, noise
+
+    def pilot_sums(self, symbols, pol):
+        """S1 and S2 of one polarization from a superframe's symbols in order."""
+        s1 = s2 = 0
+        for pilot_index in range(self.n_estimate):
+            number = self.p.TRAIN_LEN + pilot_index * self.p.PILOT_GAP
+            known = self.frame.pilots[pol][pilot_index]
+            i, q = int(symbols[number].real), int(symbols[number].imag)
+            s1 += int(known.real) * i + int(known.imag) * q
+            s2 += i * i + q * q
+        return s1, s2
+
+    def scale(self, s1, s2):
+        """(K, d, K16, C) and the noise variance from the pilot sums."""
+        amplitude, noise = self.estimate(s1, s2)
         clamped = min(max(noise, NC_MIN), 65535)
         reciprocal = (1 << 24) // clamped
         inner = (amplitude * THIRD) >> 16

@@ -235,9 +235,17 @@ class Fsync:
 
     # ---- Timestamp ------------------------------------------------------------------------
     def timestamps(self, cycles, found, lane, tag_index, conj, lock_at, terms):
-        """terms: callable per clock returning (T, phi, cent, cd_applied, F)."""
+        """terms: callable per clock returning (T, phi, cent, cd_applied, F).
+
+        The timing term is the mean of phi - cent over the clocks since the
+        previous stamp when that stamp came exactly one superframe earlier,
+        and the training word's own phi - cent otherwise (section 4.8.7).
+        """
         out = []
         k0 = terms.k0
+        words = self.fp.words
+        shift = 4 + int(np.log2(words))
+        previous = None
         for row, cycle in enumerate(cycles):
             cycle = int(cycle)
             if not (found[row] and tag_index[row] == 0 and lock_at(cycle)):
@@ -247,9 +255,18 @@ class Fsync:
             m1 = cd_applied * fo
             m2 = (m1 >> 14) * GROUP_DELAY_SCALE
             g = (m2 + (1 << 25)) >> 26
-            corr = k0 + 1024 * int(lane[row]) + phi - cent + g
-            value = (64 * symtime + ((corr + 8) >> 4)) % (1 << TS_WIDTH)
+            fixed = k0 + 1024 * int(lane[row]) + g
+            if previous is not None and cycle - previous == words:
+                total = 0
+                for clock in range(previous + 1, cycle + 1):
+                    _, phi_t, cent_t, _, _ = terms(clock)
+                    total += phi_t - cent_t
+                corr = words * fixed + total
+            else:
+                corr = words * (fixed + phi - cent)
+            value = (64 * symtime + ((corr + 8 * words) >> shift)) % (1 << TS_WIDTH)
             out.append((cycle + TS_DELAY, value))
+            previous = cycle
         return out
 
 

@@ -82,6 +82,7 @@ module dt_tb_rec (
     ctl_tr_kp,
     ctl_tr_ki,
     ctl_tr_synth_lat,
+    ctl_tr_rail,
     ctl_eq_mode,
     ctl_eq_mu,
     ctl_eq_avg,
@@ -183,6 +184,7 @@ module dt_tb_rec (
   input wire [4-1:0] ctl_tr_kp;
   input wire [4-1:0] ctl_tr_ki;
   input wire [6-1:0] ctl_tr_synth_lat;
+  input wire [23-1:0] ctl_tr_rail;
   input wire [2-1:0] ctl_eq_mode;
   input wire [4-1:0] ctl_eq_mu;
   input wire [3-1:0] ctl_eq_avg;
@@ -365,6 +367,7 @@ module dt_tb_rec (
   reg [4-1:0] ctl_tr_kp_q;
   reg [4-1:0] ctl_tr_ki_q;
   reg [6-1:0] ctl_tr_synth_lat_q;
+  reg [23-1:0] ctl_tr_rail_q;
   reg [2-1:0] ctl_eq_mode_q;
   reg [4-1:0] ctl_eq_mu_q;
   reg [3-1:0] ctl_eq_avg_q;
@@ -401,6 +404,7 @@ module dt_tb_rec (
       if (first || ctl_tr_kp != ctl_tr_kp_q) $fwrite(cfg_file, "%0d ctl_tr_kp %h\n", cycle, ctl_tr_kp);
       if (first || ctl_tr_ki != ctl_tr_ki_q) $fwrite(cfg_file, "%0d ctl_tr_ki %h\n", cycle, ctl_tr_ki);
       if (first || ctl_tr_synth_lat != ctl_tr_synth_lat_q) $fwrite(cfg_file, "%0d ctl_tr_synth_lat %h\n", cycle, ctl_tr_synth_lat);
+      if (first || ctl_tr_rail != ctl_tr_rail_q) $fwrite(cfg_file, "%0d ctl_tr_rail %h\n", cycle, ctl_tr_rail);
       if (first || ctl_eq_mode != ctl_eq_mode_q) $fwrite(cfg_file, "%0d ctl_eq_mode %h\n", cycle, ctl_eq_mode);
       if (first || ctl_eq_mu != ctl_eq_mu_q) $fwrite(cfg_file, "%0d ctl_eq_mu %h\n", cycle, ctl_eq_mu);
       if (first || ctl_eq_avg != ctl_eq_avg_q) $fwrite(cfg_file, "%0d ctl_eq_avg %h\n", cycle, ctl_eq_avg);
@@ -435,6 +439,7 @@ module dt_tb_rec (
       ctl_tr_kp_q <= ctl_tr_kp;
       ctl_tr_ki_q <= ctl_tr_ki;
       ctl_tr_synth_lat_q <= ctl_tr_synth_lat;
+      ctl_tr_rail_q <= ctl_tr_rail;
       ctl_eq_mode_q <= ctl_eq_mode;
       ctl_eq_mu_q <= ctl_eq_mu;
       ctl_eq_avg_q <= ctl_eq_avg;

@@ -22,6 +22,10 @@ typedef struct {
   float *field;
   float *switch_field;
   int switch_cycle;
+  int n_blend;
+  int blend_cycle[MAX_PPM_STEPS];
+  double blend_weight[MAX_PPM_STEPS];
+  double weight;
   int64_t n_samples;
   int oversample;
   double noise_var;
@@ -82,7 +86,8 @@ static double gaussian(void) {
   return sqrt(-2.0 * log(u[0])) * cos(2.0 * M_PI * u[1]);
 }
 
-/* 8-point Lagrange interpolation of one real lane around time t */
+/* 8-point Lagrange interpolation of one real lane around time t, on the first
+ * field, the switched field or a blend of the two */
 static double interpolate(int lane, double t) {
   double base = floor(t);
   double mu = t - base;
@@ -96,7 +101,11 @@ static double interpolate(int lane, double t) {
       double other = (double)(m - LAGRANGE_TAPS / 2 + 1);
       weight *= (mu - other) / (node - other);
     }
-    sum += weight * model.field[(first + j) * NUM_LANES + lane];
+    int64_t index = (first + j) * NUM_LANES + lane;
+    double value = model.field[index];
+    if (model.weight > 0.0 && model.switch_field)
+      value += model.weight * (model.switch_field[index] - value);
+    sum += weight * value;
   }
   return sum;
 }
@@ -183,6 +192,43 @@ static int parse_ppm_steps(const char *text) {
   return 0;
 }
 
+/* Blend weights of the switched field as CYCLE:WEIGHT pairs, linear between */
+static int parse_blend(const char *text) {
+  const char *cursor = text;
+  model.n_blend = 0;
+  while (*cursor) {
+    int cycle;
+    double value;
+    int used;
+    if (sscanf(cursor, "%d:%lf%n", &cycle, &value, &used) != 2)
+      return fail("bad field_blend entry", cursor);
+    if (model.n_blend == MAX_PPM_STEPS) return fail("too many field_blend points", text);
+    if (model.n_blend && cycle <= model.blend_cycle[model.n_blend - 1])
+      return fail("field_blend out of order", text);
+    if (value < 0.0 || value > 1.0) return fail("field_blend weight outside 0 to 1", cursor);
+    model.blend_cycle[model.n_blend] = cycle;
+    model.blend_weight[model.n_blend] = value;
+    model.n_blend++;
+    cursor += used;
+    if (*cursor == ',') cursor++;
+    else if (*cursor) return fail("bad field_blend separator", cursor);
+  }
+  return 0;
+}
+
+static double blend_at(int cycle) {
+  if (!model.n_blend || cycle <= model.blend_cycle[0]) return model.n_blend ? model.blend_weight[0] : 0.0;
+  for (int point = 1; point < model.n_blend; point++) {
+    if (cycle <= model.blend_cycle[point]) {
+      double span = (double)(model.blend_cycle[point] - model.blend_cycle[point - 1]);
+      double part = (double)(cycle - model.blend_cycle[point - 1]) / span;
+      return model.blend_weight[point - 1] +
+             part * (model.blend_weight[point] - model.blend_weight[point - 1]);
+    }
+  }
+  return model.blend_weight[model.n_blend - 1];
+}
+
 static int parse_config(const char *path) {
   FILE *file = fopen(path, "r");
   if (!file) return fail("cannot open ADC config", path);
@@ -196,6 +242,7 @@ static int parse_config(const char *path) {
     if (!strcmp(key, "field")) status = load_field(text, &model.field);
     else if (!strcmp(key, "field_switch")) status = load_field(text, &model.switch_field);
     else if (!strcmp(key, "field_switch_cycle")) model.switch_cycle = (int)value;
+    else if (!strcmp(key, "field_blend")) status = parse_blend(text);
     else if (!strcmp(key, "ppm_steps")) status = parse_ppm_steps(text);
     else if (!strcmp(key, "arrivals")) status = load_arrivals(text);
     else if (!strcmp(key, "truth")) {
@@ -253,7 +300,7 @@ void dt_adc_los(int mode, int superframe_word) {
   if (superframe_word < 0) {
     /* A protection switch: the signal comes back over the other path */
     if (mode == DT_ADC_SIGNAL && model.los_mode != DT_ADC_SIGNAL && model.switch_field &&
-        model.switch_cycle <= 0)
+        model.switch_cycle <= 0 && !model.n_blend)
       switch_field();
     model.los_mode = mode;
     model.los_armed_mode = 0;
@@ -284,6 +331,7 @@ int dt_adc_word(int cycle, int synth_freq, uint32_t *data) {
   model.synth_head = (model.synth_head + 1) % (MAX_LATENCY + 1);
   /* A switch at a fixed cycle changes the channel without a loss of signal */
   if (model.switch_field && model.switch_cycle > 0 && cycle >= model.switch_cycle) switch_field();
+  model.weight = model.n_blend ? blend_at(cycle) : 0.0;
 
   double ppm = model.ppm;
   for (int step = 0; step < model.n_ppm_steps && cycle >= model.ppm_step_cycle[step]; step++)

@@ -471,3 +471,160 @@ def test_timestamp_two_reacquisitions(tb_build, run_dir):
 def test_timestamp_ten_reacquisitions(tb_build, run_dir):
     _, periods = reacquisition_run(tb_build, run_dir, 10, 2402)
     check_reacquisitions(run_dir, periods, 10)
+
+
+# ============================================================================
+# Loop at its rail
+# ============================================================================
+
+RAIL_PPM = 80.0
+
+#                start ppm  after ppm  seed
+RAIL_CASES = {"plus100":  (100.0,  60.0,  2501),
+              "minus100": (-100.0, -60.0, 2502)}
+
+
+def rail_phase(offset_ppm, rail_ppm, kp=4, latency=4):
+    """Constant smoothed phase, in 1/1024 symbol, that the proportional part
+    holds when the offset lies beyond the rail (Design Specification,
+    section 4.5.8), with D of the P = 16 build."""
+    from dtmodel.tr import loop_delay
+    ptw = 14 - int(np.log2(SIZES.P))
+    excess = (abs(offset_ppm) - rail_ppm) * 1e-6 * 2 ** 32
+    window = min(latency + loop_delay(SIZES.P), 64)
+    return excess * (2 ** (kp + 2) + window) * 2.0 ** -ptw / 256.0
+
+
+@pytest.mark.parametrize("case", list(RAIL_CASES))
+def test_loop_at_rail_recovers(tb_build, run_dir, case):
+    """At +-100 ppm with the integrator rail at 80 ppm the loop holds lock with
+    a constant phase, and when the offset steps inside the rail the integrator
+    leaves the rail without windup: the word settles at the new offset and the
+    phase returns to zero, with no loss of lock."""
+    start, after, seed = RAIL_CASES[case]
+    rail = int(round(RAIL_PPM * 1e-6 * 2 ** 32))
+    config = emu.ChannelConfig(esn0_db=13.0, cd_ps_nm=600.0, freq_offset_hz=0.5e9,
+                               linewidth_hz=100e3)
+    step_cycle = LOCK_LIMIT + 2 * SIZES.n_word
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=600, ppm=start,
+                     steps=[(step_cycle, after)], phase=2.0, frames_after=4,
+                     setup=[write("TR_RAIL", rail)],
+                     after_lock=["wait_until %d" % step_cycle, log("IRQ_STATUS"),
+                                 "mark stepped"],
+                     extra_clocks=2 * SIZES.n_word)
+    stepped = run.marks("stepped")
+    figures = {"rail": rail, "start_ppm": start, "after_ppm": after}
+    if stepped:
+        cycles, errors = phase_errors(run, config, run.locked)
+        _, applied = read_tr(run.rec_dir)
+        applied = applied[-cycles.size:]
+        synth = synth_after(run.rec_dir, 0)
+        before = (cycles >= run.locked) & (cycles < stepped[0])
+        settled = cycles >= stepped[0] + SIZES.n_word
+        # The loop settles the smoothed phase, which is the applied phase
+        # while no recentering has moved the target
+        figures.update(
+            phase_before=float(applied[before].mean()) if before.any() else None,
+            predicted_phase=rail_phase(start, RAIL_PPM),
+            rms_before=float(np.sqrt(np.mean(errors[before] ** 2))) if before.any() else None,
+            word_before=float(synth[run.locked:stepped[0]].mean()),
+            phase_after=float(applied[settled].mean()) if settled.any() else None,
+            rms_after=float(np.sqrt(np.mean(errors[settled] ** 2))) if settled.any() else None,
+            word_after=float(synth[stepped[0] + SIZES.n_word:].mean()),
+            expected_word_before=ppm_word(start), expected_word_after=ppm_word(after),
+            irq=run.registers.get("IRQ_STATUS"))
+        # Clocks until the word is within 1 ppm of the new offset for good
+        near = np.abs(synth[stepped[0]:] - ppm_word(after)) <= ppm_word(-1.0)
+        outside = np.nonzero(~near)[0]
+        figures["settle_clocks"] = int(outside[-1] + 1) if outside.size else 0
+    save_report(run_dir, figures)
+    print("%s: %s" % (case, {key: (round(value, 1) if isinstance(value, float) else value)
+                             for key, value in figures.items()}))
+
+    run.require(frames=3)
+    assert stepped, "the run did not reach the offset step"
+    lock_lost = 1 << REG["DT_IRQ_LOCK_LOST"]
+    assert not run.registers["IRQ_STATUS"] & lock_lost, "lock lost (IRQ_STATUS %08x)" % (
+        run.registers["IRQ_STATUS"])
+    assert run.registers["STATUS"] & TR_LOCK_BIT, "no timing lock at the end"
+    # At the rail the word still cancels the offset, with the phase held off zero
+    assert abs(figures["word_before"] - ppm_word(start)) <= ppm_word(-1.0), figures
+    assert abs(abs(figures["phase_before"]) - figures["predicted_phase"]) <= 12.0, figures
+    # Inside the rail again, no windup
+    assert abs(figures["word_after"] - ppm_word(after)) <= ppm_word(-1.0), figures
+    assert abs(figures["phase_after"]) <= 8.0, figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Recentering in lock
+# ============================================================================
+
+# A DGD with PDL on the same axes weights the clock tone toward the strong
+# principal state and the tap energy toward the weak one, so the centroid
+# moves from the timing reference by about 0.6 DGD at 6 dB. Blending the
+# channel in over a few superframes moves it past 0.75 sample and back.
+RECENTER_DGD = 40.0
+RECENTER_PDL = 6.0
+
+
+def test_recentering_each_way_in_lock(tb_build, run_dir):
+    """Blend to a DGD and PDL channel and back while locked: one recentering
+    each way, no second one from the same drift, no bit error, one marker
+    latency, and timestamps within the limit on both sides."""
+    binary = tb_build(*SIZES.args())
+    seed = 2601
+    ramp = 6 * SIZES.n_word
+    first = LOCK_LIMIT + SIZES.n_word
+    back = first + ramp + 4 * SIZES.n_word
+    n_clocks = back + ramp + 6 * SIZES.n_word
+    plain = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
+                              linewidth_hz=100e3, pmd_angle=0.3)
+    skewed = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
+                               linewidth_hz=100e3, dgd_ps=RECENTER_DGD, pmd_angle=0.3,
+                               pdl_db=RECENTER_PDL, pdl_angle=0.3)
+    info, adc_config = make_stimulus(run_dir, SIZES, plain, n_clocks, seed, start_symbol=1500,
+                                     phase=3.5, latency=4)
+    from tbcheck import switch_stimulus
+    switch_stimulus(run_dir, SIZES, skewed, n_clocks, seed, start_symbol=1500)
+    with open(adc_config, "a") as handle:
+        handle.write("field_blend %d:0,%d:1,%d:1,%d:0\n" % (first, first + ramp, back,
+                                                            back + ramp))
+    script = acquisition_script(900, lock_limit=LOCK_LIMIT, tr_loop=True)
+    script += ["wait_until %d" % (back + ramp + 4 * SIZES.n_word), log("STATUS"),
+               log("IRQ_STATUS"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    requests = [(cycle, int(fields[0], 16)) for cycle, fields in
+                events(result.rec_dir, "eqa_shift_req")]
+    acks = [cycle for cycle, _ in events(result.rec_dir, "tr_shift_ack")]
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    truth = read_truth(run_dir)
+    offset = time_base_offset(result.rec_dir, SIZES.P)
+    stamps = timestamp_errors(frames, measured.frames, truth, offset)
+    latencies = sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                        for frame, (_, index, _) in zip(frames, measured.frames)})
+    locked = marks.get("locked", n_clocks)
+    in_lock = [(cycle, direction) for cycle, direction in requests if cycle > locked]
+    report = {"locked": locked, "requests": requests, "acks": acks, "blend": [first, back],
+              "bit_errors": measured.errors, "bits": measured.bits, "latencies": latencies,
+              "timestamp_errors": stamps}
+    save_report(run_dir, report)
+    print("locked at %d, blend from %d and back from %d, recentering requests %s, bit errors "
+          "%d over %d, marker latency %s, timestamp errors %s" % (
+              locked, first, back, requests, measured.errors, measured.bits, latencies,
+              ["%.2f" % error for error in stamps]))
+
+    assert result.passed(), result.summary()
+    directions = [direction for _, direction in in_lock]
+    assert 1 in directions and 0 in directions, "recentering in lock: %s" % in_lock
+    toward = [direction for cycle, direction in in_lock if first <= cycle < back]
+    away = [direction for cycle, direction in in_lock if cycle >= back]
+    assert len(toward) == 1 and len(away) == 1, "recenterings per drift %s %s" % (toward, away)
+    assert measured.errors == 0, "%d bit errors" % measured.errors
+    assert len(latencies) == 1, "marker latency changed: %s" % latencies
+    assert max(abs(error) for error in stamps) <= TIMESTAMP_LIMIT, stamps
+    mismatches = model_mismatches(result.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)

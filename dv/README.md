@@ -24,6 +24,7 @@ the following table.
 | `read` | address, value, mask, expected PSLVERR | APB read, fails on a mismatch under the mask |
 | `log` | address, name | APB read written to the results file with the `irq` level |
 | `poll` | address, mask, value, limit | read until the masked value matches, fails at the limit |
+| `trace` | address, mask, value, limit | as `poll`, and writes every new value read to the results file |
 | `hard_reset` | clocks | assert `rst_n` at a falling edge and release it at one |
 | `tready` | mode, period, length, seed | 0 always high, 1 one low clock per period, 2 a low burst of the given length per period, 3 low with probability period/256 |
 | `los` | mode, word | 0 signal, 1 `adc_valid` low, 2 light lost (noise only); at the given word after the next training arrival, or at once for -1 |
@@ -92,6 +93,11 @@ in the following table in the order they are applied.
 | oscillator | frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
 | AWGN | complex noise of density `N0` from Es/N0 per polarization, flat up to 25.6 GHz either side of the oscillator |
 
+The `pattern` setting replaces the superframes by an unmodulated stream:
+`constant` sends one QPSK point, and `dotting` turns it by a half turn per
+symbol on X and a quarter turn on Y, which keeps a clock tone while every
+differential product of a polarization is the same.
+
 Es/N0 is the energy of a unit-power symbol of one polarization over `N0`,
 the same definition as the model's closed-form BER. The true arrival of
 each training sequence is the instant of its first symbol at the transmit
@@ -102,7 +108,8 @@ carrier, at which the dispersion and the PMD add no mean delay.
 The model reads `field.bin` (a 40-byte header and float32 XI, XQ, YI, YQ per
 emulator sample). The ADC runs at two samples per symbol times
 `1 + ppm*1e-6 + synth_freq*2^-32`, and a word's `2P` samples share one
-period. Each lane is interpolated with an 8-point Lagrange interpolator,
+period. The setting `ppm_steps` (`CYCLE:PPM` pairs separated by commas)
+changes the clock offset from the word sampled at each given cycle. Each lane is interpolated with an 8-point Lagrange interpolator,
 whose error on a tone at 0.7 times the symbol rate is below -100 dB (the C
 self-test measures it). Per-lane skew (in ADC samples), IQ phase imbalance
 `Q' = Q cos(phi) - I sin(phi)`, gain, DC offset, IQ swap and X/Y swap
@@ -110,6 +117,17 @@ follow. Samples are scaled by `scale` (40 LSB per unit amplitude by
 default), rounded half up and saturated to 8 bits. With the light lost the
 lanes carry noise of the record's own variance. A run that needs field past
 the end of the record fails.
+
+A second field of the same length can be named with `field_switch`. It is
+written by the emulator from the same seed through another channel, so the
+symbols, noise and oscillator are those of the first field. The model takes
+it in one of three ways, listed in the following table.
+
+| setting | the second field is used |
+|---|---|
+| none | from the end of a loss of signal (`los 0 -1`), as after a protection switch |
+| `field_switch_cycle` | from the word sampled at the given cycle |
+| `field_blend` | blended in with a weight that is linear between `CYCLE:WEIGHT` points |
 
 ## 5 Running
 

@@ -19,6 +19,7 @@ The modules are listed in the following table.
 | `record`, `recwrite` | reader and writer of the testbench stream records |
 | `fe`, `cdc`, `cdg`, `cde`, `tr`, `mimo`, `eqa` | front end to tap adaptation |
 | `fsync`, `foe`, `cpr`, `dmap` | frame sync to output stream |
+| `ctl` | SNR, CD_CHANNEL and FREQ_OFFSET monitor values from their inputs |
 | `check` | stage-by-stage replay of recorded DUT streams |
 | `float_model` | floating-point twin of the datapath units |
 
@@ -31,14 +32,14 @@ that is not listed is not modelled.
 | dt_cdc | FFT, bank multiply, IFFT, band-edge bins, bank swap and acknowledge | |
 | dt_cdg | bank writes and swap requests, restart on load | `cdg_busy` |
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
-| dt_tr | phase detector, smoothing, interpolator, recentering target, PI timing loop and `synth_freq` | `tr_lock` |
+| dt_tr | phase detector, smoothing with its symbol wrap, interpolator, recentering target, PI timing loop with its pending window and integrator rail, and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
 | dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port, decision-directed mode (not in the specification yet) |
-| dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
+| dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
-| dt_ctl | time base `ctl_symtime` | registers, sequencer |
+| dt_ctl | time base `ctl_symtime`, and the SNR, CD_CHANNEL and FREQ_OFFSET values as functions of their inputs | registers, sequencer |
 
 ## 2 Stage check
 
@@ -74,7 +75,7 @@ table.
 | cdc | fe, cdg, events `cdg_swap_req` | cdc, cdc_edge, events `cdc_swap_ack` |
 | cdg | events `ctl_cd_load` | cdg, events `cdg_swap_req` |
 | cde | cdc_edge, cfg, events `ctl_cde_start` | events `cde_done` |
-| tr | cdc, cdc_edge, cfg, events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
+| tr | cdc, cdc_edge, cfg (with `ctl_tr_rail`, or its reset value when the build records none), events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
 | mimo | tr, taps | mimo |
 | eqa | tr, mimo, cfg, events `tr_shift_ack` | taps, events `eqa_shift_req` |
 | fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done` | fsync, events `fsync_quad_valid`, `fsync_ts_valid` |
@@ -161,7 +162,6 @@ failure so that it does not fail CI, and is listed here.
 | issue | test |
 |---|---|
 | A hard reset after cycle 0 is not visible in the records and is not modelled, so a record that contains one mismatches from that point. | none |
-| On records with the timing loop enabled, the tr stage reports `synth_freq` mismatches from the first loop update, because the recorded DUT gates the update of `p` and `I` with `ctl_tr_loop_en` of one clock earlier than the model (open question on section 4.5.8). | none, seen on a top-level testbench record |
 
 ## 7 Open questions
 
@@ -175,6 +175,5 @@ the interpretation given in the following table.
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
 | 4.9.5 | A fine-loop step whose pilot comes less than three clocks before the loop is cleared | the clear wins and the step never reaches `foe_nco_freq` |
 | 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
-| 4.5.8 | Which clock's `ctl_tr_loop_en` gates the update of `p` and `I` in step 4 | the clock of the update itself, as written. A recorded DUT run updates `p` and `I` with the enable of one clock earlier, while `synth_freq` follows the enable at once, so the tr stage reports a mismatch from the first loop update |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
 | 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |

@@ -316,11 +316,12 @@ def test_16qam_llrs_follow_gray_bits_and_max_log():
     demapper = dmap.Dmap(p)
     a = 300
     noise = 900
-    n = demapper.log2_estimate
-    s1 = 2 * a << n
-    s2 = (noise + 2 * a * a) << n
+    pilots = demapper.n_estimate
+    s1 = 2 * a * pilots
+    s2 = (noise + 2 * a * a) * pilots
     scale, variance = demapper.scale(s1, s2)
-    assert variance == noise
+    # The constant 1/NP is rounded to 2^-24, so the variance may be one off
+    assert abs(variance - noise) <= 1
     inner = scale[1]
     levels = np.array([-3, -1, 1, 3])
     values = levels * inner
@@ -336,3 +337,12 @@ def test_16qam_llrs_follow_gray_bits_and_max_log():
     ideal1 = 4 * d * (np.abs(v) - 2 * d) / noise
     assert np.max(np.abs(llr0 - np.clip(ideal0, -15, 15))) <= 1.0
     assert np.max(np.abs(llr1 - np.clip(ideal1, -15, 15))) <= 1.0
+
+
+def test_llr_keeps_sign_of_small_terms():
+    """A nonzero term that rounds to zero gives +1 or -1 (section 4.11.4)."""
+    demapper = dmap.Dmap(Params(*SIZES))
+    values = np.array([1, -1, 0, 2, -2])
+    assert list(demapper.llr(values, 100)) == [1, -1, 0, 1, -1]
+    assert list(demapper.llr(values, 8192)) == [1, -1, 0, 1, -1]
+    assert list(demapper.llr(np.array([3, -3]), 8192)) == [2, -1]

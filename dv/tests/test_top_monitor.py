@@ -97,14 +97,14 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     seed = 4101
     esn0_db, cd_ps_nm, offset = 9.0, -1700.0, 1.2e9
-    n_clocks = LOCK_LIMIT + 7 * SIZES.n_word
+    n_clocks = LOCK_LIMIT + 8 * SIZES.n_word
     config = emu.ChannelConfig(esn0_db=esn0_db, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
                                dgd_ps=10.0, pmd_angle=0.5, linewidth_hz=100e3)
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.0, latency=4)
     names = ("NOISE_VAR", "SNR", "PILOT_ERR_X", "PILOT_ERR_Y", "CD_APPLIED", "CD_CHANNEL",
              "CDE_RESULT", "FOE_FREQ", "FREQ_OFFSET", "FSYNC_STAT", "EQ_STATUS")
     script = acquisition_script(None, lock_limit=LOCK_LIMIT)
-    for _ in range(3):
+    for _ in range(4):
         script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 60"]
         script += [log(name) for name in names]
     script.append("end")
@@ -118,13 +118,14 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     problems = []
     report = {"reads": []}
     for cycle, value, _, _ in result.logged("NOISE_VAR"):
-        # The register holds the estimate of the superframe before the one
-        # whose word 0 came last.
+        # NOISE_VAR holds the estimate of the superframe two before the one
+        # whose word 0 came last, and PILOT_ERR the count of the one before.
         latest = int(np.searchsorted(starts, cycle, side="right")) - 1
-        if latest < 1:
-            problems.append("no complete superframe before the read at %d" % cycle)
+        if latest < 2:
+            problems.append("no complete superframes before the read at %d" % cycle)
             continue
-        noise, errors, amplitude = pilot_monitors(captured[latest - 1]["symbols"], frame)
+        noise, _, amplitude = pilot_monitors(captured[latest - 2]["symbols"], frame)
+        _, errors, _ = pilot_monitors(captured[latest - 1]["symbols"], frame)
         pilot_x = [v for c, v, _, _ in result.logged("PILOT_ERR_X") if c > cycle][0]
         pilot_y = [v for c, v, _, _ in result.logged("PILOT_ERR_Y") if c > cycle][0]
         snr_read = [v for c, v, _, _ in result.logged("SNR") if c > cycle][0]
@@ -214,8 +215,8 @@ def expected_entries(rec_dir, start_cycle, lane, decim):
 
 
 def test_snapshot_capture_and_read(tb_build, run_dir):
-    """A capture of the tr stream read back whole, a read of an entry while the
-    capture runs, and a START during the capture that is ignored."""
+    """A capture of the tr stream read back whole, a refused read of an entry
+    while the capture runs, and a START during the capture that is ignored."""
     binary = tb_build(*SIZES.args())
     seed = 4201
     n_clocks = LOCK_LIMIT + 8 * SIZES.n_word + 8 * SNAP_DEPTH
@@ -243,8 +244,6 @@ def test_snapshot_capture_and_read(tb_build, run_dir):
     expected, word_cycles = expected_entries(result.rec_dir, start, SNAP_LANE, SNAP_DECIM)
     assert expected.size == SNAP_DEPTH, "the tr record ends before the capture"
     entries = {}
-    for cycle, value, error, _ in result.logged("entry%d" % 0):
-        pass
     for _, fields in result.entries("log"):
         if fields[0].startswith("entry"):
             entries[int(fields[0][5:])] = (int(fields[1], 16), int(fields[2]))
@@ -267,10 +266,13 @@ def test_snapshot_capture_and_read(tb_build, run_dir):
 
     assert not errors, "pslverr on snapshot reads %s" % errors[:8]
     assert status & BUSY and not status & DONE, "SNAP_STATUS %x during the capture" % status
-    assert during[1][2] == "0", "read during the capture raised pslverr"
-    # Entry 0 was written long before the read during the capture
-    assert int(during[1][1], 16) == expected[0], "entry 0 read %s during the capture, " \
-        "captured %08x" % (during[1][1], expected[0])
+    # A read of the memory while BUSY is set is refused with an error and zero
+    # data after one wait state, so that no capture write can be lost
+    during_apb = [fields for cycle, fields in result.entries("apb")
+                  if cycle == during[0] and fields[0] == "r"][0]
+    assert during[1][2] == "1", "read during the capture completed without pslverr"
+    assert int(during[1][1], 16) == 0, "read during the capture returned %s" % during[1][1]
+    assert during_apb[5] == "1", "read during the capture took %s wait states" % during_apb[5]
     assert irq & (1 << REG["DT_IRQ_SNAP_DONE"]), "SNAP_DONE not raised"
     # The ignored START must not have changed the tap, lane or decimation
     assert (ctrl_after >> 1) & 0x7FFF == snap_ctrl(SNAP_TAP_TR, SNAP_LANE, SNAP_DECIM) >> 1, \

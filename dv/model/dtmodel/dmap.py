@@ -39,8 +39,9 @@ class Dmap:
         self.train_words = p.TRAIN_LEN // p.P
         grid = p.DT_GRID_DLY_SMP
         self.grid_words = -(-grid // (2 * p.P))
-        self.n_estimate = 1 << int(np.floor(np.log2(self.frame.n_pilot)))
-        self.log2_estimate = int(np.log2(self.n_estimate))
+        self.n_estimate = self.frame.n_pilot
+        self.mean_scale = (2 ** 24 + self.n_estimate) // (2 * self.n_estimate)
+        self.square_scale = (2 ** 25 + self.n_estimate) // (2 * self.n_estimate)
         kinds = self.frame.kind.reshape(self.words, self.P)
         self.payload_slots = [np.nonzero(row == PAYLOAD)[0] for row in kinds]
         self.pilot_slots = [np.nonzero(row == PILOT)[0] for row in kinds]
@@ -48,15 +49,21 @@ class Dmap:
     def hold(self, lane):
         return (2 * lane - self.p.DT_GRID_DLY_SMP) // (2 * self.P) + self.grid_words
 
+    @staticmethod
+    def rounded(term):
+        """An LLR from its term. A nonzero term that rounds to 0 keeps its sign."""
+        value = np.clip((term + 8192) >> 14, -LLR_LIMIT, LLR_LIMIT)
+        return np.where((value == 0) & (term != 0), np.sign(term), value)
+
     def llr(self, values, scale):
-        return np.clip((np.asarray(values, dtype=np.int64) * scale + 8192) >> 14,
-                       -LLR_LIMIT, LLR_LIMIT)
+        return self.rounded(np.asarray(values, dtype=np.int64) * scale)
 
     def estimate(self, s1, s2):
-        """Amplitude a and unclamped noise variance N from the pilot sums."""
-        n = self.log2_estimate
-        amplitude = min(max((s1 + (1 << n)) >> (n + 1), 0), 1023)
-        noise = (s2 >> n) - ((s1 * s1) >> (2 * n + 1))
+        """Amplitude a and unclamped noise variance N from the sums over every
+        pilot. m is S1/(2 NP) with 8 fractional bits."""
+        mean = (s1 * self.mean_scale + (1 << 15)) >> 16
+        amplitude = min(max((mean + 128) >> 8, 0), 1023)
+        noise = ((s2 * self.square_scale + (1 << 23)) >> 24) - ((2 * mean * mean + (1 << 15)) >> 16)
         return amplitude, noise
 
     def pilot_sums(self, symbols, pol):
@@ -92,8 +99,7 @@ class Dmap:
         sign = np.where(v < 0, -1, 1)
         x0 = np.where(np.abs(v) <= 2 * inner, x, 2 * x - sign * offset)
         x1 = np.abs(x) - offset
-        return (np.clip((x0 + 8192) >> 14, -LLR_LIMIT, LLR_LIMIT),
-                np.clip((x1 + 8192) >> 14, -LLR_LIMIT, LLR_LIMIT))
+        return self.rounded(x0), self.rounded(x1)
 
     def aligned_words(self, words_x, words_y, tags, cycles, tag_layout):
         """(clock of beat, index j, aligned x, aligned y) for each aligned word."""
@@ -121,7 +127,10 @@ class Dmap:
         ts_cycles = np.array([c for c, _ in timestamps], dtype=np.int64)
         beats = []
         scale = [self.start_scale(), self.start_scale()]
-        pending_scale = None
+        # The estimate of superframe s is applied at word 0 of s + 2, so one
+        # finished estimate waits a superframe (section 4.11.5)
+        finished = None
+        waiting = None
         sums = None
         open_frame = False
         last_clock = -1
@@ -131,14 +140,16 @@ class Dmap:
             clock_a = beat_cycle - self.p.DT_LAT_DMAP
             if index == 0:
                 # An estimate counts only if LLRs stayed enabled from the
-                # measured superframe's word 0 to this one (section 4.11.5)
-                enabled = word0_clock is not None and \
-                    llr_enable.first_low(word0_clock - 1, clock_a) is None
+                # measured superframe's word 0 to this one
+                since = waiting[0] if waiting is not None else word0_clock
+                enabled = since is not None and \
+                    llr_enable.first_low(since - 1, clock_a) is None
                 if not enabled:
                     scale = [self.start_scale(), self.start_scale()]
-                elif pending_scale is not None:
-                    scale = pending_scale
-                pending_scale = None
+                elif waiting is not None:
+                    scale = waiting[1]
+                waiting = finished
+                finished = None
                 sums = [[0, 0], [0, 0]]
                 word0_clock = clock_a
             if sums is not None:
@@ -153,7 +164,7 @@ class Dmap:
                         sums[pol][0] += int(known.real) * i + int(known.imag) * q
                         sums[pol][1] += i * i + q * q
                 if index == self.words - 1:
-                    pending_scale = [self.scale(*sums[pol])[0] for pol in range(2)]
+                    finished = (word0_clock, [self.scale(*sums[pol])[0] for pol in range(2)])
                     sums = None
 
             if open_frame:

@@ -365,6 +365,19 @@ module dt_tb_top;
           if ((rdata & mask) != (data & mask))
             fail($sformatf("trace %h: %h under mask %h never reached %h", addr, rdata, mask, data));
         end
+        "watch": begin
+          if ($sscanf(line, "%s %h %d", command, addr, limit) != 3)
+            fail($sformatf("script line %0d unparsed", number));
+          target = now() + limit;
+          apb_read(addr[DT_APB_ADDR_W-1:0], rdata, error);
+          $fwrite(results, "%0d trace %h %h\n", now(), addr, rdata);
+          traced = rdata;
+          while (now() < target) begin
+            apb_read(addr[DT_APB_ADDR_W-1:0], rdata, error);
+            if (rdata != traced) $fwrite(results, "%0d trace %h %h\n", now(), addr, rdata);
+            traced = rdata;
+          end
+        end
         "wait_until": begin
           void'($sscanf(line, "%s %d", command, count));
           while (now() < count) @(negedge clk);

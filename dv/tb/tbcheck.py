@@ -220,6 +220,10 @@ def trace(name, mask, value, limit):
     return "trace %03x %08x %08x %d" % (REG["DT_REG_" + name], mask, value, limit)
 
 
+def watch(name, limit):
+    return "watch %03x %d" % (REG["DT_REG_" + name], limit)
+
+
 def state_dwell(result, start, end=None):
     """Clocks spent in each sequencer state, from a trace of STATUS.
 

@@ -11,7 +11,7 @@ import emu
 import tbrun
 from tbcheck import (REG, SEQ_STATES, Sizes, acquisition_script, ctrl, format_mismatches, log,
                      make_stimulus, measure_ber, read, read_axis, read_truth, state_dwell,
-                     superframes, switch_stimulus, trace, tuser_fields, write, poll,
+                     superframes, switch_stimulus, trace, tuser_fields, watch, write, poll,
                      FRAME_LOCK_BIT)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
@@ -380,12 +380,11 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=2.0, latency=4)
     script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 500),
               write("CTRL", ctrl(cd_fixed=True)), "mark started",
-              trace("STATUS", STATE_MASK, 0xF, n_clocks - 1500),
+              watch("STATUS", n_clocks - 1500),
               log("FSYNC_STAT"), log("RETRY_COUNT"), "end"]
     result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
                        max_cycles=n_clocks)
-    # The trace waits for a state that does not exist, so it ends on its limit
-    failures = [line for line in result.errors() if "trace" not in line]
+    failures = result.errors()
     states = [state for state, _, _ in state_dwell(result, 0)]
     quadrants = events(result.rec_dir, "fsync_quad_valid")
     found = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_quad_en") if value]
@@ -536,11 +535,11 @@ def test_access_after_each_reset(tb_build, run_dir):
     reads = [(cycle, value) for cycle, value, _, _ in result.logged("STATUS")]
     flags = [(cycle, bool(value & dp_bit)) for cycle, value in reads]
     print("ctl_dp_reset fell at %d, STATUS.DP_RESET reads %s" % (falls[0], flags))
-    assert flags[0][1], "STATUS.DP_RESET was clear right after the clearing write"
-    assert not flags[-1][1], "STATUS.DP_RESET still set %d clocks after the release" % (
-        flags[-1][0] - falls[0])
+    # The datapath leaves reset through its synchronizer after ctl_dp_reset falls
+    early = [flag for cycle, flag in flags if cycle <= falls[0]]
+    late = [flag for cycle, flag in flags if cycle >= falls[0] + READ_PERIOD]
+    assert all(early), "STATUS.DP_RESET clear before the release: %s" % flags
+    assert late and not any(late), "STATUS.DP_RESET set after the release: %s" % flags
     ones = [cycle for cycle, flag in flags if flag]
     zeros = [cycle for cycle, flag in flags if not flag]
-    assert max(ones) < min(zeros), "STATUS.DP_RESET is not monotonic: %s" % flags
-    # The first read that sees the datapath running comes within one read period
-    assert min(zeros) - max(ones) <= READ_PERIOD
+    assert not ones or max(ones) < min(zeros), "STATUS.DP_RESET is not monotonic: %s" % flags

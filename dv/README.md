@@ -25,6 +25,7 @@ the following table.
 | `log` | address, name | APB read written to the results file with the `irq` level |
 | `poll` | address, mask, value, limit | read until the masked value matches, fails at the limit |
 | `trace` | address, mask, value, limit | as `poll`, and writes every new value read to the results file |
+| `watch` | address, clocks | reads for the given clocks and writes every new value read, never fails |
 | `hard_reset` | clocks | assert `rst_n` at a falling edge and release it at one |
 | `tready` | mode, period, length, seed | 0 always high, 1 one low clock per period, 2 a low burst of the given length per period, 3 low with probability period/256 |
 | `los` | mode, word | 0 signal, 1 `adc_valid` low, 2 light lost (noise only); at the given word after the next training arrival, or at once for -1 |

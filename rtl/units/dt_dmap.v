@@ -23,6 +23,8 @@ module dt_dmap (
     dmap_drop_evt,
     dmap_noise_var_x,
     dmap_noise_var_y,
+    dmap_amp_x,
+    dmap_amp_y,
     dmap_pilot_err_x,
     dmap_pilot_err_y
 );
@@ -65,6 +67,8 @@ module dt_dmap (
   output wire dmap_drop_evt;
   output wire [DT_CNT16_W-1:0] dmap_noise_var_x;
   output wire [DT_CNT16_W-1:0] dmap_noise_var_y;
+  output wire [DMAP_AMP_W-1:0] dmap_amp_x;
+  output wire [DMAP_AMP_W-1:0] dmap_amp_y;
   output wire [DT_CNT16_W-1:0] dmap_pilot_err_x;
   output wire [DT_CNT16_W-1:0] dmap_pilot_err_y;
 
@@ -198,6 +202,8 @@ module dt_dmap (
       .noise_bias_y    (bias_y),
       .dmap_noise_var_x(dmap_noise_var_x),
       .dmap_noise_var_y(dmap_noise_var_y),
+      .dmap_amp_x      (dmap_amp_x),
+      .dmap_amp_y      (dmap_amp_y),
       .dmap_pilot_err_x(dmap_pilot_err_x),
       .dmap_pilot_err_y(dmap_pilot_err_y)
   );
@@ -478,6 +484,8 @@ module dt_dmap (
   endfunction
 
   // clamp((x + 2^13) >>> 14, -15, 15)
+  // A term that rounds to zero keeps its sign as an LLR of one, so that
+  // a hard decision on the LLR follows the symbol.
   function automatic [DT_LLR_W-1:0] clamp_llr;
     input signed [TERM_W-1:0] value;
     // The fraction below the LLR LSB is dropped after the rounding add
@@ -490,6 +498,8 @@ module dt_dmap (
       rounded = biased[TERM_W-1:DMAP_LLR_SHIFT];
       if (rounded > LLR_HIGH) clamp_llr = LLR_HIGH[DT_LLR_W-1:0];
       else if (rounded < -LLR_HIGH) clamp_llr = -LLR_HIGH[DT_LLR_W-1:0];
+      else if (rounded == 0 && value < 0) clamp_llr = {DT_LLR_W{1'b1}};
+      else if (rounded == 0 && value > 0) clamp_llr = {{(DT_LLR_W - 1) {1'b0}}, 1'b1};
       else clamp_llr = rounded[DT_LLR_W-1:0];
     end
   endfunction

@@ -190,7 +190,6 @@ module dt_rx (
   wire [                3:0] ctl_tr_kp;
   wire [                3:0] ctl_tr_ki;
   wire [                5:0] ctl_tr_synth_lat;
-  wire [               22:0] ctl_tr_rail;
   wire [                1:0] ctl_eq_mode;
   wire [                3:0] ctl_eq_mu;
   wire [                2:0] ctl_eq_avg;
@@ -328,9 +327,6 @@ module dt_rx (
   // ==========================================================================
   // Timing recovery
   // ==========================================================================
-  // Integrator rail at the word range until the register map carries TR_RAIL
-  assign ctl_tr_rail = 23'h7FFFFF;
-
   dt_tr #(
       .P        (P),
       .FRAME_LEN(FRAME_LEN),

@@ -288,10 +288,11 @@ taps move down:
    direction 0:  h'[m] = h[m - 1] for m > 0,   h'[0] = 0
 
 ``tr_shift_ack`` at clock ``a`` while a request is pending applies the move
-at the end of ``a`` to the four filters. ``eqa_taps`` at ``a + 1`` is the
-move of ``eqa_taps`` at ``a``, which is the set that the acknowledged word
-meets (``DT_LAT_TR_MIMO = 1``), and the internal taps move likewise. The
-move discards the partial average and the blocks in S1 to S8 as
+at the end of ``a`` to the internal taps of the four filters. ``eqa_taps``
+at ``a + 1`` is the rounding of the moved internal taps, which is the set
+that the acknowledged word meets (``DT_LAT_TR_MIMO = 1``). It therefore
+holds an update written into the internal taps at the end of ``a - 1``,
+which ``eqa_taps`` at ``a`` does not show yet. The move discards the partial average and the blocks in S1 to S8 as
 ``ctl_eq_init`` does (section 4.7.10), and the blocks whose S1 clock is
 ``a + 1`` to ``a + 16`` do not adapt, because they were filtered or sampled
 across the move. The request is no longer pending, and the settle count is
@@ -299,9 +300,22 @@ loaded with 255 and counts down by one every clock. The move changes the
 centroid by 512 toward 0, so the next request, if any, comes at least 255
 clocks later and the two loops do not push against each other. A
 ``tr_shift_ack`` without a pending request is ignored. Reset and
-``ctl_eq_init`` clear the pending request and the settle count. A move and
-a singular reinitialization never share a clock, because the move
+``ctl_eq_init`` clear the pending request and the settle count. When
+``ctl_eq_init`` and an acknowledge of a pending request fall on the same
+clock, the initialization wins: the taps take the center spike and are not
+moved, and the pending request and the settle count are cleared. dt_tr has
+moved its target either way, and the spike leaves the centroid at 0. A move
+and a singular reinitialization never share a clock, because the move
 suppresses the detector at that clock.
+
+dt_mimo filters the acknowledged word with the moved taps against the last
+samples of the word before it, which dt_tr did not move. The first symbols
+of that word whose filter span reaches into the previous word, up to 7, are
+therefore filtered across a one-sample seam. In modes 1 and 2 this costs
+nothing, because those symbols are not decided. In mode 3 they can be in
+error, once per move. Moves are rare in lock, because the timing loop holds
+the sampling phase and only a change of the channel's delay spread moves
+the centroid.
 
 4.7.10 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

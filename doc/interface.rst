@@ -135,7 +135,10 @@ clears it. During it APB keeps working, configuration registers keep their
 values, status registers read the datapath's reset values, STATUS.DP_RESET
 reads 1, the sequencer holds in IDLE, ``m_axis_tvalid`` is low, ADC words
 are discarded and ``synth_freq`` is 0. After release the sequencer starts
-from FLUSH if CTRL.RUN is set.
+from FLUSH if CTRL.RUN is set. RETRY_COUNT, STATUS.FAIL_STATE,
+STATUS.CAUSE, IRQ_STATUS and the snapshot are kept, and a capture goes on
+(suspended while its stream is not valid). The monitor registers read zero
+(section 4.9).
 
 4 Registers
 ===========

@@ -228,8 +228,11 @@ from hanging when dt_dmap is stuck with a superframe open.
 
 While ``dp_rst_n`` is low, STATUS.DP_RESET reads 1, and every value that
 dt_ctl keeps for a datapath unit (CDE_RESULT, CD_APPLIED and
-``ctl_cd_applied``, TS_LO, TS_HI, DROP_COUNT, CPR_SLIPS) is held at zero.
-RETRY_COUNT and the configuration registers keep their values.
+``ctl_cd_applied``, TS_LO, TS_HI, DROP_COUNT, CPR_SLIPS, SNR, CD_CHANNEL,
+FREQ_OFFSET, DGD) is held at zero from the clock after ``dp_rst_n`` falls.
+The loss-of-lock counts are zero, because the sequencer is in IDLE.
+RETRY_COUNT, STATUS.FAIL_STATE, STATUS.CAUSE, the snapshot and the
+configuration registers keep their values.
 
 4.12.5 Registers and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,5 +331,6 @@ entry index after it. Words still in the pipeline then are dropped.
 
 The hard reset sets every register to its interface reset value, the
 sequencer to IDLE, the soft-reset handshake to idle and the time base to
-zero. It also clears BUSY, DONE and the snapshot entry counter. The snapshot
+zero. It also clears BUSY, DONE, TRIGGERED, FIRST and the snapshot entry
+counter, the loss-of-lock counts and the monitor schedules. The snapshot
 memory itself is not reset.

@@ -147,17 +147,16 @@ module dt_dmap_chk #(
 endmodule
 
 // ============================================================================
-// The noise estimate finishes before the next superframe
+// One noise estimate at a time
 // ============================================================================
 module dt_dmap_noise_chk (
     input wire clk,
     input wire rst_n,
-    input wire term_valid,
-    input wire term_first,
+    input wire start_estimate,
     input wire [2:0] engine
 );
   a_estimate_done :
-  assert property (@(posedge clk) disable iff (!rst_n) term_valid && term_first |-> engine == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) start_estimate |-> engine == 3'd0);
 endmodule
 
 bind dt_dmap dt_dmap_chk #(
@@ -185,7 +184,6 @@ bind dt_dmap dt_dmap_chk #(
 bind dt_dmap_noise dt_dmap_noise_chk u_dt_dmap_noise_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .term_valid(term_valid),
-    .term_first(term_first),
-    .engine    (engine)
+    .start_estimate(start_estimate),
+    .engine        (engine)
 );

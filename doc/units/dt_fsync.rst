@@ -273,23 +273,39 @@ term         value
 ``T``        ``ctl_symtime`` at ``t0``
 ``K0``       ``-1024*P*(DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO)``
              ``- 512*DT_GRID_DLY_SMP``, a constant
-``phi``      ``tr_phase`` at ``t0 - DT_LAT_MIMO``, signed
-``cent``     ``eqa_centroid`` at ``t0 + 14``, signed
+``d(t)``     ``tr_phase`` at ``t - DT_LAT_MIMO`` minus ``eqa_centroid`` at
+             ``t + 14``, signed, for the word presented at clock ``t``
 ``g``        group-delay term below, signed
 ============ =================================================================
 
 The timing phase is taken ``DT_LAT_MIMO`` clocks early because that is when
-the training word left dt_tr. The centroid is taken 14 clocks late because
-dt_eqa reports the centroid of the taps that filtered a word 14 clocks
-after that word leaves dt_mimo (section 4.7). The sum is
+the word left dt_tr. The centroid is taken 14 clocks late because dt_eqa
+reports the centroid of the taps that filtered a word 14 clocks after that
+word leaves dt_mimo (section 4.7). ``tr_phase`` is the phase that the
+interpolator applied, target included, so a recentering steps it by 512
+on the same word at which the taps, and with them the centroid, step by
+512. ``d`` therefore does not jump when the taps move.
 
-``corr = K0 + 1024*Lf + phi - cent + g`` (32 bits, signed)
+The timing term is the average of ``d`` over the superframe that ends with
+the training word. Let ``N = FRAME_LEN / P`` and let ``t1`` be the clock of
+the previous timestamp since reset. ``S`` is the sum of ``d(t)`` for every
+clock ``t1 < t <= t0``, valid words or not. When a previous timestamp exists
+and ``t0 - t1 = N``, the sum is
 
-``fsync_ts = (64*T + ((corr + 8) >>> 4)) mod 2^48``
+``corr = N*(K0 + 1024*Lf + g) + S``
 
-which rounds the whole sum once to 1/64 symbol, half up. ``fsync_ts_valid``
-is high for one clock at ``t0 + 17``, and ``fsync_ts`` holds its value until
-the next timestamp.
+Otherwise, for the first timestamp after reset and whenever the trainings
+were not ``N`` clocks apart, the training word's own value is used:
+
+``corr = N*(K0 + 1024*Lf + g + d(t0))``
+
+In both cases
+
+``fsync_ts = (64*T + ((corr + 8*N) >>> (4 + log2 N))) mod 2^48``
+
+which rounds the whole sum once to 1/64 symbol, half up, with the average
+carried at 1/(1024*N) symbol. ``fsync_ts_valid`` is high for one clock at
+``t0 + 17``, and ``fsync_ts`` holds its value until the next timestamp.
 
 **Group delay.** For a fiber with accumulated dispersion ``CD``, the field
 transfer at baseband frequency ``f`` (relative to the local oscillator) is
@@ -370,12 +386,10 @@ threshold. The search must therefore only be enabled on a modulated stream,
 which the sequencer ensures by enabling it after the equalizer has
 converged.
 
-The timestamp takes the smoothed timing phase of the training word itself
-(section 4.8.7), not its average over the superframe, so the noise of that
-phase enters every timestamp. In the records of ``make test``
-(``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0 of 10 dB) ``tr_phase`` has a
-standard deviation of about 19 in 1/1024 symbol, which is 1.2/64 symbol,
-and timestamp errors of -2/64 symbol were seen against a limit of ±2/64.
-The precision budget of ±1/128 symbol plus three standard deviations within
-1.5/64 symbol allows about 5 in 1/1024 symbol. Averaging the phase over the
-superframe is not built yet.
+The superframe average of section 4.8.7 removes most of the noise of the
+timing phase, which has a standard deviation of about 19 in 1/1024 symbol
+per word in the records of ``make test`` (``test_qpsk_cd_fixed_p16``,
+``P = 16``, Es/N0 of 10 dB). The average stands for the middle of the
+superframe, so a phase that moves steadily, as it does with the timing loop
+open and a clock offset, puts the timestamp off by half a superframe of
+that movement. With the loop closed the phase is held still.

@@ -42,21 +42,32 @@ module dt_fsync_ts (
   localparam integer CW = DT_FS_CORR_TS_W;
   localparam integer LAT_SUM = DT_LAT_FE + DT_LAT_CDC + DT_LAT_TR + DT_LAT_MIMO;
   localparam integer PIPE = DT_FS_CENT_DLY + 2;
+  localparam integer N_WORD = FRAME_LEN / P;
+  localparam integer AVG_SHIFT = $clog2(N_WORD);
+  localparam integer PHASE_DLY = DT_LAT_MIMO + DT_FS_CENT_DLY;
+  localparam integer D_W = DT_TPHASE_W + 1;
+  localparam integer SUM_W = D_W + AVG_SHIFT;
+  localparam integer CNT_W = AVG_SHIFT + 1;
+  localparam integer SW = CW + AVG_SHIFT;
 
-  localparam signed [CW-1:0] BASE = -1024 * P * LAT_SUM - 512 * DT_GRID_DLY_SMP;
+  // The rounding half of 1/64 symbol is folded into the constant
+  localparam signed [CW-1:0] BASE = -1024 * P * LAT_SUM - 512 * DT_GRID_DLY_SMP + 8;
+  localparam integer N_WORD_LAST = N_WORD - 1;
+  localparam [CNT_W-1:0] WORD_LAST = N_WORD_LAST[CNT_W-1:0];
+  localparam [CNT_W-1:0] WORD_FULL = N_WORD[CNT_W-1:0];
   localparam signed [K_W-1:0] GD_K = DT_FS_GD_K[K_W-1:0];
   localparam signed [M2_W-1:0] GD_HALF = 1 << (DT_FS_GD_SHIFT2 - 1);
 
   // ==========================================================================
   // Timing phase of the word leaving dt_tr
   // ==========================================================================
-  reg [DT_LAT_MIMO*DT_TPHASE_W-1:0] phase_line;
+  reg [PHASE_DLY*DT_TPHASE_W-1:0] phase_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_line <= {(DT_LAT_MIMO * DT_TPHASE_W) {1'b0}};
+      phase_line <= {(PHASE_DLY * DT_TPHASE_W) {1'b0}};
     end else begin
-      phase_line <= {phase_line[(DT_LAT_MIMO-1)*DT_TPHASE_W-1:0], tr_phase};
+      phase_line <= {phase_line[(PHASE_DLY-1)*DT_TPHASE_W-1:0], tr_phase};
     end
   end
 
@@ -69,7 +80,6 @@ module dt_fsync_ts (
   reg signed  [DT_TPHASE_W-1:0] cap_phase;
   reg signed  [    DT_CD_W-1:0] cap_cd;
   reg signed  [       FO_W-1:0] cap_freq;
-  reg signed  [  DT_CENT_W-1:0] cap_cent;
 
   wire signed [       FO_W-1:0] freq_ext = {foe_nco_freq[DT_NCO_W-1], foe_nco_freq};
 
@@ -81,7 +91,6 @@ module dt_fsync_ts (
       cap_phase <= {DT_TPHASE_W{1'b0}};
       cap_cd    <= {DT_CD_W{1'b0}};
       cap_freq  <= {FO_W{1'b0}};
-      cap_cent  <= {DT_CENT_W{1'b0}};
     end else begin
       pend <= {pend[PIPE-2:0], ts_take};
       if (ts_take) begin
@@ -91,9 +100,50 @@ module dt_fsync_ts (
         cap_cd    <= ctl_cd_applied;
         cap_freq  <= ts_conj ? -freq_ext : freq_ext;
       end
-      if (pend[DT_FS_CENT_DLY-1]) begin
-        cap_cent <= eqa_centroid;
-      end
+    end
+  end
+
+  // ==========================================================================
+  // Phase less centroid, over the superframe and for the training word
+  // ==========================================================================
+  // A word's phase and centroid both step when the taps are recentered, in
+  // opposite directions, so their difference is averaged and does not jump.
+  reg signed [SUM_W-1:0] acc_q;
+  reg [CNT_W-1:0] count_q;
+  reg seen_q;
+  reg signed [SUM_W-1:0] avg_sum_q;
+  reg avg_full_q;
+  reg signed [D_W-1:0] inst_q;
+
+  wire close = pend[DT_FS_CENT_DLY-1];
+  wire signed [SUM_W-1:0] old_phase = {
+    {(SUM_W - DT_TPHASE_W) {phase_line[PHASE_DLY*DT_TPHASE_W-1]}},
+    phase_line[(PHASE_DLY-1)*DT_TPHASE_W+:DT_TPHASE_W]
+  };
+  wire signed [SUM_W-1:0] cent_wide = {{(SUM_W - DT_CENT_W) {eqa_centroid[DT_CENT_W-1]}}, eqa_centroid};
+  wire signed [SUM_W-1:0] acc_next = acc_q + old_phase - cent_wide;
+  wire signed [D_W-1:0] inst_next = $signed({cap_phase[DT_TPHASE_W-1], cap_phase}) - $signed(
+      {eqa_centroid[DT_CENT_W-1], eqa_centroid}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q      <= {SUM_W{1'b0}};
+      count_q    <= {CNT_W{1'b0}};
+      seen_q     <= 1'b0;
+      avg_sum_q  <= {SUM_W{1'b0}};
+      avg_full_q <= 1'b0;
+      inst_q     <= {D_W{1'b0}};
+    end else if (close) begin
+      acc_q      <= {SUM_W{1'b0}};
+      count_q    <= {CNT_W{1'b0}};
+      seen_q     <= 1'b1;
+      avg_sum_q  <= acc_next;
+      avg_full_q <= seen_q && (count_q == WORD_LAST);
+      inst_q     <= inst_next;
+    end else if (count_q != WORD_FULL) begin
+      acc_q   <= acc_next;
+      count_q <= count_q + 1'b1;
     end
   end
 
@@ -109,33 +159,36 @@ module dt_fsync_ts (
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [M2_W-1:0] gd_m2;
   reg signed [CW-1:0] part;
-  reg signed [CW-1:0] corr;
+  reg signed [SW-1:0] corr;
 
   wire signed [M1H_W-1:0] gd_m1_high = gd_m1[M1_W-1:DT_FS_GD_SHIFT1];
   assign gd_round = (gd_m2 + GD_HALF) >>> DT_FS_GD_SHIFT2;
   wire signed [CW-1:0] lane_term = {{(CW - DT_LANE_W - 10) {1'b0}}, cap_lane, 10'd0};
-  wire signed [CW-1:0] phase_term = {{(CW - DT_TPHASE_W) {cap_phase[DT_TPHASE_W-1]}}, cap_phase};
-  wire signed [CW-1:0] cent_term = {{(CW - DT_CENT_W) {cap_cent[DT_CENT_W-1]}}, cap_cent};
+  wire signed [SW-1:0] part_scaled = {part, {AVG_SHIFT{1'b0}}};
+  wire signed [SW-1:0] timing_scaled = avg_full_q ? {{(SW - SUM_W) {avg_sum_q[SUM_W-1]}}, avg_sum_q}
+                                                  : {{(SW - D_W - AVG_SHIFT) {inst_q[D_W-1]}}, inst_q, {AVG_SHIFT{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gd_m1 <= {M1_W{1'b0}};
       gd_m2 <= {M2_W{1'b0}};
       part  <= {CW{1'b0}};
-      corr  <= {CW{1'b0}};
+      corr  <= {SW{1'b0}};
     end else begin
       gd_m1 <= cap_cd * cap_freq;
       gd_m2 <= gd_m1_high * GD_K;
-      part  <= BASE + lane_term + phase_term + gd_round[CW-1:0];
-      corr  <= part - cent_term;
+      part  <= BASE + lane_term + gd_round[CW-1:0];
+      corr  <= part_scaled + timing_scaled;
     end
   end
 
   // ==========================================================================
   // Rounding to 1/64 symbol
   // ==========================================================================
-  wire signed [CW-1:0] corr_round = (corr + 32'sd8) >>> 4;
-  wire [DT_TS_W-1:0] corr_ext = {{(DT_TS_W - CW) {corr_round[CW-1]}}, corr_round};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SW-1:0] corr_round = corr >>> (4 + AVG_SHIFT);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DT_TS_W-1:0] corr_ext = {{(DT_TS_W - CW) {corr_round[CW-1]}}, corr_round[CW-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -485,9 +485,12 @@ shows from clock 52 of that block on. For a tap set ``c U D(w) V`` with
 ``U`` and ``V`` unitary and ``D`` the delays ``d1`` and ``d2`` in samples,
 ``M = c^2 U diag(d1, d2) U^H`` and ``G = 2 c^2``, so DGD is ``|d1 - d2|/2``
 symbols in units of 1/1024 symbol, up to the truncation of ``u``, ``v``,
-``w`` and ``R``. The estimate is exact for delays that the taps realize with
-a smooth interpolator. Its error against the DGD of the channel has not
-been measured.
+``w`` and ``R``. The estimate holds when the taps realize the delays with
+a smooth interpolator. For such tap sets of 0 to 1.5 symbols of DGD at a
+tap gain of 1000, ``make test`` (``test_ctl_dgd_unit.py``) finds the
+reading within 1% plus 8 LSB of the DGD. Its error against the DGD of the
+channel emulator, with taps that dt_eqa has converged, has not been
+measured.
 
 4.10 Loss-of-lock configuration
 -------------------------------

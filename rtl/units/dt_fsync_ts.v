@@ -158,6 +158,7 @@ module dt_fsync_ts (
   wire signed [M2_W-1:0] gd_round;
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [M2_W-1:0] gd_m2;
+  reg signed [CW-1:0] gd_term;
   reg signed [CW-1:0] part;
   reg signed [SW-1:0] corr;
 
@@ -170,15 +171,17 @@ module dt_fsync_ts (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gd_m1 <= {M1_W{1'b0}};
-      gd_m2 <= {M2_W{1'b0}};
-      part  <= {CW{1'b0}};
-      corr  <= {SW{1'b0}};
+      gd_m1   <= {M1_W{1'b0}};
+      gd_m2   <= {M2_W{1'b0}};
+      gd_term <= {CW{1'b0}};
+      part    <= {CW{1'b0}};
+      corr    <= {SW{1'b0}};
     end else begin
-      gd_m1 <= cap_cd * cap_freq;
-      gd_m2 <= gd_m1_high * GD_K;
-      part  <= BASE + lane_term + gd_round[CW-1:0];
-      corr  <= part_scaled + timing_scaled;
+      gd_m1   <= cap_cd * cap_freq;
+      gd_m2   <= gd_m1_high * GD_K;
+      gd_term <= gd_round[CW-1:0];
+      part    <= BASE + lane_term + gd_term;
+      corr    <= part_scaled + timing_scaled;
     end
   end
 

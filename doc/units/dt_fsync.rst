@@ -390,6 +390,12 @@ The superframe average of section 4.8.7 removes most of the noise of the
 timing phase, which has a standard deviation of about 19 in 1/1024 symbol
 per word in the records of ``make test`` (``test_qpsk_cd_fixed_p16``,
 ``P = 16``, Es/N0 of 10 dB). The average stands for the middle of the
-superframe, so a phase that moves steadily, as it does with the timing loop
-open and a clock offset, puts the timestamp off by half a superframe of
-that movement. With the loop closed the phase is held still.
+superframe, so a phase that moves within the superframe puts the timestamp
+off by the difference. With the timing loop closed at the ``TR_CFG`` gains
+of the tests (``KP`` 4, ``KI`` 8), +80 ppm, 15 ps DGD and -2,400 ps/nm, the
+training word's own phase less centroid moved between -87 and +51 in
+1/1024 symbol from one superframe to the next while the averages stayed
+within -2 to +16, and the timestamps were off by up to 6.7/64 symbol
+against the ±2/64 target (``make test``,
+``test_top_timing.py::test_timestamp_across_cd``, case m2400). The
+averaging window is not yet matched to the movement of the loop.

@@ -135,13 +135,36 @@ Both are Gaussian integers, since a term adds 1 to the real or imaginary
 part or takes 1 away. The correlation against the sequence is ``A + B``,
 and against its conjugate ``A - B``, because a conjugated input negates
 every product, which takes ``p`` to ``-p``, and ``j^(p + k) = j^(p - k)``
-for even ``k`` and ``-j^(p - k)`` for odd ``k``. The metric of one
-correlation ``C`` is ``|Re C| + |Im C|``, at most ``TRAIN_LEN - 1``.
+for even ``k`` and ``-j^(p - k)`` for odd ``k``.
+
+The training differences are far from balanced, so a correlation also
+responds to the mean of the received sectors, and a constant input would
+match. Each correlation is therefore taken against the training with its
+mean removed. The window sum and the mean term of sequence ``s`` are
+
+``R = sum of j^p[m+n]``, ``K_s = sum of j^(-k_s[n])``, both over
+``n = 1 .. TRAIN_LEN-1``
+
+and the zero-mean correlations, scaled by ``TRAIN_LEN - 1`` so that no
+division is needed, are
+
+``Z = (TRAIN_LEN - 1) * (A + B) - R * K_s`` against the sequence
+
+``Z' = (TRAIN_LEN - 1) * (A - B) - R * conj(K_s)`` against its conjugate
+
+For a window whose sectors are all equal, ``A + B = j^q * K_s`` and
+``R = (TRAIN_LEN - 1) * j^q``, so both are exactly 0, and a random window is
+scored as before. The mean terms are ``K_X = 28 + 13j`` and
+``K_Y = 33 + 12j`` for the product and ``9 + 2j`` and ``11 + 2j`` for
+``TRAIN_LEN = 16``. ``Z`` is exact in ``2*log2(TRAIN_LEN) + 2`` bits signed
+(14 for the product). The metric of one correlation is
+``|Re Z| + |Im Z|``.
 
 **Hypotheses.** The four joint hypotheses ``h`` and their metrics are given
 in the following table. ``Mx(s, c)`` is the metric of output X against
-sequence ``s``, plain (``c = 0``, ``A + B``) or conjugated (``c = 1``,
-``A - B``), and ``My`` likewise for output Y.
+sequence ``s``, plain (``c = 0``, ``Z``) or conjugated (``c = 1``,
+``Z'``), and ``My`` likewise for output Y. ``M_h`` is exact in
+``2*log2(TRAIN_LEN) + 2`` bits unsigned.
 
 ===== ====== ====== =====================================
 h     swap   conj   metric ``M_h``
@@ -152,30 +175,34 @@ h     swap   conj   metric ``M_h``
 3     1      1      ``Mx(Y, 1) + My(X, 1)``
 ===== ====== ====== =====================================
 
-**Threshold.** Hard limiting gives every term unit magnitude, so the energy
-of a candidate window is the fixed value ``E = 2*(TRAIN_LEN - 1)`` and a
-threshold relative to it is a constant. A candidate matches when
+**Threshold.** Hard limiting gives every term unit magnitude, so a
+threshold relative to the noise-free training is a constant. For the true
+training ``A + B = TRAIN_LEN - 1`` and ``R = conj(K_s)``, so that the metric
+of a hypothesis is
+
+``E = 2*(TRAIN_LEN - 1)^2 - |K_X|^2 - |K_Y|^2``
+
+which is 5,752 for the product and 240 for ``TRAIN_LEN = 16``. A candidate
+matches when
 
 ``8 * M_h >= 5 * E``
 
-which is ``M_h >= 79`` for the product and ``M_h >= 19`` for
-``TRAIN_LEN = 16``. Without noise every term of the true training falls in
-sector 0 and the metric is ``E``, so the threshold leaves room for 3/16 of
-the terms to be pushed into a wrong sector. For a random window each part
-of a correlation is a sum of ``TRAIN_LEN - 1`` terms that are +1 or -1 with
-probability 1/4 each, so the metric has a mean of about ``1.6*sqrt(E)`` (18
-for the product) and a standard deviation of about ``0.6*sqrt(E)`` (7). The
-threshold is about 9 of these deviations above the mean for the product,
-but only about 3 for ``TRAIN_LEN = 16``, where random windows pass often
-enough that the three hits at one offset do most of the rejection.
+which is ``M_h >= 3595`` for the product and ``M_h >= 150`` for
+``TRAIN_LEN = 16``. The threshold leaves room for about 3/16 of the terms to
+be pushed into a wrong sector. For a random window the mean square of ``Z``
+is ``TRAIN_LEN - 1`` times its noise-free square, so one hypothesis scores
+about ``1.13*sqrt(TRAIN_LEN - 1)*(sqrt(E_X) + sqrt(E_Y))``, with ``E_X`` and
+``E_Y`` the two terms of ``E``. This is about 960 for the product and 80
+for ``TRAIN_LEN = 16``. At the small size random windows pass often enough
+that the three hits at one offset do most of the rejection.
 
 **Lanes.** Every clock the search evaluates the ``P`` candidates whose
 training symbol 0 falls in one word. A history of the sectors of the
 last ``D + 1`` valid words is kept per polarization. When word ``w`` has
 entered, the candidates are lanes ``L = 0 .. P-1`` of word ``w - D``, whose
 counter value is carried with them. After reset no candidate is delivered
-until ``D + 1`` valid words have entered, because the cleared history would
-look like a constant input (see section 4.8.9). A tree over the
+until ``D + 1`` valid words have entered, so that every candidate is made
+of received symbols. A tree over the
 lanes finds the best candidate of the word, which is the one with the
 largest ``M_h``. Ties go to the lower lane and then to the lower ``h``.
 
@@ -363,12 +390,14 @@ ignored while ``fsync_valid`` is 0.
 ~~~~~~~~~~~~~~~~~
 
 The training sequences of section 2.2 begin with runs of equal symbols,
-because the X generator starts from a seed with a single set bit. Of the 63
-differential quadrants ``k``, 33 (X) and 37 (Y) are 0. A constant input puts
-every product in sector 0 and gives hypothesis 0 a metric of 86, above the
-threshold. The search must therefore only be enabled on a modulated stream,
-which the sequencer ensures by enabling it after the equalizer has
-converged.
+because the X generator starts from a seed with a single set bit. The
+mean removal of section 4.8.4 keeps a constant, zero or slowly turning input
+from matching, but the training still correlates with shifted copies of
+itself and of the other sequence. In a stream with the X training
+conjugated, the candidate 14 symbols later scores about two thirds of the
+true peak under the swapped and conjugated hypothesis, which is above the
+threshold. The frame state keeps the strongest candidate of a window, so
+the true start is taken.
 
 The timestamp takes the smoothed timing phase of the training word itself
 (section 4.8.7), not its average over the superframe, so the noise of that

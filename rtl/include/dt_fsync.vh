@@ -39,10 +39,33 @@ function [2*TRAIN_LEN-1:0] dt_fs_train_diff;
   end
 endfunction
 
+// Mean term K = sum of j^(-k[n]) over n = 1 .. TRAIN_LEN-1, real part for
+// part 0 and imaginary part for part 1
+function integer dt_fs_train_mean;
+  input [2*TRAIN_LEN-1:0] diff;
+  input integer part;
+  integer n;
+  begin
+    dt_fs_train_mean = 0;
+    for (n = 1; n < TRAIN_LEN; n = n + 1) begin
+      case (diff[2*n+:2])
+        2'd0:    if (part == 0) dt_fs_train_mean = dt_fs_train_mean + 1;
+        2'd1:    if (part == 1) dt_fs_train_mean = dt_fs_train_mean - 1;
+        2'd2:    if (part == 0) dt_fs_train_mean = dt_fs_train_mean - 1;
+        default: if (part == 1) dt_fs_train_mean = dt_fs_train_mean + 1;
+      endcase
+    end
+  end
+endfunction
+
 localparam [2*TRAIN_LEN-1:0] DT_FS_TQ_X = dt_fs_train_quad(DT_FS_SEED_X);
 localparam [2*TRAIN_LEN-1:0] DT_FS_TQ_Y = dt_fs_train_quad(DT_FS_SEED_Y);
 localparam [2*TRAIN_LEN-1:0] DT_FS_TK_X = dt_fs_train_diff(DT_FS_TQ_X);
 localparam [2*TRAIN_LEN-1:0] DT_FS_TK_Y = dt_fs_train_diff(DT_FS_TQ_Y);
+localparam integer DT_FS_KX_RE = dt_fs_train_mean(DT_FS_TK_X, 0);
+localparam integer DT_FS_KX_IM = dt_fs_train_mean(DT_FS_TK_X, 1);
+localparam integer DT_FS_KY_RE = dt_fs_train_mean(DT_FS_TK_Y, 0);
+localparam integer DT_FS_KY_IM = dt_fs_train_mean(DT_FS_TK_Y, 1);
 
 // ---- Training span -------------------------------------------------------------
 // Words after the one holding symbol 0 that can still hold training
@@ -52,8 +75,11 @@ localparam integer DT_FS_NTW       = DT_FS_D + 1;
 // ---- Search ----------------------------------------------------------------------
 localparam integer DT_FS_RED_SHIFT = 4;
 localparam integer DT_FS_CORR_W    = $clog2(TRAIN_LEN) + 1;
-localparam integer DT_FS_MET_W     = $clog2(TRAIN_LEN) + 2;
-localparam integer DT_FS_ENERGY    = 2 * (TRAIN_LEN - 1);
+localparam integer DT_FS_ZERO_W    = 2 * $clog2(TRAIN_LEN) + 2;
+localparam integer DT_FS_MET_W     = 2 * $clog2(TRAIN_LEN) + 2;
+localparam integer DT_FS_ENERGY    = 2 * (TRAIN_LEN - 1) * (TRAIN_LEN - 1)
+                                    - DT_FS_KX_RE * DT_FS_KX_RE - DT_FS_KX_IM * DT_FS_KX_IM
+                                    - DT_FS_KY_RE * DT_FS_KY_RE - DT_FS_KY_IM * DT_FS_KY_IM;
 localparam integer DT_FS_THR_NUM   = 5;
 localparam integer DT_FS_THR_DEN   = 8;
 localparam integer DT_FS_THR       = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_DEN - 1)

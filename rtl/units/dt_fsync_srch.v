@@ -105,9 +105,7 @@ module dt_fsync_srch (
     end
   endgenerate
 
-  // Candidates wait until the history holds D + 1 real words after reset,
-  // because a cleared history looks like a constant input, which matches the
-  // training.
+  // Candidates wait until the history holds D + 1 words received since reset
   localparam integer FILL_W = $clog2(DT_FS_NTW);
   localparam integer FILL_LAST_INT = DT_FS_NTW - 1;
   localparam [FILL_W-1:0] FILL_LAST = FILL_LAST_INT[FILL_W-1:0];
@@ -145,10 +143,12 @@ module dt_fsync_srch (
   // Correlation sums
   // ==========================================================================
   // Sums (lane, output pol, sequence) hold {AI, AQ, BI, BQ}, A over the terms
-  // with an even training difference and B over the odd ones.
+  // with an even training difference and B over the odd ones. The window sum
+  // R of (lane, output pol) is {RQ, RI}.
   localparam integer AB_W = 4 * CW;
 
   reg [ P*4*AB_W-1:0] s1_ab;
+  reg [ P*2*2*CW-1:0] s1_mean;
   reg                 s1_valid;
   reg [DT_WIDX_W-1:0] s1_count;
 
@@ -156,6 +156,25 @@ module dt_fsync_srch (
     for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
       for (go = 0; go < 2; go = go + 1) begin : g_pol
         wire [HIST_W-1:0] hist = (go == 0) ? hist_x : hist_y;
+        reg  [    CW-1:0] sum_ri;
+        reg  [    CW-1:0] sum_rq;
+        integer m;
+
+        always @(*) begin
+          sum_ri = {CW{1'b0}};
+          sum_rq = {CW{1'b0}};
+          for (m = 1; m < TRAIN_LEN; m = m + 1) begin
+            sum_ri = sum_ri + {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd0}
+                - {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd2};
+            sum_rq = sum_rq + {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd1}
+                - {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd3};
+          end
+        end
+
+        always @(posedge clk) begin
+          s1_mean[(gl*2+go)*2*CW+:2*CW] <= {sum_rq, sum_ri};
+        end
+
         for (gs = 0; gs < 2; gs = gs + 1) begin : g_seq
           wire [2*TRAIN_LEN-1:0] tk = (gs == 0) ? DT_FS_TK_X : DT_FS_TK_Y;
           reg  [CW-1:0] sum_ai;
@@ -209,19 +228,27 @@ module dt_fsync_srch (
   // Hypothesis metrics
   // ==========================================================================
   // Metric of hypothesis h = {swap, conj} of lane l at s2_met[(l*4 + h)*MW]
+  localparam integer ZW = DT_FS_ZERO_W;
+  localparam integer TERMS = TRAIN_LEN - 1;
+  localparam signed [ZW-1:0] TERMS_Z = TERMS[ZW-1:0];
+  localparam signed [ZW-1:0] KX_RE = DT_FS_KX_RE[ZW-1:0];
+  localparam signed [ZW-1:0] KX_IM = DT_FS_KX_IM[ZW-1:0];
+  localparam signed [ZW-1:0] KY_RE = DT_FS_KY_RE[ZW-1:0];
+  localparam signed [ZW-1:0] KY_IM = DT_FS_KY_IM[ZW-1:0];
+
   reg [   P*4*MW-1:0] s2_met;
   reg                 s2_valid;
   reg [DT_WIDX_W-1:0] s2_count;
 
   function automatic [MW-1:0] l1_norm;
-    input [CW-1:0] part_i;
-    input [CW-1:0] part_q;
-    reg [CW-1:0] mag_i;
-    reg [CW-1:0] mag_q;
+    input [ZW-1:0] part_i;
+    input [ZW-1:0] part_q;
+    reg [ZW-1:0] mag_i;
+    reg [ZW-1:0] mag_q;
     begin
-      mag_i   = part_i[CW-1] ? (~part_i + 1'b1) : part_i;
-      mag_q   = part_q[CW-1] ? (~part_q + 1'b1) : part_q;
-      l1_norm = {{(MW - CW) {1'b0}}, mag_i} + {{(MW - CW) {1'b0}}, mag_q};
+      mag_i   = part_i[ZW-1] ? (~part_i + 1'b1) : part_i;
+      mag_q   = part_q[ZW-1] ? (~part_q + 1'b1) : part_q;
+      l1_norm = {{(MW - ZW) {1'b0}}, mag_i} + {{(MW - ZW) {1'b0}}, mag_q};
     end
   endfunction
 
@@ -232,12 +259,25 @@ module dt_fsync_srch (
       wire [MW-1:0] met_conj [0:3];
       for (gh = 0; gh < 4; gh = gh + 1) begin : g_ps
         wire [AB_W-1:0] ab = s1_ab[(gl*4+gh)*AB_W+:AB_W];
-        wire [  CW-1:0] ai = ab[0*CW+:CW];
-        wire [  CW-1:0] aq = ab[1*CW+:CW];
-        wire [  CW-1:0] bi = ab[2*CW+:CW];
-        wire [  CW-1:0] bq = ab[3*CW+:CW];
-        assign met_plain[gh] = l1_norm(ai + bi, aq + bq);
-        assign met_conj[gh]  = l1_norm(ai - bi, aq - bq);
+        wire [2*CW-1:0] mean = s1_mean[(gl*2+gh/2)*2*CW+:2*CW];
+        wire signed [ZW-1:0] ai = {{(ZW - CW) {ab[1*CW-1]}}, ab[0*CW+:CW]};
+        wire signed [ZW-1:0] aq = {{(ZW - CW) {ab[2*CW-1]}}, ab[1*CW+:CW]};
+        wire signed [ZW-1:0] bi = {{(ZW - CW) {ab[3*CW-1]}}, ab[2*CW+:CW]};
+        wire signed [ZW-1:0] bq = {{(ZW - CW) {ab[4*CW-1]}}, ab[3*CW+:CW]};
+        wire signed [ZW-1:0] ri = {{(ZW - CW) {mean[CW-1]}}, mean[0+:CW]};
+        wire signed [ZW-1:0] rq = {{(ZW - CW) {mean[2*CW-1]}}, mean[CW+:CW]};
+        wire signed [ZW-1:0] k_re = (gh % 2 == 0) ? KX_RE : KY_RE;
+        wire signed [ZW-1:0] k_im = (gh % 2 == 0) ? KX_IM : KY_IM;
+
+        // (TRAIN_LEN - 1) * C - R * K for the sequence, K conjugated for the
+        // conjugate correlation
+        wire signed [ZW-1:0] plain_i = TERMS_Z * (ai + bi) - (ri * k_re - rq * k_im);
+        wire signed [ZW-1:0] plain_q = TERMS_Z * (aq + bq) - (ri * k_im + rq * k_re);
+        wire signed [ZW-1:0] conj_i = TERMS_Z * (ai - bi) - (ri * k_re + rq * k_im);
+        wire signed [ZW-1:0] conj_q = TERMS_Z * (aq - bq) - (rq * k_re - ri * k_im);
+
+        assign met_plain[gh] = l1_norm(plain_i, plain_q);
+        assign met_conj[gh]  = l1_norm(conj_i, conj_q);
       end
 
       // Index gh = pol*2 + seq

@@ -208,6 +208,38 @@ spans two or three spacings. That step has a larger gain but the same sign,
 and the loop still settles at zero frequency error. The integral is limited
 to about ±1.6 GHz, around the coarse word.
 
+**Gains.** The loop is a frequency-locked loop, because ``eps`` measures
+the frequency error over one pilot spacing of ``S = max(P, PILOT_GAP)``
+symbols. With a pilot error of amplitude ``|e|`` on both polarizations and
+a frequency error ``dF`` in NCO units,
+
+``eps = 2*|e|^2 * sin(2*pi*S*dF / 2^24)``
+
+At the equalizer's output level (CMA radius 128) a QPSK pilot error has
+``|e| = 90``, so a small error gives ``eps = a*dF`` with ``a = 0.39`` at
+``P = 64`` and 0.20 at ``P = 16``. A corner pilot of 16QAM at the RDE level
+raises ``a`` by about a third. Each step moves ``G`` by ``a * 2^-ki`` of the
+error, and a frequency change reaches the pilot errors 10 clocks after the
+pilot error that caused it (3 clocks to ``foe_nco_freq``, 2 to the rotator
+input, 2 through the rotator and 3 through dt_cpr). A first-order loop with
+that delay of 10 pilots at ``P = 64`` is critically damped at a step of about
+0.033 and unstable above about 0.15.
+
+The reset values ``ki = 4`` and ``kp = 6`` give a step of 0.025 at
+``P = 64`` (0.033 for 16QAM), close to critical damping, and 0.012 at
+``P = 16``. The error then falls by ``e`` in about 50 clocks at ``P = 64``
+and 170 clocks at ``P = 16``, so a residual of a few tens of MHz after the
+coarse estimate is removed well within the 3,000 clocks that the acquisition
+plan gives the fine loop, phase lock and the DD switch. The proportional
+path adds only noise to a frequency detector and is kept small. The
+frequency noise of the loop is about ``sigma * sqrt(g/2)``, with ``sigma``
+the noise of one frequency reading and ``g`` the step, which is below 1 MHz
+RMS at an Es/N0 of 10 dB. The carrier phase noise of a 200 kHz linewidth
+is white in frequency and mostly averages out in the loop, and its phase
+is left to dt_cpr. A reading is unambiguous while the phase step between
+pilots stays within half a turn, which is ±200 MHz at ``P = 64`` and
+±400 MHz at ``P = 16``, far beyond the spread of the coarse estimate.
+
 4.9.6 Lock
 ~~~~~~~~~~
 

@@ -187,8 +187,43 @@ clocks from ``t0`` to ``cde_done``, that is 2,078 clocks at ``P = 64`` and
 checker asserts this bound whenever ``cdc_edge_valid`` stays high through a
 scan.
 
-4.4.9 Reset
-~~~~~~~~~~~
+4.4.9 Accuracy
+~~~~~~~~~~~~~~
+
+Two effects move the refine peak away from the true dispersion. Both are
+properties of the estimator as specified, and the bit-accurate model shows
+them in the same way as the RTL.
+
+The first is the spread from the transmitted data. The clock tone of a block
+depends on the symbols in it, and candidates of different rounds are
+compared on different blocks. A round whose blocks happen to carry a strong
+tone lifts all four of its candidates, and near the peak the metric is flat
+enough that this decides the winner. With ``2^6`` blocks per round the
+refine result therefore scatters by several refine steps from run to run,
+and by up to about one coarse step, at any Es/N0 down to 10 dB. Only more
+blocks per candidate reduce it, which the scan budget does not allow at
+``B = 6``.
+
+The second is a bias toward zero dispersion. A bin of the block transform
+sees the spectrum through the window kernel, whose main lobe is two bins
+wide. The tone occupies only the roll-off band of ±0.1 ``Rs`` around each
+band edge, and its amplitude falls to zero at the edges of that band. The
+kernel averages the dispersion phase over neighbouring frequencies weighted
+by that amplitude, which pulls the phase of every bin toward the middle of
+the band and flattens the ramp. The expected metric, computed from the
+roll-off spectrum and the kernel, peaks about one refine step short of the
+true value at ``P = 64`` (20 to 30 ps/nm over the range) and about 20 refine
+steps short at ``P = 16`` (about 100 ps/nm), where the bins are four times
+wider. Removing bins outside the roll-off band reduces the bias only at
+small frequency offsets, because the tone moves with the carrier, so every
+bin is kept.
+
+The scan finds the sign of the dispersion in every case, including the
+negated dispersion of a conjugated input (IQ swap), and both effects stay
+well within the residual dispersion that the equalizer absorbs.
+
+4.4.10 Reset
+~~~~~~~~~~~~
 
 The reset values are given in the following table. The datapath registers
 are not reset. Their contents are ignored until a scan uses them.

@@ -200,7 +200,8 @@ compared on different blocks. A round whose blocks happen to carry a strong
 tone lifts all four of its candidates, and near the peak the metric is flat
 enough that this decides the winner. With ``2^6`` blocks per round the
 refine result therefore scatters by several refine steps from run to run,
-and by up to about one coarse step, at any Es/N0 down to 10 dB. Only more
+and by up to about one coarse step, at an Es/N0 of 10 dB and of 30 dB
+alike. Only more
 blocks per candidate reduce it, which the scan budget does not allow at
 ``B = 6``.
 
@@ -219,8 +220,9 @@ small frequency offsets, because the tone moves with the carrier, so every
 bin is kept.
 
 The scan finds the sign of the dispersion in every case, including the
-negated dispersion of a conjugated input (IQ swap), and both effects stay
-well within the residual dispersion that the equalizer absorbs.
+negated dispersion of a conjugated input (IQ swap). A residual of one
+coarse step at ``P = 64`` (200 ps/nm) spreads the band over about 1.3
+symbols, which the 15 half-symbol taps of the equalizer can take up.
 
 4.4.10 Reset
 ~~~~~~~~~~~~

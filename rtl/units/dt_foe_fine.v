@@ -21,7 +21,11 @@ module dt_foe_fine (
   input wire rst_n;
   input wire fine_en;
   input wire fine_pilot_valid;
+  // Only the lowest pilot of a word is used. A bus that carries every pilot
+  // of the word has unread upper elements.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DT_PERR_BUS_W-1:0] fine_pilot_err;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [3:0] fine_kp;
   input wire [3:0] fine_ki;
   output reg [DT_NCO_W-1:0] fine_int;
@@ -31,6 +35,7 @@ module dt_foe_fine (
   localparam integer CEW = 2 * EW;
   localparam integer PROD_W = 2 * EW;
   localparam integer EPS_W = PROD_W + 1;
+  localparam integer USED_W = DT_NPOL * CEW;
   localparam integer NW = DT_NCO_W;
   localparam integer INT_LIMIT = 1 << 20;
   localparam integer INT_LIMIT_NEG = -INT_LIMIT;
@@ -42,7 +47,7 @@ module dt_foe_fine (
   // Phase step between pilots
   // ==========================================================================
   // Im(e * conj(e_prev)) summed over both polarizations
-  reg         [DT_PERR_BUS_W-1:0] prev_err;
+  reg         [       USED_W-1:0] prev_err;
   reg                             have_prev;
   reg signed  [        EPS_W-1:0] eps;
   reg                             eps_valid;
@@ -66,7 +71,7 @@ module dt_foe_fine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_err  <= {DT_PERR_BUS_W{1'b0}};
+      prev_err  <= {USED_W{1'b0}};
       have_prev <= 1'b0;
       eps       <= {EPS_W{1'b0}};
       eps_valid <= 1'b0;
@@ -76,7 +81,7 @@ module dt_foe_fine (
     end else begin
       eps_valid <= fine_pilot_valid & have_prev;
       if (fine_pilot_valid) begin
-        prev_err  <= fine_pilot_err;
+        prev_err  <= fine_pilot_err[USED_W-1:0];
         have_prev <= 1'b1;
         eps       <= step_sum;
       end

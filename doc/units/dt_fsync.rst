@@ -393,11 +393,11 @@ The training sequences of section 2.2 begin with runs of equal symbols,
 because the X generator starts from a seed with a single set bit. The
 mean removal of section 4.8.4 keeps a constant, zero or slowly turning input
 from matching, but the training still correlates with shifted copies of
-itself and of the other sequence. In a stream with the X training
-conjugated, the candidate 14 symbols later scores about two thirds of the
-true peak under the swapped and conjugated hypothesis, which is above the
-threshold. The frame state keeps the strongest candidate of a window, so
-the true start is taken.
+the other sequence. With noise-free trainings in random data, the candidate
+14 symbols after the true start scores up to four fifths of the true peak
+under the hypothesis with the opposite swap, which is above the threshold.
+The frame state keeps the strongest candidate of a window, so the true start
+is taken.
 
 The timestamp takes the smoothed timing phase of the training word itself
 (section 4.8.7), not its average over the superframe, so the noise of that

@@ -4,20 +4,28 @@
 4.10.1 Design
 ~~~~~~~~~~~~~
 
-dt_cpr removes the carrier phase that dt_foe's NCO leaves. Each polarization
-has its own Viterbi-Viterbi estimator over a window of 33 symbols centered on
-the symbol, so every symbol gets its own estimate in a quarter turn. A
-parallel prefix sum across the ``P`` lanes unwraps the estimates into a
-quadrant count, which equals the sequential unwrap because the carry from the
-previous word enters the same sum. The symbol is turned back by the estimate
-and by the quadrant count. At pilots the two polarizations decide their
-quadrant jointly and correct it, and dt_fsync's quadrant is added once at
-acquisition. The 16QAM blind phase search is not built yet. ``ctl_mod16`` is
-ignored and every word is processed as QPSK.
+dt_cpr removes the carrier phase that dt_foe's NCO leaves. Every symbol of
+both polarizations gets its own estimate in a quarter turn from a window of
+33 symbols centered on it. In QPSK the estimate is the Viterbi-Viterbi angle
+of the window sum of fourth powers, and in 16QAM it is the winner of a blind
+phase search over 32 test phases. Both estimators run on every word and
+``ctl_mod16`` of the word selects one. The estimate and the decision error of
+the symbol turned back by it go to dt_eqa seven clocks after the word enters
+for ``P >= 16`` (section 4.10.11), before the quadrant is known. Both constellations are
+symmetric under a quarter turn, so the decision error does not depend on the
+quadrant.
+
+The output path then unwraps the estimates into a quadrant count with a
+parallel prefix sum across the ``P`` lanes, which equals the sequential
+unwrap because the carry from the previous word enters the same sum. At
+pilots the two polarizations decide their quadrant jointly and correct it,
+and dt_fsync's quadrant is added once at acquisition.
 
 Symbol ``n`` below counts the symbols of one polarization in stream order,
 lane by lane and word by word, over the words presented at consecutive clocks.
 A word with ``foe_valid`` low still takes its place in the stream.
+``ctl_cpr_en``, ``ctl_mod16`` and ``ctl_eq_dd_level`` are sampled with the
+word on ``foe_x`` and travel with it.
 
 4.10.2 Ports
 ~~~~~~~~~~~~
@@ -34,17 +42,18 @@ foe_x, foe_y     in    DT_SYM_BUS_W     symbols, ``P`` x {Q, I} of 10 bits
 foe_tag          in    DT_TAG_W         frame tag of the input word
 fsync_quad       in    4                initial quadrant, X in [1:0], Y in [3:2]
 fsync_quad_valid in    1                ``fsync_quad`` is valid (one clock)
-ctl_mod16        in    1                16QAM mode (not used yet)
+ctl_mod16        in    1                16QAM mode, blind phase search
 ctl_cpr_en       in    1                phase recovery enable
+ctl_eq_dd_level  in    8                decision level ``L``, symbol LSB
 cpr_valid        out   1                output word valid
 cpr_x, cpr_y     out   DT_SYM_BUS_W     symbols after phase recovery
 cpr_tag          out   DT_TAG_W         frame tag, delayed with the data
 cpr_eq_valid     out   1                ``cpr_test_phase`` and ``cpr_dec_err`` valid
-cpr_test_phase   out   DT_TPI_BUS_W     estimate per symbol, 5 bits, section 4.10.4
+cpr_test_phase   out   DT_TPI_BUS_W     estimate ``tp`` per symbol, section 4.10.6
 cpr_dec_err      out   DT_DERR_BUS_W    decision error per symbol, section 4.10.6
 cpr_pilot_valid  out   1                ``cpr_pilot_err`` valid
-cpr_pilot_err    out   DT_PERR_BUS_W    pilot error per polarization, section 4.10.8
-cpr_lock         out   1                phase estimator locked, section 4.10.9
+cpr_pilot_err    out   DT_PERR_BUS_W    pilot error per polarization, section 4.10.9
+cpr_lock         out   1                phase estimator locked, section 4.10.10
 cpr_slip_count   out   16               quadrant corrections, saturating
 ================ ===== ================ ==========================================
 
@@ -52,8 +61,8 @@ Element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err`` belongs to
 lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``pol`` of
 ``cpr_pilot_err`` is the pilot error of polarization ``pol``.
 
-4.10.3 Fourth power and window sum
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.10.3 Viterbi-Viterbi estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The fourth power is formed as two squarings with a scaling after each. Every
 shift below is an arithmetic shift right, which rounds toward minus infinity,
@@ -78,9 +87,6 @@ b4[m])``. Symbols of a word with ``foe_valid`` low, and symbols before the
 first word after reset, count as zero. The sum is at most ``33 * 8192`` in
 magnitude, so it is exact in 20 bits.
 
-4.10.4 Phase estimate
-~~~~~~~~~~~~~~~~~~~~~
-
 The angle of ``V`` is quantized to 32 steps of a turn, which is the carrier
 phase in 32 steps of a quarter turn after the division by four. The angle is
 found by folding ``V`` into the first octant and comparing with four
@@ -98,20 +104,96 @@ tangents. With ``x = |Vi|``, ``y = |Vq|``:
    otherwise, all modulo 32.
 
 The QPSK points lie on the diagonals, so their fourth power points at half a
-turn. The estimate ``tp = ((q + 16) mod 32)`` is read as a 5-bit two's
-complement number in [-16, 15], and the carrier phase estimate is ``tp / 128``
-of a turn. This is ``cpr_test_phase``. The phasor ``(c_tp, s_tp)`` that turns
-a symbol back by the estimate comes from a table of 32 entries,
-``c_tp = round(511 * cos(2 pi tp / 128))`` and ``s_tp = round(511 * sin(2 pi
-tp / 128))``, written by ``gen_dt_cpr_phasor.py`` into ``dt_cpr_phasor.v``.
-The turned symbol is
+turn. The Viterbi-Viterbi estimate ``tp_vv = ((q + 16) mod 32)`` is read as
+a 5-bit two's complement number in [-16, 15], in 1/128 of a turn.
+
+4.10.4 Blind phase search
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search turns a coarse copy of every symbol by each of the 32 test phases
+``k = -16 .. 15`` (``k/128`` of a turn), measures the squared distance to the
+nearest 16QAM point, sums it over the window and takes the test phase with the
+smallest sum. The grid is the fixed one of the decision error, at half scale,
+so that the search and the decision agree on the constellation. The formats
+are given in the following table, with ``L`` the symbol's
+``ctl_eq_dd_level``.
+
+========= ================================================ ======= ==================
+quantity  formula                                          format  note
+========= ================================================ ======= ==================
+Ic, Qc    ``I >>> 2``, ``Q >>> 2``                         s8      exact
+c_k, s_k  ``round(64 * cos(2 pi k/128))``, same with sin   s8      table of 32
+rI        ``(Ic * c_k + Qc * s_k + 16) >>> 5``             s10     exact, 2 LSB/step
+rQ        ``(Qc * c_k - Ic * s_k + 16) >>> 5``             s10     exact
+Lc        ``(L + 1) >> 1``                                 u8      grid level
+h         ``min(|r - g(r)|, 31)`` per part                 u5
+d_k       ``hI^2 + hQ^2``                                  u11     at most 1922
+S_k       sum of ``d_k`` over the window                   u16     exact
+========= ================================================ ======= ==================
+
+``round`` is ``floor(x + 0.5)``. The nearest grid level of a part ``r`` is
+``g(r) = Lc`` if ``0 <= r < 2*Lc``, ``3*Lc`` if ``r >= 2*Lc``, and ``-g(-r)``
+if ``r < 0``. One step of ``r`` is two symbol LSB, so ``Lc`` and ``3*Lc``
+stand for the levels ``L`` and ``3L`` of section 4.10.6.
+
+The window sum for symbol ``n`` and test phase ``k`` is ``S_k[n] =
+sum_{m=n-16}^{n+16} d_k[m]``, where each ``d_k[m]`` uses the ``L`` of the
+word that holds symbol ``m``. Symbols of a word with ``foe_valid`` low, and
+symbols before the first word after reset, count as zero for every ``k``.
+The estimate ``tp_bps`` is the ``k`` with the smallest ``S_k[n]``, and ties go
+to the smallest ``k``.
+
+The estimate of the symbol is ``tp = tp_bps`` when the word's ``ctl_mod16``
+is high and ``tp = tp_vv`` otherwise. Both estimates of a window with no valid
+symbol are -16.
+
+The test phases span one quarter turn in the same steps and with the same
+sign as ``tp_vv``, so the unwrap and the slip correction of sections 4.10.7
+and 4.10.8 serve both modes unchanged. With 32 test phases the quantization of
+the phase alone adds 0.8 degrees RMS. The coarse copy and the limit of 31
+steps on the distance keep the metric narrow enough for the stage plan of
+section 4.10.11. A NumPy comparison with a floating-point search at the
+16QAM target BER found no difference beyond the spread of its runs. It is not
+repeated by a make target, so their loss is measured only as part of the
+16QAM implementation penalty.
+
+4.10.5 Derotation
+~~~~~~~~~~~~~~~~~
+
+The phasor ``(c_tp, s_tp)`` that turns a symbol back by ``tp`` comes from a
+table of 32 entries, ``c_tp = round(511 * cos(2 pi tp / 128))`` and ``s_tp =
+round(511 * sin(2 pi tp / 128))``, written by ``gen_dt_cpr_phasor.py`` into
+``dt_cpr_phasor.v`` and indexed by ``tp mod 32``. The turned symbol is
 
 .. code-block:: none
 
    yI' = sat10((I * c_tp + Q * s_tp + 256) >>> 9)
    yQ' = sat10((Q * c_tp - I * s_tp + 256) >>> 9)
 
-4.10.5 Unwrap
+4.10.6 Decision error
+~~~~~~~~~~~~~~~~~~~~~
+
+The decision error goes to dt_eqa with the estimate, before the unwrap. It is
+taken on a fixed grid of level ``L`` (u8, ``ctl_eq_dd_level`` of the word),
+not on a tracked amplitude, because a grid that follows the signal gives the
+equalizer's gain no restoring force. For each part ``x`` of ``y'`` the
+decision ``dec(x)`` is
+
+.. code-block:: none
+
+   QPSK    dec(x) = L                          x >= 0
+   16QAM   dec(x) = L if x < 2L, else 3L       x >= 0
+   both    dec(x) = -dec(-x)                   x < 0
+
+and the error is ``e = sat10(x - dec(x))``, in the symbol LSB and in the
+frame of ``y'``. ``cpr_dec_err`` carries ``{eQ, eI}`` and ``cpr_test_phase``
+carries ``tp``. Because ``tp`` is taken modulo a quarter turn, ``y'`` lies
+in the true frame turned by a whole number of quarter turns, and both grids
+are symmetric under that turn. dt_eqa turns the error back by ``tp`` with
+the same phasor table. ``cpr_eq_valid`` is high for a word with ``foe_valid``
+and ``ctl_cpr_en`` high.
+
+4.10.7 Unwrap
 ~~~~~~~~~~~~~
 
 The quadrant count ``Qu`` follows the estimate across the quarter-turn
@@ -131,26 +213,7 @@ word. The carry advances only with words that have ``foe_valid`` and
 ``Qu = 0`` and ``tp = 0``, as reset does. The result is the sequential
 unwrap, which the proof ``formal/dt_cpr_unwrap.sby`` checks at ``P = 4``.
 
-4.10.6 Decision error
-~~~~~~~~~~~~~~~~~~~~~
-
-The decision error goes to dt_eqa at the test phase, before the unwrap. With
-``A`` the decision amplitude of the polarization,
-
-.. code-block:: none
-
-   eI = sat10(yI' - A)   if yI' >= 0, else sat10(yI' + A)
-   eQ = sat10(yQ' - A)   if yQ' >= 0, else sat10(yQ' + A)
-
-``A`` is a 10-bit unsigned amplitude per polarization. It starts at 128 after
-reset and is updated by every word with ``foe_valid`` high as
-``A = A + ((M - A) >>> 4)``, where ``M = floor(sum_i (|yI'_i| + |yQ'_i|) /
-(2P))`` over the ``P`` lanes of the word. The decision error of word ``w``
-uses ``A`` as updated by word ``w - 3`` and all earlier words. The phase
-quantization of ``tp`` alone adds a phase error of 0.8 degrees RMS, which is
-far below the noise at the target SNR.
-
-4.10.7 Slip correction at pilots
+4.10.8 Slip correction at pilots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The output symbol is ``y_out = y' * (-j)^T`` with ``T = (Qu + Off) mod 4``,
@@ -226,13 +289,13 @@ about 3e-10 per pilot word at a BER of 1e-3. A wrong relation is thus
 repaired at the fourth pilot word, while a slip of the estimator is repaired
 at the next pilot.
 
-4.10.8 Initial quadrant, pilot error and enable
+4.10.9 Initial quadrant, pilot error and enable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fsync_quad`` value ``q`` asks for the stream to be turned by ``q`` quarter
 turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is applied
 at the first ``fsync_quad_valid`` that comes while the word in the decision
-stage (clock ``t+W+12`` of section 4.10.10 is its result) has
+stage (clock ``t+W+12`` of section 4.10.11 is its result) has
 ``ctl_cpr_en`` high. Later pulses are ignored until a word with
 ``ctl_cpr_en`` low reaches that stage. With ``fsync_quad_valid`` at clock
 ``c``, the first output word that carries it leaves at clock ``c + 3``, and
@@ -251,14 +314,13 @@ lowest pilot lane of the word:
 bit and at least one pilot lane, independent of ``ctl_cpr_en``.
 
 While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
-symbols unchanged and ``cpr_eq_valid`` is low. ``ctl_cpr_en`` is sampled with
-the word at the input and travels with it. A word with ``ctl_cpr_en`` low
+symbols unchanged and ``cpr_eq_valid`` is low. A word with ``ctl_cpr_en`` low
 returns the unwrap carry, ``Off``, ``R``, the count of disagreeing words,
 the applied flag of the initial quadrant and the lock state to their reset
 values.
 
-4.10.9 Lock
-~~~~~~~~~~~
+4.10.10 Lock
+~~~~~~~~~~~~
 
 A word is rough when any lane of either polarization has a wrapped
 difference ``d + 32 * delta`` of 8 or more steps in magnitude. A locked
@@ -269,41 +331,79 @@ away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
 when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
 the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
 
-4.10.10 Pipeline and latency
+4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window needs the 16 symbols after the symbol, which is a wait of ``W =
-ceil(16/P)`` words (one word for ``P >= 16``). The latency is ``DT_LAT_CPR =
-13 + W``, 14 clocks for ``P >= 16``, 15 at ``P = 8`` and 17 at ``P = 4``.
-The stages are listed in the following table, with ``t`` the clock at which
-the word is on ``foe_x``.
+ceil(16/P)`` words (one word for ``P >= 16``). The estimate and its decision
+error leave ``CPR_LAT_EQ = 6 + W`` clocks after the word is on ``foe_x``,
+7 clocks for ``P >= 16``, 8 at ``P = 8`` and 10 at ``P = 4``. This is the
+dt_cpr share of the equalizer loop of section 4.7.6, which is then 4 + 1 + 2
++ 7 + 9 = 23 clocks in both modulations against the limit of 24 for ``P >=
+16``. The output latency is ``DT_LAT_CPR = 13 + W``, 14 clocks for ``P >=
+16``, 15 at ``P = 8`` and 17 at ``P = 4``.
 
-=========== ===========================================================
-clock       stage
-=========== ===========================================================
-t+1         ``A``, ``B`` products, pilot lanes from the tag
-t+2         ``C``, ``D`` products, pilot symbol selected
-t+3         ``a4``, ``b4``, ``cpr_pilot_err`` with ``cpr_pilot_valid``
-t+W+4       sums of 4 symbols
-t+W+5       sums of 16 symbols
-t+W+6       ``V``
-t+W+7       octant fold
-t+W+8       tangent compares
-t+W+9       ``tp`` and its phasor
-t+W+10      unwrap ``Qu``, products of the phasor multiply
-t+W+11      ``y'`` rounded, pilot lanes selected, lock score
-t+W+12      pilot decisions, ``cpr_dec_err``, ``cpr_test_phase``, ``cpr_eq_valid``
-t+W+13      ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
-=========== ===========================================================
+Every stage is planned at 2.5 ns or less at the slow ASAP7 corner: one
+multiply with its tree, or a carry-save tree and one carry-propagate add, or
+a few levels of narrow compare and select. The stages of the estimate and
+the decision error are listed in the following table, with ``t`` the clock at
+which the word is on ``foe_x``. Each row gives the registers that hold the
+word's values in that clock and the logic of the clock before.
 
-The decision error reaches dt_eqa ``12 + W`` clocks after the word is on
-``foe_x``, 13 clocks for ``P >= 16``.
+======= ============================================= ==================================================
+clock   registers                                     logic in the clock before
+======= ============================================= ==================================================
+t+1     VV: ``A``, ``B``                              pre-add and one 11 x 11 multiply
+t+1     BPS: ``h`` of the 32 test phases              constant multiplies into a carry-save tree, four
+                                                      candidate errors and three level compares as
+                                                      parallel carry-propagate adds, select and limit
+t+2     VV: ``a4``, ``b4``                            ``sat12``, two 13-bit squarings in one tree,
+                                                      ``sat14``
+t+W+2   BPS: ``S_k``                                  squares of ``h`` in a 66-row carry-save tree and
+                                                      one 16-bit carry-propagate add
+t+W+3   VV: ``|Vi|``, ``|Vq|`` and their signs        a 33-row carry-save tree and a second one of the
+                                                      negated rows, one 20-bit add each, select by sign
+t+W+3   BPS: 4 of 32 test phases with their sums      three levels of 16-bit compare and select
+t+W+4   ``tp``                                        VV: the tangent compares for both orders of
+                                                      ``u`` and ``v`` beside ``|Vq| > |Vi|``, count and
+                                                      quadrant. BPS: two levels of compare and select.
+                                                      Mode select.
+t+W+4   unwrap input                                  as ``tp``
+t+W+5   products of the derotation                    phasor table and ``I*c + Q*s + 256`` in one
+                                                      multiply tree
+t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares and candidate errors in
+        ``cpr_eq_valid``                              parallel, select, ``sat10``
+======= ============================================= ==================================================
 
-4.10.11 Reset
+The BPS path has one register stage less in front of the window than the VV
+path, so its window sums one clock earlier and its compare takes two clocks.
+The 16-bit compare levels of the search are the tightest logic of the plan. The history of
+``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w + W`` that the
+window of word ``w`` reads.
+
+The output path runs 5 clocks behind the decision-error path, so that
+``DT_LAT_CPR`` stays at the value the downstream latency constants are
+built for. ``tp`` and ``y'`` are delayed and the stages of the output path
+are listed in the following table.
+
+======= =================================================================
+clock   stage
+======= =================================================================
+t+1     pilot lanes from the tag
+t+2     pilot symbol selected
+t+3     ``cpr_pilot_err`` with ``cpr_pilot_valid``
+t+W+9   ``tp`` delayed into the unwrap
+t+W+10  unwrap ``Qu``
+t+W+11  ``y'`` delayed, pilot lanes selected, lock score
+t+W+12  pilot decisions
+t+W+13  ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
+======= =================================================================
+
+4.10.12 Reset
 ~~~~~~~~~~~~~
 
 Reset clears every valid bit in the pipeline, the window history (to zero),
 the unwrap carry, ``Off``, ``R`` and its valid bit, the count of disagreeing
-words, the applied flag of the initial quadrant and ``cpr_slip_count``. It sets ``A`` to 128 and the lock
-score to 255. The data registers need no reset because they are used only
+words, the applied flag of the initial quadrant and ``cpr_slip_count``. It
+sets the lock score to 255. The data registers need no reset because they are used only
 with their valid bits.

@@ -13,7 +13,8 @@ phase search over 32 test phases. Both estimators run on every word and
 the symbol turned back by it go to dt_eqa seven clocks after the word enters
 for ``P >= 16`` (section 4.10.11), before the quadrant is known. Both constellations are
 symmetric under a quarter turn, so the decision error does not depend on the
-quadrant.
+quadrant, except for a part of the turned symbol that is exactly 0 (section
+4.10.6).
 
 The output path then unwraps the estimates into a quadrant count with a
 parallel prefix sum across the ``P`` lanes, which equals the sequential
@@ -152,9 +153,7 @@ sign as ``tp_vv``, so the unwrap and the slip correction of sections 4.10.7
 and 4.10.8 serve both modes unchanged. With 32 test phases the quantization of
 the phase alone adds 0.8 degrees RMS. The coarse copy and the limit of 31
 steps on the distance keep the metric narrow enough for the stage plan of
-section 4.10.11. A NumPy comparison with a floating-point search at the
-16QAM target BER found no difference beyond the spread of its runs. It is not
-repeated by a make target, so their loss is measured only as part of the
+section 4.10.11. Their loss is not measured on its own. It is part of the
 16QAM implementation penalty.
 
 4.10.5 Derotation
@@ -189,9 +188,13 @@ and the error is ``e = sat10(x - dec(x))``, in the symbol LSB and in the
 frame of ``y'``. ``cpr_dec_err`` carries ``{eQ, eI}`` and ``cpr_test_phase``
 carries ``tp``. Because ``tp`` is taken modulo a quarter turn, ``y'`` lies
 in the true frame turned by a whole number of quarter turns, and both grids
-are symmetric under that turn. dt_eqa turns the error back by ``tp`` with
-the same phasor table. ``cpr_eq_valid`` is high for a word with ``foe_valid``
-and ``ctl_cpr_en`` high.
+are symmetric under that turn. The one exception is a part that is exactly
+0, which is decided to ``+L`` in every quadrant. Such a part is rare (about
+one symbol in 10^4 at the QPSK target), and its error is kept as defined
+rather than special-cased. dt_eqa turns the error back by ``tp`` with the
+same phasor table. ``cpr_eq_valid`` is high for a word with ``foe_valid``
+and ``ctl_cpr_en`` high. The level ``L`` must match the equalizer's target
+radius by the rule of section 4.7.3.
 
 4.10.7 Unwrap
 ~~~~~~~~~~~~~
@@ -217,8 +220,10 @@ unwrap, which the proof ``formal/dt_cpr_unwrap.sby`` checks at ``P = 4``.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The output symbol is ``y_out = y' * (-j)^T`` with ``T = (Qu + Off) mod 4``,
-where ``Off`` is a 2-bit offset per polarization. ``Off`` holds dt_fsync's
-quadrant and the pilot corrections.
+where ``Off`` is the applied 2-bit offset per polarization. ``Off`` holds
+dt_fsync's quadrant and the confirmed pilot corrections. Each pilot is
+decided as described below, and a change that a decision asks for is
+applied once the next pilot confirms it.
 
 A pilot decided alone is wrong with probability about 2e-3 at a BER of 1e-3.
 A correction on that basis turns 31 payload symbols by a quarter turn, so the
@@ -232,7 +237,7 @@ estimates give that difference with a noise of roughly 1.4 steps (estimated
 for Gaussian noise at a BER of 1e-3), against a threshold of 16 steps. The
 common quadrant is decided from the coherent sum of both pilots, which is
 3 dB stronger than one pilot. For Gaussian noise at a BER of 1e-3 this gives
-about 1.2e-5 false corrections per pilot and an added BER of about 6e-6.
+about 1.2e-5 wrong decisions per pilot.
 
 The decision at a pilot symbol of both polarizations takes, per polarization,
 ``y'``, ``tp``, ``Qu`` and the known pilot ``p = pI + j pQ`` (section 2.2):
@@ -242,17 +247,19 @@ The decision at a pilot symbol of both polarizations takes, per polarization,
    zI = pI * yI' + pQ * yQ'        zQ = pI * yQ' - pQ * yI'       (s12)
    g_T(z) = zI, zQ, -zI, -zQ  for T = 0, 1, 2, 3
    kappa  = ((R - 8 * (tp_x - tp_y) + 128) mod 1024) >> 8      R valid
-   kappa  = (Qu_x - Qu_y + Off_x - Off_y) mod 4                 R not valid
    T_x    = the T in 0..3 with the largest g_T(z_x) + g_((T - kappa) mod 4)(z_y)
-   T_y    = (T_x - kappa) mod 4
+   T_y    = (T_x - kappa) mod 4                                R valid
+   T_x    = F_x,  T_y = F_y,  kappa = kappa_free                R not valid
    o_x    = (T_x - Qu_x) mod 4       o_y = (T_y - Qu_y) mod 4
    D      = 8 * (32 * kappa + tp_x - tp_y) mod 1024
 
 Ties go to the smallest ``T``. ``g_T(z)`` is the real part of the pilot
 after a total turn of ``T`` quarter turns, times the conjugate of the known
-pilot. ``R`` is a 10-bit phase difference in 1/1024 of a turn. ``Off_x``
-and ``Off_y`` in the ``kappa`` for a non-valid ``R`` are the values held
-before the word.
+pilot. ``R`` is a 10-bit phase difference in 1/1024 of a turn. ``F``
+and ``kappa_free`` are the single-polarization decisions defined below.
+While ``R`` is not valid, each polarization is decided alone, because a
+relation taken from the quadrant counts would carry a slip of one
+polarization into the other.
 
 Pilot lanes come from the tag (section 3.3). Lane ``i`` of a word with index
 ``k`` and start lane ``L`` holds symbol ``s = (P*k + i - L) mod FRAME_LEN``,
@@ -260,17 +267,37 @@ and it is a pilot when ``s >= TRAIN_LEN`` and ``s mod PILOT_GAP = 0``. A word
 has at most ``max(1, P / PILOT_GAP)`` pilot lanes. Decisions are made only
 in words with ``foe_valid``, ``ctl_cpr_en`` and the tag's valid bit high,
 and only once dt_fsync's quadrant has been applied. Each pilot lane of a word
-is decided independently with the ``R`` and ``Off`` held before the word.
+is decided independently with the ``R`` held before the word. ``R`` is updated once
+per word with pilots, from ``D`` of its last pilot. While ``R`` is not
+valid, it is loaded with ``R = D`` (and becomes valid) only by a word whose
+first pilot has the same ``kappa_free`` as the first pilot of the previous
+word with pilots, so that a single wrong relation cannot seed it. A valid
+``R`` is updated as ``R = (R + (wrap(D - R) >>> 3)) mod 1024`` with
+``wrap`` to [-512, 511].
 
-Lane ``i`` of the word uses the ``o`` of the last pilot at or before lane
-``i`` in that word, and ``Off`` otherwise, so the pilot itself leaves
-corrected. After the word, ``Off`` is the ``o`` of its last pilot. ``R`` is
-updated once per word with pilots, from ``D`` of its last pilot, as
-``R = D`` when ``R`` is not valid (``R`` becomes valid), else ``R = (R +
-(wrap(D - R) >>> 3)) mod 1024`` with ``wrap`` to [-512, 511].
-``cpr_slip_count`` increases by one, saturating at 65535, for every pilot
-and polarization whose ``o`` differs from the offset that lane would
-otherwise have used.
+A single joint decision is not enough to turn the stream. In the QPSK run
+of ``test_no_false_slip_corrections`` (Es/N0 9.8 dB, BER 1.6e-3), the 3,319
+pilot words had pilot products of mean 157 and 36 RMS per dimension, which
+puts the joint decision's boundary 4.35 standard deviations away, or
+1.4e-5 per pilot word. One of them was decided wrong, and that one decision
+turned a whole interval of both polarizations, which the pilot after it
+turned back. A change is therefore applied only when the next pilot
+confirms it. For each polarization and each decided pilot ``j`` in stream
+order, ``Off`` becomes ``o(j)`` when ``o(j)`` differs from ``Off`` and the
+symbol ``PILOT_GAP`` after pilot ``j`` is a decided pilot with the same
+``o``, or is not a decided pilot (the last pilot of a superframe, a gap,
+or a word without decisions). Otherwise ``Off`` holds. A slip between
+pilots ``j - 1`` and ``j`` shows in ``o(j)`` and ``o(j + 1)`` alike, so it
+is still corrected from pilot ``j`` on, the first pilot after the slip. A
+false correction needs two wrong decisions in a row with the same result,
+about 1e-10 per pilot word, except at the last pilot of a superframe, where
+the single decision stands.
+
+Lane ``i`` of the word uses the ``Off`` after the last pilot at or before
+lane ``i`` in that word, and the ``Off`` held before the word otherwise, so
+a confirmed pilot itself leaves corrected. ``cpr_slip_count`` increases by
+one, saturating at 65535, for every pilot and polarization at which ``Off``
+changes.
 
 The relation held in ``R`` can itself be wrong, when dt_fsync's quadrant of
 one polarization is wrong or when the equalizer turns one output by a
@@ -293,13 +320,14 @@ at the next pilot.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fsync_quad`` value ``q`` asks for the stream to be turned by ``q`` quarter
-turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is applied
-at the first ``fsync_quad_valid`` that comes while the word in the decision
-stage (clock ``t+W+12`` of section 4.10.11 is its result) has
+turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is
+applied at the first ``fsync_quad_valid`` that comes while the word in the
+decision stage (clock ``t+W+8`` of section 4.10.11 is its result) has
 ``ctl_cpr_en`` high. Later pulses are ignored until a word with
 ``ctl_cpr_en`` low reaches that stage. With ``fsync_quad_valid`` at clock
-``c``, the first output word that carries it leaves at clock ``c + 3``, and
-pilot decisions start with the same word.
+``c``, the first output word that carries it leaves at clock ``c + 3 +
+A``, with ``A`` the wait of section 4.10.11 (4 for ``P >= 8``), and pilot
+decisions start with the same word.
 
 ``cpr_pilot_err`` is the pilot at dt_cpr's input, which is after the NCO,
 times the conjugate of the known pilot. For each polarization it uses the
@@ -315,7 +343,7 @@ bit and at least one pilot lane, independent of ``ctl_cpr_en``.
 
 While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
 symbols unchanged and ``cpr_eq_valid`` is low. A word with ``ctl_cpr_en`` low
-returns the unwrap carry, ``Off``, ``R``, the count of disagreeing words,
+returns the unwrap carry, ``Off``, ``R``, the ``kappa_free`` of the last pilot word, the count of disagreeing words,
 the applied flag of the initial quadrant and the lock state to their reset
 values.
 
@@ -381,29 +409,33 @@ The 16-bit compare levels of the search are the tightest logic of the plan. The 
 ``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w + W`` that the
 window of word ``w`` reads.
 
-The output path runs 5 clocks behind the decision-error path, so that
-``DT_LAT_CPR`` stays at the value the downstream latency constants are
-built for. ``tp`` and ``y'`` are delayed and the stages of the output path
+The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
+symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word
+for ``P >= 32``, two at ``P = 16``, four at ``P = 8``), and the decisions of
+a word are applied ``A = max(4, K)`` clocks after they are made. The output
+latency is ``DT_LAT_CPR = 9 + A + W``, which is 14 clocks for ``P >= 16``
+and 15 at ``P = 8`` with ``PILOT_GAP = 32``. The stages of the output path
 are listed in the following table.
 
-======= =================================================================
-clock   stage
-======= =================================================================
-t+1     pilot lanes from the tag
-t+2     pilot symbol selected
-t+3     ``cpr_pilot_err`` with ``cpr_pilot_valid``
-t+W+9   ``tp`` delayed into the unwrap
-t+W+10  unwrap ``Qu``
-t+W+11  ``y'`` delayed, pilot lanes selected, lock score
-t+W+12  pilot decisions
-t+W+13  ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
-======= =================================================================
+========== =================================================================
+clock      stage
+========== =================================================================
+t+1        pilot lanes from the tag
+t+2        pilot symbol selected
+t+3        ``cpr_pilot_err`` with ``cpr_pilot_valid``
+t+W+5      unwrap ``Qu`` from ``tp``
+t+W+6      ``y'``, lock score
+t+W+7      pilot lanes selected (``y'``, ``tp``, ``Qu``)
+t+W+8      pilot decisions ``o``, ``R``
+t+W+8+A    decisions of the words up to ``K`` later confirm, ``Off``
+t+W+9+A    ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
+========== =================================================================
 
 4.10.12 Reset
 ~~~~~~~~~~~~~
 
 Reset clears every valid bit in the pipeline, the window history (to zero),
-the unwrap carry, ``Off``, ``R`` and its valid bit, the count of disagreeing
+the unwrap carry, ``Off``, ``R`` and its valid bit, the ``kappa_free`` of the last pilot word, the count of disagreeing
 words, the applied flag of the initial quadrant and ``cpr_slip_count``. It
 sets the lock score to 255. The data registers need no reset because they are used only
 with their valid bits.

@@ -15,6 +15,7 @@ rtl/units/dt_cde_tree.v
 rtl/units/dt_cdg.v
 rtl/units/dt_cdg_cordic.v
 rtl/units/dt_cpr.v
+rtl/units/dt_cpr_bps.v
 rtl/units/dt_cpr_phasor.v
 rtl/units/dt_cpr_pilot.v
 rtl/units/dt_cpr_slip.v

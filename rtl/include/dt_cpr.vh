@@ -17,13 +17,17 @@ localparam [11:0]  CPR_TAN1      = 12'd1243;
 localparam [11:0]  CPR_TAN2      = 12'd2189;
 localparam [11:0]  CPR_TAN3      = 12'd3362;
 
+// ---- Blind phase search ----------------------------------------------------------
+localparam integer CPR_NTEST      = 32;
+localparam integer CPR_BPS_ERR_W  = 5;
+localparam integer CPR_BPS_DIST_W = 11;
+localparam integer CPR_BPS_SUM_W  = 16;
+
 // ---- Phase, quadrant and slip state --------------------------------------------
 localparam integer CPR_TP_W      = DT_TPI_W;
 localparam integer CPR_PHASOR_W  = 10;
 localparam integer CPR_REF_W     = 10;
-localparam integer CPR_AMP_W     = 10;
-localparam integer CPR_AMP_INIT  = 128;
-localparam integer CPR_AMP_SHIFT = 4;
+localparam integer CPR_LEVEL_W   = 8;
 localparam integer CPR_RESEED    = 4;
 localparam integer CPR_ROUGH     = 8;
 localparam integer CPR_SCORE_W   = 8;
@@ -37,8 +41,9 @@ localparam integer CPR_PIDX_W    = (DT_NPILOT > 1) ? $clog2(DT_NPILOT) : 1;
 localparam integer CPR_SYM_IDX_W = $clog2(FRAME_LEN);
 
 // ---- Pipeline --------------------------------------------------------------------
-localparam integer CPR_LAT_TP    = 9 + CPR_WAIT;
-localparam integer CPR_LAT_EQ    = 12 + CPR_WAIT;
+localparam integer CPR_LAT_EST   = 4 + CPR_WAIT;
+localparam integer CPR_LAT_EQ    = 6 + CPR_WAIT;
+localparam integer CPR_LOOK      = (PILOT_GAP + P - 1) / P;
 localparam integer CPR_LAT_PERR  = 3;
 
 // Known pilot bits of one polarization. Bit 2m is b0 and bit 2m+1 is b1 of

@@ -97,7 +97,8 @@ localparam integer DT_LAT_TR    = 6;
 localparam integer DT_LAT_MIMO  = 4;
 localparam integer DT_LAT_FSYNC = 1;
 localparam integer DT_LAT_FOE   = 2;
-localparam integer DT_LAT_CPR   = 13 + (16 + P - 1) / P;
+localparam integer DT_LAT_CPR   = 9 + (((PILOT_GAP + P - 1) / P > 4) ? (PILOT_GAP + P - 1) / P : 4)
+                                 + (16 + P - 1) / P;
 localparam integer DT_LAT_DMAP  = 7;
 
 // Clocks from a word leaving dt_tr to that word entering dt_mimo's filter

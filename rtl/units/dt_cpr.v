@@ -12,6 +12,7 @@ module dt_cpr (
     fsync_quad_valid,
     ctl_mod16,
     ctl_cpr_en,
+    ctl_eq_dd_level,
     cpr_valid,
     cpr_x,
     cpr_y,
@@ -33,18 +34,16 @@ module dt_cpr (
 
   localparam integer W = CPR_WAIT;
   localparam integer LAST = DT_LAT_CPR - 1;
-  localparam integer S_TP = CPR_LAT_TP;
-  localparam integer S_ROT = S_TP + 1;
-  localparam integer S_DEC = S_TP + 2;
-  localparam integer S_OUT = S_TP + 3;
+  localparam integer E_TP = CPR_LAT_EST;
+  localparam integer E_ROT = E_TP + 1;
+  localparam integer E_DEC = CPR_LAT_EQ;
+  localparam integer U_Q = E_TP + 1;
+  localparam integer D_IN = E_DEC + 1;
+  localparam integer D_OUT = E_DEC + 2;
+  localparam integer K = CPR_LOOK;
   localparam integer NS = CPR_NSLOT;
   localparam integer LANE_W = (DT_LANE_W > 0) ? DT_LANE_W : 1;
   localparam integer ROT_W = DT_SYM_W + CPR_PHASOR_W + 1;
-  localparam integer GRP = (P < 8) ? P : 8;
-  localparam integer NGRP = P / GRP;
-  localparam integer GSUM_W = DT_SYM_W + $clog2(2 * GRP) + 1;
-  localparam integer MSUM_W = DT_SYM_W + $clog2(2 * P) + 1;
-  localparam integer MEAN_SHIFT = $clog2(2 * P);
 
   input wire clk;
   input wire rst_n;
@@ -54,11 +53,9 @@ module dt_cpr (
   input wire [DT_TAG_W-1:0] foe_tag;
   input wire [3:0] fsync_quad;
   input wire fsync_quad_valid;
-  // The 16QAM phase search is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire ctl_mod16;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire ctl_cpr_en;
+  input wire [CPR_LEVEL_W-1:0] ctl_eq_dd_level;
   output reg cpr_valid;
   output reg [DT_SYM_BUS_W-1:0] cpr_x;
   output reg [DT_SYM_BUS_W-1:0] cpr_y;
@@ -77,9 +74,11 @@ module dt_cpr (
   // ==========================================================================
   reg [LAST:1] valid_d;
   reg [LAST:1] en_d;
+  reg [E_ROT:1] mod_d;
+  reg [CPR_LEVEL_W-1:0] level_d[1:E_ROT];
   reg [DT_TAG_W-1:0] tag_d[1:LAST];
-  reg [DT_SYM_BUS_W-1:0] raw_x_d[1:S_OUT];
-  reg [DT_SYM_BUS_W-1:0] raw_y_d[1:S_OUT];
+  reg [DT_SYM_BUS_W-1:0] raw_x_d[1:LAST];
+  reg [DT_SYM_BUS_W-1:0] raw_y_d[1:LAST];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,26 +95,23 @@ module dt_cpr (
     tag_d[1]   <= foe_tag;
     raw_x_d[1] <= foe_x;
     raw_y_d[1] <= foe_y;
+    mod_d      <= {mod_d[E_ROT-1:1], ctl_mod16};
+    level_d[1] <= ctl_eq_dd_level;
+    for (s = 2; s <= E_ROT; s = s + 1) level_d[s] <= level_d[s-1];
     for (s = 2; s <= LAST; s = s + 1) tag_d[s] <= tag_d[s-1];
-    for (s = 2; s <= S_OUT; s = s + 1) begin
+    for (s = 2; s <= LAST; s = s + 1) begin
       raw_x_d[s] <= raw_x_d[s-1];
       raw_y_d[s] <= raw_y_d[s-1];
     end
   end
 
   // ==========================================================================
-  // Phase estimate and unwrap
+  // Phase estimates
   // ==========================================================================
-  wire [P*CPR_TP_W-1:0] phase_x;
-  wire [P*CPR_TP_W-1:0] phase_y;
-  wire [P*2*CPR_PHASOR_W-1:0] phasor_x;
-  wire [P*2*CPR_PHASOR_W-1:0] phasor_y;
-  wire [P*2-1:0] quad_x;
-  wire [P*2-1:0] quad_y;
-  wire rough_x;
-  wire rough_y;
-  wire unwrap_valid = valid_d[S_TP] & en_d[S_TP];
-  wire unwrap_clear = ~en_d[S_TP];
+  wire [P*CPR_TP_W-1:0] vv_phase_x;
+  wire [P*CPR_TP_W-1:0] vv_phase_y;
+  wire [P*CPR_TP_W-1:0] bps_phase_x;
+  wire [P*CPR_TP_W-1:0] bps_phase_y;
 
   dt_cpr_vv #(
       .P        (P),
@@ -123,12 +119,11 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_vv_x (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .vv_valid (foe_valid),
-      .vv_sym   (foe_x),
-      .vv_phase (phase_x),
-      .vv_phasor(phasor_x)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vv_valid(foe_valid),
+      .vv_sym  (foe_x),
+      .vv_phase(vv_phase_x)
   );
 
   dt_cpr_vv #(
@@ -137,13 +132,155 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_vv_y (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vv_valid(foe_valid),
+      .vv_sym  (foe_y),
+      .vv_phase(vv_phase_y)
+  );
+
+  dt_cpr_bps #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_bps_x (
       .clk      (clk),
       .rst_n    (rst_n),
-      .vv_valid (foe_valid),
-      .vv_sym   (foe_y),
-      .vv_phase (phase_y),
-      .vv_phasor(phasor_y)
+      .bps_valid(foe_valid),
+      .bps_sym  (foe_x),
+      .bps_level(ctl_eq_dd_level),
+      .bps_phase(bps_phase_x)
   );
+
+  dt_cpr_bps #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_bps_y (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .bps_valid(foe_valid),
+      .bps_sym  (foe_y),
+      .bps_level(ctl_eq_dd_level),
+      .bps_phase(bps_phase_y)
+  );
+
+  // ---- Mode select and phase delay -------------------------------------------------
+  reg [P*CPR_TP_W-1:0] phase_x_d[E_TP:LAST];
+  reg [P*CPR_TP_W-1:0] phase_y_d[E_TP:LAST];
+
+  always @(posedge clk) begin : phase_delay
+    integer s;
+    phase_x_d[E_TP] <= mod_d[E_TP-1] ? bps_phase_x : vv_phase_x;
+    phase_y_d[E_TP] <= mod_d[E_TP-1] ? bps_phase_y : vv_phase_y;
+    for (s = E_TP + 1; s <= LAST; s = s + 1) begin
+      phase_x_d[s] <= phase_x_d[s-1];
+      phase_y_d[s] <= phase_y_d[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Derotation by the estimate
+  // ==========================================================================
+  wire [P*2*CPR_PHASOR_W-1:0] phasor_x;
+  wire [P*2*CPR_PHASOR_W-1:0] phasor_y;
+
+  genvar g;
+  generate
+    for (g = 0; g < P; g = g + 1) begin : g_phasor
+      dt_cpr_phasor u_phasor_x (
+          .phasor_index(phase_x_d[E_TP][g*CPR_TP_W+:CPR_TP_W]),
+          .phasor_value(phasor_x[g*2*CPR_PHASOR_W+:2*CPR_PHASOR_W])
+      );
+      dt_cpr_phasor u_phasor_y (
+          .phasor_index(phase_y_d[E_TP][g*CPR_TP_W+:CPR_TP_W]),
+          .phasor_value(phasor_y[g*2*CPR_PHASOR_W+:2*CPR_PHASOR_W])
+      );
+    end
+  endgenerate
+
+  reg signed [ROT_W-1:0] rot_xi[0:P-1];
+  reg signed [ROT_W-1:0] rot_xq[0:P-1];
+  reg signed [ROT_W-1:0] rot_yi[0:P-1];
+  reg signed [ROT_W-1:0] rot_yq[0:P-1];
+  reg [DT_SYM_BUS_W-1:0] turned_x_next;
+  reg [DT_SYM_BUS_W-1:0] turned_y_next;
+
+  always @(posedge clk) begin : derotate
+    integer i;
+    for (i = 0; i < P; i = i + 1) begin
+      rot_xi[i] <= turn_i(
+          raw_x_d[E_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_x[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
+      );
+      rot_xq[i] <= turn_q(
+          raw_x_d[E_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_x[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
+      );
+      rot_yi[i] <= turn_i(
+          raw_y_d[E_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_y[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
+      );
+      rot_yq[i] <= turn_q(
+          raw_y_d[E_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_y[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
+      );
+    end
+  end
+
+  always @(*) begin : rounding
+    integer i;
+    for (i = 0; i < P; i = i + 1) begin
+      turned_x_next[i*DT_CSYM_W+:DT_CSYM_W] = {round_rot(rot_xq[i]), round_rot(rot_xi[i])};
+      turned_y_next[i*DT_CSYM_W+:DT_CSYM_W] = {round_rot(rot_yq[i]), round_rot(rot_yi[i])};
+    end
+  end
+
+  // ==========================================================================
+  // Decision error
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpr_eq_valid <= 1'b0;
+    end else begin
+      cpr_eq_valid <= valid_d[E_ROT] & en_d[E_ROT];
+    end
+  end
+
+  always @(posedge clk) begin : decision_error
+    integer i;
+    for (i = 0; i < P; i = i + 1) begin
+      cpr_dec_err[i*2*DT_ERR_W+:2*DT_ERR_W] <=
+          dec_err(turned_x_next[i*DT_CSYM_W+:DT_CSYM_W], level_d[E_ROT], mod_d[E_ROT]);
+      cpr_dec_err[(P+i)*2*DT_ERR_W+:2*DT_ERR_W] <=
+          dec_err(turned_y_next[i*DT_CSYM_W+:DT_CSYM_W], level_d[E_ROT], mod_d[E_ROT]);
+    end
+    cpr_test_phase <= {phase_y_d[E_ROT], phase_x_d[E_ROT]};
+  end
+
+  // ---- Turned symbols for the output path --------------------------------------------
+  reg [DT_SYM_BUS_W-1:0] turned_x_d[E_DEC:LAST];
+  reg [DT_SYM_BUS_W-1:0] turned_y_d[E_DEC:LAST];
+
+  always @(posedge clk) begin : turned_delay
+    integer s;
+    turned_x_d[E_DEC] <= turned_x_next;
+    turned_y_d[E_DEC] <= turned_y_next;
+    for (s = E_DEC + 1; s <= LAST; s = s + 1) begin
+      turned_x_d[s] <= turned_x_d[s-1];
+      turned_y_d[s] <= turned_y_d[s-1];
+    end
+  end
+
+  // ==========================================================================
+  // Unwrap
+  // ==========================================================================
+  wire [P*2-1:0] quad_x;
+  wire [P*2-1:0] quad_y;
+  wire rough_x;
+  wire rough_y;
+  wire unwrap_valid = valid_d[E_TP] & en_d[E_TP];
+  wire unwrap_clear = ~en_d[E_TP];
+  wire [P*CPR_TP_W-1:0] phase_x = phase_x_d[E_TP];
+  wire [P*CPR_TP_W-1:0] phase_y = phase_y_d[E_TP];
 
   dt_cpr_unwrap #(
       .P        (P),
@@ -185,10 +322,10 @@ module dt_cpr (
     if (!rst_n) begin
       score    <= {CPR_SCORE_W{1'b1}};
       cpr_lock <= 1'b0;
-    end else if (!en_d[S_ROT]) begin
+    end else if (!en_d[U_Q]) begin
       score    <= {CPR_SCORE_W{1'b1}};
       cpr_lock <= 1'b0;
-    end else if (valid_d[S_ROT]) begin
+    end else if (valid_d[U_Q]) begin
       if (rough_x || rough_y) begin
         score <= score_up[CPR_SCORE_W] ? {CPR_SCORE_W{1'b1}} : score_up[CPR_SCORE_W-1:0];
         if (score_up >= CPR_SCORE_OFF[CPR_SCORE_W:0]) cpr_lock <= 1'b0;
@@ -199,55 +336,18 @@ module dt_cpr (
     end
   end
 
-  // ==========================================================================
-  // Derotation by the estimate
-  // ==========================================================================
-  reg signed [ROT_W-1:0] rot_xi[0:P-1];
-  reg signed [ROT_W-1:0] rot_xq[0:P-1];
-  reg signed [ROT_W-1:0] rot_yi[0:P-1];
-  reg signed [ROT_W-1:0] rot_yq[0:P-1];
-  reg [DT_SYM_BUS_W-1:0] turned_x;
-  reg [DT_SYM_BUS_W-1:0] turned_y;
+  // ---- Quadrant alignment ---------------------------------------------------------
+  reg [P*2-1:0] quad_x_d[E_DEC:LAST];
+  reg [P*2-1:0] quad_y_d[E_DEC:LAST];
 
-  always @(posedge clk) begin : derotate
-    integer i;
-    for (i = 0; i < P; i = i + 1) begin
-      rot_xi[i] <= turn_i(
-          raw_x_d[S_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_x[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
-      );
-      rot_xq[i] <= turn_q(
-          raw_x_d[S_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_x[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
-      );
-      rot_yi[i] <= turn_i(
-          raw_y_d[S_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_y[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
-      );
-      rot_yq[i] <= turn_q(
-          raw_y_d[S_TP][i*DT_CSYM_W+:DT_CSYM_W], phasor_y[i*2*CPR_PHASOR_W+:2*CPR_PHASOR_W]
-      );
+  always @(posedge clk) begin : quad_delay
+    integer s;
+    quad_x_d[E_DEC] <= quad_x;
+    quad_y_d[E_DEC] <= quad_y;
+    for (s = E_DEC + 1; s <= LAST; s = s + 1) begin
+      quad_x_d[s] <= quad_x_d[s-1];
+      quad_y_d[s] <= quad_y_d[s-1];
     end
-    for (i = 0; i < P; i = i + 1) begin
-      turned_x[i*DT_CSYM_W+:DT_CSYM_W] <= {round_rot(rot_xq[i]), round_rot(rot_xi[i])};
-      turned_y[i*DT_CSYM_W+:DT_CSYM_W] <= {round_rot(rot_yq[i]), round_rot(rot_yi[i])};
-    end
-  end
-
-  // ---- Phase and quadrant alignment ------------------------------------------------
-  reg [P*CPR_TP_W-1:0] phase_x_d[S_ROT:S_OUT];
-  reg [P*CPR_TP_W-1:0] phase_y_d[S_ROT:S_OUT];
-  reg [P*2-1:0] quad_x_d[S_DEC:S_OUT];
-  reg [P*2-1:0] quad_y_d[S_DEC:S_OUT];
-
-  always @(posedge clk) begin
-    phase_x_d[S_ROT] <= phase_x;
-    phase_y_d[S_ROT] <= phase_y;
-    phase_x_d[S_DEC] <= phase_x_d[S_ROT];
-    phase_y_d[S_DEC] <= phase_y_d[S_ROT];
-    phase_x_d[S_OUT] <= phase_x_d[S_DEC];
-    phase_y_d[S_OUT] <= phase_y_d[S_DEC];
-    quad_x_d[S_DEC]  <= quad_x;
-    quad_y_d[S_DEC]  <= quad_y;
-    quad_x_d[S_OUT]  <= quad_x_d[S_DEC];
-    quad_y_d[S_OUT]  <= quad_y_d[S_DEC];
   end
 
   // ==========================================================================
@@ -270,17 +370,17 @@ module dt_cpr (
       .pilot_bits   (pilot_bits)
   );
 
-  reg [NS*LANE_W-1:0] lane_d[2:S_OUT];
-  reg [NS-1:0] present_d[2:S_DEC];
-  reg [NS*4-1:0] bits_d[2:S_DEC];
+  reg [NS*LANE_W-1:0] lane_d[2:LAST];
+  reg [NS-1:0] present_d[2:D_IN];
+  reg [NS*4-1:0] bits_d[2:D_IN];
 
   always @(posedge clk) begin : pilot_delay
     integer s;
     lane_d[2]    <= pilot_lane;
     present_d[2] <= pilot_present;
     bits_d[2]    <= pilot_bits;
-    for (s = 3; s <= S_OUT; s = s + 1) lane_d[s] <= lane_d[s-1];
-    for (s = 3; s <= S_DEC; s = s + 1) begin
+    for (s = 3; s <= LAST; s = s + 1) lane_d[s] <= lane_d[s-1];
+    for (s = 3; s <= D_IN; s = s + 1) begin
       present_d[s] <= present_d[s-1];
       bits_d[s]    <= bits_d[s-1];
     end
@@ -349,17 +449,13 @@ module dt_cpr (
   always @(*) begin : slot_select
     integer j;
     for (j = 0; j < NS; j = j + 1) begin
-      slot_lane = lane_d[S_ROT][j*LANE_W+:LANE_W];
-      slot_sym_x_next[j*DT_CSYM_W+:DT_CSYM_W] = {
-        round_rot(rot_xq[slot_lane]), round_rot(rot_xi[slot_lane])
-      };
-      slot_sym_y_next[j*DT_CSYM_W+:DT_CSYM_W] = {
-        round_rot(rot_yq[slot_lane]), round_rot(rot_yi[slot_lane])
-      };
-      slot_phase_x_next[j*CPR_TP_W+:CPR_TP_W] = phase_x_d[S_ROT][slot_lane*CPR_TP_W+:CPR_TP_W];
-      slot_phase_y_next[j*CPR_TP_W+:CPR_TP_W] = phase_y_d[S_ROT][slot_lane*CPR_TP_W+:CPR_TP_W];
-      slot_quad_x_next[j*2+:2] = quad_x[slot_lane*2+:2];
-      slot_quad_y_next[j*2+:2] = quad_y[slot_lane*2+:2];
+      slot_lane = lane_d[E_DEC][j*LANE_W+:LANE_W];
+      slot_sym_x_next[j*DT_CSYM_W+:DT_CSYM_W] = lane_sym(turned_x_d[E_DEC], slot_lane);
+      slot_sym_y_next[j*DT_CSYM_W+:DT_CSYM_W] = lane_sym(turned_y_d[E_DEC], slot_lane);
+      slot_phase_x_next[j*CPR_TP_W+:CPR_TP_W] = phase_x_d[E_DEC][slot_lane*CPR_TP_W+:CPR_TP_W];
+      slot_phase_y_next[j*CPR_TP_W+:CPR_TP_W] = phase_y_d[E_DEC][slot_lane*CPR_TP_W+:CPR_TP_W];
+      slot_quad_x_next[j*2+:2] = quad_x_d[E_DEC][slot_lane*2+:2];
+      slot_quad_y_next[j*2+:2] = quad_y_d[E_DEC][slot_lane*2+:2];
     end
   end
 
@@ -373,6 +469,7 @@ module dt_cpr (
   end
 
   wire [3:0] off_prev;
+  wire hold;
   wire [NS-1:0] decided;
   wire [NS*4-1:0] offset;
 
@@ -384,10 +481,10 @@ module dt_cpr (
   ) u_slip (
       .clk             (clk),
       .rst_n           (rst_n),
-      .slip_valid      (valid_d[S_DEC]),
-      .slip_en         (en_d[S_DEC]),
-      .slip_present    (present_d[S_DEC]),
-      .slip_bits       (bits_d[S_DEC]),
+      .slip_valid      (valid_d[D_IN]),
+      .slip_en         (en_d[D_IN]),
+      .slip_present    (present_d[D_IN]),
+      .slip_bits       (bits_d[D_IN]),
       .slip_sym_x      (slot_sym_x),
       .slip_sym_y      (slot_sym_y),
       .slip_phase_x    (slot_phase_x),
@@ -397,122 +494,150 @@ module dt_cpr (
       .fsync_quad      (fsync_quad),
       .fsync_quad_valid(fsync_quad_valid),
       .slip_off_prev   (off_prev),
+      .slip_hold       (hold),
       .slip_decided    (decided),
-      .slip_offset     (offset),
-      .slip_count      (cpr_slip_count)
+      .slip_offset     (offset)
   );
 
   // ==========================================================================
-  // Decision amplitude and decision error
+  // Confirmation by the next pilot
   // ==========================================================================
-  reg [CPR_AMP_W-1:0] amp_x;
-  reg [CPR_AMP_W-1:0] amp_y;
-  reg [GSUM_W-1:0] group_x[0:NGRP-1];
-  reg [GSUM_W-1:0] group_y[0:NGRP-1];
-  reg [MSUM_W-1:0] total_x;
-  reg [MSUM_W-1:0] total_y;
-  reg [1:0] amp_valid;
-  reg [MSUM_W-1:0] total_x_next;
-  reg [MSUM_W-1:0] total_y_next;
-  reg [GSUM_W-1:0] group_x_next[0:NGRP-1];
-  reg [GSUM_W-1:0] group_y_next[0:NGRP-1];
+  // Decisions wait A clocks, so that those of the word K later are at hand.
+  reg [3:0] off_prev_d[D_OUT+1:LAST];
+  reg [LAST:D_OUT+1] hold_d;
+  reg [NS-1:0] decided_d[D_OUT+1:LAST];
+  reg [NS*4-1:0] offset_d[D_OUT+1:LAST];
+  wire next_word_decided;
+  wire [3:0] next_word_offset;
 
-  always @(*) begin : magnitude_sums
-    integer i;
+  always @(posedge clk) begin : decision_delay
+    integer s;
+    off_prev_d[D_OUT+1] <= off_prev;
+    hold_d[D_OUT+1]     <= hold;
+    decided_d[D_OUT+1]  <= decided;
+    offset_d[D_OUT+1]   <= offset;
+    for (s = D_OUT + 2; s <= LAST; s = s + 1) begin
+      off_prev_d[s] <= off_prev_d[s-1];
+      hold_d[s]     <= hold_d[s-1];
+      decided_d[s]  <= decided_d[s-1];
+      offset_d[s]   <= offset_d[s-1];
+    end
+  end
+
+  // First pilot slot of the word K later
+  generate
+    if (LAST - K == D_OUT) begin : g_next_now
+      assign next_word_decided = decided[0];
+      assign next_word_offset  = offset[3:0];
+    end else begin : g_next_held
+      assign next_word_decided = decided_d[LAST-K][0];
+      assign next_word_offset  = offset_d[LAST-K][3:0];
+    end
+  endgenerate
+
+  reg [1:0] applied_x;
+  reg [1:0] applied_y;
+  reg hold_last;
+  reg [1:0] run_x;
+  reg [1:0] run_y;
+  reg [NS*4-1:0] lane_run;
+  reg next_decided;
+  reg [3:0] next_offset;
+  reg [3:0] changes;
+  reg [DT_CNT16_W:0] count_sum;
+  reg [DT_CNT16_W-1:0] slip_count;
+
+  always @(*) begin : confirm
     integer j;
-    for (i = 0; i < NGRP; i = i + 1) begin
-      group_x_next[i] = {GSUM_W{1'b0}};
-      group_y_next[i] = {GSUM_W{1'b0}};
-      for (j = 0; j < GRP; j = j + 1) begin
-        group_x_next[i] = group_x_next[i] + sym_mag(turned_x[(i*GRP+j)*DT_CSYM_W+:DT_CSYM_W]);
-        group_y_next[i] = group_y_next[i] + sym_mag(turned_y[(i*GRP+j)*DT_CSYM_W+:DT_CSYM_W]);
+    if (hold_d[LAST] || hold_last) begin
+      run_x = off_prev_d[LAST][1:0];
+      run_y = off_prev_d[LAST][3:2];
+    end else begin
+      run_x = applied_x;
+      run_y = applied_y;
+    end
+    changes = 4'd0;
+    for (j = 0; j < NS; j = j + 1) begin
+      if (j < NS - 1) begin
+        next_decided = decided_d[LAST][j+1];
+        next_offset  = offset_d[LAST][(j+1)*4+:4];
+      end else begin
+        next_decided = next_word_decided;
+        next_offset  = next_word_offset;
       end
+      if (decided_d[LAST][j]) begin
+        if (offset_d[LAST][j*4+:2] != run_x
+            && (!next_decided || next_offset[1:0] == offset_d[LAST][j*4+:2])) begin
+          run_x   = offset_d[LAST][j*4+:2];
+          changes = changes + 4'd1;
+        end
+        if (offset_d[LAST][j*4+2+:2] != run_y
+            && (!next_decided || next_offset[3:2] == offset_d[LAST][j*4+2+:2])) begin
+          run_y   = offset_d[LAST][j*4+2+:2];
+          changes = changes + 4'd1;
+        end
+      end
+      lane_run[j*4+:4] = {run_y, run_x};
     end
-    total_x_next = {MSUM_W{1'b0}};
-    total_y_next = {MSUM_W{1'b0}};
-    for (i = 0; i < NGRP; i = i + 1) begin
-      total_x_next = total_x_next + {{(MSUM_W - GSUM_W) {1'b0}}, group_x[i]};
-      total_y_next = total_y_next + {{(MSUM_W - GSUM_W) {1'b0}}, group_y[i]};
-    end
-  end
-
-  always @(posedge clk) begin : magnitude_regs
-    integer i;
-    for (i = 0; i < NGRP; i = i + 1) begin
-      group_x[i] <= group_x_next[i];
-      group_y[i] <= group_y_next[i];
-    end
-    total_x <= total_x_next;
-    total_y <= total_y_next;
+    count_sum = {1'b0, slip_count} + {{(DT_CNT16_W - 3) {1'b0}}, changes};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      amp_valid <= 2'b00;
-      amp_x     <= CPR_AMP_INIT[CPR_AMP_W-1:0];
-      amp_y     <= CPR_AMP_INIT[CPR_AMP_W-1:0];
+      applied_x  <= 2'd0;
+      applied_y  <= 2'd0;
+      hold_last  <= 1'b1;
+      slip_count <= {DT_CNT16_W{1'b0}};
     end else begin
-      amp_valid <= {amp_valid[0], valid_d[S_DEC]};
-      if (amp_valid[1]) begin
-        amp_x <= amp_step(amp_x, total_x);
-        amp_y <= amp_step(amp_y, total_y);
+      hold_last <= hold_d[LAST];
+      if (!en_d[LAST]) begin
+        applied_x <= 2'd0;
+        applied_y <= 2'd0;
+      end else begin
+        applied_x <= run_x;
+        applied_y <= run_y;
       end
+      if (count_sum[DT_CNT16_W]) slip_count <= {DT_CNT16_W{1'b1}};
+      else slip_count <= count_sum[DT_CNT16_W-1:0];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpr_eq_valid <= 1'b0;
-    end else begin
-      cpr_eq_valid <= valid_d[S_DEC] & en_d[S_DEC];
-    end
-  end
-
-  always @(posedge clk) begin : decision_error
-    integer i;
-    for (i = 0; i < P; i = i + 1) begin
-      cpr_dec_err[i*2*DT_ERR_W+:2*DT_ERR_W] <= dec_err(turned_x[i*DT_CSYM_W+:DT_CSYM_W], amp_x);
-      cpr_dec_err[(P+i)*2*DT_ERR_W+:2*DT_ERR_W] <= dec_err(turned_y[i*DT_CSYM_W+:DT_CSYM_W], amp_y);
-    end
-    cpr_test_phase <= {phase_y_d[S_DEC], phase_x_d[S_DEC]};
-  end
+  assign cpr_slip_count = slip_count;
 
   // ==========================================================================
   // Quadrant turn and output
   // ==========================================================================
-  reg [DT_SYM_BUS_W-1:0] turned_x_d;
-  reg [DT_SYM_BUS_W-1:0] turned_y_d;
   reg [1:0] lane_off_x;
   reg [1:0] lane_off_y;
   reg [DT_SYM_BUS_W-1:0] out_x;
   reg [DT_SYM_BUS_W-1:0] out_y;
 
-  always @(posedge clk) begin
-    turned_x_d <= turned_x;
-    turned_y_d <= turned_y;
-  end
-
-  // Each lane takes the offset of the last pilot at or before it
+  // Each lane takes the offset after the last pilot at or before it
   always @(*) begin : lane_turn
     integer i;
     integer j;
     for (i = 0; i < P; i = i + 1) begin
-      lane_off_x = off_prev[1:0];
-      lane_off_y = off_prev[3:2];
+      if (hold_d[LAST] || hold_last) begin
+        lane_off_x = off_prev_d[LAST][1:0];
+        lane_off_y = off_prev_d[LAST][3:2];
+      end else begin
+        lane_off_x = applied_x;
+        lane_off_y = applied_y;
+      end
       for (j = 0; j < NS; j = j + 1) begin
-        if (decided[j] && (lane_d[S_OUT][j*LANE_W+:LANE_W] <= i[LANE_W-1:0])) begin
-          lane_off_x = offset[j*4+:2];
-          lane_off_y = offset[j*4+2+:2];
+        if (decided_d[LAST][j] && (lane_d[LAST][j*LANE_W+:LANE_W] <= i[LANE_W-1:0])) begin
+          lane_off_x = lane_run[j*4+:2];
+          lane_off_y = lane_run[j*4+2+:2];
         end
       end
-      if (en_d[S_OUT]) begin
+      if (en_d[LAST]) begin
         out_x[i*DT_CSYM_W+:DT_CSYM_W] =
-            quarter_turn(turned_x_d[i*DT_CSYM_W+:DT_CSYM_W], quad_x_d[S_OUT][i*2+:2] + lane_off_x);
+            quarter_turn(turned_x_d[LAST][i*DT_CSYM_W+:DT_CSYM_W], quad_x_d[LAST][i*2+:2] + lane_off_x);
         out_y[i*DT_CSYM_W+:DT_CSYM_W] =
-            quarter_turn(turned_y_d[i*DT_CSYM_W+:DT_CSYM_W], quad_y_d[S_OUT][i*2+:2] + lane_off_y);
+            quarter_turn(turned_y_d[LAST][i*DT_CSYM_W+:DT_CSYM_W], quad_y_d[LAST][i*2+:2] + lane_off_y);
       end else begin
-        out_x[i*DT_CSYM_W+:DT_CSYM_W] = raw_x_d[S_OUT][i*DT_CSYM_W+:DT_CSYM_W];
-        out_y[i*DT_CSYM_W+:DT_CSYM_W] = raw_y_d[S_OUT][i*DT_CSYM_W+:DT_CSYM_W];
+        out_x[i*DT_CSYM_W+:DT_CSYM_W] = raw_x_d[LAST][i*DT_CSYM_W+:DT_CSYM_W];
+        out_y[i*DT_CSYM_W+:DT_CSYM_W] = raw_y_d[LAST][i*DT_CSYM_W+:DT_CSYM_W];
       end
     end
   end
@@ -607,42 +732,23 @@ module dt_cpr (
     end
   endfunction
 
-  function automatic [GSUM_W-1:0] sym_mag;
-    input [DT_CSYM_W-1:0] sym;
-    reg [DT_SYM_W:0] mag_i;
-    reg [DT_SYM_W:0] mag_q;
-    begin
-      mag_i = sym[DT_SYM_W-1] ? -{1'b1, sym[DT_SYM_W-1:0]} : {1'b0, sym[DT_SYM_W-1:0]};
-      mag_q = sym[DT_CSYM_W-1] ? -{1'b1, sym[DT_CSYM_W-1:DT_SYM_W]} : {1'b0, sym[DT_CSYM_W-1:DT_SYM_W]};
-      sym_mag = {{(GSUM_W - DT_SYM_W - 1) {1'b0}}, mag_i} + {{(GSUM_W - DT_SYM_W - 1) {1'b0}}, mag_q};
-    end
-  endfunction
-
-  // A + ((mean - A) >>> 4)
-  function automatic [CPR_AMP_W-1:0] amp_step;
-    input [CPR_AMP_W-1:0] amp;
-    input [MSUM_W-1:0] total;
-    reg [MSUM_W-1:0] mean;
-    reg signed [MSUM_W:0] diff;
-    // The result lies between A and the mean, so its upper bits are zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [MSUM_W:0] next;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      mean = total >> MEAN_SHIFT;
-      diff = $signed({1'b0, mean}) - $signed({{(MSUM_W + 1 - CPR_AMP_W) {1'b0}}, amp});
-      next = $signed({{(MSUM_W + 1 - CPR_AMP_W) {1'b0}}, amp}) + (diff >>> CPR_AMP_SHIFT);
-      amp_step = next[CPR_AMP_W-1:0];
-    end
-  endfunction
-
+  // x - dec(x) on the grid of L (QPSK) or L and 3L (16QAM)
   function automatic [DT_ERR_W-1:0] err_part;
     input [DT_SYM_W-1:0] part;
-    input [CPR_AMP_W-1:0] amp;
+    input [CPR_LEVEL_W-1:0] level;
+    input mod16;
+    reg [DT_SYM_W:0] mag;
+    reg [DT_SYM_W:0] nearest;
     reg signed [DT_SYM_W+1:0] value;
     begin
-      if (part[DT_SYM_W-1]) value = $signed({{2{part[DT_SYM_W-1]}}, part}) + $signed({2'b00, amp});
-      else value = $signed({2'b00, part}) - $signed({2'b00, amp});
+      mag = part[DT_SYM_W-1] ? -{1'b1, part} : {1'b0, part};
+      if (mod16 && mag >= {{(DT_SYM_W - CPR_LEVEL_W) {1'b0}}, level, 1'b0})
+        nearest = {{(DT_SYM_W - CPR_LEVEL_W) {1'b0}}, level, 1'b0}
+                + {{(DT_SYM_W + 1 - CPR_LEVEL_W) {1'b0}}, level};
+      else nearest = {{(DT_SYM_W + 1 - CPR_LEVEL_W) {1'b0}}, level};
+      if (part[DT_SYM_W-1])
+        value = $signed({{2{part[DT_SYM_W-1]}}, part}) + $signed({1'b0, nearest});
+      else value = $signed({2'b00, part}) - $signed({1'b0, nearest});
       if (value[DT_SYM_W+1:DT_ERR_W-1] == {(DT_SYM_W + 3 - DT_ERR_W) {1'b0}}
           || value[DT_SYM_W+1:DT_ERR_W-1] == {(DT_SYM_W + 3 - DT_ERR_W) {1'b1}})
         err_part = value[DT_ERR_W-1:0];
@@ -652,9 +758,12 @@ module dt_cpr (
 
   function automatic [2*DT_ERR_W-1:0] dec_err;
     input [DT_CSYM_W-1:0] sym;
-    input [CPR_AMP_W-1:0] amp;
+    input [CPR_LEVEL_W-1:0] level;
+    input mod16;
     begin
-      dec_err = {err_part(sym[DT_CSYM_W-1:DT_SYM_W], amp), err_part(sym[DT_SYM_W-1:0], amp)};
+      dec_err = {
+        err_part(sym[DT_CSYM_W-1:DT_SYM_W], level, mod16), err_part(sym[DT_SYM_W-1:0], level, mod16)
+      };
     end
   endfunction
 

@@ -17,9 +17,9 @@ module dt_cpr_slip (
     fsync_quad,
     fsync_quad_valid,
     slip_off_prev,
+    slip_hold,
     slip_decided,
-    slip_offset,
-    slip_count
+    slip_offset
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -47,9 +47,9 @@ module dt_cpr_slip (
   input wire [3:0] fsync_quad;
   input wire fsync_quad_valid;
   output reg [3:0] slip_off_prev;
+  output reg slip_hold;
   output reg [NS-1:0] slip_decided;
   output reg [NS*4-1:0] slip_offset;
-  output reg [DT_CNT16_W-1:0] slip_count;
 
 
   // ==========================================================================
@@ -60,6 +60,8 @@ module dt_cpr_slip (
   reg [CPR_REF_W-1:0] ref_diff;
   reg ref_valid;
   reg applied;
+  reg [1:0] seed_free;
+  reg seed_valid;
 
   // ==========================================================================
   // Decision per pilot slot
@@ -68,7 +70,7 @@ module dt_cpr_slip (
   reg signed [M_W-1:0] gx[0:NS*4-1];
   reg signed [M_W-1:0] gy[0:NS*4-1];
   reg [NS*2-1:0] kappa_ref;
-  reg [NS*2-1:0] kappa_hold;
+  reg [NS*2-1:0] free_turn;
   reg [NS*2-1:0] kappa_free;
   reg [NS-1:0] decide;
   reg [6:0] phase_diff[0:NS-1];
@@ -104,9 +106,9 @@ module dt_cpr_slip (
           ext_phase(slip_phase_y[j*CPR_TP_W+:CPR_TP_W]);
       kappa_sum = ref_diff - {phase_diff[j], 3'b000} + 10'd128;
       kappa_ref[j*2+:2] = kappa_sum[CPR_REF_W-1-:2];
-      kappa_hold[j*2+:2] = slip_quad_x[j*2+:2] - slip_quad_y[j*2+:2] + off_x - off_y;
       free_x = best_turn(gx[j*4], gx[j*4+1], gx[j*4+2], gx[j*4+3]);
       free_y = best_turn(gy[j*4], gy[j*4+1], gy[j*4+2], gy[j*4+3]);
+      free_turn[j*2+:2] = free_x;
       kappa_free[j*2+:2] = free_x - free_y;
 
       decide[j] = slip_valid && slip_en && applied && slip_present[j];
@@ -118,18 +120,25 @@ module dt_cpr_slip (
   reg word_miss;
   reg found;
   reg reseed;
+  reg [1:0] first_free;
+  reg seed;
 
   always @(*) begin : reference_check
     integer j;
     word_miss = 1'b0;
     found = 1'b0;
+    first_free = 2'd0;
     for (j = 0; j < NS; j = j + 1) begin
       if (decide[j] && !found) begin
         word_miss = kappa_free[j*2+:2] != kappa_ref[j*2+:2];
+        first_free = kappa_free[j*2+:2];
         found = 1'b1;
       end
     end
     reseed = ref_valid && word_miss && (miss_count == CPR_RESEED[1:0] - 2'd1);
+
+    // Without a reference, two pilot words in a row must agree on the relation
+    seed = !ref_valid && seed_valid && (first_free == seed_free);
   end
 
   reg [1:0] kappa;
@@ -145,8 +154,7 @@ module dt_cpr_slip (
     integer j;
     integer t;
     for (j = 0; j < NS; j = j + 1) begin
-      if (!ref_valid) kappa = kappa_hold[j*2+:2];
-      else if (reseed) kappa = kappa_free[j*2+:2];
+      if (!ref_valid || reseed) kappa = kappa_free[j*2+:2];
       else kappa = kappa_ref[j*2+:2];
       best = 2'd0;
       best_metric = {gx[j*4][M_W-1], gx[j*4]} +
@@ -159,6 +167,8 @@ module dt_cpr_slip (
           best_metric = metric;
         end
       end
+      // Each polarization alone while there is no reference
+      if (!ref_valid) best = free_turn[j*2+:2];
       turn_y = best - kappa;
       offset_next[j*4+:2] = best - slip_quad_x[j*2+:2];
       offset_next[j*4+2+:2] = turn_y - slip_quad_y[j*2+:2];
@@ -174,9 +184,6 @@ module dt_cpr_slip (
   reg [CPR_REF_W-1:0] last_diff;
   reg [CPR_REF_W-1:0] ref_step;
   reg any_decision;
-  reg [3:0] held;
-  reg [3:0] corrections;
-  reg [DT_CNT16_W:0] count_sum;
 
   always @(*) begin : state_next
     integer j;
@@ -184,25 +191,18 @@ module dt_cpr_slip (
     off_y_next = off_y;
     last_diff = ref_diff;
     any_decision = 1'b0;
-    held = {off_y, off_x};
-    corrections = 4'd0;
     for (j = 0; j < NS; j = j + 1) begin
       if (decide[j]) begin
         off_x_next = offset_next[j*4+:2];
         off_y_next = offset_next[j*4+2+:2];
         last_diff = diff_next[j*CPR_REF_W+:CPR_REF_W];
         any_decision = 1'b1;
-        corrections = corrections + {3'd0, held[1:0] != offset_next[j*4+:2]}
-                    + {3'd0, held[3:2] != offset_next[j*4+2+:2]};
-        held = offset_next[j*4+:4];
       end
     end
 
     // Move an eighth of the way to the last pilot, rounding down
     ref_step  = last_diff - ref_diff;
     ref_step  = {{3{ref_step[CPR_REF_W-1]}}, ref_step[CPR_REF_W-1:3]};
-
-    count_sum = {1'b0, slip_count} + {{(DT_CNT16_W - 3) {1'b0}}, corrections};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -213,8 +213,11 @@ module dt_cpr_slip (
       ref_valid  <= 1'b0;
       applied    <= 1'b0;
       miss_count <= 2'd0;
-      slip_count <= {DT_CNT16_W{1'b0}};
+      seed_free  <= 2'd0;
+      seed_valid <= 1'b0;
+      slip_hold  <= 1'b1;
     end else begin
+      slip_hold <= ~applied;
       if (!slip_en) begin
         off_x      <= 2'd0;
         off_y      <= 2'd0;
@@ -222,6 +225,8 @@ module dt_cpr_slip (
         ref_valid  <= 1'b0;
         applied    <= 1'b0;
         miss_count <= 2'd0;
+        seed_free  <= 2'd0;
+        seed_valid <= 1'b0;
       end else if (fsync_quad_valid && !applied) begin
         off_x   <= off_x - fsync_quad[1:0];
         off_y   <= off_y - fsync_quad[3:2];
@@ -229,13 +234,14 @@ module dt_cpr_slip (
       end else if (any_decision) begin
         off_x     <= off_x_next;
         off_y     <= off_y_next;
-        ref_diff  <= (ref_valid && !reseed) ? ref_diff + ref_step : last_diff;
-        ref_valid <= 1'b1;
+        if (ref_valid && !reseed) ref_diff <= ref_diff + ref_step;
+        else if (ref_valid || seed) ref_diff <= last_diff;
+        ref_valid  <= ref_valid || seed;
+        seed_free  <= first_free;
+        seed_valid <= 1'b1;
         if (!ref_valid || reseed || !word_miss) miss_count <= 2'd0;
         else miss_count <= miss_count + 2'd1;
       end
-      if (count_sum[DT_CNT16_W]) slip_count <= {DT_CNT16_W{1'b1}};
-      else slip_count <= count_sum[DT_CNT16_W-1:0];
     end
   end
 

@@ -1,0 +1,205 @@
+// ============================================================================
+// dt_cpr_bps.v : 16QAM blind phase search of one polarization
+// ============================================================================
+module dt_cpr_bps (
+    clk,
+    rst_n,
+    bps_valid,
+    bps_sym,
+    bps_level,
+    bps_phase
+);
+  parameter integer P = 64;
+  parameter integer FRAME_LEN = 8192;
+  parameter integer TRAIN_LEN = 64;
+  parameter integer PILOT_GAP = 32;
+  `include "dt_params.vh"
+  `include "dt_cpr.vh"
+  `include "dt_cpr_test.vh"
+
+  localparam integer NK = CPR_NTEST;
+  localparam integer HW = CPR_BPS_ERR_W;
+  localparam integer DW = CPR_BPS_DIST_W;
+  localparam integer SW = CPR_BPS_SUM_W;
+  localparam integer IW = CPR_TP_W;
+  localparam integer LINE = 2 * CPR_WAIT * P;
+  localparam integer SPAN = LINE + P;
+  localparam integer LANE_H = NK * 2 * HW;
+  localparam integer PROD_W = 18;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bps_valid;
+  // The coarse copy drops the two low bits of each part
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DT_SYM_BUS_W-1:0] bps_sym;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [7:0] bps_level;
+  output reg [P*IW-1:0] bps_phase;
+
+
+  // ==========================================================================
+  // Distance to the grid per test phase
+  // ==========================================================================
+  // Lane i holds {hQ, hI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
+  wire [7:0] grid = {1'b0, bps_level[7:1]} + {7'd0, bps_level[0]};
+  wire [P*LANE_H-1:0] err_next;
+  reg [P*LANE_H-1:0] err;
+
+  genvar gi;
+  genvar gk;
+  generate
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_lane
+      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+        localparam [15:0] PHASOR = dt_cpr_test_phasor(gk);
+        wire signed [7:0] coarse_i = bps_sym[gi*DT_CSYM_W+2+:8];
+        wire signed [7:0] coarse_q = bps_sym[gi*DT_CSYM_W+DT_SYM_W+2+:8];
+        wire signed [7:0] test_cos = PHASOR[7:0];
+        wire signed [7:0] test_sin = PHASOR[15:8];
+        // The bits below the shift are dropped
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [PROD_W-1:0] sum_i = coarse_i * test_cos + coarse_q * test_sin + 18'sd16;
+        wire signed [PROD_W-1:0] sum_q = coarse_q * test_cos - coarse_i * test_sin + 18'sd16;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign err_next[(gi*NK+gk)*2*HW+:2*HW] = bps_valid ? {
+          grid_err(sum_q[PROD_W-1:5], grid), grid_err(sum_i[PROD_W-1:5], grid)
+        } : {2 * HW{1'b0}};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) err <= err_next;
+
+  // ==========================================================================
+  // Window history
+  // ==========================================================================
+  // Element x of the span is symbol x of words k-W .. k+W, oldest first,
+  // with word k+W in the error register.
+  reg [LINE*LANE_H-1:0] line;
+  wire [SPAN*LANE_H-1:0] span = {err, line};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) line <= {LINE{{LANE_H{1'b0}}}};
+    else line <= span[SPAN*LANE_H-1:P*LANE_H];
+  end
+
+  // ==========================================================================
+  // Window sums
+  // ==========================================================================
+  localparam integer FIRST = CPR_WAIT * P - CPR_HALF;
+  localparam integer NDIST = P + 2 * CPR_HALF;
+
+  wire [NDIST*NK*DW-1:0] distance;
+  wire [P*NK*SW-1:0] sums_next;
+  reg [P*NK*SW-1:0] sums;
+
+  genvar gx;
+  generate
+    for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
+      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+        assign distance[(gx*NK+gk)*DW+:DW] = square_sum(span[((FIRST+gx)*NK+gk)*2*HW+:2*HW]);
+      end
+    end
+
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_window
+      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+        reg [SW-1:0] total;
+        always @(*) begin : window_sum
+          integer o;
+          total = {SW{1'b0}};
+          for (o = 0; o <= 2 * CPR_HALF; o = o + 1)
+            total = total + {{(SW - DW) {1'b0}}, distance[((gi+o)*NK+gk)*DW+:DW]};
+        end
+        assign sums_next[(gi*NK+gk)*SW+:SW] = total;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) sums <= sums_next;
+
+  // ==========================================================================
+  // Smallest sum
+  // ==========================================================================
+  // Three levels of the compare tree, then two. The left entry has the
+  // smaller test phase and wins a tie.
+  localparam integer ENTRY_W = SW + IW;
+  localparam integer NLEFT = NK / 8;
+
+  wire [P*NLEFT*ENTRY_W-1:0] left_next;
+  reg [P*NLEFT*ENTRY_W-1:0] left;
+
+  generate
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_compare
+      reg [ENTRY_W-1:0] round_entry[0:NK-1];
+      reg [ENTRY_W-1:0] final_entry[0:NLEFT-1];
+
+      always @(*) begin : first_levels
+        integer k;
+        integer n;
+        for (k = 0; k < NK; k = k + 1)
+          round_entry[k] = {k[IW-1:0], sums[(gi*NK+k)*SW+:SW]};
+        for (n = NK / 2; n >= NLEFT; n = n / 2)
+          for (k = 0; k < n; k = k + 1) round_entry[k] = smaller(round_entry[2*k], round_entry[2*k+1]);
+      end
+
+      for (gk = 0; gk < NLEFT; gk = gk + 1) begin : g_left
+        assign left_next[(gi*NLEFT+gk)*ENTRY_W+:ENTRY_W] = round_entry[gk];
+      end
+
+      always @(*) begin : last_levels
+        integer k;
+        integer n;
+        for (k = 0; k < NLEFT; k = k + 1) final_entry[k] = left[(gi*NLEFT+k)*ENTRY_W+:ENTRY_W];
+        for (n = NLEFT / 2; n >= 1; n = n / 2)
+          for (k = 0; k < n; k = k + 1) final_entry[k] = smaller(final_entry[2*k], final_entry[2*k+1]);
+        // Index k holds test phase k - 16, which is k with the top bit inverted
+        bps_phase[gi*IW+:IW] = {~final_entry[0][ENTRY_W-1], final_entry[0][ENTRY_W-2-:IW-1]};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) left <= left_next;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // min(|r - g(r)|, 31), with g the nearest level of Lc and 3 Lc
+  function automatic [HW-1:0] grid_err;
+    input signed [PROD_W-6:0] value;
+    input [7:0] level;
+    reg [PROD_W-5:0] mag;
+    reg [PROD_W-5:0] nearest;
+    reg signed [PROD_W-4:0] diff;
+    reg [PROD_W-4:0] size;
+    begin
+      mag = value[PROD_W-6] ? -{value[PROD_W-6], value} : {1'b0, value};
+      if (mag < {{(PROD_W - 13) {1'b0}}, level, 1'b0})
+        nearest = {{(PROD_W - 12) {1'b0}}, level};
+      else nearest = {{(PROD_W - 13) {1'b0}}, level, 1'b0} + {{(PROD_W - 12) {1'b0}}, level};
+      diff = $signed({1'b0, mag}) - $signed({1'b0, nearest});
+      size = diff[PROD_W-4] ? -diff : diff;
+      if (size > {{(PROD_W - 3 - HW) {1'b0}}, {HW{1'b1}}}) grid_err = {HW{1'b1}};
+      else grid_err = size[HW-1:0];
+    end
+  endfunction
+
+  function automatic [DW-1:0] square_sum;
+    input [2*HW-1:0] pair;
+    reg [DW-1:0] part_i;
+    reg [DW-1:0] part_q;
+    begin
+      part_i = {{(DW - HW) {1'b0}}, pair[HW-1:0]};
+      part_q = {{(DW - HW) {1'b0}}, pair[2*HW-1:HW]};
+      square_sum = part_i * part_i + part_q * part_q;
+    end
+  endfunction
+
+  function automatic [ENTRY_W-1:0] smaller;
+    input [ENTRY_W-1:0] low;
+    input [ENTRY_W-1:0] high;
+    begin
+      smaller = (high[SW-1:0] < low[SW-1:0]) ? high : low;
+    end
+  endfunction
+
+endmodule

@@ -53,14 +53,14 @@ cpr_eq_valid     out   1                ``cpr_test_phase`` and ``cpr_dec_err`` v
 cpr_test_phase   out   DT_TPI_BUS_W     estimate ``tp`` per symbol, section 4.10.6
 cpr_dec_err      out   DT_DERR_BUS_W    decision error per symbol, section 4.10.6
 cpr_pilot_valid  out   1                ``cpr_pilot_err`` valid
-cpr_pilot_err    out   DT_PERR_BUS_W    pilot error per polarization, section 4.10.9
+cpr_pilot_err    out   DT_PERR_BUS_W    pilot errors of the word, section 4.10.9
 cpr_lock         out   1                phase estimator locked, section 4.10.10
 cpr_slip_count   out   16               quadrant corrections, saturating
 ================ ===== ================ ==========================================
 
 Element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err`` belongs to
-lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``pol`` of
-``cpr_pilot_err`` is the pilot error of polarization ``pol``.
+lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``2*k + pol`` of
+``cpr_pilot_err`` is the error of the ``k``-th pilot of the word.
 
 4.10.3 Viterbi-Viterbi estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,17 +329,22 @@ decision stage (clock ``t+W+8`` of section 4.10.11 is its result) has
 A``, with ``A`` the wait of section 4.10.11 (4 for ``P >= 8``), and pilot
 decisions start with the same word.
 
-``cpr_pilot_err`` is the pilot at dt_cpr's input, which is after the NCO,
-times the conjugate of the known pilot. For each polarization it uses the
-lowest pilot lane of the word:
+``cpr_pilot_err`` carries every pilot of the word, each taken at dt_cpr's
+input, which is after the NCO, times the conjugate of the known pilot:
 
 .. code-block:: none
 
    eI = sat10((pI * I + pQ * Q + 1) >>> 1)
    eQ = sat10((pI * Q - pQ * I + 1) >>> 1)
 
-``cpr_pilot_valid`` is high for a word with ``foe_valid``, the tag's valid
-bit and at least one pilot lane, independent of ``ctl_cpr_en``.
+The bus holds ``max(1, P / PILOT_GAP)`` slots of both polarizations
+(``DT_PERR_BUS_W``), two at ``P = 64`` and one for ``P <= 32``. Element
+``2*k + pol`` holds ``{eQ, eI}`` of the ``k``-th pilot of the word in lane
+order, so element ``pol`` is always the lowest pilot, as before. Elements
+past the word's last pilot are zero. The number of pilots of a word follows
+from its tag by the rule of section 4.10.8. ``cpr_pilot_valid`` is high for
+a word with ``foe_valid``, the tag's valid bit and at least one pilot lane,
+independent of ``ctl_cpr_en``.
 
 While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
 symbols unchanged and ``cpr_eq_valid`` is low. A word with ``ctl_cpr_en`` low

@@ -57,7 +57,7 @@ localparam integer DT_TPI_W     = 5;
 localparam integer DT_TPI_BUS_W = DT_NPOL * P * DT_TPI_W;
 localparam integer DT_ERR_W     = 10;
 localparam integer DT_DERR_BUS_W = DT_NPOL * P * 2 * DT_ERR_W;
-localparam integer DT_PERR_BUS_W = DT_NPOL * 2 * DT_ERR_W;
+localparam integer DT_PERR_BUS_W = ((P > PILOT_GAP) ? P / PILOT_GAP : 1) * DT_NPOL * 2 * DT_ERR_W;
 
 // ---- Frame ---------------------------------------------------------------------
 localparam integer DT_NWORD     = FRAME_LEN / P;

@@ -386,28 +386,35 @@ module dt_cpr (
     end
   end
 
-  // ---- Pilot error at the input ------------------------------------------------------
-  reg [DT_CSYM_W-1:0] first_x;
-  reg [DT_CSYM_W-1:0] first_y;
-  reg [3:0] first_bits;
-  reg first_found;
-  reg [DT_CSYM_W-1:0] perr_sym_x;
-  reg [DT_CSYM_W-1:0] perr_sym_y;
-  reg [3:0] perr_bits;
+  // ---- Pilot errors at the input ------------------------------------------------------
+  // The pilots of the word are packed from element 0 in lane order, so that
+  // element 0 is always the lowest pilot.
+  reg [NS*DT_CSYM_W-1:0] packed_x;
+  reg [NS*DT_CSYM_W-1:0] packed_y;
+  reg [NS*4-1:0] packed_bits;
+  reg [NS-1:0] packed_used;
+  reg [NS*DT_CSYM_W-1:0] perr_sym_x;
+  reg [NS*DT_CSYM_W-1:0] perr_sym_y;
+  reg [NS*4-1:0] perr_bits;
+  reg [NS-1:0] perr_used;
   reg perr_valid;
+  reg [DT_PERR_BUS_W-1:0] perr_next;
 
-  always @(*) begin : first_pilot
+  always @(*) begin : pack_pilots
     integer j;
-    first_x = {DT_CSYM_W{1'b0}};
-    first_y = {DT_CSYM_W{1'b0}};
-    first_bits = 4'd0;
-    first_found = 1'b0;
-    for (j = NS - 1; j >= 0; j = j - 1) begin
+    integer n;
+    packed_x = {NS * DT_CSYM_W{1'b0}};
+    packed_y = {NS * DT_CSYM_W{1'b0}};
+    packed_bits = {NS * 4{1'b0}};
+    packed_used = {NS{1'b0}};
+    n = 0;
+    for (j = 0; j < NS; j = j + 1) begin
       if (pilot_present[j]) begin
-        first_x = lane_sym(raw_x_d[1], pilot_lane[j*LANE_W+:LANE_W]);
-        first_y = lane_sym(raw_y_d[1], pilot_lane[j*LANE_W+:LANE_W]);
-        first_bits = pilot_bits[j*4+:4];
-        first_found = 1'b1;
+        packed_x[n*DT_CSYM_W+:DT_CSYM_W] = lane_sym(raw_x_d[1], pilot_lane[j*LANE_W+:LANE_W]);
+        packed_y[n*DT_CSYM_W+:DT_CSYM_W] = lane_sym(raw_y_d[1], pilot_lane[j*LANE_W+:LANE_W]);
+        packed_bits[n*4+:4] = pilot_bits[j*4+:4];
+        packed_used[n] = 1'b1;
+        n = n + 1;
       end
     end
   end
@@ -417,16 +424,31 @@ module dt_cpr (
       perr_valid      <= 1'b0;
       cpr_pilot_valid <= 1'b0;
     end else begin
-      perr_valid      <= valid_d[1] & first_found;
+      perr_valid      <= valid_d[1] & (|pilot_present);
       cpr_pilot_valid <= perr_valid;
     end
   end
 
+  always @(*) begin : pilot_errors
+    integer n;
+    for (n = 0; n < NS; n = n + 1) begin
+      if (perr_used[n]) begin
+        perr_next[n*4*DT_ERR_W+:4*DT_ERR_W] = {
+          pilot_err(perr_sym_y[n*DT_CSYM_W+:DT_CSYM_W], perr_bits[n*4+2+:2]),
+          pilot_err(perr_sym_x[n*DT_CSYM_W+:DT_CSYM_W], perr_bits[n*4+:2])
+        };
+      end else begin
+        perr_next[n*4*DT_ERR_W+:4*DT_ERR_W] = {4 * DT_ERR_W{1'b0}};
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    perr_sym_x <= first_x;
-    perr_sym_y <= first_y;
-    perr_bits <= first_bits;
-    cpr_pilot_err <= {pilot_err(perr_sym_y, perr_bits[3:2]), pilot_err(perr_sym_x, perr_bits[1:0])};
+    perr_sym_x    <= packed_x;
+    perr_sym_y    <= packed_y;
+    perr_bits     <= packed_bits;
+    perr_used     <= packed_used;
+    cpr_pilot_err <= perr_next;
   end
 
   // ==========================================================================

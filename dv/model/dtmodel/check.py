@@ -374,6 +374,26 @@ def _compare_timeline(report, field, model, stream, hex_field, element_width):
                  stream.fields[hex_field][:common], element_width)
 
 
+def _dd_inputs(ctx):
+    """Decision-error inputs of dt_eqa, read only when the record holds DD mode."""
+    p = ctx.params
+    if eqa_model.MODE_DD not in [int(v) for v in ctx.cfg.changes.get("ctl_eq_mode", ((), ()))[1]]:
+        return None
+    cpr_eq = ctx.stream("cpr_eq", allow_empty=True)
+    foe = ctx.stream("foe", allow_empty=True)
+    fsync = ctx.stream("fsync", allow_empty=True)
+    if not len(cpr_eq) or not len(foe) or not len(fsync):
+        return eqa_model.DdInputs([], None, None, [], None, [], None, None)
+    count = 2 * p.P
+    err_real, err_imag = unpack_cpx(cpr_eq.fields["cpr_dec_err"], p.DT_ERR_W, count)
+    phases = unpack_real(cpr_eq.fields["cpr_test_phase"], p.DT_TPI_W, count)
+    ph_real, ph_imag = unpack_cpx(foe.fields["foe_phasor"], p.DT_PHASOR_W, p.P)
+    return eqa_model.DdInputs(
+        cpr_eq.cycles, (err_real + 1j * err_imag).reshape(-1, 2, p.P),
+        phases.reshape(-1, 2, p.P), foe.cycles, ph_real + 1j * ph_imag, fsync.cycles,
+        _hex_ints(fsync.fields["fsync_swap"]), _hex_ints(fsync.fields["fsync_conj"]))
+
+
 def check_eqa(ctx, report):
     p = ctx.params
     tr = ctx.stream("tr")
@@ -385,7 +405,8 @@ def check_eqa(ctx, report):
                             _cpx(mimo, "mimo_x", p.DT_SYM_W, p.P),
                             _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P),
                             mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"),
-                            end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"))
+                            end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"),
+                            dd=_dd_inputs(ctx))
     recorded = ctx.events.of("eqa_shift_req")
     report.cycles("eqa_shift_req", [c for c, _ in model.requests], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(model.requests, recorded)):
@@ -543,7 +564,8 @@ def check_cpr(ctx, report):
     out_x, out_y, pilot_errors = model.run(
         _clock_indexed(foe, "foe_x", p.DT_SYM_W, p.P, clocks),
         _clock_indexed(foe, "foe_y", p.DT_SYM_W, p.P, clocks),
-        tags, valid, Signal(ctx.cfg, "ctl_cpr_en"), quads, _tag_layout(p))
+        tags, valid, Signal(ctx.cfg, "ctl_cpr_en"), quads, _tag_layout(p),
+        Signal(ctx.cfg, "ctl_mod16"), Signal(ctx.cfg, "ctl_eq_dd_level"))
 
     common = report.cycles("cpr_valid", foe.cycles + p.DT_LAT_CPR, cpr.cycles)
     for field, out in (("cpr_x", out_x), ("cpr_y", out_y)):
@@ -552,6 +574,19 @@ def check_cpr(ctx, report):
                      cpr.fields[field][:common], p.DT_SYM_W)
     report.words("cpr_tag", cpr.cycles, foe.fields["foe_tag"][:common],
                  cpr.fields["cpr_tag"][:common])
+
+    # ---- Decision errors to dt_eqa ----------------------------------------------
+    cpr_eq = ctx.stream("cpr_eq", allow_empty=True)
+    eq_words = model.eq_words
+    common = report.cycles("cpr_eq_valid", [cycle for cycle, _, _ in eq_words], cpr_eq.cycles)
+    report.words("cpr_test_phase", cpr_eq.cycles,
+                 [pack_real(phases.reshape(1, -1), p.DT_TPI_W)[0]
+                  for _, phases, _ in eq_words[:common]],
+                 cpr_eq.fields["cpr_test_phase"][:common], p.DT_TPI_W)
+    report.words("cpr_dec_err", cpr_eq.cycles,
+                 [pack_cpx(errors.real.reshape(1, -1), errors.imag.reshape(1, -1),
+                           p.DT_ERR_W)[0] for _, _, errors in eq_words[:common]],
+                 cpr_eq.fields["cpr_dec_err"][:common], p.DT_ERR_W)
 
     expected = sorted(pilot_errors.items())
     recorded = ctx.events.of("cpr_pilot_valid")

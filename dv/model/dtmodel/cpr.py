@@ -8,6 +8,9 @@ from .frame import Frame
 
 HALF_WINDOW = 16
 TANGENTS    = (403, 1243, 2189, 3362)
+TEST_PHASES = np.arange(-16, 16)
+DISTANCE_LIMIT = 31
+CHUNK       = 1 << 15
 
 
 def phasor_table():
@@ -44,6 +47,65 @@ def test_phase(v_real, v_imag):
     return np.where(tp >= 16, tp - 32, tp)
 
 
+def search_table():
+    angle = 2 * np.pi * TEST_PHASES / 128
+    return (np.floor(64 * np.cos(angle) + 0.5).astype(np.int64),
+            np.floor(64 * np.sin(angle) + 0.5).astype(np.int64))
+
+
+def grid_level(values, level):
+    """Nearest level of the half-scale 16QAM grid, Lc or 3 Lc, by sign."""
+    magnitude = np.abs(values)
+    nearest = np.where(magnitude < 2 * level, level, 3 * level)
+    return np.where(values < 0, -nearest, nearest)
+
+
+def search_distances(real, imag, level):
+    """d_k of every symbol for the 32 test phases, (n, 32)."""
+    cos, sin = search_table()
+    coarse_real = (np.asarray(real, dtype=np.int64) >> 2)[:, None]
+    coarse_imag = (np.asarray(imag, dtype=np.int64) >> 2)[:, None]
+    half = ((np.asarray(level, dtype=np.int64) + 1) >> 1)[:, None]
+    r_real = (coarse_real * cos + coarse_imag * sin + 16) >> 5
+    r_imag = (coarse_imag * cos - coarse_real * sin + 16) >> 5
+    h_real = np.minimum(np.abs(r_real - grid_level(r_real, half)), DISTANCE_LIMIT)
+    h_imag = np.minimum(np.abs(r_imag - grid_level(r_imag, half)), DISTANCE_LIMIT)
+    return h_real * h_real + h_imag * h_imag
+
+
+def blind_phase_search(real, imag, level, valid):
+    """tp_bps of every symbol of a flat stream; invalid symbols count as zero."""
+    count = real.size
+    out = np.empty(count, dtype=np.int64)
+    span = 2 * HALF_WINDOW + 1
+    for start in range(0, count, CHUNK):
+        low = max(0, start - HALF_WINDOW)
+        high = min(count, start + CHUNK + HALF_WINDOW)
+        distance = search_distances(real[low:high], imag[low:high], level[low:high])
+        distance[~valid[low:high]] = 0
+        pad_front = HALF_WINDOW - (start - low)
+        pad_back = HALF_WINDOW - (high - min(count, start + CHUNK))
+        padded = np.concatenate([np.zeros((pad_front, 32), dtype=np.int64), distance,
+                                 np.zeros((pad_back, 32), dtype=np.int64)])
+        total = np.concatenate([np.zeros((1, 32), dtype=np.int64), np.cumsum(padded, axis=0)])
+        sums = total[span:] - total[:-span]
+        out[start:start + sums.shape[0]] = TEST_PHASES[np.argmin(sums, axis=1)]
+    return out
+
+
+def decision_error(real, imag, level, mod16):
+    """e = y' - dec(y') on the fixed grid of level L, per part."""
+    level = np.asarray(level, dtype=np.int64)
+    mod16 = np.asarray(mod16, dtype=bool)
+
+    def part(values):
+        magnitude = np.abs(values)
+        nearest = np.where(mod16 & (magnitude >= 2 * level), 3 * level, level)
+        decision = np.where(values < 0, -nearest, nearest)
+        return sat(values - decision, 10)
+    return part(np.asarray(real, dtype=np.int64)), part(np.asarray(imag, dtype=np.int64))
+
+
 def turn_back(real, imag, tp, table):
     c = table[0][tp + 16]
     s = table[1][tp + 16]
@@ -61,7 +123,7 @@ def quarter_turns(real, imag, turns):
 
 
 class Cpr:
-    """Clock-indexed model of dt_cpr (QPSK path of this release)."""
+    """Clock-indexed model of dt_cpr."""
 
     def __init__(self, P, frame_len=8192, train_len=64, pilot_gap=32):
         self.P = P
@@ -69,10 +131,12 @@ class Cpr:
         self.frame_len = frame_len
         self.lookahead = -(-HALF_WINDOW // P)
         self.latency = 13 + self.lookahead
+        self.eq_latency = 6 + self.lookahead
         self.table = phasor_table()
 
-    def estimates(self, words, valid):
-        """Per clock and lane: tp and y' for one polarization."""
+    def estimates(self, words, valid, mod16=None, level=None):
+        """Per clock and lane: tp and y' for one polarization. mod16 and level
+        are the word's ctl_mod16 and ctl_eq_dd_level, per clock."""
         clocks = words.shape[0]
         real = np.where(valid[:, None], words.real, 0).astype(np.int64)
         imag = np.where(valid[:, None], words.imag, 0).astype(np.int64)
@@ -86,6 +150,12 @@ class Cpr:
         v_real = (cum_a[span:] - cum_a[:-span])[:clocks * self.P]
         v_imag = (cum_b[span:] - cum_b[:-span])[:clocks * self.P]
         tp = test_phase(v_real, v_imag).reshape(clocks, self.P)
+        if mod16 is not None and np.any(mod16):
+            lanes = np.repeat(valid, self.P)
+            levels = np.repeat(np.asarray(level, dtype=np.int64), self.P)
+            searched = blind_phase_search(real.reshape(-1), imag.reshape(-1), levels, lanes)
+            tp = np.where(np.asarray(mod16, dtype=bool)[:, None],
+                          searched.reshape(clocks, self.P), tp)
         y_real, y_imag = turn_back(real, imag, tp, self.table)
         return tp, y_real, y_imag
 
@@ -130,21 +200,41 @@ class Cpr:
         out[rows] = qu.reshape(-1, self.P)
         return out
 
-    def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout):
+    def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout, mod16=None,
+            level=None):
         """Clock-indexed inputs from reset. Returns per clock the outputs
-        (cpr_x, cpr_y) for valid words and the pilot error per word."""
+        (cpr_x, cpr_y) for valid words and the pilot error per word. The
+        decision-error stream is left in self.eq_words as (clock, test
+        phases (2, P), errors (2, P)). mod16 and level are callables of the
+        clock, as enable; without them every word is QPSK."""
         clocks = foe_x.shape[0]
         valid = np.asarray(valid, dtype=bool)
         words = (foe_x, foe_y)
         enabled = np.array([bool(enable(t)) for t in range(clocks)])
         active = valid & enabled
         segment = np.cumsum(~enabled)
+        if mod16 is not None:
+            mode = np.array([bool(mod16(t)) for t in range(clocks)])
+            levels = np.array([int(level(t)) for t in range(clocks)], dtype=np.int64)
+        else:
+            mode = np.zeros(clocks, dtype=bool)
+            levels = np.zeros(clocks, dtype=np.int64)
 
-        estimates = [self.estimates(w, valid) for w in words]
+        estimates = [self.estimates(w, valid, mode, levels) for w in words]
         tp = [e[0] for e in estimates]
         y_real = [e[1] for e in estimates]
         y_imag = [e[2] for e in estimates]
         qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
+
+        self.eq_words = []
+        for t in np.nonzero(active)[0]:
+            errors = []
+            for pol in range(2):
+                e_real, e_imag = decision_error(y_real[pol][t], y_imag[pol][t], levels[t],
+                                                mode[t])
+                errors.append(e_real + 1j * e_imag)
+            self.eq_words.append((int(t) + self.eq_latency,
+                                  np.array([tp[0][t], tp[1][t]]), np.array(errors)))
         number, pilot, tag_valid = self.lane_numbers(tags, tag_layout)
 
         pilot_errors = {}

@@ -30,6 +30,16 @@ RECENTER_SKIP    = 16
 
 MODE_CMA  = 1
 MODE_RDE  = 2
+MODE_DD   = 3
+
+# Step and average inputs of each adapting mode
+STEP_INPUTS = {MODE_CMA: ("ctl_eq_mu", "ctl_eq_avg"),
+               MODE_RDE: ("ctl_eq_rde_mu", "ctl_eq_rde_avg"),
+               MODE_DD:  ("ctl_eq_dd_mu", "ctl_eq_dd_avg")}
+
+# Clocks after mimo_x at which the decision-error inputs of a word are on the ports
+FSYNC_AT  = 1
+FOE_AT    = 3
 
 # 16QAM rings and thresholds as fractions k/33 of R2, each round(65536 k / 33)
 RING_1    = 9930
@@ -74,6 +84,72 @@ def blind_errors(symbols_x, symbols_y, cycles, config):
     return (cma_error(symbols_x, r2, rde, r2_before), cma_error(symbols_y, r2, rde, r2_before))
 
 
+def limit(values, bound):
+    return np.minimum(bound, np.maximum(-bound, values))
+
+
+def dd_errors(dec_err, test_phase, phasors, swap, conj, bound):
+    """Decision error of one word on the filter side, rows X and Y.
+
+    dec_err and test_phase are (2, P) by dt_cpr's polarization, phasors (P,)
+    complex NCO phasors of the word, swap and conj dt_fsync's flags. Returns
+    the turned errors e and the limited errors a, both (2, P) complex.
+    """
+    from .cpr import phasor_table
+    table = phasor_table()
+    sign = -1 if conj else 1
+    n_real = np.asarray(phasors.real, dtype=np.int64)
+    n_imag = np.asarray(phasors.imag, dtype=np.int64)
+    errors, limited = [], []
+    for row in range(2):
+        source = row ^ int(swap)
+        eps = dec_err[source]
+        k = np.asarray(test_phase[source], dtype=np.int64)
+        a_real = -limit(np.asarray(eps.real, dtype=np.int64), bound)
+        a_imag = -sign * limit(np.asarray(eps.imag, dtype=np.int64), bound)
+        c = table[0][k + 16]
+        s = table[1][k + 16]
+        b_real = sat((a_real * c - sign * a_imag * s + 256) >> 9, ERR_WIDTH)
+        b_imag = sat((a_imag * c + sign * a_real * s + 256) >> 9, ERR_WIDTH)
+        e_real = sat((b_real * n_real + sign * b_imag * n_imag + 256) >> 9, ERR_WIDTH)
+        e_imag = sat((b_imag * n_real - sign * b_real * n_imag + 256) >> 9, ERR_WIDTH)
+        errors.append(e_real + 1j * e_imag)
+        limited.append(a_real + 1j * a_imag)
+    return np.array(errors), np.array(limited)
+
+
+class DdInputs:
+    """Clock-indexed decision-error inputs of dt_eqa: dt_cpr's stream, dt_foe's
+    phasors and dt_fsync's flags, each as recorded at its own port clock."""
+
+    def __init__(self, cpr_cycles, dec_err, test_phase, foe_cycles, phasors, fsync_cycles,
+                 swap, conj):
+        self.cpr = {int(c): index for index, c in enumerate(cpr_cycles)}
+        self.dec_err = dec_err
+        self.test_phase = test_phase
+        self.foe = {int(c): index for index, c in enumerate(foe_cycles)}
+        self.phasors = phasors
+        self.fsync = {int(c): index for index, c in enumerate(fsync_cycles)}
+        self.swap = swap
+        self.conj = conj
+
+    def valid(self, select):
+        return select in self.cpr
+
+    def word(self, mimo_cycle, select):
+        """(dec_err, test_phase, phasors, swap, conj) of the word on mimo_x at
+        mimo_cycle, or None where a port had no word at its clock."""
+        cpr = self.cpr.get(select)
+        foe = self.foe.get(mimo_cycle + FOE_AT)
+        fsync = self.fsync.get(mimo_cycle + FSYNC_AT)
+        if cpr is None:
+            return None
+        phasors = self.phasors[foe] if foe is not None else np.zeros(self.phasors.shape[1])
+        swap = self.swap[fsync] if fsync is not None else 0
+        conj = self.conj[fsync] if fsync is not None else 0
+        return self.dec_err[cpr], self.test_phase[cpr], phasors, swap, conj
+
+
 def spike_taps():
     taps = np.zeros((N_FILT, N_TAP), dtype=np.int64)
     taps[0, 7] = taps[3, 7] = SPIKE
@@ -101,11 +177,17 @@ def centroid(bus_taps):
 
 
 class EqaConfig:
-    def __init__(self, mode=MODE_CMA, mu=8, avg=0, cma_r2=16384):
+    def __init__(self, mode=MODE_CMA, mu=8, avg=0, cma_r2=16384, rde_mu=7, rde_avg=0,
+                 dd_mu=7, dd_avg=0, dd_limit=255):
         self.mode = mode
         self.mu = mu
         self.avg = avg
         self.cma_r2 = cma_r2
+        self.rde_mu = rde_mu
+        self.rde_avg = rde_avg
+        self.dd_mu = dd_mu
+        self.dd_avg = dd_avg
+        self.dd_limit = dd_limit
         self.init = 0
 
     def __call__(self, name, cycle):
@@ -125,6 +207,7 @@ class Eqa:
         self._reset_average()
 
     def _reset_average(self):
+        self.avg_mode = None
         self.avg_count = 0
         self.avg_blocks = 1
         self.avg_mu = 0
@@ -157,10 +240,12 @@ class Eqa:
     # ---- One block through select, average and update -----------------------------
     def block(self, gradient, energy, mode, read_avg_mu):
         """Returns True when this block completes an average and updates."""
-        if mode not in (MODE_CMA, MODE_RDE):
+        if mode not in (MODE_CMA, MODE_RDE, MODE_DD):
             self._reset_average()
             return False
-        if self.avg_count == 0:
+        if self.avg_count == 0 or mode != self.avg_mode:
+            self._reset_average()
+            self.avg_mode = mode
             avg, mu = read_avg_mu()
             self.avg_blocks = avg + 1
             self.avg_mu = mu
@@ -188,14 +273,32 @@ class Eqa:
 
     # ---- Recorded streams -------------------------------------------------------------
     def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
-            acks=()):
-        """Open-loop replay. acks: clocks of tr_shift_ack. Returns the tap bus
-        changes as a list of (cycle, (4, 15) complex taps) and the error power
-        changes. The recentering requests are left in self.requests."""
+            acks=(), dd=None):
+        """Open-loop replay. acks: clocks of tr_shift_ack. dd: DdInputs for
+        blocks in DD mode. Returns the tap bus changes as a list of (cycle,
+        (4, 15) complex taps) and the error power changes. The recentering
+        requests are left in self.requests."""
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
+        modes = [int(config("ctl_eq_mode", int(c) + SELECT_AT)) for c in mimo_cycles]
+        dd_energy = {}
+        for index, cycle in enumerate(mimo_cycles):
+            if modes[index] != MODE_DD:
+                continue
+            select = int(cycle) + SELECT_AT
+            word = dd.word(int(cycle), select) if dd is not None else None
+            if word is None:
+                modes[index] = 0
+                continue
+            bound = int(config("ctl_eq_dd_limit", select))
+            errors, limited = dd_errors(*word, bound)
+            errors_x[index], errors_y[index] = errors
+            dd_energy[index] = int(np.sum(limited.real.astype(np.int64) ** 2
+                                          + limited.imag.astype(np.int64) ** 2))
         grads, energies = self.gradients(tr_x[:count], tr_y[:count], errors_x, errors_y)
+        for index, energy in dd_energy.items():
+            energies[index] = energy
         if end is None:
             end = (int(mimo_cycles[-1]) if count else 0) + VISIBLE_AT + 1
 
@@ -211,11 +314,12 @@ class Eqa:
             if self._control.disturbed(select, update):
                 self._reset_average()
                 continue
-            mode = int(config("ctl_eq_mode", select))
+            mode = modes[index]
 
-            def read_avg_mu(cycle=cycle):
-                return (int(config("ctl_eq_avg", cycle + AVERAGE_AT)),
-                        int(config("ctl_eq_mu", cycle + AVERAGE_AT)))
+            def read_avg_mu(cycle=cycle, mode=mode):
+                mu_name, avg_name = STEP_INPUTS[mode]
+                return (int(config(avg_name, cycle + AVERAGE_AT)),
+                        int(config(mu_name, cycle + AVERAGE_AT)))
             if self.block(grads[index], energies[index], mode, read_avg_mu):
                 changes.append((cycle + VISIBLE_AT, 0, bus_from_internal(self.h_int)))
                 power.append((cycle + VISIBLE_AT, self.err_power))
@@ -416,7 +520,7 @@ class SingularWatch:
             return False
         if any(k - SINGULAR_READY <= pulse <= k for pulse in self.pulses):
             return False
-        return int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE)
+        return int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE, MODE_DD)
 
     def next_fire(self, changes, until):
         items = changes.items
@@ -489,9 +593,10 @@ class MimoEqa:
                 cycle = int(cycles[offset])
                 mode = int(self.config("ctl_eq_mode", cycle + SELECT_AT))
 
-                def read_avg_mu(cycle=cycle):
-                    return (int(self.config("ctl_eq_avg", cycle + AVERAGE_AT)),
-                            int(self.config("ctl_eq_mu", cycle + AVERAGE_AT)))
+                def read_avg_mu(cycle=cycle, mode=mode):
+                    mu_name, avg_name = STEP_INPUTS.get(mode, STEP_INPUTS[MODE_CMA])
+                    return (int(self.config(avg_name, cycle + AVERAGE_AT)),
+                            int(self.config(mu_name, cycle + AVERAGE_AT)))
                 if self.eqa.block(grads[offset], energies[offset], mode, read_avg_mu):
                     self.pending.append((self.word + offset + LOOP_WORDS,
                                          bus_from_internal(self.eqa.h_int)))

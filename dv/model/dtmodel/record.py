@@ -32,6 +32,7 @@ def stream_fields(params):
         "foe":      [("foe_x", sym), ("foe_y", sym), ("foe_tag", p.DT_TAG_W),
                      ("foe_phasor", p.DT_PHASOR_BUS_W)],
         "cpr":      [("cpr_x", sym), ("cpr_y", sym), ("cpr_tag", p.DT_TAG_W)],
+        "cpr_eq":   [("cpr_test_phase", p.DT_TPI_BUS_W), ("cpr_dec_err", p.DT_DERR_BUS_W)],
         "axis":     [("m_axis_tdata", p.DT_TDATA_W), ("m_axis_tuser", p.DT_TUSER_W),
                      ("m_axis_tlast", 1), ("m_axis_tready", 1)],
     }
@@ -50,6 +51,7 @@ def event_widths(params):
         "foe_coarse_done":  [p.DT_NCO_W],
         "eqa_shift_req":    [],
         "tr_shift_ack":     [],
+        "eqa_singular":     [],
         "cpr_pilot_valid":  [p.DT_PERR_BUS_W],
     }
 
@@ -67,6 +69,8 @@ def cfg_widths(params):
         "ctl_eq_avg": 3, "ctl_eq_cma_r2": 16, "ctl_eq_init": 1, "ctl_fsync_en": 1,
         "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_foe_pll_en": 1, "ctl_foe_kp": 4,
         "ctl_foe_ki": 4, "ctl_cpr_en": 1, "ctl_llr_en": 1, "ctl_drop_clear": 1,
+        "ctl_eq_rde_mu": 4, "ctl_eq_rde_avg": 3, "ctl_eq_dd_mu": 4, "ctl_eq_dd_avg": 3,
+        "ctl_eq_dd_limit": 8, "ctl_eq_dd_level": 8,
     }
 
 

@@ -1,0 +1,147 @@
+# ============================================================================
+# test_model_carrier.py : decision-directed error and mode switches of the model
+# ============================================================================
+import numpy as np
+
+from dtmodel import eqa
+from dtmodel.cpr import phasor_table
+
+P = 16
+
+
+def random_word(rng, width=10, scale=120):
+    return (rng.integers(-scale, scale + 1, P) + 1j * rng.integers(-scale, scale + 1, P))
+
+
+def test_dd_error_against_float_turns():
+    """The two turns of the decision error against complex arithmetic. Each
+    rounding adds at most half an LSB per part, and the second turn carries
+    the first one's error, so a part may differ by up to 1.25 LSB."""
+    rng = np.random.default_rng(7)
+    table = phasor_table()
+    for trial in range(200):
+        dec_err = np.array([random_word(rng, scale=300), random_word(rng, scale=300)])
+        phases = rng.integers(-16, 16, (2, P))
+        angle = rng.uniform(0, 2 * np.pi, P)
+        phasors = np.floor(511 * np.cos(angle) + 0.5) + 1j * np.floor(511 * np.sin(angle) + 0.5)
+        swap, conj = trial & 1, (trial >> 1) & 1
+        bound = int(rng.integers(20, 256))
+        errors, limited = eqa.dd_errors(dec_err, phases, phasors, swap, conj, bound)
+        for row in range(2):
+            source = row ^ swap
+            eps = dec_err[source]
+            clipped = np.clip(eps.real, -bound, bound) + 1j * np.clip(eps.imag, -bound, bound)
+            turn = (table[0][phases[source] + 16] + 1j * table[1][phases[source] + 16]) / 512
+            expected = -clipped * turn * np.conj(phasors) / 512
+            if conj:
+                expected = np.conj(expected)
+                assert np.array_equal(limited[row], np.conj(-clipped))
+            else:
+                assert np.array_equal(limited[row], -clipped)
+            assert np.max(np.abs(errors[row].real - expected.real)) <= 1.25
+            assert np.max(np.abs(errors[row].imag - expected.imag)) <= 1.25
+
+
+class Schedule(eqa.EqaConfig):
+    """Mode by clock, the other inputs constant."""
+
+    def __init__(self, modes, **kwargs):
+        super().__init__(**kwargs)
+        self.modes = modes
+
+    def __call__(self, name, cycle):
+        if name == "ctl_eq_mode":
+            return self.modes(cycle)
+        return super().__call__(name, cycle)
+
+
+def dd_inputs(rng, mimo_cycles):
+    selects = np.asarray(mimo_cycles) + eqa.SELECT_AT
+    count = len(mimo_cycles)
+    dec_err = np.array([[random_word(rng, scale=40), random_word(rng, scale=40)]
+                        for _ in range(count)])
+    phases = rng.integers(-16, 16, (count, 2, P))
+    phasors = np.full((count, P), 511 + 0j)
+    return eqa.DdInputs(selects, dec_err, phases, np.asarray(mimo_cycles) + eqa.FOE_AT,
+                        phasors, np.asarray(mimo_cycles) + eqa.FSYNC_AT,
+                        np.zeros(count, dtype=int), np.zeros(count, dtype=int))
+
+
+def replay(modes, avg, dd, words=12, seed=3):
+    rng = np.random.default_rng(seed)
+    tr_x = np.array([np.concatenate([random_word(rng), random_word(rng)]) for _ in range(words)])
+    tr_y = np.array([np.concatenate([random_word(rng), random_word(rng)]) for _ in range(words)])
+    mimo_x = np.array([random_word(rng) for _ in range(words)])
+    mimo_y = np.array([random_word(rng) for _ in range(words)])
+    cycles = 100 + 40 * np.arange(words)
+    config = Schedule(modes, mu=9, avg=avg, dd_mu=9, dd_avg=0)
+    timeline, power = eqa.Eqa(P).run(tr_x, tr_y, mimo_x, mimo_y, cycles, config,
+                                     dd=dd(rng, cycles) if dd else None)
+    return timeline, power
+
+
+def test_mode_switch_discards_open_average():
+    """A CMA average of two blocks left open by a switch to DD never updates."""
+    switch = 100 + 40 * 3 + eqa.SELECT_AT
+
+    def modes(cycle):
+        return eqa.MODE_CMA if cycle < switch else eqa.MODE_DD
+
+    timeline, power = replay(modes, avg=1, dd=dd_inputs)
+    update_cycles = [cycle for cycle, _ in power]
+    # Blocks 0-1 and then block 2 alone open CMA averages; block 2's is discarded
+    first_dd = 100 + 40 * 3 + eqa.VISIBLE_AT
+    cma = [cycle for cycle in update_cycles if cycle < first_dd]
+    assert cma == [100 + 40 * 1 + eqa.VISIBLE_AT], update_cycles
+    assert len([cycle for cycle in update_cycles if cycle >= first_dd]) == 12 - 3
+
+
+def test_dd_without_decisions_holds():
+    """DD blocks without cpr_eq_valid at their select clock do not adapt."""
+    timeline, power = replay(lambda cycle: eqa.MODE_DD, avg=0, dd=None)
+    assert len(timeline) == 1 and not power
+
+
+def qam16_stream(rng, count, phase, esn0_db, scale=128.0):
+    levels = np.array([-3, -1, 1, 3])
+    points = rng.choice(levels, count) + 1j * rng.choice(levels, count)
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    received = (points / np.sqrt(10) + noise) * np.exp(1j * phase) * scale
+    return np.rint(received.real).astype(np.int64), np.rint(received.imag).astype(np.int64)
+
+
+def test_blind_phase_search_finds_the_phase():
+    """At a high SNR the search lands within one step of the true phase,
+    modulo a quarter turn, for phases across the whole quarter turn."""
+    from dtmodel.cpr import blind_phase_search
+    rng = np.random.default_rng(11)
+    level = int(round(128 / np.sqrt(10)))
+    for step in range(-16, 16, 3):
+        phase = 2 * np.pi * (step + 0.3) / 128
+        real, imag = qam16_stream(rng, 400, phase, 24.0)
+        found = blind_phase_search(real, imag, np.full(400, level), np.ones(400, dtype=bool))
+        error = (found[40:-40] - step + 16) % 32 - 16
+        assert np.all(np.abs(error) <= 1), (step, np.unique(error))
+
+
+def test_blind_phase_search_window_edges():
+    """Invalid symbols count as zero, so an all-invalid window gives -16."""
+    from dtmodel.cpr import blind_phase_search
+    rng = np.random.default_rng(12)
+    real, imag = qam16_stream(rng, 200, 0.2, 24.0)
+    valid = np.ones(200, dtype=bool)
+    valid[60:140] = False
+    found = blind_phase_search(real, imag, np.full(200, 40), valid)
+    assert np.all(found[77:123] == -16)
+    step = 0.2 / (2 * np.pi) * 128
+    assert np.all(np.abs((found[16:44] - step + 16) % 32 - 16) <= 1.5)
+
+
+def test_decision_error_grid():
+    from dtmodel.cpr import decision_error
+    values = np.array([0, 5, -5, 79, 80, 81, -80, -81, 200, -200, 511])
+    qpsk, _ = decision_error(values, values, 40, False)
+    assert list(qpsk) == [-40, -35, 35, 39, 40, 41, -40, -41, 160, -160, 471]
+    qam, _ = decision_error(values, values, 40, True)
+    assert list(qam) == [-40, -35, 35, 39, -40, -39, 40, 39, 80, -80, 391]

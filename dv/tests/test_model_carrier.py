@@ -56,7 +56,7 @@ class Schedule(eqa.EqaConfig):
 
 
 def dd_inputs(rng, mimo_cycles):
-    selects = np.asarray(mimo_cycles) + eqa.SELECT_AT
+    selects = np.asarray(mimo_cycles) + eqa.select_offset(P)
     count = len(mimo_cycles)
     dec_err = np.array([[random_word(rng, scale=40), random_word(rng, scale=40)]
                         for _ in range(count)])
@@ -82,7 +82,7 @@ def replay(modes, avg, dd, words=12, seed=3):
 
 def test_mode_switch_discards_open_average():
     """A CMA average of two blocks left open by a switch to DD never updates."""
-    switch = 100 + 40 * 3 + eqa.SELECT_AT
+    switch = 100 + 40 * 3 + eqa.select_offset(P)
 
     def modes(cycle):
         return eqa.MODE_CMA if cycle < switch else eqa.MODE_DD
@@ -90,9 +90,9 @@ def test_mode_switch_discards_open_average():
     timeline, power = replay(modes, avg=1, dd=dd_inputs)
     update_cycles = [cycle for cycle, _ in power]
     # Blocks 0-1 and then block 2 alone open CMA averages; block 2's is discarded
-    first_dd = 100 + 40 * 3 + eqa.VISIBLE_AT
+    first_dd = 100 + 40 * 3 + (eqa.select_offset(P) + 9)
     cma = [cycle for cycle in update_cycles if cycle < first_dd]
-    assert cma == [100 + 40 * 1 + eqa.VISIBLE_AT], update_cycles
+    assert cma == [100 + 40 * 1 + (eqa.select_offset(P) + 9)], update_cycles
     assert len([cycle for cycle in update_cycles if cycle >= first_dd]) == 12 - 3
 
 

@@ -229,14 +229,16 @@ def test_cma_loop_converges():
     assert spread_end < spread_start / 10
 
 
-def test_loop_update_lands_22_words_later():
+def test_loop_update_lands_one_loop_later():
+    """At P = 4 the loop is 16 + CPR_LAT_EQ = 26 clocks, so an update from
+    word w is first used by word w + 25."""
     P = 4
     rng = np.random.default_rng(3)
     words = rng.integers(-200, 200, (60, 2 * P)) + 1j * rng.integers(-200, 200, (60, 2 * P))
     loop = eqa.MimoEqa(P, eqa.EqaConfig(mode=1, mu=2, avg=0, cma_r2=5000))
     _, _, taps = loop.step(words, words)
     changes = [k for k in range(1, 60) if not np.array_equal(taps[k], taps[k - 1])]
-    assert changes[0] == eqa.LOOP_WORDS
+    assert changes[0] == 25 == loop.eqa.loop_words
 
 
 # ---- dt_foe and dt_cpr -------------------------------------------------------------------

@@ -194,12 +194,23 @@ class EqaConfig:
         return getattr(self, name[7:])
 
 
+def select_offset(P):
+    """S1 less the clock on mimo_x: dt_fsync, dt_foe and dt_cpr's decision
+    path, whose window waits ceil(16/P) words."""
+    return FSYNC_AT + 2 + 6 + -(-16 // P)
+
+
 class Eqa:
     """Word-level model of dt_eqa. Blocks are the mimo words, each paired in
     order with the tr word that produced it."""
 
     def __init__(self, P):
         self.P = P
+        self.select_at = select_offset(P)
+        self.average_at = self.select_at + AVERAGE_AT - SELECT_AT
+        self.update_at = self.select_at + UPDATE_AT - SELECT_AT
+        self.visible_at = self.select_at + VISIBLE_AT - SELECT_AT
+        self.loop_words = self.select_at + LOOP_WORDS - SELECT_AT
         self.log2p = int(np.log2(P))
         self.history = np.zeros((2, HISTORY), dtype=complex)
         self.h_int = spike_taps()
@@ -281,12 +292,12 @@ class Eqa:
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
-        modes = [int(config("ctl_eq_mode", int(c) + SELECT_AT)) for c in mimo_cycles]
+        modes = [int(config("ctl_eq_mode", int(c) + self.select_at)) for c in mimo_cycles]
         dd_energy = {}
         for index, cycle in enumerate(mimo_cycles):
             if modes[index] != MODE_DD:
                 continue
-            select = int(cycle) + SELECT_AT
+            select = int(cycle) + self.select_at
             word = dd.word(int(cycle), select) if dd is not None else None
             if word is None:
                 modes[index] = 0
@@ -300,7 +311,7 @@ class Eqa:
         for index, energy in dd_energy.items():
             energies[index] = energy
         if end is None:
-            end = (int(mimo_cycles[-1]) if count else 0) + VISIBLE_AT + 1
+            end = (int(mimo_cycles[-1]) if count else 0) + self.visible_at + 1
 
         pulses = sorted(int(c) for c in init_cycles)
         self._control = _Control(config, pulses, sorted(int(c) for c in acks))
@@ -308,8 +319,8 @@ class Eqa:
         power = []
         for index in range(count):
             cycle = int(mimo_cycles[index])
-            select = cycle + SELECT_AT
-            update = cycle + UPDATE_AT
+            select = cycle + self.select_at
+            update = cycle + self.update_at
             self._advance(changes, update)
             if self._control.disturbed(select, update):
                 self._reset_average()
@@ -318,11 +329,11 @@ class Eqa:
 
             def read_avg_mu(cycle=cycle, mode=mode):
                 mu_name, avg_name = STEP_INPUTS[mode]
-                return (int(config(avg_name, cycle + AVERAGE_AT)),
-                        int(config(mu_name, cycle + AVERAGE_AT)))
+                return (int(config(avg_name, cycle + self.average_at)),
+                        int(config(mu_name, cycle + self.average_at)))
             if self.block(grads[index], energies[index], mode, read_avg_mu):
-                changes.append((cycle + VISIBLE_AT, 0, bus_from_internal(self.h_int)))
-                power.append((cycle + VISIBLE_AT, self.err_power))
+                changes.append((cycle + self.visible_at, 0, bus_from_internal(self.h_int)))
+                power.append((cycle + self.visible_at, self.err_power))
         self._advance(changes, end)
         self.singular_cycles = self._control.watch.fired
         self.requests = self._control.requests
@@ -579,7 +590,7 @@ class MimoEqa:
         while start < tr_x.shape[0]:
             while self.pending and self.pending[0][0] <= self.word:
                 self.taps = self.pending.pop(0)[1]
-            stop = min(tr_x.shape[0], start + LOOP_WORDS)
+            stop = min(tr_x.shape[0], start + self.eqa.loop_words)
             if self.pending:
                 stop = min(stop, start + self.pending[0][0] - self.word)
             chunk = slice(start, stop)
@@ -591,14 +602,14 @@ class MimoEqa:
             grads, energies = self.eqa.gradients(tr_x[chunk], tr_y[chunk], errors_x, errors_y)
             for offset in range(size):
                 cycle = int(cycles[offset])
-                mode = int(self.config("ctl_eq_mode", cycle + SELECT_AT))
+                mode = int(self.config("ctl_eq_mode", cycle + self.eqa.select_at))
 
                 def read_avg_mu(cycle=cycle, mode=mode):
                     mu_name, avg_name = STEP_INPUTS.get(mode, STEP_INPUTS[MODE_CMA])
-                    return (int(self.config(avg_name, cycle + AVERAGE_AT)),
-                            int(self.config(mu_name, cycle + AVERAGE_AT)))
+                    return (int(self.config(avg_name, cycle + self.eqa.average_at)),
+                            int(self.config(mu_name, cycle + self.eqa.average_at)))
                 if self.eqa.block(grads[offset], energies[offset], mode, read_avg_mu):
-                    self.pending.append((self.word + offset + LOOP_WORDS,
+                    self.pending.append((self.word + offset + self.eqa.loop_words,
                                          bus_from_internal(self.eqa.h_int)))
             out_x.append(mx)
             out_y.append(my)

@@ -13,11 +13,14 @@ from . import fe as fe_fixed
 from . import foe as foe_fixed
 from . import mimo as mimo_fixed
 from . import tr as tr_fixed
-from .frame import gray_map, unit_power_scale
+from .frame import gray_demap, gray_map, slice_grid, unit_power_scale
 from .pack import unpack_cpx
 
 
 QPSK_REFERENCE_ESN0 = 9.8
+
+# dt_fe's loop state is fitted per block, which needs loops this slow or slower
+FE_SLOW_SHIFT = 6
 
 
 # ---- Units in floating point --------------------------------------------------------
@@ -41,6 +44,29 @@ def fe_float(adc_words, skews=(0, 0, 0, 0)):
         out = sum(weights[j] * stream[sample - 11 + integer + j] for j in range(8))
         lanes.append(4 * out.reshape(count, nsmp))
     return lanes[0] + 1j * lanes[1], lanes[2] + 1j * lanes[3]
+
+
+def fe_loop_fit(floated, fixed, block=64):
+    """Float twin of dt_fe with its loops running: the DC, gain and
+    Gram-Schmidt state is fitted by least squares in blocks of words, as
+    I' = a I + c and Q' = b Q + d I + e. Returns the fitted twin and the
+    fixed output over the same words. The first block is left out because
+    the loops are still settling there."""
+    twins, outputs = [], []
+    for start in range(block, floated.shape[0] - block + 1, block):
+        part = slice(start, start + block)
+        real = floated[part].real.reshape(-1)
+        imag = floated[part].imag.reshape(-1)
+        ones = np.ones_like(real)
+        out_real = fixed[part].real.reshape(-1).astype(float)
+        out_imag = fixed[part].imag.reshape(-1).astype(float)
+        basis_i = np.stack([real, ones], axis=1)
+        basis_q = np.stack([imag, real, ones], axis=1)
+        fit_i = basis_i @ np.linalg.lstsq(basis_i, out_real, rcond=None)[0]
+        fit_q = basis_q @ np.linalg.lstsq(basis_q, out_imag, rcond=None)[0]
+        twins.append((fit_i + 1j * fit_q).reshape(fixed[part].shape))
+        outputs.append(fixed[part])
+    return np.concatenate(twins), np.concatenate(outputs)
 
 
 def cd_bank(P, cd_value):
@@ -246,6 +272,7 @@ def compare_records(rec_dir, P, frame_len=8192, train_len=64, pilot_gap=32):
     from .check import Context, FIRST_WORD
     from .params import Params
     from .pack import signed_int, unpack_real
+    from .record import RecordError
 
     params = Params(P, frame_len, train_len, pilot_gap)
     ctx = Context(rec_dir, params).window(FIRST_WORD, 1 << 62)
@@ -266,8 +293,18 @@ def compare_records(rec_dir, P, frame_len=8192, train_len=64, pilot_gap=32):
         _, fe_x = words("fe", "fe_x", 2 * P)
         count = min(len(fe), fl_x.shape[0])
         result["fe"] = snr_db(fl_x[:count], fe_x[:count])
+    elif min((int(ctx.config("ctl_fe_loop_shift", int(adc.cycles[0]))) >> (4 * k)) & 15
+             for k in range(3)) < FE_SLOW_SHIFT:
+        result["fe"] = ("skipped, a loop step above 2^-%d moves the state within a fitted block"
+                        % FE_SLOW_SHIFT)
     else:
-        result["fe"] = "skipped, the float twin has no DC, gain or Gram-Schmidt loop"
+        fl_x, fl_y = fe_float(lanes, skews)
+        _, fe_x = words("fe", "fe_x", 2 * P)
+        _, fe_y = words("fe", "fe_y", 2 * P)
+        count = min(len(fe), fl_x.shape[0])
+        fitted = [fe_loop_fit(fl_x[:count], fe_x[:count]), fe_loop_fit(fl_y[:count], fe_y[:count])]
+        result["fe"] = snr_db(np.concatenate([f for f, _ in fitted]),
+                              np.concatenate([f for _, f in fitted]))
 
     loads = ctx.events.of("ctl_cd_load")
     fe_stream, fe_x = words("fe", "fe_x", 2 * P)
@@ -306,7 +343,267 @@ def compare_records(rec_dir, P, frame_len=8192, train_len=64, pilot_gap=32):
                            tap_values[position[index]] / 1024)
         float_x[index] = fx[-1]
     result["mimo"] = snr_db(float_x[back:], mimo_x[back:count])
+
+    try:
+        result.update(_carrier_twins(ctx, words, params, P))
+    except RecordError as error:
+        result["foe"] = result["cpr"] = "skipped, %s" % error
     return result
+
+
+def _carrier_twins(ctx, words, params, P):
+    """dt_foe and dt_cpr float twins on their recorded inputs."""
+    result = {}
+    fsync_stream, fsync_x = words("fsync", "fsync_x", P)
+    foe_stream, foe_x = words("foe", "foe_x", P)
+    phasor_real, phasor_imag = unpack_cpx(foe_stream.fields["foe_phasor"], 10, P)
+    count = min(len(fsync_stream), len(foe_stream))
+    result["foe"] = snr_db(foe_float_recorded(fsync_x[:count], phasor_real[:count],
+                                              phasor_imag[:count]), foe_x[:count])
+
+    cpr_stream, cpr_x = words("cpr", "cpr_x", P)
+    enabled = np.array([int(ctx.config("ctl_cpr_en", int(cycle))) for cycle in
+                        foe_stream.cycles], dtype=bool)
+    rows = np.nonzero(enabled)[0]
+    count = min(rows.size, len(cpr_stream))
+    if count > 64:
+        rows = rows[:count]
+        offset = int(np.searchsorted(cpr_stream.cycles,
+                                     foe_stream.cycles[rows[0]] + params.DT_LAT_CPR))
+        fixed = cpr_x[offset:offset + count]
+        floated = align_quadrants(cpr_float(foe_x[rows[:fixed.shape[0]]]), fixed)
+        result["cpr"] = snr_db(floated[2:], fixed[2:])
+    else:
+        result["cpr"] = "skipped, dt_cpr was never enabled"
+    return result
+
+
+def foe_float_recorded(words, phasor_real, phasor_imag):
+    """Rotation by the exact unit phasor at the angle of each recorded lane phasor."""
+    return words * np.exp(1j * np.angle(phasor_real + 1j * phasor_imag))
+
+
+def align_quadrants(floated, fixed):
+    """Turn each float symbol by the quarter turn nearest to the fixed one.
+
+    This removes the free quadrant of the unwrap and any quadrant that the
+    two estimators settle differently, so only the continuous phase and the
+    rounding remain. Slips are charged by chain_losses instead.
+    """
+    turns = np.stack([floated * 1j ** k for k in range(4)])
+    best = np.argmin(np.abs(turns - fixed[None]), axis=0)
+    return np.take_along_axis(turns, best[None], axis=0)[0]
+
+
+# ---- Data-aided loss along the chain -------------------------------------------------
+def symbol_positions(tags, P, tag_layout, frame_len):
+    """Superframe symbol of every lane and a running superframe count."""
+    index_bits, lane_bits = tag_layout
+    word = tags & ((1 << index_bits) - 1)
+    start = (tags >> index_bits) & ((1 << lane_bits) - 1)
+    valid = ((tags >> (index_bits + lane_bits)) & 1).astype(bool)
+    number = P * word[:, None] + np.arange(P)[None, :] - start[:, None]
+    # Lanes below the start lane of word 0 still belong to the superframe before
+    frame = np.cumsum(np.concatenate([[0], (word[1:] < word[:-1]).astype(np.int64)]))
+    frame = frame[:, None] + np.floor_divide(number, frame_len)
+    return np.mod(number, frame_len), frame, valid
+
+
+class ChainReference:
+    """Transmitted symbols of an emulator record, looked up by superframe symbol."""
+
+    def __init__(self, field_dir):
+        import json
+        import os
+        with open(os.path.join(field_dir, "meta.json")) as handle:
+            meta = json.load(handle)
+        data = np.load(os.path.join(field_dir, "meta.npz"))
+        self.symbols = data["symbols"].astype(complex)
+        self.start = int(meta["start_symbol"])
+        self.frame_len = int(meta["frame_len"])
+        self.mod16 = bool(meta["mod16"])
+
+    def lookup(self, pol, absolute):
+        index = np.asarray(absolute) - self.start
+        inside = (index >= 0) & (index < self.symbols.shape[1])
+        out = np.full(index.shape, np.nan + 0j)
+        out[inside] = self.symbols[pol, index[inside]]
+        return out
+
+    def match_frame(self, decided, number, frame, pol):
+        """Absolute number of superframe count 0, from the hard decisions."""
+        best, best_score = 0, -1
+        count = self.symbols.shape[1] // self.frame_len + 2
+        for first in range(count):
+            sent = self.lookup(pol, (first + frame) * self.frame_len + number)
+            usable = ~np.isnan(sent)
+            if usable.sum() < 64:
+                continue
+            score = np.mean(np.sign(sent[usable].real) == np.sign(decided[usable].real))
+            if score > best_score:
+                best, best_score = first, score
+        return best
+
+
+def moving_mean(values, window):
+    kernel = np.ones(window) / window
+    return np.convolve(values, kernel, mode="same")
+
+
+def effective_snr(received, sent):
+    """SNR of received against sent after one least-squares complex gain."""
+    gain = np.vdot(sent, received) / np.vdot(sent, sent)
+    noise = np.mean(np.abs(received - gain * sent) ** 2)
+    return 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(sent) ** 2) / noise), gain
+
+
+def slicer_ber(received, sent, gain, mod16):
+    """Bit errors of an ideal slicer on the gain-corrected symbols."""
+    scale = np.sqrt(10.0) if mod16 else np.sqrt(2.0)
+    decided = gray_demap(slice_grid(received / gain * scale, mod16), mod16)
+    truth = gray_demap(slice_grid(sent * scale, mod16), mod16)
+    return int(np.count_nonzero(decided != truth)), int(truth.size)
+
+
+def chain_losses(rec_dir, field_dir, P, first_cycle, frame_len=8192, train_len=64,
+                 pilot_gap=32, window=129, superframes=None):
+    """Data-aided SNR and slicer BER of the payload at dt_foe's output with a
+    genie phase, and at dt_cpr's output, both polarizations, from first_cycle.
+
+    The genie phase is the angle of the moving mean over window symbols of the
+    received symbol times the conjugate of the sent one. superframes limits
+    the payload to those absolute superframe numbers of the record.
+    """
+    from .check import Context, FIRST_WORD
+    from .params import Params
+
+    params = Params(P, frame_len, train_len, pilot_gap)
+    ctx = Context(rec_dir, params).window(FIRST_WORD, 1 << 62)
+    reference = ChainReference(field_dir)
+    layout = (params.DT_WIDX_W, params.DT_LANE_W)
+    result = {}
+    for name in ("cpr", "foe"):
+        stream = ctx.stream(name)
+        # Both streams start with the same words, so their superframe counts agree
+        start = first_cycle + (params.DT_LAT_CPR if name == "cpr" else 0)
+        keep = stream.cycles >= start
+        tags = np.array([int(tag, 16) for tag in stream.fields[name + "_tag"]],
+                        dtype=np.int64)[keep]
+        number, frame, valid = symbol_positions(tags, P, layout, frame_len)
+        kinds = np.zeros(frame_len, dtype=bool)
+        positions = np.arange(frame_len)
+        kinds[(positions >= train_len) & (positions % pilot_gap != 0)] = True
+        stage = {}
+        for pol, field in enumerate((name + "_x", name + "_y")):
+            real, imag = unpack_cpx(stream.fields[field], 10, P)
+            values = (real + 1j * imag)[keep]
+            rows = valid[:, None] & np.ones((1, P), dtype=bool)
+            flat_values = values[rows]
+            flat_number = number[rows]
+            flat_frame = frame[rows]
+            if name == "cpr":
+                first = reference.match_frame(flat_values, flat_number, flat_frame, pol)
+            else:
+                first = result["cpr_first"][pol]
+            sent = reference.lookup(pol, (first + flat_frame) * frame_len + flat_number)
+            usable = ~np.isnan(sent)
+            if superframes is not None:
+                usable &= np.isin(first + flat_frame, list(superframes))
+            flat_values, sent = flat_values[usable], sent[usable]
+            payload = kinds[flat_number[usable]]
+            if name == "foe":
+                product = flat_values * np.conj(sent)
+                flat_values = flat_values * np.exp(-1j * np.angle(moving_mean(product, window)))
+            snr, gain = effective_snr(flat_values[payload], sent[payload])
+            errors, bits = slicer_ber(flat_values[payload], sent[payload], gain,
+                                      reference.mod16)
+            stage[pol] = {"snr_db": snr, "errors": errors, "bits": bits, "first": first}
+        if name == "cpr":
+            result["cpr_first"] = [stage[0]["first"], stage[1]["first"]]
+        errors = stage[0]["errors"] + stage[1]["errors"]
+        bits = stage[0]["bits"] + stage[1]["bits"]
+        result[name] = {"snr_db": [stage[0]["snr_db"], stage[1]["snr_db"]],
+                        "ber": errors / bits if bits else float("nan"), "bits": bits}
+    return result
+
+
+def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8192,
+                    train_len=64, pilot_gap=32, window=129):
+    """Data-aided SNR of the least-squares 2x2 equalizer of dt_mimo's shape on
+    the recorded dt_tr output, against the SNR of the recorded taps.
+
+    The target of each symbol is the sent symbol turned by the phase that the
+    recorded stream carries at dt_mimo's output: the genie phase at dt_foe's
+    output less the NCO phasor's angle. The filter is fitted on the first
+    half of the words and both SNRs are taken on the second half, on the
+    payload of the given superframes, X polarization.
+    """
+    from .check import Context, FIRST_WORD
+    from .params import Params
+
+    params = Params(P, frame_len, train_len, pilot_gap)
+    ctx = Context(rec_dir, params).window(FIRST_WORD, 1 << 62)
+    reference = ChainReference(field_dir)
+    layout = (params.DT_WIDX_W, params.DT_LANE_W)
+    latency_foe = params.DT_LAT_FSYNC + params.DT_LAT_FOE
+
+    foe = ctx.stream("foe")
+    mimo = ctx.stream("mimo")
+    tr = ctx.stream("tr")
+    keep = foe.cycles >= first_cycle
+    cycles = foe.cycles[keep]
+    tags = np.array([int(tag, 16) for tag in foe.fields["foe_tag"]], dtype=np.int64)[keep]
+    number, frame, valid = symbol_positions(tags, P, layout, frame_len)
+    real, imag = unpack_cpx(foe.fields["foe_x"], 10, P)
+    foe_x = (real + 1j * imag)[keep]
+    real, imag = unpack_cpx(foe.fields["foe_phasor"], 10, P)
+    phasor = (real + 1j * imag)[keep]
+
+    # Superframe numbers from dt_cpr's matched count, carried over by clock
+    chain = chain_losses(rec_dir, field_dir, P, first_cycle, frame_len, train_len, pilot_gap,
+                         window)
+    sent = reference.lookup(0, (chain["cpr_first"][0] + frame) * frame_len + number)
+    product = foe_x * np.conj(sent)
+    flat = product.reshape(-1)
+    usable = ~np.isnan(flat)
+    smoothed = np.zeros(flat.shape, dtype=complex)
+    smoothed[usable] = moving_mean(flat[usable], window)
+    phase = np.angle(smoothed).reshape(product.shape) - np.angle(phasor)
+    target = sent * np.exp(1j * phase)
+
+    # Input samples of each symbol, as dt_mimo forms them
+    mimo_index = np.searchsorted(mimo.cycles, cycles - latency_foe)
+    tr_index = np.searchsorted(tr.cycles, cycles - latency_foe - params.DT_LAT_MIMO)
+    assert np.all(mimo.cycles[mimo_index] == cycles - latency_foe)
+    assert np.all(tr.cycles[tr_index] == cycles - latency_foe - params.DT_LAT_MIMO)
+    streams = []
+    for field in ("tr_x", "tr_y"):
+        real, imag = unpack_cpx(tr.fields[field], 10, 2 * P)
+        streams.append((real + 1j * imag).reshape(-1))
+    base = 2 * P * tr_index[:, None] + 2 * np.arange(P)[None, :] + 1
+    taps = np.arange(15)
+    rows = np.concatenate([streams[pol][np.clip(base[..., None] - taps, 0, None)]
+                           for pol in range(2)], axis=2)
+    real, imag = unpack_cpx(mimo.fields["mimo_x"], 10, P)
+    mimo_x = (real + 1j * imag)[mimo_index]
+
+    kinds = np.zeros(frame_len, dtype=bool)
+    positions = np.arange(frame_len)
+    kinds[(positions >= train_len) & (positions % pilot_gap != 0)] = True
+    payload = valid[:, None] & kinds[number] & ~np.isnan(target) & \
+        np.isin(chain["cpr_first"][0] + frame, list(superframes))
+    half = payload.shape[0] // 2
+    fit = payload.copy()
+    fit[half:] = False
+    test = payload.copy()
+    test[:half] = False
+    solution = np.linalg.lstsq(rows[fit], target[fit], rcond=None)[0]
+    equalized = rows[test] @ solution
+    derotate = np.exp(-1j * phase[test])
+    best, _ = effective_snr(equalized * derotate, sent[test])
+    recorded, _ = effective_snr(mimo_x[test] * derotate, sent[test])
+    return {"least_squares_snr_db": best, "recorded_taps_snr_db": recorded,
+            "symbols": int(test.sum())}
 
 
 def main(argv=None):

@@ -33,10 +33,10 @@ that is not listed is not modelled.
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | phase detector, smoothing, interpolator, recentering target, PI timing loop and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
-| dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port, decision-directed mode (not in the specification yet) |
+| dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port |
 | dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
-| dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
+| dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | `cpr_lock`, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
 | dt_ctl | time base `ctl_symtime` | registers, sequencer |
 
@@ -76,10 +76,10 @@ table.
 | cde | cdc_edge, cfg, events `ctl_cde_start` | events `cde_done` |
 | tr | cdc, cdc_edge, cfg, events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
 | mimo | tr, taps | mimo |
-| eqa | tr, mimo, cfg, events `tr_shift_ack` | taps, events `eqa_shift_req` |
+| eqa | tr, mimo, cfg, events `tr_shift_ack`, and in DD mode cpr_eq, foe, fsync | taps, events `eqa_shift_req` |
 | fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done` | fsync, events `fsync_quad_valid`, `fsync_ts_valid` |
 | foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
-| cpr | foe, cfg, events `fsync_quad_valid` | cpr, events `cpr_pilot_valid` |
+| cpr | foe, cfg, events `fsync_quad_valid` | cpr, cpr_eq, events `cpr_pilot_valid` |
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 
@@ -133,9 +133,24 @@ python3 -m dtmodel.float_model --P 16 --rec REC_DIR
 
 The first form drives both chains from a synthetic signal. The second drives
 each float twin with the recorded inputs of its stage in a testbench run and
-compares it with the recorded output. A stage whose twin cannot run on that
-record (dt_fe with its loops enabled, dt_cdc without a loaded bank) is
-reported as skipped, with the reason.
+compares it with the recorded output. The dt_fe twin fits the loop state (DC,
+gain and the Gram-Schmidt term) per block of 64 words by least squares, so
+it needs loop steps of 2^-6 or smaller. The dt_foe twin turns by the exact
+unit phasor at the angle of each recorded phasor, and the dt_cpr twin is a
+floating-point Viterbi-Viterbi estimator whose output is turned to the
+nearest quarter turn of the recorded one, so that only the continuous phase
+and the rounding are compared. A stage whose twin cannot run on that record
+(dt_fe with fast loops, dt_cdc without a loaded bank, a record without
+dt_foe or dt_cpr) is reported as skipped, with the reason.
+
+`chain_losses` and `equalizer_bound` measure a recorded run against the
+symbols that the emulator sent. The first gives the data-aided SNR and the
+slicer BER of the payload at dt_foe's output with a genie phase (the angle of
+a 129-symbol moving mean of the received symbol times the conjugate of the
+sent one) and at dt_cpr's output. The second fits the least-squares 2x2
+equalizer of dt_mimo's shape to the recorded dt_tr output and compares its
+SNR with that of the recorded taps. `test_top_carrier.py::test_qpsk_penalty_split`
+uses both to split the implementation penalty by stage.
 
 `theory.ber_qpsk` and `theory.ber_16qam` give the per-bit BER with Gray
 mapping. The SNR is Es/N0 per polarization, the mean symbol energy of one

@@ -35,6 +35,7 @@ module dt_tb_rec (
     eqa_taps,
     eqa_shift_req,
     eqa_shift_dir,
+    eqa_singular,
     fsync_valid,
     fsync_x,
     fsync_y,
@@ -58,6 +59,9 @@ module dt_tb_rec (
     cpr_tag,
     cpr_pilot_valid,
     cpr_pilot_err,
+    cpr_eq_valid,
+    cpr_test_phase,
+    cpr_dec_err,
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdata,
@@ -136,6 +140,7 @@ module dt_tb_rec (
   input wire [DT_TAPS_BUS_W-1:0] eqa_taps;
   input wire eqa_shift_req;
   input wire eqa_shift_dir;
+  input wire eqa_singular;
   input wire fsync_valid;
   input wire [DT_SYM_BUS_W-1:0] fsync_x;
   input wire [DT_SYM_BUS_W-1:0] fsync_y;
@@ -159,6 +164,9 @@ module dt_tb_rec (
   input wire [DT_TAG_W-1:0] cpr_tag;
   input wire cpr_pilot_valid;
   input wire [DT_PERR_BUS_W-1:0] cpr_pilot_err;
+  input wire cpr_eq_valid;
+  input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
+  input wire [DT_DERR_BUS_W-1:0] cpr_dec_err;
   input wire m_axis_tvalid;
   input wire m_axis_tready;
   input wire [DT_TDATA_W-1:0] m_axis_tdata;
@@ -215,6 +223,7 @@ module dt_tb_rec (
   int    fsync_file;
   int    foe_file;
   int    cpr_file;
+  int    cpr_eq_file;
   int    axis_file;
   int    events_file;
   int    cfg_file;
@@ -241,6 +250,7 @@ module dt_tb_rec (
       fsync_file    = open_stream("fsync");
       foe_file      = open_stream("foe");
       cpr_file      = open_stream("cpr");
+      cpr_eq_file   = open_stream("cpr_eq");
       axis_file     = open_stream("axis");
       events_file   = open_stream("events");
       cfg_file      = open_stream("cfg");
@@ -261,6 +271,7 @@ module dt_tb_rec (
       $fclose(fsync_file);
       $fclose(foe_file);
       $fclose(cpr_file);
+      $fclose(cpr_eq_file);
       $fclose(axis_file);
       $fclose(events_file);
       $fclose(cfg_file);
@@ -312,6 +323,8 @@ module dt_tb_rec (
       if (foe_valid)
         $fwrite(foe_file, "%0d %h %h %h %h\n", cycle, foe_x, foe_y, foe_tag, foe_phasor);
       if (cpr_valid) $fwrite(cpr_file, "%0d %h %h %h\n", cycle, cpr_x, cpr_y, cpr_tag);
+      if (cpr_eq_valid)
+        $fwrite(cpr_eq_file, "%0d %h %h\n", cycle, cpr_test_phase, cpr_dec_err);
       if (m_axis_tvalid)
         $fwrite(axis_file, "%0d %h %h %h %h\n", cycle, m_axis_tdata, m_axis_tuser, m_axis_tlast,
                 m_axis_tready);
@@ -337,6 +350,7 @@ module dt_tb_rec (
       if (foe_coarse_done)
         $fwrite(events_file, "%0d foe_coarse_done %h\n", cycle, foe_nco_freq);
       if (eqa_shift_req) $fwrite(events_file, "%0d eqa_shift_req %h\n", cycle, eqa_shift_dir);
+      if (eqa_singular) $fwrite(events_file, "%0d eqa_singular 1\n", cycle);
       if (tr_shift_ack) $fwrite(events_file, "%0d tr_shift_ack 1\n", cycle);
       if (cpr_pilot_valid)
         $fwrite(events_file, "%0d cpr_pilot_valid %h\n", cycle, cpr_pilot_err);

@@ -1,0 +1,520 @@
+# ============================================================================
+# test_top_carrier.py : carrier recovery and adaptation at the top level
+# ============================================================================
+import json
+import os
+
+import numpy as np
+import pytest
+
+import emu
+import tbrun
+from tbcheck import (REG, Sizes, acquisition_script, format_mismatches, frame_bits, log,
+                     make_stimulus, measure_ber, read_axis, superframes, unused_llrs_zero,
+                     write)
+from test_top_channel import channel_esn0, channel_penalty, zero_forcing_noise
+from dtmodel import eqa as eqa_model
+from dtmodel import mimo as mimo_model
+from dtmodel.check import STAGES, check_stages
+from dtmodel.pack import unpack_cpx
+from dtmodel.theory import ber as theory_ber
+from dtmodel.theory import esn0_for_ber, implementation_penalty
+
+SIZES = Sizes(16)
+LOCK_LIMIT = 24000
+
+# ---- Requirement figures -------------------------------------------------------
+QAM_TARGET_BER   = 2e-2
+QAM_PENALTY_DB   = 0.8
+QPSK_TARGET_BER  = 1e-3
+QPSK_PENALTY_DB  = 0.5
+
+# ---- Scaled to P = 16 ------------------------------------------------------------
+CD_RANGE = 10000.0 * SIZES.P / 64
+
+# The CMA radius for unit mean power at 128 LSB is E|y|^4 / E|y|^2 in LSB
+# squared: 1 for QPSK and 1.32 for 16QAM, times 128^2. The decision level of
+# 16QAM at that power is 128 / sqrt(10), and the reset value of EQ_DD_CFG
+# holds the QPSK level 128 / sqrt(2).
+CMA_R2 = {False: 16384, True: 21627}
+EQ_DD_CFG_RESET = 0xFF5B0707
+DD_LEVEL_16QAM = 40
+
+LOGGED = ("STATUS", "CD_APPLIED", "CDE_RESULT", "EQ_STATUS", "FSYNC_STAT", "CPR_SLIPS",
+          "DROP_COUNT")
+
+MODE_DD = 3
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+class Run:
+
+    def __init__(self, result, info, frames, locked, registers, run_dir, config):
+        self.result = result
+        self.info = info
+        self.frames = frames
+        self.locked = locked
+        self.registers = registers
+        self.run_dir = run_dir
+        self.config = config
+        self.measured = measure_ber(frames, info, SIZES, config.mod16)
+
+    @property
+    def rec_dir(self):
+        return self.result.rec_dir
+
+    def require(self, frames_after):
+        assert self.result.passed(), self.result.summary()
+        assert len(self.frames) >= frames_after, \
+            "only %d complete superframes after lock" % len(self.frames)
+        assert all(unused_llrs_zero(frame, SIZES, self.config.mod16) for frame in self.frames)
+
+    def check_model(self, skip=()):
+        stages = [stage for stage in STAGES if stage not in skip]
+        mismatches = check_stages(self.rec_dir, *SIZES.args(), stages=stages)
+        assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+    def save(self, report):
+        with open(os.path.join(self.run_dir, "report.json"), "w") as handle:
+            json.dump(report, handle, indent=1, default=float)
+
+
+def acquire(tb_build, run_dir, config, seed, cd_set, frames_after, phase=3.0,
+            start_symbol=None, adc=None, after_lock=(), n_clocks=None, wait_frames=True,
+            before_start=(), eq_mu=6):
+    """Lock with the CMA radius of the modulation, then collect superframes."""
+    binary = tb_build(*SIZES.args())
+    if n_clocks is None:
+        n_clocks = LOCK_LIMIT + (frames_after + 2) * SIZES.n_word + 1000
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed,
+                                     start_symbol=start_symbol, phase=phase, latency=4,
+                                     **(adc or {}))
+    script = [write("EQ_CMA_R2", CMA_R2[config.mod16])] + list(before_start)
+    if config.mod16:
+        script.append(write("EQ_DD_CFG", (EQ_DD_CFG_RESET & ~0xFF0000) | DD_LEVEL_16QAM << 16))
+    script += acquisition_script(cd_set, config.mod16, lock_limit=LOCK_LIMIT, eq_mu=eq_mu)
+    script += list(after_lock)
+    if wait_frames:
+        script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * SIZES.n_word)]
+    script += [log(name) for name in LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    marks = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"]
+    if not marks or not os.path.isfile(os.path.join(result.rec_dir, "axis.rec")):
+        raise AssertionError("no lock mark or records: " + result.summary())
+
+    locked = marks[0]
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES)
+              if frame.complete and frame.sof_cycle >= locked]
+    registers = {}
+    for name in LOGGED:
+        entries = result.logged(name)
+        registers[name] = entries[-1][1] if entries and entries[-1][2] == 0 else None
+    run = Run(result, info, frames, locked, registers, run_dir, config)
+    print("locked at %d, %d complete superframes, BER %.3e over %d bits, STATUS %s, "
+          "CPR_SLIPS %s" % (locked, len(frames), run.measured.ber, run.measured.bits,
+                            "%08x" % registers["STATUS"] if registers["STATUS"] is not None
+                            else "unread", registers["CPR_SLIPS"]))
+    return run
+
+
+def cma_dwell(clocks):
+    """TIMEOUT4 sits four words after TIMEOUT0, which alone has a name in the include file."""
+    return "write %03x %08x f 0" % (REG["DT_REG_TIMEOUT0"] + 4 * 4, clocks)
+
+
+def penalty_report(run, limit_db, noise_gain=None):
+    """BER against the closed-form curve, optionally after a zero-forcing PDL inverse."""
+    config = run.config
+    measured = run.measured
+    # A BER past 0.1 has no meaningful penalty, and the inversion has no root there
+    if noise_gain is None:
+        expected = float(theory_ber(config.esn0_db, config.mod16))
+        penalty = (implementation_penalty(max(measured.ber, 1e-9), config.esn0_db,
+                                          config.mod16) if measured.ber < 0.1 else float("inf"))
+    else:
+        expected = float(np.mean([theory_ber(config.esn0_db - 10 * np.log10(g), config.mod16)
+                                  for g in noise_gain]))
+        penalty = (channel_penalty(measured.ber, config.esn0_db, noise_gain)
+                   if measured.ber < 0.1 else float("inf"))
+    report = {"esn0_db": config.esn0_db, "errors": measured.errors, "bits": measured.bits,
+              "ber": measured.ber, "theory": expected, "penalty_db": penalty,
+              "limit_db": limit_db, "per_superframe": measured.frames,
+              "registers": {name: value for name, value in run.registers.items()}}
+    print("Es/N0 %.2f dB, BER %.3e over %d bits, theory %.3e, penalty %.2f dB (limit %.1f)"
+          % (config.esn0_db, measured.ber, measured.bits, expected, penalty, limit_db))
+    print("bit errors per superframe: %s" % [errors for _, _, errors in measured.frames])
+    return report
+
+
+# ============================================================================
+# Record helpers
+# ============================================================================
+
+def cfg_changes(rec_dir, name):
+    changes = []
+    with open(os.path.join(rec_dir, "cfg.rec")) as handle:
+        for line in handle:
+            cycle, key, value = line.split()
+            if key == name:
+                changes.append((int(cycle), int(value, 16)))
+    return changes
+
+
+def tap_timeline(rec_dir):
+    """Every recorded tap bus change as (cycle, (4, 15) complex taps)."""
+    cycles, words = [], []
+    with open(os.path.join(rec_dir, "taps.rec")) as handle:
+        for line in handle:
+            cycle, value = line.split()
+            cycles.append(int(cycle))
+            words.append(value)
+    return list(zip(cycles, mimo_model.unpack_taps(words)))
+
+
+def dd_adaptation(rec_dir, locked):
+    """First clock of DD mode and the tap changes that follow it."""
+    entries = [cycle for cycle, value in cfg_changes(rec_dir, "ctl_eq_mode")
+               if value == MODE_DD and cycle <= locked]
+    if not entries:
+        return None, 0
+    start = entries[-1]
+    changes = sum(1 for cycle, _ in tap_timeline(rec_dir) if cycle > start + 2 * SIZES.n_word)
+    return start, changes
+
+
+def require_dd(run):
+    start, changes = dd_adaptation(run.rec_dir, run.locked)
+    assert start is not None, "ctl_eq_mode never reached DD before lock"
+    assert changes > 0, "no tap update in DD mode after cycle %d" % (start + 2 * SIZES.n_word)
+    return start, changes
+
+
+def reinitializations(rec_dir):
+    """Tap changes that load the Y rows with the orthogonal pair of a singular set.
+
+    The reload acts on the 22-bit internal taps, so the bus values are held
+    to within one LSB of the pair formed from the previous bus set.
+    """
+    found = []
+    timeline = tap_timeline(rec_dir)
+    for (_, before), (cycle, after) in zip(timeline, timeline[1:]):
+        if not eqa_model.singular(before):
+            continue
+        pair = eqa_model.reinit_y(before * 1024) / 1024
+        distance = np.abs(after[2:] - pair[2:])
+        if np.all(distance.real <= 1) and np.all(distance.imag <= 1) and \
+                not eqa_model.singular(after):
+            found.append(cycle)
+    return found
+
+
+# ============================================================================
+# DP-16QAM end to end
+# ============================================================================
+
+QAM_ISSUE = ("the 16QAM blind phase search and decision-directed LMS are not in the design "
+             "yet, so dt_cpr runs Viterbi-Viterbi on 16QAM")
+
+
+@pytest.mark.xfail(reason=QAM_ISSUE, strict=False)
+def test_qam16_cd_scan_end_to_end(tb_build, run_dir):
+    """DP-16QAM with the CD found by the scan, +1.5 GHz and 200 kHz linewidth.
+
+    Es/N0 is set for a closed-form BER of 2e-2, and every stage, the 16QAM
+    LLRs included, must match the model.
+    """
+    esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True), 2)
+    config = emu.ChannelConfig(mod16=True, esn0_db=esn0_db, cd_ps_nm=1800.0,
+                               freq_offset_hz=1.5e9, linewidth_hz=200e3)
+    run = acquire(tb_build, run_dir, config, seed=2101, cd_set=None, frames_after=3)
+    report = penalty_report(run, QAM_PENALTY_DB)
+    run.save(report)
+    run.require(3)
+    run.check_model()
+    require_dd(run)
+    assert report["penalty_db"] <= QAM_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
+
+
+# ============================================================================
+# DP-QPSK with DGD, PDL and a rotating SOP, DD on
+# ============================================================================
+
+DD_ISSUE = ("the decision-directed LMS is not in the design yet and mode 3 holds the taps, "
+            "so the equalizer cannot follow the SOP rotation after lock")
+
+
+def dgd_pdl_sop_channel():
+    return dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
+                sop_rad_s=500e3, sop_start=0.7, freq_offset_hz=1.5e9, linewidth_hz=200e3)
+
+
+@pytest.mark.xfail(reason=DD_ISSUE, strict=False)
+def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir):
+    """15 ps DGD, 2 dB PDL and a 500 krad/s SOP rotation with DD on.
+
+    The penalty is taken against each polarization's SNR after a zero-forcing
+    inverse of the PMD and PDL, as in the static polarization test.
+    """
+    channel = dgd_pdl_sop_channel()
+    noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
+    esn0_db = round(channel_esn0(QPSK_TARGET_BER, noise_gain), 2)
+    config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
+    run = acquire(tb_build, run_dir, config, seed=2201, cd_set=2000, frames_after=4)
+    report = penalty_report(run, QPSK_PENALTY_DB, noise_gain)
+    run.save(report)
+    run.require(4)
+    run.check_model(skip=("cde",))
+    require_dd(run)
+    assert report["penalty_db"] <= QPSK_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
+
+
+# ============================================================================
+# PDL driving both outputs onto one polarization
+# ============================================================================
+
+def test_pdl_singularity_reinitialized(tb_build, run_dir):
+    """A 45 degree SOP behind 9 dB PDL makes X dominate both inputs.
+
+    CMA from the center spike then pulls both rows toward X. The detector
+    must fire, the Y rows must be reloaded with the orthogonal pair, and the
+    receiver must lock with each output carrying its own polarization. The
+    CMA step is doubled and its dwell quadrupled so that the rows meet before
+    DD starts.
+    """
+    channel = dict(cd_ps_nm=1000.0, pdl_db=9.0, pdl_angle=0.0, sop_start=np.pi / 4,
+                   freq_offset_hz=0.5e9, linewidth_hz=100e3)
+    noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
+    config = emu.ChannelConfig(esn0_db=18.0, **channel)
+    run = acquire(tb_build, run_dir, config, seed=2301, cd_set=1000, frames_after=3,
+                  before_start=[cma_dwell(4 * 4096)], eq_mu=5)
+    reloads = reinitializations(run.rec_dir)
+    report = penalty_report(run, QPSK_PENALTY_DB, noise_gain)
+    per_pol = [[0, 0], [0, 0]]
+    for frame, (_, index, _) in zip(run.frames, run.measured.frames):
+        received = frame_bits(frame, SIZES, False)
+        for pol in range(2):
+            per_pol[pol][0] += int(np.count_nonzero(received[pol] != run.info.bits[index, pol]))
+            per_pol[pol][1] += received[pol].size
+    report["reinitializations"] = reloads
+    report["ber_per_pol"] = [errors / bits if bits else None for errors, bits in per_pol]
+    run.save(report)
+    print("Y reloads at %s, BER per polarization %s" % (reloads, report["ber_per_pol"]))
+
+    run.require(3)
+    assert reloads, "no singular tap set was followed by a Y reload"
+    assert reloads[0] < run.locked, "first reload at %d after lock at %d" % (
+        reloads[0], run.locked)
+    for pol, (errors, bits) in enumerate(per_pol):
+        assert bits and errors / bits < 1e-2, "polarization %d BER %.3e" % (pol, errors / bits)
+    run.check_model(skip=("cde",))
+
+
+# ============================================================================
+# Swapped inputs with DD on
+# ============================================================================
+
+# A conjugated input shows the negated dispersion, so the IQ swap cases find
+# their CD by the scan.
+#                    mod16  ADC model settings                CD_SET   seed
+SWAP_CASES = {"qpsk_xy":  (False, {"xy_swap": 1},                   900.0,  2401),
+              "qpsk_iq":  (False, {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2402),
+              "qam16_xy": (True,  {"xy_swap": 1},                   900.0,  2403),
+              "qam16_iq": (True,  {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2404)}
+
+SWAP_ISSUES = {case: DD_ISSUE for case in SWAP_CASES}
+SWAP_ISSUES["qam16_xy"] = QAM_ISSUE
+SWAP_ISSUES["qam16_iq"] = QAM_ISSUE
+
+
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=pytest.mark.xfail(reason=SWAP_ISSUES[case], strict=False))
+    for case in SWAP_CASES])
+def test_swapped_inputs_dd(tb_build, run_dir, case):
+    mod16, adc, cd_set, seed = SWAP_CASES[case]
+    target, limit = (QAM_TARGET_BER, QAM_PENALTY_DB) if mod16 else (QPSK_TARGET_BER,
+                                                                     QPSK_PENALTY_DB)
+    config = emu.ChannelConfig(mod16=mod16, esn0_db=round(esn0_for_ber(target, mod16), 2),
+                               cd_ps_nm=900.0, freq_offset_hz=0.7e9, linewidth_hz=100e3)
+    run = acquire(tb_build, run_dir, config, seed=seed, cd_set=cd_set, frames_after=3, adc=adc)
+    report = penalty_report(run, limit)
+    run.save(report)
+    run.require(3)
+    run.check_model(skip=("cde",) if cd_set is not None else ())
+    require_dd(run)
+    assert report["penalty_db"] <= limit, "penalty %.2f dB" % report["penalty_db"]
+
+
+# ============================================================================
+# Injected cycle slips
+# ============================================================================
+
+# Lock with the CD set takes about 7,000 clocks at P = 16, so the jumps start
+# two superframes after clock 12,000. A later lock fails the test, because the
+# first superframe with a jump must be received. The jumps sit at superframe
+# symbols, each a quarter turn:
+#            superframe offset  symbol  turn
+SLIP_JUMPS = ((0,  1677,  1),          # mid interval, 13 symbols after a pilot
+              (0,  3265,  -1),         # one symbol after a pilot
+              (0,  5115,  1),          # five symbols before a pilot
+              (1, -8,     1))          # eight symbols before a training
+SLIP_AFTER = 12000
+SLIP_ESN0 = {False: 16.0, True: 22.0}
+SLIP_SEED = {False: 2501, True: 2502}
+
+
+def slip_windows(layout, start_symbol, first_frame):
+    """Record-symbol jumps and the span in which each may leave errors.
+
+    A jump may corrupt symbols from 16 before it (the estimator window) up
+    to the first pilot after it, which must correct it.
+    """
+    pilots = np.nonzero(layout.is_pilot)[0]
+    jumps, windows = [], []
+    for frame_offset, symbol, turn in SLIP_JUMPS:
+        absolute = (first_frame + frame_offset) * layout.frame_len + symbol
+        frame, position = divmod(absolute, layout.frame_len)
+        later = pilots[pilots > position]
+        next_pilot = (frame * layout.frame_len + later[0] if later.size
+                      else (frame + 1) * layout.frame_len + pilots[0])
+        jumps.append((absolute - start_symbol, turn * np.pi / 2))
+        windows.append((absolute - 16, next_pilot))
+    return jumps, windows
+
+
+@pytest.mark.parametrize("mod16", [pytest.param(False, id="qpsk"),
+                                   pytest.param(True, id="qam16", marks=pytest.mark.xfail(
+                                       reason=QAM_ISSUE, strict=False))])
+def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
+    """Quarter-turn phase jumps, one just before a training: every error must
+    lie between a jump and the first pilot after it."""
+    start_symbol = 3000
+    layout = emu.FrameLayout(SIZES.frame_len, SIZES.train_len, SIZES.pilot_gap)
+    first_frame = (SLIP_AFTER * SIZES.P + start_symbol) // SIZES.frame_len + 2
+    jumps, windows = slip_windows(layout, start_symbol, first_frame)
+    last_jump = max(symbol for symbol, _ in jumps)
+    n_clocks = last_jump // SIZES.P + 4 * SIZES.n_word
+    config = emu.ChannelConfig(mod16=mod16, esn0_db=SLIP_ESN0[mod16], cd_ps_nm=700.0,
+                               freq_offset_hz=0.5e9, linewidth_hz=100e3,
+                               phase_jumps=tuple(jumps))
+    run = acquire(tb_build, run_dir, config, seed=SLIP_SEED[mod16], cd_set=700,
+                  frames_after=0, start_symbol=start_symbol, n_clocks=n_clocks,
+                  after_lock=["wait_until %d" % (last_jump // SIZES.P),
+                              "wait_sof 2 %d" % (3 * SIZES.n_word)], wait_frames=False)
+
+    received_frames = [index for _, index, _ in run.measured.frames]
+    per_symbol = 4 if mod16 else 2
+    payload = np.nonzero(layout.is_payload)[0]
+    inside, outside = [], []
+    for frame, (_, index, _) in zip(run.frames, run.measured.frames):
+        received = frame_bits(frame, SIZES, mod16)
+        for pol in range(2):
+            wrong = np.unique(np.nonzero(received[pol] != run.info.bits[index, pol])[0]
+                              // per_symbol)
+            for position in index * SIZES.frame_len + payload[wrong]:
+                covered = any(low <= position < high for low, high in windows)
+                (inside if covered else outside).append((int(index), pol, int(position)))
+    report = {"jumps": [(int(symbol), turn) for symbol, turn in jumps], "windows": windows,
+              "frames": received_frames, "errors_in_windows": len(inside),
+              "errors_outside": outside[:50], "cpr_slips": run.registers["CPR_SLIPS"],
+              "ber": run.measured.ber}
+    run.save(report)
+    print("jump windows %s, superframes %s, symbol errors inside %d, outside %d %s"
+          % (windows, received_frames, len(inside), len(outside), outside[:8]))
+
+    run.require(1)
+    run.check_model(skip=("cde",))
+    assert {first_frame, first_frame + 1} <= set(received_frames), \
+        "superframes %d and %d not both received: %s" % (first_frame, first_frame + 1,
+                                                         received_frames)
+    assert not outside, "errors past the next pilot: %s" % outside[:8]
+
+
+# ============================================================================
+# Implementation penalty split by stage
+# ============================================================================
+
+# The DP-QPSK case with CD only that shows the largest penalty at P = 16
+SPLIT_CHANNEL = dict(esn0_db=10.0, cd_ps_nm=2300.0, freq_offset_hz=-0.3e9, linewidth_hz=100e3)
+SPLIT_SEED = 1304
+SPLIT_STAGES = ("fe", "cdc", "tr", "mimo", "foe", "cpr")
+
+
+def penalty_split(run, quantization, chain, bound):
+    """Loss of each stage in dB at the run's Es/N0.
+
+    The quantization loss of a stage is the SNR of its recorded output
+    against its float twin on the same recorded input. The rest of the loss
+    ahead of dt_cpr is the drop from Es/N0 to the SNR of dt_foe's output with
+    a genie phase, less those quantization losses. The carrier recovery loss
+    is the drop from there to dt_cpr's output, and the LLR loss the change
+    from dt_cpr's sliced output to the LLR signs. Each drop is taken both
+    from the data-aided SNR and from the slicer BER mapped to the Es/N0 of
+    the closed-form curve. The equalizer's adaptation loss is the SNR of the
+    least-squares filter on the recorded dt_tr output less that of the
+    recorded taps, and what the least-squares filter still loses against
+    Es/N0 beyond the quantization lies ahead of dt_mimo.
+    """
+    from dtmodel.float_model import penalty_db
+    esn0 = run.config.esn0_db
+    mod16 = run.config.mod16
+    rows = {}
+    for stage in SPLIT_STAGES[:-1]:
+        rows[stage + " quantization"] = penalty_db(quantization[stage], esn0)
+
+    genie_snr = float(np.mean(chain["foe"]["snr_db"]))
+    cpr_snr = float(np.mean(chain["cpr"]["snr_db"]))
+    genie_esn0 = esn0_for_ber(max(chain["foe"]["ber"], 1e-9), mod16)
+    cpr_esn0 = esn0_for_ber(max(chain["cpr"]["ber"], 1e-9), mod16)
+    llr_esn0 = esn0_for_ber(max(run.measured.ber, 1e-9), mod16)
+    ahead = {"snr": esn0 - genie_snr, "ber": esn0 - genie_esn0}
+    quantized = sum(rows.values())
+    rows["ahead of dt_cpr, rest"] = {key: value - quantized for key, value in ahead.items()}
+    rows["dt_eqa adaptation"] = {"snr": bound["least_squares_snr_db"]
+                                 - bound["recorded_taps_snr_db"], "ber": None}
+    rows["ahead of dt_mimo, rest"] = {"snr": esn0 - bound["least_squares_snr_db"]
+                                      - sum(rows[stage + " quantization"]
+                                            for stage in ("fe", "cdc", "tr")), "ber": None}
+    rows["dt_cpr quantization"] = penalty_db(quantization["cpr"], genie_snr)
+    rows["dt_cpr total"] = {"snr": genie_snr - cpr_snr, "ber": genie_esn0 - cpr_esn0}
+    rows["dt_dmap LLR signs"] = {"snr": None, "ber": cpr_esn0 - llr_esn0}
+    rows["total"] = {"snr": None, "ber": esn0 - llr_esn0}
+    return rows
+
+
+@pytest.mark.sweep
+def test_qpsk_penalty_split(tb_build, run_dir):
+    """Splits the implementation loss of a DP-QPSK run with CD only by stage."""
+    from dtmodel.float_model import chain_losses, compare_records, equalizer_bound
+    config = emu.ChannelConfig(**SPLIT_CHANNEL)
+    run = acquire(tb_build, run_dir, config, seed=SPLIT_SEED, cd_set=SPLIT_CHANNEL["cd_ps_nm"],
+                  frames_after=3)
+    run.require(3)
+    quantization = compare_records(run.rec_dir, SIZES.P)
+    chain = chain_losses(run.rec_dir, os.path.join(run_dir, "field"), SIZES.P,
+                         first_cycle=run.locked,
+                         superframes={index for _, index, _ in run.measured.frames})
+    bound = equalizer_bound(run.rec_dir, os.path.join(run_dir, "field"), SIZES.P,
+                            run.locked, {index for _, index, _ in run.measured.frames})
+    rows = penalty_split(run, quantization, chain, bound)
+    report = {"quantization_snr_db": quantization, "chain": chain, "split_db": rows,
+              "equalizer_bound": bound,
+              "ber": run.measured.ber, "bits": run.measured.bits}
+    run.save(report)
+    print("stage                      loss, dB")
+    for name, value in rows.items():
+        if isinstance(value, dict):
+            print("%-26s SNR %s  BER %s" % (name, *["%6.3f" % value[key] if value[key] is not None
+                                                    else "     -" for key in ("snr", "ber")]))
+        else:
+            print("%-26s %6.3f" % (name, value))
+
+    skipped = {stage: value for stage, value in quantization.items() if isinstance(value, str)}
+    assert not skipped, "float twins that could not run: %s" % skipped
+    assert chain["cpr"]["bits"] >= 2 * 3 * 7874 * 2 * 0.9, "too few payload bits aligned"
+    # The slicer on dt_cpr's output and the LLR signs must agree closely, or
+    # the alignment to the sent symbols is wrong.
+    assert abs(chain["cpr"]["ber"] - run.measured.ber) <= 0.25 * run.measured.ber + 1e-4, \
+        "sliced BER %.3e against LLR BER %.3e" % (chain["cpr"]["ber"], run.measured.ber)

@@ -62,6 +62,7 @@ field's full width. The streams are listed in the following table.
 | `fsync.rec` | fsync_x fsync_y fsync_tag fsync_swap fsync_conj | fsync_valid |
 | `foe.rec` | foe_x foe_y foe_tag foe_phasor | foe_valid |
 | `cpr.rec` | cpr_x cpr_y cpr_tag | cpr_valid |
+| `cpr_eq.rec` | cpr_test_phase cpr_dec_err | cpr_eq_valid |
 | `axis.rec` | m_axis_tdata m_axis_tuser m_axis_tlast m_axis_tready | m_axis_tvalid |
 | `events.rec` | name and values | each one-clock event |
 | `cfg.rec` | name and value of each `ctl_*` net | first clock and every change |
@@ -69,7 +70,7 @@ field's full width. The streams are listed in the following table.
 Events carry `ctl_cd_value` on `ctl_cd_load`, `cde_cd_value` and `cde_fail`
 (two fields) on `cde_done`, `fsync_ts`, `fsync_quad`, `foe_nco_freq` and
 `cpr_pilot_err` on their valid strobes, and `eqa_shift_dir` on
-`eqa_shift_req`. The other events carry 1. The ADC model also writes
+`eqa_shift_req`. The other events, `eqa_singular` among them, carry 1. The ADC model also writes
 `truth.txt`, one line per training arrival with the superframe number and
 its receive-grid sample position, counted from sample 0 of the word at
 cycle 0.

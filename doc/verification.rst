@@ -588,7 +588,144 @@ are the rows whose tests are the unit testbenches of ``dt_cdc`` and of
 join when ``test_top_apb.py`` and ``test_top_e2e.py`` pass. The four rows
 took about 10 minutes with one job.
 
-7 Known issues
+7 Carrier recovery and adaptation
+=================================
+
+7.1 Top-level tests
+-------------------
+
+The tests of ``dv/tests/test_top_carrier.py`` run the top level at ``P =
+16`` through the acquisition sequencer, with DD adaptation from frame lock
+on as the sequencer sets it. Every stage of each run is replayed by the
+model, the CD scan stage only where the scan ran, including dt_cpr's
+decision-error stream and the 16QAM LLRs. The CMA radius is written for a
+mean symbol power of 128 LSB squared per polarization (EQ_CMA_R2 16,384 for
+QPSK and 21,627 for 16QAM), and a 16QAM run sets EQ_DD_CFG.DD_LEVEL to 40,
+the 16QAM inner level at that power. The BER is held to the closed-form
+curve at the run's Es/N0, and where the channel has PDL, to the curve at
+each polarization's SNR behind a zero-forcing inverse of the PMD and PDL.
+
+The tests are listed in the following table with their limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - test
+     - channel
+     - pass condition
+   * - ``test_qam16_cd_scan_end_to_end``
+     - DP-16QAM, 1,800 ps/nm found by the scan, +1.5 GHz, 200 kHz, Es/N0
+       for a BER of 2e-2
+     - every stage matches, taps adapt in DD, penalty at most 0.8 dB
+   * - ``test_qpsk_dgd_pdl_sop_dd``
+     - DP-QPSK, 2,000 ps/nm, 15 ps DGD, 2 dB PDL, 500 krad/s SOP rotation,
+       +1.5 GHz, 200 kHz, Es/N0 for a BER of 1e-3 behind the inverse
+     - every stage matches, taps adapt in DD, penalty at most 0.5 dB
+   * - ``test_pdl_singularity_reinitialized``
+     - DP-QPSK, 9 dB PDL behind a 45 degree SOP, so that X dominates both
+       inputs, Es/N0 18 dB, CMA step doubled and dwell quadrupled
+     - a singular tap set is followed by the orthogonal Y reload before
+       lock, and after lock each polarization has a BER below 1e-2 against
+       its own data
+   * - ``test_swapped_inputs_dd``
+     - X/Y swap with CD set, and IQ swap on both polarizations with the CD
+       scanned, each in DP-QPSK and DP-16QAM at the target BER
+     - every stage matches, taps adapt in DD, penalty within the limit of
+       the modulation
+   * - ``test_cycle_slips_corrected_at_pilot``
+     - quarter-turn phase jumps 13 symbols after a pilot, 1 after, 5
+       before, and 8 before a training, in DP-QPSK at 16 dB and DP-16QAM at
+       22 dB
+     - every symbol error lies between 16 symbols before a jump and the
+       first pilot after it, and every stage matches
+   * - ``test_qpsk_penalty_split``
+     - the DP-QPSK case of section 7.2 (release sweep)
+     - every float twin runs and the sliced dt_cpr output agrees with the
+       LLR signs
+
+A DD-mode run counts as adapting when the taps change at least once more
+than two superframes' worth of clocks after ``ctl_eq_mode`` became 3.
+
+7.2 Implementation penalty split
+--------------------------------
+
+The penalty of one recorded run is split by stage with the floating-point
+model. The quantization loss of a stage is the SNR of its recorded output
+against its float twin driven by the recorded input of the same stage,
+added as noise at the run's Es/N0. Two data-aided measurements against the
+sent symbols give the rest. The SNR and slicer BER of dt_foe's output with
+a genie phase (the angle of a 129-symbol moving mean of the received symbol
+times the conjugate of the sent one) give the loss ahead of dt_cpr, and the
+same at dt_cpr's output gives the carrier recovery loss. The least-squares
+2x2 equalizer of dt_mimo's shape, fitted to the first half of the recorded
+dt_tr output and measured on the second half, bounds what the taps could
+reach, so the gap to the recorded taps is the adaptation loss of dt_eqa. The
+LLR loss is the change from the slicer BER of dt_cpr's output to the BER of
+the LLR signs. A BER is turned into a loss through the Es/N0 at which the
+closed-form curve gives it.
+
+The split was measured with ``python3 -m pytest
+dv/tests/test_top_carrier.py -k penalty_split -s`` on the RTL of commit
+``660e766``, which holds the taps in mode 3. The run is seed 1304, DP-QPSK
+at Es/N0 10 dB, 2,300 ps/nm set by register, -0.3 GHz and 100 kHz, the same
+stimulus as ``test_cd_set_by_register[p2300]``, over 94,488 payload bits of
+three superframes at a BER of 1.62e-3. The results are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - stage
+     - measure
+     - loss, dB
+   * - front end (dt_fe)
+     - twin SNR 37.4 dB, loop state fitted per 64 words
+     - 0.008
+   * - CD filter (dt_cdc)
+     - twin SNR 51.8 dB
+     - 0.000
+   * - interpolator (dt_tr)
+     - twin SNR 51.9 dB
+     - 0.000
+   * - equalizer filter (dt_mimo)
+     - twin SNR 49.4 dB
+     - 0.001
+   * - equalizer adaptation (dt_eqa)
+     - least-squares bound 9.82 dB against the recorded taps 9.68 dB (X)
+     - 0.11
+   * - rest ahead of dt_mimo
+     - Es/N0 less the least-squares bound, less the three twins above
+     - 0.18
+   * - NCO (dt_foe)
+     - twin SNR 47.9 dB
+     - 0.001
+   * - carrier recovery (dt_cpr)
+     - slicer BER 1.22e-3 with the genie phase against 1.42e-3, twin SNR
+       34.4 dB
+     - 0.13
+   * - LLR (dt_dmap)
+     - slicer BER 1.42e-3 against the LLR signs 1.62e-3
+     - 0.12
+   * - total
+     - BER 1.62e-3 against the closed-form curve
+     - 0.62
+
+The rows up to dt_foe come from the data-aided SNR, and those from dt_cpr on
+from the BER. Ahead of dt_cpr the two measures give 0.41 dB and 0.36 dB, so
+the rows do not add up exactly to the total. Quantization is below 0.02 dB
+in every stage. The largest shares are the adaptation noise of CMA, which
+is left in the taps because mode 3 holds them in this RTL, the clustered
+phase errors of the 33-symbol Viterbi-Viterbi window (CPR_SLIPS stayed 0),
+and the LLR rounding. The LLR of section 4.11.4 is 0 for ``-8192 <= v*K <
+8192``, and a hard decision reads 0 as a zero bit. In this run 90 LLRs were
+0, and 53 of the 153 bit errors were zero LLRs on sent one bits. The rest
+ahead of dt_mimo (0.18 dB) is not split further. It holds the genie's own
+averaging noise, about 0.03 dB for 129 symbols, the ADC's 8-bit
+quantization and clipping, and the residual that a 15-tap filter leaves.
+
+8 Known issues
 ==============
 
 The open items of sign-off are listed in the following table, each with

@@ -219,8 +219,14 @@ QAM_ISSUE = ("the 16QAM blind phase search and decision-directed LMS are not in 
              "yet, so dt_cpr runs Viterbi-Viterbi on 16QAM")
 
 
+# The requirement measures the penalty over 131,072 symbols after lock, which
+# takes 9 superframes of both polarizations. CI runs 3.
+LENGTHS = [pytest.param(3, id="short"), pytest.param(9, id="long", marks=pytest.mark.sweep)]
+
+
 @pytest.mark.xfail(reason=QAM_ISSUE, strict=False)
-def test_qam16_cd_scan_end_to_end(tb_build, run_dir):
+@pytest.mark.parametrize("frames_after", LENGTHS)
+def test_qam16_cd_scan_end_to_end(tb_build, run_dir, frames_after):
     """DP-16QAM with the CD found by the scan, +1.5 GHz and 200 kHz linewidth.
 
     Es/N0 is set for a closed-form BER of 2e-2, and every stage, the 16QAM
@@ -229,10 +235,10 @@ def test_qam16_cd_scan_end_to_end(tb_build, run_dir):
     esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True), 2)
     config = emu.ChannelConfig(mod16=True, esn0_db=esn0_db, cd_ps_nm=1800.0,
                                freq_offset_hz=1.5e9, linewidth_hz=200e3)
-    run = acquire(tb_build, run_dir, config, seed=2101, cd_set=None, frames_after=3)
+    run = acquire(tb_build, run_dir, config, seed=2101, cd_set=None, frames_after=frames_after)
     report = penalty_report(run, QAM_PENALTY_DB)
     run.save(report)
-    run.require(3)
+    run.require(frames_after)
     run.check_model()
     require_dd(run)
     assert report["penalty_db"] <= QAM_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
@@ -252,7 +258,8 @@ def dgd_pdl_sop_channel():
 
 
 @pytest.mark.xfail(reason=DD_ISSUE, strict=False)
-def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir):
+@pytest.mark.parametrize("frames_after", LENGTHS)
+def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir, frames_after):
     """15 ps DGD, 2 dB PDL and a 500 krad/s SOP rotation with DD on.
 
     The penalty is taken against each polarization's SNR after a zero-forcing
@@ -262,10 +269,10 @@ def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir):
     noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
     esn0_db = round(channel_esn0(QPSK_TARGET_BER, noise_gain), 2)
     config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
-    run = acquire(tb_build, run_dir, config, seed=2201, cd_set=2000, frames_after=4)
+    run = acquire(tb_build, run_dir, config, seed=2201, cd_set=2000, frames_after=frames_after)
     report = penalty_report(run, QPSK_PENALTY_DB, noise_gain)
     run.save(report)
-    run.require(4)
+    run.require(frames_after)
     run.check_model(skip=("cde",))
     require_dd(run)
     assert report["penalty_db"] <= QPSK_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]

@@ -37,6 +37,9 @@ STEP_INPUTS = {MODE_CMA: ("ctl_eq_mu", "ctl_eq_avg"),
                MODE_RDE: ("ctl_eq_rde_mu", "ctl_eq_rde_avg"),
                MODE_DD:  ("ctl_eq_dd_mu", "ctl_eq_dd_avg")}
 
+# dt_mimo's latency, tr_x to mimo_x
+MIMO_LATENCY = 4
+
 # Clocks after mimo_x at which the decision-error inputs of a word are on the ports
 FSYNC_AT  = 1
 FOE_AT    = 3
@@ -314,7 +317,8 @@ class Eqa:
             end = (int(mimo_cycles[-1]) if count else 0) + self.visible_at + 1
 
         pulses = sorted(int(c) for c in init_cycles)
-        self._control = _Control(config, pulses, sorted(int(c) for c in acks))
+        self._control = _Control(config, pulses, sorted(int(c) for c in acks),
+                                 self.select_at + MIMO_LATENCY)
         changes = _Changes(bus_from_internal(self.h_int))
         power = []
         for index in range(count):
@@ -394,8 +398,10 @@ class _Control:
     """Clock-ordered control state of dt_eqa: init pulses, tap moves on
     tr_shift_ack, recentering requests and the singularity watch."""
 
-    def __init__(self, config, pulses, acks):
+    def __init__(self, config, pulses, acks, restart_window):
         self.config = config
+        self.restart_window = restart_window
+        self.inits = []
         self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks])
         self.fixed_index = 0
         self.watch = SingularWatch(config, pulses)
@@ -417,6 +423,7 @@ class _Control:
         self.fixed_index += 1
         if kind == "init":
             self.events.append(at)
+            self.inits.append(at)
         return kind, at
 
     def cleared(self, at):
@@ -436,6 +443,10 @@ class _Control:
         for at in self.events + self.watch.fired:
             if select <= at <= update:
                 return True
+        # Blocks filtered with the taps that a pulse or a firing replaced
+        if any(select - self.restart_window <= at < select
+               for at in self.inits + self.watch.fired):
+            return True
         return any(select - RECENTER_SKIP <= at < select for at in self.moves)
 
     def scan_requests(self, changes, until):

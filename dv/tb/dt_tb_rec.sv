@@ -91,6 +91,12 @@ module dt_tb_rec (
     ctl_eq_avg,
     ctl_eq_cma_r2,
     ctl_eq_init,
+    ctl_eq_rde_mu,
+    ctl_eq_rde_avg,
+    ctl_eq_dd_mu,
+    ctl_eq_dd_avg,
+    ctl_eq_dd_limit,
+    ctl_eq_dd_level,
     ctl_fsync_en,
     ctl_quad_en,
     ctl_foe_en,
@@ -196,6 +202,12 @@ module dt_tb_rec (
   input wire [3-1:0] ctl_eq_avg;
   input wire [16-1:0] ctl_eq_cma_r2;
   input wire ctl_eq_init;
+  input wire [4-1:0] ctl_eq_rde_mu;
+  input wire [3-1:0] ctl_eq_rde_avg;
+  input wire [4-1:0] ctl_eq_dd_mu;
+  input wire [3-1:0] ctl_eq_dd_avg;
+  input wire [8-1:0] ctl_eq_dd_limit;
+  input wire [8-1:0] ctl_eq_dd_level;
   input wire ctl_fsync_en;
   input wire ctl_quad_en;
   input wire ctl_foe_en;
@@ -384,6 +396,12 @@ module dt_tb_rec (
   reg [3-1:0] ctl_eq_avg_q;
   reg [16-1:0] ctl_eq_cma_r2_q;
   reg ctl_eq_init_q;
+  reg [4-1:0] ctl_eq_rde_mu_q;
+  reg [3-1:0] ctl_eq_rde_avg_q;
+  reg [4-1:0] ctl_eq_dd_mu_q;
+  reg [3-1:0] ctl_eq_dd_avg_q;
+  reg [8-1:0] ctl_eq_dd_limit_q;
+  reg [8-1:0] ctl_eq_dd_level_q;
   reg ctl_fsync_en_q;
   reg ctl_quad_en_q;
   reg ctl_foe_en_q;
@@ -420,6 +438,12 @@ module dt_tb_rec (
       if (first || ctl_eq_avg != ctl_eq_avg_q) $fwrite(cfg_file, "%0d ctl_eq_avg %h\n", cycle, ctl_eq_avg);
       if (first || ctl_eq_cma_r2 != ctl_eq_cma_r2_q) $fwrite(cfg_file, "%0d ctl_eq_cma_r2 %h\n", cycle, ctl_eq_cma_r2);
       if (first || ctl_eq_init != ctl_eq_init_q) $fwrite(cfg_file, "%0d ctl_eq_init %h\n", cycle, ctl_eq_init);
+      if (first || ctl_eq_rde_mu != ctl_eq_rde_mu_q) $fwrite(cfg_file, "%0d ctl_eq_rde_mu %h\n", cycle, ctl_eq_rde_mu);
+      if (first || ctl_eq_rde_avg != ctl_eq_rde_avg_q) $fwrite(cfg_file, "%0d ctl_eq_rde_avg %h\n", cycle, ctl_eq_rde_avg);
+      if (first || ctl_eq_dd_mu != ctl_eq_dd_mu_q) $fwrite(cfg_file, "%0d ctl_eq_dd_mu %h\n", cycle, ctl_eq_dd_mu);
+      if (first || ctl_eq_dd_avg != ctl_eq_dd_avg_q) $fwrite(cfg_file, "%0d ctl_eq_dd_avg %h\n", cycle, ctl_eq_dd_avg);
+      if (first || ctl_eq_dd_limit != ctl_eq_dd_limit_q) $fwrite(cfg_file, "%0d ctl_eq_dd_limit %h\n", cycle, ctl_eq_dd_limit);
+      if (first || ctl_eq_dd_level != ctl_eq_dd_level_q) $fwrite(cfg_file, "%0d ctl_eq_dd_level %h\n", cycle, ctl_eq_dd_level);
       if (first || ctl_fsync_en != ctl_fsync_en_q) $fwrite(cfg_file, "%0d ctl_fsync_en %h\n", cycle, ctl_fsync_en);
       if (first || ctl_quad_en != ctl_quad_en_q) $fwrite(cfg_file, "%0d ctl_quad_en %h\n", cycle, ctl_quad_en);
       if (first || ctl_foe_en != ctl_foe_en_q) $fwrite(cfg_file, "%0d ctl_foe_en %h\n", cycle, ctl_foe_en);
@@ -454,6 +478,12 @@ module dt_tb_rec (
       ctl_eq_avg_q <= ctl_eq_avg;
       ctl_eq_cma_r2_q <= ctl_eq_cma_r2;
       ctl_eq_init_q <= ctl_eq_init;
+      ctl_eq_rde_mu_q <= ctl_eq_rde_mu;
+      ctl_eq_rde_avg_q <= ctl_eq_rde_avg;
+      ctl_eq_dd_mu_q <= ctl_eq_dd_mu;
+      ctl_eq_dd_avg_q <= ctl_eq_dd_avg;
+      ctl_eq_dd_limit_q <= ctl_eq_dd_limit;
+      ctl_eq_dd_level_q <= ctl_eq_dd_level;
       ctl_fsync_en_q <= ctl_fsync_en;
       ctl_quad_en_q <= ctl_quad_en;
       ctl_foe_en_q <= ctl_foe_en;

@@ -500,7 +500,7 @@ module dt_rx (
       .fsync_quad_valid(fsync_quad_valid),
       .ctl_mod16       (ctl_mod16),
       .ctl_cpr_en      (ctl_cpr_en),
-      .ctl_eq_dd_level (8'd91),
+      .ctl_eq_dd_level (ctl_eq_dd_level),
       .cpr_valid       (cpr_valid),
       .cpr_x           (cpr_x),
       .cpr_y           (cpr_y),

@@ -22,7 +22,8 @@ module dt_cpr_bps (
   localparam integer DW = CPR_BPS_DIST_W;
   localparam integer SW = CPR_BPS_SUM_W;
   localparam integer IW = CPR_TP_W;
-  localparam integer LINE = 2 * CPR_WAIT * P;
+  localparam integer FIRST = CPR_WAIT * P - CPR_HALF;
+  localparam integer LINE = CPR_WAIT * P + CPR_HALF;
   localparam integer SPAN = LINE + P;
   localparam integer LANE_H = NK * 2 * HW;
   localparam integer PROD_W = 18;
@@ -73,8 +74,8 @@ module dt_cpr_bps (
   // ==========================================================================
   // Window history
   // ==========================================================================
-  // Element x of the span is symbol x of words k-W .. k+W, oldest first,
-  // with word k+W in the error register.
+  // Element x of the span is symbol FIRST + x of words k-W .. k+W, oldest
+  // first, with word k+W in the error register. Older symbols are not kept.
   reg [LINE*LANE_H-1:0] line;
   wire [SPAN*LANE_H-1:0] span = {err, line};
 
@@ -86,7 +87,6 @@ module dt_cpr_bps (
   // ==========================================================================
   // Window sums
   // ==========================================================================
-  localparam integer FIRST = CPR_WAIT * P - CPR_HALF;
   localparam integer NDIST = P + 2 * CPR_HALF;
 
   wire [NDIST*NK*DW-1:0] distance;
@@ -97,7 +97,7 @@ module dt_cpr_bps (
   generate
     for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
       for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-        assign distance[(gx*NK+gk)*DW+:DW] = square_sum(span[((FIRST+gx)*NK+gk)*2*HW+:2*HW]);
+        assign distance[(gx*NK+gk)*DW+:DW] = square_sum(span[(gx*NK+gk)*2*HW+:2*HW]);
       end
     end
 

@@ -417,7 +417,7 @@ window of word ``w`` reads.
 The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
 symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word
 for ``P >= 32``, two at ``P = 16``, four at ``P = 8``), and the decisions of
-a word are applied ``A = max(4, K)`` clocks after they are made. The output
+a word are applied ``A = 4 * ceil(K / 4)`` clocks after they are made. The output
 latency is ``DT_LAT_CPR = 9 + A + W``, which is 14 clocks for ``P >= 16``
 and 15 at ``P = 8`` with ``PILOT_GAP = 32``. The stages of the output path
 are listed in the following table.

@@ -57,7 +57,7 @@ localparam integer DT_TPI_W     = 5;
 localparam integer DT_TPI_BUS_W = DT_NPOL * P * DT_TPI_W;
 localparam integer DT_ERR_W     = 10;
 localparam integer DT_DERR_BUS_W = DT_NPOL * P * 2 * DT_ERR_W;
-localparam integer DT_PERR_BUS_W = ((P > PILOT_GAP) ? P / PILOT_GAP : 1) * DT_NPOL * 2 * DT_ERR_W;
+localparam integer DT_PERR_BUS_W = (P + PILOT_GAP - 1) / PILOT_GAP * DT_NPOL * 2 * DT_ERR_W;
 
 // ---- Frame ---------------------------------------------------------------------
 localparam integer DT_NWORD     = FRAME_LEN / P;
@@ -97,8 +97,7 @@ localparam integer DT_LAT_TR    = 6;
 localparam integer DT_LAT_MIMO  = 4;
 localparam integer DT_LAT_FSYNC = 1;
 localparam integer DT_LAT_FOE   = 2;
-localparam integer DT_LAT_CPR   = 9 + (((PILOT_GAP + P - 1) / P > 4) ? (PILOT_GAP + P - 1) / P : 4)
-                                 + (16 + P - 1) / P;
+localparam integer DT_LAT_CPR   = 9 + 4 * (((PILOT_GAP + P - 1) / P + 3) / 4) + (16 + P - 1) / P;
 localparam integer DT_LAT_DMAP  = 7;
 
 // Clocks from a word leaving dt_tr to that word entering dt_mimo's filter

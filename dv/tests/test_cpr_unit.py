@@ -1,0 +1,263 @@
+# ============================================================================
+# test_cpr_unit.py : dt_cpr unit tests against the model
+# ============================================================================
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from dtmodel.cpr import Cpr  # noqa: E402
+from dtmodel.fixed import sat  # noqa: E402
+from dtmodel.frame import PILOT, TRAINING, Frame  # noqa: E402
+
+# The harness builds of this file share folders, so one worker runs them all
+pytestmark = pytest.mark.xdist_group("cpr_unit")
+
+BUILD = Path(os.environ.get("DT_CPR_BUILD", REPO / "build" / "cpr_unit"))
+UNIT = REPO / "dv" / "unit" / "cpr"
+RTL = sorted((REPO / "rtl" / "units").glob("dt_cpr*.v"))
+CHECKERS = [REPO / "dv" / "checkers" / "dt_cpr_chk.sv"]
+INCLUDES = [REPO / "rtl" / "include" / name
+            for name in ("dt_params.vh", "dt_cpr.vh", "dt_cpr_test.vh")]
+
+RUN_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+FRAME_LEN = 8192
+START_SYMBOL = 37
+LEVEL_QPSK = 91
+LEVEL_16QAM = 35
+
+
+# ==========================================================================
+# Build and run
+# ==========================================================================
+def build(P):
+    obj = BUILD / ("tb_cpr_p%d" % P)
+    exe = obj / "tb"
+    inputs = [UNIT / "tb_cpr.sv"] + RTL + CHECKERS + INCLUDES
+    if exe.exists() and exe.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
+        return exe
+    obj.mkdir(parents=True, exist_ok=True)
+    jobs = os.environ.get("DT_TB_BUILD_JOBS", "2")
+    # The runs are short, so an unoptimized C++ build is the faster choice
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", jobs, "-Wno-fatal",
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "--x-initial", "unique",
+           "-I%s" % (REPO / "rtl" / "include"), "--top-module", "tb_cpr", "-Mdir", str(obj),
+           "-o", "tb", "-GP=%d" % P]
+    cmd += [str(path) for path in [UNIT / "tb_cpr.sv"] + RTL + CHECKERS]
+    result = subprocess.run(cmd, capture_output=True, text=True, timeout=BUILD_TIMEOUT)
+    assert result.returncode == 0, result.stderr[-4000:]
+    return exe
+
+
+def run(exe, lines, tmp_path, name, seed=1):
+    stim = tmp_path / ("%s.in" % name)
+    resp = tmp_path / ("%s.out" % name)
+    stim.write_text("\n".join(lines) + "\n")
+    # Every register starts from a random value, so nothing can rely on it
+    result = subprocess.run([str(exe), "+in=%s" % stim, "+out=%s" % resp,
+                             "+verilator+rand+reset+2", "+verilator+seed+%d" % seed],
+                            capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    assert result.returncode == 0, (result.stdout + result.stderr)[-4000:]
+    assert "%Error" not in result.stdout + result.stderr, (result.stdout + result.stderr)[-4000:]
+    rows = [line.split() for line in resp.read_text().splitlines()]
+    assert len(rows) == len(lines), "harness stopped early"
+    return rows
+
+
+# ==========================================================================
+# Packing ({Q, I} per element, element 0 in the low bits)
+# ==========================================================================
+def pack(values, width=10):
+    mask = (1 << width) - 1
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value.real) & mask) << (2 * index * width)
+        word |= (int(value.imag) & mask) << ((2 * index + 1) * width)
+    return "%x" % word
+
+
+def unpack(text, width, count):
+    word = int(text, 16)
+    mask = (1 << width) - 1
+    parts = [(word >> (k * width)) & mask for k in range(2 * count)]
+    parts = [p - (1 << width) if p >> (width - 1) else p for p in parts]
+    return np.array(parts[0::2]) + 1j * np.array(parts[1::2])
+
+
+def unpack_phases(text, count):
+    word = int(text, 16)
+    values = [(word >> (5 * k)) & 31 for k in range(count)]
+    return np.array([v - 32 if v >= 16 else v for v in values])
+
+
+# ==========================================================================
+# Stimulus
+# ==========================================================================
+class Stimulus:
+    """Superframe-aligned QPSK then 16QAM words with a slow carrier walk,
+    a quarter-turn jump, one gap and the dt_fsync quadrant pulse."""
+
+    def __init__(self, P, clocks, seed, mode_switch, jump=None):
+        rng = np.random.default_rng(seed)
+        self.P = P
+        self.clocks = clocks
+        frame = Frame(FRAME_LEN)
+        n = np.arange(clocks * P)
+        number = (n - START_SYMBOL) % FRAME_LEN
+        kind = frame.kind[number]
+        self.mod16 = np.arange(clocks) >= mode_switch
+        self.level = np.where(self.mod16, LEVEL_16QAM, LEVEL_QPSK).astype(np.int64)
+        sym_mod16 = np.repeat(self.mod16, P)
+        amp = np.repeat(self.level, P)
+        phase = 0.3 + np.cumsum(rng.normal(0, 0.004, n.size))
+        if jump is not None:
+            phase[jump:] += np.pi / 2
+        self.words = []
+        for pol in range(2):
+            qpsk = rng.choice([-1, 1], n.size) + 1j * rng.choice([-1, 1], n.size)
+            qam = rng.choice([-3, -1, 1, 3], n.size) + 1j * rng.choice([-3, -1, 1, 3], n.size)
+            points = np.where(sym_mod16, qam, qpsk)
+            scale = np.where(sym_mod16, 3, 1)
+            pilot_index = np.clip((number - frame.train_len) // frame.pilot_gap, 0,
+                                  frame.n_pilot - 1)
+            points = np.where(kind == PILOT, frame.pilots[pol][pilot_index] * scale, points)
+            points = np.where(kind == TRAINING,
+                              frame.training[pol][np.clip(number, 0, frame.train_len - 1)] * scale,
+                              points)
+            noise = np.where(sym_mod16, 6.0, 14.0)
+            rx = points * amp * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
+                                                               + 1j * rng.normal(size=n.size))
+            rx = np.clip(np.floor(rx.real + 0.5), -512, 511) \
+                + 1j * np.clip(np.floor(rx.imag + 0.5), -512, 511)
+            self.words.append(rx.reshape(clocks, P))
+        self.valid = np.ones(clocks, dtype=bool)
+        self.valid[clocks // 5] = False
+        self.quad_clock = clocks // 10
+        index_bits = int(np.log2(FRAME_LEN // P))
+        lane_bits = int(np.log2(P))
+        start_lane = START_SYMBOL % P
+        self.tag_layout = (index_bits, lane_bits)
+        word_index = ((np.arange(clocks) * P - START_SYMBOL + start_lane) // P) % (FRAME_LEN // P)
+        self.tags = (1 << (index_bits + lane_bits)) | (start_lane << index_bits) | word_index
+
+    def lines(self):
+        out = []
+        for t in range(self.clocks):
+            out.append("%d %s %s %x 0 %d %d 1 %x 0" % (
+                self.valid[t], pack(self.words[0][t]), pack(self.words[1][t]), self.tags[t],
+                int(t == self.quad_clock), int(self.mod16[t]), self.level[t]))
+        return out
+
+    def model(self):
+        cpr = Cpr(self.P, FRAME_LEN)
+        valid = self.valid
+        out_x, out_y, pilot_errors = cpr.run(
+            np.where(valid[:, None], self.words[0], 0), np.where(valid[:, None], self.words[1], 0),
+            self.tags, valid, lambda t: True, [(self.quad_clock, 0)], self.tag_layout,
+            mod16=lambda t: self.mod16[t], level=lambda t: self.level[t])
+        return cpr, out_x, out_y, pilot_errors
+
+
+# ==========================================================================
+# Estimate and decision error against the model
+# ==========================================================================
+@pytest.mark.parametrize("P", [8, 64])
+def test_estimate_and_decision_error(P, tmp_path):
+    clocks = 2400 if P == 8 else 400
+    stim = Stimulus(P, clocks, seed=11, mode_switch=clocks // 2)
+    rows = run(build(P), stim.lines(), tmp_path, "estimate")
+    cpr, _, _, _ = stim.model()
+
+    expected = {clock: (phases, errors) for clock, phases, errors in cpr.eq_words}
+    seen = [int(row[0]) for row in rows if row[5] == "1"]
+    assert seen == sorted(c for c in expected if c < len(rows)), "cpr_eq_valid clocks differ"
+    assert len(seen) > clocks // 2
+    mismatches = []
+    for clock in seen:
+        row = rows[clock]
+        phases = unpack_phases(row[6], 2 * P)
+        errors = unpack(row[7], 10, 2 * P)
+        want_phases, want_errors = expected[clock]
+        if not (np.array_equal(phases, want_phases.reshape(-1))
+                and np.array_equal(errors, want_errors.reshape(-1))):
+            mismatches.append(clock)
+    assert not mismatches, "%d of %d words differ, first at clock %d" % (
+        len(mismatches), len(seen), mismatches[0])
+
+
+# ==========================================================================
+# Output symbols and pilot confirmation against the model
+# ==========================================================================
+@pytest.mark.xfail(reason="the model's slip correction does not yet follow the pilot "
+                   "confirmation, the decision timing and the single-polarization start of "
+                   "Design Specification section 4.10.8", strict=False)
+@pytest.mark.parametrize("P", [8, 64])
+def test_output_with_quarter_turn(P, tmp_path):
+    clocks = 2400 if P == 8 else 400
+    jump = (clocks * 3 // 4) * P + 11
+    stim = Stimulus(P, clocks, seed=12, mode_switch=clocks // 2, jump=jump)
+    rows = run(build(P), stim.lines(), tmp_path, "output")
+    _, out_x, out_y, _ = stim.model()
+    latency = 9 + max(4, -(-32 // P)) + (-(-16 // P))
+    mismatches = []
+    for t in np.nonzero(stim.valid)[0]:
+        if t + latency >= len(rows):
+            break
+        row = rows[t + latency]
+        assert row[1] == "1", "cpr_valid low at clock %d" % (t + latency)
+        if not (np.array_equal(unpack(row[2], 10, P), out_x[t])
+                and np.array_equal(unpack(row[3], 10, P), out_y[t])):
+            mismatches.append(int(t))
+    assert not mismatches, "%d words differ, first word at clock %d" % (
+        len(mismatches), mismatches[0])
+
+
+# ==========================================================================
+# Every pilot of a word on cpr_pilot_err
+# ==========================================================================
+def pilot_error(symbol, known):
+    p_i, p_q = int(known.real), int(known.imag)
+    i, q = int(symbol.real), int(symbol.imag)
+    return (int(sat((p_i * i + p_q * q + 1) >> 1, 10)), int(sat((p_i * q - p_q * i + 1) >> 1, 10)))
+
+
+@pytest.mark.parametrize("P", [8, 64])
+def test_pilot_errors(P, tmp_path):
+    clocks = 600 if P == 8 else 300
+    stim = Stimulus(P, clocks, seed=13, mode_switch=clocks)
+    rows = run(build(P), stim.lines(), tmp_path, "pilots")
+    cpr, _, _, first_pilots = stim.model()
+    number, pilot, tag_valid = cpr.lane_numbers(stim.tags, stim.tag_layout)
+    slots = max(1, P // 32)
+    compared = 0
+    for t in range(clocks):
+        has = stim.valid[t] and pilot[t].any()
+        row = rows[t + 3] if t + 3 < len(rows) else None
+        if row is None:
+            break
+        assert (row[8] == "1") == bool(has), "cpr_pilot_valid at clock %d" % (t + 3)
+        if not has:
+            continue
+        got = unpack(row[9], 10, 2 * slots)
+        # The lowest pilot is the model's own pilot error
+        want_first = first_pilots[t]
+        assert (got[0].real, got[0].imag) == want_first[0], "X pilot at clock %d" % t
+        assert (got[1].real, got[1].imag) == want_first[1], "Y pilot at clock %d" % t
+        lanes = np.nonzero(pilot[t])[0]
+        for k, lane in enumerate(lanes):
+            index = (int(number[t, lane]) - cpr.frame.train_len) // cpr.frame.pilot_gap
+            for pol in range(2):
+                want = pilot_error(stim.words[pol][t, lane], cpr.frame.pilots[pol][index])
+                assert (got[2 * k + pol].real, got[2 * k + pol].imag) == want, \
+                    "pilot %d of pol %d at clock %d" % (k, pol, t)
+        for k in range(len(lanes), slots):
+            assert got[2 * k] == 0 and got[2 * k + 1] == 0, "unused slot at clock %d" % t
+        compared += len(lanes)
+    assert compared > 0

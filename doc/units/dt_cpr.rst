@@ -19,8 +19,9 @@ quadrant, except for a part of the turned symbol that is exactly 0 (section
 The output path then unwraps the estimates into a quadrant count with a
 parallel prefix sum across the ``P`` lanes, which equals the sequential
 unwrap because the carry from the previous word enters the same sum. At
-pilots the two polarizations decide their quadrant jointly and correct it,
-and dt_fsync's quadrant is added once at acquisition.
+pilots the two polarizations decide their quadrant jointly, and a correction
+is applied once the next pilot confirms it. dt_fsync's quadrant is added once
+at acquisition.
 
 Symbol ``n`` below counts the symbols of one polarization in stream order,
 lane by lane and word by word, over the words presented at consecutive clocks.
@@ -410,16 +411,16 @@ t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares 
 
 The BPS path has one register stage less in front of the window than the VV
 path, so its window sums one clock earlier and its compare takes two clocks.
-The 16-bit compare levels of the search are the tightest logic of the plan. The history of
-``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w + W`` that the
-window of word ``w`` reads.
+The 16-bit compare levels of the search are the tightest logic of the plan.
+The history of ``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w +
+W`` that the window of word ``w`` reads.
 
 The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
 symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word
 for ``P >= 32``, two at ``P = 16``, four at ``P = 8``), and the decisions of
-a word are applied ``A = 4 * ceil(K / 4)`` clocks after they are made. The output
-latency is ``DT_LAT_CPR = 9 + A + W``, which is 14 clocks for ``P >= 16``
-and 15 at ``P = 8`` with ``PILOT_GAP = 32``. The stages of the output path
+a word are applied ``A = 4 * ceil(K / 4)`` clocks after they are made. The
+output latency is ``DT_LAT_CPR = 9 + A + W``, which is 14 clocks for ``P >=
+16`` and 15 at ``P = 8`` with ``PILOT_GAP = 32``. The stages of the output path
 are listed in the following table.
 
 ========== =================================================================

@@ -51,6 +51,15 @@ module dt_cpr_chk #(
       foe_valid && ctl_cpr_en, CPR_LAT_EQ
   ));
 
+  // dt_cpr's share of the equalizer loop: 7 clocks from the product size
+  // down to P = 16, one clock more per extra word of window wait below that
+  initial begin
+    a_eq_loop_share : assert (CPR_LAT_EQ == 6 + CPR_WAIT && (P < 16 || CPR_LAT_EQ == 7));
+    // 9 is the select-to-taps share of dt_eqa in Design Specification section 4.7.6
+    a_loop_budget : assert (P < 16 || DT_LAT_MIMO + DT_LAT_FSYNC + DT_LAT_FOE + CPR_LAT_EQ + 9
+        <= DT_EQ_LOOP_MAX);
+  end
+
   a_pilot_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       age > CPR_LAT_PERR && cpr_pilot_valid

@@ -102,9 +102,10 @@ def unpack_phases(text, count):
 # ==========================================================================
 class Stimulus:
     """Superframe-aligned QPSK then 16QAM words with a slow carrier walk,
-    a quarter-turn jump, one gap and the dt_fsync quadrant pulse."""
+    a quarter-turn jump, one pilot of both polarizations turned a quarter
+    turn on its own, one gap and the dt_fsync quadrant pulse."""
 
-    def __init__(self, P, clocks, seed, mode_switch, jump=None):
+    def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0):
         rng = np.random.default_rng(seed)
         self.P = P
         self.clocks = clocks
@@ -120,6 +121,7 @@ class Stimulus:
         if jump is not None:
             phase[jump:] += np.pi / 2
         self.words = []
+        self.points = []
         for pol in range(2):
             qpsk = rng.choice([-1, 1], n.size) + 1j * rng.choice([-1, 1], n.size)
             qam = rng.choice([-3, -1, 1, 3], n.size) + 1j * rng.choice([-3, -1, 1, 3], n.size)
@@ -128,9 +130,15 @@ class Stimulus:
             pilot_index = np.clip((number - frame.train_len) // frame.pilot_gap, 0,
                                   frame.n_pilot - 1)
             points = np.where(kind == PILOT, frame.pilots[pol][pilot_index] * scale, points)
+            if spoil is not None:
+                # A single pilot that looks like a slip, which the next pilot denies
+                target = np.nonzero(kind == PILOT)[0]
+                target = target[target >= spoil][0]
+                points[target] *= 1j
             points = np.where(kind == TRAINING,
                               frame.training[pol][np.clip(number, 0, frame.train_len - 1)] * scale,
                               points)
+            self.points.append((points * amp).reshape(clocks, P))
             noise = np.where(sym_mod16, 6.0, 14.0)
             rx = points * amp * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
                                                                + 1j * rng.normal(size=n.size))
@@ -140,6 +148,7 @@ class Stimulus:
         self.valid = np.ones(clocks, dtype=bool)
         self.valid[clocks // 5] = False
         self.quad_clock = clocks // 10
+        self.quad = quad
         index_bits = int(np.log2(FRAME_LEN // P))
         lane_bits = int(np.log2(P))
         start_lane = START_SYMBOL % P
@@ -153,6 +162,10 @@ class Stimulus:
             out.append("%d %s %s %x 0 %d %d 1 %x 0" % (
                 self.valid[t], pack(self.words[0][t]), pack(self.words[1][t]), self.tags[t],
                 int(t == self.quad_clock), int(self.mod16[t]), self.level[t]))
+            if t == self.quad_clock:
+                fields = out[-1].split()
+                fields[4] = "%x" % self.quad
+                out[-1] = " ".join(fields)
         return out
 
     def model(self):
@@ -160,7 +173,7 @@ class Stimulus:
         valid = self.valid
         out_x, out_y, pilot_errors = cpr.run(
             np.where(valid[:, None], self.words[0], 0), np.where(valid[:, None], self.words[1], 0),
-            self.tags, valid, lambda t: True, [(self.quad_clock, 0)], self.tag_layout,
+            self.tags, valid, lambda t: True, [(self.quad_clock, self.quad)], self.tag_layout,
             mod16=lambda t: self.mod16[t], level=lambda t: self.level[t])
         return cpr, out_x, out_y, pilot_errors
 
@@ -202,7 +215,8 @@ def test_estimate_and_decision_error(P, tmp_path):
 def test_output_with_quarter_turn(P, tmp_path):
     clocks = 2400 if P == 8 else 400
     jump = (clocks * 3 // 4) * P + 11
-    stim = Stimulus(P, clocks, seed=12, mode_switch=clocks // 2, jump=jump)
+    spoil = (clocks * 3 // 8) * P
+    stim = Stimulus(P, clocks, seed=12, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)
     rows = run(build(P), stim.lines(), tmp_path, "output")
     _, out_x, out_y, _ = stim.model()
     latency = 9 + max(4, -(-32 // P)) + (-(-16 // P))
@@ -261,3 +275,54 @@ def test_pilot_errors(P, tmp_path):
             assert got[2 * k] == 0 and got[2 * k + 1] == 0, "unused slot at clock %d" % t
         compared += len(lanes)
     assert compared > 0
+
+
+# ==========================================================================
+# Slips against the transmitted symbols
+# ==========================================================================
+def longest_run(flags):
+    best = current = 0
+    for flag in flags:
+        current = current + 1 if flag else 0
+        best = max(best, current)
+    return best
+
+
+@pytest.mark.parametrize("P", [8, 64])
+def test_slip_survives_no_pilot(P, tmp_path):
+    """A quarter-turn jump of the carrier is wrong only up to the next pilot,
+    and a single pilot that looks turned does not turn the stream."""
+    clocks = 2400 if P == 8 else 400
+    jump = (clocks * 3 // 4) * P + 11
+    spoil = (clocks * 3 // 8) * P
+    stim = Stimulus(P, clocks, seed=14, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)
+    rows = run(build(P), stim.lines(), tmp_path, "slip")
+    latency = 9 + max(4, -(-32 // P)) + (-(-16 // P))
+    start = clocks // 8
+    turned = [[], []]
+    for t in range(start, clocks - latency):
+        if not stim.valid[t]:
+            for pol in range(2):
+                turned[pol].extend([False] * P)
+            continue
+        row = rows[t + latency]
+        for pol in range(2):
+            out = unpack(row[2 + pol], 10, P)
+            quadrant = np.round(np.angle(out / stim.points[pol][t]) / (np.pi / 2)) % 4
+            turned[pol].extend(list(quadrant != 0))
+    kind = Frame(FRAME_LEN).kind[(np.arange(clocks * P) - START_SYMBOL) % FRAME_LEN]
+    pilots = np.nonzero(kind == PILOT)[0]
+    next_pilot = pilots[pilots >= jump][0]
+    window = (jump - start * P, next_pilot - start * P)
+    for pol in range(2):
+        flags = np.array(turned[pol])
+        inside = flags[window[0]:window[1]]
+        outside = np.concatenate([flags[:window[0]], flags[window[1]:]])
+        assert inside.mean() > 0.9, "the jump did not turn pol %d" % pol
+        assert longest_run(outside) < 4, "pol %d turned outside the jump: run of %d" % (
+            pol, longest_run(outside))
+    # The dt_fsync quadrant of 2 and 1 quarter turns is corrected at the first
+    # pilots and counts 2, the jump counts 2 more
+    before = int(rows[jump // P - 1 + latency][11], 16)
+    assert before == 2, "cpr_slip_count %d before the jump" % before
+    assert int(rows[-1][11], 16) == 4, "cpr_slip_count %s at the end" % rows[-1][11]

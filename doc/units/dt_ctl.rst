@@ -12,10 +12,10 @@ return reset values then. The register map and the APB behavior seen at the
 ports are those of the Interface Specification, sections 2.5 and 4. This
 section adds what the interface leaves to the design.
 
-The unit is built from five parts: ``dt_ctl_regs`` (APB decode, registers,
+The unit is built from six parts: ``dt_ctl_regs`` (APB decode, registers,
 interrupt and the values kept for datapath units), ``dt_ctl_seq``
 (sequencer and loss-of-lock counts), ``dt_ctl_mon`` (SNR, channel CD and
-frequency-offset monitors), ``dt_ctl_snap`` (snapshot capture and its
+frequency-offset monitors), ``dt_ctl_dgd`` (DGD monitor), ``dt_ctl_snap`` (snapshot capture and its
 memory) and the top ``dt_ctl``, which holds the time base and the
 soft-reset handshake.
 
@@ -228,8 +228,11 @@ from hanging when dt_dmap is stuck with a superframe open.
 
 While ``dp_rst_n`` is low, STATUS.DP_RESET reads 1, and every value that
 dt_ctl keeps for a datapath unit (CDE_RESULT, CD_APPLIED and
-``ctl_cd_applied``, TS_LO, TS_HI, DROP_COUNT, CPR_SLIPS) is held at zero.
-RETRY_COUNT and the configuration registers keep their values.
+``ctl_cd_applied``, TS_LO, TS_HI, DROP_COUNT, CPR_SLIPS, SNR, CD_CHANNEL,
+FREQ_OFFSET, DGD) is held at zero from the clock after ``dp_rst_n`` falls.
+The loss-of-lock counts are zero, because the sequencer is in IDLE.
+RETRY_COUNT, STATUS.FAIL_STATE, STATUS.CAUSE, the snapshot and the
+configuration registers keep their values.
 
 4.12.5 Registers and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,7 +243,10 @@ The following choices complete the register map.
 - The monitors SNR, CD_CHANNEL and FREQ_OFFSET are computed in
   ``dt_ctl_mon`` as the Interface Specification, section 4.9, gives them,
   from ``dmap_amp_x/y``, ``dmap_noise_var_x/y``, ``ctl_cd_applied``,
-  ``fsync_conj`` and ``foe_nco_freq``.
+  ``fsync_conj`` and ``foe_nco_freq``. DGD is computed in ``dt_ctl_dgd``
+  from ``eqa_taps`` by a fixed 64-clock schedule: tap sums, products, the
+  three squares, a restoring square root of one bit per clock (29 clocks)
+  and a restoring division of sixteen quotient bits.
 - CDE_RESULT loads ``cde_cd_value``, ``cde_fail`` and VALID = 1 at every
   ``cde_done``.
 - TS_LO and TS_HI load ``fsync_ts`` at every ``fsync_ts_valid``.
@@ -325,5 +331,6 @@ entry index after it. Words still in the pipeline then are dropped.
 
 The hard reset sets every register to its interface reset value, the
 sequencer to IDLE, the soft-reset handshake to idle and the time base to
-zero. It also clears BUSY, DONE and the snapshot entry counter. The snapshot
+zero. It also clears BUSY, DONE, TRIGGERED, FIRST and the snapshot entry
+counter, the loss-of-lock counts and the monitor schedules. The snapshot
 memory itself is not reset.

@@ -31,7 +31,7 @@ REGISTERS = [
     ("FE_LOS",      "RW",  0x00000100, 0x0000FFFF),
     ("EQ_CFG",      "RW",  0x00000007, 0x0000017F),
     ("EQ_CMA_R2",   "RW",  0x00004000, 0x0000FFFF),
-    ("FOE_CFG",     "RW",  0x00000084, 0x000000FF),
+    ("FOE_CFG",     "RW",  0x00000046, 0x000000FF),
     ("FOE_FREQ",    "RO",  0x00000000, None),
     ("CPR_SLIPS",   "RC",  0x00000000, None),
     ("FSYNC_STAT",  "RO",  0x00000000, None),
@@ -53,6 +53,7 @@ REGISTERS = [
     ("SNR",         "RO",  0x00000000, None),
     ("CD_CHANNEL",  "RO",  0x00000000, None),
     ("FREQ_OFFSET", "RO",  0x00000000, None),
+    ("DGD",         "RO",  0x00000000, None),
     ("TIMEOUT8",    "RW",  0x00000800, None),
     ("TIMEOUT11",   "RW",  0x00000200, None),
     ("LOL_CFG",     "RW",  0x01104010, 0x011FFFFF),
@@ -63,7 +64,7 @@ TIMEOUT_RESETS = [0xC8, 0x1000, 0x200, 0x2000, 0x1000, 0x2000, 0x2000, 0x2000,
 # Cycle from which the synchronized hard reset is released
 SYNC_RELEASE = 3
 
-UNMAPPED = [0x07C, 0x0AC, 0x0B4, 0x0C4, 0x0DC, 0x0F4, 0x0FC, 0x400, 0xFFC]
+UNMAPPED = [0x07C, 0x0AC, 0x0B4, 0x0C8, 0x0DC, 0x0F4, 0x0FC, 0x400, 0xFFC]
 
 
 def timeout_address(index):

@@ -1,0 +1,630 @@
+# ============================================================================
+# test_top_timing.py : timing loop, recentering and training timestamps
+# ============================================================================
+import dataclasses
+import json
+import os
+
+import numpy as np
+import pytest
+
+import emu
+import tbrun
+from emu.channel import LIGHT_SPEED, WAVELENGTH
+from tbcheck import (REG, Sizes, acquisition_script, ctrl, format_mismatches, log,
+                     make_stimulus, measure_ber, poll, ppm_steps, read_axis, read_truth,
+                     sampling_times, superframes, symbol_phase, time_base_offset,
+                     timestamp_errors, wrap_symbol, write, FIELD_GUARD, FRAME_LOCK_BIT)
+from dtmodel.check import STAGES, check_stages
+from dtmodel.params import Params
+
+SIZES = Sizes(16)
+PARAMS = Params(*SIZES.args())
+LOCK_LIMIT = 24000
+OVERSAMPLE = 8
+
+# ---- Requirement figures -------------------------------------------------------
+RMS_PHASE_LIMIT = 1024.0 / 50.0          # 1/1024 symbol
+TIMESTAMP_LIMIT = 2.0                    # 1/64 symbol
+PULL_IN_PPM = 100.0
+
+# ---- Scaled to P = 16 ------------------------------------------------------------
+CD_RANGE = 10000.0 * SIZES.P / 64        # ps/nm
+
+LOGGED = ("STATUS", "CD_APPLIED", "TR_PHASE", "EQ_STATUS", "FSYNC_STAT", "FOE_FREQ",
+          "RETRY_COUNT", "IRQ_STATUS")
+TR_LOCK_BIT = 1 << REG["DT_STAT_TR_LOCK"]
+
+# The word that removes a clock offset, from the ADC model's rate
+# 1 + ppm * 1e-6 + synth_freq * 2^-32
+def ppm_word(ppm):
+    return -ppm * 1e-6 * 2.0 ** 32
+
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+@dataclasses.dataclass
+class TimingRun:
+    result: object
+    info: object
+    frames: list
+    measured: object
+    locked: int
+    truth: dict
+    registers: dict
+    run_dir: str
+    settings: dict
+
+    @property
+    def rec_dir(self):
+        return self.result.rec_dir
+
+    def marks(self, name):
+        return [cycle for cycle, fields in self.result.entries("mark") if fields[0] == name]
+
+    def require(self, frames=1):
+        assert self.result.passed(), self.result.summary()
+        assert len(self.frames) >= frames, "only %d complete superframes after lock" % len(
+            self.frames)
+
+
+def start_run(tb_build, run_dir, config, seed, cd_set, tr_loop=True, ppm=0.0, steps=(),
+              phase=3.0, start_symbol=None, adc=None, extra_clocks=0, frames_after=3):
+    """Stimulus, binary and the configuration lines of one timing run."""
+    binary = tb_build(*SIZES.args())
+    n_clocks = LOCK_LIMIT + (frames_after + 2) * SIZES.n_word + 1000 + extra_clocks
+    settings = {"phase": phase, "latency": 4, "ppm": ppm}
+    if steps:
+        settings["ppm_steps"] = ppm_steps(steps)
+    settings.update(adc or {})
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed,
+                                     start_symbol=start_symbol, **settings)
+    settings["steps"] = list(steps)
+    return binary, info, adc_config, n_clocks, settings
+
+
+def locked_run(tb_build, run_dir, config, seed, cd_set, tr_loop=True, ppm=0.0, steps=(),
+               phase=3.0, start_symbol=None, adc=None, frames_after=3, after_lock=(),
+               setup=(), extra_clocks=0):
+    """Acquire with the timing loop as asked, collect superframes, read registers."""
+    binary, info, adc_config, n_clocks, settings = start_run(
+        tb_build, run_dir, config, seed, cd_set, tr_loop, ppm, steps, phase, start_symbol,
+        adc, extra_clocks, frames_after)
+    script = acquisition_script(cd_set, config.mod16, lock_limit=LOCK_LIMIT, tr_loop=tr_loop,
+                                setup=setup)
+    script += list(after_lock)
+    script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * SIZES.n_word)]
+    script += [log(name) for name in LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    return finish_run(result, info, run_dir, settings, config)
+
+
+def finish_run(result, info, run_dir, settings, config):
+    marks = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"]
+    if not marks or not os.path.isfile(os.path.join(result.rec_dir, "axis.rec")):
+        raise AssertionError("no lock mark or records: " + result.summary())
+    locked = marks[0]
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES)
+              if frame.complete and frame.sof_cycle >= locked]
+    measured = measure_ber(frames, info, SIZES, config.mod16)
+    registers = {}
+    for name in LOGGED:
+        entries = result.logged(name)
+        if entries:
+            registers[name] = entries[-1][1]
+    print("locked at %d, %d complete superframes, BER %.3e over %d bits, STATUS %08x, run %s"
+          % (locked, len(frames), measured.ber, measured.bits, registers.get("STATUS", 0),
+             "clean" if result.passed() else "failed"))
+    return TimingRun(result, info, frames, measured, locked, read_truth(run_dir), registers,
+                     run_dir, settings)
+
+
+def save_report(run_dir, report):
+    with open(os.path.join(run_dir, "report.json"), "w") as handle:
+        json.dump(report, handle, indent=1, default=float)
+
+
+def model_mismatches(rec_dir, skip=("cde",)):
+    stages = [stage for stage in STAGES if stage not in skip]
+    return check_stages(rec_dir, *SIZES.args(), stages=stages)
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def events(rec_dir, name):
+    found = []
+    with open(os.path.join(rec_dir, "events.rec")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[1] == name:
+                found.append((int(fields[0]), fields[2:]))
+    return found
+
+
+# ============================================================================
+# Phase truth
+# ============================================================================
+
+def carrier_shift_samples(cd_ps_nm, carrier_hz):
+    """Shift of the compensated stream in ADC samples for a carrier off the LO."""
+    seconds = WAVELENGTH ** 2 * cd_ps_nm * 1e-3 * carrier_hz / LIGHT_SPEED
+    return seconds * 2.0 * emu.SYMBOL_RATE
+
+
+def read_tr(rec_dir):
+    cycles, phases = [], []
+    with open(os.path.join(rec_dir, "tr.rec")) as handle:
+        for line in handle:
+            fields = line.split()
+            cycles.append(int(fields[0]))
+            phases.append(signed(int(fields[3], 16), PARAMS.DT_TPHASE_W))
+    return np.array(cycles), np.array(phases, dtype=float)
+
+
+def phase_errors(run, config, first_cycle):
+    """Interpolation phase error of every dt_tr word from first_cycle on.
+
+    The true phase of a word is the offset of the nearest transmit symbol from
+    its first sample, taken from the ADC model's own clock as rebuilt from the
+    synth record. Recentering moves the target by one sample, which the taps
+    take up, so each acknowledged move is added back.
+    """
+    settings = run.settings
+    times, step = sampling_times(run.rec_dir, SIZES, FIELD_GUARD + settings["phase"],
+                                 settings["latency"], settings["ppm"], settings["steps"],
+                                 OVERSAMPLE)
+    check_rebuilt_clock(run, times, step)
+
+    cycles, phases = read_tr(run.rec_dir)
+    keep = cycles >= first_cycle
+    cycles, phases = cycles[keep], phases[keep]
+    delay = PARAMS.DT_LAT_FE + PARAMS.DT_LAT_CDC + PARAMS.DT_LAT_TR
+    words = cycles - delay
+    assert words.min() > 0 and words.max() < times.size
+    stream = PARAMS.DT_FE_DLY_SMP + PARAMS.DT_CDC_DLY_SMP
+    shift = carrier_shift_samples(config.cd_ps_nm, config.freq_offset_hz)
+    truth = symbol_phase(times[words], step[words], OVERSAMPLE) + 512.0 * (stream - shift)
+
+    moves = np.zeros(cycles.size)
+    requests = events(run.rec_dir, "eqa_shift_req")
+    for cycle, _ in events(run.rec_dir, "tr_shift_ack"):
+        before = [int(fields[0], 16) for request, fields in requests if request < cycle]
+        if before:
+            moves[cycles >= cycle] += 512.0 if before[-1] else -512.0
+    return cycles, wrap_symbol(phases + moves - truth)
+
+
+def check_rebuilt_clock(run, times, step):
+    """The rebuilt clock must place every training arrival where the ADC model did."""
+    arrivals = dict(zip(run.info.arrival_frames.tolist(), run.info.arrivals.tolist()))
+    worst = 0.0
+    for frame, position in run.truth.items():
+        word = int(position // (2 * SIZES.P))
+        if word + 1 >= times.size:
+            continue
+        rebuilt = word * 2 * SIZES.P + (arrivals[frame] - times[word]) / step[word]
+        worst = max(worst, abs(rebuilt - position))
+    assert worst < 1e-3, "rebuilt ADC clock misses an arrival by %.4f samples" % worst
+
+
+def timing_figures(run, config, first_cycle):
+    cycles, errors = phase_errors(run, config, first_cycle)
+    rms = float(np.sqrt(np.mean(errors ** 2))) if errors.size else float("inf")
+    synth = synth_after(run.rec_dir, first_cycle)
+    return {"rms_error": rms, "mean_error": float(errors.mean()) if errors.size else None,
+            "worst_error": float(np.abs(errors).max()) if errors.size else None,
+            "words": int(errors.size), "synth_mean": float(synth.mean()) if synth.size else None,
+            "synth_std": float(synth.std()) if synth.size else None}
+
+
+def synth_after(rec_dir, first_cycle):
+    from tbcheck import read_synth
+    synth = read_synth(rec_dir)
+    return synth[first_cycle:].astype(float)
+
+
+# ============================================================================
+# Pull-in at the edge of the range
+# ============================================================================
+
+#                 ppm     seed
+PULL_IN = {"plus100":  (100.0, 2101),
+           "minus100": (-100.0, 2102)}
+
+# The tr stage of the model reports synth_freq mismatches from the first loop
+# update on records with the loop enabled (open question on the clock of
+# ctl_tr_loop_en in section 4.5.8 step 4). The cases below stay as expected
+# failures while that is open.
+LOOP_ISSUE = ("the tr stage mismatches synth_freq from the first loop update "
+              "(clock of ctl_tr_loop_en in the Design Specification, section 4.5.8, step 4)")
+
+
+@pytest.mark.parametrize("case", list(PULL_IN))
+def test_pull_in_at_range_edge(tb_build, run_dir, case):
+    """The loop pulls in from a sampling phase of 3/8 symbol at +100 and -100 ppm,
+    holds timing lock and steers synth_freq to the word that cancels the offset."""
+    ppm, seed = PULL_IN[case]
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=800.0, freq_offset_hz=0.4e9,
+                               linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=800, ppm=ppm, phase=3.0)
+    figures = timing_figures(run, config, run.locked)
+    expected = ppm_word(ppm)
+    figures.update(ppm=ppm, expected_word=expected, ber=run.measured.ber,
+                   status="%08x" % run.registers.get("STATUS", 0))
+    save_report(run_dir, figures)
+    print("%s: synth_freq mean %.0f (expected %.0f), std %.0f, RMS phase error %.2f/1024 "
+          "symbol, BER %.2e" % (case, figures["synth_mean"], expected, figures["synth_std"],
+                                figures["rms_error"], run.measured.ber))
+
+    run.require()
+    assert run.registers["STATUS"] & TR_LOCK_BIT, "STATUS %08x without TR_LOCK" % (
+        run.registers["STATUS"])
+    # Within 1 ppm of the offset, averaged over the superframes after lock
+    assert abs(figures["synth_mean"] - expected) <= ppm_word(-1.0), figures
+    assert run.measured.errors == 0 or run.measured.ber < 1e-4, "BER %.2e" % run.measured.ber
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# RMS phase error with the loop on
+# ============================================================================
+
+def test_rms_phase_error_loop_80ppm(tb_build, run_dir):
+    """RMS interpolation phase error after lock at +80 ppm with the loop on,
+    against the requirement's 1/50 symbol."""
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=1.5e9,
+                               linewidth_hz=200e3)
+    run = locked_run(tb_build, run_dir, config, 2111, cd_set=1500, ppm=80.0, phase=5.0,
+                     frames_after=4)
+    figures = timing_figures(run, config, run.locked)
+    figures.update(limit=RMS_PHASE_LIMIT, ber=run.measured.ber)
+    save_report(run_dir, figures)
+    print("test_rms_phase_error_loop_80ppm: RMS phase error %.2f/1024 symbol (limit %.2f), "
+          "mean %.2f, worst %.1f over %d words" % (
+              figures["rms_error"], RMS_PHASE_LIMIT, figures["mean_error"],
+              figures["worst_error"], figures["words"]))
+    run.require()
+    assert figures["rms_error"] <= RMS_PHASE_LIMIT, "RMS phase error %.2f/1024 symbol" % (
+        figures["rms_error"])
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Training timestamps
+# ============================================================================
+
+def timestamp_figures(run):
+    offset = time_base_offset(run.rec_dir, SIZES.P)
+    errors = timestamp_errors(run.frames, run.measured.frames, run.truth, offset)
+    latencies = sorted({frame.sof_cycle - int(run.truth[index] // (2 * SIZES.P))
+                        for frame, (_, index, _) in zip(run.frames, run.measured.frames)})
+    return errors, latencies
+
+
+def stamp_summary(errors):
+    values = np.asarray(errors, dtype=float)
+    if values.size == 0:
+        return {"count": 0}
+    return {"count": int(values.size), "mean": float(values.mean()),
+            "std": float(values.std()), "worst": float(np.abs(values).max())}
+
+
+# CD across the range of the P = 16 build, with 15 ps DGD and +80 ppm, loop on
+#                 ps/nm     seed
+STAMP_CD = {"m2400": (-2400.0, 2201),
+            "m1100": (-1100.0, 2202),
+            "p0300": (300.0,   2203),
+            "p1300": (1300.0,  2204),
+            "p2450": (2450.0,  2205)}
+STAMP_CD_CI = ("m2400", "p2450")
+
+
+@pytest.mark.parametrize("case", [pytest.param(case, marks=[] if case in STAMP_CD_CI
+                                               else [pytest.mark.sweep]) for case in STAMP_CD])
+def test_timestamp_across_cd(tb_build, run_dir, case):
+    """Training timestamps within 2/64 symbol of the true arrival with 15 ps DGD
+    and +80 ppm with the loop on, and one marker latency in the run."""
+    cd_ps_nm, seed = STAMP_CD[case]
+    assert abs(cd_ps_nm) <= CD_RANGE
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0, pmd_angle=0.6,
+                               freq_offset_hz=0.9e9, linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=cd_ps_nm, ppm=80.0, phase=6.5,
+                     frames_after=4)
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    save_report(run_dir, {"errors": errors, "summary": summary, "latencies": latencies,
+                          "ber": run.measured.ber})
+    print("%s: timestamp error %s/64 symbol, mean %.2f, std %.2f, worst %.2f, marker "
+          "latency %s" % (case, ["%.2f" % error for error in errors], summary.get("mean", 0),
+                          summary.get("std", 0), summary.get("worst", 0), latencies))
+    run.require(frames=3)
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+    assert len(latencies) == 1, "marker latency varies: %s" % latencies
+
+
+#                   offset Hz  seed
+STAMP_OFFSETS = {"m2p5": (-2.5e9, 2301),
+                 "zero": (0.0,    2302),
+                 "p1p5": (1.5e9,  2303),
+                 "p2p5": (2.5e9,  2304)}
+
+
+@pytest.mark.parametrize("case", list(STAMP_OFFSETS))
+def test_timestamp_frequency_offset(tb_build, run_dir, case):
+    """The carrier term of the timestamp over the coarse estimator's range at
+    2,000 ps/nm, where +-2.5 GHz moves the arrival by about 4 symbols."""
+    offset, seed = STAMP_OFFSETS[case]
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=2000.0, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=2000.0, ppm=0.0, phase=1.5,
+                     frames_after=3)
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    shift = carrier_shift_samples(2000.0, offset) * 32.0
+    save_report(run_dir, {"errors": errors, "summary": summary, "carrier_term_64th": shift,
+                          "latencies": latencies})
+    print("%s: carrier term %.1f/64 symbol, timestamp error %s/64 symbol, worst %.2f"
+          % (case, shift, ["%.2f" % error for error in errors], summary.get("worst", 0)))
+    run.require(frames=2)
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+
+
+# ============================================================================
+# Timestamps and marker latency across re-acquisitions
+# ============================================================================
+
+LOS_THRESHOLD = 1024
+LIGHT_LOST = 2
+DP_RESET = 1 << REG["DT_CTRL_DP_RESET"]
+
+
+def reacquisition_script(count, cd_ps_nm):
+    """Lock, then count re-acquisitions, alternating a loss of light in
+    mid-superframe and a datapath soft reset, each followed by two superframes."""
+    running = ctrl(cd_fixed=True, tr_loop=True)
+    lines = acquisition_script(cd_ps_nm, lock_limit=LOCK_LIMIT, tr_loop=True,
+                               los_threshold=LOS_THRESHOLD)
+    lines += ["wait_sof 3 %d" % (4 * SIZES.n_word)]
+    for number in range(count):
+        if number % 2 == 0:
+            lines += ["los %d 70" % LIGHT_LOST, "wait %d" % (2 * SIZES.n_word), "los 0 -1"]
+        else:
+            lines += ["wait 211", write("CTRL", running | DP_RESET), "wait 40",
+                      write("CTRL", running)]
+        lines += ["mark lost%d" % number,
+                  poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, LOCK_LIMIT),
+                  "mark relocked%d" % number, "wait_sof 3 %d" % (4 * SIZES.n_word),
+                  log("EQ_STATUS")]
+    return lines + ["end"]
+
+
+def reacquisition_run(tb_build, run_dir, count, seed):
+    binary = tb_build(*SIZES.args())
+    cd_ps_nm = 1600.0
+    n_clocks = (count + 1) * (LOCK_LIMIT + 5 * SIZES.n_word)
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0, pmd_angle=0.3,
+                               freq_offset_hz=1.1e9, linewidth_hz=100e3)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=4.5,
+                                     latency=4, ppm=80.0)
+    result = tbrun.run(binary, run_dir, reacquisition_script(count, cd_ps_nm), adc_config,
+                       seed=seed, max_cycles=n_clocks, timeout=3600)
+    assert result.passed(), result.summary()
+
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    truth = read_truth(run_dir)
+    offset = time_base_offset(result.rec_dir, SIZES.P)
+    # A superframe cut by a loss or a reset is never complete, so every
+    # complete one between two locks belongs to the first of them
+    bounds = [marks["locked"]] + [marks["relocked%d" % number] for number in range(count)]
+    ends = bounds[1:] + [None]
+    periods = []
+    for number, (first, last) in enumerate(zip(bounds, ends)):
+        chosen = [(frame, matched) for frame, matched in zip(frames, measured.frames)
+                  if frame.sof_cycle >= first and (last is None or frame.sof_cycle < last)]
+        errors = timestamp_errors([frame for frame, _ in chosen], [m for _, m in chosen], truth,
+                                  offset)
+        latencies = sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                            for frame, (_, index, _) in chosen})
+        centroids = [signed(value >> 16, 16) for cycle, value, _, _ in
+                     result.logged("EQ_STATUS")]
+        periods.append({"lock": number, "errors": errors, "latencies": latencies,
+                        "bit_errors": sum(count for _, (_, _, count) in chosen),
+                        "centroid": centroids[number - 1] if number else None})
+    return result, periods
+
+
+def check_reacquisitions(run_dir, periods, count):
+    every = [error for period in periods for error in period["errors"]]
+    summary = stamp_summary(every)
+    latencies = sorted({latency for period in periods for latency in period["latencies"]})
+    save_report(run_dir, {"periods": periods, "summary": summary, "latencies": latencies})
+    for period in periods:
+        print("lock %(lock)d: timestamp errors %(errors)s, latency %(latencies)s, "
+              "centroid %(centroid)s, bit errors %(bit_errors)d" % period)
+    print("%d re-acquisitions: timestamp error mean %.2f, std %.2f, worst %.2f/64 symbol over "
+          "%d stamps, marker latencies %s" % (count, summary.get("mean", 0),
+                                              summary.get("std", 0), summary.get("worst", 0),
+                                              summary["count"], latencies))
+    assert all(period["errors"] for period in periods), "a lock period gave no superframe"
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+    assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
+
+
+def test_timestamp_two_reacquisitions(tb_build, run_dir):
+    _, periods = reacquisition_run(tb_build, run_dir, 2, 2401)
+    check_reacquisitions(run_dir, periods, 2)
+
+
+@pytest.mark.sweep
+def test_timestamp_ten_reacquisitions(tb_build, run_dir):
+    _, periods = reacquisition_run(tb_build, run_dir, 10, 2402)
+    check_reacquisitions(run_dir, periods, 10)
+
+
+# ============================================================================
+# Loop at its rail
+# ============================================================================
+
+RAIL_PPM = 80.0
+
+#                start ppm  after ppm  seed
+RAIL_CASES = {"plus100":  (100.0,  60.0,  2501),
+              "minus100": (-100.0, -60.0, 2502)}
+
+
+def rail_phase(offset_ppm, rail_ppm, kp=4, latency=4):
+    """Constant smoothed phase, in 1/1024 symbol, that the proportional part
+    holds when the offset lies beyond the rail (Design Specification,
+    section 4.5.8), with D of the P = 16 build."""
+    from dtmodel.tr import loop_delay
+    ptw = 14 - int(np.log2(SIZES.P))
+    excess = (abs(offset_ppm) - rail_ppm) * 1e-6 * 2 ** 32
+    window = min(latency + loop_delay(SIZES.P), 64)
+    return excess * (2 ** (kp + 2) + window) * 2.0 ** -ptw / 256.0
+
+
+@pytest.mark.parametrize("case", list(RAIL_CASES))
+def test_loop_at_rail_recovers(tb_build, run_dir, case):
+    """At +-100 ppm with the integrator rail at 80 ppm the loop holds lock with
+    a constant phase, and when the offset steps inside the rail the integrator
+    leaves the rail without windup: the word settles at the new offset and the
+    phase returns to zero, with no loss of lock."""
+    start, after, seed = RAIL_CASES[case]
+    rail = int(round(RAIL_PPM * 1e-6 * 2 ** 32))
+    config = emu.ChannelConfig(esn0_db=13.0, cd_ps_nm=600.0, freq_offset_hz=0.5e9,
+                               linewidth_hz=100e3)
+    step_cycle = LOCK_LIMIT + 2 * SIZES.n_word
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=600, ppm=start,
+                     steps=[(step_cycle, after)], phase=2.0, frames_after=4,
+                     setup=[write("TR_RAIL", rail)],
+                     after_lock=["wait_until %d" % step_cycle, log("IRQ_STATUS"),
+                                 "mark stepped"],
+                     extra_clocks=2 * SIZES.n_word)
+    stepped = run.marks("stepped")
+    figures = {"rail": rail, "start_ppm": start, "after_ppm": after}
+    if stepped:
+        cycles, errors = phase_errors(run, config, run.locked)
+        _, applied = read_tr(run.rec_dir)
+        applied = applied[-cycles.size:]
+        synth = synth_after(run.rec_dir, 0)
+        before = (cycles >= run.locked) & (cycles < stepped[0])
+        settled = cycles >= stepped[0] + SIZES.n_word
+        # The loop settles the smoothed phase, which is the applied phase
+        # while no recentering has moved the target
+        figures.update(
+            phase_before=float(applied[before].mean()) if before.any() else None,
+            predicted_phase=rail_phase(start, RAIL_PPM),
+            rms_before=float(np.sqrt(np.mean(errors[before] ** 2))) if before.any() else None,
+            word_before=float(synth[run.locked:stepped[0]].mean()),
+            phase_after=float(applied[settled].mean()) if settled.any() else None,
+            rms_after=float(np.sqrt(np.mean(errors[settled] ** 2))) if settled.any() else None,
+            word_after=float(synth[stepped[0] + SIZES.n_word:].mean()),
+            expected_word_before=ppm_word(start), expected_word_after=ppm_word(after),
+            irq=run.registers.get("IRQ_STATUS"))
+        # Clocks until the word is within 1 ppm of the new offset for good
+        near = np.abs(synth[stepped[0]:] - ppm_word(after)) <= ppm_word(-1.0)
+        outside = np.nonzero(~near)[0]
+        figures["settle_clocks"] = int(outside[-1] + 1) if outside.size else 0
+    save_report(run_dir, figures)
+    print("%s: %s" % (case, {key: (round(value, 1) if isinstance(value, float) else value)
+                             for key, value in figures.items()}))
+
+    run.require(frames=3)
+    assert stepped, "the run did not reach the offset step"
+    lock_lost = 1 << REG["DT_IRQ_LOCK_LOST"]
+    assert not run.registers["IRQ_STATUS"] & lock_lost, "lock lost (IRQ_STATUS %08x)" % (
+        run.registers["IRQ_STATUS"])
+    assert run.registers["STATUS"] & TR_LOCK_BIT, "no timing lock at the end"
+    # At the rail the word still cancels the offset, with the phase held off zero
+    assert abs(figures["word_before"] - ppm_word(start)) <= ppm_word(-1.0), figures
+    assert abs(abs(figures["phase_before"]) - figures["predicted_phase"]) <= 12.0, figures
+    # Inside the rail again, no windup
+    assert abs(figures["word_after"] - ppm_word(after)) <= ppm_word(-1.0), figures
+    assert abs(figures["phase_after"]) <= 8.0, figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Recentering in lock
+# ============================================================================
+
+# A DGD with PDL on the same axes weights the clock tone toward the strong
+# principal state and the tap energy toward the weak one, so the centroid
+# moves from the timing reference by about 0.6 DGD at 6 dB. Blending the
+# channel in over a few superframes moves it past 0.75 sample and back.
+RECENTER_DGD = 40.0
+RECENTER_PDL = 6.0
+
+
+def test_recentering_each_way_in_lock(tb_build, run_dir):
+    """Blend to a DGD and PDL channel and back while locked: one recentering
+    each way, no second one from the same drift, no bit error, one marker
+    latency, and timestamps within the limit on both sides."""
+    binary = tb_build(*SIZES.args())
+    seed = 2601
+    ramp = 6 * SIZES.n_word
+    first = LOCK_LIMIT + SIZES.n_word
+    back = first + ramp + 4 * SIZES.n_word
+    n_clocks = back + ramp + 6 * SIZES.n_word
+    plain = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
+                              linewidth_hz=100e3, pmd_angle=0.3)
+    skewed = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
+                               linewidth_hz=100e3, dgd_ps=RECENTER_DGD, pmd_angle=0.3,
+                               pdl_db=RECENTER_PDL, pdl_angle=0.3)
+    info, adc_config = make_stimulus(run_dir, SIZES, plain, n_clocks, seed, start_symbol=1500,
+                                     phase=3.5, latency=4)
+    from tbcheck import switch_stimulus
+    switch_stimulus(run_dir, SIZES, skewed, n_clocks, seed, start_symbol=1500)
+    with open(adc_config, "a") as handle:
+        handle.write("field_blend %d:0,%d:1,%d:1,%d:0\n" % (first, first + ramp, back,
+                                                            back + ramp))
+    script = acquisition_script(900, lock_limit=LOCK_LIMIT, tr_loop=True)
+    script += ["wait_until %d" % (back + ramp + 4 * SIZES.n_word), log("STATUS"),
+               log("IRQ_STATUS"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    requests = [(cycle, int(fields[0], 16)) for cycle, fields in
+                events(result.rec_dir, "eqa_shift_req")]
+    acks = [cycle for cycle, _ in events(result.rec_dir, "tr_shift_ack")]
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    measured = measure_ber(frames, info, SIZES, False)
+    truth = read_truth(run_dir)
+    offset = time_base_offset(result.rec_dir, SIZES.P)
+    stamps = timestamp_errors(frames, measured.frames, truth, offset)
+    latencies = sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                        for frame, (_, index, _) in zip(frames, measured.frames)})
+    locked = marks.get("locked", n_clocks)
+    in_lock = [(cycle, direction) for cycle, direction in requests if cycle > locked]
+    report = {"locked": locked, "requests": requests, "acks": acks, "blend": [first, back],
+              "bit_errors": measured.errors, "bits": measured.bits, "latencies": latencies,
+              "timestamp_errors": stamps}
+    save_report(run_dir, report)
+    print("locked at %d, blend from %d and back from %d, recentering requests %s, bit errors "
+          "%d over %d, marker latency %s, timestamp errors %s" % (
+              locked, first, back, requests, measured.errors, measured.bits, latencies,
+              ["%.2f" % error for error in stamps]))
+
+    assert result.passed(), result.summary()
+    directions = [direction for _, direction in in_lock]
+    assert 1 in directions and 0 in directions, "recentering in lock: %s" % in_lock
+    toward = [direction for cycle, direction in in_lock if first <= cycle < back]
+    away = [direction for cycle, direction in in_lock if cycle >= back]
+    assert len(toward) == 1 and len(away) == 1, "recenterings per drift %s %s" % (toward, away)
+    assert measured.errors == 0, "%d bit errors" % measured.errors
+    assert len(latencies) == 1, "marker latency changed: %s" % latencies
+    assert max(abs(error) for error in stamps) <= TIMESTAMP_LIMIT, stamps
+    mismatches = model_mismatches(result.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)

@@ -9,54 +9,71 @@ symbol, multiplies it by the conjugate of the input samples that produced the
 symbol, sums the products over the block of ``P`` symbols, averages over 1 to
 8 blocks and then updates the taps once. The taps are held inside at 22 bits
 and leave on ``eqa_taps`` rounded to the 12-bit format of section 4.6.2. The
-unit also reports the tap-energy centroid and the mean error power.
+unit also reports the tap-energy centroid and the mean error power, detects
+singularity and reinitializes the Y filters, and recenters the taps together
+with dt_tr's sampling phase.
 
-The error in this release is the constant-modulus (CMA) error or its
-radius-directed (RDE) form for 16QAM. Singularity is detected and the Y
-filters are then reinitialized, and the taps are recentered together with
-dt_tr's sampling phase. The decision-directed error is not built yet. Its
-inputs are connected but unused.
+The error is chosen by ``ctl_eq_mode``. The sequencer (section 4.12) runs
+CMA for acquisition, then RDE for 16QAM while the frame and the carrier are
+found, and DD from frame lock on. In DD mode the taps keep adapting for as
+long as the mode stays 3, in lock as well. The modes are listed in the
+following table.
+
+==== ====== ============================================ ==============================
+mode name   error                                        step and average
+==== ====== ============================================ ==============================
+0    hold   none, the taps hold                          none
+1    CMA    constant modulus, section 4.7.2              ``ctl_eq_mu``, ``ctl_eq_avg``
+2    RDE    radius directed, section 4.7.2               ``ctl_eq_rde_mu``, ``ctl_eq_rde_avg``
+3    DD     dt_cpr's decision error, section 4.7.3       ``ctl_eq_dd_mu``, ``ctl_eq_dd_avg``
+==== ====== ============================================ ==============================
 
 The ports are listed in the following table.
 
-=============== ===== ================= ======================================
-port            dir   width             function
-=============== ===== ================= ======================================
-clk             in    1                 clock
-rst_n           in    1                 asynchronous reset, active low
-tr_valid        in    1                 dt_tr output word valid
-tr_x, tr_y      in    DT_SMP_BUS_W      dt_tr output samples
-mimo_valid      in    1                 dt_mimo output word valid
-mimo_x, mimo_y  in    DT_SYM_BUS_W      dt_mimo output symbols
-fsync_valid     in    1                 unused in this release
-fsync_tag       in    DT_TAG_W          unused in this release
-fsync_swap      in    1                 unused in this release
-fsync_conj      in    1                 unused in this release
-foe_phasor      in    DT_PHASOR_BUS_W   unused in this release
-cpr_eq_valid    in    1                 unused in this release
-cpr_test_phase  in    DT_TPI_BUS_W      unused in this release
-cpr_dec_err     in    DT_DERR_BUS_W     unused in this release
-tr_shift_ack    in    1                 dt_tr's first word with the new phase
-ctl_eq_mode     in    2                 0 hold, 1 CMA, 2 RDE, 3 DD
-ctl_eq_mu       in    4                 step exponent
-ctl_eq_avg      in    3                 blocks per average minus one
-ctl_eq_cma_r2   in    16                CMA radius squared, symbol LSB squared
-ctl_eq_init     in    1                 pulse, reload the center spike
-eqa_taps        out   DT_TAPS_BUS_W     taps to dt_mimo
-eqa_shift_req   out   1                 recentering request, one clock
-eqa_shift_dir   out   1                 request direction, section 4.7.9
-eqa_centroid    out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
-eqa_singular    out   1                 pulse, Y filters reinitialized
-eqa_err_power   out   16                mean error power, symbol LSB squared
-=============== ===== ================= ======================================
+================ ===== ================= ======================================
+port             dir   width             function
+================ ===== ================= ======================================
+clk              in    1                 clock
+rst_n            in    1                 asynchronous reset, active low
+tr_valid         in    1                 dt_tr output word valid
+tr_x, tr_y       in    DT_SMP_BUS_W      dt_tr output samples
+mimo_valid       in    1                 dt_mimo output word valid
+mimo_x, mimo_y   in    DT_SYM_BUS_W      dt_mimo output symbols
+fsync_valid      in    1                 unused
+fsync_tag        in    DT_TAG_W          unused
+fsync_swap       in    1                 X and Y exchanged in dt_fsync's output word
+fsync_conj       in    1                 dt_fsync's output word conjugated
+foe_phasor       in    DT_PHASOR_BUS_W   NCO phasor per lane of dt_foe's output word
+cpr_eq_valid     in    1                 ``cpr_test_phase`` and ``cpr_dec_err`` valid
+cpr_test_phase   in    DT_TPI_BUS_W      phase of each decision, section 4.7.3
+cpr_dec_err      in    DT_DERR_BUS_W     decision error per symbol, section 4.7.3
+tr_shift_ack     in    1                 dt_tr's first word with the new phase
+ctl_eq_mode      in    2                 0 hold, 1 CMA, 2 RDE, 3 DD
+ctl_eq_mu        in    4                 step exponent, CMA
+ctl_eq_avg       in    3                 blocks per average minus one, CMA
+ctl_eq_rde_mu    in    4                 step exponent, RDE
+ctl_eq_rde_avg   in    3                 blocks per average minus one, RDE
+ctl_eq_dd_mu     in    4                 step exponent, DD
+ctl_eq_dd_avg    in    3                 blocks per average minus one, DD
+ctl_eq_dd_limit  in    8                 limit of each part of the decision error
+ctl_eq_cma_r2    in    16                CMA radius squared, symbol LSB squared
+ctl_eq_init      in    1                 pulse, reload the center spike
+eqa_taps         out   DT_TAPS_BUS_W     taps to dt_mimo
+eqa_shift_req    out   1                 recentering request, one clock
+eqa_shift_dir    out   1                 request direction, section 4.7.9
+eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
+eqa_singular     out   1                 pulse, Y filters reinitialized
+eqa_err_power    out   16                mean error power, symbol LSB squared
+================ ===== ================= ======================================
 
-Mode 3 (DD) behaves exactly as mode 0 (hold) in this release.
+The ``ctl_eq_*`` step, average and limit inputs come from the registers
+EQ_CFG and EQ_DD_CFG (Dittany-DSP Receiver Interface, section 4).
 
 4.7.2 CMA and RDE error
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
-``yQ`` in the symbol LSB) the error is
+``yQ`` in the symbol LSB) the blind error is
 
 .. code-block:: none
 
@@ -65,19 +82,21 @@ For every symbol ``y`` of ``mimo_x`` and ``mimo_y`` (integer parts ``yI``,
    f = y * d  (both parts)                  s30
    e = sat10((f + 2^13) >>> 14)             s10 per part
 
-In CMA mode, and in every mode other than RDE, the target ``T`` is ``R2 =
-ctl_eq_cma_r2`` (u16). ``R2`` is in units of the symbol LSB squared, so a
-constellation whose ``E|y|^4 / E|y|^2`` is 16,384 (radius 128 LSB) needs
-``ctl_eq_cma_r2 = 16384``. The shift by 14 scales the error so that it is in
-the symbol LSB when ``|y|^2`` is near ``2^14``. ``ctl_eq_cma_r2`` and
-``ctl_eq_mode`` are sampled in the clock that forms ``d``. The error is
-computed for every valid word, whatever the mode.
+In every mode other than RDE the target ``T`` is ``R2 = ctl_eq_cma_r2``
+(u16). ``R2`` is in units of the symbol LSB squared, so a constellation
+whose ``E|y|^4 / E|y|^2`` is 16,384 (radius 128 LSB) needs ``ctl_eq_cma_r2 =
+16384``. The shift by 14 scales the error so that it is in the symbol LSB
+when ``|y|^2`` is near ``2^14``. ``ctl_eq_cma_r2`` and ``ctl_eq_mode`` are
+sampled in the clock that forms ``d`` (C2 of section 4.7.6). The blind error
+is computed for every valid word, whatever the mode, and is used by the
+blocks that adapt in mode 1 or 2.
 
-In RDE mode (``ctl_eq_mode = 2``) the target is the 16QAM ring nearest to
-``p``. The rings lie at 0.2, 1.0 and 1.8 times the mean symbol power, which
-is ``R2 / 1.32`` for 16QAM, so every ring and threshold is a fixed fraction
-of ``R2``. The constants are given in the following table, each
-``round(65536 * k / 33)``.
+In RDE mode (``ctl_eq_mode = 2`` in C2) the target is the 16QAM ring
+nearest to ``p``. RDE follows CMA for 16QAM, once CMA has opened the eye
+enough for the ring decision to be mostly right. The rings lie at 0.2, 1.0
+and 1.8 times the mean symbol power, which is ``R2 / 1.32`` for 16QAM, so
+every ring and threshold is a fixed fraction of ``R2``. The constants are
+given in the following table, each ``round(65536 * k / 33)``.
 
 ============ ===== ======= =====================================
 quantity     k     K       use
@@ -92,14 +111,91 @@ thr23        35    69508   threshold between rings 2 and 3
 Each value is ``(ctl_eq_cma_r2 * K) >> 16`` (u17), registered from
 ``ctl_eq_cma_r2`` one clock before the clock that forms ``d``.
 
-4.7.3 Gradient
+4.7.3 Decision-directed error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In DD mode the error of a symbol is the decision error that dt_cpr forms
+after its own phase estimate, carried back to the frame of dt_mimo's output.
+Between dt_mimo and dt_cpr the word was exchanged and conjugated by dt_fsync
+and turned by dt_foe's NCO, and dt_cpr turned each symbol by its test phase
+before the decision. dt_eqa undoes these steps in reverse order, each with
+the value that was applied to the same word. Each error therefore meets the
+filter row and the input samples that produced its symbol, and a change of
+the flags, the NCO phase or the test phase takes effect on the error exactly
+at the word where it took effect on the data.
+
+The values that belong to a word presented on ``tr_x`` at clock ``t`` are
+on the ports at the clocks given in the following table.
+
+============ ========= ===========================================================
+clock        port      content for lane ``i`` of polarization ``pol``
+============ ========= ===========================================================
+t+5          fsync     ``fsync_swap`` (``sw``) and ``fsync_conj`` (``cj``) applied to the word
+t+7          foe       element ``i`` of ``foe_phasor``, ``{nQ, nI}``, the same for both polarizations
+t+14         cpr       ``cpr_eq_valid``, element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err``
+============ ========= ===========================================================
+
+dt_cpr (section 4.10) sends, for lane ``i`` of its polarization ``pol``:
+
+- ``k``, element ``pol*P + i`` of ``cpr_test_phase``, 5 bits two's
+  complement in [-16, 15]. The symbol ``y'`` that was decided is the symbol
+  on ``foe_x`` turned by ``-k/128`` of a turn with the phasor ``(c_k, s_k)``
+  of the 32-entry table of section 4.10.4, ``c_k = round(511 * cos(2 pi k /
+  128))`` and ``s_k = round(511 * sin(2 pi k / 128))``. ``k`` is the winning
+  test phase of the blind phase search (16QAM) or the Viterbi-Viterbi
+  estimate (QPSK), modulo a quarter turn and before dt_cpr's unwrap and slip
+  stages. Both constellations are symmetric under a quarter turn, so the
+  decision error does not depend on the quadrant.
+- ``eps = {epsQ, epsI}``, element ``pol*P + i`` of ``cpr_dec_err``, each part
+  10 bits two's complement in the symbol LSB, ``eps = y' - dec(y')``. The
+  decision grid is fixed by ``ctl_eq_dd_level``, so that the equalizer gain
+  is held to the grid (section 4.10.6).
+
+For row ``r`` (0 X, 1 Y) and lane ``i``, the error on the filter side is
+computed from the source polarization ``src = r xor sw``, the sign ``sg =
+-1`` if ``cj`` is 1 and ``+1`` otherwise, and the limit ``L =
+ctl_eq_dd_limit`` (u8):
+
+.. code-block:: none
+
+   (epsI, epsQ) = element src*P + i of cpr_dec_err           s10
+   k            = element src*P + i of cpr_test_phase        s5
+   lim(v)       = min(L, max(-L, v))
+   aI = -lim(epsI)                                           s9
+   aQ = -sg * lim(epsQ)                                      s9
+   (c, s) = (c_k, s_k)                                       s10
+   bI = sat10((aI * c - sg * aQ * s + 256) >>> 9)
+   bQ = sat10((aQ * c + sg * aI * s + 256) >>> 9)
+   (nI, nQ) = element i of foe_phasor                        s10
+   eI = sat10((bI * nI + sg * bQ * nQ + 256) >>> 9)
+   eQ = sat10((bQ * nI - sg * bI * nQ + 256) >>> 9)
+
+With ``cj = 0`` this is ``e = -lim(eps) * (c + js) * conj(n)``. The first
+factor makes the error point from the symbol to the decision, the second
+undoes dt_cpr's turn by ``-k/128`` and the third undoes the NCO, which
+multiplied the word by ``n``. With ``cj = 1`` it is the conjugate of the
+same product, formed by conjugating every factor, which undoes dt_fsync's
+conjugation. The exchange is undone by ``src``. ``L`` is at most 255, so
+``a`` is exact in 9 bits and the negations never saturate. Every product and
+sum is exact, and each rounding is half up. Each part of ``b`` and ``e``
+stays below 370 in magnitude, so the saturations are never reached. The two
+turns have a gain of ``(511/512)^2``.
+
+``ctl_eq_dd_limit`` is sampled in S1 with the mode. A limit keeps a wrong
+decision from pulling the taps hard during the first superframes of DD. The
+reset value 255 leaves every error of a locked receiver unchanged.
+
+4.7.4 Gradient
 ~~~~~~~~~~~~~~
 
-The input samples of a word are those that dt_tr delivered with it, delayed
-in a 1R1W RAM (``dt_ram_1r1w``) of 32 words of ``2 * 2P * 20`` bits. A history
-register after the RAM read port holds the last 13 samples of each
-polarization, which provide the samples with negative index exactly as in
-dt_mimo. It is cleared by reset and advances with each valid word read.
+The error ``e`` of a block is the blind error of section 4.7.2 when the
+block adapts in mode 1 or 2, and the decision-directed error of section
+4.7.3 when it adapts in mode 3. The input samples of a word are those that
+dt_tr delivered with it, delayed in a 1R1W RAM (``dt_ram_1r1w``) of 32 words
+of ``2 * 2P * 20`` bits. A history register after the RAM read port holds the
+last 13 samples of each polarization, which provide the samples with
+negative index exactly as in dt_mimo. It is cleared by reset and advances
+with each valid word read.
 
 For tap ``m`` of each filter the block gradient is
 
@@ -115,11 +211,21 @@ product is exact in 21 bits, and ``G`` is exact in ``21 + log2(P)`` bits
 (27 at ``P = 64``). The ``P`` products of a tap are summed in a carry-save
 tree over two clocks with one carry-propagate add per clock.
 
-4.7.4 Averaging and update
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.7.5 Averaging, update and error power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An average spans ``N = ctl_eq_avg + 1`` blocks. ``ctl_eq_avg`` and
-``ctl_eq_mu`` are sampled when the first block of an average reaches the
+A block adapts if it is valid, it is not in the window after a recentering
+move (section 4.7.9), and the mode ``M`` sampled in its S1 clock is 1 or 2,
+or is 3 with ``cpr_eq_valid`` high in that clock. The block carries ``M`` to
+the average stage. Words with ``mimo_valid`` low are not blocks and change
+nothing. A valid block that does not adapt discards any partial average, so
+the next adapting block starts a new one.
+
+An average spans ``N`` blocks of one mode. An adapting block opens a new
+average when no average is open or when its mode differs from the mode of
+the open one, and the partial average is then discarded without an update.
+The opening block samples ``N`` and ``mu`` from the inputs of its mode (the
+table of section 4.7.1), as ``N = avg + 1``, in the clock it reaches the
 average stage, and they hold for the rest of that average. The block
 gradients are summed without division. The sum ``S`` starts from the
 rounding constant ``2^(mu-1)`` (0 when ``mu = 0``), so that the final shift
@@ -143,18 +249,8 @@ The tap bus is taken from the internal taps one clock later as
 
    eqa_taps part = sat12((h_int + 2^9) >>> 10)
 
-A block takes part in an average only if ``ctl_eq_mode`` is 1 or 2 in the
-clock that the block's error enters the select stage, and if it is not in
-the window after a recentering move (section 4.7.9). A valid block that does
-not take part discards any partial average, so the next adapting block
-starts a new one. Words with ``mimo_valid`` low are not blocks and change
-nothing.
-
-4.7.5 Error power
-~~~~~~~~~~~~~~~~~
-
 For each adapting block the error energy ``B`` is the sum of ``eI^2 + eQ^2``
-over the ``2P`` errors of both polarizations, and ``A`` is the sum of ``B``
+over the ``2P`` errors ``e`` of both rows, and ``A`` is the sum of ``B``
 over the blocks of the average. When the average completes,
 
 .. code-block:: none
@@ -164,45 +260,79 @@ over the blocks of the average. When the average completes,
 where ``RECIP[k] = round(65536 / (k + 1))`` for ``k = 0 .. 7``, which gives
 65536, 32768, 21845, 16384, 13107, 10923, 9362 and 8192. The result is the
 mean ``|e|^2`` per symbol in units of the symbol LSB squared, truncated and
-saturated. It changes at the same clock as the taps of that update and holds
-in between. Reset sets it to 0.
+saturated. In DD mode it is the mean power of the decision error on the
+filter side. It changes at the same clock as the taps of that update and
+holds in between. Reset sets it to 0.
+
+A mode switch can fall at any clock, mid-superframe included, and dt_eqa
+does not wait for a frame boundary. Each block adapts in the mode of its own
+S1 clock. Blocks already past S1 finish in the mode they sampled, and an
+average that they leave open is discarded by the first block of the new
+mode. The blind error of a block takes its target from the mode in C2, nine
+clocks before S1, so in a switch from CMA to RDE up to nine blocks adapt in
+RDE with the CMA form of the error, and in a switch from RDE to CMA the
+reverse. A switch into or out of DD changes the error source in S1 itself.
+A switch to hold stops adaptation from the first block whose S1 clock sees
+mode 0.
 
 4.7.6 Pipeline and loop latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The CMA and RDE errors follow the stage plan laid out for the
-decision-directed error, whose select stage is 10 clocks after dt_mimo's
-output. The blind error is computed in those clocks and waits in a RAM of 8
-words until the select stage. The stages of word ``w`` are listed in the
-following table, with ``t`` the clock at which ``w`` is on ``tr_x`` with
-``tr_valid``.
+Every mode uses the same stages from S1 on, so the loop has one latency.
+The blind error is computed early and waits in a RAM of 8 words, the NCO
+phasors wait in a RAM of 16 words of ``P * 20`` bits, and dt_fsync's two
+flags pass a shift register of 9 clocks. The stages of word ``w`` are listed
+in the following table, with ``t`` the clock at which ``w`` is on ``tr_x``
+with ``tr_valid``. Every stage fits in 2.5 ns at the slow ASAP7 corner as
+one multiply with its tree or one carry-save tree and one carry-propagate
+add, with the logic given in the last column.
 
-======= ========= ==========================================================
-clock   stage     action
-======= ========= ==========================================================
-t       write     ``tr_x``, ``tr_y`` written to the sample RAM
-t+4     C1        ``p`` from ``mimo_x``, ``mimo_y``
-t+5     C2        ``d``
-t+6     C3        ``f``
-t+7     C4        ``e``, written to the error RAM at t+8
-t+14    S1        select (reads the error RAM), mode sampled
-t+15    S2        rotate back, first clock (CMA passes), ``|e|^2``
-t+16    S3        rotate back, second clock (CMA passes), ``B``
-t+17    S4        error times conjugate input (sample RAM read data)
-t+18    S5        block sum, groups of up to 8 symbols
-t+19    S6        block sum, total ``G``
-t+20    S7        average, ``S`` and ``A``
-t+21    S8        ``h_int`` update, ``A * RECIP``
-t+22    S9        tap bus rounding, ``eqa_err_power``
-t+23              updated taps on ``eqa_taps``
-======= ========= ==========================================================
+======= ====== ================================================ =================================
+clock   stage  action                                           logic
+======= ====== ================================================ =================================
+t       W      ``tr_x``, ``tr_y`` written to the sample RAM     RAM write
+t+4     C1     ``p`` from ``mimo_x``, ``mimo_y``                two squares in one tree
+t+5     C2     ``d``, target by mode, flags of ``w`` delayed     compare, select, one add
+t+6     C3     ``f``                                            one 10 x 21 multiply
+t+7     C4     blind ``e``, phasors of ``w`` to the phasor RAM  round add, saturation
+t+8            blind ``e`` written to the error RAM             RAM write
+t+13           error RAM read                                   RAM read
+t+14    S1     mode sampled, DD: rows by ``sw``, limit, sign,   compare, select, 9-bit negate,
+               ``(c, s)`` looked up                             32-entry table
+t+15    S2     DD: turn by ``(c, s)``, phasor RAM read          one complex multiply, round add
+t+16    S3     DD: turn by ``n``, blind errors pass unchanged   one complex multiply, round add
+t+17    S4     ``e * conj(s)`` with the sample RAM read data,   one multiply with its tree
+               ``eI^2 + eQ^2``
+t+18    S5     block sums in groups of up to 8 symbols, ``B``   carry-save tree, one add
+t+19    S6     block sum, total ``G``                           carry-save tree, one add
+t+20    S7     average, ``S`` and ``A``, ``N`` and ``mu``       one add
+t+21    S8     ``h_int`` update, ``A * RECIP``                  shift, one add, saturation
+t+22    S9     tap bus rounding, ``eqa_err_power``              one add, saturation
+t+23           updated taps on ``eqa_taps``                     in dt_mimo's multiply
+======= ====== ================================================ =================================
 
 The loop latency, from the clock a block is at dt_mimo's input to the first
 clock its update is on ``eqa_taps`` and in use by dt_mimo's multiply, is
-``DT_EQA_LOOP = 23`` clocks with averaging over one block, within
-``DT_EQ_LOOP_MAX = 24``. In words without gaps, the update from word ``w``
-is first used for word ``w + 22``. With ``N`` blocks the update follows the
-last block of the average by the same 23 clocks.
+``DT_EQA_LOOP = 23`` clocks in every mode with averaging over one block,
+within ``DT_EQ_LOOP_MAX = 24``. In words without gaps, the update from word
+``w`` is first used for word ``w + 22``. With ``N`` blocks the update follows
+the last block of the average by the same 23 clocks. The budget of the loop
+is shared among the units as given in the following table.
+
+=========== ======= =======================================================
+unit        clocks  from, to
+=========== ======= =======================================================
+dt_mimo     4       ``tr_x`` at t, ``mimo_x`` at t+4
+dt_fsync    1       ``fsync_x`` at t+5
+dt_foe      2       ``foe_x`` and ``foe_phasor`` at t+7
+dt_cpr      7       ``cpr_dec_err`` and ``cpr_test_phase`` at t+14
+dt_eqa      9       S1 at t+14 to S9 at t+22, taps in use at t+23
+total       23      limit ``DT_EQ_LOOP_MAX = 24``
+=========== ======= =======================================================
+
+The decision error of word ``w`` is taken in S1 directly from the ports and
+meets the blind error of ``w`` there, so a change of source at a mode switch
+neither skips nor repeats a word.
 
 4.7.7 Centroid
 ~~~~~~~~~~~~~~
@@ -245,7 +375,7 @@ every clock on the 12-bit bus taps:
 
 This is a squared normalized correlation above 3/4, compared without
 division. The flag for the taps on ``eqa_taps`` at clock ``c`` is ready at
-clock ``c + 4``. It fires at that clock when ``ctl_eq_mode`` is 1 or 2,
+clock ``c + 4``. It fires at that clock when ``ctl_eq_mode`` is 1, 2 or 3,
 ``ctl_eq_init`` is low and the hold-off count is 0.
 
 When it fires at clock ``k``, the internal Y taps are loaded at the end of
@@ -265,6 +395,14 @@ the new Y taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is
 loaded with 63 at ``k`` and counts down by one every clock, and the detector
 cannot fire again until it is 0. Reset and ``ctl_eq_init`` clear the count
 and the flag pipeline.
+
+The detector runs in DD mode as well, because PDL can pull both rows onto
+one polarization after lock. The new Y row then carries the other
+polarization with a carrier phase of its own. The decision error does not
+depend on the quadrant (section 4.7.3), so the Y row adapts on the other
+polarization from the first block after the firing, while dt_cpr and
+dt_fsync take up the new phase and frame relation at their pilots and
+trainings.
 
 4.7.9 Recentering
 ~~~~~~~~~~~~~~~~~
@@ -314,9 +452,11 @@ S1 clock is ``c`` or earlier and whose S8 clock is ``c`` or later, so none of
 these blocks changes the taps or ``eqa_err_power``. A block whose S8 clock was
 before ``c`` still sets ``eqa_err_power`` in its S9 clock, although its taps
 are overwritten by the spike. Blocks that reach S1 after ``c`` are used
-normally. The error and sample RAMs are not cleared, and their read pointers
-follow the writes. Reset alone clears the two history registers, the valid
-chains and ``eqa_err_power``.
+normally. The error, phasor and sample RAMs are not cleared, and their read
+pointers follow the writes. Reset alone clears the two history registers, the
+valid chains, the shift register of dt_fsync's flags, the mode of the open
+average and ``eqa_err_power``. A ``ctl_eq_init`` pulse in DD mode acts
+exactly as in the other modes.
 
 4.7.11 Measured results
 ~~~~~~~~~~~~~~~~~~~~~~~

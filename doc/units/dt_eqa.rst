@@ -250,8 +250,10 @@ The tap bus is taken from the internal taps one clock later as
    eqa_taps part = sat12((h_int + 2^9) >>> 10)
 
 For each adapting block the error energy ``B`` is the sum of ``eI^2 + eQ^2``
-over the ``2P`` errors ``e`` of both rows, and ``A`` is the sum of ``B``
-over the blocks of the average. When the average completes,
+over the ``2P`` errors of both rows, and ``A`` is the sum of ``B`` over the
+blocks of the average. The error is taken as it leaves S1, which is the
+blind error ``e`` in modes 1 and 2 and the limited decision error ``a`` of
+section 4.7.3 in mode 3, before its two turns. When the average completes,
 
 .. code-block:: none
 
@@ -260,8 +262,8 @@ over the blocks of the average. When the average completes,
 where ``RECIP[k] = round(65536 / (k + 1))`` for ``k = 0 .. 7``, which gives
 65536, 32768, 21845, 16384, 13107, 10923, 9362 and 8192. The result is the
 mean ``|e|^2`` per symbol in units of the symbol LSB squared, truncated and
-saturated. In DD mode it is the mean power of the decision error on the
-filter side. It changes at the same clock as the taps of that update and
+saturated. In DD mode it is the mean power of the limited decision error. It
+changes at the same clock as the taps of that update and
 holds in between. Reset sets it to 0.
 
 A mode switch can fall at any clock, mid-superframe included, and dt_eqa
@@ -299,11 +301,12 @@ t+8            blind ``e`` written to the error RAM             RAM write
 t+13           error RAM read                                   RAM read
 t+14    S1     mode sampled, DD: rows by ``sw``, limit, sign,   compare, select, 9-bit negate,
                ``(c, s)`` looked up                             32-entry table
-t+15    S2     DD: turn by ``(c, s)``, phasor RAM read          one complex multiply, round add
-t+16    S3     DD: turn by ``n``, blind errors pass unchanged   one complex multiply, round add
-t+17    S4     ``e * conj(s)`` with the sample RAM read data,   one multiply with its tree
-               ``eI^2 + eQ^2``
-t+18    S5     block sums in groups of up to 8 symbols, ``B``   carry-save tree, one add
+t+15    S2     DD: turn by ``(c, s)``, phasor RAM read,         one complex multiply, round add
+               ``eI^2 + eQ^2`` of the S1 error
+t+16    S3     DD: turn by ``n``, blind errors pass unchanged,  one complex multiply, round add,
+               ``B``                                            beside it the ``B`` tree
+t+17    S4     ``e * conj(s)`` with the sample RAM read data    one multiply with its tree
+t+18    S5     block sums in groups of up to 8 symbols          carry-save tree, one add
 t+19    S6     block sum, total ``G``                           carry-save tree, one add
 t+20    S7     average, ``S`` and ``A``, ``N`` and ``mu``       one add
 t+21    S8     ``h_int`` update, ``A * RECIP``                  shift, one add, saturation

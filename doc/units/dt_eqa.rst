@@ -125,7 +125,8 @@ the flags, the NCO phase or the test phase takes effect on the error exactly
 at the word where it took effect on the data.
 
 The values that belong to a word presented on ``tr_x`` at clock ``t`` are
-on the ports at the clocks given in the following table.
+on the ports at the clocks given in the following table, for ``P >= 16``
+(section 4.7.6 gives the smaller sizes).
 
 ============ ========= ===========================================================
 clock        port      content for lane ``i`` of polarization ``pol``
@@ -271,9 +272,9 @@ does not wait for a frame boundary. Each block adapts in the mode of its own
 S1 clock. Blocks already past S1 finish in the mode they sampled, and an
 average that they leave open is discarded by the first block of the new
 mode. The blind error of a block takes its target from the mode in C2, nine
-clocks before S1, so in a switch from CMA to RDE up to nine blocks adapt in
-RDE with the CMA form of the error, and in a switch from RDE to CMA the
-reverse. A switch into or out of DD changes the error source in S1 itself.
+clocks before S1 for ``P >= 16``, so in a switch from CMA to RDE up to nine
+blocks adapt in RDE with the CMA form of the error, and in a switch from RDE
+to CMA the reverse. A switch into or out of DD changes the error source in S1 itself.
 A switch to hold stops adaptation from the first block whose S1 clock sees
 mode 0.
 
@@ -281,7 +282,7 @@ mode 0.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every mode uses the same stages from S1 on, so the loop has one latency.
-The blind error is computed early and waits in a RAM of 8 words, the NCO
+The blind error is computed early and waits in a RAM of 16 words, the NCO
 phasors wait in a RAM of 16 words of ``P * 20`` bits, and dt_fsync's two
 flags pass a shift register of 9 clocks. The stages of word ``w`` are listed
 in the following table, with ``t`` the clock at which ``w`` is on ``tr_x``
@@ -336,6 +337,17 @@ total       23      limit ``DT_EQ_LOOP_MAX = 24``
 The decision error of word ``w`` is taken in S1 directly from the ports and
 meets the blind error of ``w`` there, so a change of source at a mode switch
 neither skips nor repeats a word.
+
+The table holds for ``P >= 16``. dt_cpr's window needs the 16 symbols after
+each symbol, so its decision error takes ``CPR_LAT_EQ = 6 + ceil(16/P)``
+clocks (section 4.10.10), and S1 is at ``t + 7 + CPR_LAT_EQ``. Every stage
+from S1 on moves with it, together with the reads of the error RAM (at S1
+minus one), the phasor RAM (at S2) and the sample RAM (at S3), and the flag
+delay, which is ``CPR_LAT_EQ + 2`` clocks. The loop is therefore
+``DT_EQA_LOOP = 16 + CPR_LAT_EQ``, which is 23 clocks for ``P >= 16``, 24
+at ``P = 8`` and 26 at ``P = 4``. The reduced build at ``P = 4`` exceeds the
+24-clock limit by 2 clocks, which is 104 symbols against 1,472 symbols at
+the product size.
 
 4.7.7 Centroid
 ~~~~~~~~~~~~~~

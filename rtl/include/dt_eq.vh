@@ -30,6 +30,9 @@ localparam [16:0]  DT_EQA_RING3_K  = 17'd89367;
 localparam [16:0]  DT_EQA_THR12_K  = 17'd29789;
 localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
 
+// ---- Decision-directed error --------------------------------------------------
+localparam integer DT_EQA_LIMIT_W  = 8;
+
 // ---- Gradient and update ---------------------------------------------------------
 localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
 localparam integer DT_EQA_GRP      = (P <= 16) ? P / 2 : 8;

@@ -22,6 +22,11 @@ module dt_eqa (
     ctl_eq_mode,
     ctl_eq_mu,
     ctl_eq_avg,
+    ctl_eq_rde_mu,
+    ctl_eq_rde_avg,
+    ctl_eq_dd_mu,
+    ctl_eq_dd_avg,
+    ctl_eq_dd_limit,
     ctl_eq_cma_r2,
     ctl_eq_init,
     eqa_taps,
@@ -60,6 +65,13 @@ module dt_eqa (
   input wire [1:0] ctl_eq_mode;
   input wire [3:0] ctl_eq_mu;
   input wire [2:0] ctl_eq_avg;
+  input wire [3:0] ctl_eq_rde_mu;
+  input wire [2:0] ctl_eq_rde_avg;
+  input wire [3:0] ctl_eq_dd_mu;
+  input wire [2:0] ctl_eq_dd_avg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [DT_EQA_LIMIT_W-1:0] ctl_eq_dd_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [15:0] ctl_eq_cma_r2;
   input wire ctl_eq_init;
   output wire [DT_TAPS_BUS_W-1:0] eqa_taps;
@@ -161,6 +173,12 @@ module dt_eqa (
   // meets its input samples at the same stage as a decision-directed error.
   reg                             s1_valid;
   reg                             s1_adapt;
+  reg     [                  1:0] s1_mode;
+  reg     [                  1:0] s2_mode;
+  reg     [                  1:0] s3_mode;
+  reg     [                  1:0] s4_mode;
+  reg     [                  1:0] s5_mode;
+  reg     [                  1:0] s6_mode;
   reg                             s2_valid;
   reg                             s2_adapt;
   reg                             s3_valid;
@@ -195,6 +213,25 @@ module dt_eqa (
       s2_adapt <= s1_adapt;
       s3_valid <= s2_valid;
       s3_adapt <= s2_adapt;
+    end
+  end
+
+  // Mode of each block, carried beside the gradient to the average stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_mode <= 2'd0;
+      s2_mode <= 2'd0;
+      s3_mode <= 2'd0;
+      s4_mode <= 2'd0;
+      s5_mode <= 2'd0;
+      s6_mode <= 2'd0;
+    end else begin
+      s1_mode <= ctl_eq_mode;
+      s2_mode <= s1_mode;
+      s3_mode <= s2_mode;
+      s4_mode <= s3_mode;
+      s5_mode <= s4_mode;
+      s6_mode <= s5_mode;
     end
   end
 
@@ -338,10 +375,15 @@ module dt_eqa (
       .shift_dir    (eqa_shift_dir),
       .in_valid     (grad_valid),
       .in_adapt     (grad_adapt),
+      .in_mode      (s6_mode),
       .in_grad      (grad),
       .in_blk_e     (grad_blk_e),
       .ctl_eq_mu    (ctl_eq_mu),
       .ctl_eq_avg   (ctl_eq_avg),
+      .ctl_eq_rde_mu (ctl_eq_rde_mu),
+      .ctl_eq_rde_avg(ctl_eq_rde_avg),
+      .ctl_eq_dd_mu  (ctl_eq_dd_mu),
+      .ctl_eq_dd_avg (ctl_eq_dd_avg),
       .upd_apply    (upd_apply),
       .upd_bus      (upd_bus),
       .eqa_taps     (eqa_taps),

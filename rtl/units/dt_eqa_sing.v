@@ -34,8 +34,7 @@ module dt_eqa_sing (
   localparam integer EPR_W = 2 * EN_W;
   localparam integer CMP_W = CSQ_W + 2;
   localparam integer HOLD_W = 6;
-  localparam [1:0] MODE_CMA = 2'd1;
-  localparam [1:0] MODE_RDE = 2'd2;
+  localparam [1:0] MODE_HOLD = 2'd0;
 
   // ==========================================================================
   // Per-tap energies and correlation
@@ -169,7 +168,7 @@ module dt_eqa_sing (
   reg [HOLD_W-1:0] hold;
 
   assign sing_fire = flag & ~ctl_eq_init & ~shift_apply & (hold == {HOLD_W{1'b0}}) &
-                     ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
+                     (ctl_eq_mode != MODE_HOLD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,10 +10,15 @@ module dt_eqa_upd (
     shift_dir,
     in_valid,
     in_adapt,
+    in_mode,
     in_grad,
     in_blk_e,
     ctl_eq_mu,
     ctl_eq_avg,
+    ctl_eq_rde_mu,
+    ctl_eq_rde_avg,
+    ctl_eq_dd_mu,
+    ctl_eq_dd_avg,
     upd_apply,
     upd_bus,
     eqa_taps,
@@ -33,10 +38,15 @@ module dt_eqa_upd (
   input wire shift_dir;
   input wire in_valid;
   input wire in_adapt;
+  input wire [1:0] in_mode;
   input wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] in_grad;
   input wire [DT_EQA_BLK_E_W-1:0] in_blk_e;
   input wire [3:0] ctl_eq_mu;
   input wire [2:0] ctl_eq_avg;
+  input wire [3:0] ctl_eq_rde_mu;
+  input wire [2:0] ctl_eq_rde_avg;
+  input wire [3:0] ctl_eq_dd_mu;
+  input wire [2:0] ctl_eq_dd_avg;
   output reg upd_apply;
   output reg upd_bus;
   output reg [DT_TAPS_BUS_W-1:0] eqa_taps;
@@ -52,6 +62,8 @@ module dt_eqa_upd (
   localparam signed [BUS_SUM_W-1:0] BUS_HALF = 1 << (DT_EQA_BUS_SHIFT - 1);
   localparam integer SPIKE_XX = (0 * DT_NTAP + DT_EQ_CTAP) * 2;
   localparam integer SPIKE_YY = (3 * DT_NTAP + DT_EQ_CTAP) * 2;
+  localparam [1:0] MODE_RDE = 2'd2;
+  localparam [1:0] MODE_DD = 2'd3;
 
   // ==========================================================================
   // Average
@@ -59,8 +71,12 @@ module dt_eqa_upd (
   reg  [               2:0] count;
   reg  [               2:0] avg_n;
   reg  [               3:0] mu_n;
+  reg  [               1:0] mode_n;
   wire                      first;
   wire                      last;
+  wire [               2:0] count_eff;
+  wire [               2:0] avg_mode;
+  wire [               3:0] mu_mode;
   wire [               2:0] avg_sel;
   wire [               3:0] mu_sel;
   wire [  DT_EQA_ACC_W-1:0] half;
@@ -68,10 +84,16 @@ module dt_eqa_upd (
 
   reg  [DT_EQA_AVG_E_W-1:0] avg_e;
 
-  assign first = (count == 3'd0);
-  assign avg_sel = first ? ctl_eq_avg : avg_n;
-  assign mu_sel = first ? ctl_eq_mu : mu_n;
-  assign last = (count == avg_sel);
+  // An average never mixes modes, so a block of another mode opens a new one
+  assign first = (count == 3'd0) | (in_mode != mode_n);
+  assign count_eff = first ? 3'd0 : count;
+  assign avg_mode = (in_mode == MODE_DD) ? ctl_eq_dd_avg :
+                    (in_mode == MODE_RDE) ? ctl_eq_rde_avg : ctl_eq_avg;
+  assign mu_mode = (in_mode == MODE_DD) ? ctl_eq_dd_mu :
+                   (in_mode == MODE_RDE) ? ctl_eq_rde_mu : ctl_eq_mu;
+  assign avg_sel = first ? avg_mode : avg_n;
+  assign mu_sel = first ? mu_mode : mu_n;
+  assign last = (count_eff == avg_sel);
   assign take = in_valid & in_adapt;
   assign half    = (mu_sel == 4'd0) ? {DT_EQA_ACC_W{1'b0}} :
                    ({{(DT_EQA_ACC_W - 1) {1'b0}}, 1'b1} << (mu_sel - 4'd1));
@@ -81,6 +103,7 @@ module dt_eqa_upd (
       count     <= 3'd0;
       avg_n     <= 3'd0;
       mu_n      <= 4'd0;
+      mode_n    <= 2'd0;
       upd_apply <= 1'b0;
     end else if (init | reinit | shift) begin
       count     <= 3'd0;
@@ -88,9 +111,10 @@ module dt_eqa_upd (
     end else begin
       upd_apply <= take & last;
       if (take) begin
-        avg_n <= avg_sel;
-        mu_n  <= mu_sel;
-        count <= last ? 3'd0 : count + 3'd1;
+        avg_n  <= avg_sel;
+        mu_n   <= mu_sel;
+        mode_n <= in_mode;
+        count  <= last ? 3'd0 : count_eff + 3'd1;
       end else if (in_valid) begin
         count <= 3'd0;
       end

@@ -126,7 +126,8 @@ def build(width):
         pytest.fail("verilator is not on PATH")
     mdir = BUILD / ("p%d" % width)
     mdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", "4", "-Wno-fatal",
+    jobs = os.environ.get("DT_TB_BUILD_JOBS", "4")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", jobs, "-Wno-fatal",
            "-Irtl/include", "-Irtl/common", "--top-module", "tb_eq",
            "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % width] + RTL
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -141,18 +142,34 @@ def harness():
     return build(P)
 
 
-def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0):
+# Inputs beyond the CMA ones, per row. The RDE and DD steps follow the CMA
+# step unless a test sets them.
+DD_DEFAULTS = {"rde_mu": None, "rde_avg": None, "dd_mu": None, "dd_avg": None, "limit": 255,
+               "swap": 0, "conj": 0, "eq_valid": 0, "phasor": 0, "phase": 0, "err": 0}
+
+
+def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra=None):
     """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y).
-    resets: the rows in which rst_n is held low."""
+    resets: the rows in which rst_n is held low. extra: optional list of
+    dicts, one per row, over DD_DEFAULTS; the buses phasor, phase and err
+    are integers already packed."""
     work = BUILD / name
     work.mkdir(parents=True, exist_ok=True)
     stim = work / "stim.txt"
     out = work / "out.txt"
     with open(stim, "w") as handle:
         for index, (valid, init, mode, mu, avg, r2, word_x, word_y) in enumerate(rows):
-            handle.write("%d %d %d %d %d %d %d %s %s\n" % (
-                index in resets, valid, init, mode, mu, avg, r2, pack(word_x, SMP_W),
-                pack(word_y, SMP_W)))
+            more = dict(DD_DEFAULTS)
+            if extra is not None:
+                more.update(extra[index])
+            for key, base in (("rde_mu", mu), ("rde_avg", avg), ("dd_mu", mu), ("dd_avg", avg)):
+                if more[key] is None:
+                    more[key] = base
+            handle.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %s %x %x %x\n" % (
+                index in resets, valid, init, mode, mu, avg, r2, more["rde_mu"],
+                more["rde_avg"], more["dd_mu"], more["dd_avg"], more["limit"], more["swap"],
+                more["conj"], more["eq_valid"], pack(word_x, SMP_W), pack(word_y, SMP_W),
+                more["phasor"], more["phase"], more["err"]))
     args = [str(harness), "+stim=%s" % stim, "+out=%s" % out]
     if taps is not None:
         taps_file = work / "taps.txt"

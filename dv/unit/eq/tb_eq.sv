@@ -29,7 +29,18 @@ module tb_eq;
   logic [                1:0] ctl_eq_mode;
   logic [                3:0] ctl_eq_mu;
   logic [                2:0] ctl_eq_avg;
+  logic [                3:0] ctl_eq_rde_mu;
+  logic [                2:0] ctl_eq_rde_avg;
+  logic [                3:0] ctl_eq_dd_mu;
+  logic [                2:0] ctl_eq_dd_avg;
+  logic [                7:0] ctl_eq_dd_limit;
   logic [               15:0] ctl_eq_cma_r2;
+  logic                       fsync_swap;
+  logic                       fsync_conj;
+  logic [DT_PHASOR_BUS_W-1:0] foe_phasor;
+  logic                       cpr_eq_valid;
+  logic [   DT_TPI_BUS_W-1:0] cpr_test_phase;
+  logic [  DT_DERR_BUS_W-1:0] cpr_dec_err;
   logic                       ctl_eq_init;
   logic                       use_fixed;
   logic                       tr_shift_ack;
@@ -74,16 +85,21 @@ module tb_eq;
       .mimo_y        (mimo_y),
       .fsync_valid   (1'b0),
       .fsync_tag     ({DT_TAG_W{1'b0}}),
-      .fsync_swap    (1'b0),
-      .fsync_conj    (1'b0),
-      .foe_phasor    ({DT_PHASOR_BUS_W{1'b0}}),
-      .cpr_eq_valid  (1'b0),
-      .cpr_test_phase({DT_TPI_BUS_W{1'b0}}),
-      .cpr_dec_err   ({DT_DERR_BUS_W{1'b0}}),
+      .fsync_swap    (fsync_swap),
+      .fsync_conj    (fsync_conj),
+      .foe_phasor    (foe_phasor),
+      .cpr_eq_valid  (cpr_eq_valid),
+      .cpr_test_phase(cpr_test_phase),
+      .cpr_dec_err   (cpr_dec_err),
       .tr_shift_ack  (tr_shift_ack),
       .ctl_eq_mode   (ctl_eq_mode),
       .ctl_eq_mu     (ctl_eq_mu),
       .ctl_eq_avg    (ctl_eq_avg),
+      .ctl_eq_rde_mu (ctl_eq_rde_mu),
+      .ctl_eq_rde_avg(ctl_eq_rde_avg),
+      .ctl_eq_dd_mu  (ctl_eq_dd_mu),
+      .ctl_eq_dd_avg (ctl_eq_dd_avg),
+      .ctl_eq_dd_limit(ctl_eq_dd_limit),
       .ctl_eq_cma_r2 (ctl_eq_cma_r2),
       .ctl_eq_init   (ctl_eq_init),
       .eqa_taps      (eqa_taps),
@@ -119,8 +135,19 @@ module tb_eq;
   int line_mu;
   int line_avg;
   int line_r2;
+  int line_rde_mu;
+  int line_rde_avg;
+  int line_dd_mu;
+  int line_dd_avg;
+  int line_limit;
+  int line_swap;
+  int line_conj;
+  int line_eq_valid;
   logic [DT_SMP_BUS_W-1:0] line_x;
   logic [DT_SMP_BUS_W-1:0] line_y;
+  logic [DT_PHASOR_BUS_W-1:0] line_phasor;
+  logic [DT_TPI_BUS_W-1:0] line_phase;
+  logic [DT_DERR_BUS_W-1:0] line_err;
 
   initial begin
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim file");
@@ -164,8 +191,19 @@ module tb_eq;
     ctl_eq_mode   = 2'd0;
     ctl_eq_mu     = 4'd0;
     ctl_eq_avg    = 3'd0;
+    ctl_eq_rde_mu = 4'd0;
+    ctl_eq_rde_avg = 3'd0;
+    ctl_eq_dd_mu  = 4'd0;
+    ctl_eq_dd_avg = 3'd0;
+    ctl_eq_dd_limit = 8'd0;
     ctl_eq_cma_r2 = 16'd0;
     ctl_eq_init   = 1'b0;
+    fsync_swap    = 1'b0;
+    fsync_conj    = 1'b0;
+    foe_phasor    = '0;
+    cpr_eq_valid  = 1'b0;
+    cpr_test_phase = '0;
+    cpr_dec_err   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     if (load_row == 0) begin
@@ -177,9 +215,12 @@ module tb_eq;
     cycle = 0;
     while (!$feof(stim_fd)) begin
       @(negedge clk);
-      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %d %h %h\n", line_reset, line_valid, line_init,
-                       line_mode, line_mu, line_avg, line_r2, line_x, line_y);
-      if (fields != 9) begin
+      fields = $fscanf(stim_fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h %h %h %h\n",
+                       line_reset, line_valid, line_init, line_mode, line_mu, line_avg, line_r2,
+                       line_rde_mu, line_rde_avg, line_dd_mu, line_dd_avg, line_limit, line_swap,
+                       line_conj, line_eq_valid, line_x, line_y, line_phasor, line_phase,
+                       line_err);
+      if (fields != 20) begin
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
@@ -201,6 +242,17 @@ module tb_eq;
       ctl_eq_mu     = line_mu[3:0];
       ctl_eq_avg    = line_avg[2:0];
       ctl_eq_cma_r2 = line_r2[15:0];
+      ctl_eq_rde_mu = line_rde_mu[3:0];
+      ctl_eq_rde_avg = line_rde_avg[2:0];
+      ctl_eq_dd_mu  = line_dd_mu[3:0];
+      ctl_eq_dd_avg = line_dd_avg[2:0];
+      ctl_eq_dd_limit = line_limit[7:0];
+      fsync_swap    = line_swap[0];
+      fsync_conj    = line_conj[0];
+      cpr_eq_valid  = line_eq_valid[0];
+      foe_phasor    = line_phasor;
+      cpr_test_phase = line_phase;
+      cpr_dec_err   = line_err;
       tr_x          = line_x;
       tr_y          = line_y;
       cycle         = cycle + 1;

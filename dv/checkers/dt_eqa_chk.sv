@@ -25,6 +25,7 @@ module dt_eqa_chk #(
     input logic                    cma_valid,
     input logic                    s1_adapt,
     input logic                    s3_valid,
+    input logic                    grad_valid,
     input logic                    smp_rd_valid,
     input logic                    upd_apply,
     input logic                    upd_bus,
@@ -70,6 +71,11 @@ module dt_eqa_chk #(
 
   a_error_meets_samples :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> smp_rd_valid);
+
+  // Every block leaving the gradient sums entered them three clocks before,
+  // so no block is invented, after a reset included
+  a_gradient_block_real :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_valid |-> $past(s3_valid, 3));
 
   a_sample_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,6 +244,7 @@ bind dt_eqa dt_eqa_chk #(
     .cma_valid    (cma_valid),
     .s1_adapt     (s1_adapt),
     .s3_valid     (s3_valid),
+    .grad_valid   (grad_valid),
     .smp_rd_valid (smp_rd_valid),
     .upd_apply    (upd_apply),
     .upd_bus      (upd_bus),

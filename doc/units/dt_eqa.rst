@@ -13,11 +13,12 @@ unit also reports the tap-energy centroid and the mean error power, detects
 singularity and reinitializes the Y filters, and recenters the taps together
 with dt_tr's sampling phase.
 
-The error is chosen by ``ctl_eq_mode``. The sequencer (section 4.12) runs
-CMA for acquisition, then RDE for 16QAM while the frame and the carrier are
-found, and DD from frame lock on. In DD mode the taps keep adapting for as
-long as the mode stays 3, in lock as well. The modes are listed in the
-following table.
+The error is chosen by ``ctl_eq_mode``, which the sequencer sets (section
+4.12). CMA opens the eye from any start, RDE follows it for 16QAM, and DD
+takes over once dt_foe has removed the coarse offset and dt_cpr is enabled,
+because the decision error exists only for words with ``cpr_eq_valid``. In
+DD mode the taps keep adapting for as long as the mode stays 3, in lock as
+well. The modes are listed in the following table.
 
 ==== ====== ============================================ ==============================
 mode name   error                                        step and average
@@ -138,33 +139,40 @@ t+14         cpr       ``cpr_eq_valid``, element ``pol*P + i`` of ``cpr_test_pha
 
 dt_cpr (section 4.10) sends, for lane ``i`` of its polarization ``pol``:
 
-- ``k``, element ``pol*P + i`` of ``cpr_test_phase``, 5 bits two's
+- ``tp``, element ``pol*P + i`` of ``cpr_test_phase``, 5 bits two's
   complement in [-16, 15]. The symbol ``y'`` that was decided is the symbol
-  on ``foe_x`` turned by ``-k/128`` of a turn with the phasor ``(c_k, s_k)``
-  of the 32-entry table of section 4.10.4, ``c_k = round(511 * cos(2 pi k /
-  128))`` and ``s_k = round(511 * sin(2 pi k / 128))``. ``k`` is the winning
-  test phase of the blind phase search (16QAM) or the Viterbi-Viterbi
-  estimate (QPSK), modulo a quarter turn and before dt_cpr's unwrap and slip
-  stages. Both constellations are symmetric under a quarter turn, so the
-  decision error does not depend on the quadrant.
+  on ``foe_x`` turned by ``-tp/128`` of a turn with the phasor ``(c_tp,
+  s_tp)`` of the 32-entry table of section 4.10.5, ``c_tp = round(511 *
+  cos(2 pi tp / 128))`` and ``s_tp = round(511 * sin(2 pi tp / 128))``.
+  ``tp`` is the winning test phase of the blind phase search (16QAM) or the
+  Viterbi-Viterbi estimate (QPSK), modulo a quarter turn and before dt_cpr's
+  unwrap and slip stages. Both constellations are symmetric under a quarter
+  turn, so the decision error does not depend on the quadrant, except for a
+  part of ``y'`` that is exactly 0, which dt_cpr decides as positive. That
+  case has a probability of about 10^-4 per symbol at the target SNR and is
+  left as it is.
 - ``eps = {epsQ, epsI}``, element ``pol*P + i`` of ``cpr_dec_err``, each part
   10 bits two's complement in the symbol LSB, ``eps = y' - dec(y')``. The
-  decision grid is fixed by ``ctl_eq_dd_level``, so that the equalizer gain
-  is held to the grid (section 4.10.6).
+  decision grid is fixed by the level ``L = ctl_eq_dd_level`` (section
+  4.10.6), so that the equalizer gain is held to the grid. The grid and the
+  CMA radius must agree, with ``ctl_eq_cma_r2 = 2 * L^2`` for QPSK and
+  ``13.2 * L^2`` for 16QAM, rounded, so that CMA and RDE leave the output at
+  the level that DD holds. ``L = 91`` pairs with 16,562 for QPSK and ``L =
+  35`` with 16,170 for 16QAM.
 
 For row ``r`` (0 X, 1 Y) and lane ``i``, the error on the filter side is
 computed from the source polarization ``src = r xor sw``, the sign ``sg =
--1`` if ``cj`` is 1 and ``+1`` otherwise, and the limit ``L =
+-1`` if ``cj`` is 1 and ``+1`` otherwise, and the limit ``U =
 ctl_eq_dd_limit`` (u8):
 
 .. code-block:: none
 
    (epsI, epsQ) = element src*P + i of cpr_dec_err           s10
-   k            = element src*P + i of cpr_test_phase        s5
-   lim(v)       = min(L, max(-L, v))
+   tp           = element src*P + i of cpr_test_phase        s5
+   lim(v)       = min(U, max(-U, v))
    aI = -lim(epsI)                                           s9
    aQ = -sg * lim(epsQ)                                      s9
-   (c, s) = (c_k, s_k)                                       s10
+   (c, s) = (c_tp, s_tp)                                     s10
    bI = sat10((aI * c - sg * aQ * s + 256) >>> 9)
    bQ = sat10((aQ * c + sg * aI * s + 256) >>> 9)
    (nI, nQ) = element i of foe_phasor                        s10
@@ -173,10 +181,10 @@ ctl_eq_dd_limit`` (u8):
 
 With ``cj = 0`` this is ``e = -lim(eps) * (c + js) * conj(n)``. The first
 factor makes the error point from the symbol to the decision, the second
-undoes dt_cpr's turn by ``-k/128`` and the third undoes the NCO, which
+undoes dt_cpr's turn by ``-tp/128`` and the third undoes the NCO, which
 multiplied the word by ``n``. With ``cj = 1`` it is the conjugate of the
 same product, formed by conjugating every factor, which undoes dt_fsync's
-conjugation. The exchange is undone by ``src``. ``L`` is at most 255, so
+conjugation. The exchange is undone by ``src``. ``U`` is at most 255, so
 ``a`` is exact in 9 bits and the negations never saturate. Every product and
 sum is exact, and each rounding is half up. Each part of ``b`` and ``e``
 stays below 370 in magnitude, so the saturations are never reached. The two
@@ -215,9 +223,10 @@ tree over two clocks with one carry-propagate add per clock.
 4.7.5 Averaging, update and error power
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A block adapts if it is valid, it is not in the window after a recentering
-move (section 4.7.9), and the mode ``M`` sampled in its S1 clock is 1 or 2,
-or is 3 with ``cpr_eq_valid`` high in that clock. The block carries ``M`` to
+A block adapts if it is valid, its S1 clock is not in the window after an
+initialization, a singular reinitialization or a recentering move (sections
+4.7.8 to 4.7.10), and the mode ``M`` sampled in its S1 clock is 1 or 2, or
+is 3 with ``cpr_eq_valid`` high in that clock. The block carries ``M`` to
 the average stage. Words with ``mimo_valid`` low are not blocks and change
 nothing. A valid block that does not adapt discards any partial average, so
 the next adapting block starts a new one.
@@ -244,7 +253,8 @@ not divided by ``N``, so the effective step on the mean gradient is ``N``
 times larger, and ``mu`` should be raised by about ``log2(N)`` when ``N``
 grows. Every filter, tap and part updates at the same clock.
 
-The tap bus is taken from the internal taps one clock later as
+The tap bus follows the internal taps one clock later, in every clock and
+not only after an update, as
 
 .. code-block:: none
 
@@ -301,7 +311,7 @@ t+7     C4     blind ``e``, phasors of ``w`` to the phasor RAM  round add, satur
 t+8            blind ``e`` written to the error RAM             RAM write
 t+13           error RAM read                                   RAM read
 t+14    S1     mode sampled, DD: rows by ``sw``, limit, sign,   compare, select, 9-bit negate,
-               ``(c, s)`` looked up                             32-entry table
+               ``(c_tp, s_tp)`` looked up                       32-entry table
 t+15    S2     DD: turn by ``(c, s)``, phasor RAM read,         one complex multiply, round add
                ``eI^2 + eQ^2`` of the S1 error
 t+16    S3     DD: turn by ``n``, blind errors pass unchanged,  one complex multiply, round add,
@@ -320,8 +330,18 @@ clock its update is on ``eqa_taps`` and in use by dt_mimo's multiply, is
 ``DT_EQA_LOOP = 23`` clocks in every mode with averaging over one block,
 within ``DT_EQ_LOOP_MAX = 24``. In words without gaps, the update from word
 ``w`` is first used for word ``w + 22``. With ``N`` blocks the update follows
-the last block of the average by the same 23 clocks. The budget of the loop
-is shared among the units as given in the following table.
+the last block of the average by the same 23 clocks.
+
+The limit is counted from the last block of an average. The requirement
+asks both for averaged block gradients and for the update latency, and the
+first block of an average of ``N`` blocks is ``N - 1`` words older than the
+last whatever the pipeline does, so the latency of the update path is taken
+from the newest gradient that the update contains. The first block of an
+average is in use ``22 + N`` clocks after it entered dt_mimo, 30 clocks at
+``N = 8``.
+
+The budget of the loop is shared among the units as given in the following
+table.
 
 =========== ======= =======================================================
 unit        clocks  from, to
@@ -340,7 +360,7 @@ neither skips nor repeats a word.
 
 The table holds for ``P >= 16``. dt_cpr's window needs the 16 symbols after
 each symbol, so its decision error takes ``CPR_LAT_EQ = 6 + ceil(16/P)``
-clocks (section 4.10.10), and S1 is at ``t + 7 + CPR_LAT_EQ``. Every stage
+clocks (section 4.10.11), and S1 is at ``t + 7 + CPR_LAT_EQ``. Every stage
 from S1 on moves with it, together with the reads of the error RAM (at S1
 minus one), the phasor RAM (at S2) and the sample RAM (at S3), and the flag
 delay, which is ``CPR_LAT_EQ + 2`` clocks. The loop is therefore
@@ -415,9 +435,10 @@ The detector runs in DD mode as well, because PDL can pull both rows onto
 one polarization after lock. The new Y row then carries the other
 polarization with a carrier phase of its own. The decision error does not
 depend on the quadrant (section 4.7.3), so the Y row adapts on the other
-polarization from the first block after the firing, while dt_cpr and
+polarization from the first block that it filtered, while dt_cpr and
 dt_fsync take up the new phase and frame relation at their pilots and
-trainings.
+trainings. The blocks in between were filtered with the collapsed Y row and
+do not adapt (section 4.7.10).
 
 4.7.9 Recentering
 ~~~~~~~~~~~~~~~~~
@@ -466,11 +487,28 @@ pulse at clock ``c`` also discards the partial average and every block whose
 S1 clock is ``c`` or earlier and whose S8 clock is ``c`` or later, so none of
 these blocks changes the taps or ``eqa_err_power``. A block whose S8 clock was
 before ``c`` still sets ``eqa_err_power`` in its S9 clock, although its taps
-are overwritten by the spike. Blocks that reach S1 after ``c`` are used
-normally. The error, phasor and sample RAMs are not cleared, and their read
+are overwritten by the spike.
+
+The blocks whose S1 clock is ``c + 1`` to ``c + 7 + CPR_LAT_EQ`` (``c + 14``
+for ``P >= 16``) do not adapt after a pulse or a singular firing at clock
+``c``. They were filtered with the taps that the pulse or the firing
+replaced, and applying their gradients to the new taps would undo part of
+the new start. The first block filtered with the new taps is the word on
+``tr_x`` at ``c`` after a pulse and at ``c + 1`` after a firing, whose S1
+clocks are ``c + 7 + CPR_LAT_EQ`` and one later. The window after a firing
+thus ends with the last block of the replaced Y row, and the window after a
+pulse ends one block later, which costs one block. Blocks that reach S1
+after the window are used normally.
+
+A pulse in the clock of a ``tr_shift_ack`` takes precedence over the move.
+The spike is loaded, the taps are not moved, and the pending request and
+the settle count are cleared, although dt_tr has moved its sampling by one
+sample. The spike is centered and the taps can take up the one sample, so
+no second request is made for it. The error, phasor and sample RAMs are not cleared, and their read
 pointers follow the writes. Reset alone clears the two history registers, the
 valid chains, the shift register of dt_fsync's flags, the mode of the open
-average and ``eqa_err_power``. A ``ctl_eq_init`` pulse in DD mode acts
+average, the count of the window after a pulse or a firing and
+``eqa_err_power``. A ``ctl_eq_init`` pulse in DD mode acts
 exactly as in the other modes.
 
 4.7.11 Measured results

@@ -32,6 +32,7 @@ rtl/units/dt_eqa.v
 rtl/units/dt_eqa_cent.v
 rtl/units/dt_eqa_cma.v
 rtl/units/dt_eqa_ctr.v
+rtl/units/dt_eqa_dd.v
 rtl/units/dt_eqa_grad.v
 rtl/units/dt_eqa_sing.v
 rtl/units/dt_eqa_upd.v

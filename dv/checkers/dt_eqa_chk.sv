@@ -231,7 +231,7 @@ bind dt_eqa dt_eqa_chk #(
     .P          (P),
     .LAT_MIMO   (DT_LAT_MIMO),
     .LAT_TR_MIMO(DT_LAT_TR_MIMO),
-    .LOOP       (DT_EQA_LOOP),
+    .LOOP       (LOOP),
     .LOOP_MAX   (DT_EQ_LOOP_MAX),
     .NPART      (DT_EQA_NPART),
     .NTAP       (DT_NTAP),
@@ -240,7 +240,7 @@ bind dt_eqa dt_eqa_chk #(
     .BUS_SHIFT  (DT_EQA_BUS_SHIFT),
     .TAP_W      (DT_TAP_W),
     .CENT_W     (DT_CENT_W),
-    .SMP_DLY    (DT_EQA_SRAM_DLY + 1),
+    .SMP_DLY    (SRAM_DLY + 1),
     .SEL_TO_BUS (7)
 ) u_eqa_chk (
     .clk          (clk),

@@ -25,8 +25,8 @@ HIST = 13
 SMP_W = 10
 TAP_W = 12
 CENT_LAT = 17
-LOOP = 23
 LOOP_MAX = 24
+LAT_MIMO = 4
 BUILD = ROOT / "build" / "eq" / "unit"
 
 RTL = [
@@ -39,6 +39,8 @@ RTL = [
     "rtl/units/dt_eqa_cent.v",
     "rtl/units/dt_eqa_sing.v",
     "rtl/units/dt_eqa_ctr.v",
+    "rtl/units/dt_eqa_dd.v",
+    "rtl/units/dt_cpr_phasor.v",
     "dv/checkers/dt_mimo_chk.sv",
     "dv/checkers/dt_eqa_chk.sv",
     "dv/unit/eq/tb_eq.sv",
@@ -308,13 +310,24 @@ def cma_rows(rng, count):
     return rows
 
 
-def config_from_rows(rows):
+def config_from_rows(rows, extra=None):
+    """The inputs of each clock as the harness drives them, with the RDE and
+    DD fields of run()'s defaults where extra does not set them."""
     names = {"ctl_eq_init": 1, "ctl_eq_mode": 2, "ctl_eq_mu": 3, "ctl_eq_avg": 4,
              "ctl_eq_cma_r2": 5}
+    more = {"ctl_eq_rde_mu": ("rde_mu", 3), "ctl_eq_rde_avg": ("rde_avg", 4),
+            "ctl_eq_dd_mu": ("dd_mu", 3), "ctl_eq_dd_avg": ("dd_avg", 4),
+            "ctl_eq_dd_limit": ("limit", None)}
 
     def config(name, cycle):
         cycle = min(max(int(cycle), 0), len(rows) - 1)
-        return rows[cycle][names[name]]
+        if name in names:
+            return rows[cycle][names[name]]
+        key, base = more[name]
+        value = extra[cycle].get(key) if extra is not None else None
+        if value is None:
+            value = rows[cycle][base] if base is not None else DD_DEFAULTS[key]
+        return value
     return config
 
 
@@ -393,8 +406,16 @@ def test_eqa_cma_against_model(cma_run):
 # ============================================================================
 # Loop latency, measured at the ports
 # ============================================================================
+def model_loop(width):
+    """Clocks from a block on tr_x to its update on eqa_taps, from the model:
+    the update of word w is first used by word w + loop_words, which meets
+    the taps one clock after it is on tr_x."""
+    return eqa_model.Eqa(width).loop_words + 1
+
+
+@pytest.mark.parametrize("mode", [1, 2])
 @pytest.mark.parametrize("avg", [0, 2])
-def test_loop_latency(harness, avg):
+def test_loop_latency(harness, avg, mode):
     rng = np.random.default_rng(31 + avg)
     count = 120
     # Averages start with word 0, so the impulse opens an average
@@ -405,15 +426,16 @@ def test_loop_latency(harness, avg):
     rows = []
     for k in range(count):
         busy = impulse <= k <= impulse + avg
-        rows.append((1, 0, 1, 0, avg, 16384, words_x if busy else zero,
+        rows.append((1, 0, mode, 0, avg, 16384, words_x if busy else zero,
                      words_y if busy else zero))
-    records = run(harness, "loop_avg%d" % avg, rows)
+    records = run(harness, "loop_mode%d_avg%d" % (mode, avg), rows)
     taps = tap_rows(records)
     changes = [k for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1])]
     assert changes, "no tap update followed the impulse"
     latency = changes[0] - (impulse + avg)
-    print("loop latency with %d-block average: %d clocks" % (avg + 1, latency))
-    assert latency == LOOP
+    print("%s loop latency with %d-block average: %d clocks" % (
+        "CMA" if mode == 1 else "RDE", avg + 1, latency))
+    assert latency == model_loop(P)
     assert latency <= LOOP_MAX
 
 
@@ -583,6 +605,165 @@ def test_rde_against_model(harness):
 
 
 # ============================================================================
+# Decision-directed error
+# ============================================================================
+PHASE_W = 5
+ERR_W = 10
+
+
+def pack_phases(values):
+    """2P test phases, two's complement, element pol*P + i."""
+    word = 0
+    for k, value in enumerate(values):
+        word |= (int(value) & ((1 << PHASE_W) - 1)) << (PHASE_W * k)
+    return word
+
+
+def dd_stream(rng, count, width, outliers=0.02):
+    """Random decision-error port values for every clock: dt_cpr's errors and
+    test phases, dt_foe's NCO phasors (511 scale, as its table gives) and
+    dt_fsync's flags, which change a few times."""
+    dec_err = np.round(rng.normal(0, 18, (count, 2, width))) + \
+        1j * np.round(rng.normal(0, 18, (count, 2, width)))
+    wild = rng.random((count, 2, width)) < outliers
+    dec_err[wild] = rng.integers(-512, 512, wild.sum()) + 1j * rng.integers(-512, 512, wild.sum())
+    dec_err = np.clip(dec_err.real, -512, 511) + 1j * np.clip(dec_err.imag, -512, 511)
+    test_phase = rng.integers(-16, 16, (count, 2, width))
+    theta = rng.random((count, width)) * 2 * np.pi
+    phasors = np.round(511 * np.cos(theta)) - 1j * np.round(511 * np.sin(theta))
+    return dec_err, test_phase, phasors
+
+
+def dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields):
+    """run() extras for each clock from the port values."""
+    extra = []
+    for k in range(len(swap)):
+        item = {"swap": int(swap[k]), "conj": int(conj[k]), "eq_valid": int(eq_valid[k]),
+                "phasor": int(pack(phasors[k], ERR_W), 16),
+                "phase": pack_phases(test_phase[k].reshape(-1)),
+                "err": int(pack(dec_err[k].reshape(-1), ERR_W), 16)}
+        item.update(fields[k])
+        extra.append(item)
+    return extra
+
+
+def dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid):
+    """The model's view of the same port values, each at its own clock."""
+    count = len(swap)
+    cpr_cycles = np.flatnonzero(eq_valid)
+    clocks = np.arange(count)
+    return eqa_model.DdInputs(cpr_cycles, dec_err[cpr_cycles], test_phase[cpr_cycles], clocks,
+                              phasors, clocks, np.asarray(swap), np.asarray(conj))
+
+
+def replay_dd(rows, extra, records, words_x, words_y, inputs, init_cycles=(), width=P):
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records, width)
+    out_cycles = np.flatnonzero(out_valid)
+    timeline, power_changes = eqa_model.Eqa(width).run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows, extra), init_cycles=init_cycles, dd=inputs)
+    count = len(rows)
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    return taps, power, expected_taps, power_series(power_changes, count)
+
+
+def test_dd_against_model(harness):
+    """CMA, then RDE, then DD with the modes switched in the middle of
+    averages of different lengths, a hold, an init pulse in DD mode, words
+    without cpr_eq_valid, dt_fsync's swap and conjugation changing between
+    words and a decision-error limit that clips. dt_cpr, dt_foe and dt_fsync
+    are replaced by random port values at their own clocks. Taps and error
+    power must match the model clock for clock."""
+    rng = np.random.default_rng(101)
+    count = 1500
+    words_x, words_y = qpsk_channel(rng, count)
+    dec_err, test_phase, phasors = dd_stream(rng, count, P)
+    swap = np.zeros(count, dtype=int)
+    conj = np.zeros(count, dtype=int)
+    swap[650:950] = 1
+    conj[800:1200] = 1
+    conj[1300:] = 1
+    eq_valid = (rng.random(count) > 0.05).astype(int)
+    eq_valid[700:720] = 0
+    rows, fields, init_cycles = [], [], []
+    for k in range(count):
+        if k < 301:
+            mode = 1
+        elif k < 602:
+            mode = 2
+        elif k < 1400:
+            mode = 0 if 1100 <= k < 1120 else 3
+        else:
+            mode = 1
+        init = 1 if k == 1000 else 0
+        if init:
+            init_cycles.append(k)
+        rows.append((1, init, mode, 7, 2, 16384, words_x[k], words_y[k]))
+        fields.append({"rde_mu": 8, "rde_avg": 1, "dd_mu": 4, "dd_avg": 3,
+                       "limit": 255 if k < 900 else 30})
+    extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
+    records = run(harness, "dd_model", rows, extra=extra)
+    inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
+    taps, power, expected_taps, expected_power = replay_dd(
+        rows, extra, records, words_x, words_y, inputs, init_cycles)
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    bad = np.flatnonzero(power != expected_power)
+    assert bad.size == 0, "eqa_err_power differs from the model at clocks %s" % bad[:8]
+    updates = sum(1 for k in range(620, 1400) if not np.array_equal(taps[k], taps[k - 1]))
+    print("tap changes in DD mode: %d" % updates)
+    assert updates > 50, "too few DD tap updates to be a test (%d)" % updates
+
+
+@pytest.mark.parametrize("avg", [0, 2])
+def test_dd_loop_latency(harness, avg):
+    """In DD mode one word with nonzero samples and, at its S1 clock, a
+    nonzero decision error, in an otherwise zero stream. The first change of
+    eqa_taps after the last block of the average must come at the clock
+    that the model gives, within the 24-clock limit."""
+    rng = np.random.default_rng(111 + avg)
+    count = 120
+    impulse = 42
+    select = eqa_model.Eqa(P).select_at + LAT_MIMO
+    zero = np.zeros(2 * P, dtype=complex)
+    words_x = random_words(rng, 1, 120)[0]
+    words_y = random_words(rng, 1, 120)[0]
+    dec_err = np.zeros((count, 2, P), dtype=complex)
+    test_phase = rng.integers(-16, 16, (count, 2, P))
+    theta = rng.random((count, P)) * 2 * np.pi
+    phasors = np.round(511 * np.cos(theta)) - 1j * np.round(511 * np.sin(theta))
+    for k in range(impulse, impulse + avg + 1):
+        dec_err[k + select] = rng.integers(-60, 60, (2, P)) + 1j * rng.integers(-60, 60, (2, P))
+    swap = np.zeros(count, dtype=int)
+    conj = np.zeros(count, dtype=int)
+    eq_valid = np.ones(count, dtype=int)
+    rows, fields = [], []
+    for k in range(count):
+        busy = impulse <= k <= impulse + avg
+        rows.append((1, 0, 3, 0, 0, 16384, words_x if busy else zero, words_y if busy else zero))
+        fields.append({"dd_mu": 0, "dd_avg": avg})
+    extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
+    records = run(harness, "dd_loop_avg%d" % avg, rows, extra=extra)
+    inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
+    stream_x = np.array([words_x if impulse <= k <= impulse + avg else zero for k in range(count)])
+    stream_y = np.array([words_y if impulse <= k <= impulse + avg else zero for k in range(count)])
+    taps, _, expected_taps, _ = replay_dd(rows, extra, records, stream_x, stream_y, inputs)
+    changes = [k for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1])]
+    expected = [k for k in range(1, count)
+                if not np.array_equal(expected_taps[k], expected_taps[k - 1])]
+    assert changes, "no tap update followed the impulse"
+    assert changes == expected, "tap changes at %s, the model has %s" % (changes, expected)
+    latency = changes[0] - (impulse + avg)
+    print("DD loop latency with %d-block average: %d clocks" % (avg + 1, latency))
+    assert latency == model_loop(P)
+    assert latency <= LOOP_MAX
+
+
+# ============================================================================
 # Singularity
 # ============================================================================
 SING_LAT = 4
@@ -629,7 +810,7 @@ def test_singularity(harness):
     hold = 0
     for k in range(count):
         fire = (k >= SING_LAT and singular_flag(taps[k - SING_LAT]) and hold == 0
-                and rows[k][2] in (1, 2))
+                and rows[k][2] in (1, 2, 3))
         if fire:
             hold = SING_HOLD
             if k + 1 < count:
@@ -742,6 +923,52 @@ def test_recentering(harness):
         out_cycles, config_from_rows(rows), end=count, acks=acks)
     assert [k for k, _ in model.requests] == list(np.flatnonzero(req))
     assert [d for _, d in model.requests] == [int(direction[k]) for k in np.flatnonzero(req)]
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+
+
+def test_init_meets_acknowledge(harness):
+    """ctl_eq_init in the clock of dt_tr's acknowledge: the init wins, the
+    spike is on the bus in the next clock without a move, the request is no
+    longer pending, and the taps, requests and error power then follow the
+    model replayed with the same pulse and acknowledge."""
+    rng = np.random.default_rng(83)
+    count = 700
+    words_x, words_y = qpsk_channel(rng, count)
+    late = np.zeros((NFILT, NTAP), dtype=complex)
+    late[0, 9] = late[3, 9] = 1 << 20
+    late[0, 8] = late[3, 8] = 1 << 17
+
+    # The request clock does not depend on what follows it, so a first run
+    # finds it and the second places the init on the acknowledge
+    rows = [(1, 0, 1, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    probe = run(harness, "init_ack_probe", rows, load=(0, late), ack_delay=ACK_DELAY)
+    first = [k for k, r in enumerate(probe) if int(r[8])][0]
+    ack = first + ACK_DELAY
+    rows = [(1, 1 if k == ack else 0, 1, 15, 0, 16384, words_x[k], words_y[k])
+            for k in range(count)]
+    records = run(harness, "init_ack", rows, load=(0, late), ack_delay=ACK_DELAY)
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
+    req = np.array([int(r[8]) for r in records])
+    assert req[first] == 1 and req[:first].sum() == 0
+
+    spike = eqa_model.bus_from_internal(eqa_model.spike_taps())
+    assert np.array_equal(taps[ack + 1], spike), "the init did not win over the move"
+
+    model = eqa_model.Eqa(P)
+    model.h_int = late.copy()
+    out_cycles = np.flatnonzero(out_valid)
+    acks = [k + ACK_DELAY for k in np.flatnonzero(req)]
+    timeline, power_changes = model.run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows), init_cycles=[ack], end=count, acks=acks)
+    assert [k for k, _ in model.requests] == list(np.flatnonzero(req))
     expected_taps = [None] * count
     for start, value in timeline:
         for k in range(start, count):

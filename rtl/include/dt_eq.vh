@@ -33,6 +33,10 @@ localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
 // ---- Decision-directed error --------------------------------------------------
 localparam integer DT_EQA_LIMIT_W  = 8;
 
+// Clocks from a word on foe_x to its decision error on cpr_dec_err, which
+// waits ceil(16/P) words for the end of dt_cpr's window
+localparam integer DT_EQA_CPR_LAT  = 6 + (16 + P - 1) / P;
+
 // ---- Gradient and update ---------------------------------------------------------
 localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
 localparam integer DT_EQA_GRP      = (P <= 16) ? P / 2 : 8;
@@ -52,11 +56,11 @@ localparam integer DT_EQA_AVG_E_W  = DT_EQA_BLK_E_W + 3;
 localparam integer DT_EQA_RECIP_W  = 17;
 localparam integer DT_EQA_PWR_SHIFT = 17 + DT_LANE_W;
 
-// ---- Delay RAMs, in clocks from write to read request ------------------------------
+// ---- Delay RAMs --------------------------------------------------------------------
+// The delays follow dt_cpr's decision-error latency and are set in dt_eqa.
 localparam integer DT_EQA_SRAM_DEPTH = 32;
-localparam integer DT_EQA_SRAM_DLY   = 16;
-localparam integer DT_EQA_ERAM_DEPTH = 8;
-localparam integer DT_EQA_ERAM_DLY   = 5;
+localparam integer DT_EQA_ERAM_DEPTH = 16;
+localparam integer DT_EQA_PRAM_DEPTH = 16;
 
 // ---- Singularity detector ---------------------------------------------------------
 localparam integer DT_EQA_SE_W     = 28;
@@ -69,8 +73,7 @@ localparam integer DT_EQA_CTR_LIMIT  = 384;
 localparam integer DT_EQA_CTR_SETTLE = 255;
 localparam integer DT_EQA_CTR_SKIP   = 16;
 
-// ---- Loop and centroid latencies ------------------------------------------------------
-localparam integer DT_EQA_LOOP     = 23;
+// ---- Centroid ----------------------------------------------------------------------
 localparam integer DT_EQA_DIV_STG  = 12;
 localparam integer DT_EQA_E_W      = 2 * DT_TAP_W;
 localparam integer DT_EQA_DEN_W    = 29;

@@ -50,17 +50,17 @@ module dt_eqa (
   input wire mimo_valid;
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
-  // Decision-directed inputs, not used until that path exists
+  // The frame tag is not needed, because the stream keeps its place
   /* verilator lint_off UNUSEDSIGNAL */
   input wire fsync_valid;
   input wire [DT_TAG_W-1:0] fsync_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire fsync_swap;
   input wire fsync_conj;
   input wire [DT_PHASOR_BUS_W-1:0] foe_phasor;
   input wire cpr_eq_valid;
   input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
   input wire [DT_DERR_BUS_W-1:0] cpr_dec_err;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire tr_shift_ack;
   input wire [1:0] ctl_eq_mode;
   input wire [3:0] ctl_eq_mu;
@@ -69,9 +69,7 @@ module dt_eqa (
   input wire [2:0] ctl_eq_rde_avg;
   input wire [3:0] ctl_eq_dd_mu;
   input wire [2:0] ctl_eq_dd_avg;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DT_EQA_LIMIT_W-1:0] ctl_eq_dd_limit;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [15:0] ctl_eq_cma_r2;
   input wire ctl_eq_init;
   output wire [DT_TAPS_BUS_W-1:0] eqa_taps;
@@ -83,6 +81,15 @@ module dt_eqa (
 
   localparam [1:0] MODE_CMA = 2'd1;
   localparam [1:0] MODE_RDE = 2'd2;
+  localparam [1:0] MODE_DD = 2'd3;
+
+  // S1 follows dt_cpr's decision error, and the delays follow S1
+  localparam integer SEL_AT = DT_LAT_MIMO + DT_LAT_FSYNC + DT_LAT_FOE + DT_EQA_CPR_LAT;
+  localparam integer ERAM_DLY = SEL_AT - 9;
+  localparam integer SRAM_DLY = SEL_AT + 2;
+  localparam integer LOOP = SEL_AT + 9;
+  localparam integer RESTART_SKIP = SEL_AT;
+  localparam integer RSKIP_W = $clog2(RESTART_SKIP + 1);
   localparam integer SMP_WORD_W = 2 * DT_SMP_BUS_W;
   localparam integer ERR_WORD_W = 2 * DT_EQA_ERR_BUS_W;
   localparam integer SADDR_W = $clog2(DT_EQA_SRAM_DEPTH);
@@ -97,6 +104,23 @@ module dt_eqa (
   wire flush;
 
   assign flush = ctl_eq_init | sing_fire | shift_apply;
+
+  // Blocks filtered with the taps that an init or a reinit replaced do not
+  // adapt afterwards
+  reg  [RSKIP_W-1:0] restart_skip;
+  wire               restart_hold;
+
+  assign restart_hold = (restart_skip != {RSKIP_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_skip <= {RSKIP_W{1'b0}};
+    end else if (ctl_eq_init | sing_fire) begin
+      restart_skip <= RESTART_SKIP[RSKIP_W-1:0];
+    end else if (restart_hold) begin
+      restart_skip <= restart_skip - 1'b1;
+    end
+  end
 
   // ==========================================================================
   // CMA error
@@ -128,21 +152,21 @@ module dt_eqa (
   // ==========================================================================
   reg  [        EADDR_W-1:0] err_waddr;
   reg  [        EADDR_W-1:0] err_raddr;
-  reg  [DT_EQA_ERAM_DLY-1:0] err_rd_pipe;
+  reg  [ERAM_DLY-1:0] err_rd_pipe;
   reg                        err_rd_valid;
   wire                       err_re;
   wire [     ERR_WORD_W-1:0] err_rdata;
 
-  assign err_re = err_rd_pipe[DT_EQA_ERAM_DLY-1];
+  assign err_re = err_rd_pipe[ERAM_DLY-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_waddr    <= {EADDR_W{1'b0}};
       err_raddr    <= {EADDR_W{1'b0}};
-      err_rd_pipe  <= {DT_EQA_ERAM_DLY{1'b0}};
+      err_rd_pipe  <= {ERAM_DLY{1'b0}};
       err_rd_valid <= 1'b0;
     end else begin
-      err_rd_pipe  <= {err_rd_pipe[DT_EQA_ERAM_DLY-2:0], cma_valid};
+      err_rd_pipe  <= {err_rd_pipe[ERAM_DLY-2:0], cma_valid};
       err_rd_valid <= err_re;
       if (cma_valid) begin
         err_waddr <= err_waddr + 1'b1;
@@ -169,8 +193,8 @@ module dt_eqa (
   // ==========================================================================
   // Select and rotate-back stages
   // ==========================================================================
-  // The CMA error passes the two rotate-back clocks unchanged, so that it
-  // meets its input samples at the same stage as a decision-directed error.
+  // The blind error passes the two turn-back clocks unchanged, so that every
+  // mode meets its input samples at the same stage.
   reg                             s1_valid;
   reg                             s1_adapt;
   reg     [                  1:0] s1_mode;
@@ -208,7 +232,9 @@ module dt_eqa (
       s3_adapt <= 1'b0;
     end else begin
       s1_valid <= err_rd_valid;
-      s1_adapt <= err_rd_valid & ~shift_skip & ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE));
+      s1_adapt <= err_rd_valid & ~shift_skip & ~restart_hold &
+                  ((ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE) |
+                   ((ctl_eq_mode == MODE_DD) & cpr_eq_valid));
       s2_valid <= s1_valid;
       s2_adapt <= s1_adapt;
       s3_valid <= s2_valid;
@@ -235,10 +261,33 @@ module dt_eqa (
     end
   end
 
+  // Decision error, limited in S1 and turned back in S2 and S3
+  wire [ERR_WORD_W-1:0] dd_limited;
+  wire [ERR_WORD_W-1:0] dd_turned;
+
+  dt_eqa_dd #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_dd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fsync_swap     (fsync_swap),
+      .fsync_conj     (fsync_conj),
+      .foe_phasor     (foe_phasor),
+      .cpr_test_phase (cpr_test_phase),
+      .cpr_dec_err    (cpr_dec_err),
+      .ctl_eq_dd_limit(ctl_eq_dd_limit),
+      .s1_err         (s1_err),
+      .dd_limited     (dd_limited),
+      .dd_turned      (dd_turned)
+  );
+
   always @(posedge clk) begin
-    s1_err <= err_rdata;
+    s1_err <= (ctl_eq_mode == MODE_DD) ? dd_limited : err_rdata;
     s2_err <= s1_err;
-    s3_err <= s2_err;
+    s3_err <= (s2_mode == MODE_DD) ? dd_turned : s2_err;
   end
 
   // Error energy per symbol, then per block
@@ -276,7 +325,7 @@ module dt_eqa (
   // ==========================================================================
   reg  [           SADDR_W-1:0] smp_waddr;
   reg  [           SADDR_W-1:0] smp_raddr;
-  reg  [   DT_EQA_SRAM_DLY-1:0] smp_rd_pipe;
+  reg  [   SRAM_DLY-1:0] smp_rd_pipe;
   reg                           smp_rd_valid;
   wire                          smp_re;
   wire [        SMP_WORD_W-1:0] smp_rdata;
@@ -285,7 +334,7 @@ module dt_eqa (
   wire [DT_EQ_WIN*DT_CPX_W-1:0] win_x;
   wire [DT_EQ_WIN*DT_CPX_W-1:0] win_y;
 
-  assign smp_re = smp_rd_pipe[DT_EQA_SRAM_DLY-1];
+  assign smp_re = smp_rd_pipe[SRAM_DLY-1];
   assign win_x  = {smp_rdata[0+:DT_SMP_BUS_W], hist_x};
   assign win_y  = {smp_rdata[DT_SMP_BUS_W+:DT_SMP_BUS_W], hist_y};
 
@@ -293,12 +342,12 @@ module dt_eqa (
     if (!rst_n) begin
       smp_waddr    <= {SADDR_W{1'b0}};
       smp_raddr    <= {SADDR_W{1'b0}};
-      smp_rd_pipe  <= {DT_EQA_SRAM_DLY{1'b0}};
+      smp_rd_pipe  <= {SRAM_DLY{1'b0}};
       smp_rd_valid <= 1'b0;
       hist_x       <= {HIST_W{1'b0}};
       hist_y       <= {HIST_W{1'b0}};
     end else begin
-      smp_rd_pipe  <= {smp_rd_pipe[DT_EQA_SRAM_DLY-2:0], tr_valid};
+      smp_rd_pipe  <= {smp_rd_pipe[SRAM_DLY-2:0], tr_valid};
       smp_rd_valid <= smp_re;
       if (tr_valid) begin
         smp_waddr <= smp_waddr + 1'b1;

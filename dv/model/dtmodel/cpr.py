@@ -130,7 +130,11 @@ class Cpr:
         self.frame = Frame(frame_len, train_len, pilot_gap)
         self.frame_len = frame_len
         self.lookahead = -(-HALF_WINDOW // P)
-        self.latency = 13 + self.lookahead
+        # The output waits for the pilot that confirms a decision
+        self.confirm_words = -(-pilot_gap // P)
+        self.wait = max(4, self.confirm_words)
+        self.latency = 9 + self.wait + self.lookahead
+        self.pilot_gap = pilot_gap
         self.eq_latency = 6 + self.lookahead
         self.table = phasor_table()
 
@@ -200,6 +204,111 @@ class Cpr:
         out[rows] = qu.reshape(-1, self.P)
         return out
 
+    def pilot_terms(self, t, lane, number, y_real, y_imag):
+        """g_T(z) for T = 0..3 of both polarizations at one pilot lane."""
+        index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
+        terms = []
+        for pol in range(2):
+            known = self.frame.pilots[pol][index]
+            p_i, p_q = int(known.real), int(known.imag)
+            yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
+            z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
+            terms.append((z_i, z_q, -z_i, -z_q))
+        return terms
+
+    def decide(self, active, segment, pilot, number, tp, qu, y_real, y_imag, quads):
+        """Pilot decisions o per (clock, lane) and the initial quadrant per clock.
+
+        Decisions do not depend on the applied offset, so they are made in a
+        first pass over the words, with R, the count of disagreeing words and
+        the kappa_free of the last pilot word.
+        """
+        decisions, quad_at = {}, {}
+        previous_segment = None
+        for t in np.nonzero(active)[0]:
+            if segment[t] != previous_segment:
+                previous_segment = segment[t]
+                phase_diff, phase_valid, disagree, last_free = 0, False, 0, None
+                quad_applied = False
+                later = [item for item in quads if item[0] >= t]
+                quad_choice = later[0] if later else None
+            if quad_choice is not None and not quad_applied and \
+                    t + self.latency >= quad_choice[0] + 3 + self.wait:
+                quad_at[int(t)] = quad_choice[1]
+                quad_applied = True
+            if not (quad_applied and pilot[t].any()):
+                continue
+
+            lanes = np.nonzero(pilot[t])[0]
+            free = {}
+            for lane in lanes:
+                terms = self.pilot_terms(t, lane, number, y_real, y_imag)
+                single = [terms[pol].index(max(terms[pol])) for pol in range(2)]
+                free[lane] = (single, (single[0] - single[1]) % 4, terms)
+            first_free = free[lanes[0]][1]
+
+            def kappa_of_r(lane):
+                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                return ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
+
+            reload = False
+            if phase_valid:
+                disagree = disagree + 1 if first_free != kappa_of_r(lanes[0]) else 0
+                reload = disagree >= 4
+
+            last_d = None
+            for lane in lanes:
+                single, kappa_free, terms = free[lane]
+                if phase_valid:
+                    kappa = kappa_free if reload else kappa_of_r(lane)
+                    scores = [terms[0][turn] + terms[1][(turn - kappa) % 4] for turn in range(4)]
+                    turn_x = scores.index(max(scores))
+                    turn_y = (turn_x - kappa) % 4
+                else:
+                    turn_x, turn_y = single
+                    kappa = kappa_free
+                qux, quy = int(qu[0][t, lane]), int(qu[1][t, lane])
+                decisions[(int(t), int(lane))] = ((turn_x - qux) % 4, (turn_y - quy) % 4)
+                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
+
+            if phase_valid and reload:
+                phase_diff, disagree = last_d, 0
+            elif phase_valid:
+                error = ((last_d - phase_diff + 512) % 1024) - 512
+                phase_diff = (phase_diff + (error >> 3)) % 1024
+            elif last_free is not None and first_free == last_free:
+                phase_diff, phase_valid, disagree = last_d, True, 0
+            last_free = first_free
+        return decisions, quad_at
+
+    def offsets(self, active, segment, decisions, quad_at, clocks):
+        """Applied offset of every lane: the initial quadrant, then each
+        decision that the pilot PILOT_GAP symbols later confirms."""
+        lane_offset = np.zeros((2, clocks, self.P), dtype=np.int64)
+        for pol in range(2):
+            offset = 0
+            previous_segment = None
+            for t in np.nonzero(active)[0]:
+                if segment[t] != previous_segment:
+                    previous_segment = segment[t]
+                    offset = 0
+                if int(t) in quad_at:
+                    offset = (offset - ((quad_at[int(t)] >> (2 * pol)) & 3)) % 4
+                lane_offset[pol, t] = offset
+                for lane in range(self.P):
+                    decision = decisions.get((int(t), lane))
+                    if decision is None or decision[pol] == offset:
+                        continue
+                    ahead = divmod(int(t) * self.P + lane + self.pilot_gap, self.P)
+                    after = decisions.get(ahead)
+                    if after is not None and ahead[0] < clocks and \
+                            segment[ahead[0]] == segment[t] and after[pol] != decision[pol]:
+                        continue
+                    offset = decision[pol]
+                    lane_offset[pol, t, lane:] = offset
+        return lane_offset
+
     def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout, mod16=None,
             level=None):
         """Clock-indexed inputs from reset. Returns per clock the outputs
@@ -250,56 +359,9 @@ class Cpr:
                                int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
             pilot_errors[int(t)] = errors
 
-        lane_offset = np.zeros((2, clocks, self.P), dtype=np.int64)
-        offset = [0, 0]
-        phase_diff, phase_valid, quad_applied = 0, False, False
-        quads = sorted(quad_events)
-        quad_choice = None
-        previous_segment = None
-        for t in np.nonzero(active)[0]:
-            if segment[t] != previous_segment:
-                previous_segment = segment[t]
-                offset = [0, 0]
-                phase_diff, phase_valid, quad_applied = 0, False, False
-                later = [item for item in quads if item[0] >= t]
-                quad_choice = later[0] if later else None
-            if quad_choice is not None and not quad_applied and \
-                    t + self.latency >= quad_choice[0] + 3:
-                offset[0] = (offset[0] - (quad_choice[1] & 3)) % 4
-                offset[1] = (offset[1] - ((quad_choice[1] >> 2) & 3)) % 4
-                quad_applied = True
-            lane_offset[0, t] = offset[0]
-            lane_offset[1, t] = offset[1]
-            if not (quad_applied and pilot[t].any()):
-                continue
-            last_d = None
-            for lane in np.nonzero(pilot[t])[0]:
-                index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
-                z = []
-                for pol in range(2):
-                    known = self.frame.pilots[pol][index]
-                    p_i, p_q = int(known.real), int(known.imag)
-                    yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
-                    z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
-                    z.append((z_i, z_q, -z_i, -z_q))
-                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
-                qux, quy = int(qu[0][t, lane]), int(qu[1][t, lane])
-                if phase_valid:
-                    kappa = ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
-                else:
-                    kappa = (qux - quy + offset[0] - offset[1]) % 4
-                scores = [z[0][turn] + z[1][(turn - kappa) % 4] for turn in range(4)]
-                turn_x = scores.index(max(scores))
-                turn_y = (turn_x - kappa) % 4
-                lane_offset[0, t, lane:] = (turn_x - qux) % 4
-                lane_offset[1, t, lane:] = (turn_y - quy) % 4
-                last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
-            offset = [int(lane_offset[0, t, -1]), int(lane_offset[1, t, -1])]
-            if not phase_valid:
-                phase_diff, phase_valid = last_d, True
-            else:
-                error = ((last_d - phase_diff + 512) % 1024) - 512
-                phase_diff = (phase_diff + (error >> 3)) % 1024
+        decisions, quad_at = self.decide(active, segment, pilot, number, tp, qu, y_real,
+                                         y_imag, sorted(quad_events))
+        lane_offset = self.offsets(active, segment, decisions, quad_at, clocks)
 
         out = []
         for pol in range(2):

@@ -192,4 +192,6 @@ the interpretation given in the following table.
 | 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
 | 4.5.8 | Which clock's `ctl_tr_loop_en` gates the update of `p` and `I` in step 4 | the clock of the update itself, as written. A recorded DUT run updates `p` and `I` with the enable of one clock earlier, while `synth_freq` follows the enable at once, so the tr stage reports a mismatch from the first loop update |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
-| 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
+| 4.10.9 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
+| 4.10.8 | "The previous word with pilots" whose first `kappa_free` must match before `R` is loaded | the previous word in which pilots were decided, in the same stretch of `ctl_cpr_en` |
+| 4.10.8 | Disagreeing words while `R` is not valid | counted only while `R` is valid, because only a valid `R` gives a `kappa` |

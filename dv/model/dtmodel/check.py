@@ -593,8 +593,8 @@ def check_cpr(ctx, report):
     report.cycles("cpr_pilot_valid", [c + 3 for c, _ in expected], [c for c, _ in recorded])
     for index, ((_, errors), (cycle, values)) in enumerate(zip(expected, recorded)):
         packed = 0
-        for pol, (e_i, e_q) in enumerate(errors):
-            packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * pol)
+        for element, (e_i, e_q) in enumerate(errors):
+            packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * element)
         if packed != values[0]:
             report.add(cycle, index, "cpr_pilot_err", int_to_hex(packed, p.DT_PERR_BUS_W),
                        int_to_hex(values[0], p.DT_PERR_BUS_W))

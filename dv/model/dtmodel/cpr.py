@@ -312,7 +312,8 @@ class Cpr:
     def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout, mod16=None,
             level=None):
         """Clock-indexed inputs from reset. Returns per clock the outputs
-        (cpr_x, cpr_y) for valid words and the pilot error per word. The
+        (cpr_x, cpr_y) for valid words and the pilot errors per word, element
+        2k + pol for the k-th pilot in lane order. The
         decision-error stream is left in self.eq_words as (clock, test
         phases (2, P), errors (2, P)). mod16 and level are callables of the
         clock, as enable; without them every word is QPSK."""
@@ -348,15 +349,15 @@ class Cpr:
 
         pilot_errors = {}
         for t in np.nonzero(valid & tag_valid & pilot.any(axis=1))[0]:
-            lane = int(np.argmax(pilot[t]))
-            index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
             errors = []
-            for pol in range(2):
-                known = self.frame.pilots[pol][index]
-                p_i, p_q = int(known.real), int(known.imag)
-                i, q = int(words[pol][t, lane].real), int(words[pol][t, lane].imag)
-                errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
-                               int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
+            for lane in np.nonzero(pilot[t])[0]:
+                index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
+                for pol in range(2):
+                    known = self.frame.pilots[pol][index]
+                    p_i, p_q = int(known.real), int(known.imag)
+                    i, q = int(words[pol][t, lane].real), int(words[pol][t, lane].imag)
+                    errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
+                                   int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
             pilot_errors[int(t)] = errors
 
         decisions, quad_at = self.decide(active, segment, pilot, number, tp, qu, y_real,

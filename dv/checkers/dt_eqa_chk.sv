@@ -25,6 +25,7 @@ module dt_eqa_chk #(
     input logic                    cma_valid,
     input logic                    s1_adapt,
     input logic                    s3_valid,
+    input logic                    grad_valid,
     input logic                    smp_rd_valid,
     input logic                    upd_apply,
     input logic                    upd_bus,
@@ -53,8 +54,13 @@ module dt_eqa_chk #(
     else if (since_reset < 1000) since_reset <= since_reset + 1;
   end
 
+  // The window wait of dt_cpr lengthens the loop by 2 clocks at P = 4 only
   initial begin
-    a_loop_budget : assert (LOOP <= LOOP_MAX);
+    if (P >= 8) begin
+      a_loop_budget : assert (LOOP <= LOOP_MAX);
+    end else begin
+      a_loop_budget_p4 : assert (LOOP <= LOOP_MAX + 2);
+    end
   end
 
   // ==========================================================================
@@ -71,6 +77,11 @@ module dt_eqa_chk #(
   a_error_meets_samples :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> smp_rd_valid);
 
+  // Every block leaving the gradient sums entered them three clocks before,
+  // so no block is invented, after a reset included
+  a_gradient_block_real :
+  assert property (@(posedge clk) disable iff (!rst_n) grad_valid |-> $past(s3_valid, 3));
+
   a_sample_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= SMP_DLY |-> smp_rd_valid == $past(tr_valid, SMP_DLY));
@@ -79,7 +90,8 @@ module dt_eqa_chk #(
   // Loop latency
   // ==========================================================================
   // An update reaches eqa_taps one clock after upd_bus, so the block behind
-  // it was on tr_x LOOP - 1 clocks before upd_bus.
+  // it was on tr_x LOOP - 1 clocks before upd_bus. s1_adapt holds for a
+  // block of every adapting mode, so the bound covers CMA, RDE and DD.
   a_loop_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_bus |-> $past(tr_valid, LOOP - 1) && $past(s1_adapt, SEL_TO_BUS));
@@ -238,6 +250,7 @@ bind dt_eqa dt_eqa_chk #(
     .cma_valid    (cma_valid),
     .s1_adapt     (s1_adapt),
     .s3_valid     (s3_valid),
+    .grad_valid   (grad_valid),
     .smp_rd_valid (smp_rd_valid),
     .upd_apply    (upd_apply),
     .upd_bus      (upd_bus),

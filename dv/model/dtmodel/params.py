@@ -22,7 +22,40 @@ def _verilog_to_python(expression):
                         lambda m: str(int(m.group(2).replace("_", ""))),
                         expression)
     expression = re.sub(r"(?<![\w/])/(?!/)", "//", expression)
+    while "?" in expression:
+        expression = _ternary(expression)
     return " ".join(expression.split())
+
+
+def _ternary(expression):
+    """Rewrite the first c ? a : b, bounded by its enclosing parentheses or
+    the whole expression, as (a if c else b)."""
+    mark = expression.index("?")
+    depth, start = 0, 0
+    for index in range(mark - 1, -1, -1):
+        if expression[index] == ")":
+            depth += 1
+        elif expression[index] == "(":
+            if depth == 0:
+                start = index + 1
+                break
+            depth -= 1
+    depth, colon, end = 0, None, len(expression)
+    for index in range(mark + 1, len(expression)):
+        char = expression[index]
+        if char == "(":
+            depth += 1
+        elif char == ")":
+            if depth == 0:
+                end = index
+                break
+            depth -= 1
+        elif char == ":" and depth == 0 and colon is None:
+            colon = index
+    condition = expression[start:mark]
+    chosen, other = expression[mark + 1:colon], expression[colon + 1:end]
+    return "%s(%s if %s else %s)%s" % (expression[:start], chosen, condition, other,
+                                        expression[end:])
 
 
 def _clog2(value):

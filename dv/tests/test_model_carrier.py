@@ -145,3 +145,67 @@ def test_decision_error_grid():
     assert list(qpsk) == [-40, -35, 35, 39, 40, 41, -40, -41, 160, -160, 471]
     qam, _ = decision_error(values, values, 40, True)
     assert list(qam) == [-40, -35, 35, 39, -40, -39, 40, 39, 80, -80, 391]
+
+
+def pilot_stream(jump_at=None, bad_pilot=None, words=1200, seed=5):
+    """Clean QPSK superframes through the dt_cpr model, X and Y alike.
+
+    jump_at turns both polarizations by a quarter turn from that symbol on,
+    and bad_pilot turns the pilot with that index alone by a quarter turn.
+    Returns the sent and the output symbols as flat streams.
+    """
+    from dtmodel.cpr import Cpr
+    from dtmodel.frame import Frame
+    from dtmodel.params import Params
+    params = Params(P)
+    frame = Frame()
+    rng = np.random.default_rng(seed)
+    count = words * P
+    number = np.arange(count) % frame.frame_len
+    sent = [(rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) for _ in range(2)]
+    for pol in range(2):
+        known = frame.known_symbols(pol, False)
+        sent[pol] = np.where(frame.kind[number] != 0, known[number], sent[pol])
+    received = [symbols * 90 for symbols in sent]
+    if bad_pilot is not None:
+        position = frame.pilot_position(bad_pilot) + frame.frame_len
+        for pol in range(2):
+            received[pol][position] *= 1j
+    if jump_at is not None:
+        for pol in range(2):
+            received[pol][jump_at:] *= 1j
+    word_index = np.arange(words) % (frame.frame_len // P)
+    tags = (1 << (params.DT_WIDX_W + params.DT_LANE_W)) | word_index
+    model = Cpr(P)
+    out_x, out_y, _ = model.run(received[0].reshape(words, P), received[1].reshape(words, P),
+                                tags, np.ones(words, dtype=bool), lambda t: 1, [(0, 0)],
+                                (params.DT_WIDX_W, params.DT_LANE_W),
+                                lambda t: 0, lambda t: 91)
+    return sent, [out_x.reshape(-1), out_y.reshape(-1)], frame
+
+
+def wrong_symbols(sent, out):
+    decided = np.sign(out.real) + 1j * np.sign(out.imag)
+    return np.nonzero(decided != sent)[0]
+
+
+def test_slip_corrected_at_the_next_pilot():
+    """A quarter-turn jump between pilots leaves errors only up to the first
+    pilot after it, because that pilot and the one after agree."""
+    jump = 8192 + 64 + 32 * 40 + 11
+    sent, out, frame = pilot_stream(jump_at=jump)
+    next_pilot = 8192 + 64 + 32 * 41
+    for pol in range(2):
+        wrong = wrong_symbols(sent[pol], out[pol])
+        wrong = wrong[wrong > 300]
+        assert wrong.size > 0, "the jump left no error at all"
+        assert wrong.min() >= jump - 16 and wrong.max() < next_pilot, (wrong.min(), wrong.max())
+
+
+def test_single_wrong_pilot_is_not_applied():
+    """One pilot turned alone is outvoted by the pilot after it."""
+    sent, out, frame = pilot_stream(bad_pilot=60)
+    for pol in range(2):
+        wrong = wrong_symbols(sent[pol], out[pol])
+        wrong = wrong[(wrong > 300) & (frame.kind[wrong % frame.frame_len] == 0)]
+        assert wrong.size == 0, wrong[:10]

@@ -598,10 +598,10 @@ The tests of ``dv/tests/test_top_carrier.py`` run the top level at ``P =
 16`` through the acquisition sequencer, with DD adaptation from frame lock
 on as the sequencer sets it. Every stage of each run is replayed by the
 model, the CD scan stage only where the scan ran, including dt_cpr's
-decision-error stream and the 16QAM LLRs. The CMA radius is written for a
-mean symbol power of 128 LSB squared per polarization (EQ_CMA_R2 16,384 for
-QPSK and 21,627 for 16QAM), and a 16QAM run sets EQ_DD_CFG.DD_LEVEL to 40,
-the 16QAM inner level at that power. The BER is held to the closed-form
+decision-error stream and the 16QAM LLRs. The CMA radius and the DD level
+are written as the pairs that the dt_eqa section gives, EQ_CMA_R2 16,562
+with the QPSK level 91 (the reset value of EQ_DD_CFG.DD_LEVEL), and 16,170
+with the 16QAM level 35. The BER is held to the closed-form
 curve at the run's Es/N0, and where the channel has PDL, to the curve at
 each polarization's SNR behind a zero-forcing inverse of the PMD and PDL.
 

@@ -32,13 +32,12 @@ QPSK_PENALTY_DB  = 0.5
 # ---- Scaled to P = 16 ------------------------------------------------------------
 CD_RANGE = 10000.0 * SIZES.P / 64
 
-# The CMA radius for unit mean power at 128 LSB is E|y|^4 / E|y|^2 in LSB
-# squared: 1 for QPSK and 1.32 for 16QAM, times 128^2. The decision level of
-# 16QAM at that power is 128 / sqrt(10), and the reset value of EQ_DD_CFG
-# holds the QPSK level 128 / sqrt(2).
-CMA_R2 = {False: 16384, True: 21627}
+# The CMA radius and the DD level are paired as the dt_eqa section asks,
+# 2 L^2 for QPSK and 13.2 L^2 for 16QAM. The reset value of EQ_DD_CFG holds
+# the QPSK level 91.
+CMA_R2 = {False: 16562, True: 16170}
 EQ_DD_CFG_RESET = 0xFF5B0707
-DD_LEVEL_16QAM = 40
+DD_LEVEL_16QAM = 35
 
 LOGGED = ("STATUS", "CD_APPLIED", "CDE_RESULT", "EQ_STATUS", "FSYNC_STAT", "CPR_SLIPS",
           "DROP_COUNT")

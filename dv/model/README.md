@@ -191,4 +191,6 @@ the interpretation given in the following table.
 | 4.9.5 | A fine-loop step whose pilot comes less than three clocks before the loop is cleared | the clear wins and the step never reaches `foe_nco_freq` |
 | 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
-| 4.10.8 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
+| 4.10.9 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
+| 4.10.8 | "The previous word with pilots" whose first `kappa_free` must match before `R` is loaded | the previous word in which pilots were decided, in the same stretch of `ctl_cpr_en` |
+| 4.10.8 | Disagreeing words while `R` is not valid | counted only while `R` is valid, because only a valid `R` gives a `kappa` |

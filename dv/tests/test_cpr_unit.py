@@ -208,9 +208,6 @@ def test_estimate_and_decision_error(P, tmp_path):
 # ==========================================================================
 # Output symbols and pilot confirmation against the model
 # ==========================================================================
-@pytest.mark.xfail(reason="the model's slip correction does not yet follow the pilot "
-                   "confirmation, the decision timing and the single-polarization start of "
-                   "Design Specification section 4.10.8", strict=False)
 @pytest.mark.parametrize("P", [8, 64])
 def test_output_with_quarter_turn(P, tmp_path):
     clocks = 2400 if P == 8 else 400

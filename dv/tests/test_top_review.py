@@ -127,10 +127,6 @@ def longest_run(flags):
     return best
 
 
-@pytest.mark.xfail(reason="BER 1.6e-3 at Es/N0 9.8 dB, and one whole interval after a pilot "
-                   "is turned on both polarizations at the same pilot, with CPR_SLIPS at 4 "
-                   "over 6,622 pilot decisions (6.0e-4 per pilot against about 1.2e-5 "
-                   "predicted)", strict=False)
 def test_no_false_slip_corrections(tb_build, run_dir):
     """At a QPSK BER near 1e-3 with no real slips, the pilots must not turn the
     phase: CPR_SLIPS stays at the real slips, and no interval between pilots

@@ -15,6 +15,7 @@ rtl/units/dt_cde_tree.v
 rtl/units/dt_cdg.v
 rtl/units/dt_cdg_cordic.v
 rtl/units/dt_cpr.v
+rtl/units/dt_cpr_bps.v
 rtl/units/dt_cpr_phasor.v
 rtl/units/dt_cpr_pilot.v
 rtl/units/dt_cpr_slip.v
@@ -33,6 +34,7 @@ rtl/units/dt_eqa.v
 rtl/units/dt_eqa_cent.v
 rtl/units/dt_eqa_cma.v
 rtl/units/dt_eqa_ctr.v
+rtl/units/dt_eqa_dd.v
 rtl/units/dt_eqa_grad.v
 rtl/units/dt_eqa_sing.v
 rtl/units/dt_eqa_upd.v

@@ -4,20 +4,30 @@
 4.10.1 Design
 ~~~~~~~~~~~~~
 
-dt_cpr removes the carrier phase that dt_foe's NCO leaves. Each polarization
-has its own Viterbi-Viterbi estimator over a window of 33 symbols centered on
-the symbol, so every symbol gets its own estimate in a quarter turn. A
-parallel prefix sum across the ``P`` lanes unwraps the estimates into a
-quadrant count, which equals the sequential unwrap because the carry from the
-previous word enters the same sum. The symbol is turned back by the estimate
-and by the quadrant count. At pilots the two polarizations decide their
-quadrant jointly and correct it, and dt_fsync's quadrant is added once at
-acquisition. The 16QAM blind phase search is not built yet. ``ctl_mod16`` is
-ignored and every word is processed as QPSK.
+dt_cpr removes the carrier phase that dt_foe's NCO leaves. Every symbol of
+both polarizations gets its own estimate in a quarter turn from a window of
+33 symbols centered on it. In QPSK the estimate is the Viterbi-Viterbi angle
+of the window sum of fourth powers, and in 16QAM it is the winner of a blind
+phase search over 32 test phases. Both estimators run on every word and
+``ctl_mod16`` of the word selects one. The estimate and the decision error of
+the symbol turned back by it go to dt_eqa seven clocks after the word enters
+for ``P >= 16`` (section 4.10.11), before the quadrant is known. Both constellations are
+symmetric under a quarter turn, so the decision error does not depend on the
+quadrant, except for a part of the turned symbol that is exactly 0 (section
+4.10.6).
+
+The output path then unwraps the estimates into a quadrant count with a
+parallel prefix sum across the ``P`` lanes, which equals the sequential
+unwrap because the carry from the previous word enters the same sum. At
+pilots the two polarizations decide their quadrant jointly, and a correction
+is applied once the next pilot confirms it. dt_fsync's quadrant is added once
+at acquisition.
 
 Symbol ``n`` below counts the symbols of one polarization in stream order,
 lane by lane and word by word, over the words presented at consecutive clocks.
 A word with ``foe_valid`` low still takes its place in the stream.
+``ctl_cpr_en``, ``ctl_mod16`` and ``ctl_eq_dd_level`` are sampled with the
+word on ``foe_x`` and travel with it.
 
 4.10.2 Ports
 ~~~~~~~~~~~~
@@ -34,26 +44,27 @@ foe_x, foe_y     in    DT_SYM_BUS_W     symbols, ``P`` x {Q, I} of 10 bits
 foe_tag          in    DT_TAG_W         frame tag of the input word
 fsync_quad       in    4                initial quadrant, X in [1:0], Y in [3:2]
 fsync_quad_valid in    1                ``fsync_quad`` is valid (one clock)
-ctl_mod16        in    1                16QAM mode (not used yet)
+ctl_mod16        in    1                16QAM mode, blind phase search
 ctl_cpr_en       in    1                phase recovery enable
+ctl_eq_dd_level  in    8                decision level ``L``, symbol LSB
 cpr_valid        out   1                output word valid
 cpr_x, cpr_y     out   DT_SYM_BUS_W     symbols after phase recovery
 cpr_tag          out   DT_TAG_W         frame tag, delayed with the data
 cpr_eq_valid     out   1                ``cpr_test_phase`` and ``cpr_dec_err`` valid
-cpr_test_phase   out   DT_TPI_BUS_W     estimate per symbol, 5 bits, section 4.10.4
+cpr_test_phase   out   DT_TPI_BUS_W     estimate ``tp`` per symbol, section 4.10.6
 cpr_dec_err      out   DT_DERR_BUS_W    decision error per symbol, section 4.10.6
 cpr_pilot_valid  out   1                ``cpr_pilot_err`` valid
-cpr_pilot_err    out   DT_PERR_BUS_W    pilot error per polarization, section 4.10.8
-cpr_lock         out   1                phase estimator locked, section 4.10.9
+cpr_pilot_err    out   DT_PERR_BUS_W    pilot errors of the word, section 4.10.9
+cpr_lock         out   1                phase estimator locked, section 4.10.10
 cpr_slip_count   out   16               quadrant corrections, saturating
 ================ ===== ================ ==========================================
 
 Element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err`` belongs to
-lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``pol`` of
-``cpr_pilot_err`` is the pilot error of polarization ``pol``.
+lane ``i`` of polarization ``pol`` (0 X, 1 Y). Element ``2*k + pol`` of
+``cpr_pilot_err`` is the error of the ``k``-th pilot of the word.
 
-4.10.3 Fourth power and window sum
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+4.10.3 Viterbi-Viterbi estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The fourth power is formed as two squarings with a scaling after each. Every
 shift below is an arithmetic shift right, which rounds toward minus infinity,
@@ -78,9 +89,6 @@ b4[m])``. Symbols of a word with ``foe_valid`` low, and symbols before the
 first word after reset, count as zero. The sum is at most ``33 * 8192`` in
 magnitude, so it is exact in 20 bits.
 
-4.10.4 Phase estimate
-~~~~~~~~~~~~~~~~~~~~~
-
 The angle of ``V`` is quantized to 32 steps of a turn, which is the carrier
 phase in 32 steps of a quarter turn after the division by four. The angle is
 found by folding ``V`` into the first octant and comparing with four
@@ -98,20 +106,98 @@ tangents. With ``x = |Vi|``, ``y = |Vq|``:
    otherwise, all modulo 32.
 
 The QPSK points lie on the diagonals, so their fourth power points at half a
-turn. The estimate ``tp = ((q + 16) mod 32)`` is read as a 5-bit two's
-complement number in [-16, 15], and the carrier phase estimate is ``tp / 128``
-of a turn. This is ``cpr_test_phase``. The phasor ``(c_tp, s_tp)`` that turns
-a symbol back by the estimate comes from a table of 32 entries,
-``c_tp = round(511 * cos(2 pi tp / 128))`` and ``s_tp = round(511 * sin(2 pi
-tp / 128))``, written by ``gen_dt_cpr_phasor.py`` into ``dt_cpr_phasor.v``.
-The turned symbol is
+turn. The Viterbi-Viterbi estimate ``tp_vv = ((q + 16) mod 32)`` is read as
+a 5-bit two's complement number in [-16, 15], in 1/128 of a turn.
+
+4.10.4 Blind phase search
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search turns a coarse copy of every symbol by each of the 32 test phases
+``k = -16 .. 15`` (``k/128`` of a turn), measures the squared distance to the
+nearest 16QAM point, sums it over the window and takes the test phase with the
+smallest sum. The grid is the fixed one of the decision error, at half scale,
+so that the search and the decision agree on the constellation. The formats
+are given in the following table, with ``L`` the symbol's
+``ctl_eq_dd_level``.
+
+========= ================================================ ======= ==================
+quantity  formula                                          format  note
+========= ================================================ ======= ==================
+Ic, Qc    ``I >>> 2``, ``Q >>> 2``                         s8      exact
+c_k, s_k  ``round(64 * cos(2 pi k/128))``, same with sin   s8      table of 32
+rI        ``(Ic * c_k + Qc * s_k + 16) >>> 5``             s10     exact, 2 LSB/step
+rQ        ``(Qc * c_k - Ic * s_k + 16) >>> 5``             s10     exact
+Lc        ``(L + 1) >> 1``                                 u8      grid level
+h         ``min(|r - g(r)|, 31)`` per part                 u5
+d_k       ``hI^2 + hQ^2``                                  u11     at most 1922
+S_k       sum of ``d_k`` over the window                   u16     exact
+========= ================================================ ======= ==================
+
+``round`` is ``floor(x + 0.5)``. The nearest grid level of a part ``r`` is
+``g(r) = Lc`` if ``0 <= r < 2*Lc``, ``3*Lc`` if ``r >= 2*Lc``, and ``-g(-r)``
+if ``r < 0``. One step of ``r`` is two symbol LSB, so ``Lc`` and ``3*Lc``
+stand for the levels ``L`` and ``3L`` of section 4.10.6.
+
+The window sum for symbol ``n`` and test phase ``k`` is ``S_k[n] =
+sum_{m=n-16}^{n+16} d_k[m]``, where each ``d_k[m]`` uses the ``L`` of the
+word that holds symbol ``m``. Symbols of a word with ``foe_valid`` low, and
+symbols before the first word after reset, count as zero for every ``k``.
+The estimate ``tp_bps`` is the ``k`` with the smallest ``S_k[n]``, and ties go
+to the smallest ``k``.
+
+The estimate of the symbol is ``tp = tp_bps`` when the word's ``ctl_mod16``
+is high and ``tp = tp_vv`` otherwise. Both estimates of a window with no valid
+symbol are -16.
+
+The test phases span one quarter turn in the same steps and with the same
+sign as ``tp_vv``, so the unwrap and the slip correction of sections 4.10.7
+and 4.10.8 serve both modes unchanged. With 32 test phases the quantization of
+the phase alone adds 0.8 degrees RMS. The coarse copy and the limit of 31
+steps on the distance keep the metric narrow enough for the stage plan of
+section 4.10.11. Their loss is not measured on its own. It is part of the
+16QAM implementation penalty.
+
+4.10.5 Derotation
+~~~~~~~~~~~~~~~~~
+
+The phasor ``(c_tp, s_tp)`` that turns a symbol back by ``tp`` comes from a
+table of 32 entries, ``c_tp = round(511 * cos(2 pi tp / 128))`` and ``s_tp =
+round(511 * sin(2 pi tp / 128))``, written by ``gen_dt_cpr_phasor.py`` into
+``dt_cpr_phasor.v`` and indexed by ``tp mod 32``. The turned symbol is
 
 .. code-block:: none
 
    yI' = sat10((I * c_tp + Q * s_tp + 256) >>> 9)
    yQ' = sat10((Q * c_tp - I * s_tp + 256) >>> 9)
 
-4.10.5 Unwrap
+4.10.6 Decision error
+~~~~~~~~~~~~~~~~~~~~~
+
+The decision error goes to dt_eqa with the estimate, before the unwrap. It is
+taken on a fixed grid of level ``L`` (u8, ``ctl_eq_dd_level`` of the word),
+not on a tracked amplitude, because a grid that follows the signal gives the
+equalizer's gain no restoring force. For each part ``x`` of ``y'`` the
+decision ``dec(x)`` is
+
+.. code-block:: none
+
+   QPSK    dec(x) = L                          x >= 0
+   16QAM   dec(x) = L if x < 2L, else 3L       x >= 0
+   both    dec(x) = -dec(-x)                   x < 0
+
+and the error is ``e = sat10(x - dec(x))``, in the symbol LSB and in the
+frame of ``y'``. ``cpr_dec_err`` carries ``{eQ, eI}`` and ``cpr_test_phase``
+carries ``tp``. Because ``tp`` is taken modulo a quarter turn, ``y'`` lies
+in the true frame turned by a whole number of quarter turns, and both grids
+are symmetric under that turn. The one exception is a part that is exactly
+0, which is decided to ``+L`` in every quadrant. Such a part is rare (about
+one symbol in 10^4 at the QPSK target), and its error is kept as defined
+rather than special-cased. dt_eqa turns the error back by ``tp`` with the
+same phasor table. ``cpr_eq_valid`` is high for a word with ``foe_valid``
+and ``ctl_cpr_en`` high. The level ``L`` must match the equalizer's target
+radius by the rule of section 4.7.3.
+
+4.10.7 Unwrap
 ~~~~~~~~~~~~~
 
 The quadrant count ``Qu`` follows the estimate across the quarter-turn
@@ -131,31 +217,14 @@ word. The carry advances only with words that have ``foe_valid`` and
 ``Qu = 0`` and ``tp = 0``, as reset does. The result is the sequential
 unwrap, which the proof ``formal/dt_cpr_unwrap.sby`` checks at ``P = 4``.
 
-4.10.6 Decision error
-~~~~~~~~~~~~~~~~~~~~~
-
-The decision error goes to dt_eqa at the test phase, before the unwrap. With
-``A`` the decision amplitude of the polarization,
-
-.. code-block:: none
-
-   eI = sat10(yI' - A)   if yI' >= 0, else sat10(yI' + A)
-   eQ = sat10(yQ' - A)   if yQ' >= 0, else sat10(yQ' + A)
-
-``A`` is a 10-bit unsigned amplitude per polarization. It starts at 128 after
-reset and is updated by every word with ``foe_valid`` high as
-``A = A + ((M - A) >>> 4)``, where ``M = floor(sum_i (|yI'_i| + |yQ'_i|) /
-(2P))`` over the ``P`` lanes of the word. The decision error of word ``w``
-uses ``A`` as updated by word ``w - 3`` and all earlier words. The phase
-quantization of ``tp`` alone adds a phase error of 0.8 degrees RMS, which is
-far below the noise at the target SNR.
-
-4.10.7 Slip correction at pilots
+4.10.8 Slip correction at pilots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The output symbol is ``y_out = y' * (-j)^T`` with ``T = (Qu + Off) mod 4``,
-where ``Off`` is a 2-bit offset per polarization. ``Off`` holds dt_fsync's
-quadrant and the pilot corrections.
+where ``Off`` is the applied 2-bit offset per polarization. ``Off`` holds
+dt_fsync's quadrant and the confirmed pilot corrections. Each pilot is
+decided as described below, and a change that a decision asks for is
+applied once the next pilot confirms it.
 
 A pilot decided alone is wrong with probability about 2e-3 at a BER of 1e-3.
 A correction on that basis turns 31 payload symbols by a quarter turn, so the
@@ -169,7 +238,7 @@ estimates give that difference with a noise of roughly 1.4 steps (estimated
 for Gaussian noise at a BER of 1e-3), against a threshold of 16 steps. The
 common quadrant is decided from the coherent sum of both pilots, which is
 3 dB stronger than one pilot. For Gaussian noise at a BER of 1e-3 this gives
-about 1.2e-5 false corrections per pilot and an added BER of about 6e-6.
+about 1.2e-5 wrong decisions per pilot.
 
 The decision at a pilot symbol of both polarizations takes, per polarization,
 ``y'``, ``tp``, ``Qu`` and the known pilot ``p = pI + j pQ`` (section 2.2):
@@ -179,17 +248,19 @@ The decision at a pilot symbol of both polarizations takes, per polarization,
    zI = pI * yI' + pQ * yQ'        zQ = pI * yQ' - pQ * yI'       (s12)
    g_T(z) = zI, zQ, -zI, -zQ  for T = 0, 1, 2, 3
    kappa  = ((R - 8 * (tp_x - tp_y) + 128) mod 1024) >> 8      R valid
-   kappa  = (Qu_x - Qu_y + Off_x - Off_y) mod 4                 R not valid
    T_x    = the T in 0..3 with the largest g_T(z_x) + g_((T - kappa) mod 4)(z_y)
-   T_y    = (T_x - kappa) mod 4
+   T_y    = (T_x - kappa) mod 4                                R valid
+   T_x    = F_x,  T_y = F_y,  kappa = kappa_free                R not valid
    o_x    = (T_x - Qu_x) mod 4       o_y = (T_y - Qu_y) mod 4
    D      = 8 * (32 * kappa + tp_x - tp_y) mod 1024
 
 Ties go to the smallest ``T``. ``g_T(z)`` is the real part of the pilot
 after a total turn of ``T`` quarter turns, times the conjugate of the known
-pilot. ``R`` is a 10-bit phase difference in 1/1024 of a turn. ``Off_x``
-and ``Off_y`` in the ``kappa`` for a non-valid ``R`` are the values held
-before the word.
+pilot. ``R`` is a 10-bit phase difference in 1/1024 of a turn. ``F``
+and ``kappa_free`` are the single-polarization decisions defined below.
+While ``R`` is not valid, each polarization is decided alone, because a
+relation taken from the quadrant counts would carry a slip of one
+polarization into the other.
 
 Pilot lanes come from the tag (section 3.3). Lane ``i`` of a word with index
 ``k`` and start lane ``L`` holds symbol ``s = (P*k + i - L) mod FRAME_LEN``,
@@ -197,17 +268,37 @@ and it is a pilot when ``s >= TRAIN_LEN`` and ``s mod PILOT_GAP = 0``. A word
 has at most ``max(1, P / PILOT_GAP)`` pilot lanes. Decisions are made only
 in words with ``foe_valid``, ``ctl_cpr_en`` and the tag's valid bit high,
 and only once dt_fsync's quadrant has been applied. Each pilot lane of a word
-is decided independently with the ``R`` and ``Off`` held before the word.
+is decided independently with the ``R`` held before the word. ``R`` is updated once
+per word with pilots, from ``D`` of its last pilot. While ``R`` is not
+valid, it is loaded with ``R = D`` (and becomes valid) only by a word whose
+first pilot has the same ``kappa_free`` as the first pilot of the previous
+word with pilots, so that a single wrong relation cannot seed it. A valid
+``R`` is updated as ``R = (R + (wrap(D - R) >>> 3)) mod 1024`` with
+``wrap`` to [-512, 511].
 
-Lane ``i`` of the word uses the ``o`` of the last pilot at or before lane
-``i`` in that word, and ``Off`` otherwise, so the pilot itself leaves
-corrected. After the word, ``Off`` is the ``o`` of its last pilot. ``R`` is
-updated once per word with pilots, from ``D`` of its last pilot, as
-``R = D`` when ``R`` is not valid (``R`` becomes valid), else ``R = (R +
-(wrap(D - R) >>> 3)) mod 1024`` with ``wrap`` to [-512, 511].
-``cpr_slip_count`` increases by one, saturating at 65535, for every pilot
-and polarization whose ``o`` differs from the offset that lane would
-otherwise have used.
+A single joint decision is not enough to turn the stream. In the QPSK run
+of ``test_no_false_slip_corrections`` (Es/N0 9.8 dB, BER 1.6e-3), the 3,319
+pilot words had pilot products of mean 157 and 36 RMS per dimension, which
+puts the joint decision's boundary 4.35 standard deviations away, or
+1.4e-5 per pilot word. One of them was decided wrong, and that one decision
+turned a whole interval of both polarizations, which the pilot after it
+turned back. A change is therefore applied only when the next pilot
+confirms it. For each polarization and each decided pilot ``j`` in stream
+order, ``Off`` becomes ``o(j)`` when ``o(j)`` differs from ``Off`` and the
+symbol ``PILOT_GAP`` after pilot ``j`` is a decided pilot with the same
+``o``, or is not a decided pilot (the last pilot of a superframe, a gap,
+or a word without decisions). Otherwise ``Off`` holds. A slip between
+pilots ``j - 1`` and ``j`` shows in ``o(j)`` and ``o(j + 1)`` alike, so it
+is still corrected from pilot ``j`` on, the first pilot after the slip. A
+false correction needs two wrong decisions in a row with the same result,
+about 1e-10 per pilot word, except at the last pilot of a superframe, where
+the single decision stands.
+
+Lane ``i`` of the word uses the ``Off`` after the last pilot at or before
+lane ``i`` in that word, and the ``Off`` held before the word otherwise, so
+a confirmed pilot itself leaves corrected. ``cpr_slip_count`` increases by
+one, saturating at 65535, for every pilot and polarization at which ``Off``
+changes.
 
 The relation held in ``R`` can itself be wrong, when dt_fsync's quadrant of
 one polarization is wrong or when the equalizer turns one output by a
@@ -226,39 +317,44 @@ about 3e-10 per pilot word at a BER of 1e-3. A wrong relation is thus
 repaired at the fourth pilot word, while a slip of the estimator is repaired
 at the next pilot.
 
-4.10.8 Initial quadrant, pilot error and enable
+4.10.9 Initial quadrant, pilot error and enable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fsync_quad`` value ``q`` asks for the stream to be turned by ``q`` quarter
-turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is applied
-at the first ``fsync_quad_valid`` that comes while the word in the decision
-stage (clock ``t+W+12`` of section 4.10.10 is its result) has
+turns counter-clockwise, which is ``Off = (Off - q) mod 4``. It is
+applied at the first ``fsync_quad_valid`` that comes while the word in the
+decision stage (clock ``t+W+8`` of section 4.10.11 is its result) has
 ``ctl_cpr_en`` high. Later pulses are ignored until a word with
 ``ctl_cpr_en`` low reaches that stage. With ``fsync_quad_valid`` at clock
-``c``, the first output word that carries it leaves at clock ``c + 3``, and
-pilot decisions start with the same word.
+``c``, the first output word that carries it leaves at clock ``c + 3 +
+A``, with ``A`` the wait of section 4.10.11 (4 for ``P >= 8``), and pilot
+decisions start with the same word.
 
-``cpr_pilot_err`` is the pilot at dt_cpr's input, which is after the NCO,
-times the conjugate of the known pilot. For each polarization it uses the
-lowest pilot lane of the word:
+``cpr_pilot_err`` carries every pilot of the word, each taken at dt_cpr's
+input, which is after the NCO, times the conjugate of the known pilot:
 
 .. code-block:: none
 
    eI = sat10((pI * I + pQ * Q + 1) >>> 1)
    eQ = sat10((pI * Q - pQ * I + 1) >>> 1)
 
-``cpr_pilot_valid`` is high for a word with ``foe_valid``, the tag's valid
-bit and at least one pilot lane, independent of ``ctl_cpr_en``.
+The bus holds ``max(1, P / PILOT_GAP)`` slots of both polarizations
+(``DT_PERR_BUS_W``), two at ``P = 64`` and one for ``P <= 32``. Element
+``2*k + pol`` holds ``{eQ, eI}`` of the ``k``-th pilot of the word in lane
+order, so element ``pol`` is always the lowest pilot, as before. Elements
+past the word's last pilot are zero. The number of pilots of a word follows
+from its tag by the rule of section 4.10.8. ``cpr_pilot_valid`` is high for
+a word with ``foe_valid``, the tag's valid bit and at least one pilot lane,
+independent of ``ctl_cpr_en``.
 
 While ``ctl_cpr_en`` is low, ``cpr_x`` and ``cpr_y`` carry the input
-symbols unchanged and ``cpr_eq_valid`` is low. ``ctl_cpr_en`` is sampled with
-the word at the input and travels with it. A word with ``ctl_cpr_en`` low
-returns the unwrap carry, ``Off``, ``R``, the count of disagreeing words,
+symbols unchanged and ``cpr_eq_valid`` is low. A word with ``ctl_cpr_en`` low
+returns the unwrap carry, ``Off``, ``R``, the ``kappa_free`` of the last pilot word, the count of disagreeing words,
 the applied flag of the initial quadrant and the lock state to their reset
 values.
 
-4.10.9 Lock
-~~~~~~~~~~~
+4.10.10 Lock
+~~~~~~~~~~~~
 
 A word is rough when any lane of either polarization has a wrapped
 difference ``d + 32 * delta`` of 8 or more steps in magnitude. A locked
@@ -269,41 +365,83 @@ away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
 when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
 the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
 
-4.10.10 Pipeline and latency
+4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window needs the 16 symbols after the symbol, which is a wait of ``W =
-ceil(16/P)`` words (one word for ``P >= 16``). The latency is ``DT_LAT_CPR =
-13 + W``, 14 clocks for ``P >= 16``, 15 at ``P = 8`` and 17 at ``P = 4``.
-The stages are listed in the following table, with ``t`` the clock at which
-the word is on ``foe_x``.
+ceil(16/P)`` words (one word for ``P >= 16``). The estimate and its decision
+error leave ``CPR_LAT_EQ = 6 + W`` clocks after the word is on ``foe_x``,
+7 clocks for ``P >= 16``, 8 at ``P = 8`` and 10 at ``P = 4``. This is the
+dt_cpr share of the equalizer loop of section 4.7.6, which is then 4 + 1 + 2
++ 7 + 9 = 23 clocks in both modulations against the limit of 24 for ``P >=
+16``. The output latency is ``DT_LAT_CPR = 13 + W``, 14 clocks for ``P >=
+16``, 15 at ``P = 8`` and 17 at ``P = 4``.
 
-=========== ===========================================================
-clock       stage
-=========== ===========================================================
-t+1         ``A``, ``B`` products, pilot lanes from the tag
-t+2         ``C``, ``D`` products, pilot symbol selected
-t+3         ``a4``, ``b4``, ``cpr_pilot_err`` with ``cpr_pilot_valid``
-t+W+4       sums of 4 symbols
-t+W+5       sums of 16 symbols
-t+W+6       ``V``
-t+W+7       octant fold
-t+W+8       tangent compares
-t+W+9       ``tp`` and its phasor
-t+W+10      unwrap ``Qu``, products of the phasor multiply
-t+W+11      ``y'`` rounded, pilot lanes selected, lock score
-t+W+12      pilot decisions, ``cpr_dec_err``, ``cpr_test_phase``, ``cpr_eq_valid``
-t+W+13      ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
-=========== ===========================================================
+Every stage is planned at 2.5 ns or less at the slow ASAP7 corner: one
+multiply with its tree, or a carry-save tree and one carry-propagate add, or
+a few levels of narrow compare and select. The stages of the estimate and
+the decision error are listed in the following table, with ``t`` the clock at
+which the word is on ``foe_x``. Each row gives the registers that hold the
+word's values in that clock and the logic of the clock before.
 
-The decision error reaches dt_eqa ``12 + W`` clocks after the word is on
-``foe_x``, 13 clocks for ``P >= 16``.
+======= ============================================= ==================================================
+clock   registers                                     logic in the clock before
+======= ============================================= ==================================================
+t+1     VV: ``A``, ``B``                              pre-add and one 11 x 11 multiply
+t+1     BPS: ``h`` of the 32 test phases              constant multiplies into a carry-save tree, four
+                                                      candidate errors and three level compares as
+                                                      parallel carry-propagate adds, select and limit
+t+2     VV: ``a4``, ``b4``                            ``sat12``, two 13-bit squarings in one tree,
+                                                      ``sat14``
+t+W+2   BPS: ``S_k``                                  squares of ``h`` in a 66-row carry-save tree and
+                                                      one 16-bit carry-propagate add
+t+W+3   VV: ``|Vi|``, ``|Vq|`` and their signs        a 33-row carry-save tree and a second one of the
+                                                      negated rows, one 20-bit add each, select by sign
+t+W+3   BPS: 4 of 32 test phases with their sums      three levels of 16-bit compare and select
+t+W+4   ``tp``                                        VV: the tangent compares for both orders of
+                                                      ``u`` and ``v`` beside ``|Vq| > |Vi|``, count and
+                                                      quadrant. BPS: two levels of compare and select.
+                                                      Mode select.
+t+W+4   unwrap input                                  as ``tp``
+t+W+5   products of the derotation                    phasor table and ``I*c + Q*s + 256`` in one
+                                                      multiply tree
+t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares and candidate errors in
+        ``cpr_eq_valid``                              parallel, select, ``sat10``
+======= ============================================= ==================================================
 
-4.10.11 Reset
+The BPS path has one register stage less in front of the window than the VV
+path, so its window sums one clock earlier and its compare takes two clocks.
+The 16-bit compare levels of the search are the tightest logic of the plan.
+The history of ``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w +
+W`` that the window of word ``w`` reads.
+
+The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
+symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word
+for ``P >= 32``, two at ``P = 16``, four at ``P = 8``), and the decisions of
+a word are applied ``A = 4 * ceil(K / 4)`` clocks after they are made. The
+output latency is ``DT_LAT_CPR = 9 + A + W``, which is 14 clocks for ``P >=
+16`` and 15 at ``P = 8`` with ``PILOT_GAP = 32``. The stages of the output path
+are listed in the following table.
+
+========== =================================================================
+clock      stage
+========== =================================================================
+t+1        pilot lanes from the tag
+t+2        pilot symbol selected
+t+3        ``cpr_pilot_err`` with ``cpr_pilot_valid``
+t+W+5      unwrap ``Qu`` from ``tp``
+t+W+6      ``y'``, lock score
+t+W+7      pilot lanes selected (``y'``, ``tp``, ``Qu``)
+t+W+8      pilot decisions ``o``, ``R``
+t+W+8+A    decisions of the words up to ``K`` later confirm, ``Off``
+t+W+9+A    ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
+========== =================================================================
+
+4.10.12 Reset
 ~~~~~~~~~~~~~
 
 Reset clears every valid bit in the pipeline, the window history (to zero),
-the unwrap carry, ``Off``, ``R`` and its valid bit, the count of disagreeing
-words, the applied flag of the initial quadrant and ``cpr_slip_count``. It sets ``A`` to 128 and the lock
-score to 255. The data registers need no reset because they are used only
+the unwrap carry, ``Off``, ``R`` and its valid bit, the ``kappa_free`` of the last pilot word, the count of disagreeing
+words, the applied flag of the initial quadrant and ``cpr_slip_count``. It
+sets the lock score to 255. The data registers need no reset because they are used only
 with their valid bits.

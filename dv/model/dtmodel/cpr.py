@@ -8,6 +8,9 @@ from .frame import Frame
 
 HALF_WINDOW = 16
 TANGENTS    = (403, 1243, 2189, 3362)
+TEST_PHASES = np.arange(-16, 16)
+DISTANCE_LIMIT = 31
+CHUNK       = 1 << 15
 
 
 def phasor_table():
@@ -44,6 +47,65 @@ def test_phase(v_real, v_imag):
     return np.where(tp >= 16, tp - 32, tp)
 
 
+def search_table():
+    angle = 2 * np.pi * TEST_PHASES / 128
+    return (np.floor(64 * np.cos(angle) + 0.5).astype(np.int64),
+            np.floor(64 * np.sin(angle) + 0.5).astype(np.int64))
+
+
+def grid_level(values, level):
+    """Nearest level of the half-scale 16QAM grid, Lc or 3 Lc, by sign."""
+    magnitude = np.abs(values)
+    nearest = np.where(magnitude < 2 * level, level, 3 * level)
+    return np.where(values < 0, -nearest, nearest)
+
+
+def search_distances(real, imag, level):
+    """d_k of every symbol for the 32 test phases, (n, 32)."""
+    cos, sin = search_table()
+    coarse_real = (np.asarray(real, dtype=np.int64) >> 2)[:, None]
+    coarse_imag = (np.asarray(imag, dtype=np.int64) >> 2)[:, None]
+    half = ((np.asarray(level, dtype=np.int64) + 1) >> 1)[:, None]
+    r_real = (coarse_real * cos + coarse_imag * sin + 16) >> 5
+    r_imag = (coarse_imag * cos - coarse_real * sin + 16) >> 5
+    h_real = np.minimum(np.abs(r_real - grid_level(r_real, half)), DISTANCE_LIMIT)
+    h_imag = np.minimum(np.abs(r_imag - grid_level(r_imag, half)), DISTANCE_LIMIT)
+    return h_real * h_real + h_imag * h_imag
+
+
+def blind_phase_search(real, imag, level, valid):
+    """tp_bps of every symbol of a flat stream; invalid symbols count as zero."""
+    count = real.size
+    out = np.empty(count, dtype=np.int64)
+    span = 2 * HALF_WINDOW + 1
+    for start in range(0, count, CHUNK):
+        low = max(0, start - HALF_WINDOW)
+        high = min(count, start + CHUNK + HALF_WINDOW)
+        distance = search_distances(real[low:high], imag[low:high], level[low:high])
+        distance[~valid[low:high]] = 0
+        pad_front = HALF_WINDOW - (start - low)
+        pad_back = HALF_WINDOW - (high - min(count, start + CHUNK))
+        padded = np.concatenate([np.zeros((pad_front, 32), dtype=np.int64), distance,
+                                 np.zeros((pad_back, 32), dtype=np.int64)])
+        total = np.concatenate([np.zeros((1, 32), dtype=np.int64), np.cumsum(padded, axis=0)])
+        sums = total[span:] - total[:-span]
+        out[start:start + sums.shape[0]] = TEST_PHASES[np.argmin(sums, axis=1)]
+    return out
+
+
+def decision_error(real, imag, level, mod16):
+    """e = y' - dec(y') on the fixed grid of level L, per part."""
+    level = np.asarray(level, dtype=np.int64)
+    mod16 = np.asarray(mod16, dtype=bool)
+
+    def part(values):
+        magnitude = np.abs(values)
+        nearest = np.where(mod16 & (magnitude >= 2 * level), 3 * level, level)
+        decision = np.where(values < 0, -nearest, nearest)
+        return sat(values - decision, 10)
+    return part(np.asarray(real, dtype=np.int64)), part(np.asarray(imag, dtype=np.int64))
+
+
 def turn_back(real, imag, tp, table):
     c = table[0][tp + 16]
     s = table[1][tp + 16]
@@ -61,18 +123,24 @@ def quarter_turns(real, imag, turns):
 
 
 class Cpr:
-    """Clock-indexed model of dt_cpr (QPSK path of this release)."""
+    """Clock-indexed model of dt_cpr."""
 
     def __init__(self, P, frame_len=8192, train_len=64, pilot_gap=32):
         self.P = P
         self.frame = Frame(frame_len, train_len, pilot_gap)
         self.frame_len = frame_len
         self.lookahead = -(-HALF_WINDOW // P)
-        self.latency = 13 + self.lookahead
+        # The output waits for the pilot that confirms a decision
+        self.confirm_words = -(-pilot_gap // P)
+        self.wait = max(4, self.confirm_words)
+        self.latency = 9 + self.wait + self.lookahead
+        self.pilot_gap = pilot_gap
+        self.eq_latency = 6 + self.lookahead
         self.table = phasor_table()
 
-    def estimates(self, words, valid):
-        """Per clock and lane: tp and y' for one polarization."""
+    def estimates(self, words, valid, mod16=None, level=None):
+        """Per clock and lane: tp and y' for one polarization. mod16 and level
+        are the word's ctl_mod16 and ctl_eq_dd_level, per clock."""
         clocks = words.shape[0]
         real = np.where(valid[:, None], words.real, 0).astype(np.int64)
         imag = np.where(valid[:, None], words.imag, 0).astype(np.int64)
@@ -86,6 +154,12 @@ class Cpr:
         v_real = (cum_a[span:] - cum_a[:-span])[:clocks * self.P]
         v_imag = (cum_b[span:] - cum_b[:-span])[:clocks * self.P]
         tp = test_phase(v_real, v_imag).reshape(clocks, self.P)
+        if mod16 is not None and np.any(mod16):
+            lanes = np.repeat(valid, self.P)
+            levels = np.repeat(np.asarray(level, dtype=np.int64), self.P)
+            searched = blind_phase_search(real.reshape(-1), imag.reshape(-1), levels, lanes)
+            tp = np.where(np.asarray(mod16, dtype=bool)[:, None],
+                          searched.reshape(clocks, self.P), tp)
         y_real, y_imag = turn_back(real, imag, tp, self.table)
         return tp, y_real, y_imag
 
@@ -130,86 +204,165 @@ class Cpr:
         out[rows] = qu.reshape(-1, self.P)
         return out
 
-    def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout):
+    def pilot_terms(self, t, lane, number, y_real, y_imag):
+        """g_T(z) for T = 0..3 of both polarizations at one pilot lane."""
+        index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
+        terms = []
+        for pol in range(2):
+            known = self.frame.pilots[pol][index]
+            p_i, p_q = int(known.real), int(known.imag)
+            yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
+            z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
+            terms.append((z_i, z_q, -z_i, -z_q))
+        return terms
+
+    def decide(self, active, segment, pilot, number, tp, qu, y_real, y_imag, quads):
+        """Pilot decisions o per (clock, lane) and the initial quadrant per clock.
+
+        Decisions do not depend on the applied offset, so they are made in a
+        first pass over the words, with R, the count of disagreeing words and
+        the kappa_free of the last pilot word.
+        """
+        decisions, quad_at = {}, {}
+        previous_segment = None
+        for t in np.nonzero(active)[0]:
+            if segment[t] != previous_segment:
+                previous_segment = segment[t]
+                phase_diff, phase_valid, disagree, last_free = 0, False, 0, None
+                quad_applied = False
+                later = [item for item in quads if item[0] >= t]
+                quad_choice = later[0] if later else None
+            if quad_choice is not None and not quad_applied and \
+                    t + self.latency >= quad_choice[0] + 3 + self.wait:
+                quad_at[int(t)] = quad_choice[1]
+                quad_applied = True
+            if not (quad_applied and pilot[t].any()):
+                continue
+
+            lanes = np.nonzero(pilot[t])[0]
+            free = {}
+            for lane in lanes:
+                terms = self.pilot_terms(t, lane, number, y_real, y_imag)
+                single = [terms[pol].index(max(terms[pol])) for pol in range(2)]
+                free[lane] = (single, (single[0] - single[1]) % 4, terms)
+            first_free = free[lanes[0]][1]
+
+            def kappa_of_r(lane):
+                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                return ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
+
+            reload = False
+            if phase_valid:
+                disagree = disagree + 1 if first_free != kappa_of_r(lanes[0]) else 0
+                reload = disagree >= 4
+
+            last_d = None
+            for lane in lanes:
+                single, kappa_free, terms = free[lane]
+                if phase_valid:
+                    kappa = kappa_free if reload else kappa_of_r(lane)
+                    scores = [terms[0][turn] + terms[1][(turn - kappa) % 4] for turn in range(4)]
+                    turn_x = scores.index(max(scores))
+                    turn_y = (turn_x - kappa) % 4
+                else:
+                    turn_x, turn_y = single
+                    kappa = kappa_free
+                qux, quy = int(qu[0][t, lane]), int(qu[1][t, lane])
+                decisions[(int(t), int(lane))] = ((turn_x - qux) % 4, (turn_y - quy) % 4)
+                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
+                last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
+
+            if phase_valid and reload:
+                phase_diff, disagree = last_d, 0
+            elif phase_valid:
+                error = ((last_d - phase_diff + 512) % 1024) - 512
+                phase_diff = (phase_diff + (error >> 3)) % 1024
+            elif last_free is not None and first_free == last_free:
+                phase_diff, phase_valid, disagree = last_d, True, 0
+            last_free = first_free
+        return decisions, quad_at
+
+    def offsets(self, active, segment, decisions, quad_at, clocks):
+        """Applied offset of every lane: the initial quadrant, then each
+        decision that the pilot PILOT_GAP symbols later confirms."""
+        lane_offset = np.zeros((2, clocks, self.P), dtype=np.int64)
+        for pol in range(2):
+            offset = 0
+            previous_segment = None
+            for t in np.nonzero(active)[0]:
+                if segment[t] != previous_segment:
+                    previous_segment = segment[t]
+                    offset = 0
+                if int(t) in quad_at:
+                    offset = (offset - ((quad_at[int(t)] >> (2 * pol)) & 3)) % 4
+                lane_offset[pol, t] = offset
+                for lane in range(self.P):
+                    decision = decisions.get((int(t), lane))
+                    if decision is None or decision[pol] == offset:
+                        continue
+                    ahead = divmod(int(t) * self.P + lane + self.pilot_gap, self.P)
+                    after = decisions.get(ahead)
+                    if after is not None and ahead[0] < clocks and \
+                            segment[ahead[0]] == segment[t] and after[pol] != decision[pol]:
+                        continue
+                    offset = decision[pol]
+                    lane_offset[pol, t, lane:] = offset
+        return lane_offset
+
+    def run(self, foe_x, foe_y, tags, valid, enable, quad_events, tag_layout, mod16=None,
+            level=None):
         """Clock-indexed inputs from reset. Returns per clock the outputs
-        (cpr_x, cpr_y) for valid words and the pilot error per word."""
+        (cpr_x, cpr_y) for valid words and the pilot errors per word, element
+        2k + pol for the k-th pilot in lane order. The
+        decision-error stream is left in self.eq_words as (clock, test
+        phases (2, P), errors (2, P)). mod16 and level are callables of the
+        clock, as enable; without them every word is QPSK."""
         clocks = foe_x.shape[0]
         valid = np.asarray(valid, dtype=bool)
         words = (foe_x, foe_y)
         enabled = np.array([bool(enable(t)) for t in range(clocks)])
         active = valid & enabled
         segment = np.cumsum(~enabled)
+        if mod16 is not None:
+            mode = np.array([bool(mod16(t)) for t in range(clocks)])
+            levels = np.array([int(level(t)) for t in range(clocks)], dtype=np.int64)
+        else:
+            mode = np.zeros(clocks, dtype=bool)
+            levels = np.zeros(clocks, dtype=np.int64)
 
-        estimates = [self.estimates(w, valid) for w in words]
+        estimates = [self.estimates(w, valid, mode, levels) for w in words]
         tp = [e[0] for e in estimates]
         y_real = [e[1] for e in estimates]
         y_imag = [e[2] for e in estimates]
         qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
+
+        self.eq_words = []
+        for t in np.nonzero(active)[0]:
+            errors = []
+            for pol in range(2):
+                e_real, e_imag = decision_error(y_real[pol][t], y_imag[pol][t], levels[t],
+                                                mode[t])
+                errors.append(e_real + 1j * e_imag)
+            self.eq_words.append((int(t) + self.eq_latency,
+                                  np.array([tp[0][t], tp[1][t]]), np.array(errors)))
         number, pilot, tag_valid = self.lane_numbers(tags, tag_layout)
 
         pilot_errors = {}
         for t in np.nonzero(valid & tag_valid & pilot.any(axis=1))[0]:
-            lane = int(np.argmax(pilot[t]))
-            index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
             errors = []
-            for pol in range(2):
-                known = self.frame.pilots[pol][index]
-                p_i, p_q = int(known.real), int(known.imag)
-                i, q = int(words[pol][t, lane].real), int(words[pol][t, lane].imag)
-                errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
-                               int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
-            pilot_errors[int(t)] = errors
-
-        lane_offset = np.zeros((2, clocks, self.P), dtype=np.int64)
-        offset = [0, 0]
-        phase_diff, phase_valid, quad_applied = 0, False, False
-        quads = sorted(quad_events)
-        quad_choice = None
-        previous_segment = None
-        for t in np.nonzero(active)[0]:
-            if segment[t] != previous_segment:
-                previous_segment = segment[t]
-                offset = [0, 0]
-                phase_diff, phase_valid, quad_applied = 0, False, False
-                later = [item for item in quads if item[0] >= t]
-                quad_choice = later[0] if later else None
-            if quad_choice is not None and not quad_applied and \
-                    t + self.latency >= quad_choice[0] + 3:
-                offset[0] = (offset[0] - (quad_choice[1] & 3)) % 4
-                offset[1] = (offset[1] - ((quad_choice[1] >> 2) & 3)) % 4
-                quad_applied = True
-            lane_offset[0, t] = offset[0]
-            lane_offset[1, t] = offset[1]
-            if not (quad_applied and pilot[t].any()):
-                continue
-            last_d = None
             for lane in np.nonzero(pilot[t])[0]:
                 index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
-                z = []
                 for pol in range(2):
                     known = self.frame.pilots[pol][index]
                     p_i, p_q = int(known.real), int(known.imag)
-                    yi, yq = int(y_real[pol][t, lane]), int(y_imag[pol][t, lane])
-                    z_i, z_q = p_i * yi + p_q * yq, p_i * yq - p_q * yi
-                    z.append((z_i, z_q, -z_i, -z_q))
-                tpx, tpy = int(tp[0][t, lane]), int(tp[1][t, lane])
-                qux, quy = int(qu[0][t, lane]), int(qu[1][t, lane])
-                if phase_valid:
-                    kappa = ((phase_diff - 8 * (tpx - tpy) + 128) % 1024) >> 8
-                else:
-                    kappa = (qux - quy + offset[0] - offset[1]) % 4
-                scores = [z[0][turn] + z[1][(turn - kappa) % 4] for turn in range(4)]
-                turn_x = scores.index(max(scores))
-                turn_y = (turn_x - kappa) % 4
-                lane_offset[0, t, lane:] = (turn_x - qux) % 4
-                lane_offset[1, t, lane:] = (turn_y - quy) % 4
-                last_d = (8 * (32 * kappa + tpx - tpy)) % 1024
-            offset = [int(lane_offset[0, t, -1]), int(lane_offset[1, t, -1])]
-            if not phase_valid:
-                phase_diff, phase_valid = last_d, True
-            else:
-                error = ((last_d - phase_diff + 512) % 1024) - 512
-                phase_diff = (phase_diff + (error >> 3)) % 1024
+                    i, q = int(words[pol][t, lane].real), int(words[pol][t, lane].imag)
+                    errors.append((int(sat((p_i * i + p_q * q + 1) >> 1, 10)),
+                                   int(sat((p_i * q - p_q * i + 1) >> 1, 10))))
+            pilot_errors[int(t)] = errors
+
+        decisions, quad_at = self.decide(active, segment, pilot, number, tp, qu, y_real,
+                                         y_imag, sorted(quad_events))
+        lane_offset = self.offsets(active, segment, decisions, quad_at, clocks)
 
         out = []
         for pol in range(2):

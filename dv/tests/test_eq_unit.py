@@ -885,7 +885,7 @@ def test_recentering(harness):
     for k in range(count):
         applied = k == ack and pending
         decide = (not pending and not expected[k] and settle == 0
-                  and abs(int(centroid[k])) > CTR_LIMIT and rows[k][2] in (1, 2))
+                  and abs(int(centroid[k])) > CTR_LIMIT and rows[k][2] in (1, 2, 3))
         if expected[k]:
             pending = True
             ack = k + ACK_DELAY

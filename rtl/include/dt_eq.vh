@@ -33,10 +33,6 @@ localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
 // ---- Decision-directed error --------------------------------------------------
 localparam integer DT_EQA_LIMIT_W  = 8;
 
-// Clocks from a word on foe_x to its decision error on cpr_dec_err, which
-// waits ceil(16/P) words for the end of dt_cpr's window
-localparam integer DT_EQA_CPR_LAT  = 6 + (16 + P - 1) / P;
-
 // ---- Gradient and update ---------------------------------------------------------
 localparam integer DT_EQA_GPROD_W  = 2 * DT_EQA_ERR_W + 1;
 localparam integer DT_EQA_GRP      = (P <= 16) ? P / 2 : 8;

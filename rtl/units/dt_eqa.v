@@ -41,6 +41,7 @@ module dt_eqa (
   parameter integer TRAIN_LEN = 64;
   parameter integer PILOT_GAP = 32;
   `include "dt_params.vh"
+  `include "dt_cpr.vh"
   `include "dt_eq.vh"
   input wire clk;
   input wire rst_n;
@@ -84,7 +85,7 @@ module dt_eqa (
   localparam [1:0] MODE_DD = 2'd3;
 
   // S1 follows dt_cpr's decision error, and the delays follow S1
-  localparam integer SEL_AT = DT_LAT_MIMO + DT_LAT_FSYNC + DT_LAT_FOE + DT_EQA_CPR_LAT;
+  localparam integer SEL_AT = DT_LAT_MIMO + DT_LAT_FSYNC + DT_LAT_FOE + CPR_LAT_EQ;
   localparam integer ERAM_DLY = SEL_AT - 9;
   localparam integer SRAM_DLY = SEL_AT + 2;
   localparam integer LOOP = SEL_AT + 9;

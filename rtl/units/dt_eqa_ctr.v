@@ -30,8 +30,7 @@ module dt_eqa_ctr (
   output wire shift_apply;
   output wire shift_skip;
 
-  localparam [1:0] MODE_CMA = 2'd1;
-  localparam [1:0] MODE_RDE = 2'd2;
+  localparam [1:0] MODE_HOLD = 2'd0;
   localparam integer SETTLE_W = 8;
   localparam integer SKIP_W = 5;
   localparam signed [DT_CENT_W-1:0] LIMIT_HI = DT_EQA_CTR_LIMIT[DT_CENT_W-1:0];
@@ -45,7 +44,7 @@ module dt_eqa_ctr (
   wire                early;
   wire                request;
 
-  assign adaptive = (ctl_eq_mode == MODE_CMA) | (ctl_eq_mode == MODE_RDE);
+  assign adaptive = (ctl_eq_mode != MODE_HOLD);
   assign late = $signed(eqa_centroid) > LIMIT_HI;
   assign early = $signed(eqa_centroid) < LIMIT_LO;
   assign request = adaptive & ~ctl_eq_init & ~pending & ~eqa_shift_req &

@@ -19,6 +19,7 @@ module dt_eqa_dd (
   parameter integer TRAIN_LEN = 64;
   parameter integer PILOT_GAP = 32;
   `include "dt_params.vh"
+  `include "dt_cpr.vh"
   `include "dt_eq.vh"
   input wire clk;
   input wire rst_n;
@@ -33,8 +34,8 @@ module dt_eqa_dd (
   output wire [2*DT_EQA_ERR_BUS_W-1:0] dd_turned;
 
   localparam integer NERR = 2 * P;
-  localparam integer FLAG_DLY = DT_EQA_CPR_LAT + 2;
-  localparam integer PHASOR_DLY = DT_EQA_CPR_LAT + 1;
+  localparam integer FLAG_DLY = CPR_LAT_EQ + 2;
+  localparam integer PHASOR_DLY = CPR_LAT_EQ + 1;
   localparam integer PADDR_W = $clog2(DT_EQA_PRAM_DEPTH);
   localparam integer LIM_W = DT_EQA_LIMIT_W + 1;
   localparam integer EXT_W = DT_EQA_ERR_W - LIM_W;

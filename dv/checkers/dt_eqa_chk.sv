@@ -216,10 +216,12 @@ module dt_eqa_chk #(
   a_ack_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) tr_shift_ack |-> pending);
 
+  // The moved set is the rounding of the internal taps at the acknowledge,
+  // which holds an update written in the clock before
   a_shift_meets_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_shift_ack && pending && !ctl_eq_init |-> ##LAT_TR_MIMO eqa_taps == shift_taps(
-      $past(eqa_taps, LAT_TR_MIMO), $past(pending_dir, LAT_TR_MIMO)));
+      $past(bus_expected, LAT_TR_MIMO), $past(pending_dir, LAT_TR_MIMO)));
 
   a_shift_only_on_ack :
   assert property (@(posedge clk) disable iff (!rst_n)

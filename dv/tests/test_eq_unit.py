@@ -413,29 +413,34 @@ def model_loop(width):
     return eqa_model.Eqa(width).loop_words + 1
 
 
+WIDTHS = [P, pytest.param(16, marks=pytest.mark.sweep)]
+
+
+@pytest.mark.parametrize("width", WIDTHS)
 @pytest.mark.parametrize("mode", [1, 2])
 @pytest.mark.parametrize("avg", [0, 2])
-def test_loop_latency(harness, avg, mode):
+def test_loop_latency(avg, mode, width):
+    harness = build(width)
     rng = np.random.default_rng(31 + avg)
     count = 120
     # Averages start with word 0, so the impulse opens an average
     impulse = 42
-    zero = np.zeros(2 * P, dtype=complex)
-    words_x = random_words(rng, 1, 120)[0]
-    words_y = random_words(rng, 1, 120)[0]
+    zero = np.zeros(2 * width, dtype=complex)
+    words_x = random_words(rng, 1, 120, width)[0]
+    words_y = random_words(rng, 1, 120, width)[0]
     rows = []
     for k in range(count):
         busy = impulse <= k <= impulse + avg
         rows.append((1, 0, mode, 0, avg, 16384, words_x if busy else zero,
                      words_y if busy else zero))
-    records = run(harness, "loop_mode%d_avg%d" % (mode, avg), rows)
+    records = run(harness, "loop_mode%d_avg%d_p%d" % (mode, avg, width), rows)
     taps = tap_rows(records)
     changes = [k for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1])]
     assert changes, "no tap update followed the impulse"
     latency = changes[0] - (impulse + avg)
-    print("%s loop latency with %d-block average: %d clocks" % (
-        "CMA" if mode == 1 else "RDE", avg + 1, latency))
-    assert latency == model_loop(P)
+    print("%s loop latency at P = %d with %d-block average: %d clocks" % (
+        "CMA" if mode == 1 else "RDE", width, avg + 1, latency))
+    assert latency == model_loop(width)
     assert latency <= LOOP_MAX
 
 
@@ -719,25 +724,27 @@ def test_dd_against_model(harness):
     assert updates > 50, "too few DD tap updates to be a test (%d)" % updates
 
 
+@pytest.mark.parametrize("width", WIDTHS)
 @pytest.mark.parametrize("avg", [0, 2])
-def test_dd_loop_latency(harness, avg):
+def test_dd_loop_latency(avg, width):
     """In DD mode one word with nonzero samples and, at its S1 clock, a
     nonzero decision error, in an otherwise zero stream. The first change of
     eqa_taps after the last block of the average must come at the clock
     that the model gives, within the 24-clock limit."""
+    harness = build(width)
     rng = np.random.default_rng(111 + avg)
     count = 120
     impulse = 42
-    select = eqa_model.Eqa(P).select_at + LAT_MIMO
-    zero = np.zeros(2 * P, dtype=complex)
-    words_x = random_words(rng, 1, 120)[0]
-    words_y = random_words(rng, 1, 120)[0]
-    dec_err = np.zeros((count, 2, P), dtype=complex)
-    test_phase = rng.integers(-16, 16, (count, 2, P))
-    theta = rng.random((count, P)) * 2 * np.pi
+    select = eqa_model.Eqa(width).select_at + LAT_MIMO
+    zero = np.zeros(2 * width, dtype=complex)
+    words_x = random_words(rng, 1, 120, width)[0]
+    words_y = random_words(rng, 1, 120, width)[0]
+    dec_err = np.zeros((count, 2, width), dtype=complex)
+    test_phase = rng.integers(-16, 16, (count, 2, width))
+    theta = rng.random((count, width)) * 2 * np.pi
     phasors = np.round(511 * np.cos(theta)) - 1j * np.round(511 * np.sin(theta))
     for k in range(impulse, impulse + avg + 1):
-        dec_err[k + select] = rng.integers(-60, 60, (2, P)) + 1j * rng.integers(-60, 60, (2, P))
+        dec_err[k + select] = rng.integers(-60, 60, (2, width)) + 1j * rng.integers(-60, 60, (2, width))
     swap = np.zeros(count, dtype=int)
     conj = np.zeros(count, dtype=int)
     eq_valid = np.ones(count, dtype=int)
@@ -747,19 +754,20 @@ def test_dd_loop_latency(harness, avg):
         rows.append((1, 0, 3, 0, 0, 16384, words_x if busy else zero, words_y if busy else zero))
         fields.append({"dd_mu": 0, "dd_avg": avg})
     extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
-    records = run(harness, "dd_loop_avg%d" % avg, rows, extra=extra)
+    records = run(harness, "dd_loop_avg%d_p%d" % (avg, width), rows, extra=extra)
     inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
     stream_x = np.array([words_x if impulse <= k <= impulse + avg else zero for k in range(count)])
     stream_y = np.array([words_y if impulse <= k <= impulse + avg else zero for k in range(count)])
-    taps, _, expected_taps, _ = replay_dd(rows, extra, records, stream_x, stream_y, inputs)
+    taps, _, expected_taps, _ = replay_dd(rows, extra, records, stream_x, stream_y, inputs,
+                                      width=width)
     changes = [k for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1])]
     expected = [k for k in range(1, count)
                 if not np.array_equal(expected_taps[k], expected_taps[k - 1])]
     assert changes, "no tap update followed the impulse"
     assert changes == expected, "tap changes at %s, the model has %s" % (changes, expected)
     latency = changes[0] - (impulse + avg)
-    print("DD loop latency with %d-block average: %d clocks" % (avg + 1, latency))
-    assert latency == model_loop(P)
+    print("DD loop latency at P = %d with %d-block average: %d clocks" % (width, avg + 1, latency))
+    assert latency == model_loop(width)
     assert latency <= LOOP_MAX
 
 
@@ -882,6 +890,7 @@ def test_recentering(harness):
     pending = False
     settle = 0
     ack = -1
+    moves_at = []
     for k in range(count):
         applied = k == ack and pending
         decide = (not pending and not expected[k] and settle == 0
@@ -892,14 +901,13 @@ def test_recentering(harness):
         if applied:
             pending = False
             settle = CTR_SETTLE
+            # The move is of the rounded internal taps, which the ports do
+            # not show, so the set itself is checked against the model below
+            # and here only the vacated end
             after = taps[k + 1]
-            before = taps[k]
-            moved = np.zeros_like(before)
-            if direction[k]:
-                moved[:, :-1] = before[:, 1:]
-            else:
-                moved[:, 1:] = before[:, :-1]
-            assert np.array_equal(after, moved), "taps at clock %d are not the move" % (k + 1)
+            edge = after[:, -1] if direction[k] else after[:, 0]
+            assert not edge.any(), "the vacated tap at clock %d is not zero" % (k + 1)
+            moves_at.append(k)
         elif settle:
             settle -= 1
         if decide and k + 1 < count:
@@ -923,6 +931,7 @@ def test_recentering(harness):
         out_cycles, config_from_rows(rows), end=count, acks=acks)
     assert [k for k, _ in model.requests] == list(np.flatnonzero(req))
     assert [d for _, d in model.requests] == [int(direction[k]) for k in np.flatnonzero(req)]
+    assert len(moves_at) == moves
     expected_taps = [None] * count
     for start, value in timeline:
         for k in range(start, count):

@@ -131,8 +131,12 @@ module dt_eqa_upd (
   // ==========================================================================
   // Tap update
   // ==========================================================================
-  reg [ DT_EQA_NPART*DT_EQA_ACC_W-1:0] acc_all;
-  reg [DT_EQA_NPART*DT_EQA_HINT_W-1:0] h_all;
+  reg  [ DT_EQA_NPART*DT_EQA_ACC_W-1:0] acc_all;
+  reg  [DT_EQA_NPART*DT_EQA_HINT_W-1:0] h_all;
+
+  // The move takes the rounding of the internal taps, so that it keeps an
+  // update written in the clock before it
+  wire [              DT_TAPS_BUS_W-1:0] bus_next;
 
   genvar gk;
 
@@ -198,15 +202,15 @@ module dt_eqa_upd (
 
       if (TAP_POS == DT_NTAP - 1) begin : g_top
         assign h_moved = shift_dir ? {DT_EQA_HINT_W{1'b0}} : h_all[(gk-2)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
-        assign tap_moved = shift_dir ? {DT_TAP_W{1'b0}} : eqa_taps[(gk-2)*DT_TAP_W+:DT_TAP_W];
+        assign tap_moved = shift_dir ? {DT_TAP_W{1'b0}} : bus_next[(gk-2)*DT_TAP_W+:DT_TAP_W];
       end else if (TAP_POS == 0) begin : g_bottom
         assign h_moved = shift_dir ? h_all[(gk+2)*DT_EQA_HINT_W+:DT_EQA_HINT_W] : {DT_EQA_HINT_W{1'b0}};
-        assign tap_moved = shift_dir ? eqa_taps[(gk+2)*DT_TAP_W+:DT_TAP_W] : {DT_TAP_W{1'b0}};
+        assign tap_moved = shift_dir ? bus_next[(gk+2)*DT_TAP_W+:DT_TAP_W] : {DT_TAP_W{1'b0}};
       end else begin : g_middle
         assign h_moved = shift_dir ? h_all[(gk+2)*DT_EQA_HINT_W+:DT_EQA_HINT_W] :
                                      h_all[(gk-2)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
-        assign tap_moved = shift_dir ? eqa_taps[(gk+2)*DT_TAP_W+:DT_TAP_W] :
-                                       eqa_taps[(gk-2)*DT_TAP_W+:DT_TAP_W];
+        assign tap_moved = shift_dir ? bus_next[(gk+2)*DT_TAP_W+:DT_TAP_W] :
+                                       bus_next[(gk-2)*DT_TAP_W+:DT_TAP_W];
       end
 
       // Orthogonal pair of the X row for the Y filters, X holds
@@ -228,6 +232,7 @@ module dt_eqa_upd (
       // Bus rounding
       assign bias = {h_int[DT_EQA_HINT_W-1], h_int} + BUS_HALF;
       assign tap_next = sat_tap(bias[BUS_SUM_W-1:DT_EQA_BUS_SHIFT]);
+      assign bus_next[gk*DT_TAP_W+:DT_TAP_W] = tap_next;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -528,15 +528,26 @@ exactly as in the other modes.
 4.7.11 Measured results
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The loop latency is measured at the ports by ``make test`` (unit test
-``test_eq_unit.py``, ``P = 8``). A single nonzero word is sent into an
-otherwise zero stream with CMA running, and the latency is counted from the
-last word of the average that contains it to the first change of
-``eqa_taps``. The results are given in the following table.
+The loop latency is measured at the ports of the unit harness by the unit
+tests ``test_loop_latency`` (CMA and RDE) and ``test_dd_loop_latency`` (DD)
+of ``test_eq_unit.py``. A single nonzero word is sent into an otherwise zero
+stream, and in DD mode its decision error is placed on ``cpr_dec_err`` at
+its S1 clock, as dt_cpr delivers it. The latency is counted from the last
+word of the average that contains it to the first change of ``eqa_taps``,
+and the expected value comes from the model. ``make test`` runs ``P = 8``,
+and ``make sweep`` adds ``P = 16``. The results are given in the following
+table for averages of 1 and 3 blocks, which gave the same figure.
 
-================== ========= ========
-average            measured  limit
-================== ========= ========
-1 block            23        24
-3 blocks           23        24
-================== ========= ========
+====== ========= ========= ======== ========
+P      mode      target    measured limit
+====== ========= ========= ======== ========
+8      CMA       make test 24       24
+8      RDE       make test 24       24
+8      DD        make test 24       24
+16     CMA       sweep     23       24
+16     RDE       sweep     23       24
+16     DD        sweep     23       24
+====== ========= ========= ======== ========
+
+The product size ``P = 64`` was not measured, because its harness is not
+built. Its stages are those of ``P = 16``.

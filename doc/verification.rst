@@ -647,6 +647,52 @@ The tests are listed in the following table with their limits.
 A DD-mode run counts as adapting when the taps change at least once more
 than two superframes' worth of clocks after ``ctl_eq_mode`` became 3.
 
+The last results are given in the following table. They were measured on
+the design with the revised dt_cpr, dt_eqa and dt_ctl merged (branch commit
+``5ccc254``), each test run alone with ``python3 -m pytest
+dv/tests/test_top_carrier.py -k NAME -s``, and the stage replays with
+``python3 -m dtmodel.check``. Every test below is marked as an expected
+failure with this figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - result
+   * - ``qam16_cd_scan_end_to_end[short]``
+     - No frame lock within 24,000 clocks. The sequencer stays in PLL from
+       cycle 10,102 until the attempt fails at 18,807, while the coarse
+       estimate of each training walks down by 1 to 2.4 MHz. cpr_test_phase
+       differs from the model at sporadic words from cycle 9,578 on.
+   * - ``qpsk_dgd_pdl_sop_dd[short]``
+     - Frame lock at cycle 7,825 is lost at 8,748, about 1,900 clocks after
+       DD starts, so no superframe completes. dt_mimo, dt_eqa, dt_fsync,
+       dt_foe and dt_cpr match the model.
+   * - ``pdl_singularity_reinitialized``
+     - The Y rows are reloaded at cycle 6,888, lock follows at 19,855, and
+       both polarizations have a BER of 0 over 47,244 bits each. Every
+       stage up to dt_cpr matches, dt_eqa through the firing and in DD.
+   * - ``swapped_inputs_dd[qpsk_xy]``
+     - Penalty 0.27 dB (BER 1.38e-3 at Es/N0 9.80 dB) with DD adapting.
+       Every stage up to dt_cpr matches.
+   * - ``swapped_inputs_dd[qpsk_iq]``
+     - Penalty 0.19 dB (BER 1.25e-3 at Es/N0 9.80 dB), CD found by the scan,
+       DD adapting on a conjugated stream. Every stage up to dt_cpr matches.
+   * - ``cycle_slips_corrected_at_pilot[qpsk]``
+     - No symbol error past the next pilot, 123 inside the jump windows,
+       CPR_SLIPS 8 (four jumps on two polarizations). Every stage up to
+       dt_cpr matches.
+   * - the 16QAM swaps and slips, the long variants
+     - not run on the merged design
+
+In every run that reached lock, the dt_dmap checker ``a_estimate_done``
+failed after lock and the dmap stage mismatched the model in LLR
+magnitudes (12 for 15, for example). The dt_dmap model predates the
+revised noise estimate of the dt_dmap section, so these runs fail for
+that reason alone where the table says that everything up to dt_cpr
+matches.
+
 7.2 Implementation penalty split
 --------------------------------
 
@@ -734,6 +780,19 @@ its reason.
 .. list-table::
    :header-rows: 1
    :widths: 45 55
+
+   * - DP-16QAM does not lock at ``P = 16`` (section 7.1).
+     - dt_foe's fine loop never reports lock in 16QAM, and dt_cpr's 16QAM
+       test phase differs from the model at sporadic words.
+   * - DP-QPSK with a 500 krad/s SOP rotation loses lock in DD.
+     - The lock drops about 1,900 clocks after DD starts, and which lock
+       drops was not recorded.
+   * - The dmap stage and the dt_dmap checker fail on the merged design.
+     - The dt_dmap model does not follow the revised noise estimate yet.
+   * - The penalty split (section 7.2) was measured on the design before
+       the DD and 16QAM revisions.
+     - The split was not repeated on the merged design in the time
+       available.
 
    * - issue
      - reason

@@ -78,7 +78,8 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
     config = {"ctl_fsync_en": 1, "ctl_quad_en": 1, "ctl_foe_en": 1, "ctl_foe_pll_en": 0,
               "ctl_mod16": 0,
               "ctl_foe_kp": 4, "ctl_foe_ki": 8, "ctl_cpr_en": 1,
-              "ctl_llr_en": 0, "ctl_cd_applied": 1000, "ctl_eq_init": 0}
+              "ctl_llr_en": 0, "ctl_cd_applied": 1000, "ctl_eq_init": 0,
+              "ctl_eq_dd_level": 91}
     changes = [(0, name, value) for name, value in config.items()]
     # LLRs are enabled only after frame lock, as the sequencer does
     changes += [(LLR_ON, "ctl_llr_en", 1)]
@@ -136,7 +137,9 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
     enable = lookup.signal("ctl_cpr_en")
     quads = []
     for _ in range(2):
-        cp_x, cp_y, pilot_errors = phase_rec.run(x_in, y_in, tags, valid, enable, quads, layout)
+        cp_x, cp_y, pilot_errors = phase_rec.run(x_in, y_in, tags, valid, enable, quads, layout,
+                                                 lookup.signal("ctl_mod16"),
+                                                 lookup.signal("ctl_eq_dd_level"))
         cp_cycles = fo_cycles + p.DT_LAT_CPR
         quads = sync.quadrant_events(cp_x[fo_cycles], cp_y[fo_cycles], tag, cp_cycles, timeline,
                                      lookup.signal("ctl_quad_en"), layout)
@@ -144,6 +147,12 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
                  [pack_cpx(cp_x[fo_cycles].real, cp_x[fo_cycles].imag, 10),
                   pack_cpx(cp_y[fo_cycles].real, cp_y[fo_cycles].imag, 10),
                   [int_to_hex(int(t), p.DT_TAG_W) for t in tag]])
+
+    write_stream(rec_dir, "cpr_eq", [cycle for cycle, _, _ in phase_rec.eq_words],
+                 [[pack_real(phases.reshape(1, -1), p.DT_TPI_W)[0]
+                   for _, phases, _ in phase_rec.eq_words],
+                  [pack_cpx(errors.real.reshape(1, -1), errors.imag.reshape(1, -1), 10)[0]
+                   for _, _, errors in phase_rec.eq_words]])
 
     starts = np.array([item[0] for item in timeline])
 
@@ -170,8 +179,8 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
     events += [(c, "fsync_ts_valid", [(v, p.DT_TS_W)]) for c, v in stamps]
     for c, errors in pilot_errors.items():
         packed = 0
-        for pol, (e_i, e_q) in enumerate(errors):
-            packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * pol)
+        for element, (e_i, e_q) in enumerate(errors):
+            packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * element)
         events.append((c + 3, "cpr_pilot_valid", [(packed, p.DT_PERR_BUS_W)]))
     write_events(rec_dir, events, p)
     return {"timeline": timeline, "tag": tag, "swap": swap_bits, "conj": conj_bits,

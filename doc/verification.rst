@@ -683,7 +683,10 @@ failure with this figure.
      - No symbol error past the next pilot, 123 inside the jump windows,
        CPR_SLIPS 8 (four jumps on two polarizations). Every stage up to
        dt_cpr matches.
-   * - the 16QAM swaps and slips, the long variants
+   * - ``cycle_slips_corrected_at_pilot[qam16]``
+     - No frame lock before the run's cycle limit of 15,172 clocks, as in
+       the 16QAM end-to-end test.
+   * - the 16QAM swaps, the long variants
      - not run on the merged design
 
 In every run that reached lock, the dt_dmap checker ``a_estimate_done``
@@ -712,64 +715,83 @@ the LLR signs. A BER is turned into a loss through the Es/N0 at which the
 closed-form curve gives it.
 
 The split was measured with ``python3 -m pytest
-dv/tests/test_top_carrier.py -k penalty_split -s`` on the RTL of commit
-``660e766``, which holds the taps in mode 3. The run is seed 1304, DP-QPSK
-at Es/N0 10 dB, 2,300 ps/nm set by register, -0.3 GHz and 100 kHz, the same
-stimulus as ``test_cd_set_by_register[p2300]``, over 94,488 payload bits of
-three superframes at a BER of 1.62e-3. The results are given in the
-following table.
+dv/tests/test_top_carrier.py -k penalty_split -s``, first on the RTL of
+commit ``660e766``, which holds the taps in mode 3, and then on the merged
+design of section 7.1 (commit ``5ccc254``), which adapts in DD and gives a
+zero LLR the sign of its term. On the merged design the run failed on the
+dt_dmap checker of section 7.1, so the split was computed from its records
+with the same functions. The run is seed 1304, DP-QPSK at Es/N0 10 dB,
+2,300 ps/nm set by register, -0.3 GHz and 100 kHz, the stimulus of
+``test_cd_set_by_register[p2300]``, over 94,488 payload bits of three
+superframes. The results are given in the following table, in dB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 42 24
+   :widths: 30 40 15 15
 
    * - stage
      - measure
-     - loss, dB
+     - ``660e766``
+     - ``5ccc254``
    * - front end (dt_fe)
      - twin SNR 37.4 dB, loop state fitted per 64 words
+     - 0.008
      - 0.008
    * - CD filter (dt_cdc)
      - twin SNR 51.8 dB
      - 0.000
+     - 0.000
    * - interpolator (dt_tr)
      - twin SNR 51.9 dB
      - 0.000
+     - 0.000
    * - equalizer filter (dt_mimo)
-     - twin SNR 49.4 dB
+     - twin SNR 49.4 and 49.5 dB
      - 0.001
+     - 0.000
    * - equalizer adaptation (dt_eqa)
-     - least-squares bound 9.82 dB against the recorded taps 9.68 dB (X)
+     - least-squares bound against the recorded taps, X (9.82 against
+       9.68 dB, then 9.78 against 9.70 dB)
      - 0.11
+     - 0.08
    * - rest ahead of dt_mimo
      - Es/N0 less the least-squares bound, less the three twins above
      - 0.18
+     - 0.22
    * - NCO (dt_foe)
-     - twin SNR 47.9 dB
+     - twin SNR 47.9 and 48.0 dB
+     - 0.001
      - 0.001
    * - carrier recovery (dt_cpr)
-     - slicer BER 1.22e-3 with the genie phase against 1.42e-3, twin SNR
-       34.4 dB
+     - slicer BER with the genie phase against dt_cpr's output (1.22e-3
+       against 1.42e-3, then 1.27e-3 against 1.47e-3), twin SNR 34.4 and
+       34.8 dB
+     - 0.13
      - 0.13
    * - LLR (dt_dmap)
-     - slicer BER 1.42e-3 against the LLR signs 1.62e-3
+     - slicer BER of dt_cpr's output against the LLR signs (1.42e-3
+       against 1.62e-3, then 1.47e-3 against 1.43e-3)
      - 0.12
+     - -0.03
    * - total
-     - BER 1.62e-3 against the closed-form curve
+     - BER against the closed-form curve (1.62e-3, then 1.43e-3)
      - 0.62
+     - 0.51
 
 The rows up to dt_foe come from the data-aided SNR, and those from dt_cpr on
-from the BER. Ahead of dt_cpr the two measures give 0.41 dB and 0.36 dB, so
-the rows do not add up exactly to the total. Quantization is below 0.02 dB
-in every stage. The largest shares are the adaptation noise of CMA, which
-is left in the taps because mode 3 holds them in this RTL, the clustered
-phase errors of the 33-symbol Viterbi-Viterbi window (CPR_SLIPS stayed 0),
-and the LLR rounding. The LLR of section 4.11.4 is 0 for ``-8192 <= v*K <
-8192``, and a hard decision reads 0 as a zero bit. In this run 90 LLRs were
-0, and 53 of the 153 bit errors were zero LLRs on sent one bits. The rest
-ahead of dt_mimo (0.18 dB) is not split further. It holds the genie's own
-averaging noise, about 0.03 dB for 129 symbols, the ADC's 8-bit
-quantization and clipping, and the residual that a 15-tap filter leaves.
+from the BER. Ahead of dt_cpr the two measures give 0.41 and 0.36 dB on the
+first design and 0.27 and 0.39 dB on the second, so the rows do not add up
+exactly to the total. Quantization is below 0.02 dB in every stage. On the
+first design the largest shares were the adaptation noise of CMA, left in
+the taps because mode 3 held them, the phase errors of the 33-symbol
+Viterbi-Viterbi window (CPR_SLIPS stayed 0), and the LLR rounding: the LLR
+was 0 for ``-8192 <= v*K < 8192``, which a hard decision reads as a zero
+bit, and 53 of the 153 bit errors were such zero LLRs on sent one bits.
+DD and the revised LLR rounding remove most of the first and all of the
+third. The rest ahead of dt_mimo (0.18 to 0.22 dB) is not split further.
+It holds the genie's own averaging noise, about 0.03 dB for 129 symbols,
+the ADC's 8-bit quantization and clipping, and the residual that a 15-tap
+filter leaves.
 
 8 Known issues
 ==============
@@ -789,10 +811,11 @@ its reason.
        drops was not recorded.
    * - The dmap stage and the dt_dmap checker fail on the merged design.
      - The dt_dmap model does not follow the revised noise estimate yet.
-   * - The penalty split (section 7.2) was measured on the design before
-       the DD and 16QAM revisions.
-     - The split was not repeated on the merged design in the time
-       available.
+   * - The DP-QPSK case with CD only of section 7.2 sits at 0.51 dB on the
+       merged design, against 0.5 dB.
+     - Carrier recovery (0.13 dB) and the rest ahead of dt_mimo (0.22 dB)
+       are the largest shares. The split run itself fails on the dt_dmap
+       checker and was computed from its records.
 
    * - issue
      - reason

@@ -243,9 +243,14 @@ def test_protection_switch_to_new_cd(tb_build, run_dir):
                "los 0 -1", "mark switched",
                poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, 2 * LOCK_LIMIT), "mark relocked",
                "wait_sof 3 %d" % (4 * SIZES.n_word),
-               log("CD_APPLIED"), log("CDE_RESULT"), "end"]
+               log("CD_APPLIED"), log("CDE_RESULT"), log("CD_CHANNEL"), log("RETRY_COUNT"),
+               log("IRQ_STATUS"), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
     assert result.passed(), result.summary()
+    cause = (result.logged("STATUS")[0][1] >> REG["DT_STAT_CAUSE_LSB"]) & 0x7F
+    channel = signed(result.logged("CD_CHANNEL")[-1][1], 16)
+    retries = result.logged("RETRY_COUNT")[-1][1] & 0xFFFF
+    irq = result.logged("IRQ_STATUS")[-1][1]
 
     marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
     lost = [cycle for cycle, fields in result.entries("los") if fields[0] != "0"][0]
@@ -277,6 +282,10 @@ def test_protection_switch_to_new_cd(tb_build, run_dir):
           % (lost, aborts[:1], scans, applied, latencies, errors))
 
     assert aborts, "no abort beat after the loss at cycle %d" % lost
+    assert cause & 1, "STATUS.CAUSE %02x without LOS during the loss" % cause
+    assert irq & (1 << REG["DT_IRQ_LOCK_LOST"]), "IRQ_STATUS %08x without LOCK_LOST" % irq
+    assert retries >= 1, "RETRY_COUNT %d after a loss of lock" % retries
+    assert channel == applied, "CD_CHANNEL %d with CD_APPLIED %d" % (channel, applied)
     assert new_scans, "no CD scan after the switch"
     coarse = 200.0 * SIZES.P / 64
     assert abs(new_scans[0] - cd_after) <= coarse, "scan found %d for %d ps/nm" % (

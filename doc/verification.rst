@@ -588,7 +588,123 @@ are the rows whose tests are the unit testbenches of ``dt_cdc`` and of
 join when ``test_top_apb.py`` and ``test_top_e2e.py`` pass. The four rows
 took about 10 minutes with one job.
 
-7 Known issues
+7 Timing and acquisition
+=======================
+
+7.1 Method
+----------
+
+The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py`` and
+``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
+stage of each run through the model, the CD scan stage only where the scan
+ran. The channel truth comes from the emulator and the ADC model. The
+sampling phase of every ADC word is rebuilt from the recorded
+``synth_freq``, the clock offset and the ADC model's start time, and the
+rebuilt clock must place every training arrival where the ADC model did to
+within 10^-3 sample before any phase error is computed. The interpolation
+phase error of a dt_tr word is its ``tr_phase``, plus one sample for every
+acknowledged recentering toward a later sample, less the offset of the
+nearest transmit symbol from its first sample and less the group delay of
+the carrier through the CD bank. A timestamp error is the marker's
+timestamp less the true arrival of the superframe's training on the time
+base.
+
+The ADC model takes clock-offset steps, a second field that replaces the
+first after a loss of signal (a protection switch) or at a fixed cycle, and
+a blend of the two fields along a piecewise-linear weight (dv/README.md,
+section 4). The sequencer is followed by reading STATUS continuously, so the
+clocks spent in each state are exact to the read period of 3 to 4 clocks.
+
+7.2 Tests
+---------
+
+The tests are listed in the following table. A test marked sweep runs only
+with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - test
+     - stimulus
+     - pass condition
+   * - ``test_pull_in_at_range_edge``
+     - +100 and -100 ppm, loop on, sampling phase 3/8 symbol, 800 ps/nm
+     - timing and frame lock, word within 1 ppm of the offset, stages match
+   * - ``test_rms_phase_error_loop_80ppm``
+     - +80 ppm, loop on, 1,500 ps/nm, +1.5 GHz, 200 kHz
+     - RMS interpolation phase error after lock at most 1/50 symbol
+   * - ``test_loop_at_rail_recovers``
+     - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
+     - lock held at the rail with the phase of the Design Specification,
+       section 4.5.8, word within 1 ppm after the step, phase back to zero
+   * - ``test_recentering_each_way_in_lock``
+     - 40 ps DGD with 6 dB PDL on the same axes blended in and out over six
+       superframes each, in lock
+     - one recentering each way, no bit error, one marker latency,
+       timestamps within 2/64 symbol
+   * - ``test_timestamp_across_cd``
+     - -2,400 to +2,450 ps/nm, 15 ps DGD, +80 ppm, loop on (two cases in CI,
+       three in the sweep)
+     - every timestamp within 2/64 symbol, one marker latency
+   * - ``test_timestamp_frequency_offset``
+     - -2.5, 0, +1.5 and +2.5 GHz at 2,000 ps/nm
+     - every timestamp within 2/64 symbol
+   * - ``test_timestamp_two_reacquisitions``, ``..._ten_...`` (sweep)
+     - losses of light and datapath resets in turn, +80 ppm, 15 ps DGD
+     - timestamps within 2/64 symbol and one marker latency over all locks
+   * - ``test_acquisition_sequence_p16``
+     - two of the eight seeds, CD unknown, signal after a dark start
+     - states in order without FAIL, first LLR within the sequencer's bound
+   * - ``test_acquisition_time_p64`` (``make acq``)
+     - the eight seeds at P = 64
+     - first LLR within 24,000 clocks of the signal
+   * - ``test_protection_switch_to_new_cd``
+     - loss of light in mid-superframe, return at -1,900 ps/nm from 1,400
+     - abort beat, new scan within one coarse step, LOS cause, no bit error
+       after relock, one marker latency before and one after
+   * - ``test_negative_cd_scan_iq_swap``
+     - +2,100 ps/nm with both polarizations IQ-swapped, CD scanned
+     - scan within one coarse step of -2,100, CONJ set, lock
+   * - ``test_coarse_offset_edge_locks``
+     - +-2.5 and +-2.45 GHz
+     - lock, FOE_FREQ within 1 MHz, stages match
+   * - ``test_unmodulated_input_declares_no_frame``
+     - a constant point, and a dotting pattern with a clock tone
+     - no state past FRAME_SRCH, no quadrant, FSYNC_STAT.FOUND clear
+   * - ``test_sequencer_timeouts``
+     - each failing timeout in turn, then changed dwell timeouts
+     - STATUS.FAIL_STATE names the state, one retry, dwells as programmed
+   * - ``test_access_after_each_reset``
+     - accesses right after the hard reset and the datapath reset
+     - no wait state past the first clock, STATUS.DP_RESET follows the release
+   * - ``test_pilot_monitors_and_channel_figures``
+     - Es/N0 9 dB, -1,700 ps/nm scanned, 10 ps DGD, +1.2 GHz
+     - NOISE_VAR, SNR and PILOT_ERR equal the model on the recorded pilots,
+       CD_CHANNEL and FREQ_OFFSET near the channel
+   * - ``test_snapshot_capture_and_read``
+     - a tr capture in lock, a read and a START during it
+     - every entry equals the tr record, the read is refused
+
+7.3 Results
+-----------
+
+No result has been measured on a build that holds the timing and
+sequencer changes together. The figures of the runs made are in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - test
+     - figure
+     - limit
+   * - ``test_pull_in_at_range_edge[plus100]`` (before the loop change)
+     - RMS phase error 17.6/1024 symbol, word std 125,781
+     - 20.5/1024 symbol
+
+8 Known issues
 ==============
 
 The open items of sign-off are listed in the following table, each with

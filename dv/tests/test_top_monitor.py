@@ -11,7 +11,8 @@ import emu
 import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, log, make_stimulus, read_axis,
                      superframes, write)
-from dtmodel.ctl import cd_channel, snr_field
+from dtmodel.ctl import cd_channel, dgd_field, snr_field
+from dtmodel.mimo import unpack_taps
 from dtmodel.dmap import Dmap
 from dtmodel.frame import Frame
 from dtmodel.pack import unpack_cpx
@@ -102,7 +103,7 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
                                dgd_ps=10.0, pmd_angle=0.5, linewidth_hz=100e3)
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.0, latency=4)
     names = ("NOISE_VAR", "SNR", "PILOT_ERR_X", "PILOT_ERR_Y", "CD_APPLIED", "CD_CHANNEL",
-             "CDE_RESULT", "FOE_FREQ", "FREQ_OFFSET", "FSYNC_STAT", "EQ_STATUS")
+             "CDE_RESULT", "FOE_FREQ", "FREQ_OFFSET", "FSYNC_STAT", "EQ_STATUS", "DGD")
     script = acquisition_script(None, lock_limit=LOCK_LIMIT)
     for _ in range(4):
         script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 60"]
@@ -145,6 +146,24 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
             problems.append("PILOT_ERR %s at %d, pilots give %s" % (
                 [pilot_x & 0xFFFF, pilot_y & 0xFFFF], cycle, errors))
 
+    # ---- DGD from the taps ------------------------------------------------------
+    # The value shown at a read comes from the taps at the start of a 64-clock
+    # block that began 52 to 116 clocks earlier; any tap set in that span is
+    # accepted because the block phase is not recorded.
+    taps = read_stream(result.rec_dir, "taps", PARAMS)
+    tap_sets = unpack_taps(taps.fields["eqa_taps"])
+    report["dgd"] = []
+    for cycle, value, _, _ in result.logged("DGD"):
+        first = int(np.searchsorted(taps.cycles, cycle - 116, side="right")) - 1
+        last = int(np.searchsorted(taps.cycles, cycle - 52, side="right")) - 1
+        candidates = sorted({dgd_field(tap_sets[index]) for index in range(max(first, 0),
+                                                                         last + 1)})
+        shown = value & 0xFFFF
+        report["dgd"].append({"cycle": cycle, "dgd": shown, "candidates": candidates[:8],
+                              "channel": config.dgd_ps * 1e-12 * emu.SYMBOL_RATE * 1024})
+        if shown not in candidates:
+            problems.append("DGD %d at %d, taps give %s" % (shown, cycle, candidates[:8]))
+
     # ---- Channel figures --------------------------------------------------------
     cde = result.logged("CDE_RESULT")[-1][1]
     applied = signed(result.logged("CD_APPLIED")[-1][1], 16)
@@ -163,6 +182,9 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     if abs(khz - offset / 1e3) > 1000:
         problems.append("FREQ_OFFSET %d kHz for %.0f kHz" % (khz, offset / 1e3))
     save_report(run_dir, report)
+    for entry in report["dgd"]:
+        print("read at %(cycle)d: DGD %(dgd)d from the taps %(candidates)s, channel "
+              "%(channel).0f/1024 symbol" % entry)
     for entry in report["reads"]:
         print("read at %(cycle)d: NOISE_VAR %(noise_var)s (pilots %(expected)s), PILOT_ERR "
               "%(pilot_err)s (pilots %(expected_err)s), SNR %(snr_db)s dB" % entry)

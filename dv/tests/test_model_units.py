@@ -449,3 +449,29 @@ def test_recentering_request_and_move():
     assert [cycle for cycle, _ in timeline] == [0, 41]
     assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.shift_taps(h_int, 1)))
     assert timeline[1][1][0, 7] == 1024
+
+
+def test_frame_search_ignores_constant_and_scores_training():
+    """With the training mean removed a constant stream scores 0 on every
+    hypothesis, and a noise-free training scores E on hypothesis 0."""
+    from dtmodel import fsync
+    model = fsync.Fsync(16)
+    constant = np.full((24, 16), 200 + 200j)
+    assert search_metrics_max(model, constant, constant) == 0
+
+    frame = model.fp.frame
+    words = []
+    for pol in range(2):
+        stream = np.full(24 * 16, 200 + 200j)
+        stream[64:64 + 64] = 200 * frame.training[pol]
+        words.append(stream.reshape(24, 16))
+    metrics = fsync.search_metrics(model.fp, words[0], words[1])
+    # Training symbol 0 is lane 0 of word 4, delivered with word 4 + D
+    assert metrics[4 + model.fp.depth, 0, 0] == model.fp.energy
+    assert model.matches(model.fp.energy)
+
+
+def search_metrics_max(model, words_x, words_y):
+    from dtmodel import fsync
+    metrics = fsync.search_metrics(model.fp, words_x, words_y)
+    return int(metrics[model.fp.depth + 1:].max())

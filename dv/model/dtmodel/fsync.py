@@ -53,7 +53,11 @@ class FsyncParams:
         self.act_delay = 4 + self.log2p
         self.frame = Frame(frame_len, train_len, pilot_gap)
         self.steps = [training_steps(seq) for seq in self.frame.training]
-        self.energy = 2 * (train_len - 1)
+        # Mean terms of the training differences, and the noise-free metric
+        self.means = [complex(np.rint(np.sum(1j ** (-steps.astype(float)))))
+                      for steps in self.steps]
+        length = train_len - 1
+        self.energy = 2 * length * length - sum(int(abs(k) ** 2 + 0.5) for k in self.means)
 
 
 def search_metrics(fp, words_x, words_y):
@@ -67,8 +71,11 @@ def search_metrics(fp, words_x, words_y):
         dq = np.concatenate([np.zeros(history, dtype=np.int64), sectors(words)])
         phasor = np.array([1, 1j, -1, -1j])[dq]
         starts = history + (np.arange(count)[:, None] - fp.depth) * P + np.arange(P)[None, :]
+        window = np.zeros(starts.shape, dtype=complex)
+        for n in range(1, length + 1):
+            window += phasor[starts + n]
         per_sequence = []
-        for steps in fp.steps:
+        for steps, mean in zip(fp.steps, fp.means):
             even = np.zeros(starts.shape, dtype=complex)
             odd = np.zeros(starts.shape, dtype=complex)
             for n in range(1, length + 1):
@@ -78,8 +85,9 @@ def search_metrics(fp, words_x, words_y):
                     even += term
                 else:
                     odd += term
-            plain = even + odd
-            conj = even - odd
+            # The training mean is removed, so that a window of equal sectors scores 0
+            plain = length * (even + odd) - window * mean
+            conj = length * (even - odd) - window * np.conj(mean)
             per_sequence.append((np.abs(plain.real) + np.abs(plain.imag),
                                  np.abs(conj.real) + np.abs(conj.imag)))
         correlations.append(per_sequence)

@@ -345,6 +345,7 @@ module dt_rx (
       .ctl_tr_kp       (ctl_tr_kp),
       .ctl_tr_ki       (ctl_tr_ki),
       .ctl_tr_synth_lat(ctl_tr_synth_lat),
+      .ctl_tr_rail     (ctl_tr_rail),
       .eqa_shift_req   (eqa_shift_req),
       .eqa_shift_dir   (eqa_shift_dir),
       .tr_valid        (tr_valid),

@@ -220,6 +220,10 @@ SIZES = Sizes(16)
 PARAMS = Params(*SIZES.args())
 LOCK_LIMIT = 24000
 
+# Clocks of one acquisition at P = 16 with margin (about 10,000 are taken),
+# which bounds the emulator record of runs that lock several times
+RELOCK_CLOCKS = 16000
+
 
 def test_protection_switch_to_new_cd(tb_build, run_dir):
     """Light lost in mid-superframe, back over a path of another CD: abort beat,
@@ -228,7 +232,7 @@ def test_protection_switch_to_new_cd(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     seed = 3201
     cd_before, cd_after = 1400.0, -1900.0
-    n_clocks = 3 * LOCK_LIMIT + 8 * SIZES.n_word
+    n_clocks = 2 * RELOCK_CLOCKS + 8 * SIZES.n_word
     config = emu.ChannelConfig(esn0_db=13.0, cd_ps_nm=cd_before, freq_offset_hz=0.6e9,
                                linewidth_hz=100e3)
     info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed,
@@ -437,7 +441,7 @@ def test_sequencer_timeouts(tb_build, run_dir):
     A final attempt with changed dwell timeouts locks."""
     binary = tb_build(*SIZES.args())
     seed = 3601
-    n_clocks = 7 * LOCK_LIMIT
+    n_clocks = 64000
     config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=700.0, freq_offset_hz=0.5e9)
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=3.0, latency=4)
     script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 700)]
@@ -516,7 +520,7 @@ def test_access_after_each_reset(tb_build, run_dir):
     the datapath reset is released, both in mid-traffic."""
     binary = tb_build(*SIZES.args())
     seed = 3701
-    n_clocks = 3 * LOCK_LIMIT + 6 * SIZES.n_word
+    n_clocks = 3 * RELOCK_CLOCKS + 6 * SIZES.n_word
     config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=900.0, freq_offset_hz=0.5e9)
     make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=9.0, latency=4)
     running = ctrl(cd_fixed=True)

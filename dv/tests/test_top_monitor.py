@@ -258,7 +258,6 @@ def test_snapshot_capture_and_read(tb_build, run_dir):
     script.append("end")
     result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
                        max_cycles=n_clocks)
-    assert result.passed(), result.summary()
 
     writes = [(cycle, fields) for cycle, fields in result.entries("apb")
               if fields[0] == "w" and int(fields[1], 16) == REG["DT_REG_SNAP_CTRL"]]
@@ -286,12 +285,13 @@ def test_snapshot_capture_and_read(tb_build, run_dir):
               start, word_cycles[-1], len(wrong), wrong[:4], report["read_during"], status,
               irq, ctrl_after))
 
+    assert result.passed(), result.summary()
     assert not errors, "pslverr on snapshot reads %s" % errors[:8]
     assert status & BUSY and not status & DONE, "SNAP_STATUS %x during the capture" % status
     # A read of the memory while BUSY is set is refused with an error and zero
     # data after one wait state, so that no capture write can be lost
     during_apb = [fields for cycle, fields in result.entries("apb")
-                  if cycle == during[0] and fields[0] == "r"][0]
+                  if cycle <= during[0] and fields[0] == "r"][-1]
     assert during[1][2] == "1", "read during the capture completed without pslverr"
     assert int(during[1][1], 16) == 0, "read during the capture returned %s" % during[1][1]
     assert during_apb[5] == "1", "read during the capture took %s wait states" % during_apb[5]

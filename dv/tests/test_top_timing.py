@@ -23,6 +23,10 @@ PARAMS = Params(*SIZES.args())
 LOCK_LIMIT = 24000
 OVERSAMPLE = 8
 
+# Clocks of one acquisition with margin (about 10,000 are taken), which
+# bounds the emulator record of runs that lock several times
+RELOCK_CLOCKS = 16000
+
 # ---- Requirement figures -------------------------------------------------------
 RMS_PHASE_LIMIT = 1024.0 / 50.0          # 1/1024 symbol
 TIMESTAMP_LIMIT = 2.0                    # 1/64 symbol
@@ -410,7 +414,7 @@ def reacquisition_script(count, cd_ps_nm):
 def reacquisition_run(tb_build, run_dir, count, seed):
     binary = tb_build(*SIZES.args())
     cd_ps_nm = 1600.0
-    n_clocks = (count + 1) * (LOCK_LIMIT + 5 * SIZES.n_word)
+    n_clocks = (count + 1) * (RELOCK_CLOCKS + 5 * SIZES.n_word)
     config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0, pmd_angle=0.3,
                                freq_offset_hz=1.1e9, linewidth_hz=100e3)
     info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=4.5,

@@ -661,11 +661,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - first LLR within 24,000 clocks of the signal
    * - ``test_protection_switch_to_new_cd``
      - loss of light in mid-superframe, return at -1,900 ps/nm from 1,400
-     - abort beat, new scan within one coarse step, LOS cause, no bit error
+     - abort beat, new scan within 200 ps/nm, LOS cause, no bit error
        after relock, one marker latency before and one after
    * - ``test_negative_cd_scan_iq_swap``
      - +2,100 ps/nm with both polarizations IQ-swapped, CD scanned
-     - scan within one coarse step of -2,100, CONJ set, lock
+     - scan within 200 ps/nm of -2,100, CONJ set, lock
    * - ``test_coarse_offset_edge_locks``
      - +-2.5 and +-2.45 GHz
      - lock, FOE_FREQ within 1 MHz, stages match

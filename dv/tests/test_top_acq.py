@@ -19,6 +19,10 @@ from dtmodel.params import Params
 # ---- Requirement figures -------------------------------------------------------
 ACQ_LIMIT_P64 = 24000                    # clocks, signal present to first LLR
 
+# A scan result may be off by the product's coarse step, a residual that the
+# equalizer takes up at every size (Design Specification, section 4.4.9)
+CD_TOLERANCE = 200.0
+
 # Threshold of FE_LOS: the signal reads about 3,300 in fe_power and noise
 # alone about 400.
 LOS_THRESHOLD = 1024
@@ -291,8 +295,7 @@ def test_protection_switch_to_new_cd(tb_build, run_dir):
     assert retries >= 1, "RETRY_COUNT %d after a loss of lock" % retries
     assert channel == applied, "CD_CHANNEL %d with CD_APPLIED %d" % (channel, applied)
     assert new_scans, "no CD scan after the switch"
-    coarse = 200.0 * SIZES.P / 64
-    assert abs(new_scans[0] - cd_after) <= coarse, "scan found %d for %d ps/nm" % (
+    assert abs(new_scans[0] - cd_after) <= CD_TOLERANCE, "scan found %d for %d ps/nm" % (
         new_scans[0], cd_after)
     assert applied == new_scans[-1]
     assert periods["after"], "no complete superframe after relock"
@@ -324,8 +327,7 @@ def test_negative_cd_scan_iq_swap(tb_build, run_dir):
     scans = [signed(int(fields[0], 16), 16) for _, fields in events(result.rec_dir, "cde_done")]
     print("scan results %s for a channel of %+d ps/nm seen conjugated" % (scans, cd_ps_nm))
     assert result.passed(), result.summary()
-    coarse = 200.0 * SIZES.P / 64
-    assert scans and abs(scans[-1] + cd_ps_nm) <= coarse, "scan found %s" % scans
+    assert scans and abs(scans[-1] + cd_ps_nm) <= CD_TOLERANCE, "scan found %s" % scans
     conj = (result.logged("FSYNC_STAT")[-1][1] >> 3) & 1
     assert conj == 1, "FSYNC_STAT.CONJ is 0 for a conjugated input"
     frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]

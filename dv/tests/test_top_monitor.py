@@ -192,8 +192,8 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
           "FREQ_OFFSET %d kHz, centroid %d" % (esn0_db, applied, channel, cd_ps_nm, word,
                                                report["offset_word"], khz, centroid))
 
-    coarse = 200.0 * SIZES.P / 64
-    if abs(channel - cd_ps_nm) > coarse:
+    # The scan may be off by the product's coarse step (section 4.4.9)
+    if abs(channel - cd_ps_nm) > 200.0:
         problems.append("CD_CHANNEL %d for %d ps/nm" % (channel, cd_ps_nm))
     # The pilot SNR sees the receiver's own loss and the logarithm reads up to
     # 0.26 dB low, so it may only read lower than the channel

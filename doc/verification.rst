@@ -607,12 +607,14 @@ acknowledged recentering toward a later sample, less the offset of the
 nearest transmit symbol from its first sample and less the group delay of
 the carrier through the CD bank. A timestamp error is the marker's
 timestamp less the true arrival of the superframe's training on the time
-base.
+base. A CD scan result may be off by 200 ps/nm, the product's coarse step,
+which the Design Specification, section 4.4.9, gives as a residual that the
+equalizer takes up.
 
 The ADC model takes clock-offset steps, a second field that replaces the
 first after a loss of signal (a protection switch) or at a fixed cycle, and
-a blend of the two fields along a piecewise-linear weight (dv/README.md,
-section 4). The sequencer is followed by reading STATUS continuously, so the
+a blend of the two fields along a piecewise-linear weight (Dittany-DSP
+verification notes, section 4). The sequencer is followed by reading STATUS continuously, so the
 clocks spent in each state are exact to the read period of 3 to 4 clocks.
 
 7.2 Tests

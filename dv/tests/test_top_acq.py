@@ -396,7 +396,7 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
     script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 500),
               write("CTRL", ctrl(cd_fixed=True)), "mark started",
               watch("STATUS", n_clocks - 1500),
-              log("FSYNC_STAT"), log("RETRY_COUNT"), "end"]
+              log("FSYNC_STAT"), log("RETRY_COUNT"), log("STATUS"), "end"]
     result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
                        max_cycles=n_clocks)
     failures = result.errors()
@@ -410,6 +410,14 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
     print("%s: states %s, FSYNC_STAT %s" % (case, states, report["fsync_stat"]))
     assert not failures, "\n".join(failures)
     assert fsync_stat and fsync_stat[-1][1] & 1 == 0, "FSYNC_STAT.FOUND set"
+    if pattern == "constant":
+        # Without a clock tone timing never locks, so TIMING runs into TIMEOUT3
+        status = result.logged("STATUS")[-1][1]
+        failing = SEQ_STATES.get((status >> FAIL_STATE_LSB) & STATE_MASK)
+        retries = result.logged("RETRY_COUNT")[-1][1] & 0xFFFF
+        print("constant: STATUS.FAIL_STATE %s, RETRY_COUNT %d" % (failing, retries))
+        assert failing == "TIMING" and retries >= 1, "FAIL_STATE %s, retries %d" % (
+            failing, retries)
     beyond = [state for state in states if state in ACQ_ORDER[ACQ_ORDER.index("COARSE"):]]
     assert not beyond and not quadrants and not found, \
         "a frame was declared on an unmodulated input: %s" % states
@@ -424,12 +432,14 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
 #                  state        timeout  value
 TIMEOUT_CASES = (("CD_SCAN",    1,       16),
                  ("CD_LOAD",    2,       1),
-                 ("TIMING",     3,       16),
                  ("FRAME_SRCH", 5,       64),
                  ("COARSE",     9,       4),
                  ("PLL",        10,      4),
                  ("FRAME_LOCK", 7,       4))
 
+# TIMING is left out: dt_tr keeps its lock across attempts, so TIMING ends in
+# its first clock with a clean signal. Its timeout fires in the constant-input
+# case of test_unmodulated_input_declares_no_frame, where no clock tone exists.
 # Dwell timers that end a state without a failure, checked on the last attempt.
 # CARRIER is left with a short limit there: phase recovery is normally locked
 # when PLL ends, so its timeout cannot be made to fire with a clean signal.

@@ -421,7 +421,9 @@ def test_unmodulated_input_declares_no_frame(tb_build, run_dir, case):
     beyond = [state for state in states if state in ACQ_ORDER[ACQ_ORDER.index("COARSE"):]]
     assert not beyond and not quadrants and not found, \
         "a frame was declared on an unmodulated input: %s" % states
-    mismatches = model_mismatches(result.rec_dir, SIZES, skip=("cde",))
+    # No frame means that dt_foe, dt_cpr and dt_dmap never carry a word
+    mismatches = model_mismatches(result.rec_dir, SIZES,
+                                  skip=("cde", "foe", "cpr", "dmap"))
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
 
 

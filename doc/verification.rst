@@ -691,20 +691,65 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
 7.3 Results
 -----------
 
-No result has been measured on a build that holds the timing and
-sequencer changes together. The figures of the runs made are in the
-following table.
+The tests were run once at ``P = 16`` on the design with the timing-loop,
+timestamp, sequencer, monitor and frame-search changes together. The
+figures are given in the following table. A run listed as not run was not
+made before this issue of the plan.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 38 42 20
 
    * - test
      - figure
-     - limit
-   * - ``test_pull_in_at_range_edge[plus100]`` (before the loop change)
-     - RMS phase error 17.6/1024 symbol, word std 125,781
-     - 20.5/1024 symbol
+     - result
+   * - ``test_pull_in_at_range_edge[plus100]``
+     - word mean -426,682 for -429,497 (std 59,657), RMS phase error
+       13.9/1024 symbol
+     - pass
+   * - ``test_rms_phase_error_loop_80ppm``
+     - RMS phase error 17.0/1024 symbol (limit 20.5), mean -0.5, worst 68.9
+     - pass
+   * - ``test_loop_at_rail_recovers[plus100]``
+     - phase at the rail 34.1/1024 symbol (34.1 given by section 4.5.8),
+       word after the step -259,424 for -257,698, settled in 2,275 clocks,
+       phase after 0.0
+     - pass
+   * - ``test_recentering_each_way_in_lock``
+     - no recentering, centroid between -29 and +268/1024 symbol, dt_cpr
+       stage mismatch from cycle 33,806
+     - fail (expected)
+   * - ``test_timestamp_across_cd[m2400]``
+     - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
+     - fail (expected)
+   * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
+     - worst errors 1.25 and 1.09/64 symbol
+     - pass
+   * - ``test_timestamp_two_reacquisitions``
+     - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
+       marker latency 73 clocks in all three locks
+     - fail (expected)
+   * - ``test_acquisition_sequence_p16[cd_m6800]``
+     - 10,273 clocks from signal to the first LLR, scan -1,505 for -1,700
+     - pass
+   * - ``test_protection_switch_to_new_cd``
+     - scans 1,530 for 1,400 and -1,650 for -1,900 ps/nm, no bit error
+       after relock, latency 73 clocks before and after
+     - fail (expected)
+   * - ``test_negative_cd_scan_iq_swap``, ``test_coarse_offset_edge_locks[p2p50]``
+     - lock with the scan's sign right, and at +2.5 GHz
+     - pass
+   * - ``test_access_after_each_reset``, ``test_snapshot_capture_and_read``
+     - every access as specified, all 1,024 entries equal the tr record
+     - pass
+   * - ``test_qpsk_cd_fixed_p16`` (existing)
+     - every stage matches
+     - pass
+
+The P = 64 acquisition figure of ``make acq`` has not been measured. The
+other parameter cases (``minus100``, the CD and offset cases not named
+above, ``m2p50``, ``p2p45``, ``m2p45``, ``cd_p4400``) were not run in this
+issue unless the known-issues list says otherwise.
 
 8 Known issues
 ==============

@@ -35,10 +35,10 @@ that is not listed is not modelled.
 | dt_tr | phase detector, smoothing with its symbol wrap, interpolator, recentering target, PI timing loop with its pending window and integrator rail, and `synth_freq` | `tr_lock` |
 | dt_mimo | butterfly filter | |
 | dt_eqa | CMA and RDE errors, gradient, averaging, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port, decision-directed mode (not in the specification yet) |
-| dt_fsync | sector search, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
+| dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, window, test phase, unwrap, pilot decisions, `cpr_pilot_err` | `cpr_test_phase`, `cpr_dec_err`, `cpr_lock`, `cpr_slip_count` |
-| dt_dmap | alignment, QPSK and 16QAM LLRs, noise scale, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
+| dt_dmap | alignment, QPSK and 16QAM LLRs with the sign of small terms, noise scale from every pilot two superframes on, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
 | dt_ctl | time base `ctl_symtime`, and the SNR, CD_CHANNEL and FREQ_OFFSET values as functions of their inputs | registers, sequencer |
 
 ## 2 Stage check

@@ -61,6 +61,12 @@ def cpr_superframes(rec_dir):
             current = None
             continue
         if index == 0:
+            # Lanes below the start lane of word 0 end the previous superframe
+            if current is not None:
+                numbers = np.arange(lane) - lane + SIZES.frame_len
+                current["symbols"][0, numbers] = (x_re[row] + 1j * x_im[row])[:lane]
+                current["symbols"][1, numbers] = (y_re[row] + 1j * y_im[row])[:lane]
+                current["seen"].update(numbers.tolist())
             current = {"cycle": int(stream.cycles[row]), "lane": lane,
                        "symbols": np.zeros((2, SIZES.frame_len), dtype=complex), "seen": set()}
             frames.append(current)

@@ -703,17 +703,17 @@ made before this issue of the plan.
    * - test
      - figure
      - result
-   * - ``test_pull_in_at_range_edge[plus100]``
-     - word mean -426,682 for -429,497 (std 59,657), RMS phase error
-       13.9/1024 symbol
+   * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
+     - word mean -426,682 for -429,497 (std 59,657) and +432,351 for
+       +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
      - RMS phase error 17.0/1024 symbol (limit 20.5), mean -0.5, worst 68.9
      - pass
-   * - ``test_loop_at_rail_recovers[plus100]``
-     - phase at the rail 34.1/1024 symbol (34.1 given by section 4.5.8),
-       word after the step -259,424 for -257,698, settled in 2,275 clocks,
-       phase after 0.0
+   * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
+     - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
+       4.5.8), word after the step within 1,726 and 761 of the new offset,
+       settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
      - no recentering, centroid between -29 and +268/1024 symbol, dt_cpr
@@ -729,8 +729,11 @@ made before this issue of the plan.
      - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
        marker latency 73 clocks in all three locks
      - fail (expected)
-   * - ``test_acquisition_sequence_p16[cd_m6800]``
-     - 10,273 clocks from signal to the first LLR, scan -1,505 for -1,700
+   * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
+     - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
+       CD_SCAN 2,076, CD_LOAD 56, CMA 4,096, FRAME_SRCH 1,246, COARSE 530,
+       PLL 512, DD 512, FRAME_LOCK 1,008 in the first), scans -1,495 for
+       -1,700 and 1,100 for 1,100
      - pass
    * - ``test_protection_switch_to_new_cd``
      - scans 1,530 for 1,400 and -1,650 for -1,900 ps/nm, no bit error
@@ -742,14 +745,23 @@ made before this issue of the plan.
    * - ``test_access_after_each_reset``, ``test_snapshot_capture_and_read``
      - every access as specified, all 1,024 entries equal the tr record
      - pass
+   * - ``test_sequencer_timeouts``
+     - CD_SCAN, CD_LOAD, FRAME_SRCH, COARSE, PLL and FRAME_LOCK fail with
+       their state in FAIL_STATE, dwells FLUSH 302, CMA 2,002 and DD 700
+       clocks for 300, 2,000 and 700, CARRIER 2 clocks
+     - pass
+   * - ``test_unmodulated_input_declares_no_frame[dotting]``
+     - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear
+     - pass
    * - ``test_qpsk_cd_fixed_p16`` (existing)
      - every stage matches
      - pass
 
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
-above, ``m2p50``, ``p2p45``, ``m2p45``, ``cd_p4400``) were not run in this
-issue unless the known-issues list says otherwise.
+above, ``m2p50``, ``p2p45``, ``m2p45``) were not run in this issue. The
+TIMING timeout is not made to fire by any test, because dt_tr keeps its
+lock across attempts and even a constant input reached frame search.
 
 8 Known issues
 ==============

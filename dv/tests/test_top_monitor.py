@@ -77,7 +77,9 @@ def cpr_superframes(rec_dir):
         current["symbols"][0, numbers[keep]] = (x_re[row] + 1j * x_im[row])[keep]
         current["symbols"][1, numbers[keep]] = (y_re[row] + 1j * y_im[row])[keep]
         current["seen"].update(numbers[keep].tolist())
-    return [frame for frame in frames if len(frame["seen"]) == SIZES.frame_len]
+    for frame in frames:
+        frame["complete"] = len(frame["seen"]) == SIZES.frame_len
+    return frames
 
 
 def pilot_monitors(symbols, frame):
@@ -122,19 +124,28 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     assert result.passed(), result.summary()
 
     frame = Frame(*SIZES.args()[1:])
+    locked = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"][0]
     captured = cpr_superframes(result.rec_dir)
     starts = np.array([entry["cycle"] for entry in captured])
     problems = []
     report = {"reads": []}
+    markers = [beat.cycle for beat in read_axis(result.rec_dir)
+               if beat.tuser & 1 and beat.cycle > locked]
     for cycle, value, _, _ in result.logged("NOISE_VAR"):
         # NOISE_VAR holds the estimate of the superframe two before the one
         # whose word 0 came last, and PILOT_ERR the count of the one before.
+        # The first two superframes sent after lock keep the initial scale
+        # and a noise variance of 0.
         latest = int(np.searchsorted(starts, cycle, side="right")) - 1
-        if latest < 2:
+        initial = len([marker for marker in markers if marker <= cycle]) <= 2
+        if latest < 2 or not (captured[latest - 2]["complete"]
+                              and captured[latest - 1]["complete"]):
             problems.append("no complete superframes before the read at %d" % cycle)
             continue
         noise, _, amplitude = pilot_monitors(captured[latest - 2]["symbols"], frame)
         _, errors, _ = pilot_monitors(captured[latest - 1]["symbols"], frame)
+        if initial:
+            noise, amplitude = [0, 0], [0, 0]
         pilot_x = [v for c, v, _, _ in result.logged("PILOT_ERR_X") if c > cycle][0]
         pilot_y = [v for c, v, _, _ in result.logged("PILOT_ERR_Y") if c > cycle][0]
         snr_read = [v for c, v, _, _ in result.logged("SNR") if c > cycle][0]
@@ -205,10 +216,13 @@ def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     # The pilot SNR sees the receiver's own loss and the logarithm reads up to
     # 0.26 dB low, so it may only read lower than the channel
     for entry in report["reads"]:
+        if entry["expected"] == [0, 0]:
+            continue
         for snr in entry["snr_db"]:
             if not esn0_db - 2.0 <= snr <= esn0_db + 0.5:
                 problems.append("SNR monitor %.2f dB at Es/N0 %.1f dB" % (snr, esn0_db))
-    assert report["reads"], "no monitor read"
+    assert [entry for entry in report["reads"] if entry["expected"] != [0, 0]], \
+        "no read of a measured estimate"
     assert not problems, "; ".join(problems)
 
 

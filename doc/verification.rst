@@ -750,8 +750,13 @@ made before this issue of the plan.
        their state in FAIL_STATE, dwells FLUSH 302, CMA 2,002 and DD 700
        clocks for 300, 2,000 and 700, CARRIER 2 clocks
      - pass
-   * - ``test_unmodulated_input_declares_no_frame[dotting]``
+   * - ``test_unmodulated_input_declares_no_frame[dotting]``, ``[constant]``
      - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear
+     - pass
+   * - ``test_pilot_monitors_and_channel_figures``
+     - NOISE_VAR, PILOT_ERR, SNR and DGD equal the model on every read, SNR
+       7.9 to 9.3 dB at an Es/N0 of 9 dB, DGD 172/1024 symbol for a channel
+       of 262 (10 ps), FREQ_OFFSET 1,199,107 kHz for 1.2 GHz
      - pass
    * - ``test_qpsk_cd_fixed_p16`` (existing)
      - every stage matches

@@ -793,7 +793,187 @@ It holds the genie's own averaging noise, about 0.03 dB for 129 symbols,
 the ADC's 8-bit quantization and clipping, and the residual that a 15-tap
 filter leaves.
 
-8 Known issues
+8 Timing and acquisition
+========================
+
+8.1 Method
+----------
+
+The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py`` and
+``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
+stage of each run through the model, the CD scan stage only where the scan
+ran. The channel truth comes from the emulator and the ADC model. The
+sampling phase of every ADC word is rebuilt from the recorded
+``synth_freq``, the clock offset and the ADC model's start time, and the
+rebuilt clock must place every training arrival where the ADC model did to
+within 10^-3 sample before any phase error is computed. The interpolation
+phase error of a dt_tr word is its ``tr_phase``, plus one sample for every
+acknowledged recentering toward a later sample, less the offset of the
+nearest transmit symbol from its first sample and less the group delay of
+the carrier through the CD bank. A timestamp error is the marker's
+timestamp less the true arrival of the superframe's training on the time
+base. A CD scan result may be off by 200 ps/nm, the product's coarse step,
+which the Design Specification, section 4.4.9, gives as a residual that the
+equalizer takes up.
+
+The ADC model takes clock-offset steps, a second field that replaces the
+first after a loss of signal (a protection switch) or at a fixed cycle, and
+a blend of the two fields along a piecewise-linear weight (Dittany-DSP
+verification notes, section 4). The sequencer is followed by reading STATUS continuously, so the
+clocks spent in each state are exact to the read period of 3 to 4 clocks.
+
+8.2 Tests
+---------
+
+The tests are listed in the following table. A test marked sweep runs only
+with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - test
+     - stimulus
+     - pass condition
+   * - ``test_pull_in_at_range_edge``
+     - +100 and -100 ppm, loop on, sampling phase 3/8 symbol, 800 ps/nm
+     - timing and frame lock, word within 1 ppm of the offset, stages match
+   * - ``test_rms_phase_error_loop_80ppm``
+     - +80 ppm, loop on, 1,500 ps/nm, +1.5 GHz, 200 kHz
+     - RMS interpolation phase error after lock at most 1/50 symbol
+   * - ``test_loop_at_rail_recovers``
+     - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
+     - lock held at the rail with the phase of the Design Specification,
+       section 4.5.8, word within 1 ppm after the step, phase back to zero
+   * - ``test_recentering_each_way_in_lock``
+     - 40 ps DGD with 6 dB PDL on the same axes blended in and out over six
+       superframes each, in lock
+     - one recentering each way, no bit error, one marker latency,
+       timestamps within 2/64 symbol
+   * - ``test_timestamp_across_cd``
+     - -2,400 to +2,450 ps/nm, 15 ps DGD, +80 ppm, loop on (two cases in CI,
+       three in the sweep)
+     - every timestamp within 2/64 symbol, one marker latency
+   * - ``test_timestamp_frequency_offset``
+     - -2.5, 0, +1.5 and +2.5 GHz at 2,000 ps/nm
+     - every timestamp within 2/64 symbol
+   * - ``test_timestamp_two_reacquisitions``, ``..._ten_...`` (sweep)
+     - losses of light and datapath resets in turn, +80 ppm, 15 ps DGD
+     - timestamps within 2/64 symbol and one marker latency over all locks
+   * - ``test_acquisition_sequence_p16``
+     - two of the eight seeds, CD unknown, signal after a dark start
+     - states in order without FAIL, first LLR within the sequencer's bound
+   * - ``test_acquisition_time_p64`` (``make acq``)
+     - the eight seeds at P = 64
+     - first LLR within 24,000 clocks of the signal
+   * - ``test_protection_switch_to_new_cd``
+     - loss of light in mid-superframe, return at -1,900 ps/nm from 1,400
+     - abort beat, new scan within 200 ps/nm, LOS cause, no bit error
+       after relock, one marker latency before and one after
+   * - ``test_negative_cd_scan_iq_swap``
+     - +2,100 ps/nm with both polarizations IQ-swapped, CD scanned
+     - scan within 200 ps/nm of -2,100, CONJ set, lock
+   * - ``test_coarse_offset_edge_locks``
+     - +-2.5 and +-2.45 GHz
+     - lock, FOE_FREQ within 1 MHz, stages match
+   * - ``test_unmodulated_input_declares_no_frame``
+     - a constant point, and a dotting pattern with a clock tone
+     - no state past FRAME_SRCH, no quadrant, FSYNC_STAT.FOUND clear
+   * - ``test_sequencer_timeouts``
+     - each failing timeout in turn, then changed dwell timeouts
+     - STATUS.FAIL_STATE names the state, one retry, dwells as programmed
+   * - ``test_access_after_each_reset``
+     - accesses right after the hard reset and the datapath reset
+     - no wait state past the first clock, STATUS.DP_RESET follows the release
+   * - ``test_pilot_monitors_and_channel_figures``
+     - Es/N0 9 dB, -1,700 ps/nm scanned, 10 ps DGD, +1.2 GHz
+     - NOISE_VAR, SNR and PILOT_ERR equal the model on the recorded pilots,
+       CD_CHANNEL and FREQ_OFFSET near the channel
+   * - ``test_snapshot_capture_and_read``
+     - a tr capture in lock, a read and a START during it
+     - every entry equals the tr record, the read is refused
+
+8.3 Results
+-----------
+
+The tests were run once at ``P = 16`` on the design with the timing-loop,
+timestamp, sequencer, monitor and frame-search changes together. The
+figures are given in the following table. A run listed as not run was not
+made before this issue of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 42 20
+
+   * - test
+     - figure
+     - result
+   * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
+     - word mean -426,682 for -429,497 (std 59,657) and +432,351 for
+       +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
+     - pass
+   * - ``test_rms_phase_error_loop_80ppm``
+     - RMS phase error 17.0/1024 symbol (limit 20.5), mean -0.5, worst 68.9
+     - pass
+   * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
+     - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
+       4.5.8), word after the step within 1,726 and 761 of the new offset,
+       settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
+     - pass
+   * - ``test_recentering_each_way_in_lock``
+     - no recentering, centroid between -29 and +268/1024 symbol, dt_cpr
+       stage mismatch from cycle 33,806
+     - fail (expected)
+   * - ``test_timestamp_across_cd[m2400]``
+     - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
+     - fail (expected)
+   * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
+     - worst errors 1.25 and 1.09/64 symbol
+     - pass
+   * - ``test_timestamp_two_reacquisitions``
+     - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
+       marker latency 73 clocks in all three locks
+     - fail (expected)
+   * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
+     - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
+       CD_SCAN 2,076, CD_LOAD 56, CMA 4,096, FRAME_SRCH 1,246, COARSE 530,
+       PLL 512, DD 512, FRAME_LOCK 1,008 in the first), scans -1,495 for
+       -1,700 and 1,100 for 1,100
+     - pass
+   * - ``test_protection_switch_to_new_cd``
+     - scans 1,530 for 1,400 and -1,650 for -1,900 ps/nm, no bit error
+       after relock, latency 73 clocks before and after
+     - fail (expected)
+   * - ``test_negative_cd_scan_iq_swap``, ``test_coarse_offset_edge_locks[p2p50]``
+     - lock with the scan's sign right, and at +2.5 GHz
+     - pass
+   * - ``test_access_after_each_reset``, ``test_snapshot_capture_and_read``
+     - every access as specified, all 1,024 entries equal the tr record
+     - pass
+   * - ``test_sequencer_timeouts``
+     - CD_SCAN, CD_LOAD, FRAME_SRCH, COARSE, PLL and FRAME_LOCK fail with
+       their state in FAIL_STATE, dwells FLUSH 302, CMA 2,002 and DD 700
+       clocks for 300, 2,000 and 700, CARRIER 2 clocks
+     - pass
+   * - ``test_unmodulated_input_declares_no_frame[dotting]``, ``[constant]``
+     - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear
+     - pass
+   * - ``test_pilot_monitors_and_channel_figures``
+     - NOISE_VAR, PILOT_ERR, SNR and DGD equal the model on every read, SNR
+       7.9 to 9.3 dB at an Es/N0 of 9 dB, DGD 172/1024 symbol for a channel
+       of 262 (10 ps), FREQ_OFFSET 1,199,107 kHz for 1.2 GHz
+     - pass
+   * - ``test_qpsk_cd_fixed_p16`` (existing)
+     - every stage matches
+     - pass
+
+The P = 64 acquisition figure of ``make acq`` has not been measured. The
+other parameter cases (``minus100``, the CD and offset cases not named
+above, ``m2p50``, ``p2p45``, ``m2p45``) were not run in this issue. The
+TIMING timeout is not made to fire by any test, because dt_tr keeps its
+lock across attempts and even a constant input reached frame search.
+
+9 Known issues
 ==============
 
 The open items of sign-off are listed in the following table, each with

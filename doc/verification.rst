@@ -899,7 +899,7 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
 The tests were run once at ``P = 16`` on the design with the timing-loop,
 timestamp, sequencer, monitor and frame-search changes together. The
 figures are given in the following table. A run listed as not run was not
-made before this issue of the plan.
+made before this revision of the plan.
 
 .. list-table::
    :header-rows: 1
@@ -969,7 +969,7 @@ made before this issue of the plan.
 
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
-above, ``m2p50``, ``p2p45``, ``m2p45``) were not run in this issue. The
+above, ``m2p50``, ``p2p45``, ``m2p45``) were not run. The
 TIMING timeout is not made to fire by any test, because dt_tr keeps its
 lock across attempts and even a constant input reached frame search.
 

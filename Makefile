@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= 4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab elab-product formal coverage mutants sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal coverage mutants synth sweep clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -75,13 +75,24 @@ coverage:
 
 # ---- Mutants ---------------------------------------------------------------------
 # Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated
-# design. These are the rows of dt_cdc and dt_eqa with dt_mimo. The other units
-# join when the top-level tests of their rows pass.
-MUTANT_ROWS := M06 M17 M25 M27
+# design. The dt_cde rows (M03, M07 and M15) wait for the CD scan test, which
+# is still an expected failure.
+MUTANT_ROWS := M01 M02 M04 M05 M06 M08 M09 M10 M11 M12 M13 M14 M16 M17 M18 \
+               M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30
 
 mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }
 	dv/mutants/run.sh -j 2 $(MUTANT_ROWS)
+
+# ---- Synthesis and timing -------------------------------------------------------
+# Yosys and OpenSTA per unit at the slow corner, one module at a time. Units
+# too large for one run are given at a reduced size, and their lane-wide trees
+# at the product size on their own.
+SYN_MODULES := dt_fe:64 dt_cdc:64 dt_cdg:64 dt_mimo:64
+
+synth:
+	rm -f build/syn/summary.tsv
+	syn/run.sh $(SYN_MODULES)
 
 sweep:
 	$(PYTEST) dv/tests -m sweep

@@ -15,8 +15,14 @@ if [ "${1:-}" = "-j" ]; then
 fi
 selected=" $* "
 
-rm -rf "$work/tree" "$work/done"
+rm -rf "$work/tree" "$work/done" "$work"/slot*
 mkdir -p "$work/tree" "$work/done" "$work/logs"
+
+# Compiler cache for the testbench builds, when it is installed
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$work/ccache CCACHE_BASEDIR=$work CCACHE_MAXSIZE=4G
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 # ---- Snapshot ----------------------------------------------------------------
 # Tracked files and new files that are not ignored, as they stand in the work
@@ -80,25 +86,24 @@ for file in $(printf '%s\n' "$rows" | cut -f3 | sort -u); do
   fi
 done
 
-# The baseline tests run one after another in one copy, so that they share
-# its testbench builds.
+# The baseline tests run one after another in the first slot, so that they
+# share its testbench builds and fill the compiler cache for the mutants.
 tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
-rm -rf "$work/base"
-cp -a "$work/tree" "$work/base"
+rm -rf "$work/slot1"
+cp -a "$work/tree" "$work/slot1"
 index=0
 while IFS= read -r test; do
   index=$((index + 1))
   start=$(date +%s)
-  result=$(run_test "$work/base" "$test" "$work/logs/base$index.log")
+  result=$(run_test "$work/slot1" "$test" "$work/logs/base$index.log")
   [ "$result" = survived ] && result=passed
   printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
 done <<<"$tests"
-rm -rf "$work/base"
 cat "$work"/done/base* >"$work/baseline.tsv"
 
 # ---- Mutants ---------------------------------------------------------------------
 mutate() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$work/$1 at base
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$7 at base
   if [ "$(cat "$work/done/unit_$(unit_top "$file")")" != ok ]; then
     echo "not run, unit does not elaborate unmutated"
     return
@@ -108,8 +113,8 @@ mutate() {
     echo "not run, test fails unmutated"
     return
   fi
-  rm -rf "$copy"
-  cp -a "$work/tree" "$copy"
+  # Only the sources are refreshed, so that the slot keeps its builds
+  cp -a "$work/tree/." "$copy/"
 
   # The drawn line is found by its text, nearest to its drawn number
   at=$(OLD="$old" awk -v want="$line" '
@@ -117,7 +122,6 @@ mutate() {
     text == ENVIRON["OLD"] { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
     END { print best }' "$copy/$file")
   if [ -z "$at" ]; then
-    rm -rf "$copy"
     echo "line gone"
     return
   fi
@@ -134,22 +138,27 @@ with open(path, 'w') as handle:
 PY
 
   if ! elaborates "$copy" "$file" "$work/logs/$id.build.log"; then
-    rm -rf "$copy"
     echo "no build"
     return
   fi
   run_test "$copy" "$test" "$work/logs/$id.log"
-  rm -rf "$copy"
 }
 
-while IFS=$'\t' read -r id class file line old new test; do
+# Rows are dealt round robin to the slots, and each slot runs its rows one
+# after another in a fixed folder, so the testbench build and the compiler
+# cache recompile only what a mutant changed.
+for slot in $(seq 1 "$jobs"); do
   (
-    start=$(date +%s)
-    result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test")
-    printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" >"$work/done/$id"
+    copy=$work/slot$slot
+    [ -d "$copy" ] || cp -a "$work/tree" "$copy"
+    printf '%s\n' "$rows" | awk -v n="$jobs" -v k="$slot" '(NR - 1) % n == k - 1' \
+      | while IFS=$'\t' read -r id class file line old new test; do
+        start=$(date +%s)
+        result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test" "$copy")
+        printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" >"$work/done/$id"
+      done
   ) &
-  while [ "$(jobs -r | wc -l)" -ge "$jobs" ]; do wait -n; done
-done <<<"$rows"
+done
 wait
 
 {

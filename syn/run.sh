@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : synthesize and time modules at given sizes
+# ============================================================================
+# Usage: syn/run.sh MODULE:P ...
+set -uo pipefail
+cd "$(dirname "$0")/.."
+out=build/syn
+mkdir -p "$out/lib"
+
+# ---- Slow-corner libraries -------------------------------------------------------
+nldm=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+for group in AO INVBUF OA SIMPLE; do
+  for lib in "$nldm"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz; do
+    [ -f "$out/lib/$(basename "$lib" .gz)" ] || zcat "$lib" >"$out/lib/$(basename "$lib" .gz)"
+  done
+done
+cp -u "$nldm"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib "$out/lib/"
+SYN_LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ')
+export SYN_LIBS
+
+# ---- Modules --------------------------------------------------------------------
+# One synthesis at a time, capped at 10 GB, because the machine is shared
+status=0
+for job in "$@"; do
+  top=${job%%:*}
+  lanes=${job##*:}
+  name=${top}_p$lanes
+  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v
+  start=$(date +%s)
+  if ! (ulimit -v 10000000; nice yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1; then
+    printf '%s\t%s\tsynthesis failed\n' "$top" "$lanes" | tee -a "$out/summary.tsv"
+    status=1
+    continue
+  fi
+  nice sta -no_init -exit syn/sta.tcl >"$out/$name.sta.log" 2>&1
+  cells=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/$name.stat")
+  setup=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 1p)
+  hold=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 2p)
+  tns=$(awk '/^tns/ {print $3}' "$out/$name.sta.log")
+  seconds=$(($(date +%s) - start))
+  if [ -z "$cells" ] || [ -z "$setup" ] || [ -z "$hold" ]; then
+    printf '%s\t%s\ttiming report incomplete\n' "$top" "$lanes" | tee -a "$out/summary.tsv"
+    status=1
+    continue
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$top" "$lanes" "$cells" "$setup" "$tns" "$hold" "$seconds" \
+    | tee -a "$out/summary.tsv"
+  awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}' && status=1
+done
+exit $status

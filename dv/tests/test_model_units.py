@@ -311,7 +311,7 @@ def test_timing_loop_first_steps():
     P = 16
     base = 0x000100
     settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": base, "ctl_tr_kp": 4,
-                "ctl_tr_ki": 8, "ctl_tr_synth_lat": 2}
+                "ctl_tr_ki": 8, "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET}
     words = tr.synth_words(P, [(10, 1000)], 30, lambda name, cycle: settings[name])
     # PTW is 10 at P = 16. ep = 1000 from clock 11, so from clock 12
     # p = (-1000 * 2^10) >> 6 and I = (-1000 * 2^26) >> 13, which is -125 words.
@@ -326,10 +326,33 @@ def test_timing_loop_first_steps():
 
 def test_timing_loop_disabled_passes_base():
     settings = {"ctl_tr_loop_en": 0, "ctl_synth_base": 0x7FFFF0, "ctl_tr_kp": 0,
-                "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0}
+                "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0, "ctl_tr_rail": tr.RAIL_RESET}
     words = tr.synth_words(16, [(5, 1 << 20)], 12, lambda name, cycle: settings[name], 4)
     assert list(words[:4]) == [0] * 4
     assert all(w == 0x7FFFF0 for w in words[4:])
+
+
+def test_timing_loop_integrator_rail():
+    """A constant phase error drives the integrator into the rail at once. The
+    proportional part does not depend on the integrator, so two rails give
+    words that differ by exactly the difference of the rails."""
+    smoothed = [(10 + 4 * k, 200) for k in range(40)]
+    words = {}
+    for rail in (5000, 6000):
+        settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": 0, "ctl_tr_kp": 4,
+                    "ctl_tr_ki": 0, "ctl_tr_synth_lat": 0, "ctl_tr_rail": rail}
+        words[rail] = tr.synth_words(16, smoothed, 200, lambda name, cycle: settings[name])
+    difference = words[5000][14:] - words[6000][14:]
+    assert np.all(difference == 1000)
+    assert words[5000][-1] < -5000
+
+
+def test_smoothing_wraps_after_one_symbol():
+    """s loses one symbol once it has drifted past one (section 4.5.4)."""
+    assert tr.symbol_wrap((1 << 18) + 5) == 1 << 18
+    assert tr.symbol_wrap(-(1 << 18) - 1) == -(1 << 18)
+    assert tr.symbol_wrap((1 << 18) - 1) == 0
+    assert tr.symbol_wrap(-(1 << 18)) == 0
 
 
 class _Level:
@@ -426,3 +449,29 @@ def test_recentering_request_and_move():
     assert [cycle for cycle, _ in timeline] == [0, 41]
     assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.shift_taps(h_int, 1)))
     assert timeline[1][1][0, 7] == 1024
+
+
+def test_frame_search_ignores_constant_and_scores_training():
+    """With the training mean removed a constant stream scores 0 on every
+    hypothesis, and a noise-free training scores E on hypothesis 0."""
+    from dtmodel import fsync
+    model = fsync.Fsync(16)
+    constant = np.full((24, 16), 200 + 200j)
+    assert search_metrics_max(model, constant, constant) == 0
+
+    frame = model.fp.frame
+    words = []
+    for pol in range(2):
+        stream = np.full(24 * 16, 200 + 200j)
+        stream[64:64 + 64] = 200 * frame.training[pol]
+        words.append(stream.reshape(24, 16))
+    metrics = fsync.search_metrics(model.fp, words[0], words[1])
+    # Training symbol 0 is lane 0 of word 4, delivered with word 4 + D
+    assert metrics[4 + model.fp.depth, 0, 0] == model.fp.energy
+    assert model.matches(model.fp.energy)
+
+
+def search_metrics_max(model, words_x, words_y):
+    from dtmodel import fsync
+    metrics = fsync.search_metrics(model.fp, words_x, words_y)
+    return int(metrics[model.fp.depth + 1:].max())

@@ -53,7 +53,11 @@ class FsyncParams:
         self.act_delay = 4 + self.log2p
         self.frame = Frame(frame_len, train_len, pilot_gap)
         self.steps = [training_steps(seq) for seq in self.frame.training]
-        self.energy = 2 * (train_len - 1)
+        # Mean terms of the training differences, and the noise-free metric
+        self.means = [complex(np.rint(np.sum(1j ** (-steps.astype(float)))))
+                      for steps in self.steps]
+        length = train_len - 1
+        self.energy = 2 * length * length - sum(int(abs(k) ** 2 + 0.5) for k in self.means)
 
 
 def search_metrics(fp, words_x, words_y):
@@ -67,8 +71,11 @@ def search_metrics(fp, words_x, words_y):
         dq = np.concatenate([np.zeros(history, dtype=np.int64), sectors(words)])
         phasor = np.array([1, 1j, -1, -1j])[dq]
         starts = history + (np.arange(count)[:, None] - fp.depth) * P + np.arange(P)[None, :]
+        window = np.zeros(starts.shape, dtype=complex)
+        for n in range(1, length + 1):
+            window += phasor[starts + n]
         per_sequence = []
-        for steps in fp.steps:
+        for steps, mean in zip(fp.steps, fp.means):
             even = np.zeros(starts.shape, dtype=complex)
             odd = np.zeros(starts.shape, dtype=complex)
             for n in range(1, length + 1):
@@ -78,8 +85,9 @@ def search_metrics(fp, words_x, words_y):
                     even += term
                 else:
                     odd += term
-            plain = even + odd
-            conj = even - odd
+            # The training mean is removed, so that a window of equal sectors scores 0
+            plain = length * (even + odd) - window * mean
+            conj = length * (even - odd) - window * np.conj(mean)
             per_sequence.append((np.abs(plain.real) + np.abs(plain.imag),
                                  np.abs(conj.real) + np.abs(conj.imag)))
         correlations.append(per_sequence)
@@ -235,9 +243,17 @@ class Fsync:
 
     # ---- Timestamp ------------------------------------------------------------------------
     def timestamps(self, cycles, found, lane, tag_index, conj, lock_at, terms):
-        """terms: callable per clock returning (T, phi, cent, cd_applied, F)."""
+        """terms: callable per clock returning (T, phi, cent, cd_applied, F).
+
+        The timing term is the mean of phi - cent over the clocks since the
+        previous stamp when that stamp came exactly one superframe earlier,
+        and the training word's own phi - cent otherwise (section 4.8.7).
+        """
         out = []
         k0 = terms.k0
+        words = self.fp.words
+        shift = 4 + int(np.log2(words))
+        previous = None
         for row, cycle in enumerate(cycles):
             cycle = int(cycle)
             if not (found[row] and tag_index[row] == 0 and lock_at(cycle)):
@@ -247,9 +263,18 @@ class Fsync:
             m1 = cd_applied * fo
             m2 = (m1 >> 14) * GROUP_DELAY_SCALE
             g = (m2 + (1 << 25)) >> 26
-            corr = k0 + 1024 * int(lane[row]) + phi - cent + g
-            value = (64 * symtime + ((corr + 8) >> 4)) % (1 << TS_WIDTH)
+            fixed = k0 + 1024 * int(lane[row]) + g
+            if previous is not None and cycle - previous == words:
+                total = 0
+                for clock in range(previous + 1, cycle + 1):
+                    _, phi_t, cent_t, _, _ = terms(clock)
+                    total += phi_t - cent_t
+                corr = words * fixed + total
+            else:
+                corr = words * (fixed + phi - cent)
+            value = (64 * symtime + ((corr + 8 * words) >> shift)) % (1 << TS_WIDTH)
             out.append((cycle + TS_DELAY, value))
+            previous = cycle
         return out
 
 

@@ -85,10 +85,14 @@ mutants:
 	dv/mutants/run.sh -j 2 $(MUTANT_ROWS)
 
 # ---- Synthesis and timing -------------------------------------------------------
-# Yosys and OpenSTA per unit at the slow corner, one module at a time. Units
-# too large for one run are given at a reduced size, and their lane-wide trees
-# at the product size on their own.
-SYN_MODULES := dt_fe:64 dt_cdc:64 dt_cdg:64 dt_mimo:64
+# Yosys, then OpenROAD buffering and timing at the slow corner, one module at
+# a time. Units too large for one run are given at a reduced size, and their
+# lane-wide trees at the product size on their own.
+SYN_MODULES := dt_cdg:64 dt_ctl:64 dt_fe:16 dt_fe_loop:64 dt_fe_los:64 \
+               dt_cdc:4 dt_mimo:4 dt_eqa:4 dt_eqa_upd:64 dt_eqa_grad:64 \
+               dt_cpr:4 dt_cpr_pilot:64 dt_cpr_unwrap:64 dt_tr:4 dt_tr_loop:64 \
+               dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_foe:4 dt_fsync:4 \
+               dt_fsync_srch:64
 
 synth:
 	rm -f build/syn/summary.tsv

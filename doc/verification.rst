@@ -54,6 +54,10 @@ first three form the per-landing CI.
      - the mutant rows whose unit's own tests pass, each on a copy
      - a survivor that is neither waived nor proved equivalent, a time-out,
        an error, or a row that could not run
+   * - ``synth``
+     - Yosys synthesis, then OpenROAD buffering and timing of each listed
+       module at the slow corner (section 8)
+     - a failed run, an incomplete report, or negative setup or hold slack
    * - ``sweep``
      - the release sweep at ``P = 64``
      - any test fails
@@ -581,12 +585,58 @@ including the clocks around a reset. No equivalence run was made.
 6.4 Rows in ``make mutants``
 ----------------------------
 
-``make mutants`` runs M06, M17, M25 and M27 with ``run.sh -j 2``. These
-are the rows whose tests are the unit testbenches of ``dt_cdc`` and of
-``dt_mimo`` with ``dt_eqa``, which pass on the unmutated design. The other
-26 rows belong to units whose own tests are the top-level tests, and they
-join when ``test_top_apb.py`` and ``test_top_e2e.py`` pass. The four rows
-took about 10 minutes with one job.
+``make mutants`` runs every row whose unit's own tests pass on the
+unmutated design, with ``run.sh -j 2``. These are all rows except the three
+of ``dt_cde`` (M03, M07 and M15), whose test ``test_qpsk_cd_scan_p16`` is
+still an expected failure. The runner deals the rows to one fixed copy per
+job and builds through ccache, so that a copy keeps its testbench build from
+row to row. A mutated line still changes most of the generated C++ of the
+top-level testbench, and the cache saved about one build in five.
+
+Three partial runs were made on a loaded machine. The baseline tests passed
+in each. Their results are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 54
+
+   * - id
+     - result
+     - seconds
+     - run
+   * - M01
+     - killed
+     - 1,643
+     - commit ``8de3be0``, ``-j 2``, 1,800 s limit
+   * - M02
+     - timeout
+     - 1,802
+     - commit ``8de3be0``, ``-j 2``, 1,800 s limit
+   * - M06
+     - survived
+     - 151
+     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
+   * - M17
+     - killed
+     - 101
+     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
+   * - M25
+     - killed
+     - 115
+     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
+   * - M27
+     - killed
+     - 82
+     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
+The first run was stopped after M01 and M02, because every top-level row
+rebuilt the testbench for about 27 minutes and M02 reached the time limit
+before its test ran. The time-out of M02 is not a kill. The other top-level
+rows (M04, M05, M08, M10 to M14, M16, M18 to M24, M26, M28 and M30) have not
+run. The line of M29 is gone, because the line on the current design also
+tests ``armed`` and ``ctl_llr_en``, so M29 leaves the table at its next
+run. The rows whose lines are changed on the branches of this round are M05,
+M19 and M23 (``dt_tr``) and M28 (``dt_cpr_vv``). The rows of ``dt_ctl`` and
+``dt_dmap_noise`` moved but kept their text.
 
 7 Timing and acquisition
 =======================
@@ -704,7 +754,95 @@ following table.
      - RMS phase error 17.6/1024 symbol, word std 125,781
      - 20.5/1024 symbol
 
-8 Known issues
+8 Synthesis and timing
+======================
+
+8.1 Method
+----------
+
+``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
+one at a time. Yosys reads the sources with ``read_slang`` and keeps the
+hierarchy, so that each lane or instance is mapped on its own and a run
+stays within about 10 GB. The RAM wrappers are kept as black boxes because
+they become PDK macros. Generic synthesis (``synth -noabc``) is followed by
+``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT libraries of the slow
+corner, without the cells that the OpenROAD flow does not use. OpenROAD
+then buffers the nets that break the library's slew, capacitance or fanout
+limits (``repair_design``), because Yosys leaves every enable and select
+unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
+constraint file of the top, and its values are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - constraint
+     - value
+     - applies to
+   * - clock period
+     - 2,500 ps
+     - ``clk``
+   * - input delay, maximum and minimum
+     - 500 ps, 50 ps
+     - every input except ``clk``
+   * - output delay, maximum and minimum
+     - 500 ps, 50 ps
+     - every output
+   * - driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - every data input
+   * - load
+     - 2 fF
+     - every output
+
+The clock is ideal and the nets carry no wire load, because the netlist is
+not placed. Resets are not buffered before placement, so paths from the
+reset ports are false paths and recovery and removal are not checked. Only
+data pins are timed. The paths into and out of the RAM macros are not timed,
+because the black boxes carry no timing model.
+
+8.2 Sizes
+---------
+
+The datapath units do not fit one run at ``P = 64`` on the machines used.
+The front end at ``P = 64`` stopped at the 10 GB limit in technology
+mapping. Such a unit is synthesized whole at a reduced size, where every
+per-lane path is the same as at the product size. The submodules that hold
+its lane-wide logic (sum trees, the prefix unwrap, the gradient sums and the
+loop updates) are synthesized alone at ``P = 64``, so that every path that
+grows with ``P`` is timed at the product size. The reduced sizes in
+``SYN_MODULES`` were chosen for the run time on a shared machine, not by
+memory. The FFT of ``dt_cdc`` grows by stages of the same butterfly, so its
+longest path is expected to stay the same, but ``dt_cdc_fft`` has not been
+synthesized at ``P = 64``.
+
+8.3 Results
+-----------
+
+The modules that ran with ``make synth`` are listed in the following table,
+with the cell count after synthesis and the slacks after buffering at the
+slow corner. A module marked "not run" did not reach its turn in the time
+available.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 18 18 20
+
+   * - module
+     - P
+     - cells
+     - worst setup slack (ps)
+     - total negative slack (ps)
+     - worst hold slack (ps)
+   * - ``dt_cdg``
+     - 64
+     - 12,818
+     - 564.8
+     - 0
+     - 63.2
+
+9 Known issues
 ==============
 
 The open items of sign-off are listed in the following table, each with
@@ -721,9 +859,22 @@ its reason.
    * - Mutant M06 survives.
      - No test observes the gradient stage's valid on the clock where the
        mutant differs. A new bound assertion is proposed in section 6.3.
-   * - The 26 mutant rows of the top-level units have not run.
-     - Their tests (``test_top_apb.py`` and ``test_top_e2e.py``) do not pass
-       on the unmutated design.
+   * - 20 top-level mutant rows have not run, and ``make mutants`` has not
+       finished once.
+     - Each top-level row rebuilds the P = 16 testbench, which took about 27
+       minutes on the loaded machine (section 6.4). CI time with the target
+       is not measured and is expected to pass the half-hour aim.
+   * - The dt_cde mutant rows (M03, M07 and M15) are not in ``make mutants``.
+     - Their test ``test_qpsk_cd_scan_p16`` is an expected failure.
+   * - Most units are not synthesized and timed (section 8.3).
+     - Synthesis at P = 16 took 83 minutes for ``dt_fe`` on the shared
+       machine, so only the modules of section 8.3 ran.
+   * - No unit is synthesized whole at P = 64.
+     - ``dt_fe`` at P = 64 passed the 10 GB limit in technology mapping. The
+       other datapath units are of the same order.
+   * - Paths to and from the RAM macros are not timed.
+     - The RAM wrappers are black boxes without a timing model in
+       ``make synth``.
    * - The unit checkers of ``dt_cde``, ``dt_cpr``, ``dt_ctl``, ``dt_dmap``,
        ``dt_fe``, ``dt_foe``, ``dt_fsync`` and ``dt_tr`` run only in
        ``make coverage``.

@@ -9,7 +9,8 @@ out=build/syn
 mkdir -p "$out/lib"
 
 # ---- Slow-corner libraries -------------------------------------------------------
-nldm=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
 for group in AO INVBUF OA SIMPLE; do
   for lib in "$nldm"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz; do
     [ -f "$out/lib/$(basename "$lib" .gz)" ] || zcat "$lib" >"$out/lib/$(basename "$lib" .gz)"
@@ -33,7 +34,7 @@ for job in "$@"; do
     status=1
     continue
   fi
-  nice sta -no_init -exit syn/sta.tcl >"$out/$name.sta.log" 2>&1
+  nice openroad -no_init -exit syn/sta.tcl >"$out/$name.sta.log" 2>&1
   cells=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/$name.stat")
   setup=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 1p)
   hold=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 2p)

@@ -1,7 +1,10 @@
 # ============================================================================
-# sta.tcl : OpenSTA timing of one netlist at the slow corner
+# sta.tcl : buffering and slow-corner timing of one netlist
 # ============================================================================
 # Environment: SYN_TOP, SYN_OUT (netlist), SYN_LIBS
+set lef_dir $::env(FLOW_HOME)/platforms/asap7/lef
+read_lef $lef_dir/asap7_tech_1x_201209.lef
+read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
@@ -12,10 +15,14 @@ read_sdc syn/dt_rx.sdc
 # Recovery and removal wait for the buffered reset tree after placement
 set sta_recovery_removal_checks_enabled 0
 
+# High-fanout nets are buffered as the flow does, because the netlist from
+# Yosys leaves every enable and select unbuffered.
+repair_design
+
 set report [file rootname $::env(SYN_OUT)].timing
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout slew cap} -digits 1 > $report
 report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
-report_tns -max -digits 1
+report_tns -digits 1

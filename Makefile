@@ -80,9 +80,11 @@ coverage:
 MUTANT_ROWS := M01 M02 M04 M05 M06 M08 M09 M10 M11 M12 M13 M14 M16 M17 M18 \
                M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30
 
+MUTANT_JOBS ?= 2
+
 mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }
-	dv/mutants/run.sh -j 2 $(MUTANT_ROWS)
+	dv/mutants/run.sh -j $(MUTANT_JOBS) $(MUTANT_ROWS)
 
 # ---- Synthesis and timing -------------------------------------------------------
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at

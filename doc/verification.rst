@@ -586,14 +586,16 @@ including the clocks around a reset. No equivalence run was made.
 ----------------------------
 
 ``make mutants`` runs every row whose unit's own tests pass on the
-unmutated design, with ``run.sh -j 2``. These are all rows except the three
+unmutated design, with ``run.sh -j 2`` (``MUTANT_JOBS``), and ``.ci/run``
+uses three jobs. These are all rows except the three
 of ``dt_cde`` (M03, M07 and M15), whose test ``test_qpsk_cd_scan_p16`` is
 still an expected failure. The runner deals the rows to one fixed copy per
 job and builds through ccache, so that a copy keeps its testbench build from
 row to row. A mutated line still changes most of the generated C++ of the
 top-level testbench, and the cache saved about one build in five.
 
-Three partial runs were made on a loaded machine. The baseline tests passed
+M06 is waived in ``dv/mutants/waivers.tsv`` with its reason. Three partial
+runs were made on a loaded machine. The baseline tests passed
 in each. Their results are listed in the following table.
 
 .. list-table::
@@ -838,9 +840,9 @@ available.
    * - ``dt_cdg``
      - 64
      - 12,818
-     - 564.8
+     - 561.2
      - 0
-     - 63.2
+     - 63.1
 
 9 Known issues
 ==============
@@ -856,9 +858,12 @@ its reason.
      - reason
    * - Line and branch coverage and the cover points are not measured.
      - The coverage build did not finish in the time available (section 4.3).
-   * - Mutant M06 survives.
+   * - Mutant M06 survives and is waived in ``dv/mutants/waivers.tsv``.
      - No test observes the gradient stage's valid on the clock where the
        mutant differs. A new bound assertion is proposed in section 6.3.
+   * - ``.ci/run`` has not been run whole on a clean clone.
+     - ``make mutants`` with every enabled row did not finish in the time
+       available. Its time with three jobs is an estimate, not a measurement.
    * - 20 top-level mutant rows have not run, and ``make mutants`` has not
        finished once.
      - Each top-level row rebuilds the P = 16 testbench, which took about 27

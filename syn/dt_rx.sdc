@@ -19,5 +19,8 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# Fanout limit, so that enables and selects are buffered before timing
+set_max_fanout 32 [current_design]
+
 # Resets are not buffered before placement, so only data pins are timed here
 set_false_path -from $reset_ports

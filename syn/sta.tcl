@@ -17,7 +17,7 @@ set sta_recovery_removal_checks_enabled 0
 
 # High-fanout nets are buffered as the flow does, because the netlist from
 # Yosys leaves every enable and select unbuffered.
-repair_design
+repair_design -pre_placement
 
 set report [file rootname $::env(SYN_OUT)].timing
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -769,8 +769,8 @@ stays within about 10 GB. The RAM wrappers are kept as black boxes because
 they become PDK macros. Generic synthesis (``synth -noabc``) is followed by
 ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT libraries of the slow
 corner, without the cells that the OpenROAD flow does not use. OpenROAD
-then buffers the nets that break the library's slew, capacitance or fanout
-limits (``repair_design``), because Yosys leaves every enable and select
+then buffers the nets that break the slew, capacitance or fanout limits
+(``repair_design -pre_placement``), because Yosys leaves every enable and select
 unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
 constraint file of the top, and its values are listed in the following
 table.
@@ -797,6 +797,9 @@ table.
    * - load
      - 2 fF
      - every output
+   * - maximum fanout
+     - 32
+     - every net
 
 The clock is ideal and the nets carry no wire load, because the netlist is
 not placed. Resets are not buffered before placement, so paths from the

@@ -630,7 +630,13 @@ in each. Their results are listed in the following table.
      - killed
      - 82
      - commit ``04a43bc``, ``-j 2``, 3,000 s limit
-The first run was stopped after M01 and M02, because every top-level row
+   * - M09
+     - killed
+     - 535
+     - commit ``04a43bc``, ``-j 1``, 3,000 s limit
+The rows ran on the work tree at the commit named, with the few
+uncommitted script changes of that moment. The first run was stopped after
+M01 and M02, because every top-level row
 rebuilt the testbench for about 27 minutes and M02 reached the time limit
 before its test ran. The time-out of M02 is not a kill. The other top-level
 rows (M04, M05, M08, M10 to M14, M16, M18 to M24, M26, M28 and M30) have not
@@ -867,7 +873,7 @@ its reason.
    * - ``.ci/run`` has not been run whole on a clean clone.
      - ``make mutants`` with every enabled row did not finish in the time
        available. Its time with three jobs is an estimate, not a measurement.
-   * - 20 top-level mutant rows have not run, and ``make mutants`` has not
+   * - 19 top-level mutant rows have not run, and ``make mutants`` has not
        finished once.
      - Each top-level row rebuilds the P = 16 testbench, which took about 27
        minutes on the loaded machine (section 6.4). CI time with the target

@@ -776,8 +776,8 @@ they become PDK macros. Generic synthesis (``synth -noabc``) is followed by
 ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT libraries of the slow
 corner, without the cells that the OpenROAD flow does not use. OpenROAD
 then buffers the nets that break the slew, capacitance or fanout limits
-(``repair_design -pre_placement``), because Yosys leaves every enable and select
-unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
+(``repair_design -pre_placement``), because Yosys leaves every enable and
+select unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
 constraint file of the top, and its values are listed in the following
 table.
 
@@ -816,9 +816,9 @@ because the black boxes carry no timing model.
 8.2 Sizes
 ---------
 
-The datapath units do not fit one run at ``P = 64`` on the machines used.
-The front end at ``P = 64`` stopped at the 10 GB limit in technology
-mapping. Such a unit is synthesized whole at a reduced size, where every
+The front end does not fit one run at ``P = 64``, because it stopped at
+the 10 GB limit in technology mapping. The other datapath units were not
+tried at ``P = 64``. Such a unit is synthesized whole at a reduced size, where every
 per-lane path is the same as at the product size. The submodules that hold
 its lane-wide logic (sum trees, the prefix unwrap, the gradient sums and the
 loop updates) are synthesized alone at ``P = 64``, so that every path that
@@ -833,8 +833,8 @@ synthesized at ``P = 64``.
 
 The modules that ran with ``make synth`` are listed in the following table,
 with the cell count after synthesis and the slacks after buffering at the
-slow corner. A module marked "not run" did not reach its turn in the time
-available.
+slow corner. The other modules of ``SYN_MODULES`` did not reach their turn
+in the time available and have no figure.
 
 .. list-table::
    :header-rows: 1

@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= 4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab elab-product formal coverage mutants synth sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal coverage mutants mutants-ci synth sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -81,6 +81,14 @@ MUTANT_ROWS := M01 M02 M04 M05 M06 M08 M09 M10 M11 M12 M13 M14 M16 M17 M18 \
                M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30
 
 MUTANT_JOBS ?= 2
+
+# CI runs the rows whose tests are the unit testbenches. Each top-level row
+# rebuilds the P = 16 testbench, which takes 20 to 30 minutes, so those rows
+# run in make mutants outside CI.
+MUTANT_CI_ROWS := M06 M17 M25 M27
+
+mutants-ci:
+	dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)
 
 mutants:
 	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }

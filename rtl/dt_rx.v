@@ -194,8 +194,6 @@ module dt_rx (
   wire [                3:0] ctl_eq_mu;
   wire [                2:0] ctl_eq_avg;
   wire [               15:0] ctl_eq_cma_r2;
-  // The rail and the RDE and DD settings are read by dt_tr, dt_eqa and dt_cpr
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [               22:0] ctl_tr_rail;
   wire [                3:0] ctl_eq_rde_mu;
   wire [                2:0] ctl_eq_rde_avg;
@@ -203,7 +201,6 @@ module dt_rx (
   wire [                2:0] ctl_eq_dd_avg;
   wire [                7:0] ctl_eq_dd_level;
   wire [                7:0] ctl_eq_dd_limit;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       ctl_eq_init;
   wire                       ctl_fsync_en;
   wire                       ctl_quad_en;

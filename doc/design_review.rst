@@ -36,11 +36,10 @@ The findings of the first review are listed in the following table.
        work in dt_mimo's lane order. NCO phasors are looked up a clock
        ahead, dt_cpr hands dt_eqa its winning test phase and decision
        error, and sums use carry-save trees. The plan is 4+1+2+7+9 = 23.
-     - loop-latency assertion in the dt_eqa checker and
-       ``test_eq_unit.py`` (23 clocks with CMA). The decision-directed
-       path is not built, and dt_cpr's decision error arrives 13 clocks
-       after its input instead of 7, so that loop would take 29 clocks
-       (known issue)
+     - loop-latency assertions in the dt_eqa and dt_cpr checkers and
+       ``test_eq_unit.py::test_loop_latency`` (23 clocks at ``P = 16`` in
+       CMA, RDE and DD). The loop is 24 clocks at ``P = 8`` and 26 at
+       ``P = 4`` (known issue at ``P = 4``)
    * - 2
      - With an IQ-swapped input at +1.5 GHz the decision-directed error
        ignores the conjugation, spins at -3 GHz and diverges. With
@@ -48,7 +47,8 @@ The findings of the first review are listed in the following table.
      - high
      - dt_fsync sends its swap and conjugation flags with the word at which
        they take effect, and dt_eqa undoes them on the error.
-     - planned, because decision-directed LMS is not built
+     - ``test_top_carrier.py::test_swapped_inputs_dd`` and the DD cases of
+       ``test_eq_unit.py`` against the model
    * - 3
      - Recentering moves the taps and dt_tr's phase on the same clock, so
        every block between the interpolator and the filter is filtered
@@ -58,15 +58,19 @@ The findings of the first review are listed in the following table.
        taps when that word reaches the filter through one shared latency
        constant. The trigger is ±0.75 sample.
      - recentering handshake checked against the model in
-       ``test_eq_unit.py``. The top-level test with a slowly varying
-       delay is planned
+       ``test_eq_unit.py``. The top-level test
+       ``test_top_timing.py::test_recentering_each_way_in_lock`` does not
+       yet drive a recentering (known issue)
    * - 4
      - A centroid computed once per superframe is added to a live timing
        phase, so a recentering just before the training puts the
        timestamp off by half a symbol.
      - medium
      - Phase and centroid are taken for the training word itself.
-     - planned (top-level recentering test)
+     - the timestamp takes the phase applied to the training word less
+       the tap centroid. The top-level recentering test
+       ``test_top_timing.py::test_recentering_each_way_in_lock`` does not
+       yet drive a recentering (known issue)
    * - 5
      - The inverse-CD bank has zero group delay at the local oscillator, so
        the timestamp moves with the carrier offset (96 ps at 8,000 ps/nm
@@ -76,14 +80,16 @@ The findings of the first review are listed in the following table.
        lambda^2/c, and the testbench takes the truth at the transmit
        carrier.
      - ``test_top_review.py::test_timestamp_with_iq_swap`` at one
-       offset. The sweep over four offsets is planned
+       offset, and ``test_top_timing.py::test_timestamp_frequency_offset``
+       at -2.5, 0, +1.5 and +2.5 GHz
    * - 6
      - Rounding twice to 1/64 symbol and the permitted phase error leave
        about 12% of readings outside ±2/64 symbol.
      - medium
      - Phase and centroid are carried at 1/1024 symbol and rounded once.
-     - planned. The timestamp still uses the instantaneous timing
-       phase, not its superframe average (known issue)
+     - ``test_top_timing.py`` timestamp tests. The timing term is the
+       superframe average, but with 15 ps DGD and +80 ppm the error
+       reaches 6.72/64 symbol (known issue)
    * - 7
      - Loss of signal mid-superframe leaves the superframe open, or sends
        up to 127 beats of noise as confident LLRs.
@@ -103,7 +109,8 @@ The findings of the first review are listed in the following table.
      - low
      - The row reads 2,100 clocks and the margin 7,400.
      - ``test_top_channel.py`` reports the scan's clock count (2,076
-       clocks at ``P = 16``). Clocks per sequencer state are planned
+       clocks at ``P = 16``), and ``test_top_acq.py`` the clocks spent in
+       each sequencer state
    * - 10
      - Each CD bank is 6,144 bits, over the 4,096-bit RAM rule, but is read
        whole every clock.
@@ -158,7 +165,8 @@ The cases of the second review are listed in the following table.
      - high
      - The timestamp uses the phase the interpolator applied to the
        training word, which includes the target.
-     - planned (top-level recentering test)
+     - ``test_top_timing.py::test_recentering_each_way_in_lock``, which
+       does not yet drive a recentering (known issue)
    * - 15
      - With a conjugated input the CD term of the timestamp has the wrong
        sign (192 ps error at 8,000 ps/nm and 1.5 GHz).
@@ -174,3 +182,121 @@ The cases of the second review are listed in the following table.
        before the datapath reset is asserted.
      - ``test_top_reset.py`` and
        ``test_top_review.py::test_dp_reset_closes_open_superframe``
+
+4 Review of the decision-directed revision
+==========================================
+
+The revised dt_cpr and dt_eqa sections (the blind phase search, the short
+decision-error path and radius-directed and decision-directed adaptation)
+were reviewed before their RTL by a reviewer who had no part in them and read
+only the requirements and those two sections. The reviewer recomputed the
+formats and the loop count and checked the error turn-back numerically. The
+cases worked through without a fault were the mode switch in mid-average, an
+IQ-swapped input at +1.5 GHz with swapped outputs, a slip during DD, the
+widths and saturation, and words without valid data. The findings are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17
+     - Recentering requests are decided only in CMA and RDE, so in DD mode
+       (the state in lock) a drift that the timing loop does not follow
+       moves the taps toward the edge with no request.
+     - medium
+     - Requests are decided in every adapting mode. The moved word is
+       filtered across a one-sample seam, which can corrupt up to 7
+       symbols once per move in DD mode (known issue).
+     - ``test_top_timing.py`` recentering tests
+   * - 18
+     - A move and the tap-bus rounding on the same edge lose the update of
+       the block that has just adapted.
+     - medium
+     - ``eqa_taps`` after a move is the rounding of the moved internal
+       taps.
+     - ``test_eq_unit.py`` recentering cases against the model
+   * - 19
+     - ``ctl_eq_init`` and ``tr_shift_ack`` in the same clock with a
+       request pending have no stated outcome.
+     - medium
+     - The init wins. No move is made, and the pending request and the
+       settle count are cleared.
+     - ``test_eq_unit.py`` directed init-against-move case
+   * - 20
+     - The loop count is 24 clocks at ``P = 8`` by the formula, but the
+       measured table gave 23 in CMA only.
+     - medium
+     - The loop is remeasured in CMA, RDE and DD at ``P = 8`` and 16.
+       It is 23 clocks for ``P`` of 16 and above, 24 at 8 and 26 at 4
+       (known issue at ``P = 4``).
+     - ``test_eq_unit.py::test_loop_latency`` and the loop assertion
+   * - 21
+     - With an average of N blocks the first block's update is in use
+       22 + N clocks after it entered the filter.
+     - medium
+     - The limit is counted from the last block of an average, which is
+       when the gradient is complete. N is not limited.
+     - loop assertion in the dt_eqa checker
+   * - 22
+     - The dt_eqa section placed the DD switch after frame lock, against
+       the requirements' order.
+     - medium
+     - DD is a sequencer state of its own after carrier lock and before
+       frame lock. It cannot come before carrier lock, because the
+       decision error has no meaning until the offset and phase are
+       removed.
+     - ``test_top_acq.py``
+   * - 23
+     - A one-polarization slip before the X-Y relation is known enters the
+       relation, and is repaired only at the fourth disagreeing pilot.
+     - low
+     - Until the relation is valid each polarization is decided alone, and
+       the relation is loaded only after two pilot words agree.
+     - ``test_top_carrier.py::test_cycle_slips_corrected_at_pilot``
+   * - 24
+     - With two pilots in one word the slip count can count one slip
+       once or twice.
+     - low
+     - The count is the number of changes of the applied offset, pilot by
+       pilot in stream order.
+     - ``test_cpr_unit.py``
+   * - 25
+     - The DD error cites a phasor table of the wrong scale, so a model
+       built from it has a gain of 1/8.
+     - low
+     - The tables are named and cited by name.
+     - ``test_eq_unit.py`` DD cases against the model
+   * - 26
+     - The decision error depends on the quadrant when one part of the
+       symbol is exactly 0.
+     - low
+     - None in behaviour. The exception (about one symbol in 10^4) is
+       stated in both sections.
+     - none needed
+   * - 27
+     - Blocks filtered with the taps that an init or a singularity firing
+       replaced still adapt.
+     - low
+     - Blocks whose first stage falls in the window after an init or a
+       firing do not adapt.
+     - ``test_eq_unit.py`` against the model
+   * - 28
+     - No rule ties the DD level to the CMA radius, so the DD switch
+       changes the gain.
+     - low
+     - The equalizer section gives the CMA radius as 2L^2 (QPSK) and
+       13.2L^2 (16QAM) of the DD level L.
+     - ``test_top_carrier.py``
+   * - 29
+     - The loss of the blind phase search rests on a comparison that no
+       make target repeats.
+     - low
+     - The sentence is removed. The search loss is part of the 16QAM
+       penalty.
+     - ``test_top_carrier.py::test_qam16_cd_scan_end_to_end``

@@ -23,7 +23,7 @@ notice a wrong line.
 ==============
 
 The targets that run verification are listed in the following table. The
-first three form the per-landing CI.
+first three and ``mutants-ci`` form the per-landing CI.
 
 .. list-table::
    :header-rows: 1
@@ -54,13 +54,20 @@ first three form the per-landing CI.
      - the mutant rows whose unit's own tests pass, each on a copy
      - a survivor that is neither waived nor proved equivalent, a time-out,
        an error, or a row that could not run
+   * - ``mutants-ci``
+     - the mutant rows whose tests are unit testbenches (section 6.4)
+     - as ``mutants``
    * - ``synth``
      - Yosys synthesis, then OpenROAD buffering and timing of each listed
-       module at the slow corner (section 8)
+       module at the slow corner (section 9)
      - a failed run, an incomplete report, or negative setup or hold slack
    * - ``sweep``
      - the release sweep at ``P = 64``
      - any test fails
+   * - ``acq``
+     - the acquisition time on the eight named seeds at ``P = 64``
+       (section 8)
+     - any seed over 24,000 clocks or not locked
 
 3 Cover points
 ==============
@@ -582,21 +589,35 @@ killing test is a bound assertion in ``dt_eqa_chk`` that ``s5_valid``
 follows the gradient input valid by the stage latency on every clock,
 including the clocks around a reset. No equivalence run was made.
 
-6.4 Rows in ``make mutants``
-----------------------------
+6.4 Rows in ``make mutants`` and in CI
+--------------------------------------
 
 ``make mutants`` runs every row whose unit's own tests pass on the
-unmutated design, with ``run.sh -j 2`` (``MUTANT_JOBS``), and ``.ci/run``
-uses three jobs. These are all rows except the three
-of ``dt_cde`` (M03, M07 and M15), whose test ``test_qpsk_cd_scan_p16`` is
-still an expected failure. The runner deals the rows to one fixed copy per
-job and builds through ccache, so that a copy keeps its testbench build from
-row to row. A mutated line still changes most of the generated C++ of the
-top-level testbench, and the cache saved about one build in five.
+unmutated design. These are all rows except the three of ``dt_cde`` (M03,
+M07 and M15), whose test ``test_qpsk_cd_scan_p16`` is still an expected
+failure. The runner deals the rows to one fixed copy per job
+(``MUTANT_JOBS``) and builds through ccache when it is installed, so that a
+copy keeps its testbench build from row to row. A mutated line still
+changes most of the generated C++ of the top-level testbench, and the cache
+saved about one build in five.
 
-M06 is waived in ``dv/mutants/waivers.tsv`` with its reason. Three partial
-runs were made on a loaded machine. The baseline tests passed
-in each. Their results are listed in the following table.
+CI runs ``make mutants-ci``, which holds the four rows whose tests are unit
+testbenches (M06, M17, M25 and M27). Each top-level row rebuilds the
+``P = 16`` testbench, which took 20 to 30 minutes per row on the shared
+machine, so the 20 top-level rows would take CI far past its two-hour limit
+and run in ``make mutants`` only. M06 is killed by the assertion
+``a_gradient_block_real`` of the dt_eqa checker, which holds that every block
+at the gradient output entered the sums three clocks earlier, so its
+waiver is withdrawn. One run of ``make mutants-ci`` on a clean clone killed
+all four rows (M06 in 25 s, M17 in 20 s, M25 in 25 s, M27 in 21 s) in
+2 minutes 50 seconds with its baseline.
+
+The lines of M05, M19 and M23 (``dt_tr``), M28 (``dt_cpr_vv``) and M29
+(``dt_dmap``) are gone from the current design, so these rows leave the
+table at their next run. No new draw has been made to replace them.
+
+Partial runs of ``make mutants`` were made on a loaded machine, each after
+its baseline tests passed. Their results are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -611,13 +632,17 @@ in each. Their results are listed in the following table.
      - 1,643
      - commit ``8de3be0``, ``-j 2``, 1,800 s limit
    * - M02
-     - timeout
+     - timeout (no kill)
      - 1,802
      - commit ``8de3be0``, ``-j 2``, 1,800 s limit
    * - M06
      - survived
      - 151
-     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
+     - commit ``04a43bc``, before the checker assertion
+   * - M06
+     - killed
+     - 25
+     - ``make mutants-ci`` on a clean clone, with ``a_gradient_block_real``
    * - M17
      - killed
      - 101
@@ -634,17 +659,9 @@ in each. Their results are listed in the following table.
      - killed
      - 535
      - commit ``04a43bc``, ``-j 1``, 3,000 s limit
-The rows ran on the work tree at the commit named, with the few
-uncommitted script changes of that moment. The first run was stopped after
-M01 and M02, because every top-level row
-rebuilt the testbench for about 27 minutes and M02 reached the time limit
-before its test ran. The time-out of M02 is not a kill. The other top-level
-rows (M04, M05, M08, M10 to M14, M16, M18 to M24, M26, M28 and M30) have not
-run. The line of M29 is gone, because the line on the current design also
-tests ``armed`` and ``ctl_llr_en``, so M29 leaves the table at its next
-run. The rows whose lines are changed on the branches of this round are M05,
-M19 and M23 (``dt_tr``) and M28 (``dt_cpr_vv``). The rows of ``dt_ctl`` and
-``dt_dmap_noise`` moved but kept their text.
+
+The other top-level rows (M04, M08, M10 to M14, M16, M18, M20 to M22, M24,
+M26 and M30) have not run.
 
 7 Carrier recovery and adaptation
 =================================
@@ -1126,58 +1143,35 @@ in the time available and have no figure.
 ===============
 
 The open items of sign-off are listed in the following table, each with
-its reason.
+its reason. The failing tests and the missed targets are listed in the
+README's known issues, each with its figure.
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
-   * - DP-16QAM does not lock at ``P = 16`` (section 7.1).
-     - dt_foe's fine loop never reports lock in 16QAM, and dt_cpr's 16QAM
-       test phase differs from the model at sporadic words.
-   * - DP-QPSK with a 500 krad/s SOP rotation loses lock in DD.
-     - The lock drops about 1,900 clocks after DD starts, and which lock
-       drops was not recorded.
-   * - The dmap stage and the dt_dmap checker fail on the merged design.
-     - The dt_dmap model does not follow the revised noise estimate yet.
-   * - The DP-QPSK case with CD only of section 7.2 sits at 0.51 dB on the
-       merged design, against 0.5 dB.
-     - Carrier recovery (0.13 dB) and the rest ahead of dt_mimo (0.22 dB)
-       are the largest shares. The split run itself fails on the dt_dmap
-       checker and was computed from its records.
-
    * - issue
      - reason
    * - Line and branch coverage and the cover points are not measured.
      - The coverage build did not finish in the time available (section 4.3).
-   * - Mutant M06 survives and is waived in ``dv/mutants/waivers.tsv``.
-     - No test observes the gradient stage's valid on the clock where the
-       mutant differs. A new bound assertion is proposed in section 6.3.
-   * - ``.ci/run`` has not been run whole on a clean clone.
-     - ``make mutants`` with every enabled row did not finish in the time
-       available. Its time with three jobs is an estimate, not a measurement.
-   * - 19 top-level mutant rows have not run, and ``make mutants`` has not
-       finished once.
-     - Each top-level row rebuilds the P = 16 testbench, which took about 27
-       minutes on the loaded machine (section 6.4). CI time with the target
-       is not measured and is expected to pass the half-hour aim.
-   * - The dt_cde mutant rows (M03, M07 and M15) are not in ``make mutants``.
-     - Their test ``test_qpsk_cd_scan_p16`` is an expected failure.
+   * - Only the four unit-testbench mutant rows run in CI, and 15 top-level
+       rows have never run.
+     - Each top-level row rebuilds the ``P = 16`` testbench for 20 to 30
+       minutes (section 6.4). M02 reached the runner's time limit, which is
+       not a kill.
+   * - Five mutant rows have lost their lines and no new draw replaces them.
+     - The lines of M05, M19, M23, M28 and M29 were rewritten by later design
+       changes (section 6.4).
    * - Most units are not synthesized and timed (section 9.3).
-     - Synthesis at P = 16 took 83 minutes for ``dt_fe`` on the shared
-       machine, so only the modules of section 8.3 ran.
-   * - No unit is synthesized whole at P = 64.
-     - ``dt_fe`` at P = 64 passed the 10 GB limit in technology mapping. The
-       other datapath units are of the same order.
+     - Synthesis of ``dt_fe`` at ``P = 16`` took 83 minutes on the shared
+       machine, so only ``dt_cdg`` and the lane-wide ``dt_fe_loop`` have a
+       buffered slow-corner figure.
+   * - No unit is synthesized whole at ``P = 64``.
+     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping.
+       The other datapath units are of the same order.
    * - Paths to and from the RAM macros are not timed.
      - The RAM wrappers are black boxes without a timing model in
        ``make synth``.
-   * - The unit checkers of ``dt_cde``, ``dt_cpr``, ``dt_ctl``, ``dt_dmap``,
-       ``dt_fe``, ``dt_foe``, ``dt_fsync`` and ``dt_tr`` run only in
-       ``make coverage``.
-     - The testbench build in ``dv/tb/tbrun.py`` compiles ``dt_rx_chk`` alone.
-       The concurrent SVA of three proofs (section 5) is therefore not run by
-       ``make test``.
    * - The coverage build depends on module globals of ``dv/tb/tbrun.py``.
      - ``tbrun.py`` takes no extra Verilator flags or sources, so the plugin
        replaces ``VERILATOR_FLAGS``, ``TB_SOURCES``, ``BUILD_DIR`` and
@@ -1186,3 +1180,6 @@ its reason.
    * - ``make coverage`` leaves out ``test_qpsk_cd_fixed_p64_short``.
      - A second coverage build at ``P = 64`` would double the target's time.
        Coverage at the product size is not measured.
+   * - ``make acq`` and ``make sweep`` have not been run.
+     - Their ``P = 64`` testbench build takes over 40 minutes and did not fit
+       beside the other work on the shared machine.

@@ -215,9 +215,6 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-DMAP_ISSUE = ("dt_dmap_chk a_estimate_done fails after lock, and the dmap stage mismatches the "
-              "model (LLR magnitudes, e.g. 12 for 15), because the dt_dmap model predates the "
-              "revised noise estimate; every stage up to dt_cpr is bit-exact")
 QAM_ISSUE = ("no frame lock within 24,000 clocks: dt_foe's fine loop never locks and the "
              "attempt restarts, and cpr_test_phase differs from the model at sporadic words "
              "(seed 2101, first at cycle 9578)")
@@ -286,8 +283,6 @@ def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir, frames_after):
 # PDL driving both outputs onto one polarization
 # ============================================================================
 
-@pytest.mark.xfail(reason="Y reload at cycle 6888 before lock at 19855 and BER 0 on both "
-                   "polarizations, but " + DMAP_ISSUE, strict=False)
 def test_pdl_singularity_reinitialized(tb_build, run_dir):
     """A 45 degree SOP behind 9 dB PDL makes X dominate both inputs.
 
@@ -338,14 +333,13 @@ SWAP_CASES = {"qpsk_xy":  (False, {"xy_swap": 1},                   900.0,  2401
               "qam16_iq": (True,  {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2404)}
 
 SWAP_ISSUES = {
-    "qpsk_xy": "penalty 0.27 dB (BER 1.38e-3 at 9.80 dB) with DD adapting, but " + DMAP_ISSUE,
-    "qpsk_iq": "penalty 0.19 dB (BER 1.25e-3 at 9.80 dB) with DD adapting, but " + DMAP_ISSUE,
-    "qam16_xy": "not run on the merged design; 16QAM does not lock in the end-to-end test",
-    "qam16_iq": "not run on the merged design; 16QAM does not lock in the end-to-end test"}
+    "qam16_xy": "16QAM does not reach frame lock, as in the end-to-end test",
+    "qam16_iq": "16QAM does not reach frame lock, as in the end-to-end test"}
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param(case, marks=pytest.mark.xfail(reason=SWAP_ISSUES[case], strict=False))
+    pytest.param(case, marks=[pytest.mark.xfail(reason=SWAP_ISSUES[case], strict=False)]
+                 if case in SWAP_ISSUES else [])
     for case in SWAP_CASES])
 def test_swapped_inputs_dd(tb_build, run_dir, case):
     mod16, adc, cd_set, seed = SWAP_CASES[case]
@@ -399,15 +393,14 @@ def slip_windows(layout, start_symbol, first_frame):
     return jumps, windows
 
 
-SLIP_ISSUE = {False: "no symbol error past the next pilot (123 inside the jump windows), but "
-                     + DMAP_ISSUE,
-              True: "no frame lock before the run's cycle limit of 15,172 clocks (seed "
+SLIP_ISSUE = {True: "no frame lock before the run's cycle limit of 15,172 clocks (seed "
                     "2502), as in the 16QAM end-to-end test"}
 
 
 @pytest.mark.parametrize("mod16", [
     pytest.param(mod16, id="qam16" if mod16 else "qpsk",
-                 marks=pytest.mark.xfail(reason=SLIP_ISSUE[mod16], strict=False))
+                 marks=[pytest.mark.xfail(reason=SLIP_ISSUE[mod16], strict=False)]
+                 if mod16 else [])
     for mod16 in (False, True)])
 def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
     """Quarter-turn phase jumps, one just before a training: every error must
@@ -507,8 +500,8 @@ def penalty_split(run, quantization, chain, bound):
 
 
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="total 0.51 dB on the merged design, split as the plan gives it, "
-                   "but " + DMAP_ISSUE, strict=False)
+@pytest.mark.xfail(reason="total 0.51 dB against 0.5 dB, split as the Verification Plan, "
+                   "section 7.2, gives it", strict=False)
 def test_qpsk_penalty_split(tb_build, run_dir):
     """Splits the implementation loss of a DP-QPSK run with CD only by stage."""
     from dtmodel.float_model import chain_losses, compare_records, equalizer_bound

@@ -226,8 +226,6 @@ PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s 
 
 KNOWN_ISSUES = {
     "dgd_pdl_sop": PENALTY % ("2.3e-3", "9.94", "0.77") + " against the PDL-aware curve",
-    "phase_0p3": "tr_phase RMS error 18.0/1024 symbol, " + PENALTY % ("1.4e-3", "10", "0.52"),
-    "m2400": PENALTY % ("1.6e-3", "10", "0.60"),
     "p2300": PENALTY % ("1.6e-3", "10", "0.62"),
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",

@@ -104,11 +104,6 @@ def check_targets(penalty, stamps):
             penalty, QPSK_PENALTY_DB, worst, TIMESTAMP_LIMIT)
 
 
-SCAN_ISSUE = (
-    "every stage matches the model, but the scan finds -1145 ps/nm for a -1200 ps/nm "
-    "channel and BER 1.4e-3 at Es/N0 10 dB gives a penalty of 0.501 dB against 0.5 dB")
-
-
 def test_qpsk_cd_fixed_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=1500.0, freq_offset_hz=0.8e9,
                                linewidth_hz=100e3)
@@ -117,7 +112,6 @@ def test_qpsk_cd_fixed_p16(tb_build, run_dir):
     check_targets(penalty, stamps)
 
 
-@pytest.mark.xfail(reason=SCAN_ISSUE, strict=False)
 def test_qpsk_cd_scan_p16(tb_build, run_dir):
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-1200.0, freq_offset_hz=-0.6e9,
                                linewidth_hz=100e3)

@@ -26,10 +26,7 @@ CASES = {
 }
 
 
-KNOWN_ISSUES = {
-    "offset_lo": "every stage matches the model, but BER 1.5e-3 at Es/N0 10 dB and -2.5 GHz: "
-                 "penalty 0.53 dB against 0.5 dB",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("case", [

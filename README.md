@@ -32,22 +32,23 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_fe | per-lane skew over ±4 samples at 1/64 sample (8-tap interpolator from a generated table), DC removal, gain control, Gram-Schmidt orthogonalization, loss-of-signal detector |
 | dt_cdc | overlap-save CD compensation with a fully parallel 4P-point FFT and IFFT per polarization, double-buffered flop banks swapped on block boundaries, band-edge bin export |
 | dt_cdg | two pipelined CORDIC lanes filling a bank from a dispersion value |
-| dt_cde | clock-tone CD metric, coarse scan of ±10,000·P/64 ps/nm in 101 steps and a refine at a tenth of the step |
-| dt_tr | Godard clock-tone phase, cubic Farrow interpolator over ±2 samples, PI loop with synthesizer delay model |
+| dt_cde | clock-tone CD metric, coarse scan of ±10,000·P/64 ps/nm in 101 steps and a refine at a tenth of the step, both signs for a conjugated input |
+| dt_tr | Godard clock-tone phase, cubic Farrow interpolator over ±2 samples, PI loop steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters |
-| dt_eqa | CMA and radius-directed LMS with block-averaged gradients, singularity detection and reinitialization, centroid recentering handshake with dt_tr |
-| dt_fsync | differential training search over X/Y swap and conjugation, frame tags, initial quadrant, training timestamps |
+| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, training timestamps from the superframe-average timing phase |
 | dt_foe | coarse offset from the training, pilot-aided fine loop, 24-bit NCO rotator |
-| dt_cpr | Viterbi-Viterbi over 33 symbols, parallel prefix unwrap, joint X/Y slip correction at pilots |
-| dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by pilot noise variance, AXI4-Stream with markers, abort beats and drop counting |
-| dt_ctl | APB4 register file, acquisition sequencer with per-state timeouts, soft-reset handshake, monitors, 4 KiB snapshot |
+| dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot |
+| dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot, AXI4-Stream with markers, abort beats and drop counting |
+| dt_ctl | APB4 register file, acquisition sequencer (CD scan, timing, CMA, RDE, frame search, coarse offset, pilot PLL, carrier, DD, frame lock) with per-state timeouts, loss-of-lock causes and re-acquisition, soft-reset handshake, SNR, pilot error, CD, DGD and frequency-offset monitors, 4 KiB snapshot with a loss-of-lock trigger |
 
 The register header for software is `sw/dt_regs.h`.
 
 ## Build and test
 
 The test command is `make ci`, which runs `make lint`, `make test` and
-`make elab`. It needs Verilator 5.052, slang, Yosys with `read_slang` and
+`make elab`. CI runs `.ci/run`, which installs the Python packages, runs
+`make ci` and then `make mutants-ci`. It needs Verilator 5.052, slang, Yosys with `read_slang` and
 SymbiYosys from the machine image, and Python 3.11 with the packages in
 `dv/requirements.txt`, which `.ci/run` installs.
 
@@ -60,6 +61,9 @@ SymbiYosys from the machine image, and Python 3.11 with the packages in
 | `make formal` | SymbiYosys proofs at P = 4 |
 | `make coverage` | line and branch coverage of the top-level tests |
 | `make mutants` | the planted-fault run of `dv/mutants/table.tsv` |
+| `make mutants-ci` | the rows of the table whose tests are unit testbenches |
+| `make synth` | Yosys synthesis and slow-corner timing per module (sizes in the Verification Plan, section 9) |
+| `make acq` | acquisition time on the eight named seeds at P = 64 |
 | `make sweep` | the release tests at P = 64 |
 
 ## Measured results

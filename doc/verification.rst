@@ -726,8 +726,12 @@ The last results are given in the following table. They were measured on
 the design with the revised dt_cpr, dt_eqa and dt_ctl merged (branch commit
 ``5ccc254``), each test run alone with ``python3 -m pytest
 dv/tests/test_top_carrier.py -k NAME -s``, and the stage replays with
-``python3 -m dtmodel.check``. Every test below is marked as an expected
-failure with this figure.
+``python3 -m dtmodel.check``. The tests that reached lock failed then only
+on a dt_dmap checker and model that predated the revised noise estimate.
+With both brought up to the dt_dmap section, the PDL, QPSK swap and QPSK
+slip tests pass in CI on the final design, every stage matching the model.
+The 16QAM tests and the DGD, PDL and SOP test with DD stay expected
+failures.
 
 .. list-table::
    :header-rows: 1
@@ -761,15 +765,11 @@ failure with this figure.
    * - ``cycle_slips_corrected_at_pilot[qam16]``
      - No frame lock before the run's cycle limit of 15,172 clocks, as in
        the 16QAM end-to-end test.
-   * - the 16QAM swaps, the long variants
-     - not run on the merged design
-
-In every run that reached lock, the dt_dmap checker ``a_estimate_done``
-failed after lock and the dmap stage mismatched the model in LLR
-magnitudes (12 for 15, for example). The dt_dmap model predates the
-revised noise estimate of the dt_dmap section, so these runs fail for
-that reason alone where the table says that everything up to dt_cpr
-matches.
+   * - the 16QAM swaps
+     - No frame lock, as in the 16QAM end-to-end test (CI run on the final
+       design).
+   * - the long variants
+     - not run
 
 7.2 Implementation penalty split
 --------------------------------

@@ -195,7 +195,7 @@ offset  name            access reset        fields
 0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
 0x0A4   SNAP_STATUS     RO     0x00000000   section 4.8
 0x0A8   TR_RAIL         RW     0x007FFFFF   [22:0] timing-loop integrator rail
-0x0B0   EQ_DD_CFG       RW     0xFF5B0707   section 4.11
+0x0B0   EQ_DD_CFG       RW     0xFF5B0607   section 4.11
 0x0B8   SNR             RO     0x00000000   [15:0] X, [31:16] Y, section 4.9
 0x0BC   CD_CHANNEL      RO     0x00000000   [15:0] channel dispersion, section 4.9
 0x0C0   FREQ_OFFSET     RO     0x00000000   [23:0] carrier offset, section 4.9
@@ -522,7 +522,7 @@ bits     field        reset   meaning
 ======== ============ ======= ====================================================
 3:0      RDE_MU       7       step exponent in RDE mode
 6:4      RDE_AVG      0       blocks per gradient average minus one in RDE mode
-11:8     DD_MU        7       step exponent in DD mode
+11:8     DD_MU        6       step exponent in DD mode
 14:12    DD_AVG       0       blocks per gradient average minus one in DD mode
 23:16    DD_LEVEL     91      decision level per part, symbol LSB
 31:24    DD_LIMIT     255     limit of each part of the decision error, symbol LSB

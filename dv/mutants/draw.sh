@@ -2,13 +2,14 @@
 # ============================================================================
 # draw.sh : draw mutant lines and faults into the table
 # ============================================================================
-# Usage: dv/mutants/draw.sh COUNT SEED
+# Usage: dv/mutants/draw.sh COUNT SEED [CONTROL]
 # Rows are appended to dv/mutants/table.tsv and never rewritten. A later draw
 # must use a new seed. Lines already in the table are not drawn again.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
 seed=${2:-dittany}
+control_count=${3:-$((count / 2))}
 table=dv/mutants/table.tsv
 commit=$(git rev-parse HEAD)
 
@@ -33,10 +34,14 @@ grep -v -E "^($generated):" "$work/all" \
   | grep -v -E "^[^:]+:[0-9]+:\s*(//|/\*|\*|$declarations\b)" \
   | grep -v -E '\bfor \(' >"$work/candidates" || true
 
-# Lines already drawn are skipped
+# Lines already drawn are skipped by their file and text, because drawn lines
+# move as the units are edited.
 if [ -f "$table" ]; then
-  grep -v -E '^(#|id\b)' "$table" | awk -F'\t' '{print $3 ":" $4 ":"}' >"$work/drawn"
-  grep -v -F -f "$work/drawn" "$work/candidates" >"$work/fresh" || true
+  grep -v -E '^(#|id\b)' "$table" | awk -F'\t' '{print $3 "\t" $5}' >"$work/drawn"
+  awk -F'\t' 'NR == FNR { drawn[$0] = 1; next }
+    { file = $0; sub(/:.*/, "", file); text = $0; sub(/^[^:]*:[0-9]+:/, "", text)
+      sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+      if (!((file "\t" text) in drawn)) print }' "$work/drawn" "$work/candidates" >"$work/fresh"
 else
   cp "$work/candidates" "$work/fresh"
 fi
@@ -67,12 +72,13 @@ test_for() {
   printf '# Deliberate test bugs. run.sh applies each row to a copy of the design only.\n'
   printf 'id\tclass\tfile\tline\told\tnew\ttest\n'
 } >"$table"
-next=$(($(grep -c -v -E '^(#|id\b)' "$table" || true) + 1))
-half=$((count / 2))
+# Numbers continue from the highest ever given, removed rows included
+last=$(grep -o -E '^(# )?M[0-9]+' "$table" | grep -o -E '[0-9]+' | sort -n | tail -1 || true)
+next=$((10#${last:-0} + 1))
 rows=()
 for class in control data; do
-  wanted=$half
-  [ "$class" = data ] && wanted=$((count - half))
+  wanted=$control_count
+  [ "$class" = data ] && wanted=$((count - control_count))
   taken=0
   while IFS= read -r entry; do
     [ "$taken" -lt "$wanted" ] || break
@@ -100,7 +106,7 @@ for class in control data; do
   fi
 done
 
-printf '# Drawn by draw.sh %s %s at commit %s\n' "$count" "$seed" "$commit" >>"$table"
+printf '# Drawn by draw.sh %s %s %s at commit %s\n' "$count" "$seed" "$control_count" "$commit" >>"$table"
 for row in "${rows[@]}"; do
   printf 'M%02d\t%s\n' "$next" "$row" >>"$table"
   next=$((next + 1))

@@ -15,8 +15,8 @@ if [ "${1:-}" = "-j" ]; then
 fi
 selected=" $* "
 
-rm -rf "$work/tree" "$work/done" "$work"/slot*
-mkdir -p "$work/tree" "$work/done" "$work/logs"
+rm -rf "$work/tree" "$work/done" "$work/lines" "$work"/slot*
+mkdir -p "$work/tree" "$work/done" "$work/logs" "$work/lines"
 
 # Compiler cache for the testbench builds, when it is installed
 if command -v ccache >/dev/null; then
@@ -33,8 +33,11 @@ fi
   printf 'changed files\t%s\n' "$(git -C "$root" status --porcelain | wc -l)"
 } >"$work/snapshot.txt"
 
-rows=$(grep -v -E '^(#|id\b)' "$table" | awk -F'\t' -v s="$selected" \
-  's == "  " || index(s, " " $1 " ")')
+# Each row carries the commit it was drawn at, from the draw's comment line
+rows=$(awk -F'\t' -v s="$selected" '
+  /^# Drawn by / { commit = $0; sub(/.* at commit /, "", commit); next }
+  /^(#|id\t)/ { next }
+  s == "  " || index(s, " " $1 " ") { print $0 "\t" commit }' "$table")
 [ -n "$rows" ] || { echo "run.sh: no rows selected" >&2; exit 1; }
 
 # A copy builds when the unit that holds the mutated file elaborates at P = 16
@@ -103,7 +106,7 @@ cat "$work"/done/base* >"$work/baseline.tsv"
 
 # ---- Mutants ---------------------------------------------------------------------
 mutate() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$7 at base
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 copy=$7 drawn=$8 at base
   if [ "$(cat "$work/done/unit_$(unit_top "$file")")" != ok ]; then
     echo "not run, unit does not elaborate unmutated"
     return
@@ -116,15 +119,26 @@ mutate() {
   # Only the sources are refreshed, so that the slot keeps its builds
   cp -a "$work/tree/." "$copy/"
 
-  # The drawn line is found by its text, nearest to its drawn number
-  at=$(OLD="$old" awk -v want="$line" '
+  # The drawn line is found by its text. Where the text occurs more than once,
+  # the occurrence of the same rank as at the draw is taken, and the one
+  # nearest to the drawn number when the count of occurrences has changed.
+  at=$(git -C "$root" show "$drawn:$file" 2>/dev/null | OLD="$old" awk -v want="$line" '
     { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
-    text == ENVIRON["OLD"] { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
-    END { print best }' "$copy/$file")
+    text == ENVIRON["OLD"] { count++; if (NR <= want) rank = count }
+    END { print count + 0, rank + 0 }' | {
+      read -r then rank
+      OLD="$old" awk -v want="$line" -v then="$then" -v rank="$rank" '
+        { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+        text == ENVIRON["OLD"] {
+          count++; if (count == rank) ranked = NR
+          d = NR - want; if (d < 0) d = -d; if (best == "" || d < bd) { best = NR; bd = d } }
+        END { print (count == then && ranked != "") ? ranked : best }' "$copy/$file"
+    })
   if [ -z "$at" ]; then
     echo "line gone"
     return
   fi
+  echo "$at" >"$work/lines/$id"
   NEW="$new" OLD="$old" LINE="$at" python3 - "$copy/$file" <<'PY'
 import os, sys
 path = sys.argv[1]
@@ -152,17 +166,18 @@ for slot in $(seq 1 "$jobs"); do
     copy=$work/slot$slot
     [ -d "$copy" ] || cp -a "$work/tree" "$copy"
     printf '%s\n' "$rows" | awk -v n="$jobs" -v k="$slot" '(NR - 1) % n == k - 1' \
-      | while IFS=$'\t' read -r id class file line old new test; do
+      | while IFS=$'\t' read -r id class file line old new test drawn; do
         start=$(date +%s)
-        result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test" "$copy")
-        printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" >"$work/done/$id"
+        result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test" "$copy" "$drawn")
+        printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" \
+          "$(cat "$work/lines/$id" 2>/dev/null || echo -)" >"$work/done/$id"
       done
   ) &
 done
 wait
 
 {
-  printf 'id\tresult\tseconds\ttest\n'
+  printf 'id\tresult\tseconds\ttest\tline\n'
   cat "$work"/done/M*
 } >"$work/results.tsv"
 printf 'baseline:\n'

@@ -36,6 +36,10 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2",
 ]
 
+# The short runs at P = 4 and 8 take far less time than the compile of their
+# model, so those builds are compiled without optimization.
+SMALL_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 
 class BuildError(Exception):
     pass
@@ -93,8 +97,10 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
     includes = [os.path.join(include_dir, name) for name in os.listdir(include_dir)]
     parameters = ["-GP=%d" % P, "-GFRAME_LEN=%d" % frame_len,
                   "-GTRAIN_LEN=%d" % train_len, "-GPILOT_GAP=%d" % pilot_gap]
+    flags = [SMALL_OPT if P <= 8 and flag.startswith("OPT_FAST=") else flag
+             for flag in VERILATOR_FLAGS]
     stamp = _digest(sources + includes + TB_SOURCES + [ADC_MODEL, __file__],
-                    VERILATOR_FLAGS + parameters + items)
+                    flags + parameters + items)
     binary = os.path.join(directory, "Vdt_tb_top")
 
     with open(os.path.join(BUILD_DIR, name + ".lock"), "w") as lock:
@@ -111,7 +117,7 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
 
         model_object = os.path.join(directory, "dt_adc_model.o")
         subprocess.run(["gcc", "-O2", "-c", "-o", model_object, ADC_MODEL], check=True)
-        command = (["verilator"] + VERILATOR_FLAGS + parameters
+        command = (["verilator"] + flags + parameters
                    + ["--top-module", "dt_tb_top", "-Irtl/include", "-Irtl/common",
                       "--Mdir", directory, "-o", "Vdt_tb_top",
                       "--build-jobs", str(jobs or BUILD_JOBS)]

@@ -1,0 +1,93 @@
+# ============================================================================
+# test_top_small.py : short top-level runs at P = 4
+# ============================================================================
+import emu
+import tbrun
+from dtmodel.check import STAGES, check_stages
+from tbcheck import (REG, Sizes, acquisition_script, ctrl, format_mismatches, log,
+                     make_stimulus, measure_ber, poll, read_axis, read_truth, superframes,
+                     unused_llrs_zero, write)
+from test_top_apb import check_register_run, register_script
+
+# Short frame of the formal builds, so that a superframe is 64 clocks
+SIZES = Sizes(4, 256, 16, 8)
+
+LOCK_LIMIT      = 24000
+FRAMES_AFTER    = 6
+EQ_MU           = 5
+SYNTH_LATENCY   = 4
+
+
+# ---- Registers ---------------------------------------------------------------
+
+def test_registers_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    result = tbrun.run(binary, run_dir, register_script() + ["end"], record=False,
+                       max_cycles=20000)
+    check_register_run(result)
+
+
+# ---- End to end ---------------------------------------------------------------
+
+def test_qpsk_cd_fixed_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9,
+                               linewidth_hz=100e3)
+    n_clocks = LOCK_LIMIT + (FRAMES_AFTER + 2) * SIZES.n_word + 1000
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=111,
+                                     phase=37.25, latency=SYNTH_LATENCY)
+    script = acquisition_script(config.cd_ps_nm, synth_latency=SYNTH_LATENCY,
+                                lock_limit=LOCK_LIMIT, eq_mu=EQ_MU)
+    script += ["wait_sof %d %d" % (FRAMES_AFTER + 1, (FRAMES_AFTER + 2) * SIZES.n_word),
+               log("STATUS"), log("CD_APPLIED"), log("FSYNC_STAT"), log("DROP_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=111, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # Framing after lock
+    frames = superframes(read_axis(result.rec_dir), SIZES)
+    locked = result.entries("mark")[0][0]
+    complete = [frame for frame in frames if frame.complete and frame.sof_cycle >= locked]
+    assert len(complete) >= FRAMES_AFTER, "only %d complete superframes" % len(complete)
+    assert all(unused_llrs_zero(frame, SIZES, False) for frame in complete)
+
+    # Every stage but the scan against the model
+    stages = [stage for stage in STAGES if stage != "cde"]
+    mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=stages)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+    # Payload and marker latency
+    measured = measure_ber(complete, info, SIZES, False)
+    print("BER %.3e over %d bits" % (measured.ber, measured.bits))
+    truth = read_truth(run_dir)
+    latencies = {frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+                 for frame, (_, index, _) in zip(complete, measured.frames)}
+    print("ADC word to marker latency %s clocks" % sorted(latencies))
+    assert len(latencies) == 1, "marker latency varies: %s" % sorted(latencies)
+
+
+# ---- CD scan ------------------------------------------------------------------
+
+# The CD metric is too flat at this size for the scan to find the channel's CD
+# and pass its flatness check. The check is turned off (CDE_CFG.FLAT_RATIO 0),
+# so that the refine phase runs, and the scan is held to the model only.
+SCAN_LIMIT  = 6000
+CD_DONE_BIT = 1 << REG["DT_STAT_CD_DONE"]
+
+
+def test_cd_scan_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-300.0, freq_offset_hz=-0.2e9,
+                               linewidth_hz=100e3)
+    n_clocks = SCAN_LIMIT + 2000
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=112,
+                                  phase=37.25, latency=SYNTH_LATENCY)
+    script = [write("TR_CFG", 0x0084 | (SYNTH_LATENCY << 8)), write("EQ_CFG", EQ_MU),
+              write("CDE_CFG", 0x0006), write("CTRL", ctrl(cd_fixed=False)),
+              poll("STATUS", CD_DONE_BIT, CD_DONE_BIT, SCAN_LIMIT), "mark scanned",
+              "wait 500", log("STATUS"), log("CDE_RESULT"), log("CD_APPLIED"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=112, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+    print("CDE_RESULT %08x" % result.logged("CDE_RESULT")[0][1])
+
+    mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=["fe", "cdc", "cdg", "cde"])
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)

@@ -59,9 +59,9 @@ test_for() {
     dt_cdc*) echo 'dv/tests/test_cdc_unit.py::test_unit_against_model' ;;
     dt_mimo*) echo 'dv/tests/test_eq_unit.py::test_mimo_fixed_taps' ;;
     dt_eqa*) echo 'dv/tests/test_eq_unit.py::test_eqa_cma_against_model' ;;
-    dt_ctl_regs* | dt_ctl_snap*) echo 'dv/tests/test_top_apb.py::test_registers_reset_access_and_errors' ;;
-    dt_cde*) echo 'dv/tests/test_top_e2e.py::test_qpsk_cd_scan_p16' ;;
-    *) echo 'dv/tests/test_top_e2e.py::test_qpsk_cd_fixed_p16' ;;
+    dt_ctl_regs* | dt_ctl_snap*) echo 'dv/tests/test_top_small.py::test_registers_p4' ;;
+    dt_cde*) echo 'dv/tests/test_top_small.py::test_cd_scan_p4' ;;
+    *) echo 'dv/tests/test_top_small.py::test_qpsk_cd_fixed_p4' ;;
   esac
 }
 

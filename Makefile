@@ -74,25 +74,16 @@ coverage:
 	$(PYTHON) dv/coverage/line_coverage.py report
 
 # ---- Mutants ---------------------------------------------------------------------
-# Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated
-# design. The dt_cde rows (M03, M07 and M15) wait for the CD scan test, which
-# is still an expected failure.
-MUTANT_ROWS := M01 M02 M04 M05 M06 M08 M09 M10 M11 M12 M13 M14 M16 M17 M18 \
-               M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30
-
-MUTANT_JOBS ?= 2
-
-# CI runs the rows whose tests are the unit testbenches. Each top-level row
-# rebuilds the P = 16 testbench, which takes 20 to 30 minutes, so those rows
-# run in make mutants outside CI.
-MUTANT_CI_ROWS := M06 M17 M25 M27
-
-mutants-ci:
-	dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)
+# Every row of dv/mutants/table.tsv, each on its own copy. The top-level rows
+# name short tests at P = 4, so a row builds only the small testbench.
+MUTANT_JOBS ?= 3
 
 mutants:
-	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }
-	dv/mutants/run.sh -j $(MUTANT_JOBS) $(MUTANT_ROWS)
+	dv/mutants/run.sh -j $(MUTANT_JOBS)
+
+# CI runs the same rows beside make ci, with two build jobs per row
+mutants-ci:
+	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j $(MUTANT_JOBS)
 
 # ---- Synthesis and timing -------------------------------------------------------
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at

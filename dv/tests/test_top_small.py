@@ -4,9 +4,9 @@
 import emu
 import tbrun
 from dtmodel.check import STAGES, check_stages
-from tbcheck import (REG, Sizes, acquisition_script, ctrl, format_mismatches, log,
-                     make_stimulus, measure_ber, poll, read_axis, read_truth, superframes,
-                     unused_llrs_zero, write)
+from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl,
+                     format_mismatches, log, make_stimulus, measure_ber, poll, read_axis,
+                     read_truth, superframes, unused_llrs_zero, write)
 from test_top_apb import check_register_run, register_script
 
 # Short frame of the formal builds, so that a superframe is 64 clocks
@@ -29,18 +29,19 @@ def test_registers_p4(tb_build, run_dir):
 
 # ---- End to end ---------------------------------------------------------------
 
-def test_qpsk_cd_fixed_p4(tb_build, run_dir):
+def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False):
     binary = tb_build(*SIZES.args())
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9,
                                linewidth_hz=100e3)
     n_clocks = LOCK_LIMIT + (FRAMES_AFTER + 2) * SIZES.n_word + 1000
-    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=111,
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=seed,
                                      phase=37.25, latency=SYNTH_LATENCY)
     script = acquisition_script(config.cd_ps_nm, synth_latency=SYNTH_LATENCY,
                                 lock_limit=LOCK_LIMIT, eq_mu=EQ_MU)
     script += ["wait_sof %d %d" % (FRAMES_AFTER + 1, (FRAMES_AFTER + 2) * SIZES.n_word),
                log("STATUS"), log("CD_APPLIED"), log("FSYNC_STAT"), log("DROP_COUNT"), "end"]
-    result = tbrun.run(binary, run_dir, script, adc_config, seed=111, max_cycles=n_clocks)
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed,
+                       random_reset=random_reset, max_cycles=n_clocks)
     assert result.passed(), result.summary()
 
     # Framing after lock
@@ -65,11 +66,22 @@ def test_qpsk_cd_fixed_p4(tb_build, run_dir):
     assert len(latencies) == 1, "marker latency varies: %s" % sorted(latencies)
 
 
+def test_qpsk_cd_fixed_p4(tb_build, run_dir):
+    run_qpsk_cd_fixed(tb_build, run_dir, seed=111)
+
+
+# Unreset state starts random, so that a wrong reset value of a valid or flag
+# meets random data in the clocks after reset.
+def test_qpsk_random_state_p4(tb_build, run_dir):
+    run_qpsk_cd_fixed(tb_build, run_dir, seed=114, random_reset=True)
+
+
 # ---- CD scan ------------------------------------------------------------------
 
 # The CD metric is too flat at this size for the scan to find the channel's CD
 # and pass its flatness check. The check is turned off (CDE_CFG.FLAT_RATIO 0),
-# so that the refine phase runs, and the scan is held to the model only.
+# so that the refine phase runs, and the scan is held to the model only. The
+# run starts from random state so that unreset scan state shows at reset.
 SCAN_LIMIT  = 6000
 CD_DONE_BIT = 1 << REG["DT_STAT_CD_DONE"]
 
@@ -85,9 +97,48 @@ def test_cd_scan_p4(tb_build, run_dir):
               write("CDE_CFG", 0x0006), write("CTRL", ctrl(cd_fixed=False)),
               poll("STATUS", CD_DONE_BIT, CD_DONE_BIT, SCAN_LIMIT), "mark scanned",
               "wait 500", log("STATUS"), log("CDE_RESULT"), log("CD_APPLIED"), "end"]
-    result = tbrun.run(binary, run_dir, script, adc_config, seed=112, max_cycles=n_clocks)
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=112, random_reset=True,
+                       max_cycles=n_clocks)
     assert result.passed(), result.summary()
     print("CDE_RESULT %08x" % result.logged("CDE_RESULT")[0][1])
 
     mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=["fe", "cdc", "cdg", "cde"])
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ---- Loss of lock ---------------------------------------------------------------
+
+# FE_LOS threshold between the signal and the noise alone, as at P = 16
+LOS_THRESHOLD  = 1024
+LOS_WORD       = 20
+LOCK_LOST_BIT  = 1 << REG["DT_IRQ_LOCK_LOST"]
+CAUSE_LOS_BIT  = 1 << REG["DT_STAT_CAUSE_LSB"]
+
+
+def test_loss_of_signal_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=100.0, freq_offset_hz=0.2e9)
+    n_clocks = 2 * LOCK_LIMIT + 8 * SIZES.n_word
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=113, phase=5.0,
+                                  latency=SYNTH_LATENCY)
+    script = acquisition_script(100, synth_latency=SYNTH_LATENCY, lock_limit=LOCK_LIMIT,
+                                los_threshold=LOS_THRESHOLD, eq_mu=EQ_MU)
+    script += ["wait_sof 1 %d" % (2 * SIZES.n_word),
+               log("IRQ_STATUS"), log("RETRY_COUNT"),
+               "los 2 %d" % LOS_WORD, "wait %d" % (4 * SIZES.n_word),
+               log("STATUS"), log("IRQ_STATUS"), log("RETRY_COUNT"),
+               "los 0 -1",
+               poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, LOCK_LIMIT), "mark relocked",
+               "wait_sof 1 %d" % (2 * SIZES.n_word), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=113, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # Interrupt, cause and retry count of the loss, interface section 4
+    irq_before, irq_after = [value for _, value, _, _ in result.logged("IRQ_STATUS")]
+    retries_before, retries_after = [value for _, value, _, _ in result.logged("RETRY_COUNT")]
+    status = result.logged("STATUS")[0][1]
+    assert not irq_before & LOCK_LOST_BIT, "LOCK_LOST set before the loss (%08x)" % irq_before
+    assert irq_after & LOCK_LOST_BIT, "LOCK_LOST not set by the loss (%08x)" % irq_after
+    assert status & CAUSE_LOS_BIT, "STATUS.CAUSE does not hold LOS (%08x)" % status
+    assert retries_before == 0 and retries_after >= 1, \
+        "RETRY_COUNT %d before and %d after the loss" % (retries_before, retries_after)

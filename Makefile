@@ -4,7 +4,7 @@
 
 PYTHON  ?= python3
 BUILDS  := p64 p16 p8 p4
-PYTEST_JOBS ?= 4
+PYTEST_JOBS ?= 6
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
 .PHONY: all ci lint test elab elab-product formal coverage mutants mutants-ci synth sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -20,8 +20,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module dt_rx rtl/dt_rx.vlt -f rtl/dt_rx_$*.f
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
+# The P = 16 testbench build is started at once, beside the unit and model
+# tests, because every top-level test waits for it. Its lock keeps the tests
+# from building it again, and a failed build fails those tests.
 test:
-	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup -m "not sweep" dv/tests
+	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv/tb'); import tbrun; tbrun.build(16)" \
+	  >/dev/null 2>&1 & \
+	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup -m "not sweep" dv/tests; \
+	status=$$?; wait; exit $$status
 
 # The flattened checks run at P = 16 and 4. The product size takes about ten
 # minutes even without flattening, so it runs per module in its own target.
@@ -81,9 +87,10 @@ MUTANT_JOBS ?= 3
 mutants:
 	dv/mutants/run.sh -j $(MUTANT_JOBS)
 
-# CI runs the same rows beside make ci, with two build jobs per row
+# CI runs the same rows beside make ci, two at a time with two build jobs
+# each, so that with the six pytest jobs there is one job per core.
 mutants-ci:
-	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j $(MUTANT_JOBS)
+	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2
 
 # ---- Synthesis and timing -------------------------------------------------------
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at

@@ -17,6 +17,9 @@ FRAMES_AFTER    = 6
 EQ_MU           = 5
 SYNTH_LATENCY   = 4
 
+# STATUS flags that hold in LOCKED
+LOCKED_FLAGS = ("CD_DONE", "TR_LOCK", "EQ_LOCK", "CAR_LOCK", "FRAME_LOCK")
+
 
 # ---- Registers ---------------------------------------------------------------
 
@@ -43,6 +46,14 @@ def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False):
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed,
                        random_reset=random_reset, max_cycles=n_clocks)
     assert result.passed(), result.summary()
+
+    # Sequencer state and lock flags while locked
+    status = result.logged("STATUS")[0][1]
+    state = (status >> REG["DT_STAT_STATE_LSB"]) & ((1 << REG["DT_STAT_STATE_W"]) - 1)
+    assert state == REG["DT_SEQ_LOCKED"], "STATUS %08x is not in LOCKED" % status
+    for name in LOCKED_FLAGS:
+        assert status >> REG["DT_STAT_" + name] & 1, "STATUS.%s clear (%08x)" % (name, status)
+    assert not status >> REG["DT_STAT_ACQ_FAIL"] & 1, "STATUS.ACQ_FAIL set (%08x)" % status
 
     # Framing after lock
     frames = superframes(read_axis(result.rec_dir), SIZES)

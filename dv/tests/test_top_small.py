@@ -1,6 +1,8 @@
 # ============================================================================
 # test_top_small.py : short top-level runs at P = 4
 # ============================================================================
+import os
+
 import emu
 import tbrun
 from dtmodel.check import STAGES, check_stages
@@ -153,3 +155,31 @@ def test_loss_of_signal_p4(tb_build, run_dir):
     assert status & CAUSE_LOS_BIT, "STATUS.CAUSE does not hold LOS (%08x)" % status
     assert retries_before == 0 and retries_after >= 1, \
         "RETRY_COUNT %d before and %d after the loss" % (retries_before, retries_after)
+
+
+# With the flatness check at its reset value the scan ends flat at this size
+# and the sequencer starts it again, so the run covers two scans.
+FLAT_RUN = 4500
+
+
+def test_cd_scan_flat_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=-300.0, freq_offset_hz=-0.2e9,
+                               linewidth_hz=100e3)
+    n_clocks = FLAT_RUN + 1000
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=115,
+                                  phase=37.25, latency=SYNTH_LATENCY)
+    script = [write("TR_CFG", 0x0084 | (SYNTH_LATENCY << 8)), write("EQ_CFG", EQ_MU),
+              write("CTRL", ctrl(cd_fixed=False)), "wait %d" % FLAT_RUN,
+              log("STATUS"), log("CDE_RESULT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=115, random_reset=True,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+    with open(os.path.join(result.rec_dir, "events.rec")) as handle:
+        done = [line.split() for line in handle if line.split()[1] == "cde_done"]
+    print("scan ends (cycle, CD, fail): %s" % done)
+    assert len(done) >= 2, "%d scans ended in %d clocks" % (len(done), FLAT_RUN)
+
+    # No bank is loaded after a flat scan, so dt_cdg has nothing to compare
+    mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=["fe", "cdc", "cde"])
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)

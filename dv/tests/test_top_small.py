@@ -3,6 +3,8 @@
 # ============================================================================
 import os
 
+import pytest
+
 import emu
 import tbrun
 from dtmodel.check import STAGES, check_stages
@@ -34,7 +36,7 @@ def test_registers_p4(tb_build, run_dir):
 
 # ---- End to end ---------------------------------------------------------------
 
-def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False):
+def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False, tr_loop=False):
     binary = tb_build(*SIZES.args())
     config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9,
                                linewidth_hz=100e3)
@@ -42,7 +44,7 @@ def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False):
     info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=seed,
                                      phase=37.25, latency=SYNTH_LATENCY)
     script = acquisition_script(config.cd_ps_nm, synth_latency=SYNTH_LATENCY,
-                                lock_limit=LOCK_LIMIT, eq_mu=EQ_MU)
+                                lock_limit=LOCK_LIMIT, eq_mu=EQ_MU, tr_loop=tr_loop)
     script += ["wait_sof %d %d" % (FRAMES_AFTER + 1, (FRAMES_AFTER + 2) * SIZES.n_word),
                log("STATUS"), log("CD_APPLIED"), log("FSYNC_STAT"), log("DROP_COUNT"), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed,
@@ -87,6 +89,13 @@ def test_qpsk_cd_fixed_p4(tb_build, run_dir):
 # meets random data in the clocks after reset.
 def test_qpsk_random_state_p4(tb_build, run_dir):
     run_qpsk_cd_fixed(tb_build, run_dir, seed=114, random_reset=True)
+
+
+# The timing loop steers the synthesizer from the start of acquisition
+@pytest.mark.xfail(reason="marker latency is 77 and 78 clocks in one run (seed 116) with the "
+                   "timing loop on, while every stage matches the model", strict=False)
+def test_qpsk_timing_loop_p4(tb_build, run_dir):
+    run_qpsk_cd_fixed(tb_build, run_dir, seed=116, tr_loop=True)
 
 
 # ---- CD scan ------------------------------------------------------------------

@@ -51,11 +51,12 @@ first three and ``mutants-ci`` form the per-landing CI.
      - no passing run or no coverage data (a figure below target is
        printed, not failed)
    * - ``mutants``
-     - the mutant rows whose unit's own tests pass, each on a copy
+     - every row of the mutant table, each on a copy (section 6)
      - a survivor that is neither waived nor proved equivalent, a time-out,
        an error, or a row that could not run
    * - ``mutants-ci``
-     - the mutant rows whose tests are unit testbenches (section 6.4)
+     - as ``mutants``, with two build jobs per row, beside the other CI
+       targets (section 6.5)
      - as ``mutants``
    * - ``synth``
      - Yosys synthesis, then OpenROAD buffering and timing of each listed
@@ -312,8 +313,18 @@ applied to its first occurrence.
 
 The first draw was ``draw.sh 30 dittany`` at commit ``d56c5ef``, and the
 table was committed before any run. A later draw appends rows with a new
-seed and skips lines already drawn. A row leaves the table only when it does
-not build or its line is gone.
+seed, numbers them past every row ever drawn and skips lines whose text is
+already in the table. ``draw.sh COUNT SEED CONTROL`` takes the number of
+control rows when the table is to be brought back to half control. A row
+leaves the table only when it does not build or its line is gone, and a
+comment line in the table gives the reason.
+
+The lines of M05, M19 and M23 (``dt_tr`` and ``dt_tr_loop``), M28
+(``dt_cpr_vv``) and M29 (``dt_dmap``) were gone at commit ``bb40b3d``, so
+these rows left the table. The second draw, ``draw.sh 5 dittany-2 1`` at
+commit ``cb1e9d7``, added one control row and four data rows (M31 to M35)
+and was committed before any run. The table holds 30 live rows, 15 of them
+in control logic.
 
 6.2 Running
 -----------
@@ -322,10 +333,13 @@ not build or its line is gone.
 and new files that are not ignored) to ``build/mutants/tree``. It first
 elaborates every unit named by the selected rows and runs every named test
 on the unmutated copy. A row whose unit does not elaborate or whose test
-fails unmutated is reported as not run. Each row then gets its own copy, in
-which the drawn line is found by its text (nearest to its drawn number) and
-replaced. The result of a row is decided by the rules in the following
-table.
+fails unmutated is reported as not run. The rows are then dealt to one copy
+per job, and each row in turn is applied to its job's copy. The drawn line
+is found by its text. Where the text occurs more than once in the file, the
+occurrence of the same rank as at the draw commit is taken, and the one
+nearest to the drawn number when the count of occurrences has changed. The
+line used is listed with each result. The result of a row is decided by the
+rules in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -351,317 +365,353 @@ table.
 Waivers and equivalence proofs are listed in ``dv/mutants/waivers.tsv``
 with a reason each. At most two rows can be waived.
 
-6.3 Results
------------
+6.3 Tests of the top-level rows
+-------------------------------
 
-The table was run once, row by row, with ``run.sh -j 1``. The rows of the
-unit testbenches ran on the work tree at commit ``6597488`` and the top-level
-rows at commit ``3a5813a``, each with a few uncommitted files of other units
-in the tree. The baseline results of the tests named in the table are listed
-in the following table.
+A top-level row names a short test of ``dv/tests/test_top_small.py``, which
+runs the top level at ``P = 4`` with the short frame of the formal builds
+(``FRAME_LEN`` 256, ``TRAIN_LEN`` 16, ``PILOT_GAP`` 8). Its build takes a
+few minutes where the ``P = 16`` testbench takes 20 to 30, so every row can
+build its own mutated copy. The expected values come from the model and the
+interface specification. The tests are listed in the following table with
+the rows that name them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 26 50 24
 
    * - test
-     - unmutated result
-   * - ``test_cdc_unit.py::test_unit_against_model``
-     - passes
-   * - ``test_eq_unit.py::test_eqa_cma_against_model``
-     - passes
-   * - ``test_eq_unit.py::test_mimo_fixed_taps``
-     - passes
-   * - ``test_top_apb.py::test_registers_reset_access_and_errors``
-     - fails, because the first register read after reset completes with one
-       wait state where the test expects none
-   * - ``test_top_e2e.py::test_qpsk_cd_fixed_p16``
-     - marked as an expected failure (the penalty is about 7.5 dB against
-       0.5 dB)
-   * - ``test_top_e2e.py::test_qpsk_cd_scan_p16``
-     - marked as an expected failure (frame lock is lost after the first
-       marker)
+     - checks
+     - rows
+   * - ``test_registers_p4``
+     - the register test of ``test_top_apb.py`` (reset values, access types,
+       strobes, APB errors and wait states)
+     - ``dt_ctl_regs``
+   * - ``test_qpsk_cd_fixed_p4``
+     - acquisition with CD set by register, then six superframes. Every stage
+       but the scan against the model, complete superframes, unused LLRs
+       zero, one marker latency, and STATUS in LOCKED with every lock flag
+       set and ACQ_FAIL clear
+     - the datapath units and ``dt_ctl_seq``
+   * - ``test_qpsk_random_state_p4``
+     - as ``test_qpsk_cd_fixed_p4``, from random initial state
+       (``+verilator+rand+reset+2``) and another seed
+     - rows that survived the test above
+   * - ``test_cd_scan_p4``
+     - a CD scan from random initial state with the flatness check off
+       (CDE_CFG.FLAT_RATIO 0), ``dt_fe``, ``dt_cdc``, ``dt_cdg`` and
+       ``dt_cde`` against the model
+     - ``dt_cde``
+   * - ``test_loss_of_signal_p4``
+     - light lost in lock, then regained. LOCK_LOST is clear before the loss
+       and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
+       at least 1, and the receiver locks again
+     - M02
 
-An expected failure cannot tell a mutant from the design, so the 26 rows
-whose test is a top-level test were not run. Of the 4 rows that ran, 3 were
-killed and one survived. No row failed to build and no line was gone. The
-rows and their results are listed in the following table. The full old and
-new text of each row is in ``dv/mutants/table.tsv``.
+The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
+or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the
+model only. The ``P = 4`` builds are compiled at ``-O0`` (``dv/tb/tbrun.py``),
+because their runs last seconds and their compile at ``-O2`` takes far
+longer. The figures are listed in the following table. They were taken on
+the shared 8-core machine at a load average of 15 to 37, so they are far
+above what an idle machine gives.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 8 26 18 22 20
+   :widths: 40 60
+
+   * - build
+     - time
+   * - ``P = 4`` at ``-O0``, two jobs
+     - 327 s (Verilator 125 s, compile 202 s), and 160 s at a lower load
+   * - ``P = 4`` at ``-O2``, two jobs
+     - stopped after 35 minutes with 5 of about 45 objects compiled
+   * - ``P = 16`` at ``-O2``, two jobs
+     - stopped after 33 minutes (Verilator 5.5 minutes) with 5 of about 100
+       objects compiled
+   * - ``P = 8``
+     - not measured
+
+6.4 Results
+-----------
+
+The table was first run with ``make mutants`` (``run.sh -j 2``) at commit
+``e5e0103``, where every top-level row named ``test_registers_p4``,
+``test_qpsk_cd_fixed_p4`` or ``test_cd_scan_p4``. The rows that survived
+were given the tests of section 6.3 that were added after it, and were run
+again with ``run.sh`` and their ids at commits ``e0f7f6a`` (M02 and M10),
+``2237f3c`` (M12 and M13) and ``60e25c0`` (M03, M07 and M18). M15 was run
+again at commit ``60e25c0`` because ``test_cd_scan_p4`` had since been made
+to start from random state. ``test_qpsk_cd_fixed_p4`` gained its STATUS
+check after the first run. The rows it killed there were not run again,
+because the check only adds a condition to the same deterministic run.
+Every baseline test passed unmutated in each run, and no row failed to
+build or lost its line.
+
+The results are listed in the following table, each with the test the row
+names now. The seconds are the wall time of a row with its build, with two
+rows at a time and other runs beside them on the shared machine (load
+average 12 to 19).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 18 10 35 18 12
 
    * - id
+     - unit
      - class
-     - line
-     - fault
      - test
      - result
+     - seconds
    * - M01
+     - ``dt_ctl_regs``
      - control
-     - ``dt_ctl_regs.v:293``
-     - ``1'b0`` to ``1'b1``
-     - top apb registers
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_registers_p4``
+     - killed
+     - 187
    * - M02
+     - ``dt_ctl_seq``
      - control
-     - ``dt_ctl_seq.v:316``
-     - ``==`` to ``!=``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_loss_of_signal_p4``
+     - killed
+     - 326
    * - M03
+     - ``dt_cde``
      - control
-     - ``dt_cde.v:481``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD scan
-     - not run (test fails unmutated)
-   * - M04
-     - control
-     - ``dt_cpr_slip.v:225``
-     - ``&&`` to ``||``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
-   * - M05
-     - control
-     - ``dt_tr_loop.v:113``
-     - ``&&`` to ``||``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
-   * - M06
-     - control
-     - ``dt_eqa_grad.v:160``
-     - ``1'b0`` to ``1'b1``
-     - eq unit CMA model
+     - ``test_top_small.py::test_cd_scan_flat_p4``
      - survived
+     - 410
+   * - M04
+     - ``dt_cpr_slip``
+     - control
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 172
+   * - M06
+     - ``dt_eqa_grad``
+     - control
+     - ``test_eq_unit.py::test_eqa_cma_against_model``
+     - killed
+     - 78
    * - M07
+     - ``dt_cde``
      - control
-     - ``dt_cde.v:488``
-     - ``&&`` to ``||``
-     - top e2e CD scan
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_cd_scan_flat_p4``
+     - survived
+     - 439
    * - M08
+     - ``dt_foe_coarse``
      - control
-     - ``dt_foe_coarse.v:283``
-     - ``&`` to ``|``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 163
    * - M09
+     - ``dt_ctl_regs``
      - control
-     - ``dt_ctl_regs.v:258``
-     - ``==`` to ``!=``
-     - top apb registers
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_registers_p4``
+     - killed
+     - 102
    * - M10
+     - ``dt_fsync_quad``
      - control
-     - ``dt_fsync_quad.v:148``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_random_state_p4``
+     - survived
+     - 440
    * - M11
+     - ``dt_ctl_regs``
      - control
-     - ``dt_ctl_regs.v:414``
-     - ``1'b0`` to ``1'b1``
-     - top apb registers
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_registers_p4``
+     - killed
+     - 97
    * - M12
+     - ``dt_ctl_seq``
      - control
-     - ``dt_ctl_seq.v:295``
-     - ``==`` to ``!=``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 417
    * - M13
+     - ``dt_foe``
      - control
-     - ``dt_foe.v:198``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_random_state_p4``
+     - survived
+     - 457
    * - M14
+     - ``dt_tr``
      - control
-     - ``dt_tr.v:279``
-     - ``&&`` to ``||``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 152
    * - M15
+     - ``dt_cde``
      - control
-     - ``dt_cde.v:157``
-     - ``1'b1`` to ``1'b0``
-     - top e2e CD scan
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_cd_scan_p4``
+     - killed
+     - 364
    * - M16
+     - ``dt_cpr``
      - data
-     - ``dt_cpr.v:673``
-     - ``+`` to ``-``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 222
    * - M17
+     - ``dt_cdc_bfly``
      - data
-     - ``dt_cdc_bfly.v:52``
-     - ``-`` to ``+``
-     - cdc unit model
+     - ``test_cdc_unit.py::test_unit_against_model``
      - killed
+     - 36
    * - M18
+     - ``dt_fe_los``
      - data
-     - ``dt_fe_los.v:121``
-     - ``1'b1`` to ``1'b0``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
-   * - M19
-     - data
-     - ``dt_tr_loop.v:37``
-     - ``+`` to ``-``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_registers_p4``
+     - survived
+     - 151
    * - M20
+     - ``dt_cpr_slip``
      - data
-     - ``dt_cpr_slip.v:255``
-     - ``+`` to ``-``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 271
    * - M21
+     - ``dt_tr_loop``
      - data
-     - ``dt_tr_loop.v:147``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - survived
+     - 505
    * - M22
+     - ``dt_dmap_noise``
      - data
-     - ``dt_dmap_noise.v:287``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
-   * - M23
-     - data
-     - ``dt_tr.v:178``
-     - ``+`` to ``-``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - survived
+     - 552
    * - M24
+     - ``dt_fsync_ts``
      - data
-     - ``dt_fsync_ts.v:81``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - survived
+     - 529
    * - M25
+     - ``dt_mimo``
      - data
-     - ``dt_mimo.v:109``
-     - ``==`` to ``!=``
-     - eq unit fixed taps
+     - ``test_eq_unit.py::test_mimo_fixed_taps``
      - killed
+     - 438
    * - M26
+     - ``dt_dmap_noise``
      - data
-     - ``dt_dmap_noise.v:378``
-     - ``-`` to ``+``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - survived
+     - 173
    * - M27
+     - ``dt_cdc``
      - data
-     - ``dt_cdc.v:88``
-     - ``1'b0`` to ``1'b1``
-     - cdc unit model
+     - ``test_cdc_unit.py::test_unit_against_model``
      - killed
-   * - M28
-     - data
-     - ``dt_cpr_vv.v:160``
-     - ``+`` to ``-``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
-   * - M29
-     - data
-     - ``dt_dmap.v:222``
-     - ``==`` to ``!=``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - 151
    * - M30
+     - ``dt_fsync``
      - data
-     - ``dt_fsync.v:310``
-     - ``1'b0`` to ``1'b1``
-     - top e2e CD fixed
-     - not run (test fails unmutated)
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - not run
+     - -
+   * - M31
+     - ``dt_dmap_out``
+     - control
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - killed
+     - 217
+   * - M32
+     - ``dt_cpr``
+     - data
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - not run
+     - -
+   * - M33
+     - ``dt_foe_coarse``
+     - data
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - not run
+     - -
+   * - M34
+     - ``dt_fsync``
+     - data
+     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
+     - not run
+     - -
+   * - M35
+     - ``dt_cdc_bfly``
+     - data
+     - ``test_cdc_unit.py::test_unit_against_model``
+     - not run
+     - -
 
-Mutant M06 changes ``s5_valid <= 1'b0`` to ``1'b1`` on line 160 of
-``dt_eqa_grad``, the valid of the gradient pipeline's fifth stage. It
-survived its test and every other test of ``test_eq_unit.py`` (13 tests),
-and also a probe that releases ``rst_n`` in mid-traffic without an
-``EQ_CFG.INIT`` pulse and compares the taps with the model. It is neither
-waived nor proved equivalent, so ``make mutants`` fails on it. The proposed
-killing test is a bound assertion in ``dt_eqa_chk`` that ``s5_valid``
-follows the gradient input valid by the stage latency on every clock,
-including the clocks around a reset. No equivalence run was made.
-
-6.4 Rows in ``make mutants`` and in CI
---------------------------------------
-
-``make mutants`` runs every row whose unit's own tests pass on the
-unmutated design. These are all rows except the three of ``dt_cde`` (M03,
-M07 and M15), whose test ``test_qpsk_cd_scan_p16`` is still an expected
-failure. The runner deals the rows to one fixed copy per job
-(``MUTANT_JOBS``) and builds through ccache when it is installed, so that a
-copy keeps its testbench build from row to row. A mutated line still
-changes most of the generated C++ of the top-level testbench, and the cache
-saved about one build in five.
-
-CI runs ``make mutants-ci``, which holds the four rows whose tests are unit
-testbenches (M06, M17, M25 and M27). Each top-level row rebuilds the
-``P = 16`` testbench, which took 20 to 30 minutes per row on the shared
-machine, so the 20 top-level rows would take CI far past its two-hour limit
-and run in ``make mutants`` only. M06 is killed by the assertion
-``a_gradient_block_real`` of the dt_eqa checker, which holds that every block
-at the gradient output entered the sums three clocks earlier, so its
-waiver is withdrawn. One run of ``make mutants-ci`` on a clean clone killed
-all four rows (M06 in 25 s, M17 in 20 s, M25 in 25 s, M27 in 21 s) in
-2 minutes 50 seconds with its baseline.
-
-The lines of M05, M19 and M23 (``dt_tr``), M28 (``dt_cpr_vv``) and M29
-(``dt_dmap``) are gone from the current design, so these rows leave the
-table at their next run. No new draw has been made to replace them.
-
-Partial runs of ``make mutants`` were made on a loaded machine, each after
-its baseline tests passed. Their results are listed in the following table.
+The survivors are neither waived nor proved equivalent, so ``make mutants``
+and ``make mutants-ci`` fail on them. What each changes and what would kill
+it are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 18 54
+   :widths: 8 46 46
 
    * - id
-     - result
-     - seconds
-     - run
-   * - M01
-     - killed
-     - 1,643
-     - commit ``8de3be0``, ``-j 2``, 1,800 s limit
-   * - M02
-     - timeout (no kill)
-     - 1,802
-     - commit ``8de3be0``, ``-j 2``, 1,800 s limit
-   * - M06
-     - survived
-     - 151
-     - commit ``04a43bc``, before the checker assertion
-   * - M06
-     - killed
-     - 25
-     - ``make mutants-ci`` on a clean clone, with ``a_gradient_block_real``
-   * - M17
-     - killed
-     - 101
-     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
-   * - M25
-     - killed
-     - 115
-     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
-   * - M27
-     - killed
-     - 82
-     - commit ``04a43bc``, ``-j 2``, 3,000 s limit
-   * - M09
-     - killed
-     - 535
-     - commit ``04a43bc``, ``-j 1``, 3,000 s limit
+     - effect of the fault
+     - killing test or proof
+   * - M03
+     - ``r2_valid_q`` of the scan's result path leaves reset high for one
+       clock. The spurious result is overwritten by the first round of the
+       next scan.
+     - likely equivalent at the ports, no eqy or mcy run
+   * - M07
+     - a scan phase ends on every round result. It survived both scan tests,
+       so the scan state machine appears to take the phase end only after
+       its last round.
+     - not found, no equivalence run
+   * - M10
+     - ``s2_valid`` of the quadrant search leaves reset high for one clock
+     - likely equivalent because the sums restart at the first training
+       word, no equivalence run
+   * - M13
+     - the NCO frequency register leaves reset at all ones for one clock
+     - likely equivalent, no equivalence run
+   * - M18
+     - ``fe_los`` leaves reset low instead of high. The next clock
+       recomputes it, and the register test reads STATUS only later.
+     - a read of STATUS.LOS in the first clock after a datapath reset
+   * - M21
+     - the timing loop's proportional term is all ones while the loop is
+       off. It is seen only in the clocks after the loop is turned on.
+     - ``test_qpsk_timing_loop_p4``, an expected failure (section 10)
+   * - M22
+     - NOISE_VAR reads the clamped maximum. The LLR divisor is unchanged.
+     - ``test_top_monitor.py`` at ``P = 16``, not run with this row
+   * - M24
+     - the captured timestamp phase leaves reset at all ones. The first
+       capture overwrites it.
+     - likely equivalent, no equivalence run
+   * - M26
+     - two more zero bits on an operand of the pilot error count, which the
+       ``ERR_W``-bit result cuts off
+     - likely equivalent, eqy proof at ``P = 4`` not finished
 
-The other top-level rows (M04, M08, M10 to M14, M16, M18, M20 to M22, M24,
-M26 and M30) have not run.
+6.5 Rows in CI
+--------------
+
+``.ci/run`` starts ``make mutants-ci`` beside ``make ci``, and each writes its
+log to ``build``. ``mutants-ci`` runs every row of the table, two at a time
+with two build jobs each, which with the six pytest jobs of ``make test``
+gives one job per core. The runner builds through ccache when it is
+installed, and each job's copy keeps its testbench build from row to row.
+``make test`` starts the ``P = 16`` testbench build at once, beside the unit
+and model tests, because every top-level test waits for it.
+
+The time of the full ``.ci/run`` with the mutant rows beside it has not been
+measured. A run with ``CI=true`` and an empty HOME was started on a clean
+clone and stopped during lint, because its ``P = 16`` testbench build could
+not finish in the time left on the loaded machine. A run of ``pytest
+--durations`` over the whole suite with three jobs was stopped after 70
+minutes for the same reason, before any top-level test had started, so the
+time of each test is not known either. The figures that were measured point
+at the ``P = 16`` build at ``-O2`` as the longest single step of ``make
+test``, which is why it now starts first.
 
 7 Carrier recovery and adaptation
 =================================
@@ -1154,14 +1204,18 @@ README's known issues, each with its figure.
      - reason
    * - Line and branch coverage and the cover points are not measured.
      - The coverage build did not finish in the time available (section 4.3).
-   * - Only the four unit-testbench mutant rows run in CI, and 15 top-level
-       rows have never run.
-     - Each top-level row rebuilds the ``P = 16`` testbench for 20 to 30
-       minutes (section 6.4). M02 reached the runner's time limit, which is
-       not a kill.
-   * - Five mutant rows have lost their lines and no new draw replaces them.
-     - The lines of M05, M19, M23, M28 and M29 were rewritten by later design
-       changes (section 6.4).
+   * - Mutant rows survive their tests and are neither waived nor proved
+       equivalent (section 6.4), so ``make mutants`` and ``make mutants-ci``
+       fail.
+     - Most survivors change a reset value that the next clock or the next
+       capture overwrites. No eqy or mcy run has finished for them.
+   * - The time of ``.ci/run`` with the mutant rows beside ``make ci`` is not
+       measured (section 6.5).
+     - The ``P = 16`` testbench build at ``-O2`` did not finish in 33 minutes
+       on the loaded machine, and the full run was stopped.
+   * - ``test_qpsk_timing_loop_p4`` is an expected failure.
+     - With the timing loop on at ``P = 4`` the marker latency is 77 and 78
+       clocks in one run, while every stage matches the model.
    * - Most units are not synthesized and timed (section 9.3).
      - Synthesis of ``dt_fe`` at ``P = 16`` took 83 minutes on the shared
        machine, so only ``dt_cdg`` and the lane-wide ``dt_fe_loop`` have a

@@ -386,7 +386,7 @@ the rows that name them.
    * - ``test_registers_p4``
      - the register test of ``test_top_apb.py`` (reset values, access types,
        strobes, APB errors and wait states)
-     - ``dt_ctl_regs``
+     - ``dt_ctl_regs`` and M18
    * - ``test_qpsk_cd_fixed_p4``
      - acquisition with CD set by register, then six superframes. Every stage
        but the scan against the model, complete superframes, unused LLRs
@@ -396,17 +396,26 @@ the rows that name them.
    * - ``test_qpsk_random_state_p4``
      - as ``test_qpsk_cd_fixed_p4``, from random initial state
        (``+verilator+rand+reset+2``) and another seed
-     - rows that survived the test above
+     - M10 and M13
+   * - ``test_qpsk_timing_loop_p4``
+     - as ``test_qpsk_cd_fixed_p4``, with the timing loop on from the start.
+       An expected failure (section 10)
+     - none
    * - ``test_cd_scan_p4``
      - a CD scan from random initial state with the flatness check off
        (CDE_CFG.FLAT_RATIO 0), ``dt_fe``, ``dt_cdc``, ``dt_cdg`` and
        ``dt_cde`` against the model
-     - ``dt_cde``
+     - M15
+   * - ``test_cd_scan_flat_p4``
+     - two scans with the flatness check at its reset value, both ending
+       flat, from random initial state. ``dt_fe``, ``dt_cdc`` and ``dt_cde``
+       against the model
+     - M03 and M07
    * - ``test_loss_of_signal_p4``
      - light lost in lock, then regained. LOCK_LOST is clear before the loss
        and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
        at least 1, and the receiver locks again
-     - M02
+     - M02 and M34
 
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the
@@ -440,7 +449,8 @@ The table was first run with ``make mutants`` (``run.sh -j 2``) at commit
 ``test_qpsk_cd_fixed_p4`` or ``test_cd_scan_p4``. The rows that survived
 were given the tests of section 6.3 that were added after it, and were run
 again with ``run.sh`` and their ids at commits ``e0f7f6a`` (M02 and M10),
-``2237f3c`` (M12 and M13) and ``60e25c0`` (M03, M07 and M18). M15 was run
+``2237f3c`` (M12 and M13), ``60e25c0`` (M03, M07 and M18) and ``02756a7``
+(M34). M15 was run
 again at commit ``60e25c0`` because ``test_cd_scan_p4`` had since been made
 to start from random state. ``test_qpsk_cd_fixed_p4`` gained its STATUS
 check after the first run. The rows it killed there were not run again,
@@ -611,8 +621,8 @@ average 12 to 19).
      - ``dt_fsync``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - not run
-     - -
+     - survived
+     - 193
    * - M31
      - ``dt_dmap_out``
      - control
@@ -623,26 +633,26 @@ average 12 to 19).
      - ``dt_cpr``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - not run
-     - -
+     - survived
+     - 134
    * - M33
      - ``dt_foe_coarse``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - not run
-     - -
+     - survived
+     - 161
    * - M34
      - ``dt_fsync``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - not run
+     - ``test_top_small.py::test_loss_of_signal_p4``
+     - not run with this test
      - -
    * - M35
      - ``dt_cdc_bfly``
      - data
      - ``test_cdc_unit.py::test_unit_against_model``
-     - not run
-     - -
+     - killed
+     - 35
 
 The survivors are neither waived nor proved equivalent, so ``make mutants``
 and ``make mutants-ci`` fail on them. What each changes and what would kill
@@ -690,7 +700,28 @@ it are listed in the following table.
    * - M26
      - two more zero bits on an operand of the pilot error count, which the
        ``ERR_W``-bit result cuts off
-     - likely equivalent, eqy proof at ``P = 4`` not finished
+     - eqy at ``P = 4`` proved the partitions that hold the fault
+       (``errors_x_next`` and ``errors_y_next``), but the run of all 668
+       partitions was stopped unfinished
+   * - M30
+     - ``fsync_swap`` leaves reset high for one clock, before any word is
+       valid
+     - likely equivalent, no equivalence run
+   * - M33
+     - the coarse estimator's CORDIC starts from angle 0 instead of a half
+       turn when the training correlation has a negative real part
+     - a coarse offset test whose correlation angle passes a quarter turn,
+       as ``test_coarse_offset_edge_locks`` at ``P = 16``, not run with this
+       row
+   * - M32
+     - two fewer zero bits on an operand of the 16QAM nearest-level sum in
+       ``dt_cpr``, which the QPSK test does not reach. The operand is still
+       extended to the width of the sum, so its value does not change.
+     - likely equivalent, no equivalence run
+   * - M34
+     - the frame search sets ``found`` instead of clearing it when it
+       restarts
+     - ``test_loss_of_signal_p4``, whose run was not finished
 
 6.5 Rows in CI
 --------------
@@ -703,8 +734,10 @@ installed, and each job's copy keeps its testbench build from row to row.
 ``make test`` starts the ``P = 16`` testbench build at once, beside the unit
 and model tests, because every top-level test waits for it.
 
-The time of the full ``.ci/run`` with the mutant rows beside it has not been
-measured. A run with ``CI=true`` and an empty HOME was started on a clean
+The first run of all 30 rows (``run.sh -j 2``) took 63 minutes at a load
+average of 12 to 23, with other runs of the same rows beside it, so the rows
+do not yet fit the half hour of CI on a loaded machine. The time of the full
+``.ci/run`` with the mutant rows beside it has not been measured. A run with ``CI=true`` and an empty HOME was started on a clean
 clone and stopped during lint, because its ``P = 16`` testbench build could
 not finish in the time left on the loaded machine. A run of ``pytest
 --durations`` over the whole suite with three jobs was stopped after 70

@@ -645,8 +645,8 @@ average 12 to 19).
      - ``dt_fsync``
      - data
      - ``test_top_small.py::test_loss_of_signal_p4``
-     - not run with this test
-     - -
+     - survived
+     - 111
    * - M35
      - ``dt_cdc_bfly``
      - data
@@ -721,7 +721,9 @@ it are listed in the following table.
    * - M34
      - the frame search sets ``found`` instead of clearing it when it
        restarts
-     - ``test_loss_of_signal_p4``, whose run was not finished
+     - not found. It survived ``test_qpsk_cd_fixed_p4`` and
+       ``test_loss_of_signal_p4``, so the search appears to clear ``found``
+       again before it is used
 
 6.5 Rows in CI
 --------------

@@ -739,14 +739,15 @@ and model tests, because every top-level test waits for it.
 The first run of all 30 rows (``run.sh -j 2``) took 63 minutes at a load
 average of 12 to 23, with other runs of the same rows beside it, so the rows
 do not yet fit the half hour of CI on a loaded machine. The time of the full
-``.ci/run`` with the mutant rows beside it has not been measured. A run with ``CI=true`` and an empty HOME was started on a clean
-clone and stopped during lint, because its ``P = 16`` testbench build could
-not finish in the time left on the loaded machine. A run of ``pytest
---durations`` over the whole suite with three jobs was stopped after 70
-minutes for the same reason, before any top-level test had started, so the
-time of each test is not known either. The figures that were measured point
-at the ``P = 16`` build at ``-O2`` as the longest single step of ``make
-test``, which is why it now starts first.
+``.ci/run`` with the mutant rows beside it has not been measured. A run with
+``CI=true`` and an empty HOME was started on a clean clone and stopped
+during lint, because a ``P = 16`` testbench build on the same machine had
+not finished in 33 minutes. A run of ``pytest --durations`` over the whole
+suite with three jobs was stopped after 70 minutes for the same reason,
+before any top-level test had started, so the time of each test is not
+known either. The figures that were measured point at the ``P = 16`` build
+at ``-O2`` as the longest single step of ``make test``, which is why it now
+starts first.
 
 7 Carrier recovery and adaptation
 =================================

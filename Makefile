@@ -4,7 +4,7 @@
 
 PYTHON  ?= python3
 BUILDS  := p64 p16 p8 p4
-PYTEST_JOBS ?= 4
+PYTEST_JOBS ?= 6
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
 .PHONY: all ci lint test elab elab-product formal coverage mutants mutants-ci synth sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -20,8 +20,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module dt_rx rtl/dt_rx.vlt -f rtl/dt_rx_$*.f
 	slang --top dt_rx -f rtl/dt_rx_$*.f
 
+# The P = 16 testbench build is started at once, beside the unit and model
+# tests, because every top-level test waits for it. Its lock keeps the tests
+# from building it again, and a failed build fails those tests.
 test:
-	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup -m "not sweep" dv/tests
+	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv/tb'); import tbrun; tbrun.build(16)" \
+	  >/dev/null 2>&1 & \
+	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup -m "not sweep" dv/tests; \
+	status=$$?; wait; exit $$status
 
 # The flattened checks run at P = 16 and 4. The product size takes about ten
 # minutes even without flattening, so it runs per module in its own target.
@@ -74,25 +80,17 @@ coverage:
 	$(PYTHON) dv/coverage/line_coverage.py report
 
 # ---- Mutants ---------------------------------------------------------------------
-# Rows of dv/mutants/table.tsv whose unit's own tests pass on the unmutated
-# design. The dt_cde rows (M03, M07 and M15) wait for the CD scan test, which
-# is still an expected failure.
-MUTANT_ROWS := M01 M02 M04 M05 M06 M08 M09 M10 M11 M12 M13 M14 M16 M17 M18 \
-               M19 M20 M21 M22 M23 M24 M25 M26 M27 M28 M29 M30
-
-MUTANT_JOBS ?= 2
-
-# CI runs the rows whose tests are the unit testbenches. Each top-level row
-# rebuilds the P = 16 testbench, which takes 20 to 30 minutes, so those rows
-# run in make mutants outside CI.
-MUTANT_CI_ROWS := M06 M17 M25 M27
-
-mutants-ci:
-	dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)
+# Every row of dv/mutants/table.tsv, each on its own copy. The top-level rows
+# name short tests at P = 4, so a row builds only the small testbench.
+MUTANT_JOBS ?= 3
 
 mutants:
-	@test -n "$(MUTANT_ROWS)" || { echo "no mutant rows are enabled"; exit 1; }
-	dv/mutants/run.sh -j $(MUTANT_JOBS) $(MUTANT_ROWS)
+	dv/mutants/run.sh -j $(MUTANT_JOBS)
+
+# CI runs the same rows beside make ci, two at a time with two build jobs
+# each, so that with the six pytest jobs there is one job per core.
+mutants-ci:
+	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2
 
 # ---- Synthesis and timing -------------------------------------------------------
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at

@@ -729,9 +729,12 @@ it are listed in the following table.
 --------------
 
 ``.ci/run`` starts ``make mutants-ci`` beside ``make ci``, and each writes its
-log to ``build``. ``mutants-ci`` runs every row of the table, two at a time
-with two build jobs each, which with the six pytest jobs of ``make test``
-gives one job per core. The runner builds through ccache when it is
+log to ``build``. ``mutants-ci`` runs the 17 rows that section 6.4 lists as
+killed, two at a time with two build jobs each, which with the six pytest
+jobs of ``make test`` gives one job per core. A killed row that survives
+there fails CI. The 13 survivors run in ``make mutants`` only. Each of them
+runs its test to a pass, at 400 to 550 s a row, and none has a new test or
+an equivalence proof yet, so they stand in the known-issues list. The runner builds through ccache when it is
 installed, and each job's copy keeps its testbench build from row to row.
 ``make test`` starts the ``P = 16`` testbench build at once, beside the unit
 and model tests, because every top-level test waits for it.

@@ -41,6 +41,31 @@ def apply_static_polarization(spectrum, freq, dgd_ps, pmd_angle, pdl_db, pdl_ang
     return out
 
 
+def jones_matrix(freq, dgd_ps, pmd_angle, pdl_db, pdl_angle):
+    """The matrices of apply_static_polarization, shape (n, 2, 2)."""
+    freq = np.asarray(freq, dtype=float)
+    half = 0.5 * dgd_ps * 1e-12
+    delay = np.zeros((freq.size, 2, 2), dtype=complex)
+    delay[:, 0, 0] = np.exp(2j * np.pi * freq * half)
+    delay[:, 1, 1] = np.exp(-2j * np.pi * freq * half)
+    pmd = rotation(pmd_angle)
+    pdl = rotation(pdl_angle)
+    gain = np.diag([10.0 ** (pdl_db / 40.0), 10.0 ** (-pdl_db / 40.0)])
+    return (pdl @ gain @ pdl.T) @ (pmd @ delay @ pmd.T)
+
+
+def static_polarization(config):
+    """Jones matrices of the static PMD and PDL against frequency in symbol rates.
+
+    CD and the SOP rotation are unitary and the noise is added after them,
+    so they leave any receiver's SNR unchanged and are left out.
+    """
+    def channel(freq):
+        return jones_matrix(np.asarray(freq) * SYMBOL_RATE, config.dgd_ps, config.pmd_angle,
+                            config.pdl_db, config.pdl_angle)
+    return channel
+
+
 def apply_sop_rotation(field, sample_rate, sop_rad_s, start_angle=0.0):
     """Jones rotation at half the Stokes-space rate given in rad/s."""
     if not sop_rad_s and not start_angle:

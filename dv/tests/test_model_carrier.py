@@ -2,6 +2,7 @@
 # test_model_carrier.py : decision-directed error and mode switches of the model
 # ============================================================================
 import numpy as np
+import pytest
 
 from dtmodel import eqa
 from dtmodel.cpr import phasor_table
@@ -136,6 +137,85 @@ def test_blind_phase_search_window_edges():
     assert np.all(found[77:123] == -16)
     step = 0.2 / (2 * np.pi) * 128
     assert np.all(np.abs((found[16:44] - step + 16) % 32 - 16) <= 1.5)
+
+
+def direct_search(real, imag, level, valid):
+    """Blind phase search written symbol by symbol from the formulas of the
+    dt_cpr section, with plain integer arithmetic."""
+    def nearest(r, half):
+        if r < 0:
+            return -nearest(-r, half)
+        return half if r < 2 * half else 3 * half
+
+    def round_half_up(value):
+        return int(np.floor(value + 0.5))
+
+    table = [(round_half_up(64 * np.cos(2 * np.pi * k / 128)),
+              round_half_up(64 * np.sin(2 * np.pi * k / 128))) for k in range(-16, 16)]
+    count = len(real)
+    distance = [[0] * 32 for _ in range(count)]
+    for n in range(count):
+        if not valid[n]:
+            continue
+        coarse_i, coarse_q = int(real[n]) >> 2, int(imag[n]) >> 2
+        half = (int(level[n]) + 1) >> 1
+        for index, (c, s) in enumerate(table):
+            r_i = (coarse_i * c + coarse_q * s + 16) >> 5
+            r_q = (coarse_q * c - coarse_i * s + 16) >> 5
+            h_i = min(abs(r_i - nearest(r_i, half)), 31)
+            h_q = min(abs(r_q - nearest(r_q, half)), 31)
+            distance[n][index] = h_i * h_i + h_q * h_q
+    out = []
+    for n in range(count):
+        sums = [sum(distance[m][index] for m in range(max(0, n - 16), min(count, n + 17)))
+                for index in range(32)]
+        out.append(sums.index(min(sums)) - 16)
+    return np.array(out)
+
+
+@pytest.mark.parametrize("esn0_db", [12.7, 20.0])
+def test_blind_phase_search_against_direct_sums(esn0_db):
+    """Levels that change per word, gaps and a low SNR at which the sums of
+    distant test phases come close."""
+    from dtmodel.cpr import blind_phase_search
+    rng = np.random.default_rng(int(esn0_db * 10))
+    count = 16 * 40
+    real, imag = qam16_stream(rng, count, 0.4, esn0_db, scale=110.0)
+    level = np.repeat(rng.choice([33, 34, 35, 36, 91], 40), 16)
+    valid = np.repeat(rng.random(40) > 0.15, 16)
+    expected = direct_search(real, imag, level, valid)
+    assert np.array_equal(blind_phase_search(real, imag, level, valid), expected)
+
+
+def test_blind_phase_search_ties_to_smallest_phase():
+    """A symbol at the origin is equally far from the grid at every test
+    phase, so a window of them ties and gives -16."""
+    from dtmodel.cpr import blind_phase_search
+    zeros = np.zeros(64, dtype=np.int64)
+    found = blind_phase_search(zeros, zeros, np.full(64, 35), np.ones(64, dtype=bool))
+    assert np.all(found == -16)
+    assert np.array_equal(found, direct_search(zeros, zeros, np.full(64, 35), [True] * 64))
+
+
+def test_window_history_kept_across_enable():
+    """ctl_cpr_en low does not clear the window history, so the first enabled
+    word's estimate reads the symbols of the words before it."""
+    from dtmodel.cpr import Cpr, blind_phase_search
+    rng = np.random.default_rng(21)
+    words = 24
+    real, imag = qam16_stream(rng, words * P, 0.3, 12.7, scale=110.0)
+    stream = (real + 1j * imag).reshape(words, P)
+    model = Cpr(P, 256 * P, 16, 8)
+    model.run(stream, stream, np.zeros(words, dtype=np.int64), np.ones(words, dtype=bool),
+              lambda clock: clock >= 10, [], (8, 4), lambda clock: 1, lambda clock: 35)
+    first_clock, phases, _ = model.eq_words[0]
+    assert first_clock == 10 + model.eq_latency
+    expected = blind_phase_search(real, imag, np.full(words * P, 35),
+                                  np.ones(words * P, dtype=bool)).reshape(words, P)
+    assert np.array_equal(phases[0], expected[10])
+    cut = np.concatenate([np.zeros(10 * P, dtype=bool), np.ones(14 * P, dtype=bool)])
+    cleared = blind_phase_search(real, imag, np.full(words * P, 35), cut).reshape(words, P)
+    assert not np.array_equal(cleared[10], expected[10])
 
 
 def test_decision_error_grid():

@@ -47,3 +47,68 @@ def test_monte_carlo_agrees(mod16, esn0_db):
     errors = np.count_nonzero(fr.gray_demap(decided, mod16) != bits)
     expected = theory.ber(esn0_db, mod16) * bits.size
     assert abs(errors - expected) < 5 * np.sqrt(expected) + 5
+
+
+# ============================================================================
+# Linear receivers behind PMD and PDL
+# ============================================================================
+
+def flat_channel(matrix):
+    def channel(freq):
+        return np.broadcast_to(matrix, (np.size(freq), 2, 2)).astype(complex)
+    return channel
+
+
+def test_jones_matrix_is_the_emulator_channel():
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+    from emu import channel
+    rng = np.random.default_rng(4)
+    freq = np.fft.fftfreq(4096, d=1.0 / 204.8e9)
+    spectrum = rng.standard_normal((2, freq.size)) + 1j * rng.standard_normal((2, freq.size))
+    settings = (25.0, 0.4, 3.0, 1.1)
+    applied = channel.apply_static_polarization(spectrum, freq, *settings)
+    matrices = channel.jones_matrix(freq, *settings)
+    assert np.allclose(np.einsum("nij,jn->in", matrices, spectrum), applied, atol=1e-12)
+
+
+def test_identity_channel_keeps_es_n0():
+    gram = theory.folded_gram(flat_channel(np.eye(2)), 0.2)
+    for kind in ("zf", "mmse"):
+        assert theory.linear_receiver_snr_db(gram, 10.0, kind) == pytest.approx([10.0, 10.0])
+    assert theory.reference_esn0(gram, 1e-3, False) == pytest.approx(
+        theory.esn0_for_ber(1e-3, False), abs=1e-6)
+
+
+def test_flat_pdl_closed_form():
+    # PDL of 3 dB turned by 30 degrees: ZF noise gain is diag((H^H H)^-1)
+    angle = np.pi / 6
+    turn = np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+    matrix = turn @ np.diag([10 ** (3 / 40), 10 ** (-3 / 40)]) @ turn.T
+    gram = theory.folded_gram(flat_channel(matrix), 0.2)
+    gain = np.real(np.diag(np.linalg.inv(matrix.conj().T @ matrix)))
+    assert theory.linear_receiver_snr_db(gram, 12.0, "zf") == pytest.approx(
+        12.0 - 10 * np.log10(gain))
+    mmse = theory.linear_receiver_snr_db(gram, 12.0, "mmse")
+    assert np.all(mmse >= theory.linear_receiver_snr_db(gram, 12.0, "zf"))
+
+
+def test_mmse_snr_against_monte_carlo():
+    rng = np.random.default_rng(12)
+    matrix = np.array([[1.2, 0.3 + 0.2j], [-0.1j, 0.7]])
+    esn0_db = 8.0
+    count = 200000
+    symbols = (rng.choice([-1, 1], (2, count)) + 1j * rng.choice([-1, 1], (2, count))) / np.sqrt(2)
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    received = matrix @ symbols + sigma * (rng.standard_normal((2, count))
+                                           + 1j * rng.standard_normal((2, count)))
+    esn0 = 10 ** (esn0_db / 10)
+    weights = np.linalg.inv(matrix.conj().T @ matrix + np.eye(2) / esn0) @ matrix.conj().T
+    estimate = weights @ received
+    measured = []
+    for pol in range(2):
+        gain = np.vdot(symbols[pol], estimate[pol]) / count
+        error = estimate[pol] - gain * symbols[pol]
+        measured.append(10 * np.log10(np.abs(gain) ** 2 / np.mean(np.abs(error) ** 2)))
+    gram = theory.folded_gram(flat_channel(matrix), 0.2)
+    assert theory.linear_receiver_snr_db(gram, esn0_db, "mmse") == pytest.approx(measured,
+                                                                                 abs=0.05)

@@ -12,13 +12,16 @@ import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, format_mismatches, frame_bits, log,
                      make_stimulus, measure_ber, read_axis, superframes, unused_llrs_zero,
                      write)
-from test_top_channel import channel_esn0, channel_penalty, zero_forcing_noise
+from test_top_channel import (PDL_CHANNEL, PDL_SEED, pdl_esn0, polarization_gram,
+                              reference_penalty)
 from dtmodel import eqa as eqa_model
 from dtmodel import mimo as mimo_model
 from dtmodel.check import STAGES, check_stages
 from dtmodel.pack import unpack_cpx
+from dtmodel import theory
 from dtmodel.theory import ber as theory_ber
 from dtmodel.theory import esn0_for_ber, implementation_penalty
+from emu.transmitter import ROLL_OFF
 
 SIZES = Sizes(16)
 LOCK_LIMIT = 24000
@@ -124,19 +127,19 @@ def cma_dwell(clocks):
     return "write %03x %08x f 0" % (REG["DT_REG_TIMEOUT0"] + 4 * 4, clocks)
 
 
-def penalty_report(run, limit_db, noise_gain=None):
-    """BER against the closed-form curve, optionally after a zero-forcing PDL inverse."""
+def penalty_report(run, limit_db, gram=None):
+    """BER against the closed-form curve, or against the linear MMSE reference
+    of the polarization channel when its Gram matrix is given."""
     config = run.config
     measured = run.measured
     # A BER past 0.1 has no meaningful penalty, and the inversion has no root there
-    if noise_gain is None:
+    if gram is None:
         expected = float(theory_ber(config.esn0_db, config.mod16))
         penalty = (implementation_penalty(max(measured.ber, 1e-9), config.esn0_db,
                                           config.mod16) if measured.ber < 0.1 else float("inf"))
     else:
-        expected = float(np.mean([theory_ber(config.esn0_db - 10 * np.log10(g), config.mod16)
-                                  for g in noise_gain]))
-        penalty = (channel_penalty(measured.ber, config.esn0_db, noise_gain)
+        expected = theory.reference_ber(gram, config.esn0_db, config.mod16)
+        penalty = (reference_penalty(measured.ber, config.esn0_db, gram)
                    if measured.ber < 0.1 else float("inf"))
     report = {"esn0_db": config.esn0_db, "errors": measured.errors, "bits": measured.bits,
               "ber": measured.ber, "theory": expected, "penalty_db": penalty,
@@ -263,15 +266,15 @@ def dgd_pdl_sop_channel():
 def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir, frames_after):
     """15 ps DGD, 2 dB PDL and a 500 krad/s SOP rotation with DD on.
 
-    The penalty is taken against each polarization's SNR after a zero-forcing
-    inverse of the PMD and PDL, as in the static polarization test.
+    The penalty is measured against the linear MMSE reference of the
+    polarization channel, as in the static polarization test. The rotation
+    is unitary and lies after the PDL, so the reference does not move.
     """
     channel = dgd_pdl_sop_channel()
-    noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
-    esn0_db = round(channel_esn0(QPSK_TARGET_BER, noise_gain), 2)
-    config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
+    gram = polarization_gram(emu.ChannelConfig(**channel))
+    config = emu.ChannelConfig(esn0_db=pdl_esn0(gram), **channel)
     run = acquire(tb_build, run_dir, config, seed=2201, cd_set=2000, frames_after=frames_after)
-    report = penalty_report(run, QPSK_PENALTY_DB, noise_gain)
+    report = penalty_report(run, QPSK_PENALTY_DB, gram)
     run.save(report)
     run.require(frames_after)
     run.check_model(skip=("cde",))
@@ -294,12 +297,12 @@ def test_pdl_singularity_reinitialized(tb_build, run_dir):
     """
     channel = dict(cd_ps_nm=1000.0, pdl_db=9.0, pdl_angle=0.0, sop_start=np.pi / 4,
                    freq_offset_hz=0.5e9, linewidth_hz=100e3)
-    noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
+    gram = polarization_gram(emu.ChannelConfig(**channel))
     config = emu.ChannelConfig(esn0_db=18.0, **channel)
     run = acquire(tb_build, run_dir, config, seed=2301, cd_set=1000, frames_after=3,
                   before_start=[cma_dwell(4 * 4096)], eq_mu=5)
     reloads = reinitializations(run.rec_dir)
-    report = penalty_report(run, QPSK_PENALTY_DB, noise_gain)
+    report = penalty_report(run, QPSK_PENALTY_DB, gram)
     per_pol = [[0, 0], [0, 0]]
     for frame, (_, index, _) in zip(run.frames, run.measured.frames):
         received = frame_bits(frame, SIZES, False)
@@ -457,69 +460,79 @@ SPLIT_SEED = 1304
 SPLIT_STAGES = ("fe", "cdc", "tr", "mimo", "foe", "cpr")
 
 
-def penalty_split(run, quantization, chain, bound):
+def penalty_split(run, quantization, chain, bounds, gram=None):
     """Loss of each stage in dB at the run's Es/N0.
 
-    The quantization loss of a stage is the SNR of its recorded output
+    The reference is the closed-form curve at the SNR that the linear MMSE
+    receiver reaches on the channel, which is Es/N0 itself without PMD and
+    PDL. The quantization loss of a stage is the SNR of its recorded output
     against its float twin on the same recorded input. The rest of the loss
-    ahead of dt_cpr is the drop from Es/N0 to the SNR of dt_foe's output with
-    a genie phase, less those quantization losses. The carrier recovery loss
-    is the drop from there to dt_cpr's output, and the LLR loss the change
-    from dt_cpr's sliced output to the LLR signs. Each drop is taken both
-    from the data-aided SNR and from the slicer BER mapped to the Es/N0 of
-    the closed-form curve. The equalizer's adaptation loss is the SNR of the
-    least-squares filter on the recorded dt_tr output less that of the
-    recorded taps, and what the least-squares filter still loses against
-    Es/N0 beyond the quantization lies ahead of dt_mimo.
+    ahead of dt_cpr is the drop from the reference SNR to the SNR of dt_foe's
+    output with a genie phase, less those quantization losses. The carrier
+    recovery loss is the drop from there to dt_cpr's output, and the LLR loss
+    the change from dt_cpr's sliced output to the LLR signs. Each drop is
+    taken both from the data-aided SNR and from the slicer BER mapped to the
+    Es/N0 of the reference curve. The equalizer's adaptation loss is the SNR
+    of the least-squares filter on the recorded dt_tr output less that of the
+    recorded taps, and what the least-squares filter still loses against the
+    reference beyond the quantization lies ahead of dt_mimo. SNR rows are
+    the mean of both polarizations.
     """
     from dtmodel.float_model import penalty_db
-    esn0 = run.config.esn0_db
-    mod16 = run.config.mod16
+    esn0 = run.info.config.esn0_db
+    mod16 = run.info.config.mod16
+    if gram is None:
+        gram = theory.folded_gram(lambda freq: np.broadcast_to(
+            np.eye(2, dtype=complex), (np.size(freq), 2, 2)), ROLL_OFF)
+    reference_snr = theory.linear_receiver_snr_db(gram, esn0)
+
+    def equivalent(ber):
+        return theory.reference_esn0(gram, max(ber, 1e-9), mod16)
+
+    def below_reference(snr):
+        return float(np.mean(reference_snr - np.asarray(snr)))
+
     rows = {}
     for stage in SPLIT_STAGES[:-1]:
         rows[stage + " quantization"] = penalty_db(quantization[stage], esn0)
 
-    genie_snr = float(np.mean(chain["foe"]["snr_db"]))
-    cpr_snr = float(np.mean(chain["cpr"]["snr_db"]))
-    genie_esn0 = esn0_for_ber(max(chain["foe"]["ber"], 1e-9), mod16)
-    cpr_esn0 = esn0_for_ber(max(chain["cpr"]["ber"], 1e-9), mod16)
-    llr_esn0 = esn0_for_ber(max(run.measured.ber, 1e-9), mod16)
-    ahead = {"snr": esn0 - genie_snr, "ber": esn0 - genie_esn0}
+    genie_esn0 = equivalent(chain["foe"]["ber"])
+    cpr_esn0 = equivalent(chain["cpr"]["ber"])
+    llr_esn0 = equivalent(run.measured.ber)
+    least_squares = [bound["least_squares_snr_db"] for bound in bounds]
+    recorded = [bound["recorded_taps_snr_db"] for bound in bounds]
     quantized = sum(rows.values())
+    ahead = {"snr": below_reference(chain["foe"]["snr_db"]), "ber": esn0 - genie_esn0}
     rows["ahead of dt_cpr, rest"] = {key: value - quantized for key, value in ahead.items()}
-    rows["dt_eqa adaptation"] = {"snr": bound["least_squares_snr_db"]
-                                 - bound["recorded_taps_snr_db"], "ber": None}
-    rows["ahead of dt_mimo, rest"] = {"snr": esn0 - bound["least_squares_snr_db"]
+    rows["dt_eqa adaptation"] = {"snr": below_reference(recorded)
+                                 - below_reference(least_squares), "ber": None}
+    rows["ahead of dt_mimo, rest"] = {"snr": below_reference(least_squares)
                                       - sum(rows[stage + " quantization"]
                                             for stage in ("fe", "cdc", "tr")), "ber": None}
-    rows["dt_cpr quantization"] = penalty_db(quantization["cpr"], genie_snr)
-    rows["dt_cpr total"] = {"snr": genie_snr - cpr_snr, "ber": genie_esn0 - cpr_esn0}
+    rows["dt_cpr quantization"] = penalty_db(quantization["cpr"],
+                                             float(np.mean(chain["foe"]["snr_db"])))
+    rows["dt_cpr total"] = {"snr": float(np.mean(chain["foe"]["snr_db"])
+                                         - np.mean(chain["cpr"]["snr_db"])),
+                            "ber": genie_esn0 - cpr_esn0}
     rows["dt_dmap LLR signs"] = {"snr": None, "ber": cpr_esn0 - llr_esn0}
     rows["total"] = {"snr": None, "ber": esn0 - llr_esn0}
+    plain = esn0 - theory.esn0_for_ber(max(run.measured.ber, 1e-9), mod16)
+    rows["channel, not charged"] = {"snr": float(esn0 - np.mean(reference_snr)),
+                                    "ber": plain - (esn0 - llr_esn0)}
     return rows
 
 
-@pytest.mark.sweep
-@pytest.mark.xfail(reason="total 0.51 dB against 0.5 dB, split as the Verification Plan, "
-                   "section 7.2, gives it", strict=False)
-def test_qpsk_penalty_split(tb_build, run_dir):
-    """Splits the implementation loss of a DP-QPSK run with CD only by stage."""
+def split_analysis(run, run_dir, gram=None):
+    """Float twins, chain losses and equalizer bounds of a run, and its split."""
     from dtmodel.float_model import chain_losses, compare_records, equalizer_bound
-    config = emu.ChannelConfig(**SPLIT_CHANNEL)
-    run = acquire(tb_build, run_dir, config, seed=SPLIT_SEED, cd_set=SPLIT_CHANNEL["cd_ps_nm"],
-                  frames_after=3)
-    run.require(3)
+    frames = {index for _, index, _ in run.measured.frames}
+    field_dir = os.path.join(run_dir, "field")
     quantization = compare_records(run.rec_dir, SIZES.P)
-    chain = chain_losses(run.rec_dir, os.path.join(run_dir, "field"), SIZES.P,
-                         first_cycle=run.locked,
-                         superframes={index for _, index, _ in run.measured.frames})
-    bound = equalizer_bound(run.rec_dir, os.path.join(run_dir, "field"), SIZES.P,
-                            run.locked, {index for _, index, _ in run.measured.frames})
-    rows = penalty_split(run, quantization, chain, bound)
-    report = {"quantization_snr_db": quantization, "chain": chain, "split_db": rows,
-              "equalizer_bound": bound,
-              "ber": run.measured.ber, "bits": run.measured.bits}
-    run.save(report)
+    chain = chain_losses(run.rec_dir, field_dir, SIZES.P, first_cycle=run.locked,
+                         superframes=frames)
+    bounds = [equalizer_bound(run.rec_dir, field_dir, SIZES.P, run.locked, frames, pol=pol,
+                              chain=chain) for pol in range(2)]
+    rows = penalty_split(run, quantization, chain, bounds, gram)
     print("stage                      loss, dB")
     for name, value in rows.items():
         if isinstance(value, dict):
@@ -527,11 +540,57 @@ def test_qpsk_penalty_split(tb_build, run_dir):
                                                     else "     -" for key in ("snr", "ber")]))
         else:
             print("%-26s %6.3f" % (name, value))
+    print("equalizer bounds %s" % bounds)
+    return {"quantization_snr_db": quantization, "chain": chain, "split_db": rows,
+            "equalizer_bound": bounds, "ber": run.measured.ber, "bits": run.measured.bits}
 
+
+def require_split(analysis, measured_ber, frames):
+    quantization, chain = analysis["quantization_snr_db"], analysis["chain"]
     skipped = {stage: value for stage, value in quantization.items() if isinstance(value, str)}
     assert not skipped, "float twins that could not run: %s" % skipped
-    assert chain["cpr"]["bits"] >= 2 * 3 * 7874 * 2 * 0.9, "too few payload bits aligned"
+    assert chain["cpr"]["bits"] >= 2 * frames * 7874 * 2 * 0.9, "too few payload bits aligned"
     # The slicer on dt_cpr's output and the LLR signs must agree closely, or
     # the alignment to the sent symbols is wrong.
-    assert abs(chain["cpr"]["ber"] - run.measured.ber) <= 0.25 * run.measured.ber + 1e-4, \
-        "sliced BER %.3e against LLR BER %.3e" % (chain["cpr"]["ber"], run.measured.ber)
+    assert abs(chain["cpr"]["ber"] - measured_ber) <= 0.25 * measured_ber + 1e-4, \
+        "sliced BER %.3e against LLR BER %.3e" % (chain["cpr"]["ber"], measured_ber)
+
+
+@pytest.mark.sweep
+@pytest.mark.xfail(reason="total 0.51 dB against 0.5 dB, split as the Verification Plan, "
+                   "section 7.2, gives it", strict=False)
+def test_qpsk_penalty_split(tb_build, run_dir):
+    """Splits the implementation loss of a DP-QPSK run with CD only by stage."""
+    config = emu.ChannelConfig(**SPLIT_CHANNEL)
+    run = acquire(tb_build, run_dir, config, seed=SPLIT_SEED, cd_set=SPLIT_CHANNEL["cd_ps_nm"],
+                  frames_after=3)
+    run.require(3)
+    analysis = split_analysis(run, run_dir)
+    run.save(analysis)
+    require_split(analysis, run.measured.ber, 3)
+    total = analysis["split_db"]["total"]["ber"]
+    assert total <= QPSK_PENALTY_DB, "penalty %.2f dB" % total
+
+
+@pytest.mark.sweep
+@pytest.mark.xfail(reason="total 0.77 dB against the zero-forcing curve in the static "
+                   "polarization test, not yet split on the current design", strict=False)
+def test_qpsk_pdl_penalty_split(tb_build, run_dir):
+    """Splits the loss of the static DGD, PDL and SOP run by stage.
+
+    The stimulus and script are those of the static polarization test, so
+    the run is the same, and the reference is the linear MMSE receiver of the
+    polarization channel.
+    """
+    import test_top_channel as channel_tests
+    gram = polarization_gram(emu.ChannelConfig(**PDL_CHANNEL))
+    config = emu.ChannelConfig(esn0_db=pdl_esn0(gram), **PDL_CHANNEL)
+    run = channel_tests.acquire(tb_build, run_dir, config, seed=PDL_SEED, cd_set=2000,
+                                frames_after=9, phase=5.0)
+    run.require()
+    analysis = split_analysis(run, run_dir, gram)
+    analysis["reference_snr_db"] = list(theory.linear_receiver_snr_db(gram, config.esn0_db))
+    channel_tests.save_report(run, analysis)
+    require_split(analysis, run.measured.ber, 9)
+    total = analysis["split_db"]["total"]["ber"]
+    assert total <= QPSK_PENALTY_DB, "penalty %.2f dB" % total

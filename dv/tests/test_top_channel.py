@@ -8,17 +8,17 @@ import os
 
 import numpy as np
 import pytest
-from scipy.optimize import brentq
 
 import emu
 import tbrun
-from emu.channel import LIGHT_SPEED, WAVELENGTH, rotation
-from emu.transmitter import SYMBOL_RATE, rrc_response
+from emu.channel import LIGHT_SPEED, WAVELENGTH
+from emu.transmitter import ROLL_OFF, SYMBOL_RATE
 from tbcheck import (REG, Sizes, acquisition_script, format_mismatches, log, make_stimulus,
                      measure_ber, read_axis, read_truth, superframes)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
-from dtmodel.theory import ber_qpsk, esn0_for_ber
+from dtmodel import theory
+from dtmodel.theory import esn0_for_ber
 
 SIZES = Sizes(16)
 PARAMS = Params(*SIZES.args())
@@ -149,42 +149,28 @@ def status_bit(run, name):
 
 
 # ============================================================================
-# Theory with PDL
+# Reference receiver behind PMD and PDL
 # ============================================================================
 
-def zero_forcing_noise(config, n_points=601):
-    """Noise gain of a zero-forcing 2x2 equalizer for each polarization.
-
-    PMD and PDL are inverted per frequency and the noise gain is weighted by
-    the matched filter. CD and SOP rotation are unitary and add nothing.
-    """
-    freq = np.linspace(-0.6, 0.6, n_points) * SYMBOL_RATE
-    weight = rrc_response(freq) ** 2
-    half = 0.5 * config.dgd_ps * 1e-12
-    pmd = rotation(config.pmd_angle)
-    pdl = rotation(config.pdl_angle)
-    gain = np.diag([10.0 ** (config.pdl_db / 40.0), 10.0 ** (-config.pdl_db / 40.0)])
-    total = np.zeros(2)
-    for frequency, w in zip(freq, weight):
-        delay = np.diag([np.exp(2j * np.pi * frequency * half),
-                         np.exp(-2j * np.pi * frequency * half)])
-        channel = pdl @ gain @ pdl.T @ pmd @ delay @ pmd.T
-        inverse = np.linalg.inv(channel)
-        total += w * np.real(np.diag(inverse @ inverse.conj().T))
-    return total / weight.sum()
+# PDL ahead of the noise lowers the SNR that any receiver can reach. The
+# penalty is therefore taken against the closed-form curve at each
+# polarization's SNR behind an unconstrained linear MMSE equalizer that knows
+# the channel, computed from the emulator's Jones matrices.
+PDL_CHANNEL = dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
+                   sop_start=0.7, freq_offset_hz=0.6e9, linewidth_hz=100e3)
+PDL_SEED = 1101
 
 
-def channel_ber(esn0_db, noise_gain):
-    return float(np.mean([ber_qpsk(esn0_db - 10.0 * np.log10(g)) for g in noise_gain]))
+def polarization_gram(config):
+    return theory.folded_gram(emu.channel.static_polarization(config), ROLL_OFF)
 
 
-def channel_esn0(target, noise_gain):
-    return brentq(lambda snr: math.log(channel_ber(snr, noise_gain)) - math.log(target),
-                  -10.0, 30.0, xtol=1e-9)
+def reference_penalty(measured_ber, esn0_db, gram):
+    return theory.reference_penalty(max(measured_ber, 1e-9), esn0_db, gram, False)
 
 
-def channel_penalty(measured_ber, esn0_db, noise_gain):
-    return esn0_db - channel_esn0(max(measured_ber, 1e-9), noise_gain)
+def pdl_esn0(gram):
+    return round(theory.reference_esn0(gram, QPSK_TARGET_BER, False), 2)
 
 
 # ============================================================================
@@ -225,7 +211,7 @@ def read_tr_phase(rec_dir, first_cycle):
 PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s dB"
 
 KNOWN_ISSUES = {
-    "dgd_pdl_sop": PENALTY % ("2.3e-3", "9.94", "0.77") + " against the PDL-aware curve",
+    "dgd_pdl_sop": PENALTY % ("2.3e-3", "9.94", "0.77") + " against the zero-forcing curve",
     "p2300": PENALTY % ("1.6e-3", "10", "0.62"),
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",
@@ -248,16 +234,14 @@ def known(case):
 def test_qpsk_dgd_pdl_sop_rotation(tb_build, run_dir):
     """15 ps DGD, 2 dB PDL and a static SOP rotation at 2,000 ps/nm, CMA to LLRs.
 
-    The penalty is taken against the closed-form curve at each polarization's
-    SNR after a zero-forcing inverse of the PMD and PDL, so the PDL's own SNR
-    loss is not charged to the receiver.
+    The penalty is measured against the linear MMSE reference of the
+    polarization channel, so the PDL's own SNR loss is not charged to the
+    receiver.
     """
-    channel = dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
-                   sop_start=0.7, freq_offset_hz=0.6e9, linewidth_hz=100e3)
-    noise_gain = zero_forcing_noise(emu.ChannelConfig(**channel))
-    esn0_db = round(channel_esn0(QPSK_TARGET_BER, noise_gain), 2)
-    config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
-    run = acquire(tb_build, run_dir, config, seed=1101, cd_set=2000, frames_after=9,
+    gram = polarization_gram(emu.ChannelConfig(**PDL_CHANNEL))
+    esn0_db = pdl_esn0(gram)
+    config = emu.ChannelConfig(esn0_db=esn0_db, **PDL_CHANNEL)
+    run = acquire(tb_build, run_dir, config, seed=PDL_SEED, cd_set=2000, frames_after=9,
                   phase=5.0)
     run.require()
 
@@ -271,17 +255,18 @@ def test_qpsk_dgd_pdl_sop_rotation(tb_build, run_dir):
 
     # ---- BER ------------------------------------------------------------------------
     measured = run.measured
-    expected = channel_ber(esn0_db, noise_gain)
-    penalty = channel_penalty(measured.ber, esn0_db, noise_gain)
-    report = {"esn0_db": esn0_db, "noise_gain_db": list(10 * np.log10(noise_gain)),
+    expected = theory.reference_ber(gram, esn0_db, False)
+    penalty = reference_penalty(measured.ber, esn0_db, gram)
+    reference_snr = theory.linear_receiver_snr_db(gram, esn0_db)
+    report = {"esn0_db": esn0_db, "reference_snr_db": list(reference_snr),
               "errors": measured.errors, "bits": measured.bits, "ber": measured.ber,
               "theory": expected, "penalty_db": penalty,
               "eq_status": "%08x" % run.registers["EQ_STATUS"],
               "per_superframe": measured.frames}
     save_report(run, report)
-    print("Es/N0 %.2f dB, ZF noise gain %s dB, BER %.3e over %d bits, theory %.3e, "
-          "penalty %.2f dB" % (esn0_db, ["%.2f" % g for g in report["noise_gain_db"]],
-                               measured.ber, measured.bits, expected, penalty))
+    print("Es/N0 %.2f dB, MMSE reference SNR %s dB, BER %.3e over %d bits, reference BER "
+          "%.3e, penalty %.2f dB" % (esn0_db, ["%.2f" % snr for snr in reference_snr],
+                                     measured.ber, measured.bits, expected, penalty))
     assert measured.bits // 2 >= PENALTY_SYMBOLS
     assert penalty <= QPSK_PENALTY_DB, "penalty %.2f dB, limit %.1f dB" % (
         penalty, QPSK_PENALTY_DB)

@@ -528,7 +528,7 @@ def chain_losses(rec_dir, field_dir, P, first_cycle, frame_len=8192, train_len=6
 
 
 def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8192,
-                    train_len=64, pilot_gap=32, window=129):
+                    train_len=64, pilot_gap=32, window=129, pol=0, chain=None):
     """Data-aided SNR of the least-squares 2x2 equalizer of dt_mimo's shape on
     the recorded dt_tr output, against the SNR of the recorded taps.
 
@@ -536,7 +536,7 @@ def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8
     recorded stream carries at dt_mimo's output: the genie phase at dt_foe's
     output less the NCO phasor's angle. The filter is fitted on the first
     half of the words and both SNRs are taken on the second half, on the
-    payload of the given superframes, X polarization.
+    payload of the given superframes, of one output polarization.
     """
     from .check import Context, FIRST_WORD
     from .params import Params
@@ -554,16 +554,28 @@ def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8
     cycles = foe.cycles[keep]
     tags = np.array([int(tag, 16) for tag in foe.fields["foe_tag"]], dtype=np.int64)[keep]
     number, frame, valid = symbol_positions(tags, P, layout, frame_len)
-    real, imag = unpack_cpx(foe.fields["foe_x"], 10, P)
-    foe_x = (real + 1j * imag)[keep]
+    real, imag = unpack_cpx(foe.fields["foe_" + "xy"[pol]], 10, P)
+    foe_out = (real + 1j * imag)[keep]
+
+    # dt_mimo's output that carries this polarization after dt_fsync
+    fsync = ctx.stream("fsync")
+    after = fsync.cycles >= first_cycle - params.DT_LAT_FOE
+    swaps = {int(value, 16) for value in np.asarray(fsync.fields["fsync_swap"])[after]}
+    conjugates = {int(value, 16) for value in np.asarray(fsync.fields["fsync_conj"])[after]}
+    if len(swaps) != 1 or conjugates != {0}:
+        raise ValueError("the bound needs a fixed swap and no conjugation after lock, "
+                         "found swap %s and conjugation %s" % (sorted(swaps), sorted(conjugates)))
+    output = "xy"[pol ^ swaps.pop()]
     real, imag = unpack_cpx(foe.fields["foe_phasor"], 10, P)
     phasor = (real + 1j * imag)[keep]
 
     # Superframe numbers from dt_cpr's matched count, carried over by clock
-    chain = chain_losses(rec_dir, field_dir, P, first_cycle, frame_len, train_len, pilot_gap,
-                         window)
-    sent = reference.lookup(0, (chain["cpr_first"][0] + frame) * frame_len + number)
-    product = foe_x * np.conj(sent)
+    if chain is None:
+        chain = chain_losses(rec_dir, field_dir, P, first_cycle, frame_len, train_len,
+                             pilot_gap, window)
+    first = chain["cpr_first"][pol]
+    sent = reference.lookup(pol, (first + frame) * frame_len + number)
+    product = foe_out * np.conj(sent)
     flat = product.reshape(-1)
     usable = ~np.isnan(flat)
     smoothed = np.zeros(flat.shape, dtype=complex)
@@ -584,14 +596,14 @@ def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8
     taps = np.arange(15)
     rows = np.concatenate([streams[pol][np.clip(base[..., None] - taps, 0, None)]
                            for pol in range(2)], axis=2)
-    real, imag = unpack_cpx(mimo.fields["mimo_x"], 10, P)
-    mimo_x = (real + 1j * imag)[mimo_index]
+    real, imag = unpack_cpx(mimo.fields["mimo_" + output], 10, P)
+    mimo_out = (real + 1j * imag)[mimo_index]
 
     kinds = np.zeros(frame_len, dtype=bool)
     positions = np.arange(frame_len)
     kinds[(positions >= train_len) & (positions % pilot_gap != 0)] = True
     payload = valid[:, None] & kinds[number] & ~np.isnan(target) & \
-        np.isin(chain["cpr_first"][0] + frame, list(superframes))
+        np.isin(first + frame, list(superframes))
     half = payload.shape[0] // 2
     fit = payload.copy()
     fit[half:] = False
@@ -601,7 +613,7 @@ def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8
     equalized = rows[test] @ solution
     derotate = np.exp(-1j * phase[test])
     best, _ = effective_snr(equalized * derotate, sent[test])
-    recorded, _ = effective_snr(mimo_x[test] * derotate, sent[test])
+    recorded, _ = effective_snr(mimo_out[test] * derotate, sent[test])
     return {"least_squares_snr_db": best, "recorded_taps_snr_db": recorded,
             "symbols": int(test.sum())}
 

@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= 4
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci lint test elab elab-product formal coverage mutants mutants-ci synth sweep acq clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint test elab elab-product formal coverage mutants mutants-ci synth sweep acq penalty clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -110,6 +110,11 @@ synth:
 
 sweep:
 	$(PYTEST) dv/tests -m sweep
+
+# Loss of each stage on the two DP-QPSK penalty runs at P = 16, printed with
+# the test output
+penalty:
+	$(PYTEST) -s -m sweep -k penalty_split dv/tests/test_top_carrier.py
 
 # Acquisition time on the eight seeds at P = 64, from signal present to the
 # first LLR. Each seed's clocks and state dwells go to build/tb/acq_p64.tsv,

@@ -289,3 +289,21 @@ def test_single_wrong_pilot_is_not_applied():
         wrong = wrong_symbols(sent[pol], out[pol])
         wrong = wrong[(wrong > 300) & (frame.kind[wrong % frame.frame_len] == 0)]
         assert wrong.size == 0, wrong[:10]
+
+
+def test_lock_after_clean_words():
+    """A steady estimate locks after 255 clean words. The first word after
+    enable is rough because its carry is 0, and a rough word later adds 32."""
+    from dtmodel.cpr import Cpr
+    words = 300
+    tp = np.full((words, P), 12)
+    tp[280, 5:] = -3
+    tp[281:] = -3
+    active = np.ones(words, dtype=bool)
+    segment = np.zeros(words, dtype=np.int64)
+    track = Cpr(P, 256 * P, 16, 8).lock_track([tp, tp.copy()], active, segment)
+    scores = [score for _, score, _ in track]
+    locks = [lock for _, _, lock in track]
+    assert scores[0] == 255 and scores[1] == 254
+    assert locks.index(True) == 255
+    assert scores[280] == 32 and scores[281] == 31 and locks[281]

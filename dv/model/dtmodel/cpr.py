@@ -204,6 +204,38 @@ class Cpr:
         out[rows] = qu.reshape(-1, self.P)
         return out
 
+    def wrapped_steps(self, tp, active, segment):
+        """d + 32 delta of every lane of the active words, carry as in unwrap."""
+        rows = np.nonzero(active)[0]
+        out = np.zeros(tp.shape, dtype=np.int64)
+        if not rows.size:
+            return out
+        flat = tp[rows].reshape(-1)
+        seg = np.repeat(segment[rows], self.P)
+        previous = np.concatenate([[0], flat[:-1]])
+        previous[np.concatenate([[True], seg[1:] != seg[:-1]])] = 0
+        out[rows] = ((flat - previous + 16) % 32 - 16).reshape(-1, self.P)
+        return out
+
+    def lock_track(self, tp, active, segment):
+        """Lock score and cpr_lock after each active word, (clock, score, lock)."""
+        rough = np.zeros(tp[0].shape[0], dtype=bool)
+        for pol in range(2):
+            rough |= np.any(np.abs(self.wrapped_steps(tp[pol], active, segment)) >= 8, axis=1)
+        track = []
+        previous_segment = None
+        for t in np.nonzero(active)[0]:
+            if segment[t] != previous_segment:
+                previous_segment = segment[t]
+                score, lock = 255, False
+            score = min(255, score + 32) if rough[t] else max(0, score - 1)
+            if score == 0:
+                lock = True
+            elif score >= 128:
+                lock = False
+            track.append((int(t), score, lock))
+        return track
+
     def pilot_terms(self, t, lane, number, y_real, y_imag):
         """g_T(z) for T = 0..3 of both polarizations at one pilot lane."""
         index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
@@ -335,6 +367,7 @@ class Cpr:
         y_real = [e[1] for e in estimates]
         y_imag = [e[2] for e in estimates]
         qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
+        self.lock_words = self.lock_track(tp, active, segment)
 
         self.eq_words = []
         for t in np.nonzero(active)[0]:

@@ -112,3 +112,36 @@ def test_mmse_snr_against_monte_carlo():
     gram = theory.folded_gram(flat_channel(matrix), 0.2)
     assert theory.linear_receiver_snr_db(gram, esn0_db, "mmse") == pytest.approx(measured,
                                                                                  abs=0.05)
+
+
+def test_float_receiver_reaches_the_reference(tmp_path):
+    """A data-aided 2x2 filter of dt_mimo's shape on an emulator field of the
+    static PDL test, with CD and frequency offset removed exactly and no phase
+    noise, must reach the MMSE reference of each polarization. The carrier
+    loss of the float Viterbi-Viterbi window on the same channel with its
+    linewidth is printed."""
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
+    import emu
+    from dtmodel import float_model
+    from emu.transmitter import ROLL_OFF
+    channel, esn0_db, seed = float_model.FIELD_CASES["pdl"]
+    channel = dict(channel, linewidth_hz=0.0)
+    still = emu.ChannelConfig(esn0_db=esn0_db, **channel)
+    gram = theory.folded_gram(emu.channel.static_polarization(still), ROLL_OFF)
+    reference = theory.linear_receiver_snr_db(gram, esn0_db)
+    emu.generate(str(tmp_path / "still"), still, 32768, seed, start_symbol=0)
+    samples, sent = float_model.ideal_front_end(str(tmp_path / "still"), channel["cd_ps_nm"],
+                                                channel["freq_offset_hz"])
+    weights, measured = float_model.least_squares_equalizer(samples, sent)
+    print("MMSE reference %s dB, least-squares filter %s dB" % (reference, measured))
+    assert np.allclose(measured, reference, atol=0.2)
+
+    noisy = emu.ChannelConfig(esn0_db=esn0_db, **dict(channel, linewidth_hz=100e3))
+    emu.generate(str(tmp_path / "noisy"), noisy, 32768, seed, start_symbol=0)
+    samples, sent = float_model.ideal_front_end(str(tmp_path / "noisy"), channel["cd_ps_nm"],
+                                                channel["freq_offset_hz"])
+    carrier = float_model.carrier_float_loss(samples, sent, weights, False)
+    loss = (theory.reference_esn0(gram, carrier["genie"], False)
+            - theory.reference_esn0(gram, carrier["viterbi"], False))
+    print("slicer BER with the genie phase %.3e, Viterbi-Viterbi %.3e, loss %.2f dB"
+          % (carrier["genie"], carrier["viterbi"], loss))

@@ -618,6 +618,115 @@ def equalizer_bound(rec_dir, field_dir, P, first_cycle, superframes, frame_len=8
             "symbols": int(test.sum())}
 
 
+# ---- Floating-point receiver on an emulator field ------------------------------------
+def ideal_front_end(field_dir, cd_ps_nm, freq_offset_hz):
+    """Two samples per symbol of a field, with the CD and the frequency offset
+    removed exactly, and the sent symbols. Symbol n lies at sample 2n."""
+    import emu
+    from emu.channel import cd_response
+    oversample, sample_rate, _, lanes = emu.read_field(f"{field_dir}/field.bin")
+    field = np.stack([lanes[:, 0] + 1j * lanes[:, 1], lanes[:, 2] + 1j * lanes[:, 3]])
+    freq = np.fft.fftfreq(field.shape[1], d=1.0 / sample_rate)
+    spectrum = np.fft.fft(field, axis=1) * np.conj(cd_response(freq, cd_ps_nm))
+    field = np.fft.ifft(spectrum, axis=1)
+    time = np.arange(field.shape[1]) / sample_rate
+    field *= np.exp(-2j * np.pi * freq_offset_hz * time)
+    symbols = np.load(f"{field_dir}/meta.npz")["symbols"].astype(complex)
+    return field[:, ::oversample // 2], symbols
+
+
+def equalizer_rows(samples, count, taps=15):
+    """Inputs of a 2x2 T/2 filter for symbols 0..count-1, centered on 2n."""
+    padded = np.pad(samples, ((0, 0), (taps, taps)))
+    index = taps + 2 * np.arange(count)[:, None] + taps // 2 - np.arange(taps)[None, :]
+    return np.concatenate([padded[pol][index] for pol in range(2)], axis=1)
+
+
+def least_squares_equalizer(samples, sent, taps=15, margin=64):
+    """Data-aided 2x2 T/2 filter fitted on the first half of the symbols.
+    Returns the filter (2, 2 taps) and the SNR of each output on the second
+    half, in dB."""
+    count = sent.shape[1]
+    rows = equalizer_rows(samples, count, taps)
+    half = count // 2
+    fit = slice(margin, half)
+    test = slice(half, count - margin)
+    weights, snrs = [], []
+    for pol in range(2):
+        solution = np.linalg.lstsq(rows[fit], sent[pol, fit], rcond=None)[0]
+        snr, _ = effective_snr(rows[test] @ solution, sent[pol, test])
+        weights.append(solution)
+        snrs.append(snr)
+    return np.array(weights), snrs
+
+
+def carrier_float_loss(samples, sent, weights, mod16, pilot_gap=32, window=129, margin=64):
+    """Slicer BER of the filtered symbols with the genie phase and with the
+    33-symbol Viterbi-Viterbi estimate. The quadrant of each pilot interval
+    is set from the sent symbols, as the pilots would set it."""
+    count = sent.shape[1]
+    rows = equalizer_rows(samples, count, weights.shape[1] // 2)
+    result = {"genie": [0, 0], "viterbi": [0, 0]}
+    keep = slice(margin, count - margin)
+    for pol in range(2):
+        out = (rows @ weights[pol])[keep]
+        truth = sent[pol, keep]
+        genie = out * np.exp(-1j * np.angle(moving_mean(out * np.conj(truth), window)))
+        floated = cpr_float(out)
+        blocks = np.arange(truth.size) // pilot_gap
+        turns = np.stack([floated * 1j ** k for k in range(4)])
+        distance = np.stack([np.bincount(blocks, np.abs(turn - truth) ** 2) for turn in turns])
+        floated = np.take_along_axis(turns, np.argmin(distance, axis=0)[blocks][None], 0)[0]
+        for name, values in (("genie", genie), ("viterbi", floated)):
+            _, gain = effective_snr(values, truth)
+            errors, bits = slicer_ber(values, truth, gain, mod16)
+            result[name][0] += errors
+            result[name][1] += bits
+    return {name: errors / bits for name, (errors, bits) in result.items()}
+
+
+# Channels, Es/N0 and seeds of the two penalty split runs
+FIELD_CASES = {
+    "pdl": (dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
+                 sop_start=0.7, freq_offset_hz=0.6e9, linewidth_hz=100e3), 9.9, 1101),
+    "cd":  (dict(cd_ps_nm=2300.0, freq_offset_hz=-0.3e9, linewidth_hz=100e3), 10.0, 1304),
+}
+
+
+def field_split(case, symbols, work):
+    """Equalizer and carrier losses of the float receiver against the linear
+    MMSE reference, on emulator fields of one penalty case. The equalizer is
+    fitted on a field without phase noise and reused on the field with it."""
+    import os
+    import emu
+    from emu.transmitter import ROLL_OFF
+    from . import theory
+    channel, esn0_db, seed = FIELD_CASES[case]
+    config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
+    gram = theory.folded_gram(emu.channel.static_polarization(config), ROLL_OFF)
+    reference = theory.linear_receiver_snr_db(gram, esn0_db)
+    fields = {}
+    for name, linewidth in (("still", 0.0), ("noisy", channel["linewidth_hz"])):
+        directory = os.path.join(work, "%s_%s" % (case, name))
+        emu.generate(directory, emu.ChannelConfig(esn0_db=esn0_db, **dict(
+            channel, linewidth_hz=linewidth)), symbols, seed, start_symbol=0)
+        fields[name] = ideal_front_end(directory, channel["cd_ps_nm"],
+                                       channel["freq_offset_hz"])
+    weights, filtered = least_squares_equalizer(*fields["still"])
+    carrier = carrier_float_loss(*fields["noisy"], weights, config.mod16)
+    genie = theory.reference_esn0(gram, carrier["genie"], config.mod16)
+    viterbi = theory.reference_esn0(gram, carrier["viterbi"], config.mod16)
+    plain = theory.esn0_for_ber(1e-3, config.mod16)
+    return {"reference SNR, dB": np.round(reference, 3),
+            "least-squares SNR, dB": np.round(filtered, 3),
+            "equalizer loss, dB": round(float(np.mean(reference) - np.mean(filtered)), 3),
+            "genie BER": "%.3e" % carrier["genie"],
+            "Viterbi-Viterbi BER": "%.3e" % carrier["viterbi"],
+            "carrier loss, dB": round(genie - viterbi, 3),
+            "channel loss at 1e-3, dB": round(theory.reference_esn0(gram, 1e-3, config.mod16)
+                                              - plain, 3)}
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.float_model")
     parser.add_argument("--P", type=int, default=16)
@@ -625,7 +734,15 @@ def main(argv=None):
     parser.add_argument("--esn0", type=float, default=15.0,
                         help="Es/N0 per polarization at which the penalty is estimated")
     parser.add_argument("--rec", default=None, help="record folder of a testbench run")
+    parser.add_argument("--field-split", choices=sorted(FIELD_CASES),
+                        help="float receiver on an emulator field of a penalty case")
+    parser.add_argument("--symbols", type=int, default=1 << 18)
+    parser.add_argument("--work", default="build/float_split")
     args = parser.parse_args(argv)
+    if args.field_split:
+        for name, value in field_split(args.field_split, args.symbols, args.work).items():
+            print("%-28s %s" % (name, value))
+        return 0
     if args.rec:
         print("stage  recorded output vs float twin")
         for name, value in compare_records(args.rec, args.P).items():

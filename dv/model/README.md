@@ -14,7 +14,7 @@ The modules are listed in the following table.
 | module | content |
 |---|---|
 | `frame` | PRBS generators, training and pilots, superframe layout, Gray mapping |
-| `theory` | closed-form BER of Gray QPSK and 16QAM over AWGN and its inverse |
+| `theory` | closed-form BER of Gray QPSK and 16QAM over AWGN, its inverse, and linear receivers behind a 2x2 channel |
 | `pack`, `params` | hex bus values to integer arrays, include-file parameters |
 | `record`, `recwrite` | reader and writer of the testbench stream records |
 | `fe`, `cdc`, `cdg`, `cde`, `tr`, `mimo`, `eqa` | front end to tap adaptation |
@@ -37,7 +37,7 @@ that is not listed is not modelled.
 | dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port |
 | dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
-| dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | `cpr_lock`, `cpr_slip_count` |
+| dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | the clock at which `cpr_lock` changes, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs with the sign of small terms, noise scale from every pilot two superframes on, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
 | dt_ctl | time base `ctl_symtime`, and the SNR, CD_CHANNEL and FREQ_OFFSET values as functions of their inputs | registers, sequencer |
 
@@ -159,13 +159,37 @@ polarization over the complex noise power of that polarization.
 `theory.esn0_for_ber` inverts them, and `theory.implementation_penalty`
 gives the penalty of a BER measured at a known Es/N0.
 
+Behind PMD and PDL the reference is a linear receiver that knows the
+channel. `theory.folded_gram` forms the matched-filter Gram matrix of a
+channel of 2x2 Jones matrices (from `emu.channel.static_polarization`),
+folded to one symbol-rate period with the raised-cosine weights.
+`theory.linear_receiver_snr_db` gives each polarization's SNR behind the
+unconstrained zero-forcing or unbiased MMSE equalizer, and
+`theory.reference_ber`, `reference_esn0` and `reference_penalty` use the
+closed-form curve at those SNRs. The Verification Plan, section 7.3, gives
+the formulas.
+
+`ideal_front_end`, `least_squares_equalizer` and `carrier_float_loss` form a
+float receiver on an emulator field. CD and the frequency offset are
+removed exactly, a data-aided 2x2 filter of dt_mimo's shape is fitted, and
+the 33-symbol Viterbi-Viterbi window is compared with a genie phase, the
+quadrant being set per pilot interval from the sent symbols.
+
+```
+cd dv && PYTHONPATH=.:model python3 -m dtmodel.float_model --field-split pdl
+```
+
 ## 5 Tests
 
 `dv/tests/test_model_*.py` test the model against facts that do not depend
 on the RTL: the PRBS sequences against a bit-serial form, the training
 property of the Design Specification, section 2.2, the FFT against NumPy,
 the tables against their formulas, the BER curves against textbook values
-and a Monte Carlo run, and each unit against its float twin. The checker is
+and a Monte Carlo run, and each unit against its float twin. The linear
+receivers are tested against closed forms and a Monte Carlo run, the Jones
+matrices against the emulator's own filtering, the float filter against the
+MMSE reference on a PDL field, and the blind phase search against a
+symbol-by-symbol sum written from its formulas. The checker is
 tested on records that the models write, with single-bit errors, late words
 and missing or empty files.
 
@@ -193,4 +217,5 @@ the interpretation given in the following table.
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |
 | 4.10.9 | Which `fsync_quad_valid` is the first after `ctl_cpr_en` rises | the first at or after the input clock of the first enabled word, and a low `ctl_cpr_en` resets the state on every clock, valid or not |
 | 4.10.8 | "The previous word with pilots" whose first `kappa_free` must match before `R` is loaded | the previous word in which pilots were decided, in the same stretch of `ctl_cpr_en` |
+| 4.10.4 | Window history when `ctl_cpr_en` is low | kept, because only reset clears it and a low `ctl_cpr_en` returns only the state that section 4.10.9 lists |
 | 4.10.8 | Disagreeing words while `R` is not valid | counted only while `R` is valid, because only a valid `R` gives a `kappa` |

@@ -677,8 +677,8 @@ decision-error stream and the 16QAM LLRs. The CMA radius and the DD level
 are written as the pairs that the dt_eqa section gives, EQ_CMA_R2 16,562
 with the QPSK level 91 (the reset value of EQ_DD_CFG.DD_LEVEL), and 16,170
 with the 16QAM level 35. The BER is held to the closed-form
-curve at the run's Es/N0, and where the channel has PDL, to the curve at
-each polarization's SNR behind a zero-forcing inverse of the PMD and PDL.
+curve at the run's Es/N0, and where the channel has PMD and PDL, to the
+linear MMSE reference of section 7.3.
 
 The tests are listed in the following table with their limits.
 
@@ -695,7 +695,8 @@ The tests are listed in the following table with their limits.
      - every stage matches, taps adapt in DD, penalty at most 0.8 dB
    * - ``test_qpsk_dgd_pdl_sop_dd``
      - DP-QPSK, 2,000 ps/nm, 15 ps DGD, 2 dB PDL, 500 krad/s SOP rotation,
-       +1.5 GHz, 200 kHz, Es/N0 for a BER of 1e-3 behind the inverse
+       +1.5 GHz, 200 kHz, Es/N0 at which the reference of section 7.3 gives
+       a BER of 1e-3
      - every stage matches, taps adapt in DD, penalty at most 0.5 dB
    * - ``test_pdl_singularity_reinitialized``
      - DP-QPSK, 9 dB PDL behind a 45 degree SOP, so that X dominates both
@@ -715,9 +716,13 @@ The tests are listed in the following table with their limits.
      - every symbol error lies between 16 symbols before a jump and the
        first pilot after it, and every stage matches
    * - ``test_qpsk_penalty_split``
-     - the DP-QPSK case of section 7.2 (release sweep)
-     - every float twin runs and the sliced dt_cpr output agrees with the
-       LLR signs
+     - the DP-QPSK case with CD only of section 7.2 (release sweep)
+     - every float twin runs, the sliced dt_cpr output agrees with the LLR
+       signs, and the penalty is at most 0.5 dB
+   * - ``test_qpsk_pdl_penalty_split``
+     - the stimulus and script of ``test_qpsk_dgd_pdl_sop_rotation``
+       (release sweep)
+     - as ``test_qpsk_penalty_split``, against the reference of section 7.3
 
 A DD-mode run counts as adapting when the taps change at least once more
 than two superframes' worth of clocks after ``ctl_eq_mode`` became 3.
@@ -786,8 +791,10 @@ same at dt_cpr's output gives the carrier recovery loss. The least-squares
 dt_tr output and measured on the second half, bounds what the taps could
 reach, so the gap to the recorded taps is the adaptation loss of dt_eqa. The
 LLR loss is the change from the slicer BER of dt_cpr's output to the BER of
-the LLR signs. A BER is turned into a loss through the Es/N0 at which the
-closed-form curve gives it.
+the LLR signs. An SNR loss is taken against the SNR of the reference
+receiver of section 7.3, which is Es/N0 itself with CD only, as the mean of
+both polarizations. A BER is turned into a loss through the Es/N0 at which
+the reference curve gives it. ``make penalty`` runs both split tests.
 
 The split was measured with ``python3 -m pytest
 dv/tests/test_top_carrier.py -k penalty_split -s``, first on the RTL of
@@ -867,6 +874,103 @@ third. The rest ahead of dt_mimo (0.18 to 0.22 dB) is not split further.
 It holds the genie's own averaging noise, about 0.03 dB for 129 symbols,
 the ADC's 8-bit quantization and clipping, and the residual that a 15-tap
 filter leaves.
+
+The split has not been rerun on the current design, whose datapath RTL is
+that of the merged design above. Its ``P = 16`` testbench build did not
+finish in the time available on the shared machine, so the table above is
+the last measurement.
+
+The float receiver of the model runs the same channel without the RTL
+(``make penalty``, first two steps). It removes CD and the frequency offset
+exactly, fits a data-aided 2x2 filter of dt_mimo's shape on a field without
+phase noise, and compares the 33-symbol Viterbi-Viterbi window with the
+genie phase on a field with the linewidth. The results over 262,144 symbols
+per polarization are given in the following table, in dB, each within about
+0.02 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - case
+     - equalizer structure
+     - Viterbi-Viterbi window
+     - channel
+   * - CD only, seed 1304, Es/N0 10 dB
+     - 0.02
+     - 0.10
+     - 0.00
+   * - static DGD, PDL and SOP, seed 1101, Es/N0 9.90 dB
+     - 0.02
+     - 0.13
+     - 0.10
+
+A filter of 15 taps at ``T/2`` comes within 0.02 dB of the unconstrained
+reference on both channels, so the length of dt_mimo is not a limit. The
+float window loses 0.10 dB with CD only, close to the 0.13 dB of dt_cpr in
+the record split, and dt_cpr's twin SNR of 34.8 dB adds almost nothing.
+dt_cpr's share is therefore the loss of the 33-symbol window itself at 100
+kHz and 10 dB, not its arithmetic.
+
+7.3 Reference with PMD and PDL
+------------------------------
+
+The emulator adds the noise after PMD and PDL, so PDL changes the SNR that
+any receiver can reach. That loss belongs to the channel and is not charged
+to the receiver. The reference is an unconstrained linear MMSE equalizer
+that knows the channel. With ``H(f)`` the Jones matrix of the PMD and PDL
+(CD and SOP rotation are unitary and lie ahead of the noise, so they change
+nothing), the matched-filter Gram matrix folded to one symbol-rate period is
+
+.. code-block:: none
+
+   G(f)   = sum_k RC(f + k) H(f + k)^H H(f + k)          k = -1, 0, 1
+   SNR_p  = 1 / mean_f [(I + Es/N0 G(f))^-1]_pp - 1      MMSE, unbiased
+   SNR_p  = Es/N0 / mean_f [G(f)^-1]_pp                  zero forcing
+
+with ``f`` in symbol rates over [-0.5, 0.5), ``RC`` the raised-cosine power
+response of roll-off 0.2, and ``p`` the polarization. The reference BER is
+the mean of the closed-form curve at the two ``SNR_p``, which treats the
+residual interference of the MMSE filter as Gaussian. The tests set Es/N0
+so that the reference gives the target BER, and the penalty of a measured
+BER is Es/N0 less the Es/N0 at which the reference gives it. The zero-forcing
+form gives a bound that is at most 0.02 dB lower for the channels of the
+tests, and ``test_model_theory.py`` checks both forms against closed forms,
+a Monte Carlo run and the float filter of section 7.2.
+
+The reference of the static channel of ``test_qpsk_dgd_pdl_sop_rotation``
+(2,000 ps/nm, 15 ps DGD at 0.4 rad, 2 dB PDL at 1.0 rad) is given in the
+following table. The 500 krad/s SOP rotation of ``test_qpsk_dgd_pdl_sop_dd``
+lies after the PDL and does not change it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - receiver
+     - Es/N0 for 1e-3, dB
+     - SNR of X and Y at 9.90 dB
+   * - AWGN without PMD and PDL
+     - 9.80
+     - 9.90, 9.90
+   * - unconstrained zero forcing
+     - 9.92
+     - 9.55, 10.07
+   * - unconstrained MMSE (the reference)
+     - 9.90
+     - 9.57, 10.09
+
+The last run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3 at
+Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that was
+not folded to the symbol rate, and called 0.77 dB. Against the closed-form
+curve without PMD and PDL the same BER is 0.89 dB. Of that, the channel
+takes 0.10 dB, which leaves 0.80 dB against the MMSE reference. The float
+receiver of section 7.2 puts 0.02 dB of it on the equalizer structure and
+0.13 dB on the Viterbi-Viterbi window, so about 0.65 dB lies in the
+fixed-point receiver's adaptation, timing recovery, front end and LLR
+stages. ``test_qpsk_pdl_penalty_split`` splits that part from the records
+and has not run yet, for the reason given in section 7.2. The test now runs
+at Es/N0 9.90 dB and has not been rerun at that value.
 
 8 Timing and acquisition
 ========================

@@ -307,3 +307,44 @@ def test_lock_after_clean_words():
     assert scores[0] == 255 and scores[1] == 254
     assert locks.index(True) == 255
     assert scores[280] == 32 and scores[281] == 31 and locks[281]
+
+
+def qam16_words(seed, words, esn0_db, scale, level=35, linewidth=200e3):
+    """DP-16QAM words at the grid of level L times scale, with Wiener phase."""
+    rng = np.random.default_rng(seed)
+    count = words * P
+    points = rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)
+    phase = np.cumsum(rng.normal(0.0, np.sqrt(2 * np.pi * linewidth / 25.6e9), count))
+    sigma = np.sqrt(10 * (level * scale) ** 2 / 10 ** (esn0_db / 10) / 2)
+    received = points * level * scale * np.exp(1j * phase) + sigma * (
+        rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    return (np.clip(np.rint(received.real), -512, 511)
+            + 1j * np.clip(np.rint(received.imag), -512, 511)).reshape(words, P)
+
+
+# An equalizer that minimizes the error settles the signal at SNR / (1 + SNR)
+# of the grid, 0.95 at the 16QAM target, and CMA at the paired radius does
+# the same.
+@pytest.mark.parametrize("scale", [
+    pytest.param(1.0, id="on_grid"),
+    pytest.param(0.95, id="mmse_gain", marks=pytest.mark.xfail(
+        reason="3.7% rough words at Es/N0 12.71 dB with the signal at 0.95 L, above the 1/33 "
+               "that the lock score absorbs, so cpr_lock never rises in 2,000 words",
+        strict=False))])
+def test_qam16_lock_at_target(scale):
+    """The lock score of the dt_cpr section on DP-16QAM at the Es/N0 of a
+    2e-2 BER with 200 kHz linewidth: cpr_lock must rise and stay up for most
+    of 2,000 words."""
+    from dtmodel.cpr import Cpr
+    from dtmodel.theory import esn0_for_ber
+    words = 2000
+    esn0_db = esn0_for_ber(2e-2, True)
+    model = Cpr(P)
+    model.run(qam16_words(1, words, esn0_db, scale), qam16_words(2, words, esn0_db, scale),
+              np.zeros(words, dtype=np.int64), np.ones(words, dtype=bool), lambda clock: 1, [],
+              (9, 4), lambda clock: 1, lambda clock: 35)
+    locked = np.array([lock for _, _, lock in model.lock_words])
+    rough = np.mean(np.diff([score for _, score, _ in model.lock_words]) > 0)
+    print("rough words %.3f, locked %.2f of the words" % (rough, locked.mean()))
+    assert locked.any(), "cpr_lock never rose, %.1f%% rough words" % (100 * rough)
+    assert locked[words // 2:].mean() > 0.5

@@ -745,10 +745,10 @@ failures.
    * - test
      - result
    * - ``qam16_cd_scan_end_to_end[short]``
-     - No frame lock within 24,000 clocks. The sequencer stays in PLL from
-       cycle 10,102 until the attempt fails at 18,807, while the coarse
-       estimate of each training walks down by 1 to 2.4 MHz. cpr_test_phase
-       differs from the model at sporadic words from cycle 9,578 on.
+     - No frame lock within 24,000 clocks. The sequencer enters CARRIER at
+       cycle 10,614 with ``foe_lock`` high, and the attempt fails there at
+       18,807 because ``cpr_lock`` never rises. cpr_test_phase differs from
+       the model at sporadic words from cycle 9,578 on.
    * - ``qpsk_dgd_pdl_sop_dd[short]``
      - Frame lock at cycle 7,825 is lost at 8,748, about 1,900 clocks after
        DD starts, so no superframe completes. dt_mimo, dt_eqa, dt_fsync,
@@ -775,6 +775,16 @@ failures.
        design).
    * - the long variants
      - not run
+
+The lock score of the dt_cpr section has little margin in DP-16QAM. It
+absorbs at most one rough word in 33, and the model's estimates of
+synthetic DP-16QAM words at Es/N0 12.71 dB with 200 kHz linewidth
+(``test_model_carrier.py::test_qam16_lock_at_target``) give 1.4% rough
+words with the signal on the grid of level ``L`` but 3.7% at 0.95 ``L``,
+where ``cpr_lock`` never rises. An equalizer that minimizes the error
+leaves the signal at ``SNR / (1 + SNR)``, which is 0.95 of the grid at that
+Es/N0, so the 16QAM carrier state can fail with a bit-exact dt_cpr. The
+case at 0.95 ``L`` is an expected failure.
 
 7.2 Implementation penalty split
 --------------------------------

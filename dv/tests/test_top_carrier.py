@@ -218,9 +218,9 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("no frame lock within 24,000 clocks: dt_foe's fine loop never locks and the "
-             "attempt restarts, and cpr_test_phase differs from the model at sporadic words "
-             "(seed 2101, first at cycle 9578)")
+QAM_ISSUE = ("no frame lock within 24,000 clocks: the sequencer fails in CARRIER at cycle 18807 "
+             "because cpr_lock never rises, and cpr_test_phase differs from the model at "
+             "sporadic words (seed 2101, first at cycle 9578)")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which

@@ -573,8 +573,8 @@ def test_qpsk_penalty_split(tb_build, run_dir):
 
 
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="total 0.77 dB against the zero-forcing curve in the static "
-                   "polarization test, not yet split on the current design", strict=False)
+@pytest.mark.xfail(reason="the last static polarization run gave 0.80 dB against the linear "
+                   "MMSE reference (BER 2.3e-3 at Es/N0 9.94 dB)", strict=False)
 def test_qpsk_pdl_penalty_split(tb_build, run_dir):
     """Splits the loss of the static DGD, PDL and SOP run by stage.
 

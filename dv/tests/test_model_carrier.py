@@ -158,7 +158,7 @@ def direct_search(real, imag, level, valid):
         if not valid[n]:
             continue
         coarse_i, coarse_q = int(real[n]) >> 2, int(imag[n]) >> 2
-        half = (int(level[n]) + 1) >> 1
+        half = (31 * int(level[n]) + 32) >> 6
         for index, (c, s) in enumerate(table):
             r_i = (coarse_i * c + coarse_q * s + 16) >> 5
             r_q = (coarse_q * c - coarse_i * s + 16) >> 5
@@ -292,21 +292,22 @@ def test_single_wrong_pilot_is_not_applied():
 
 
 def test_lock_after_clean_words():
-    """A steady estimate locks after 255 clean words. The first word after
-    enable is rough because its carry is 0, and a rough word later adds 32."""
+    """A steady estimate locks after 255 clean words. At P = 16 a word is
+    rough from three rough lanes of one polarization, so one outlier (two
+    rough lanes) passes and two outliers add 32."""
     from dtmodel.cpr import Cpr
     words = 300
     tp = np.full((words, P), 12)
-    tp[280, 5:] = -3
-    tp[281:] = -3
+    tp[280, 5] = 0
+    tp[285, [5, 9]] = 0
     active = np.ones(words, dtype=bool)
     segment = np.zeros(words, dtype=np.int64)
-    track = Cpr(P, 256 * P, 16, 8).lock_track([tp, tp.copy()], active, segment)
+    track = Cpr(P, 256 * P, 16, 8).lock_track([tp, np.full((words, P), 12)], active, segment)
     scores = [score for _, score, _ in track]
     locks = [lock for _, _, lock in track]
-    assert scores[0] == 255 and scores[1] == 254
-    assert locks.index(True) == 255
-    assert scores[280] == 32 and scores[281] == 31 and locks[281]
+    assert scores[0] == 254
+    assert locks.index(True) == 254
+    assert scores[280] == 0 and scores[285] == 32 and locks[285]
 
 
 def qam16_words(seed, words, esn0_db, scale, level=35, linewidth=200e3):
@@ -327,10 +328,7 @@ def qam16_words(seed, words, esn0_db, scale, level=35, linewidth=200e3):
 # the same.
 @pytest.mark.parametrize("scale", [
     pytest.param(1.0, id="on_grid"),
-    pytest.param(0.95, id="mmse_gain", marks=pytest.mark.xfail(
-        reason="3.7% rough words at Es/N0 12.71 dB with the signal at 0.95 L, above the 1/33 "
-               "that the lock score absorbs, so cpr_lock never rises in 2,000 words",
-        strict=False))])
+    pytest.param(0.95, id="mmse_gain")])
 def test_qam16_lock_at_target(scale):
     """The lock score of the dt_cpr section on DP-16QAM at the Es/N0 of a
     2e-2 BER with 200 kHz linewidth: cpr_lock must rise and stay up for most

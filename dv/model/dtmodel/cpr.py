@@ -53,6 +53,11 @@ def search_table():
             np.floor(64 * np.sin(angle) + 0.5).astype(np.int64))
 
 
+def grid_half(level):
+    """Grid level Lc of the search for the word's L, a little inside L / 2."""
+    return (31 * np.asarray(level, dtype=np.int64) + 32) >> 6
+
+
 def grid_level(values, level):
     """Nearest level of the half-scale 16QAM grid, Lc or 3 Lc, by sign."""
     magnitude = np.abs(values)
@@ -65,7 +70,7 @@ def search_distances(real, imag, level):
     cos, sin = search_table()
     coarse_real = (np.asarray(real, dtype=np.int64) >> 2)[:, None]
     coarse_imag = (np.asarray(imag, dtype=np.int64) >> 2)[:, None]
-    half = ((np.asarray(level, dtype=np.int64) + 1) >> 1)[:, None]
+    half = grid_half(level)[:, None]
     r_real = (coarse_real * cos + coarse_imag * sin + 16) >> 5
     r_imag = (coarse_imag * cos - coarse_real * sin + 16) >> 5
     h_real = np.minimum(np.abs(r_real - grid_level(r_real, half)), DISTANCE_LIMIT)
@@ -219,9 +224,11 @@ class Cpr:
 
     def lock_track(self, tp, active, segment):
         """Lock score and cpr_lock after each active word, (clock, score, lock)."""
+        rough_lanes = max(1, 3 * self.P // 16)
         rough = np.zeros(tp[0].shape[0], dtype=bool)
         for pol in range(2):
-            rough |= np.any(np.abs(self.wrapped_steps(tp[pol], active, segment)) >= 8, axis=1)
+            steps = np.abs(self.wrapped_steps(tp[pol], active, segment))
+            rough |= np.sum(steps >= 8, axis=1) >= rough_lanes
         track = []
         previous_segment = None
         for t in np.nonzero(active)[0]:

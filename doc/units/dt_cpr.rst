@@ -356,14 +356,25 @@ values.
 4.10.10 Lock
 ~~~~~~~~~~~~
 
-A word is rough when any lane of either polarization has a wrapped
-difference ``d + 32 * delta`` of 8 or more steps in magnitude. A locked
-estimator moves far less than 8 steps (22.5 degrees) from one symbol to the
-next. A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
+A lane is rough when its wrapped difference ``d + 32 * delta`` is 8 steps
+(22.5 degrees) or more in magnitude. A word is rough when either
+polarization has at least ``CPR_ROUGH_LANES = max(1, floor(3 * P / 16))``
+rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64`` and 1 for ``P <= 8``.
+A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
 255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
 away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
 when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
 the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+
+The score falls only while fewer than one word in 33 is rough. An estimator
+that has not locked moves 8 steps or more at about half of its lanes, so
+nearly every word is rough. A locked blind phase search at the 16QAM target
+SNR still has short outliers to a false minimum, and each one makes two large
+steps in adjacent lanes. Counting every such word would hold the score up,
+all the more when the signal is a few percent below the grid, which is where
+RDE leaves it at that SNR. The lane count lets a word with one outlier pass.
+For ``P <= 8`` the rule is the single rough lane, and 16QAM lock is not
+assured there.
 
 4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

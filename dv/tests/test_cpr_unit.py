@@ -15,6 +15,7 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from dtmodel.cpr import Cpr  # noqa: E402
 from dtmodel.fixed import sat  # noqa: E402
 from dtmodel.frame import PILOT, TRAINING, Frame  # noqa: E402
+from dtmodel.theory import esn0_for_ber  # noqa: E402
 
 # The harness builds of this file share folders, so one worker runs them all
 pytestmark = pytest.mark.xdist_group("cpr_unit")
@@ -105,7 +106,8 @@ class Stimulus:
     a quarter-turn jump, one pilot of both polarizations turned a quarter
     turn on its own, one gap and the dt_fsync quadrant pulse."""
 
-    def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0):
+    def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0,
+                 noise_16qam=6.0, gain=1.0, walk=0.004):
         rng = np.random.default_rng(seed)
         self.P = P
         self.clocks = clocks
@@ -117,7 +119,7 @@ class Stimulus:
         self.level = np.where(self.mod16, LEVEL_16QAM, LEVEL_QPSK).astype(np.int64)
         sym_mod16 = np.repeat(self.mod16, P)
         amp = np.repeat(self.level, P)
-        phase = 0.3 + np.cumsum(rng.normal(0, 0.004, n.size))
+        phase = 0.3 + np.cumsum(rng.normal(0, walk, n.size))
         if jump is not None:
             phase[jump:] += np.pi / 2
         self.words = []
@@ -139,8 +141,8 @@ class Stimulus:
                               frame.training[pol][np.clip(number, 0, frame.train_len - 1)] * scale,
                               points)
             self.points.append((points * amp).reshape(clocks, P))
-            noise = np.where(sym_mod16, 6.0, 14.0)
-            rx = points * amp * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
+            noise = np.where(sym_mod16, noise_16qam, 14.0)
+            rx = points * amp * gain * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
                                                                + 1j * rng.normal(size=n.size))
             rx = np.clip(np.floor(rx.real + 0.5), -512, 511) \
                 + 1j * np.clip(np.floor(rx.imag + 0.5), -512, 511)
@@ -323,3 +325,93 @@ def test_slip_survives_no_pilot(P, tmp_path):
     before = int(rows[jump // P - 1 + latency][11], 16)
     assert before == 2, "cpr_slip_count %d before the jump" % before
     assert int(rows[-1][11], 16) == 4, "cpr_slip_count %s at the end" % rows[-1][11]
+
+
+# ==========================================================================
+# Blind phase search against a reference of its own
+# ==========================================================================
+# The reference is written from the Blind phase search subsection of the
+# Design Specification, apart from the model, with one window sum per test
+# phase and symbol.
+def search_reference(words, valid, level):
+    """tp of every symbol of one polarization, words (clocks, P) complex."""
+    k = np.arange(-16, 16)
+    cos = np.floor(64 * np.cos(2 * np.pi * k / 128) + 0.5).astype(np.int64)
+    sin = np.floor(64 * np.sin(2 * np.pi * k / 128) + 0.5).astype(np.int64)
+    coarse_i = (words.real.astype(np.int64) >> 2).reshape(-1, 1)
+    coarse_q = (words.imag.astype(np.int64) >> 2).reshape(-1, 1)
+    grid = np.repeat((level.astype(np.int64) + 1) >> 1, words.shape[1])[:, None]
+
+    def distance(r):
+        nearest = np.where(np.abs(r) < 2 * grid, grid, 3 * grid)
+        return np.minimum(np.abs(np.abs(r) - nearest), 31)
+
+    r_i = (coarse_i * cos + coarse_q * sin + 16) >> 5
+    r_q = (coarse_q * cos - coarse_i * sin + 16) >> 5
+    d = distance(r_i) ** 2 + distance(r_q) ** 2
+    d[~np.repeat(valid, words.shape[1])] = 0
+    padded = np.vstack([np.zeros((16, 32), np.int64), d, np.zeros((16, 32), np.int64)])
+    sums = sum(padded[m:m + d.shape[0]] for m in range(33))
+    return (np.argmin(sums, axis=1) - 16).reshape(words.shape)
+
+
+def test_search_at_target_snr(tmp_path):
+    """16QAM at the Es/N0 of BER 2e-2, where the window sums are flat and the
+    search is most often decided by a few units."""
+    P = 16
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, 700, seed=16, mode_switch=100, noise_16qam=sigma, gain=0.97,
+                    walk=np.sqrt(2 * np.pi * 200e3 / 25.6e9))
+    rows = run(build(P), stim.lines(), tmp_path, "search")
+    words = [np.where(stim.valid[:, None], w, 0) for w in stim.words]
+    wanted = [search_reference(w, stim.valid, stim.level) for w in words]
+    latency = 6 + -(-16 // P)
+    compared = 0
+    mismatches = []
+    for t in range(stim.clocks):
+        if not (stim.mod16[t] and stim.valid[t]) or t + latency >= len(rows):
+            continue
+        row = rows[t + latency]
+        assert row[5] == "1", "cpr_eq_valid low at clock %d" % (t + latency)
+        phases = unpack_phases(row[6], 2 * P).reshape(2, P)
+        for pol in range(2):
+            lanes = np.nonzero(phases[pol] != wanted[pol][t])[0]
+            mismatches += [(t, pol, int(lane)) for lane in lanes]
+        compared += 2 * P
+    assert compared > 1000
+    assert not mismatches, "%d of %d estimates differ, first (word, pol, lane) %s" % (
+        len(mismatches), compared, mismatches[0])
+
+# ==========================================================================
+# Lock in 16QAM at the target SNR
+# ==========================================================================
+# RDE leaves the output about 3% below the grid at this SNR, because the noise
+# power adds to |y|^2. The phase walk is that of a 200 kHz linewidth.
+LOCK_GAIN = 0.97
+LOCK_CLOCKS = 1500
+LINEWIDTH_WALK = np.sqrt(2 * np.pi * 200e3 / 25.6e9)
+
+
+def lock_trace(P, tmp_path, name, gain):
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, LOCK_CLOCKS, seed=15, mode_switch=0, noise_16qam=sigma, gain=gain,
+                    walk=LINEWIDTH_WALK)
+    rows = run(build(P), stim.lines(), tmp_path, name)
+    return np.array([row[10] == "1" for row in rows])
+
+
+def test_lock_16qam_at_target(tmp_path):
+    """The search locks within half of the 3,000 clocks that acquisition
+    gives the fine loop and phase lock, and holds lock."""
+    lock = lock_trace(16, tmp_path, "lock", LOCK_GAIN)
+    assert lock.any(), "cpr_lock never rose in %d clocks" % LOCK_CLOCKS
+    first = int(np.argmax(lock))
+    assert lock[first:].all(), "cpr_lock fell at clock %d after rising at %d" % (
+        first + int(np.argmin(lock[first:])), first)
+
+
+def test_no_lock_on_noise(tmp_path):
+    lock = lock_trace(16, tmp_path, "noise", 0.0)
+    assert not lock.any(), "cpr_lock rose at clock %d on noise" % int(np.argmax(lock))

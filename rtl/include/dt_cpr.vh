@@ -24,15 +24,16 @@ localparam integer CPR_BPS_DIST_W = 11;
 localparam integer CPR_BPS_SUM_W  = 16;
 
 // ---- Phase, quadrant and slip state --------------------------------------------
-localparam integer CPR_TP_W      = DT_TPI_W;
-localparam integer CPR_PHASOR_W  = 10;
-localparam integer CPR_REF_W     = 10;
-localparam integer CPR_LEVEL_W   = 8;
-localparam integer CPR_RESEED    = 4;
-localparam integer CPR_ROUGH     = 8;
-localparam integer CPR_SCORE_W   = 8;
-localparam integer CPR_SCORE_UP  = 32;
-localparam integer CPR_SCORE_OFF = 128;
+localparam integer CPR_TP_W        = DT_TPI_W;
+localparam integer CPR_PHASOR_W    = 10;
+localparam integer CPR_REF_W       = 10;
+localparam integer CPR_LEVEL_W     = 8;
+localparam integer CPR_RESEED      = 4;
+localparam integer CPR_ROUGH       = 8;
+localparam integer CPR_ROUGH_LANES = (3 * P / 16 > 1) ? 3 * P / 16 : 1;
+localparam integer CPR_SCORE_W     = 8;
+localparam integer CPR_SCORE_UP    = 32;
+localparam integer CPR_SCORE_OFF   = 128;
 
 // ---- Pilot lanes ---------------------------------------------------------------
 localparam integer CPR_GAP_W     = $clog2(PILOT_GAP);

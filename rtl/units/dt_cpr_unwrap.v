@@ -40,6 +40,7 @@ module dt_cpr_unwrap (
   reg signed [CPR_TP_W:0] wrapped;
   reg [P*2-1:0] step;
   reg [P-1:0] rough_lane;
+  reg [LEVELS:0] rough_count;
 
   always @(*) begin : quadrant_steps
     integer i;
@@ -62,6 +63,14 @@ module dt_cpr_unwrap (
           (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0]));
     end
     step[1:0] = step[1:0] + carry_quad;
+  end
+
+  // A lone outlier of the 16QAM search makes two large steps, so one word
+  // needs a few rough lanes before it counts against lock.
+  always @(*) begin : rough_lanes
+    integer i;
+    rough_count = {(LEVELS + 1) {1'b0}};
+    for (i = 0; i < P; i = i + 1) rough_count = rough_count + {{LEVELS{1'b0}}, rough_lane[i]};
   end
 
   // ==========================================================================
@@ -103,7 +112,7 @@ module dt_cpr_unwrap (
 
   always @(posedge clk) begin
     unwrap_quad  <= level[LEVELS];
-    unwrap_rough <= |rough_lane;
+    unwrap_rough <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
   end
 
   function automatic signed [CPR_TP_W:0] ext_phase;

@@ -115,9 +115,9 @@ a 5-bit two's complement number in [-16, 15], in 1/128 of a turn.
 The search turns a coarse copy of every symbol by each of the 32 test phases
 ``k = -16 .. 15`` (``k/128`` of a turn), measures the squared distance to the
 nearest 16QAM point, sums it over the window and takes the test phase with the
-smallest sum. The grid is the fixed one of the decision error, at half scale,
-so that the search and the decision agree on the constellation. The formats
-are given in the following table, with ``L`` the symbol's
+smallest sum. The grid follows the fixed level ``L`` of the decision error,
+at half scale and 3% below it, for the reason given after the table. The
+formats are given in the following table, with ``L`` the symbol's
 ``ctl_eq_dd_level``.
 
 ========= ================================================ ======= ==================
@@ -127,7 +127,7 @@ Ic, Qc    ``I >>> 2``, ``Q >>> 2``                         s8      exact
 c_k, s_k  ``round(64 * cos(2 pi k/128))``, same with sin   s8      table of 32
 rI        ``(Ic * c_k + Qc * s_k + 16) >>> 5``             s10     exact, 2 LSB/step
 rQ        ``(Qc * c_k - Ic * s_k + 16) >>> 5``             s10     exact
-Lc        ``(L + 1) >> 1``                                 u8      grid level
+Lc        ``(31 * L + 32) >> 6``                           u8      grid level
 h         ``min(|r - g(r)|, 31)`` per part                 u5
 d_k       ``hI^2 + hQ^2``                                  u11     at most 1922
 S_k       sum of ``d_k`` over the window                   u16     exact
@@ -136,7 +136,15 @@ S_k       sum of ``d_k`` over the window                   u16     exact
 ``round`` is ``floor(x + 0.5)``. The nearest grid level of a part ``r`` is
 ``g(r) = Lc`` if ``0 <= r < 2*Lc``, ``3*Lc`` if ``r >= 2*Lc``, and ``-g(-r)``
 if ``r < 0``. One step of ``r`` is two symbol LSB, so ``Lc`` and ``3*Lc``
-stand for the levels ``L`` and ``3L`` of section 4.10.6.
+stand for 0.97 times the levels ``L`` and ``3L`` of section 4.10.6 (17 for
+``L = 35``).
+
+The search grid is placed below the decision grid because the equalizer
+does not hold the signal on that grid. An equalizer that minimizes the
+error leaves the signal at ``SNR / (1 + SNR)`` of it, which is 0.95 at the
+16QAM target Es/N0 of 12.7 dB. The search loses more to a signal that lies
+inside its grid than to one that lies outside it, and ``(L + 1) >> 1`` would
+put the grid 3% above ``L`` for ``L = 35``.
 
 The window sum for symbol ``n`` and test phase ``k`` is ``S_k[n] =
 sum_{m=n-16}^{n+16} d_k[m]``, where each ``d_k[m]`` uses the ``L`` of the

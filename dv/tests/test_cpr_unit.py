@@ -340,7 +340,7 @@ def search_reference(words, valid, level):
     sin = np.floor(64 * np.sin(2 * np.pi * k / 128) + 0.5).astype(np.int64)
     coarse_i = (words.real.astype(np.int64) >> 2).reshape(-1, 1)
     coarse_q = (words.imag.astype(np.int64) >> 2).reshape(-1, 1)
-    grid = np.repeat((level.astype(np.int64) + 1) >> 1, words.shape[1])[:, None]
+    grid = np.repeat((31 * level.astype(np.int64) + 32) >> 6, words.shape[1])[:, None]
 
     def distance(r):
         nearest = np.where(np.abs(r) < 2 * grid, grid, 3 * grid)

@@ -43,7 +43,12 @@ module dt_cpr_bps (
   // Distance to the grid per test phase
   // ==========================================================================
   // Lane i holds {hQ, hI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
-  wire [7:0] grid = {1'b0, bps_level[7:1]} + {7'd0, bps_level[0]};
+  // The grid sits at 31/32 of the level, because the equalizer leaves the
+  // signal a few percent under it at the 16QAM operating SNR.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] grid_scaled = {bps_level, 5'd0} - {5'd0, bps_level} + 13'd32;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] grid = {1'b0, grid_scaled[12:6]};
   wire [P*LANE_H-1:0] err_next;
   reg [P*LANE_H-1:0] err;
 

@@ -806,89 +806,84 @@ receiver of section 7.3, which is Es/N0 itself with CD only, as the mean of
 both polarizations. A BER is turned into a loss through the Es/N0 at which
 the reference curve gives it. ``make penalty`` runs both split tests.
 
-The split was measured with ``python3 -m pytest
-dv/tests/test_top_carrier.py -k penalty_split -s``, first on the RTL of
-commit ``660e766``, which holds the taps in mode 3, and then on the merged
-design of section 7.1 (commit ``5ccc254``), which adapts in DD and gives a
-zero LLR the sign of its term. On the merged design the run failed on the
-dt_dmap checker of section 7.1, so the split was computed from its records
-with the same functions. The run is seed 1304, DP-QPSK at Es/N0 10 dB,
-2,300 ps/nm set by register, -0.3 GHz and 100 kHz, the stimulus of
+The split is measured with ``make penalty`` on two DP-QPSK runs at ``P =
+16``. ``test_qpsk_penalty_split`` is seed 1304 at Es/N0 10 dB, 2,300 ps/nm
+set by register, -0.3 GHz and 100 kHz, the stimulus of
 ``test_cd_set_by_register[p2300]``, over 94,488 payload bits of three
-superframes. The results are given in the following table, in dB.
+superframes. ``test_qpsk_pdl_penalty_split`` is the stimulus and script of
+``test_qpsk_dgd_pdl_sop_rotation`` (section 7.3) at Es/N0 9.90 dB over
+283,464 bits of nine superframes. Both ran on the RTL of commit
+``bb40b3d``. The results are given in the following table, in dB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 15 15
+   :widths: 26 44 15 15
 
    * - stage
-     - measure
-     - ``660e766``
-     - ``5ccc254``
+     - measure (CD only, then PDL)
+     - CD only
+     - PDL
    * - front end (dt_fe)
-     - twin SNR 37.4 dB, loop state fitted per 64 words
+     - twin SNR 37.5 and 36.7 dB, loop state fitted per 64 words
      - 0.008
-     - 0.008
+     - 0.009
    * - CD filter (dt_cdc)
      - twin SNR 51.8 dB
      - 0.000
      - 0.000
    * - interpolator (dt_tr)
-     - twin SNR 51.9 dB
+     - twin SNR 51.9 and 52.0 dB
      - 0.000
      - 0.000
    * - equalizer filter (dt_mimo)
-     - twin SNR 49.4 and 49.5 dB
-     - 0.001
+     - twin SNR 49.5 dB
+     - 0.000
      - 0.000
    * - equalizer adaptation (dt_eqa)
-     - least-squares bound against the recorded taps, X (9.82 against
-       9.68 dB, then 9.78 against 9.70 dB)
-     - 0.11
+     - least-squares bound against the recorded taps, X and Y (9.78 and
+       9.81 against 9.70 and 9.73 dB, then 9.25 and 9.75 against 9.23 and
+       9.72 dB)
      - 0.08
+     - 0.03
    * - rest ahead of dt_mimo
-     - Es/N0 less the least-squares bound, less the three twins above
-     - 0.18
-     - 0.22
+     - reference SNR less the least-squares bound, less the three twins
+       above
+     - 0.20
+     - 0.32
    * - NCO (dt_foe)
-     - twin SNR 47.9 and 48.0 dB
+     - twin SNR 48.0 and 48.1 dB
      - 0.001
      - 0.001
    * - carrier recovery (dt_cpr)
-     - slicer BER with the genie phase against dt_cpr's output (1.22e-3
-       against 1.42e-3, then 1.27e-3 against 1.47e-3), twin SNR 34.4 and
-       34.8 dB
-     - 0.13
-     - 0.13
+     - slicer BER with the genie phase against dt_cpr's output (1.31e-3
+       against 1.39e-3, then 1.63e-3 against 1.91e-3), twin SNR 34.9 and
+       35.4 dB
+     - 0.05
+     - 0.15
    * - LLR (dt_dmap)
-     - slicer BER of dt_cpr's output against the LLR signs (1.42e-3
-       against 1.62e-3, then 1.47e-3 against 1.43e-3)
-     - 0.12
-     - -0.03
+     - slicer BER of dt_cpr's output against the LLR signs
+     - -0.01
+     - 0.01
    * - total
-     - BER against the closed-form curve (1.62e-3, then 1.43e-3)
-     - 0.62
-     - 0.51
+     - BER against the reference (1.37e-3, then 1.92e-3)
+     - 0.47
+     - 0.58
+   * - channel, not charged
+     - reference against the curve without PMD and PDL
+     - 0.00
+     - 0.10
 
 The rows up to dt_foe come from the data-aided SNR, and those from dt_cpr on
-from the BER. Ahead of dt_cpr the two measures give 0.41 and 0.36 dB on the
-first design and 0.27 and 0.39 dB on the second, so the rows do not add up
-exactly to the total. Quantization is below 0.02 dB in every stage. On the
-first design the largest shares were the adaptation noise of CMA, left in
-the taps because mode 3 held them, the phase errors of the 33-symbol
-Viterbi-Viterbi window (CPR_SLIPS stayed 0), and the LLR rounding: the LLR
-was 0 for ``-8192 <= v*K < 8192``, which a hard decision reads as a zero
-bit, and 53 of the 153 bit errors were such zero LLRs on sent one bits.
-DD and the revised LLR rounding remove most of the first and all of the
-third. The rest ahead of dt_mimo (0.18 to 0.22 dB) is not split further.
-It holds the genie's own averaging noise, about 0.03 dB for 129 symbols,
-the ADC's 8-bit quantization and clipping, and the residual that a 15-tap
-filter leaves.
-
-The split has not been rerun on the current design, whose datapath RTL is
-that of the merged design above. Its ``P = 16`` testbench build did not
-finish in the time available on the shared machine, so the table above is
-the last measurement.
+from the BER. Ahead of dt_cpr the two measures give 0.27 and 0.42 dB with CD
+only and 0.38 and 0.42 dB with PDL, so the rows do not add up exactly to the
+total. A BER row rests on 130 to 540 bit errors and moves by about 0.05 dB
+between seeds. Quantization is below 0.02 dB in every stage. The CD-only
+case measured 0.51 dB on the merged design of section 7.1 (commit
+``5ccc254``) and meets the 0.5 dB target on this run. The rest ahead of
+dt_mimo (0.20 to 0.32 dB) is not split further. It holds the genie's own
+averaging noise, about 0.03 dB for 129 symbols, the ADC's 8-bit
+quantization and clipping, and the timing error that dt_tr leaves, which a
+filter fitted once over the record cannot follow.
 
 The float receiver of the model runs the same channel without the RTL
 (``make penalty``, first two steps). It removes CD and the frequency offset
@@ -917,10 +912,13 @@ per polarization are given in the following table, in dB, each within about
 
 A filter of 15 taps at ``T/2`` comes within 0.02 dB of the unconstrained
 reference on both channels, so the length of dt_mimo is not a limit. The
-float window loses 0.10 dB with CD only, close to the 0.13 dB of dt_cpr in
-the record split, and dt_cpr's twin SNR of 34.8 dB adds almost nothing.
+float window loses 0.10 and 0.13 dB, against 0.05 and 0.15 dB for dt_cpr in
+the record split, and dt_cpr's twin SNR of 35 dB adds almost nothing.
 dt_cpr's share is therefore the loss of the 33-symbol window itself at 100
-kHz and 10 dB, not its arithmetic.
+kHz and 10 dB, not its arithmetic. The float receiver has no ADC, front-end
+loops or timing recovery, and loses nothing ahead of the filter, so the
+0.20 to 0.32 dB ahead of dt_mimo in the record split belongs to those
+stages.
 
 7.3 Reference with PMD and PDL
 ------------------------------
@@ -970,17 +968,16 @@ lies after the PDL and does not change it.
      - 9.90
      - 9.57, 10.09
 
-The last run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3 at
-Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that was
-not folded to the symbol rate, and called 0.77 dB. Against the closed-form
-curve without PMD and PDL the same BER is 0.89 dB. Of that, the channel
-takes 0.10 dB, which leaves 0.80 dB against the MMSE reference. The float
-receiver of section 7.2 puts 0.02 dB of it on the equalizer structure and
-0.13 dB on the Viterbi-Viterbi window, so about 0.65 dB lies in the
-fixed-point receiver's adaptation, timing recovery, front end and LLR
-stages. ``test_qpsk_pdl_penalty_split`` splits that part from the records
-and has not run yet, for the reason given in section 7.2. The test now runs
-at Es/N0 9.90 dB and has not been rerun at that value.
+An earlier run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3
+at Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that
+was not folded to the symbol rate, and called that 0.77 dB. Against the MMSE reference the same BER is
+0.80 dB, and against the curve without PMD and PDL 0.89 dB, so the channel
+took 0.10 dB of it. On the RTL of commit ``bb40b3d`` the same stimulus at
+Es/N0 9.90 dB gives a BER of 1.92e-3, which is 0.58 dB against the
+reference (``make penalty``, section 7.2). Of that, 0.32 dB lies ahead of
+dt_mimo, about 0.12 dB more than with CD only, and 0.15 dB in dt_cpr, which
+is the window's own loss. The filter structure and the tap adaptation take
+0.02 and 0.03 dB.
 
 8 Timing and acquisition
 ========================

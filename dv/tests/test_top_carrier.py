@@ -557,8 +557,6 @@ def require_split(analysis, measured_ber, frames):
 
 
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="total 0.51 dB against 0.5 dB, split as the Verification Plan, "
-                   "section 7.2, gives it", strict=False)
 def test_qpsk_penalty_split(tb_build, run_dir):
     """Splits the implementation loss of a DP-QPSK run with CD only by stage."""
     config = emu.ChannelConfig(**SPLIT_CHANNEL)
@@ -573,8 +571,8 @@ def test_qpsk_penalty_split(tb_build, run_dir):
 
 
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="the last static polarization run gave 0.80 dB against the linear "
-                   "MMSE reference (BER 2.3e-3 at Es/N0 9.94 dB)", strict=False)
+@pytest.mark.xfail(reason="penalty 0.58 dB against the linear MMSE reference (BER 1.92e-3 "
+                   "at Es/N0 9.90 dB), 0.32 dB of it ahead of dt_mimo", strict=False)
 def test_qpsk_pdl_penalty_split(tb_build, run_dir):
     """Splits the loss of the static DGD, PDL and SOP run by stage.
 

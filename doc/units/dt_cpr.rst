@@ -295,7 +295,8 @@ confirms it. For each polarization and each decided pilot ``j`` in stream
 order, ``Off`` becomes ``o(j)`` when ``o(j)`` differs from ``Off`` and the
 symbol ``PILOT_GAP`` after pilot ``j`` is a decided pilot with the same
 ``o``, or is not a decided pilot (the last pilot of a superframe, a gap,
-or a word without decisions). Otherwise ``Off`` holds. A slip between
+a word without decisions, or a pilot that a lost or repeated symbol has
+moved to another lane). Otherwise ``Off`` holds. A slip between
 pilots ``j - 1`` and ``j`` shows in ``o(j)`` and ``o(j + 1)`` alike, so it
 is still corrected from pilot ``j`` on, the first pilot after the slip. A
 false correction needs two wrong decisions in a row with the same result,

@@ -101,19 +101,29 @@ def unpack_phases(text, count):
 # ==========================================================================
 # Stimulus
 # ==========================================================================
+def stream_numbers(P, clocks, drop=None):
+    """Superframe symbol number of every stream position."""
+    n = np.arange(clocks * P)
+    if drop is not None:
+        n = np.where(n >= drop, n + 1, n)
+    return (n - START_SYMBOL) % FRAME_LEN
+
+
 class Stimulus:
     """Superframe-aligned QPSK then 16QAM words with a slow carrier walk,
     a quarter-turn jump, one pilot of both polarizations turned a quarter
-    turn on its own, one gap and the dt_fsync quadrant pulse."""
+    turn on its own, one gap and the dt_fsync quadrant pulse. With drop, the
+    transmitted symbol at that stream position is lost and the tags follow
+    from the next word on."""
 
     def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0,
-                 noise_16qam=6.0, gain=1.0, walk=0.004):
+                 noise_16qam=6.0, gain=1.0, walk=0.004, drop=None):
         rng = np.random.default_rng(seed)
         self.P = P
         self.clocks = clocks
         frame = Frame(FRAME_LEN)
         n = np.arange(clocks * P)
-        number = (n - START_SYMBOL) % FRAME_LEN
+        number = stream_numbers(P, clocks, drop)
         kind = frame.kind[number]
         self.mod16 = np.arange(clocks) >= mode_switch
         self.level = np.where(self.mod16, LEVEL_16QAM, LEVEL_QPSK).astype(np.int64)
@@ -153,9 +163,10 @@ class Stimulus:
         self.quad = quad
         index_bits = int(np.log2(FRAME_LEN // P))
         lane_bits = int(np.log2(P))
-        start_lane = START_SYMBOL % P
         self.tag_layout = (index_bits, lane_bits)
-        word_index = ((np.arange(clocks) * P - START_SYMBOL + start_lane) // P) % (FRAME_LEN // P)
+        first = number[::P]
+        start_lane = (-first) % P
+        word_index = ((first + start_lane) // P) % (FRAME_LEN // P)
         self.tags = (1 << (index_bits + lane_bits)) | (start_lane << index_bits) | word_index
 
     def lines(self):
@@ -183,9 +194,9 @@ class Stimulus:
 # ==========================================================================
 # Estimate and decision error against the model
 # ==========================================================================
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_estimate_and_decision_error(P, tmp_path):
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     stim = Stimulus(P, clocks, seed=11, mode_switch=clocks // 2)
     rows = run(build(P), stim.lines(), tmp_path, "estimate")
     cpr, _, _, _ = stim.model()
@@ -210,9 +221,9 @@ def test_estimate_and_decision_error(P, tmp_path):
 # ==========================================================================
 # Output symbols and pilot confirmation against the model
 # ==========================================================================
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_output_with_quarter_turn(P, tmp_path):
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     jump = (clocks * 3 // 4) * P + 11
     spoil = (clocks * 3 // 8) * P
     stim = Stimulus(P, clocks, seed=12, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)
@@ -232,6 +243,30 @@ def test_output_with_quarter_turn(P, tmp_path):
         len(mismatches), mismatches[0])
 
 
+
+@pytest.mark.parametrize("P", [8, 16, 64])
+def test_confirmation_across_a_lost_symbol(P, tmp_path):
+    """A pilot turned on its own is the last before a lost symbol, so the
+    next pilot sits one lane lower and does not deny the turn."""
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
+    drop = (clocks // 2) * P
+    kinds = Frame(FRAME_LEN).kind[stream_numbers(P, clocks, drop)]
+    spoil = int(np.nonzero(kinds[:drop] == PILOT)[0][-1])
+    stim = Stimulus(P, clocks, seed=17, mode_switch=clocks, spoil=spoil, quad=6, drop=drop)
+    rows = run(build(P), stim.lines(), tmp_path, "lost")
+    _, out_x, out_y, _ = stim.model()
+    latency = 9 + max(4, -(-32 // P)) + (-(-16 // P))
+    mismatches = []
+    for t in np.nonzero(stim.valid)[0]:
+        if t + latency >= len(rows):
+            break
+        row = rows[t + latency]
+        if not (np.array_equal(unpack(row[2], 10, P), out_x[t])
+                and np.array_equal(unpack(row[3], 10, P), out_y[t])):
+            mismatches.append(int(t))
+    assert not mismatches, "%d words differ, first word at clock %d" % (
+        len(mismatches), mismatches[0])
+
 # ==========================================================================
 # Every pilot of a word on cpr_pilot_err
 # ==========================================================================
@@ -241,9 +276,9 @@ def pilot_error(symbol, known):
     return (int(sat((p_i * i + p_q * q + 1) >> 1, 10)), int(sat((p_i * q - p_q * i + 1) >> 1, 10)))
 
 
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_pilot_errors(P, tmp_path):
-    clocks = 600 if P == 8 else 300
+    clocks = {8: 600, 16: 450, 64: 300}[P]
     stim = Stimulus(P, clocks, seed=13, mode_switch=clocks)
     rows = run(build(P), stim.lines(), tmp_path, "pilots")
     cpr, _, _, first_pilots = stim.model()
@@ -287,11 +322,11 @@ def longest_run(flags):
     return best
 
 
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_slip_survives_no_pilot(P, tmp_path):
     """A quarter-turn jump of the carrier is wrong only up to the next pilot,
     and a single pilot that looks turned does not turn the stream."""
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     jump = (clocks * 3 // 4) * P + 11
     spoil = (clocks * 3 // 8) * P
     stim = Stimulus(P, clocks, seed=14, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)

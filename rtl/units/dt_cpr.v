@@ -44,6 +44,7 @@ module dt_cpr (
   localparam integer NS = CPR_NSLOT;
   localparam integer LANE_W = (DT_LANE_W > 0) ? DT_LANE_W : 1;
   localparam integer ROT_W = DT_SYM_W + CPR_PHASOR_W + 1;
+  localparam integer GAP_LANE = PILOT_GAP % P;
 
   input wire clk;
   input wire rst_n;
@@ -547,6 +548,8 @@ module dt_cpr (
   end
 
   // First pilot slot of the word K later
+  wire [LANE_W-1:0] next_word_lane = lane_d[LAST-K][LANE_W-1:0];
+
   generate
     if (LAST - K == D_OUT) begin : g_next_now
       assign next_word_decided = decided[0];
@@ -580,12 +583,20 @@ module dt_cpr (
     end
     changes = 4'd0;
     for (j = 0; j < NS; j = j + 1) begin
-      if (j < NS - 1) begin
-        next_decided = decided_d[LAST][j+1];
-        next_offset  = offset_d[LAST][(j+1)*4+:4];
+      // Only the symbol PILOT_GAP later can deny a change. A pilot that moved
+      // lane with a lost symbol is not that symbol.
+      if ({{(32 - LANE_W) {1'b0}}, lane_d[LAST][j*LANE_W+:LANE_W]} + PILOT_GAP < P) begin
+        if (j < NS - 1) begin
+          next_decided = decided_d[LAST][j+1];
+          next_offset  = offset_d[LAST][(j+1)*4+:4];
+        end else begin
+          next_decided = 1'b0;
+          next_offset  = 4'd0;
+        end
       end else begin
-        next_decided = next_word_decided;
-        next_offset  = next_word_offset;
+        next_decided = next_word_decided
+            && next_word_lane == lane_d[LAST][j*LANE_W+:LANE_W] + GAP_LANE[LANE_W-1:0];
+        next_offset = next_word_offset;
       end
       if (decided_d[LAST][j]) begin
         if (offset_d[LAST][j*4+:2] != run_x

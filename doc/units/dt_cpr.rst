@@ -376,12 +376,13 @@ when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
 the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
 
 The score falls only while fewer than one word in 33 is rough. An estimator
-that has not locked moves 8 steps or more at about half of its lanes, so
-nearly every word is rough. A locked blind phase search at the 16QAM target
-SNR still has short outliers to a false minimum, and each one makes two large
-steps in adjacent lanes. Counting every such word would hold the score up,
-all the more when the signal is a few percent below the grid, which is where
-RDE leaves it at that SNR. The lane count lets a word with one outlier pass.
+that has not locked makes large steps at many lanes, and far more words than
+that are rough. A locked blind phase search at the 16QAM target SNR still
+has short outliers to a false minimum, and each one makes two large steps in
+adjacent lanes. Counting every such word would hold the score up, all the
+more when the signal is a few percent below the grid, which is where the
+equalizer leaves it at that SNR. The lane count lets a word with one outlier
+pass.
 For ``P <= 8`` the rule is the single rough lane, and 16QAM lock is not
 assured there.
 

@@ -366,9 +366,11 @@ values.
 ~~~~~~~~~~~~
 
 A lane is rough when its wrapped difference ``d + 32 * delta`` is 8 steps
-(22.5 degrees) or more in magnitude. A word is rough when either
-polarization has at least ``CPR_ROUGH_LANES = max(1, floor(3 * P / 16))``
-rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64`` and 1 for ``P <= 8``.
+(22.5 degrees) or more in magnitude. A word with ``ctl_mod16`` low is rough
+when any lane of either polarization is rough. A word with ``ctl_mod16`` high
+is rough when either polarization has at least ``CPR_ROUGH_LANES = max(1,
+floor(3 * P / 16))`` rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64``
+and 1 for ``P <= 8``.
 A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
 255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
 away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
@@ -382,9 +384,9 @@ has short outliers to a false minimum, and each one makes two large steps in
 adjacent lanes. Counting every such word would hold the score up, all the
 more when the signal is a few percent below the grid, which is where the
 equalizer leaves it at that SNR. The lane count lets a word with one outlier
-pass.
-For ``P <= 8`` the rule is the single rough lane, and 16QAM lock is not
-assured there.
+pass. The Viterbi-Viterbi estimate has no such outliers at the QPSK target,
+and QPSK keeps the single rough lane. For ``P <= 8`` the 16QAM rule is the
+single rough lane as well, and 16QAM lock is not assured there.
 
 4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

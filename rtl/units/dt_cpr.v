@@ -278,6 +278,8 @@ module dt_cpr (
   wire [P*2-1:0] quad_y;
   wire rough_x;
   wire rough_y;
+  wire rough_many_x;
+  wire rough_many_y;
   wire unwrap_valid = valid_d[E_TP] & en_d[E_TP];
   wire unwrap_clear = ~en_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_x = phase_x_d[E_TP];
@@ -289,13 +291,14 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_unwrap_x (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .unwrap_valid(unwrap_valid),
-      .unwrap_clear(unwrap_clear),
-      .unwrap_phase(phase_x),
-      .unwrap_quad (quad_x),
-      .unwrap_rough(rough_x)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unwrap_valid     (unwrap_valid),
+      .unwrap_clear     (unwrap_clear),
+      .unwrap_phase     (phase_x),
+      .unwrap_quad      (quad_x),
+      .unwrap_rough     (rough_x),
+      .unwrap_rough_many(rough_many_x)
   );
 
   dt_cpr_unwrap #(
@@ -304,18 +307,23 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_unwrap_y (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .unwrap_valid(unwrap_valid),
-      .unwrap_clear(unwrap_clear),
-      .unwrap_phase(phase_y),
-      .unwrap_quad (quad_y),
-      .unwrap_rough(rough_y)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unwrap_valid     (unwrap_valid),
+      .unwrap_clear     (unwrap_clear),
+      .unwrap_phase     (phase_y),
+      .unwrap_quad      (quad_y),
+      .unwrap_rough     (rough_y),
+      .unwrap_rough_many(rough_many_y)
   );
 
   // ---- Lock score --------------------------------------------------------------
   reg [CPR_SCORE_W-1:0] score;
   reg [  CPR_SCORE_W:0] score_up;
+
+  // A lone outlier of the 16QAM search makes two large steps, so in 16QAM a
+  // word needs a few rough lanes before it counts against lock.
+  wire rough_word = mod_d[U_Q] ? (rough_many_x || rough_many_y) : (rough_x || rough_y);
 
   always @(*) score_up = {1'b0, score} + CPR_SCORE_UP[CPR_SCORE_W:0];
 
@@ -327,7 +335,7 @@ module dt_cpr (
       score    <= {CPR_SCORE_W{1'b1}};
       cpr_lock <= 1'b0;
     end else if (valid_d[U_Q]) begin
-      if (rough_x || rough_y) begin
+      if (rough_word) begin
         score <= score_up[CPR_SCORE_W] ? {CPR_SCORE_W{1'b1}} : score_up[CPR_SCORE_W-1:0];
         if (score_up >= CPR_SCORE_OFF[CPR_SCORE_W:0]) cpr_lock <= 1'b0;
       end else if (score != {CPR_SCORE_W{1'b0}}) begin

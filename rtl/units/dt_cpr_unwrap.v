@@ -8,7 +8,8 @@ module dt_cpr_unwrap (
     unwrap_clear,
     unwrap_phase,
     unwrap_quad,
-    unwrap_rough
+    unwrap_rough,
+    unwrap_rough_many
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -26,6 +27,7 @@ module dt_cpr_unwrap (
   input wire [P*CPR_TP_W-1:0] unwrap_phase;
   output reg [P*2-1:0] unwrap_quad;
   output reg unwrap_rough;
+  output reg unwrap_rough_many;
 
 
   // ==========================================================================
@@ -65,8 +67,7 @@ module dt_cpr_unwrap (
     step[1:0] = step[1:0] + carry_quad;
   end
 
-  // A lone outlier of the 16QAM search makes two large steps, so one word
-  // needs a few rough lanes before it counts against lock.
+  // Rough lane count
   always @(*) begin : rough_lanes
     integer i;
     rough_count = {(LEVELS + 1) {1'b0}};
@@ -111,8 +112,9 @@ module dt_cpr_unwrap (
   end
 
   always @(posedge clk) begin
-    unwrap_quad  <= level[LEVELS];
-    unwrap_rough <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
+    unwrap_quad <= level[LEVELS];
+    unwrap_rough <= |rough_lane;
+    unwrap_rough_many <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
   end
 
   function automatic signed [CPR_TP_W:0] ext_phase;

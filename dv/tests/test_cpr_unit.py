@@ -117,7 +117,7 @@ class Stimulus:
     from the next word on."""
 
     def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0,
-                 noise_16qam=6.0, gain=1.0, walk=0.004, drop=None):
+                 noise_16qam=6.0, gain=1.0, walk=0.004, drop=None, noise_qpsk=14.0):
         rng = np.random.default_rng(seed)
         self.P = P
         self.clocks = clocks
@@ -151,7 +151,7 @@ class Stimulus:
                               frame.training[pol][np.clip(number, 0, frame.train_len - 1)] * scale,
                               points)
             self.points.append((points * amp).reshape(clocks, P))
-            noise = np.where(sym_mod16, noise_16qam, 14.0)
+            noise = np.where(sym_mod16, noise_16qam, noise_qpsk)
             rx = points * amp * gain * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
                                                                + 1j * rng.normal(size=n.size))
             rx = np.clip(np.floor(rx.real + 0.5), -512, 511) \
@@ -417,6 +417,55 @@ def test_search_at_target_snr(tmp_path):
     assert compared > 1000
     assert not mismatches, "%d of %d estimates differ, first (word, pol, lane) %s" % (
         len(mismatches), compared, mismatches[0])
+
+# ==========================================================================
+# Lock score of both modes
+# ==========================================================================
+def lock_reference(stim, cpr):
+    """cpr_lock after each word by the Lock subsection, from the model's
+    estimates. The unwrap carry starts at 0 and every word is enabled."""
+    P = stim.P
+    valid = stim.valid
+    steps = []
+    for pol in range(2):
+        tp, _, _ = cpr.estimates(np.where(valid[:, None], stim.words[pol], 0), valid,
+                                 stim.mod16, stim.level)
+        flat = tp[valid].reshape(-1)
+        previous = np.concatenate([[0], flat[:-1]])
+        wrapped = (flat - previous + 16) % 32 - 16
+        steps.append((np.abs(wrapped) >= 8).reshape(-1, P).sum(axis=1))
+    need = np.where(stim.mod16[valid], max(1, 3 * P // 16), 1)
+    rough = (steps[0] >= need) | (steps[1] >= need)
+    lock = np.zeros(stim.clocks, dtype=bool)
+    score, locked = 255, False
+    for t, is_rough in zip(np.nonzero(valid)[0], rough):
+        score = min(255, score + 32) if is_rough else max(0, score - 1)
+        locked = True if score == 0 else (False if score >= 128 else locked)
+        lock[t:] = locked
+    return lock
+
+
+@pytest.mark.parametrize("P", [16, 64])
+def test_lock_score_both_modes(P, tmp_path):
+    """QPSK words at about 6 dB, where single rough lanes delay lock, then
+    16QAM words at the 16QAM target SNR with the signal under the grid, where
+    a single rough lane would break lock."""
+    clocks = {16: 1600, 64: 800}[P]
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, clocks, seed=18, mode_switch=clocks // 2, noise_16qam=sigma, gain=0.95,
+                    walk=LINEWIDTH_WALK, noise_qpsk=45.0)
+    rows = run(build(P), stim.lines(), tmp_path, "score")
+    cpr, _, _, _ = stim.model()
+    wanted = lock_reference(stim, cpr)
+    # The score of a word is held at t + W + 6
+    delay = -(-16 // P) + 6
+    got = np.array([row[10] == "1" for row in rows])[delay:]
+    count = min(got.size, clocks)
+    differ = np.nonzero(got[:count] != wanted[:count])[0]
+    assert wanted[clocks // 2 - 1] and wanted[-1], "the reference never locks in one of the modes"
+    assert not differ.size, "cpr_lock differs at %d words, first word at clock %d" % (
+        differ.size, differ[0])
 
 # ==========================================================================
 # Lock in 16QAM at the target SNR

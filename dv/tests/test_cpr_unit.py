@@ -450,11 +450,12 @@ def test_lock_score_both_modes(P, tmp_path):
     """QPSK words at about 6 dB, where single rough lanes delay lock, then
     16QAM words at the 16QAM target SNR with the signal under the grid, where
     a single rough lane would break lock."""
-    clocks = {16: 1600, 64: 800}[P]
+    # A word of 64 lanes is rough more often, so the QPSK noise is lower there
+    clocks, switch, noise_qpsk = {16: (1600, 800, 45.0), 64: (1200, 800, 41.0)}[P]
     esn0_db = esn0_for_ber(2e-2, True)
     sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
-    stim = Stimulus(P, clocks, seed=18, mode_switch=clocks // 2, noise_16qam=sigma, gain=0.95,
-                    walk=LINEWIDTH_WALK, noise_qpsk=45.0)
+    stim = Stimulus(P, clocks, seed=18, mode_switch=switch, noise_16qam=sigma, gain=0.95,
+                    walk=LINEWIDTH_WALK, noise_qpsk=noise_qpsk)
     rows = run(build(P), stim.lines(), tmp_path, "score")
     cpr, _, _, _ = stim.model()
     wanted = lock_reference(stim, cpr)
@@ -463,7 +464,7 @@ def test_lock_score_both_modes(P, tmp_path):
     got = np.array([row[10] == "1" for row in rows])[delay:]
     count = min(got.size, clocks)
     differ = np.nonzero(got[:count] != wanted[:count])[0]
-    assert wanted[clocks // 2 - 1] and wanted[-1], "the reference never locks in one of the modes"
+    assert wanted[switch - 1] and wanted[-1], "the reference never locks in one of the modes"
     assert not differ.size, "cpr_lock differs at %d words, first word at clock %d" % (
         differ.size, differ[0])
 

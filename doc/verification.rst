@@ -776,15 +776,15 @@ failures.
    * - the long variants
      - not run
 
-The lock score of the dt_cpr section has little margin in DP-16QAM. It
-absorbs at most one rough word in 33, and the model's estimates of
-synthetic DP-16QAM words at Es/N0 12.71 dB with 200 kHz linewidth
-(``test_model_carrier.py::test_qam16_lock_at_target``) give 1.4% rough
-words with the signal on the grid of level ``L`` but 3.7% at 0.95 ``L``,
-where ``cpr_lock`` never rises. An equalizer that minimizes the error
-leaves the signal at ``SNR / (1 + SNR)``, which is 0.95 of the grid at that
-Es/N0, so the 16QAM carrier state can fail with a bit-exact dt_cpr. The
-case at 0.95 ``L`` is an expected failure.
+In DP-16QAM the lock score of the dt_cpr section depends on how close the
+signal sits to the search grid. An equalizer that minimizes the error
+leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at
+Es/N0 12.71 dB. With the earlier rule, in which one rough lane made a rough
+word, and the grid at ``(L + 1) >> 1``, the model's estimates of synthetic
+DP-16QAM words with 200 kHz linewidth gave 3.7% rough words at 0.95 ``L``,
+above the one word in 33 that the score absorbs, and ``cpr_lock`` never
+rose. With the rough-lane count and the grid of the current section they
+give 0.3% and lock (``test_model_carrier.py::test_qam16_lock_at_target``).
 
 7.2 Implementation penalty split
 --------------------------------

@@ -219,8 +219,9 @@ def reinitializations(rec_dir):
 
 # Figures of the last runs on the merged design (P = 16)
 QAM_ISSUE = ("no frame lock within 24,000 clocks: the sequencer fails in CARRIER at cycle 18807 "
-             "because cpr_lock never rises, and cpr_test_phase differs from the model at "
-             "sporadic words (seed 2101, first at cycle 9578)")
+             "because cpr_lock never rises. dt_cpr matches the model, but in RDE the equalizer "
+             "output falls from 0.94 to 0.77 of the decision level between cycles 6,000 and "
+             "16,500, and the lock score sees 21.6% rough words (seed 2101)")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which

@@ -211,8 +211,8 @@ def read_tr_phase(rec_dir, first_cycle):
 PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s dB"
 
 KNOWN_ISSUES = {
-    "dgd_pdl_sop": "BER 1.92e-3 at Es/N0 9.90 dB: penalty 0.58 dB against the linear MMSE "
-                   "reference, measured on the same stimulus by test_qpsk_pdl_penalty_split",
+    "dgd_pdl_sop": PENALTY % ("2.00e-3", "9.90", "0.62") + " against the linear MMSE "
+                   "reference",
     "p2300": PENALTY % ("1.6e-3", "10", "0.62"),
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",

@@ -745,10 +745,13 @@ failures.
    * - test
      - result
    * - ``qam16_cd_scan_end_to_end[short]``
-     - No frame lock within 24,000 clocks. The sequencer enters CARRIER at
-       cycle 10,614 with ``foe_lock`` high, and the attempt fails there at
-       18,807 because ``cpr_lock`` never rises. cpr_test_phase differs from
-       the model at sporadic words from cycle 9,578 on.
+     - No frame lock within 24,000 clocks. The attempt fails in CARRIER at
+       cycle 18,807 because ``cpr_lock`` never rises. On the revised
+       dt_cpr (lane count and search grid of the current section, DD_MU 6)
+       dt_cpr matches the model on every word, and the lock score on the
+       recorded input has 21.6% rough words. In RDE the equalizer output
+       falls from an RMS of 107 to 85 LSB between cycles 6,000 and 16,500,
+       which is 0.77 of the level 35, so the failure lies in the RDE gain.
    * - ``qpsk_dgd_pdl_sop_dd[short]``
      - Frame lock at cycle 7,825 is lost at 8,748, about 1,900 clocks after
        DD starts, so no superframe completes. dt_mimo, dt_eqa, dt_fsync,
@@ -978,6 +981,9 @@ reference (``make penalty``, section 7.2). Of that, 0.32 dB lies ahead of
 dt_mimo, about 0.12 dB more than with CD only, and 0.15 dB in dt_cpr, which
 is the window's own loss. The filter structure and the tap adaptation take
 0.02 and 0.03 dB.
+With DD_MU 6 and the revised dt_cpr merged, the test itself matches the
+model at every stage and measures a BER of 2.00e-3, 0.62 dB against the
+reference, against the 0.5 dB target.
 
 8 Timing and acquisition
 ========================

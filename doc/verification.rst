@@ -746,8 +746,8 @@ failures.
      - result
    * - ``qam16_cd_scan_end_to_end[short]``
      - No frame lock within 24,000 clocks. The attempt fails in CARRIER at
-       cycle 18,807 because ``cpr_lock`` never rises. On the revised
-       dt_cpr (lane count and search grid of the current section, DD_MU 6)
+       cycle 18,807 because ``cpr_lock`` never rises. On branch commit
+       ``12bfb7f`` (revised dt_cpr lock rule and search grid, DD_MU 6),
        dt_cpr matches the model on every word, and the lock score on the
        recorded input has 21.6% rough words. In RDE the equalizer output
        falls from an RMS of 107 to 85 LSB between cycles 6,000 and 16,500,

@@ -745,10 +745,13 @@ failures.
    * - test
      - result
    * - ``qam16_cd_scan_end_to_end[short]``
-     - No frame lock within 24,000 clocks. The sequencer enters CARRIER at
-       cycle 10,614 with ``foe_lock`` high, and the attempt fails there at
-       18,807 because ``cpr_lock`` never rises. cpr_test_phase differs from
-       the model at sporadic words from cycle 9,578 on.
+     - No frame lock within 24,000 clocks. The attempt fails in CARRIER at
+       cycle 18,807 because ``cpr_lock`` never rises. On branch commit
+       ``12bfb7f`` (revised dt_cpr lock rule and search grid, DD_MU 6),
+       dt_cpr matches the model on every word, and the lock score on the
+       recorded input has 21.6% rough words. In RDE the equalizer output
+       falls from an RMS of 107 to 85 LSB between cycles 6,000 and 16,500,
+       which is 0.77 of the level 35, so the failure lies in the RDE gain.
    * - ``qpsk_dgd_pdl_sop_dd[short]``
      - Frame lock at cycle 7,825 is lost at 8,748, about 1,900 clocks after
        DD starts, so no superframe completes. dt_mimo, dt_eqa, dt_fsync,
@@ -776,15 +779,15 @@ failures.
    * - the long variants
      - not run
 
-The lock score of the dt_cpr section has little margin in DP-16QAM. It
-absorbs at most one rough word in 33, and the model's estimates of
-synthetic DP-16QAM words at Es/N0 12.71 dB with 200 kHz linewidth
-(``test_model_carrier.py::test_qam16_lock_at_target``) give 1.4% rough
-words with the signal on the grid of level ``L`` but 3.7% at 0.95 ``L``,
-where ``cpr_lock`` never rises. An equalizer that minimizes the error
-leaves the signal at ``SNR / (1 + SNR)``, which is 0.95 of the grid at that
-Es/N0, so the 16QAM carrier state can fail with a bit-exact dt_cpr. The
-case at 0.95 ``L`` is an expected failure.
+In DP-16QAM the lock score of the dt_cpr section depends on how close the
+signal sits to the search grid. An equalizer that minimizes the error
+leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at
+Es/N0 12.71 dB. With the earlier rule, in which one rough lane made a rough
+word, and the grid at ``(L + 1) >> 1``, the model's estimates of synthetic
+DP-16QAM words with 200 kHz linewidth gave 3.7% rough words at 0.95 ``L``,
+above the one word in 33 that the score absorbs, and ``cpr_lock`` never
+rose. With the rough-lane count and the grid of the current section they
+give 0.3% and lock (``test_model_carrier.py::test_qam16_lock_at_target``).
 
 7.2 Implementation penalty split
 --------------------------------
@@ -978,6 +981,9 @@ reference (``make penalty``, section 7.2). Of that, 0.32 dB lies ahead of
 dt_mimo, about 0.12 dB more than with CD only, and 0.15 dB in dt_cpr, which
 is the window's own loss. The filter structure and the tap adaptation take
 0.02 and 0.03 dB.
+With DD_MU 6 and the revised dt_cpr merged, the test itself matches the
+model at every stage and measures a BER of 2.00e-3, 0.62 dB against the
+reference, against the 0.5 dB target.
 
 8 Timing and acquisition
 ========================

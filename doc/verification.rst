@@ -766,8 +766,8 @@ decision-error stream and the 16QAM LLRs. The CMA radius and the DD level
 are written as the pairs that the dt_eqa section gives, EQ_CMA_R2 16,562
 with the QPSK level 91 (the reset value of EQ_DD_CFG.DD_LEVEL), and 16,170
 with the 16QAM level 35. The BER is held to the closed-form
-curve at the run's Es/N0, and where the channel has PDL, to the curve at
-each polarization's SNR behind a zero-forcing inverse of the PMD and PDL.
+curve at the run's Es/N0, and where the channel has PMD and PDL, to the
+linear MMSE reference of section 7.3.
 
 The tests are listed in the following table with their limits.
 
@@ -784,7 +784,8 @@ The tests are listed in the following table with their limits.
      - every stage matches, taps adapt in DD, penalty at most 0.8 dB
    * - ``test_qpsk_dgd_pdl_sop_dd``
      - DP-QPSK, 2,000 ps/nm, 15 ps DGD, 2 dB PDL, 500 krad/s SOP rotation,
-       +1.5 GHz, 200 kHz, Es/N0 for a BER of 1e-3 behind the inverse
+       +1.5 GHz, 200 kHz, Es/N0 at which the reference of section 7.3 gives
+       a BER of 1e-3
      - every stage matches, taps adapt in DD, penalty at most 0.5 dB
    * - ``test_pdl_singularity_reinitialized``
      - DP-QPSK, 9 dB PDL behind a 45 degree SOP, so that X dominates both
@@ -804,9 +805,13 @@ The tests are listed in the following table with their limits.
      - every symbol error lies between 16 symbols before a jump and the
        first pilot after it, and every stage matches
    * - ``test_qpsk_penalty_split``
-     - the DP-QPSK case of section 7.2 (release sweep)
-     - every float twin runs and the sliced dt_cpr output agrees with the
-       LLR signs
+     - the DP-QPSK case with CD only of section 7.2 (release sweep)
+     - every float twin runs, the sliced dt_cpr output agrees with the LLR
+       signs, and the penalty is at most 0.5 dB
+   * - ``test_qpsk_pdl_penalty_split``
+     - the stimulus and script of ``test_qpsk_dgd_pdl_sop_rotation``
+       (release sweep)
+     - as ``test_qpsk_penalty_split``, against the reference of section 7.3
 
 A DD-mode run counts as adapting when the taps change at least once more
 than two superframes' worth of clocks after ``ctl_eq_mode`` became 3.
@@ -829,10 +834,13 @@ failures.
    * - test
      - result
    * - ``qam16_cd_scan_end_to_end[short]``
-     - No frame lock within 24,000 clocks. The sequencer stays in PLL from
-       cycle 10,102 until the attempt fails at 18,807, while the coarse
-       estimate of each training walks down by 1 to 2.4 MHz. cpr_test_phase
-       differs from the model at sporadic words from cycle 9,578 on.
+     - No frame lock within 24,000 clocks. The attempt fails in CARRIER at
+       cycle 18,807 because ``cpr_lock`` never rises. On branch commit
+       ``12bfb7f`` (revised dt_cpr lock rule and search grid, DD_MU 6),
+       dt_cpr matches the model on every word, and the lock score on the
+       recorded input has 21.6% rough words. In RDE the equalizer output
+       falls from an RMS of 107 to 85 LSB between cycles 6,000 and 16,500,
+       which is 0.77 of the level 35, so the failure lies in the RDE gain.
    * - ``qpsk_dgd_pdl_sop_dd[short]``
      - Frame lock at cycle 7,825 is lost at 8,748, about 1,900 clocks after
        DD starts, so no superframe completes. dt_mimo, dt_eqa, dt_fsync,
@@ -860,6 +868,16 @@ failures.
    * - the long variants
      - not run
 
+In DP-16QAM the lock score of the dt_cpr section depends on how close the
+signal sits to the search grid. An equalizer that minimizes the error
+leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at
+Es/N0 12.71 dB. With the earlier rule, in which one rough lane made a rough
+word, and the grid at ``(L + 1) >> 1``, the model's estimates of synthetic
+DP-16QAM words with 200 kHz linewidth gave 3.7% rough words at 0.95 ``L``,
+above the one word in 33 that the score absorbs, and ``cpr_lock`` never
+rose. With the rough-lane count and the grid of the current section they
+give 0.3% and lock (``test_model_carrier.py::test_qam16_lock_at_target``).
+
 7.2 Implementation penalty split
 --------------------------------
 
@@ -875,87 +893,186 @@ same at dt_cpr's output gives the carrier recovery loss. The least-squares
 dt_tr output and measured on the second half, bounds what the taps could
 reach, so the gap to the recorded taps is the adaptation loss of dt_eqa. The
 LLR loss is the change from the slicer BER of dt_cpr's output to the BER of
-the LLR signs. A BER is turned into a loss through the Es/N0 at which the
-closed-form curve gives it.
+the LLR signs. An SNR loss is taken against the SNR of the reference
+receiver of section 7.3, which is Es/N0 itself with CD only, as the mean of
+both polarizations. A BER is turned into a loss through the Es/N0 at which
+the reference curve gives it. ``make penalty`` runs both split tests.
 
-The split was measured with ``python3 -m pytest
-dv/tests/test_top_carrier.py -k penalty_split -s``, first on the RTL of
-commit ``660e766``, which holds the taps in mode 3, and then on the merged
-design of section 7.1 (commit ``5ccc254``), which adapts in DD and gives a
-zero LLR the sign of its term. On the merged design the run failed on the
-dt_dmap checker of section 7.1, so the split was computed from its records
-with the same functions. The run is seed 1304, DP-QPSK at Es/N0 10 dB,
-2,300 ps/nm set by register, -0.3 GHz and 100 kHz, the stimulus of
+The split is measured with ``make penalty`` on two DP-QPSK runs at ``P =
+16``. ``test_qpsk_penalty_split`` is seed 1304 at Es/N0 10 dB, 2,300 ps/nm
+set by register, -0.3 GHz and 100 kHz, the stimulus of
 ``test_cd_set_by_register[p2300]``, over 94,488 payload bits of three
-superframes. The results are given in the following table, in dB.
+superframes. ``test_qpsk_pdl_penalty_split`` is the stimulus and script of
+``test_qpsk_dgd_pdl_sop_rotation`` (section 7.3) at Es/N0 9.90 dB over
+283,464 bits of nine superframes. Both ran on the RTL of commit
+``bb40b3d``. The results are given in the following table, in dB.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 15 15
+   :widths: 26 44 15 15
 
    * - stage
-     - measure
-     - ``660e766``
-     - ``5ccc254``
+     - measure (CD only, then PDL)
+     - CD only
+     - PDL
    * - front end (dt_fe)
-     - twin SNR 37.4 dB, loop state fitted per 64 words
+     - twin SNR 37.5 and 36.7 dB, loop state fitted per 64 words
      - 0.008
-     - 0.008
+     - 0.009
    * - CD filter (dt_cdc)
      - twin SNR 51.8 dB
      - 0.000
      - 0.000
    * - interpolator (dt_tr)
-     - twin SNR 51.9 dB
+     - twin SNR 51.9 and 52.0 dB
      - 0.000
      - 0.000
    * - equalizer filter (dt_mimo)
-     - twin SNR 49.4 and 49.5 dB
-     - 0.001
+     - twin SNR 49.5 dB
+     - 0.000
      - 0.000
    * - equalizer adaptation (dt_eqa)
-     - least-squares bound against the recorded taps, X (9.82 against
-       9.68 dB, then 9.78 against 9.70 dB)
-     - 0.11
+     - least-squares bound against the recorded taps, X and Y (9.78 and
+       9.81 against 9.70 and 9.73 dB, then 9.25 and 9.75 against 9.23 and
+       9.72 dB)
      - 0.08
+     - 0.03
    * - rest ahead of dt_mimo
-     - Es/N0 less the least-squares bound, less the three twins above
-     - 0.18
-     - 0.22
+     - reference SNR less the least-squares bound, less the three twins
+       above
+     - 0.20
+     - 0.32
    * - NCO (dt_foe)
-     - twin SNR 47.9 and 48.0 dB
+     - twin SNR 48.0 and 48.1 dB
      - 0.001
      - 0.001
    * - carrier recovery (dt_cpr)
-     - slicer BER with the genie phase against dt_cpr's output (1.22e-3
-       against 1.42e-3, then 1.27e-3 against 1.47e-3), twin SNR 34.4 and
-       34.8 dB
-     - 0.13
-     - 0.13
+     - slicer BER with the genie phase against dt_cpr's output (1.31e-3
+       against 1.39e-3, then 1.63e-3 against 1.91e-3), twin SNR 34.9 and
+       35.4 dB
+     - 0.05
+     - 0.15
    * - LLR (dt_dmap)
-     - slicer BER of dt_cpr's output against the LLR signs (1.42e-3
-       against 1.62e-3, then 1.47e-3 against 1.43e-3)
-     - 0.12
-     - -0.03
+     - slicer BER of dt_cpr's output against the LLR signs
+     - -0.01
+     - 0.01
    * - total
-     - BER against the closed-form curve (1.62e-3, then 1.43e-3)
-     - 0.62
-     - 0.51
+     - BER against the reference (1.37e-3, then 1.92e-3)
+     - 0.47
+     - 0.58
+   * - channel, not charged
+     - reference against the curve without PMD and PDL
+     - 0.00
+     - 0.10
 
 The rows up to dt_foe come from the data-aided SNR, and those from dt_cpr on
-from the BER. Ahead of dt_cpr the two measures give 0.41 and 0.36 dB on the
-first design and 0.27 and 0.39 dB on the second, so the rows do not add up
-exactly to the total. Quantization is below 0.02 dB in every stage. On the
-first design the largest shares were the adaptation noise of CMA, left in
-the taps because mode 3 held them, the phase errors of the 33-symbol
-Viterbi-Viterbi window (CPR_SLIPS stayed 0), and the LLR rounding: the LLR
-was 0 for ``-8192 <= v*K < 8192``, which a hard decision reads as a zero
-bit, and 53 of the 153 bit errors were such zero LLRs on sent one bits.
-DD and the revised LLR rounding remove most of the first and all of the
-third. The rest ahead of dt_mimo (0.18 to 0.22 dB) is not split further.
-It holds the genie's own averaging noise, about 0.03 dB for 129 symbols,
-the ADC's 8-bit quantization and clipping, and the residual that a 15-tap
-filter leaves.
+from the BER. Ahead of dt_cpr the two measures give 0.27 and 0.42 dB with CD
+only and 0.38 and 0.42 dB with PDL, so the rows do not add up exactly to the
+total. A BER row rests on 130 to 540 bit errors and moves by about 0.05 dB
+between seeds. Quantization is below 0.02 dB in every stage. The CD-only
+case measured 0.51 dB on the merged design of section 7.1 (commit
+``5ccc254``) and meets the 0.5 dB target on this run. The rest ahead of
+dt_mimo (0.20 to 0.32 dB) is not split further. It holds the genie's own
+averaging noise, about 0.03 dB for 129 symbols, the ADC's 8-bit
+quantization and clipping, and the timing error that dt_tr leaves, which a
+filter fitted once over the record cannot follow.
+
+The float receiver of the model runs the same channel without the RTL
+(``make penalty``, first two steps). It removes CD and the frequency offset
+exactly, fits a data-aided 2x2 filter of dt_mimo's shape on a field without
+phase noise, and compares the 33-symbol Viterbi-Viterbi window with the
+genie phase on a field with the linewidth. The results over 262,144 symbols
+per polarization are given in the following table, in dB, each within about
+0.02 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - case
+     - equalizer structure
+     - Viterbi-Viterbi window
+     - channel
+   * - CD only, seed 1304, Es/N0 10 dB
+     - 0.02
+     - 0.10
+     - 0.00
+   * - static DGD, PDL and SOP, seed 1101, Es/N0 9.90 dB
+     - 0.02
+     - 0.13
+     - 0.10
+
+A filter of 15 taps at ``T/2`` comes within 0.02 dB of the unconstrained
+reference on both channels, so the length of dt_mimo is not a limit. The
+float window loses 0.10 and 0.13 dB, against 0.05 and 0.15 dB for dt_cpr in
+the record split, and dt_cpr's twin SNR of 35 dB adds almost nothing.
+dt_cpr's share is therefore the loss of the 33-symbol window itself at 100
+kHz and 10 dB, not its arithmetic. The float receiver has no ADC, front-end
+loops or timing recovery, and loses nothing ahead of the filter, so the
+0.20 to 0.32 dB ahead of dt_mimo in the record split belongs to those
+stages.
+
+7.3 Reference with PMD and PDL
+------------------------------
+
+The emulator adds the noise after PMD and PDL, so PDL changes the SNR that
+any receiver can reach. That loss belongs to the channel and is not charged
+to the receiver. The reference is an unconstrained linear MMSE equalizer
+that knows the channel. With ``H(f)`` the Jones matrix of the PMD and PDL
+(CD and SOP rotation are unitary and lie ahead of the noise, so they change
+nothing), the matched-filter Gram matrix folded to one symbol-rate period is
+
+.. code-block:: none
+
+   G(f)   = sum_k RC(f + k) H(f + k)^H H(f + k)          k = -1, 0, 1
+   SNR_p  = 1 / mean_f [(I + Es/N0 G(f))^-1]_pp - 1      MMSE, unbiased
+   SNR_p  = Es/N0 / mean_f [G(f)^-1]_pp                  zero forcing
+
+with ``f`` in symbol rates over [-0.5, 0.5), ``RC`` the raised-cosine power
+response of roll-off 0.2, and ``p`` the polarization. The reference BER is
+the mean of the closed-form curve at the two ``SNR_p``, which treats the
+residual interference of the MMSE filter as Gaussian. The tests set Es/N0
+so that the reference gives the target BER, and the penalty of a measured
+BER is Es/N0 less the Es/N0 at which the reference gives it. The zero-forcing
+form gives a bound that is at most 0.02 dB lower for the channels of the
+tests, and ``test_model_theory.py`` checks both forms against closed forms,
+a Monte Carlo run and the float filter of section 7.2.
+
+The reference of the static channel of ``test_qpsk_dgd_pdl_sop_rotation``
+(2,000 ps/nm, 15 ps DGD at 0.4 rad, 2 dB PDL at 1.0 rad) is given in the
+following table. The 500 krad/s SOP rotation of ``test_qpsk_dgd_pdl_sop_dd``
+lies after the PDL and does not change it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - receiver
+     - Es/N0 for 1e-3, dB
+     - SNR of X and Y at 9.90 dB
+   * - AWGN without PMD and PDL
+     - 9.80
+     - 9.90, 9.90
+   * - unconstrained zero forcing
+     - 9.92
+     - 9.55, 10.07
+   * - unconstrained MMSE (the reference)
+     - 9.90
+     - 9.57, 10.09
+
+An earlier run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3
+at Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that
+was not folded to the symbol rate, and called that 0.77 dB. Against the MMSE reference the same BER is
+0.80 dB, and against the curve without PMD and PDL 0.89 dB, so the channel
+took 0.10 dB of it. On the RTL of commit ``bb40b3d`` the same stimulus at
+Es/N0 9.90 dB gives a BER of 1.92e-3, which is 0.58 dB against the
+reference (``make penalty``, section 7.2). Of that, 0.32 dB lies ahead of
+dt_mimo, about 0.12 dB more than with CD only, and 0.15 dB in dt_cpr, which
+is the window's own loss. The filter structure and the tap adaptation take
+0.02 and 0.03 dB.
+With DD_MU 6 and the revised dt_cpr merged, the test itself matches the
+model at every stage and measures a BER of 2.00e-3, 0.62 dB against the
+reference, against the 0.5 dB target.
 
 8 Timing and acquisition
 ========================

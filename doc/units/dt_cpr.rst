@@ -115,9 +115,9 @@ a 5-bit two's complement number in [-16, 15], in 1/128 of a turn.
 The search turns a coarse copy of every symbol by each of the 32 test phases
 ``k = -16 .. 15`` (``k/128`` of a turn), measures the squared distance to the
 nearest 16QAM point, sums it over the window and takes the test phase with the
-smallest sum. The grid is the fixed one of the decision error, at half scale,
-so that the search and the decision agree on the constellation. The formats
-are given in the following table, with ``L`` the symbol's
+smallest sum. The grid follows the fixed level ``L`` of the decision error,
+at half scale and 3% below it, for the reason given after the table. The
+formats are given in the following table, with ``L`` the symbol's
 ``ctl_eq_dd_level``.
 
 ========= ================================================ ======= ==================
@@ -127,7 +127,7 @@ Ic, Qc    ``I >>> 2``, ``Q >>> 2``                         s8      exact
 c_k, s_k  ``round(64 * cos(2 pi k/128))``, same with sin   s8      table of 32
 rI        ``(Ic * c_k + Qc * s_k + 16) >>> 5``             s10     exact, 2 LSB/step
 rQ        ``(Qc * c_k - Ic * s_k + 16) >>> 5``             s10     exact
-Lc        ``(L + 1) >> 1``                                 u8      grid level
+Lc        ``(31 * L + 32) >> 6``                           u8      grid level
 h         ``min(|r - g(r)|, 31)`` per part                 u5
 d_k       ``hI^2 + hQ^2``                                  u11     at most 1922
 S_k       sum of ``d_k`` over the window                   u16     exact
@@ -136,7 +136,15 @@ S_k       sum of ``d_k`` over the window                   u16     exact
 ``round`` is ``floor(x + 0.5)``. The nearest grid level of a part ``r`` is
 ``g(r) = Lc`` if ``0 <= r < 2*Lc``, ``3*Lc`` if ``r >= 2*Lc``, and ``-g(-r)``
 if ``r < 0``. One step of ``r`` is two symbol LSB, so ``Lc`` and ``3*Lc``
-stand for the levels ``L`` and ``3L`` of section 4.10.6.
+stand for 0.97 times the levels ``L`` and ``3L`` of section 4.10.6 (17 for
+``L = 35``).
+
+The search grid is placed below the decision grid because the equalizer
+does not hold the signal on that grid. An equalizer that minimizes the
+error leaves the signal at ``SNR / (1 + SNR)`` of it, which is 0.95 at the
+16QAM target Es/N0 of 12.7 dB. The search loses more to a signal that lies
+inside its grid than to one that lies outside it, and ``(L + 1) >> 1`` would
+put the grid 3% above ``L`` for ``L = 35``.
 
 The window sum for symbol ``n`` and test phase ``k`` is ``S_k[n] =
 sum_{m=n-16}^{n+16} d_k[m]``, where each ``d_k[m]`` uses the ``L`` of the
@@ -287,7 +295,8 @@ confirms it. For each polarization and each decided pilot ``j`` in stream
 order, ``Off`` becomes ``o(j)`` when ``o(j)`` differs from ``Off`` and the
 symbol ``PILOT_GAP`` after pilot ``j`` is a decided pilot with the same
 ``o``, or is not a decided pilot (the last pilot of a superframe, a gap,
-or a word without decisions). Otherwise ``Off`` holds. A slip between
+a word without decisions, or a pilot that a lost or repeated symbol has
+moved to another lane). Otherwise ``Off`` holds. A slip between
 pilots ``j - 1`` and ``j`` shows in ``o(j)`` and ``o(j + 1)`` alike, so it
 is still corrected from pilot ``j`` on, the first pilot after the slip. A
 false correction needs two wrong decisions in a row with the same result,
@@ -356,14 +365,28 @@ values.
 4.10.10 Lock
 ~~~~~~~~~~~~
 
-A word is rough when any lane of either polarization has a wrapped
-difference ``d + 32 * delta`` of 8 or more steps in magnitude. A locked
-estimator moves far less than 8 steps (22.5 degrees) from one symbol to the
-next. A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
+A lane is rough when its wrapped difference ``d + 32 * delta`` is 8 steps
+(22.5 degrees) or more in magnitude. A word with ``ctl_mod16`` low is rough
+when any lane of either polarization is rough. A word with ``ctl_mod16`` high
+is rough when either polarization has at least ``CPR_ROUGH_LANES = max(1,
+floor(3 * P / 16))`` rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64``
+and 1 for ``P <= 8``.
+A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
 255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
 away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
 when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
 the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+
+The score falls only while fewer than one word in 33 is rough. An estimator
+that has not locked makes large steps at many lanes, and far more words than
+that are rough. A locked blind phase search at the 16QAM target SNR still
+has short outliers to a false minimum, and each one makes two large steps in
+adjacent lanes. Counting every such word would hold the score up, all the
+more when the signal is a few percent below the grid, which is where the
+equalizer leaves it at that SNR. The lane count lets a word with one outlier
+pass. The Viterbi-Viterbi estimate has no such outliers at the QPSK target,
+and QPSK keeps the single rough lane. For ``P <= 8`` the 16QAM rule is the
+single rough lane as well, and 16QAM lock is not assured there.
 
 4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,6 +15,7 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from dtmodel.cpr import Cpr  # noqa: E402
 from dtmodel.fixed import sat  # noqa: E402
 from dtmodel.frame import PILOT, TRAINING, Frame  # noqa: E402
+from dtmodel.theory import esn0_for_ber  # noqa: E402
 
 # The harness builds of this file share folders, so one worker runs them all
 pytestmark = pytest.mark.xdist_group("cpr_unit")
@@ -100,24 +101,35 @@ def unpack_phases(text, count):
 # ==========================================================================
 # Stimulus
 # ==========================================================================
+def stream_numbers(P, clocks, drop=None):
+    """Superframe symbol number of every stream position."""
+    n = np.arange(clocks * P)
+    if drop is not None:
+        n = np.where(n >= drop, n + 1, n)
+    return (n - START_SYMBOL) % FRAME_LEN
+
+
 class Stimulus:
     """Superframe-aligned QPSK then 16QAM words with a slow carrier walk,
     a quarter-turn jump, one pilot of both polarizations turned a quarter
-    turn on its own, one gap and the dt_fsync quadrant pulse."""
+    turn on its own, one gap and the dt_fsync quadrant pulse. With drop, the
+    transmitted symbol at that stream position is lost and the tags follow
+    from the next word on."""
 
-    def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0):
+    def __init__(self, P, clocks, seed, mode_switch, jump=None, spoil=None, quad=0,
+                 noise_16qam=6.0, gain=1.0, walk=0.004, drop=None, noise_qpsk=14.0):
         rng = np.random.default_rng(seed)
         self.P = P
         self.clocks = clocks
         frame = Frame(FRAME_LEN)
         n = np.arange(clocks * P)
-        number = (n - START_SYMBOL) % FRAME_LEN
+        number = stream_numbers(P, clocks, drop)
         kind = frame.kind[number]
         self.mod16 = np.arange(clocks) >= mode_switch
         self.level = np.where(self.mod16, LEVEL_16QAM, LEVEL_QPSK).astype(np.int64)
         sym_mod16 = np.repeat(self.mod16, P)
         amp = np.repeat(self.level, P)
-        phase = 0.3 + np.cumsum(rng.normal(0, 0.004, n.size))
+        phase = 0.3 + np.cumsum(rng.normal(0, walk, n.size))
         if jump is not None:
             phase[jump:] += np.pi / 2
         self.words = []
@@ -139,8 +151,8 @@ class Stimulus:
                               frame.training[pol][np.clip(number, 0, frame.train_len - 1)] * scale,
                               points)
             self.points.append((points * amp).reshape(clocks, P))
-            noise = np.where(sym_mod16, 6.0, 14.0)
-            rx = points * amp * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
+            noise = np.where(sym_mod16, noise_16qam, noise_qpsk)
+            rx = points * amp * gain * np.exp(1j * phase) + noise * (rng.normal(size=n.size)
                                                                + 1j * rng.normal(size=n.size))
             rx = np.clip(np.floor(rx.real + 0.5), -512, 511) \
                 + 1j * np.clip(np.floor(rx.imag + 0.5), -512, 511)
@@ -151,9 +163,10 @@ class Stimulus:
         self.quad = quad
         index_bits = int(np.log2(FRAME_LEN // P))
         lane_bits = int(np.log2(P))
-        start_lane = START_SYMBOL % P
         self.tag_layout = (index_bits, lane_bits)
-        word_index = ((np.arange(clocks) * P - START_SYMBOL + start_lane) // P) % (FRAME_LEN // P)
+        first = number[::P]
+        start_lane = (-first) % P
+        word_index = ((first + start_lane) // P) % (FRAME_LEN // P)
         self.tags = (1 << (index_bits + lane_bits)) | (start_lane << index_bits) | word_index
 
     def lines(self):
@@ -181,9 +194,9 @@ class Stimulus:
 # ==========================================================================
 # Estimate and decision error against the model
 # ==========================================================================
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_estimate_and_decision_error(P, tmp_path):
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     stim = Stimulus(P, clocks, seed=11, mode_switch=clocks // 2)
     rows = run(build(P), stim.lines(), tmp_path, "estimate")
     cpr, _, _, _ = stim.model()
@@ -208,9 +221,9 @@ def test_estimate_and_decision_error(P, tmp_path):
 # ==========================================================================
 # Output symbols and pilot confirmation against the model
 # ==========================================================================
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_output_with_quarter_turn(P, tmp_path):
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     jump = (clocks * 3 // 4) * P + 11
     spoil = (clocks * 3 // 8) * P
     stim = Stimulus(P, clocks, seed=12, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)
@@ -230,6 +243,30 @@ def test_output_with_quarter_turn(P, tmp_path):
         len(mismatches), mismatches[0])
 
 
+
+@pytest.mark.parametrize("P", [8, 16, 64])
+def test_confirmation_across_a_lost_symbol(P, tmp_path):
+    """A pilot turned on its own is the last before a lost symbol, so the
+    next pilot sits one lane lower and does not deny the turn."""
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
+    drop = (clocks // 2) * P
+    kinds = Frame(FRAME_LEN).kind[stream_numbers(P, clocks, drop)]
+    spoil = int(np.nonzero(kinds[:drop] == PILOT)[0][-1])
+    stim = Stimulus(P, clocks, seed=17, mode_switch=clocks, spoil=spoil, quad=6, drop=drop)
+    rows = run(build(P), stim.lines(), tmp_path, "lost")
+    _, out_x, out_y, _ = stim.model()
+    latency = 9 + max(4, -(-32 // P)) + (-(-16 // P))
+    mismatches = []
+    for t in np.nonzero(stim.valid)[0]:
+        if t + latency >= len(rows):
+            break
+        row = rows[t + latency]
+        if not (np.array_equal(unpack(row[2], 10, P), out_x[t])
+                and np.array_equal(unpack(row[3], 10, P), out_y[t])):
+            mismatches.append(int(t))
+    assert not mismatches, "%d words differ, first word at clock %d" % (
+        len(mismatches), mismatches[0])
+
 # ==========================================================================
 # Every pilot of a word on cpr_pilot_err
 # ==========================================================================
@@ -239,9 +276,9 @@ def pilot_error(symbol, known):
     return (int(sat((p_i * i + p_q * q + 1) >> 1, 10)), int(sat((p_i * q - p_q * i + 1) >> 1, 10)))
 
 
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_pilot_errors(P, tmp_path):
-    clocks = 600 if P == 8 else 300
+    clocks = {8: 600, 16: 450, 64: 300}[P]
     stim = Stimulus(P, clocks, seed=13, mode_switch=clocks)
     rows = run(build(P), stim.lines(), tmp_path, "pilots")
     cpr, _, _, first_pilots = stim.model()
@@ -285,11 +322,11 @@ def longest_run(flags):
     return best
 
 
-@pytest.mark.parametrize("P", [8, 64])
+@pytest.mark.parametrize("P", [8, 16, 64])
 def test_slip_survives_no_pilot(P, tmp_path):
     """A quarter-turn jump of the carrier is wrong only up to the next pilot,
     and a single pilot that looks turned does not turn the stream."""
-    clocks = 2400 if P == 8 else 400
+    clocks = {8: 2400, 16: 1200, 64: 400}[P]
     jump = (clocks * 3 // 4) * P + 11
     spoil = (clocks * 3 // 8) * P
     stim = Stimulus(P, clocks, seed=14, mode_switch=clocks // 2, jump=jump, spoil=spoil, quad=6)
@@ -323,3 +360,143 @@ def test_slip_survives_no_pilot(P, tmp_path):
     before = int(rows[jump // P - 1 + latency][11], 16)
     assert before == 2, "cpr_slip_count %d before the jump" % before
     assert int(rows[-1][11], 16) == 4, "cpr_slip_count %s at the end" % rows[-1][11]
+
+
+# ==========================================================================
+# Blind phase search against a reference of its own
+# ==========================================================================
+# The reference is written from the Blind phase search subsection of the
+# Design Specification, apart from the model, with one window sum per test
+# phase and symbol.
+def search_reference(words, valid, level):
+    """tp of every symbol of one polarization, words (clocks, P) complex."""
+    k = np.arange(-16, 16)
+    cos = np.floor(64 * np.cos(2 * np.pi * k / 128) + 0.5).astype(np.int64)
+    sin = np.floor(64 * np.sin(2 * np.pi * k / 128) + 0.5).astype(np.int64)
+    coarse_i = (words.real.astype(np.int64) >> 2).reshape(-1, 1)
+    coarse_q = (words.imag.astype(np.int64) >> 2).reshape(-1, 1)
+    grid = np.repeat((31 * level.astype(np.int64) + 32) >> 6, words.shape[1])[:, None]
+
+    def distance(r):
+        nearest = np.where(np.abs(r) < 2 * grid, grid, 3 * grid)
+        return np.minimum(np.abs(np.abs(r) - nearest), 31)
+
+    r_i = (coarse_i * cos + coarse_q * sin + 16) >> 5
+    r_q = (coarse_q * cos - coarse_i * sin + 16) >> 5
+    d = distance(r_i) ** 2 + distance(r_q) ** 2
+    d[~np.repeat(valid, words.shape[1])] = 0
+    padded = np.vstack([np.zeros((16, 32), np.int64), d, np.zeros((16, 32), np.int64)])
+    sums = sum(padded[m:m + d.shape[0]] for m in range(33))
+    return (np.argmin(sums, axis=1) - 16).reshape(words.shape)
+
+
+def test_search_at_target_snr(tmp_path):
+    """16QAM at the Es/N0 of BER 2e-2, where the window sums are flat and the
+    search is most often decided by a few units."""
+    P = 16
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, 700, seed=16, mode_switch=100, noise_16qam=sigma, gain=0.97,
+                    walk=np.sqrt(2 * np.pi * 200e3 / 25.6e9))
+    rows = run(build(P), stim.lines(), tmp_path, "search")
+    words = [np.where(stim.valid[:, None], w, 0) for w in stim.words]
+    wanted = [search_reference(w, stim.valid, stim.level) for w in words]
+    latency = 6 + -(-16 // P)
+    compared = 0
+    mismatches = []
+    for t in range(stim.clocks):
+        if not (stim.mod16[t] and stim.valid[t]) or t + latency >= len(rows):
+            continue
+        row = rows[t + latency]
+        assert row[5] == "1", "cpr_eq_valid low at clock %d" % (t + latency)
+        phases = unpack_phases(row[6], 2 * P).reshape(2, P)
+        for pol in range(2):
+            lanes = np.nonzero(phases[pol] != wanted[pol][t])[0]
+            mismatches += [(t, pol, int(lane)) for lane in lanes]
+        compared += 2 * P
+    assert compared > 1000
+    assert not mismatches, "%d of %d estimates differ, first (word, pol, lane) %s" % (
+        len(mismatches), compared, mismatches[0])
+
+# ==========================================================================
+# Lock score of both modes
+# ==========================================================================
+def lock_reference(stim, cpr):
+    """cpr_lock after each word by the Lock subsection, from the model's
+    estimates. The unwrap carry starts at 0 and every word is enabled."""
+    P = stim.P
+    valid = stim.valid
+    steps = []
+    for pol in range(2):
+        tp, _, _ = cpr.estimates(np.where(valid[:, None], stim.words[pol], 0), valid,
+                                 stim.mod16, stim.level)
+        flat = tp[valid].reshape(-1)
+        previous = np.concatenate([[0], flat[:-1]])
+        wrapped = (flat - previous + 16) % 32 - 16
+        steps.append((np.abs(wrapped) >= 8).reshape(-1, P).sum(axis=1))
+    need = np.where(stim.mod16[valid], max(1, 3 * P // 16), 1)
+    rough = (steps[0] >= need) | (steps[1] >= need)
+    lock = np.zeros(stim.clocks, dtype=bool)
+    score, locked = 255, False
+    for t, is_rough in zip(np.nonzero(valid)[0], rough):
+        score = min(255, score + 32) if is_rough else max(0, score - 1)
+        locked = True if score == 0 else (False if score >= 128 else locked)
+        lock[t:] = locked
+    return lock
+
+
+@pytest.mark.parametrize("P", [16, 64])
+def test_lock_score_both_modes(P, tmp_path):
+    """QPSK words at about 6 dB, where single rough lanes delay lock, then
+    16QAM words at the 16QAM target SNR with the signal under the grid, where
+    a single rough lane would break lock."""
+    # A word of 64 lanes is rough more often, so the QPSK noise is lower there
+    clocks, switch, noise_qpsk = {16: (1600, 800, 45.0), 64: (1200, 800, 41.0)}[P]
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, clocks, seed=18, mode_switch=switch, noise_16qam=sigma, gain=0.95,
+                    walk=LINEWIDTH_WALK, noise_qpsk=noise_qpsk)
+    rows = run(build(P), stim.lines(), tmp_path, "score")
+    cpr, _, _, _ = stim.model()
+    wanted = lock_reference(stim, cpr)
+    # The score of a word is held at t + W + 6
+    delay = -(-16 // P) + 6
+    got = np.array([row[10] == "1" for row in rows])[delay:]
+    count = min(got.size, clocks)
+    differ = np.nonzero(got[:count] != wanted[:count])[0]
+    assert wanted[switch - 1] and wanted[-1], "the reference never locks in one of the modes"
+    assert not differ.size, "cpr_lock differs at %d words, first word at clock %d" % (
+        differ.size, differ[0])
+
+# ==========================================================================
+# Lock in 16QAM at the target SNR
+# ==========================================================================
+# RDE leaves the output about 3% below the grid at this SNR, because the noise
+# power adds to |y|^2. The phase walk is that of a 200 kHz linewidth.
+LOCK_GAIN = 0.97
+LOCK_CLOCKS = 1500
+LINEWIDTH_WALK = np.sqrt(2 * np.pi * 200e3 / 25.6e9)
+
+
+def lock_trace(P, tmp_path, name, gain):
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, LOCK_CLOCKS, seed=15, mode_switch=0, noise_16qam=sigma, gain=gain,
+                    walk=LINEWIDTH_WALK)
+    rows = run(build(P), stim.lines(), tmp_path, name)
+    return np.array([row[10] == "1" for row in rows])
+
+
+def test_lock_16qam_at_target(tmp_path):
+    """The search locks within half of the 3,000 clocks that acquisition
+    gives the fine loop and phase lock, and holds lock."""
+    lock = lock_trace(16, tmp_path, "lock", LOCK_GAIN)
+    assert lock.any(), "cpr_lock never rose in %d clocks" % LOCK_CLOCKS
+    first = int(np.argmax(lock))
+    assert lock[first:].all(), "cpr_lock fell at clock %d after rising at %d" % (
+        first + int(np.argmin(lock[first:])), first)
+
+
+def test_no_lock_on_noise(tmp_path):
+    lock = lock_trace(16, tmp_path, "noise", 0.0)
+    assert not lock.any(), "cpr_lock rose at clock %d on noise" % int(np.argmax(lock))

@@ -44,6 +44,7 @@ module dt_cpr (
   localparam integer NS = CPR_NSLOT;
   localparam integer LANE_W = (DT_LANE_W > 0) ? DT_LANE_W : 1;
   localparam integer ROT_W = DT_SYM_W + CPR_PHASOR_W + 1;
+  localparam integer GAP_LANE = PILOT_GAP % P;
 
   input wire clk;
   input wire rst_n;
@@ -277,6 +278,8 @@ module dt_cpr (
   wire [P*2-1:0] quad_y;
   wire rough_x;
   wire rough_y;
+  wire rough_many_x;
+  wire rough_many_y;
   wire unwrap_valid = valid_d[E_TP] & en_d[E_TP];
   wire unwrap_clear = ~en_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_x = phase_x_d[E_TP];
@@ -288,13 +291,14 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_unwrap_x (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .unwrap_valid(unwrap_valid),
-      .unwrap_clear(unwrap_clear),
-      .unwrap_phase(phase_x),
-      .unwrap_quad (quad_x),
-      .unwrap_rough(rough_x)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unwrap_valid     (unwrap_valid),
+      .unwrap_clear     (unwrap_clear),
+      .unwrap_phase     (phase_x),
+      .unwrap_quad      (quad_x),
+      .unwrap_rough     (rough_x),
+      .unwrap_rough_many(rough_many_x)
   );
 
   dt_cpr_unwrap #(
@@ -303,18 +307,23 @@ module dt_cpr (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_unwrap_y (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .unwrap_valid(unwrap_valid),
-      .unwrap_clear(unwrap_clear),
-      .unwrap_phase(phase_y),
-      .unwrap_quad (quad_y),
-      .unwrap_rough(rough_y)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unwrap_valid     (unwrap_valid),
+      .unwrap_clear     (unwrap_clear),
+      .unwrap_phase     (phase_y),
+      .unwrap_quad      (quad_y),
+      .unwrap_rough     (rough_y),
+      .unwrap_rough_many(rough_many_y)
   );
 
   // ---- Lock score --------------------------------------------------------------
   reg [CPR_SCORE_W-1:0] score;
   reg [  CPR_SCORE_W:0] score_up;
+
+  // A lone outlier of the 16QAM search makes two large steps, so in 16QAM a
+  // word needs a few rough lanes before it counts against lock.
+  wire rough_word = mod_d[U_Q] ? (rough_many_x || rough_many_y) : (rough_x || rough_y);
 
   always @(*) score_up = {1'b0, score} + CPR_SCORE_UP[CPR_SCORE_W:0];
 
@@ -326,7 +335,7 @@ module dt_cpr (
       score    <= {CPR_SCORE_W{1'b1}};
       cpr_lock <= 1'b0;
     end else if (valid_d[U_Q]) begin
-      if (rough_x || rough_y) begin
+      if (rough_word) begin
         score <= score_up[CPR_SCORE_W] ? {CPR_SCORE_W{1'b1}} : score_up[CPR_SCORE_W-1:0];
         if (score_up >= CPR_SCORE_OFF[CPR_SCORE_W:0]) cpr_lock <= 1'b0;
       end else if (score != {CPR_SCORE_W{1'b0}}) begin
@@ -547,6 +556,8 @@ module dt_cpr (
   end
 
   // First pilot slot of the word K later
+  wire [LANE_W-1:0] next_word_lane = lane_d[LAST-K][LANE_W-1:0];
+
   generate
     if (LAST - K == D_OUT) begin : g_next_now
       assign next_word_decided = decided[0];
@@ -580,12 +591,20 @@ module dt_cpr (
     end
     changes = 4'd0;
     for (j = 0; j < NS; j = j + 1) begin
-      if (j < NS - 1) begin
-        next_decided = decided_d[LAST][j+1];
-        next_offset  = offset_d[LAST][(j+1)*4+:4];
+      // Only the symbol PILOT_GAP later can deny a change. A pilot that moved
+      // lane with a lost symbol is not that symbol.
+      if ({{(32 - LANE_W) {1'b0}}, lane_d[LAST][j*LANE_W+:LANE_W]} + PILOT_GAP < P) begin
+        if (j < NS - 1) begin
+          next_decided = decided_d[LAST][j+1];
+          next_offset  = offset_d[LAST][(j+1)*4+:4];
+        end else begin
+          next_decided = 1'b0;
+          next_offset  = 4'd0;
+        end
       end else begin
-        next_decided = next_word_decided;
-        next_offset  = next_word_offset;
+        next_decided = next_word_decided
+            && next_word_lane == lane_d[LAST][j*LANE_W+:LANE_W] + GAP_LANE[LANE_W-1:0];
+        next_offset = next_word_offset;
       end
       if (decided_d[LAST][j]) begin
         if (offset_d[LAST][j*4+:2] != run_x

@@ -8,7 +8,8 @@ module dt_cpr_unwrap (
     unwrap_clear,
     unwrap_phase,
     unwrap_quad,
-    unwrap_rough
+    unwrap_rough,
+    unwrap_rough_many
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -26,6 +27,7 @@ module dt_cpr_unwrap (
   input wire [P*CPR_TP_W-1:0] unwrap_phase;
   output reg [P*2-1:0] unwrap_quad;
   output reg unwrap_rough;
+  output reg unwrap_rough_many;
 
 
   // ==========================================================================
@@ -40,6 +42,7 @@ module dt_cpr_unwrap (
   reg signed [CPR_TP_W:0] wrapped;
   reg [P*2-1:0] step;
   reg [P-1:0] rough_lane;
+  reg [LEVELS:0] rough_count;
 
   always @(*) begin : quadrant_steps
     integer i;
@@ -62,6 +65,13 @@ module dt_cpr_unwrap (
           (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0]));
     end
     step[1:0] = step[1:0] + carry_quad;
+  end
+
+  // Rough lane count
+  always @(*) begin : rough_lanes
+    integer i;
+    rough_count = {(LEVELS + 1) {1'b0}};
+    for (i = 0; i < P; i = i + 1) rough_count = rough_count + {{LEVELS{1'b0}}, rough_lane[i]};
   end
 
   // ==========================================================================
@@ -102,8 +112,9 @@ module dt_cpr_unwrap (
   end
 
   always @(posedge clk) begin
-    unwrap_quad  <= level[LEVELS];
+    unwrap_quad <= level[LEVELS];
     unwrap_rough <= |rough_lane;
+    unwrap_rough_many <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
   end
 
   function automatic signed [CPR_TP_W:0] ext_phase;

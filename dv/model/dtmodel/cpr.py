@@ -53,6 +53,11 @@ def search_table():
             np.floor(64 * np.sin(angle) + 0.5).astype(np.int64))
 
 
+def grid_half(level):
+    """Grid level Lc of the search for the word's L, a little inside L / 2."""
+    return (31 * np.asarray(level, dtype=np.int64) + 32) >> 6
+
+
 def grid_level(values, level):
     """Nearest level of the half-scale 16QAM grid, Lc or 3 Lc, by sign."""
     magnitude = np.abs(values)
@@ -65,7 +70,7 @@ def search_distances(real, imag, level):
     cos, sin = search_table()
     coarse_real = (np.asarray(real, dtype=np.int64) >> 2)[:, None]
     coarse_imag = (np.asarray(imag, dtype=np.int64) >> 2)[:, None]
-    half = ((np.asarray(level, dtype=np.int64) + 1) >> 1)[:, None]
+    half = grid_half(level)[:, None]
     r_real = (coarse_real * cos + coarse_imag * sin + 16) >> 5
     r_imag = (coarse_imag * cos - coarse_real * sin + 16) >> 5
     h_real = np.minimum(np.abs(r_real - grid_level(r_real, half)), DISTANCE_LIMIT)
@@ -204,6 +209,40 @@ class Cpr:
         out[rows] = qu.reshape(-1, self.P)
         return out
 
+    def wrapped_steps(self, tp, active, segment):
+        """d + 32 delta of every lane of the active words, carry as in unwrap."""
+        rows = np.nonzero(active)[0]
+        out = np.zeros(tp.shape, dtype=np.int64)
+        if not rows.size:
+            return out
+        flat = tp[rows].reshape(-1)
+        seg = np.repeat(segment[rows], self.P)
+        previous = np.concatenate([[0], flat[:-1]])
+        previous[np.concatenate([[True], seg[1:] != seg[:-1]])] = 0
+        out[rows] = ((flat - previous + 16) % 32 - 16).reshape(-1, self.P)
+        return out
+
+    def lock_track(self, tp, active, segment):
+        """Lock score and cpr_lock after each active word, (clock, score, lock)."""
+        rough_lanes = max(1, 3 * self.P // 16)
+        rough = np.zeros(tp[0].shape[0], dtype=bool)
+        for pol in range(2):
+            steps = np.abs(self.wrapped_steps(tp[pol], active, segment))
+            rough |= np.sum(steps >= 8, axis=1) >= rough_lanes
+        track = []
+        previous_segment = None
+        for t in np.nonzero(active)[0]:
+            if segment[t] != previous_segment:
+                previous_segment = segment[t]
+                score, lock = 255, False
+            score = min(255, score + 32) if rough[t] else max(0, score - 1)
+            if score == 0:
+                lock = True
+            elif score >= 128:
+                lock = False
+            track.append((int(t), score, lock))
+        return track
+
     def pilot_terms(self, t, lane, number, y_real, y_imag):
         """g_T(z) for T = 0..3 of both polarizations at one pilot lane."""
         index = (int(number[t, lane]) - self.frame.train_len) // self.frame.pilot_gap
@@ -335,6 +374,7 @@ class Cpr:
         y_real = [e[1] for e in estimates]
         y_imag = [e[2] for e in estimates]
         qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
+        self.lock_words = self.lock_track(tp, active, segment)
 
         self.eq_words = []
         for t in np.nonzero(active)[0]:

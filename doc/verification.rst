@@ -815,8 +815,9 @@ set by register, -0.3 GHz and 100 kHz, the stimulus of
 ``test_cd_set_by_register[p2300]``, over 94,488 payload bits of three
 superframes. ``test_qpsk_pdl_penalty_split`` is the stimulus and script of
 ``test_qpsk_dgd_pdl_sop_rotation`` (section 7.3) at Es/N0 9.90 dB over
-283,464 bits of nine superframes. Both ran on the RTL of commit
-``bb40b3d``. The results are given in the following table, in dB.
+283,464 bits of nine superframes. Both ran on branch commit ``12bfb7f``,
+which has DD_MU 6 and the revised dt_cpr. The results are given in the
+following table, in dB.
 
 .. list-table::
    :header-rows: 1
@@ -843,11 +844,11 @@ superframes. ``test_qpsk_pdl_penalty_split`` is the stimulus and script of
      - 0.000
      - 0.000
    * - equalizer adaptation (dt_eqa)
-     - least-squares bound against the recorded taps, X and Y (9.78 and
-       9.81 against 9.70 and 9.73 dB, then 9.25 and 9.75 against 9.23 and
-       9.72 dB)
+     - least-squares bound against the recorded taps, X and Y (9.77 and
+       9.81 against 9.69 and 9.72 dB, then 9.25 and 9.75 against 9.18 and
+       9.68 dB)
      - 0.08
-     - 0.03
+     - 0.07
    * - rest ahead of dt_mimo
      - reference SNR less the least-squares bound, less the three twins
        above
@@ -858,31 +859,32 @@ superframes. ``test_qpsk_pdl_penalty_split`` is the stimulus and script of
      - 0.001
      - 0.001
    * - carrier recovery (dt_cpr)
-     - slicer BER with the genie phase against dt_cpr's output (1.31e-3
-       against 1.39e-3, then 1.63e-3 against 1.91e-3), twin SNR 34.9 and
+     - slicer BER with the genie phase against dt_cpr's output (1.20e-3
+       against 1.41e-3, then 1.75e-3 against 1.98e-3), twin SNR 34.8 and
        35.4 dB
-     - 0.05
-     - 0.15
+     - 0.14
+     - 0.11
    * - LLR (dt_dmap)
      - slicer BER of dt_cpr's output against the LLR signs
      - -0.01
      - 0.01
    * - total
-     - BER against the reference (1.37e-3, then 1.92e-3)
-     - 0.47
-     - 0.58
+     - BER against the reference (1.40e-3, then 2.00e-3)
+     - 0.49
+     - 0.62
    * - channel, not charged
      - reference against the curve without PMD and PDL
      - 0.00
      - 0.10
 
 The rows up to dt_foe come from the data-aided SNR, and those from dt_cpr on
-from the BER. Ahead of dt_cpr the two measures give 0.27 and 0.42 dB with CD
-only and 0.38 and 0.42 dB with PDL, so the rows do not add up exactly to the
-total. A BER row rests on 130 to 540 bit errors and moves by about 0.05 dB
-between seeds. Quantization is below 0.02 dB in every stage. The CD-only
-case measured 0.51 dB on the merged design of section 7.1 (commit
-``5ccc254``) and meets the 0.5 dB target on this run. The rest ahead of
+from the BER. Ahead of dt_cpr the two measures give 0.27 and 0.34 dB with CD
+only and 0.42 and 0.49 dB with PDL, so the rows do not add up exactly to the
+total. A BER row rests on 130 to 570 bit errors and moves by about 0.05 dB
+between runs. Quantization is below 0.02 dB in every stage. On the RTL of
+commit ``bb40b3d`` (DD_MU 7) the totals were 0.47 and 0.58 dB, with 0.08
+and 0.03 dB of adaptation, and the CD-only case measured 0.51 dB on the
+merged design of section 7.1 (commit ``5ccc254``). The rest ahead of
 dt_mimo (0.20 to 0.32 dB) is not split further. It holds the genie's own
 averaging noise, about 0.03 dB for 129 symbols, the ADC's 8-bit
 quantization and clipping, and the timing error that dt_tr leaves, which a
@@ -915,7 +917,7 @@ per polarization are given in the following table, in dB, each within about
 
 A filter of 15 taps at ``T/2`` comes within 0.02 dB of the unconstrained
 reference on both channels, so the length of dt_mimo is not a limit. The
-float window loses 0.10 and 0.13 dB, against 0.05 and 0.15 dB for dt_cpr in
+float window loses 0.10 and 0.13 dB, against 0.14 and 0.11 dB for dt_cpr in
 the record split, and dt_cpr's twin SNR of 35 dB adds almost nothing.
 dt_cpr's share is therefore the loss of the 33-symbol window itself at 100
 kHz and 10 dB, not its arithmetic. The float receiver has no ADC, front-end
@@ -975,15 +977,13 @@ An earlier run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3
 at Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that
 was not folded to the symbol rate, and called that 0.77 dB. Against the MMSE reference the same BER is
 0.80 dB, and against the curve without PMD and PDL 0.89 dB, so the channel
-took 0.10 dB of it. On the RTL of commit ``bb40b3d`` the same stimulus at
-Es/N0 9.90 dB gives a BER of 1.92e-3, which is 0.58 dB against the
-reference (``make penalty``, section 7.2). Of that, 0.32 dB lies ahead of
-dt_mimo, about 0.12 dB more than with CD only, and 0.15 dB in dt_cpr, which
+took 0.10 dB of it. On branch commit ``12bfb7f`` the test matches the
+model at every stage and measures a BER of 2.00e-3 at Es/N0 9.90 dB, which
+is 0.62 dB against the reference and misses the 0.5 dB target. The split
+of the same run (``make penalty``, section 7.2) puts 0.32 dB ahead of
+dt_mimo, about 0.12 dB more than with CD only, and 0.11 dB in dt_cpr, which
 is the window's own loss. The filter structure and the tap adaptation take
-0.02 and 0.03 dB.
-With DD_MU 6 and the revised dt_cpr merged, the test itself matches the
-model at every stage and measures a BER of 2.00e-3, 0.62 dB against the
-reference, against the 0.5 dB target.
+0.02 and 0.07 dB.
 
 8 Timing and acquisition
 ========================

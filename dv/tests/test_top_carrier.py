@@ -572,7 +572,7 @@ def test_qpsk_penalty_split(tb_build, run_dir):
 
 
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="penalty 0.58 dB against the linear MMSE reference (BER 1.92e-3 "
+@pytest.mark.xfail(reason="penalty 0.62 dB against the linear MMSE reference (BER 2.00e-3 "
                    "at Es/N0 9.90 dB), 0.32 dB of it ahead of dt_mimo", strict=False)
 def test_qpsk_pdl_penalty_split(tb_build, run_dir):
     """Splits the loss of the static DGD, PDL and SOP run by stage.

@@ -779,6 +779,15 @@ failures.
    * - the long variants
      - not run
 
+The tests were run again on branch commit ``12bfb7f``, which adds DD_MU 6
+and the revised dt_cpr. ``swapped_inputs_dd[qpsk_xy]`` measures 0.35 dB
+(BER 1.49e-3), ``cycle_slips_corrected_at_pilot[qpsk]`` leaves no error
+past the next pilot (123 inside the windows), and
+``pdl_singularity_reinitialized`` reloads the Y rows at cycle 6,888 with a
+BER of 0 on both polarizations. ``qpsk_dgd_pdl_sop_dd[short]`` still loses
+frame lock at cycle 8,748 with timing lock lost as the cause. The other
+QPSK swap and the 16QAM swap and slip tests were not run there.
+
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error
 leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at
@@ -975,9 +984,9 @@ lies after the PDL and does not change it.
 
 An earlier run of ``test_qpsk_dgd_pdl_sop_rotation`` gave a BER of 2.3e-3
 at Es/N0 9.94 dB, which the test then set from a zero-forcing inverse that
-was not folded to the symbol rate, and called that 0.77 dB. Against the MMSE reference the same BER is
-0.80 dB, and against the curve without PMD and PDL 0.89 dB, so the channel
-took 0.10 dB of it. On branch commit ``12bfb7f`` the test matches the
+was not folded to the symbol rate, and called that 0.77 dB. Against the
+MMSE reference the same BER is 0.80 dB, and against the curve without PMD
+and PDL 0.89 dB, so the channel took 0.10 dB of it. On branch commit ``12bfb7f`` the test matches the
 model at every stage and measures a BER of 2.00e-3 at Es/N0 9.90 dB, which
 is 0.62 dB against the reference and misses the 0.5 dB target. The split
 of the same run (``make penalty``, section 7.2) puts 0.32 dB ahead of

@@ -68,6 +68,10 @@ first three and ``mutants-ci`` form the per-landing CI.
      - the acquisition time on the eight named seeds at ``P = 64``
        (section 8)
      - any seed over 24,000 clocks or not locked
+   * - ``penalty``
+     - the float receiver on the two DP-QPSK penalty cases, then the two
+       penalty split tests at ``P = 16`` (section 7.2)
+     - a float case that cannot run, or a split test that fails
 
 3 Cover points
 ==============

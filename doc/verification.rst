@@ -802,6 +802,13 @@ above the one word in 33 that the score absorbs, and ``cpr_lock`` never
 rose. With the rough-lane count and the grid of the current section they
 give 0.3% and lock (``test_model_carrier.py::test_qam16_lock_at_target``).
 
+The signal that reaches dt_cpr in the carrier state is shaped by RDE, which
+the dt_eqa section pairs with CMA so that both leave the output at the
+level that DD holds. With the noise of the 16QAM target the model's blind
+error has no radial component at a gain of 0.95 of the grid for CMA but
+0.88 for RDE (``test_model_carrier.py::test_rde_holds_the_cma_level``, an
+expected failure), and the seed 2101 run falls further, to 0.77.
+
 7.2 Implementation penalty split
 --------------------------------
 

@@ -346,3 +346,41 @@ def test_qam16_lock_at_target(scale):
     print("rough words %.3f, locked %.2f of the words" % (rough, locked.mean()))
     assert locked.any(), "cpr_lock never rose, %.1f%% rough words" % (100 * rough)
     assert locked[words // 2:].mean() > 0.5
+
+
+def settled_gain(esn0_db, rde, level=35, r2=16170, count=200000):
+    """Gain on signal plus noise at which the blind error of the model has
+    no mean radial component, by bisection between 0.5 and 1.2."""
+    rng = np.random.default_rng(31)
+    points = rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)
+    sigma = np.sqrt(10 / 10 ** (esn0_db / 10) / 2)
+    noisy = points + sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    flags = np.full((1, count), rde)
+
+    def radial(gain):
+        scaled = noisy * level * gain
+        symbols = (np.rint(scaled.real) + 1j * np.rint(scaled.imag))[None, :]
+        error = eqa.cma_error(symbols, np.array([r2]), flags, np.array([r2]))
+        return float(np.mean((np.conj(symbols) * error).real))
+
+    low, high = 0.5, 1.2
+    for _ in range(30):
+        middle = 0.5 * (low + high)
+        low, high = (middle, high) if radial(middle) > 0 else (low, middle)
+    return 0.5 * (low + high)
+
+
+@pytest.mark.xfail(reason="at Es/N0 12.71 dB the RDE error settles the gain 7% below CMA's "
+                   "(0.88 against 0.95 of the grid), and the seed 2101 run falls to 0.77 in RDE",
+                   strict=False)
+def test_rde_holds_the_cma_level():
+    """The dt_eqa section pairs the CMA radius with the DD level so that CMA
+    and RDE leave the output at the level that DD holds. With the noise of the
+    16QAM target, the gain at which each blind error has no radial component
+    must agree within 2%."""
+    from dtmodel.theory import esn0_for_ber
+    esn0_db = esn0_for_ber(2e-2, True)
+    cma = settled_gain(esn0_db, False)
+    rde = settled_gain(esn0_db, True)
+    print("settled gain CMA %.3f, RDE %.3f" % (cma, rde))
+    assert abs(rde - cma) <= 0.02 * cma

@@ -785,12 +785,13 @@ failures.
 
 The tests were run again on branch commit ``12bfb7f``, which adds DD_MU 6
 and the revised dt_cpr. ``swapped_inputs_dd[qpsk_xy]`` measures 0.35 dB
-(BER 1.49e-3), ``cycle_slips_corrected_at_pilot[qpsk]`` leaves no error
+(BER 1.49e-3) and ``swapped_inputs_dd[qpsk_iq]`` 0.19 dB (BER 1.25e-3),
+``cycle_slips_corrected_at_pilot[qpsk]`` leaves no error
 past the next pilot (123 inside the windows), and
 ``pdl_singularity_reinitialized`` reloads the Y rows at cycle 6,888 with a
 BER of 0 on both polarizations. ``qpsk_dgd_pdl_sop_dd[short]`` still loses
-frame lock at cycle 8,748 with timing lock lost as the cause. The other
-QPSK swap and the 16QAM swap and slip tests were not run there.
+frame lock at cycle 8,748 with timing lock lost as the cause. The 16QAM
+swap and slip tests were not run there.
 
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error

@@ -277,6 +277,31 @@ saturated. In DD mode it is the mean power of the limited decision error. It
 changes at the same clock as the taps of that update and
 holds in between. Reset sets it to 0.
 
+In DD mode the step sets how closely the taps follow the channel in lock.
+At unit signal power the taps approach a changed channel with a time
+constant of about ``2^(mu + 6)`` symbols, whatever ``P`` is. A polarization
+rotation of ``w`` rad/s in Stokes space turns the Jones matrix at ``w/2``,
+so the taps lag behind it by about ``w * 2^(mu + 5) / R`` rad, where ``R``
+is the symbol rate. Each polarization then leaks into the other row with the
+square of the lag as its power ratio. The step is bounded from the other
+side by the loop delay of 23 clocks, which is 1,472 symbols at ``P = 64``.
+A delayed loop whose time constant is shorter than about twice its delay
+rings and can diverge. The figures for a rotation of 500 krad/s at
+25.6 GBd are given in the following table.
+
+======== ============== ========= ======== ==================================
+DD mu    time constant  lag       leakage  against the loop delay at P = 64
+======== ============== ========= ======== ==================================
+5        2,048 symbols  0.020 rad -34 dB   shorter than twice the delay
+6        4,096 symbols  0.040 rad -28 dB   above twice the delay
+7        8,192 symbols  0.080 rad -22 dB   above twice the delay
+8        16,384 symbols 0.160 rad -16 dB   above twice the delay
+======== ============== ========= ======== ==================================
+
+``ctl_eq_dd_mu = 6`` is therefore the setting for lock at every size. An
+average of ``N`` blocks adds about ``(N - 1) / 2`` clocks to the delay and
+nothing to the tracking, so ``ctl_eq_dd_avg`` is 0 in lock.
+
 A mode switch can fall at any clock, mid-superframe included, and dt_eqa
 does not wait for a frame boundary. Each block adapts in the mode of its own
 S1 clock. Blocks already past S1 finish in the mode they sampled, and an

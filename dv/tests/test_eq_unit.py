@@ -413,7 +413,9 @@ def model_loop(width):
     return eqa_model.Eqa(width).loop_words + 1
 
 
-WIDTHS = [P, pytest.param(16, marks=pytest.mark.sweep)]
+# The product size builds its own harness, which takes long enough that it
+# runs with the release sweep
+WIDTHS = [P, pytest.param(16, marks=pytest.mark.sweep), pytest.param(64, marks=pytest.mark.sweep)]
 
 
 @pytest.mark.parametrize("width", WIDTHS)
@@ -676,17 +678,19 @@ def replay_dd(rows, extra, records, words_x, words_y, inputs, init_cycles=(), wi
     return taps, power, expected_taps, power_series(power_changes, count)
 
 
-def test_dd_against_model(harness):
+@pytest.mark.parametrize("width", [P, pytest.param(64, marks=pytest.mark.sweep)])
+def test_dd_against_model(width):
     """CMA, then RDE, then DD with the modes switched in the middle of
     averages of different lengths, a hold, an init pulse in DD mode, words
     without cpr_eq_valid, dt_fsync's swap and conjugation changing between
     words and a decision-error limit that clips. dt_cpr, dt_foe and dt_fsync
     are replaced by random port values at their own clocks. Taps and error
     power must match the model clock for clock."""
+    harness = build(width)
     rng = np.random.default_rng(101)
     count = 1500
-    words_x, words_y = qpsk_channel(rng, count)
-    dec_err, test_phase, phasors = dd_stream(rng, count, P)
+    words_x, words_y = qpsk_channel(rng, count, width)
+    dec_err, test_phase, phasors = dd_stream(rng, count, width)
     swap = np.zeros(count, dtype=int)
     conj = np.zeros(count, dtype=int)
     swap[650:950] = 1
@@ -711,10 +715,10 @@ def test_dd_against_model(harness):
         fields.append({"rde_mu": 8, "rde_avg": 1, "dd_mu": 4, "dd_avg": 3,
                        "limit": 255 if k < 900 else 30})
     extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
-    records = run(harness, "dd_model", rows, extra=extra)
+    records = run(harness, "dd_model_p%d" % width, rows, extra=extra)
     inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
     taps, power, expected_taps, expected_power = replay_dd(
-        rows, extra, records, words_x, words_y, inputs, init_cycles)
+        rows, extra, records, words_x, words_y, inputs, init_cycles, width)
     bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
     assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
     bad = np.flatnonzero(power != expected_power)
@@ -857,6 +861,80 @@ def test_singularity(harness):
     assert np.array_equal(power, power_series(power_changes, count))
 
 
+def test_singularity_dd(harness):
+    """Parallel rows loaded at reset release as in test_singularity, with the
+    equalizer in DD mode on random decision-error port values, as after a
+    PDL change in lock. The detector must fire in mode 3 by the same rule,
+    the Y row must take the orthogonal pair, and the blocks in the window
+    after the firing must not adapt, so taps and error power match the model
+    clock for clock."""
+    rng = np.random.default_rng(72)
+    count = 400
+    words_x, words_y = qpsk_channel(rng, count)
+    dec_err, test_phase, phasors = dd_stream(rng, count, P)
+    swap = np.zeros(count, dtype=int)
+    conj = np.zeros(count, dtype=int)
+    eq_valid = np.ones(count, dtype=int)
+    rows, fields = [], []
+    for k in range(count):
+        mode = 0 if 240 <= k < 250 else 3
+        rows.append((1, 0, mode, 15, 0, 16384, words_x[k], words_y[k]))
+        fields.append({"dd_mu": 9, "dd_avg": 0})
+    extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
+    base = np.round(rng.normal(0, 40000, (2, NTAP))) + 1j * np.round(rng.normal(0, 40000, (2, NTAP)))
+    base[0, 7] += 1 << 20
+    parallel = np.zeros((NFILT, NTAP), dtype=complex)
+    parallel[0:2] = base
+    parallel[2:4] = np.round(base * 0.8j)
+    records = run(harness, "sing_dd", rows, load=(0, parallel), extra=extra)
+    out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
+    singular = np.array([int(r[7]) for r in records])
+
+    expected = np.zeros(count, dtype=int)
+    hold = 0
+    for k in range(count):
+        fire = (k >= SING_LAT and singular_flag(taps[k - SING_LAT]) and hold == 0
+                and rows[k][2] in (1, 2, 3))
+        if fire:
+            hold = SING_HOLD
+            if k + 1 < count:
+                expected[k + 1] = 1
+        elif hold:
+            hold -= 1
+    assert expected.sum() >= 1, "the loaded rows did not reach the threshold"
+    bad = np.flatnonzero(singular != expected)
+    assert bad.size == 0, "eqa_singular differs at clocks %s" % bad[:8]
+    for k in np.flatnonzero(singular):
+        before = taps[k]
+        after = taps[k + 1]
+        assert np.max(np.abs(after[2] + np.conj(before[1][::-1]))) <= np.sqrt(2), \
+            "h_yx is not the pair"
+        assert np.max(np.abs(after[3] - np.conj(before[0][::-1]))) <= np.sqrt(2), \
+            "h_yy is not the pair"
+        assert not singular_flag(after), "the pair is still singular"
+
+    model = eqa_model.Eqa(P)
+    model.h_int = parallel.copy()
+    out_cycles = np.flatnonzero(out_valid)
+    inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
+    timeline, power_changes = model.run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows, extra), end=count, dd=inputs)
+    assert [k + 1 for k in model.singular_cycles if k + 1 < count] == list(np.flatnonzero(singular))
+    expected_taps = [None] * count
+    for start, value in timeline:
+        for k in range(start, count):
+            expected_taps[k] = value
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
+    updates = sum(1 for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1]))
+    print("singular firings in DD mode at %s, %d tap changes" % (
+        list(np.flatnonzero(singular)), updates))
+    assert updates > 20, "too few DD tap updates to be a test (%d)" % updates
+
+
 # ============================================================================
 # Recentering
 # ============================================================================
@@ -990,12 +1068,13 @@ def test_init_meets_acknowledge(harness):
 # ============================================================================
 # Wider build
 # ============================================================================
-@pytest.mark.parametrize("width", [4, pytest.param(16, marks=pytest.mark.sweep)])
+@pytest.mark.parametrize("width", [4, pytest.param(16, marks=pytest.mark.sweep),
+                                   pytest.param(64, marks=pytest.mark.sweep)])
 def test_cma_model_width(width):
     """A short CMA run against the model and the filter reference at P = 4,
-    where the 13-sample history spans two words, and at P = 16, where the
-    block sum has more groups. The P = 16 build takes several minutes, so
-    that case runs with the release sweep."""
+    where the 13-sample history spans two words, and at P = 16 and 64, where
+    the block sum has more groups. The P = 16 and 64 builds take several
+    minutes, so those cases run with the release sweep."""
     harness = build(width)
     rng = np.random.default_rng(91)
     count = 300

@@ -560,8 +560,9 @@ stream, and in DD mode its decision error is placed on ``cpr_dec_err`` at
 its S1 clock, as dt_cpr delivers it. The latency is counted from the last
 word of the average that contains it to the first change of ``eqa_taps``,
 and the expected value comes from the model. ``make test`` runs ``P = 8``,
-and ``make sweep`` adds ``P = 16``. The results are given in the following
-table for averages of 1 and 3 blocks, which gave the same figure.
+and ``make sweep`` adds ``P = 16`` and the product size ``P = 64``, each in a
+harness of its own size. The results are given in the following table for
+averages of 1 and 3 blocks, which gave the same figure.
 
 ====== ========= ========= ======== ========
 P      mode      target    measured limit
@@ -572,7 +573,7 @@ P      mode      target    measured limit
 16     CMA       sweep     23       24
 16     RDE       sweep     23       24
 16     DD        sweep     23       24
+64     CMA       sweep     23       24
+64     RDE       sweep     23       24
+64     DD        sweep     23       24
 ====== ========= ========= ======== ========
-
-The product size ``P = 64`` was not measured, because its harness is not
-built. Its stages are those of ``P = 16``.

@@ -131,7 +131,12 @@ def build(width):
     jobs = os.environ.get("DT_TB_BUILD_JOBS", "4")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", jobs, "-Wno-fatal",
            "-Irtl/include", "-Irtl/common", "--top-module", "tb_eq",
-           "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % width] + RTL
+           "-Mdir", str(mdir), "-o", "tb_eq", "-GP=%d" % width]
+    # The product size is compiled unoptimized in small files, because its
+    # C++ took over an hour at -Os and its runs are a few hundred clocks
+    if width >= 64:
+        cmd += ["--output-split", "20000", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+    cmd += RTL
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         pytest.fail("harness build failed:\n" + result.stdout[-4000:] + result.stderr[-4000:])

@@ -92,22 +92,33 @@ sampled in the clock that forms ``d`` (C2 of section 4.7.6). The blind error
 is computed for every valid word, whatever the mode, and is used by the
 blocks that adapt in mode 1 or 2.
 
-In RDE mode (``ctl_eq_mode = 2`` in C2) the target is the 16QAM ring
-nearest to ``p``. RDE follows CMA for 16QAM, once CMA has opened the eye
-enough for the ring decision to be mostly right. The rings lie at 0.2, 1.0
-and 1.8 times the mean symbol power, which is ``R2 / 1.32`` for 16QAM, so
-every ring and threshold is a fixed fraction of ``R2``. The constants are
-given in the following table, each ``round(65536 * k / 33)``.
+In RDE mode (``ctl_eq_mode = 2`` in C2) the target is chosen by the
+region of the 16QAM power in which ``p`` falls. RDE follows CMA for 16QAM,
+once CMA has opened the eye enough for the region decision to be mostly
+right. The thresholds lie at 0.6 and 1.4 times the mean symbol power, which
+is ``R2 / 1.32`` for 16QAM, halfway between the noiseless rings at 0.2, 1.0
+and 1.8 times that power.
 
-============ ===== ======= =====================================
-quantity     k     K       use
-============ ===== ======= =====================================
-ring 1       5     9930    ``T`` when ``p < thr12``
-ring 2       25    49648   ``T`` when ``thr12 <= p < thr23``
-ring 3       45    89367   ``T`` when ``p >= thr23``
-thr12        15    29789   threshold between rings 1 and 2
-thr23        35    69508   threshold between rings 2 and 3
-============ ===== ======= =====================================
+The targets are not the noiseless rings. Noise adds its power to ``p`` in
+every region, so an error toward the rings holds the gain near 0.88 of the
+grid at Es/N0 = 12.7 dB and has almost no restoring force from 0.75 to 0.88,
+and any further loss of SNR lets the output amplitude fall out of dt_cpr's
+lock range. Each target is therefore ``E[p^2] / E[p]`` of the noisy 16QAM
+power over its region, taken at the MMSE gain ``SNR / (1 + SNR) = 0.949``
+for Es/N0 = 12.7 dB. This makes the mean of ``p * d``, which drives the
+gain, zero at that gain. The constants are given in the following table as
+``K = round(65536 * r)`` for the fraction ``r`` of ``R2``. The unit
+testbench script ``rde_targets.py`` computes them.
+
+============ ======= ======= =====================================
+quantity     r       K       use
+============ ======= ======= =====================================
+target 1     0.27791 18213   ``T`` when ``p < thr12``
+target 2     0.78162 51224   ``T`` when ``thr12 <= p < thr23``
+target 3     1.39807 91624   ``T`` when ``p >= thr23``
+thr12        15/33   29789   threshold between regions 1 and 2
+thr23        35/33   69508   threshold between regions 2 and 3
+============ ======= ======= =====================================
 
 Each value is ``(ctl_eq_cma_r2 * K) >> 16`` (u17), registered from
 ``ctl_eq_cma_r2`` one clock before the clock that forms ``d``.
@@ -577,3 +588,22 @@ P      mode      target    measured limit
 64     RDE       sweep     23       24
 64     DD        sweep     23       24
 ====== ========= ========= ======== ========
+
+The RDE amplitude is measured by two unit tests of ``test_eq_unit.py`` in
+``make test``. ``test_rde_stable_gain`` applies the model's RDE error to
+16QAM with Gaussian noise at a fixed gain and finds the gain at which the
+mean of ``Re(e * conj(y))`` changes sign. ``test_rde_holds_amplitude`` runs
+the unit harness at ``P = 8`` on a mixed 16QAM input at Es/N0 = 12.7 dB,
+with CMA for 2,000 words and RDE for 10,000, and takes the output gain as
+the RMS of ``mimo_x`` over the RMS of the noisy grid at ``L = 35``. dt_cpr
+locks from 0.88 to 1.05 of the grid. The results are given in the following
+table.
+
+====================== ============= ================================== =============
+test                   Es/N0         measured gain                      window
+====================== ============= ================================== =============
+stable gain            11.5 dB       0.925                              0.88 to 1.05
+stable gain            12.7 dB       0.949                              0.88 to 1.05
+stable gain            16.0 dB       0.989                              0.88 to 1.05
+harness, RDE run       12.7 dB       0.916 to 0.933, last window 0.925  0.88 to 1.05
+====================== ============= ================================== =============

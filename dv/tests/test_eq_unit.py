@@ -534,11 +534,11 @@ def test_reset_mid_traffic(harness):
 # ============================================================================
 # Radius-directed error
 # ============================================================================
-RDE_K = (9930, 49648, 89367, 29789, 69508)
+RDE_K = (18213, 51224, 91624, 29789, 69508)
 
 
 def rde_error(symbols, r2):
-    """Nearest-ring error for 16QAM, written from the ring definition."""
+    """Radius-directed error for 16QAM, written from the target table."""
     real = np.asarray(symbols.real, dtype=np.int64)
     imag = np.asarray(symbols.imag, dtype=np.int64)
     r2 = np.asarray(r2, dtype=np.int64)
@@ -614,6 +614,82 @@ def test_rde_against_model(harness):
     cma_power = power[switch]
     print("error power: CMA before the switch %d, RDE at the end %d" % (cma_power, power[-1]))
     assert power[-1] * 4 < cma_power
+
+
+# 16QAM grid level and CMA radius of the receiver, and the amplitude window
+# inside which dt_cpr's blind phase search locks at the design SNR
+QAM16_LEVEL = 35
+QAM16_R2 = 16170
+QAM16_ES_N0_DB = 12.7
+QAM16_GAIN_LOW = 0.88
+QAM16_GAIN_HIGH = 1.05
+
+
+def rde_gain_force(gain, es_n0_db, rng, count=200000):
+    """Mean of Re(e conj(y)) of the model's RDE error on 16QAM at the given
+    gain over the noisy grid. Positive raises the gain."""
+    values = np.array([-3, -1, 1, 3])
+    symbols = QAM16_LEVEL * (values[rng.integers(0, 4, count)]
+                             + 1j * values[rng.integers(0, 4, count)])
+    sigma = QAM16_LEVEL * np.sqrt(10 / 10 ** (es_n0_db / 10) / 2)
+    noisy = gain * (symbols + rng.normal(0, sigma, count) + 1j * rng.normal(0, sigma, count))
+    output = np.round(noisy.real) + 1j * np.round(noisy.imag)
+    error = eqa_model.cma_error(output[None, :], np.array([QAM16_R2]), np.array([True]),
+                                np.array([QAM16_R2]))[0]
+    return np.mean((error * np.conj(output)).real)
+
+
+@pytest.mark.parametrize("es_n0_db", [11.5, QAM16_ES_N0_DB, 16.0])
+def test_rde_stable_gain(es_n0_db):
+    """The RDE error must raise the gain everywhere from 0.6 to the lower
+    edge of dt_cpr's window and lower it from the upper edge to 1.2, so that
+    its stable gain lies inside the window."""
+    rng = np.random.default_rng(64)
+    below = np.arange(0.60, QAM16_GAIN_LOW + 0.001, 0.02)
+    above = np.arange(QAM16_GAIN_HIGH, 1.201, 0.02)
+    rising = [rde_gain_force(g, es_n0_db, rng) for g in below]
+    falling = [rde_gain_force(g, es_n0_db, rng) for g in above]
+
+    low, high = QAM16_GAIN_LOW, QAM16_GAIN_HIGH
+    for _ in range(8):
+        middle = (low + high) / 2
+        if rde_gain_force(middle, es_n0_db, rng) > 0:
+            low = middle
+        else:
+            high = middle
+    print("Es/N0 %.1f dB: stable gain %.3f, least force below %.1f, greatest above %.1f" % (
+        es_n0_db, (low + high) / 2, min(rising), max(falling)))
+    assert min(rising) > 0 and max(falling) < 0
+
+
+def test_rde_holds_amplitude(harness):
+    """CMA, then RDE for a long run on 16QAM at the design SNR. The output
+    gain, taken as the RMS of mimo_x over the RMS of the noisy grid, must
+    stay inside dt_cpr's window in every window of the RDE run, and must not
+    drift by more than 0.02 over its second half."""
+    rng = np.random.default_rng(63)
+    count = 12000
+    switch = 2000
+    window = 1000
+    pulse_energy = 1.525
+    snr = 10 ** (QAM16_ES_N0_DB / 10)
+    noise = np.sqrt(10 * 36 * 36 * pulse_energy / (2 * snr))
+    words_x, words_y = qam16_channel(rng, count, level=36, noise=noise)
+    rows = [(1, 0, 1 if k < switch else 2, 7, 0, QAM16_R2, words_x[k], words_y[k])
+            for k in range(count)]
+    records = run(harness, "rde_amplitude", rows)
+    out_valid, mimo_x, _, _, _, _ = decode(records)
+
+    grid_rms = QAM16_LEVEL * np.sqrt(10 * (1 + 1 / snr))
+    gains = []
+    for start in range(switch, count, window):
+        symbols = np.concatenate([mimo_x[k] for k in range(start, start + window)
+                                  if out_valid[k]])
+        gains.append(np.sqrt(np.mean(np.abs(symbols) ** 2)) / grid_rms)
+    print("RDE output gain per %d words: %s" % (window, " ".join("%.3f" % g for g in gains)))
+    assert min(gains) >= QAM16_GAIN_LOW and max(gains) <= QAM16_GAIN_HIGH
+    half = len(gains) // 2
+    assert abs(gains[-1] - gains[half]) <= 0.02
 
 
 # ============================================================================

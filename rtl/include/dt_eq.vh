@@ -20,13 +20,13 @@ localparam integer DT_EQA_ERR_W    = 10;
 localparam integer DT_EQA_CERR_W   = 2 * DT_EQA_ERR_W;
 localparam integer DT_EQA_ERR_BUS_W = P * DT_EQA_CERR_W;
 
-// Radius-directed rings and thresholds as multiples of the CMA radius
-// squared in 2^-16, round(65536 * k / 33) for k = 5, 25, 45 and 15, 35
+// Radius-directed targets and thresholds in 2^-16 of the CMA radius squared
+// Targets from dv/unit/eq/rde_targets.py hold the MMSE gain at 12.7 dB
 localparam integer DT_EQA_RING_W   = 17;
 localparam integer DT_EQA_RDE_K_W  = 17;
-localparam [16:0]  DT_EQA_RING1_K  = 17'd9930;
-localparam [16:0]  DT_EQA_RING2_K  = 17'd49648;
-localparam [16:0]  DT_EQA_RING3_K  = 17'd89367;
+localparam [16:0]  DT_EQA_RING1_K  = 17'd18213;
+localparam [16:0]  DT_EQA_RING2_K  = 17'd51224;
+localparam [16:0]  DT_EQA_RING3_K  = 17'd91624;
 localparam [16:0]  DT_EQA_THR12_K  = 17'd29789;
 localparam [16:0]  DT_EQA_THR23_K  = 17'd69508;
 

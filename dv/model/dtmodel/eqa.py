@@ -44,10 +44,10 @@ MIMO_LATENCY = 4
 FSYNC_AT  = 1
 FOE_AT    = 3
 
-# 16QAM rings and thresholds as fractions k/33 of R2, each round(65536 k / 33)
-RING_1    = 9930
-RING_2    = 49648
-RING_3    = 89367
+# 16QAM targets and thresholds as fractions K / 65536 of R2
+RING_1    = 18213
+RING_2    = 51224
+RING_3    = 91624
 THRESH_12 = 29789
 THRESH_23 = 69508
 

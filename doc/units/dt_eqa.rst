@@ -92,22 +92,33 @@ sampled in the clock that forms ``d`` (C2 of section 4.7.6). The blind error
 is computed for every valid word, whatever the mode, and is used by the
 blocks that adapt in mode 1 or 2.
 
-In RDE mode (``ctl_eq_mode = 2`` in C2) the target is the 16QAM ring
-nearest to ``p``. RDE follows CMA for 16QAM, once CMA has opened the eye
-enough for the ring decision to be mostly right. The rings lie at 0.2, 1.0
-and 1.8 times the mean symbol power, which is ``R2 / 1.32`` for 16QAM, so
-every ring and threshold is a fixed fraction of ``R2``. The constants are
-given in the following table, each ``round(65536 * k / 33)``.
+In RDE mode (``ctl_eq_mode = 2`` in C2) the target is chosen by the
+region of the 16QAM power in which ``p`` falls. RDE follows CMA for 16QAM,
+once CMA has opened the eye enough for the region decision to be mostly
+right. The thresholds lie at 0.6 and 1.4 times the mean symbol power, which
+is ``R2 / 1.32`` for 16QAM, halfway between the noiseless rings at 0.2, 1.0
+and 1.8 times that power.
 
-============ ===== ======= =====================================
-quantity     k     K       use
-============ ===== ======= =====================================
-ring 1       5     9930    ``T`` when ``p < thr12``
-ring 2       25    49648   ``T`` when ``thr12 <= p < thr23``
-ring 3       45    89367   ``T`` when ``p >= thr23``
-thr12        15    29789   threshold between rings 1 and 2
-thr23        35    69508   threshold between rings 2 and 3
-============ ===== ======= =====================================
+The targets are not the noiseless rings. Noise adds its power to ``p`` in
+every region, so an error toward the rings holds the gain near 0.88 of the
+grid at Es/N0 = 12.7 dB and has almost no restoring force from 0.75 to 0.88,
+and any further loss of SNR lets the output amplitude fall out of dt_cpr's
+lock range. Each target is therefore ``E[p^2] / E[p]`` of the noisy 16QAM
+power over its region, taken at the MMSE gain ``SNR / (1 + SNR) = 0.949``
+for Es/N0 = 12.7 dB. This makes the mean of ``p * d``, which drives the
+gain, zero at that gain. The constants are given in the following table as
+``K = round(65536 * r)`` for the fraction ``r`` of ``R2``. The unit
+testbench script ``rde_targets.py`` computes them.
+
+============ ======= ======= =====================================
+quantity     r       K       use
+============ ======= ======= =====================================
+target 1     0.27791 18213   ``T`` when ``p < thr12``
+target 2     0.78162 51224   ``T`` when ``thr12 <= p < thr23``
+target 3     1.39807 91624   ``T`` when ``p >= thr23``
+thr12        15/33   29789   threshold between regions 1 and 2
+thr23        35/33   69508   threshold between regions 2 and 3
+============ ======= ======= =====================================
 
 Each value is ``(ctl_eq_cma_r2 * K) >> 16`` (u17), registered from
 ``ctl_eq_cma_r2`` one clock before the clock that forms ``d``.
@@ -276,6 +287,31 @@ mean ``|e|^2`` per symbol in units of the symbol LSB squared, truncated and
 saturated. In DD mode it is the mean power of the limited decision error. It
 changes at the same clock as the taps of that update and
 holds in between. Reset sets it to 0.
+
+In DD mode the step sets how closely the taps follow the channel in lock.
+At unit signal power the taps approach a changed channel with a time
+constant of about ``2^(mu + 6)`` symbols, whatever ``P`` is. A polarization
+rotation of ``w`` rad/s in Stokes space turns the Jones matrix at ``w/2``,
+so the taps lag behind it by about ``w * 2^(mu + 5) / R`` rad, where ``R``
+is the symbol rate. Each polarization then leaks into the other row with the
+square of the lag as its power ratio. The step is bounded from the other
+side by the loop delay of 23 clocks, which is 1,472 symbols at ``P = 64``.
+A delayed loop whose time constant is shorter than about twice its delay
+rings and can diverge. The figures for a rotation of 500 krad/s at
+25.6 GBd are given in the following table.
+
+======== ============== ========= ======== ==================================
+DD mu    time constant  lag       leakage  against the loop delay at P = 64
+======== ============== ========= ======== ==================================
+5        2,048 symbols  0.020 rad -34 dB   shorter than twice the delay
+6        4,096 symbols  0.040 rad -28 dB   above twice the delay
+7        8,192 symbols  0.080 rad -22 dB   above twice the delay
+8        16,384 symbols 0.160 rad -16 dB   above twice the delay
+======== ============== ========= ======== ==================================
+
+``ctl_eq_dd_mu = 6`` is therefore the setting for lock at every size. An
+average of ``N`` blocks adds about ``(N - 1) / 2`` clocks to the delay and
+nothing to the tracking, so ``ctl_eq_dd_avg`` is 0 in lock.
 
 A mode switch can fall at any clock, mid-superframe included, and dt_eqa
 does not wait for a frame boundary. Each block adapts in the mode of its own
@@ -535,8 +571,9 @@ stream, and in DD mode its decision error is placed on ``cpr_dec_err`` at
 its S1 clock, as dt_cpr delivers it. The latency is counted from the last
 word of the average that contains it to the first change of ``eqa_taps``,
 and the expected value comes from the model. ``make test`` runs ``P = 8``,
-and ``make sweep`` adds ``P = 16``. The results are given in the following
-table for averages of 1 and 3 blocks, which gave the same figure.
+and ``make sweep`` adds ``P = 16`` and the product size ``P = 64``, each in a
+harness of its own size. The results are given in the following table for
+averages of 1 and 3 blocks, which gave the same figure.
 
 ====== ========= ========= ======== ========
 P      mode      target    measured limit
@@ -547,7 +584,26 @@ P      mode      target    measured limit
 16     CMA       sweep     23       24
 16     RDE       sweep     23       24
 16     DD        sweep     23       24
+64     CMA       sweep     23       24
+64     RDE       sweep     23       24
+64     DD        sweep     23       24
 ====== ========= ========= ======== ========
 
-The product size ``P = 64`` was not measured, because its harness is not
-built. Its stages are those of ``P = 16``.
+The RDE amplitude is measured by two unit tests of ``test_eq_unit.py`` in
+``make test``. ``test_rde_stable_gain`` applies the model's RDE error to
+16QAM with Gaussian noise at a fixed gain and finds the gain at which the
+mean of ``Re(e * conj(y))`` changes sign. ``test_rde_holds_amplitude`` runs
+the unit harness at ``P = 8`` on a mixed 16QAM input at Es/N0 = 12.7 dB,
+with CMA for 2,000 words and RDE for 10,000, and takes the output gain as
+the RMS of ``mimo_x`` over the RMS of the noisy grid at ``L = 35``. dt_cpr
+locks from 0.88 to 1.05 of the grid. The results are given in the following
+table.
+
+====================== ============= ================================== =============
+test                   Es/N0         measured gain                      window
+====================== ============= ================================== =============
+stable gain            11.5 dB       0.925                              0.88 to 1.05
+stable gain            12.7 dB       0.949                              0.88 to 1.05
+stable gain            16.0 dB       0.989                              0.88 to 1.05
+harness, RDE run       12.7 dB       0.916 to 0.933, last window 0.925  0.88 to 1.05
+====================== ============= ================================== =============

@@ -22,6 +22,12 @@ add is summed into the error. The integrator stops at a programmable rail.
 With the loop disabled, ``synth_freq`` is ``ctl_synth_base`` registered and
 a clock offset moves the measured phase steadily.
 
+The smoothing and the loop run in one of two gears. The acquisition gear
+pulls in the clock offset quickly. Once the sequencer has reached its DD
+states the tracking gear takes over, with a smoothing time constant four
+times as long and an eighth of the proportional gain, so that the sampling
+phase stays still between trainings and the timestamp can be taken from it.
+
 Phases are in 1/1024 symbol (512 per sample) unless stated. Two samples per
 symbol are assumed throughout.
 
@@ -46,6 +52,7 @@ ctl_tr_kp          in    4             ``KP``, proportional shift
 ctl_tr_ki          in    4             ``KI``, integral shift
 ctl_tr_synth_lat   in    6             ``L``, synthesizer latency in clocks
 ctl_tr_rail        in    23            ``RAIL``, integrator rail in word units
+ctl_eq_mode        in    2             equalizer mode, 3 in the DD states
 eqa_shift_req      in    1             recentering request, one clock
 eqa_shift_dir      in    1             recentering direction
 tr_valid           out   1             output word valid
@@ -79,6 +86,18 @@ The constants ``a(i)`` are in ``rtl/units/dt_tr_atan_rom.v``, written by
 turns ``C`` by ``-tau`` turns, so the measured phase is
 ``m = (-4 * theta) mod 2^18``, a signed 18-bit value in 2^-18 symbol.
 
+``C`` is the trace of the 2x2 matrix of tone products between the
+polarizations. First-order PMD with a differential delay ``tau`` turns that
+matrix by a unitary factor whose trace is ``2*cos(pi*tau/T)``, so the tone
+fades by the same factor at every PMD angle and SOP, and without bias when
+the two principal states carry equal power. At 25.6 GBd and 15 ps of DGD the
+factor is 0.36, which raises the phase noise of a block about threefold. The
+tone vanishes at a DGD of half a symbol (19.5 ps). PDL weights the trace
+toward the stronger principal state, so with DGD and PDL together the
+measured phase moves toward that state's delay. The determinant of the same
+matrix keeps its magnitude under DGD, SOP and PDL but gives the phase only
+modulo half a symbol. It is not built.
+
 4.5.4 Smoothing
 ~~~~~~~~~~~~~~~
 
@@ -88,7 +107,7 @@ later block updates
 
 ``e = (m - s) mod 2^18``, taken as signed 18 bits
 
-``s = s + ((e + 8) >>> 4) - W``
+``s = s + ((e + 2^(k-1)) >>> k) - W``
 
 where ``W`` comes from ``s`` before the update: ``W = 2^18`` if
 ``s >= 2^18``, ``W = -2^18`` if ``s < -2^18`` and ``W = 0`` otherwise.
@@ -96,7 +115,10 @@ Because the error wraps at half a symbol and ``s`` does not, ``s`` is the
 unwrapped phase within one symbol of zero. ``W`` drops one symbol at a time
 the drift that builds up while the loop is open, so the loop closes on an
 error of at most about one symbol. ``s`` stays within ±(2^18 + 2^13) and
-needs no saturation. The filter shift is the fixed value 4. The phase in
+needs no saturation. The filter shift ``k`` is 4 in the acquisition gear
+and 6 in the tracking gear, with the gear ``G`` of section 4.5.9 at the
+clock of the update, which is the clock before the new ``s`` is present
+(section 4.5.8, step 3). The phase in
 1/1024 symbol is ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
 it by 1024.
 
@@ -196,10 +218,11 @@ the 24-bit word range.
    block at ``t_e``), ``ep = sat24(s + (pend >>> PTW))``. Otherwise ``ep``
    holds.
 4. At the clock after that, if ``ctl_tr_loop_en`` is 1 at that clock, with
-   ``n = -ep``: ``p = sat24((n * 2^PTW) >>> (KP + 2))`` and
-   ``I = clamp(I + ((n * 2^(PTW+16)) >>> (KI + 5)))``, where the integrator
-   ``I`` has 16 fractional bits and clamps to ±``RAIL`` * 2^16 with ``RAIL``
-   taken at that clock. Otherwise ``p`` and ``I`` hold. The enable is not
+   ``n = -ep``: ``p = sat24((n * 2^PTW) >>> (KP + 2 + 3G))`` and
+   ``I = clamp(I + ((n * 2^(PTW+16)) >>> (KI + 5 + 6G)))``, where the
+   integrator ``I`` has 16 fractional bits and clamps to ±``RAIL`` * 2^16,
+   and ``RAIL`` and the gear ``G`` are taken at that clock. Otherwise ``p``
+   and ``I`` hold. The enable is not
    sampled at the clock of step 3, so an update whose ``s`` arrived one
    clock before the loop was enabled is applied.
 5. Every clock ``w = sat24((I >>> 16) + p)``, and ``p_w = p``.
@@ -237,13 +260,53 @@ The rail bounds the integrator only. With a clock offset beyond the rail
 the proportional part holds the rest, so the loop settles with a constant
 smoothed phase of ``(offset - RAIL) * (2^(KP + 2) + min(L + D, 64)) * 2^-PTW``
 units of 2^-18 symbol (offset and rail in word units) and keeps its lock.
-At the reset gains with ``L = 4``, a 100 ppm offset and a rail of 80 ppm
-this is about 34/1024 symbol. When the rail is
+At ``P = 16`` and the reset gains with ``L = 4``, a 100 ppm offset and a
+rail of 80 ppm this is about 34/1024 symbol. That is the acquisition gear.
+In the tracking gear the same offset would need about 180/1024 symbol, so the smoothed phase
+passes 1/8 symbol and the loop returns to the acquisition gear for the rest
+of the DD states (section 4.5.9), where it settles at the phase above. At
+``P = 16`` an offset less than about 14 ppm beyond the rail stays in the tracking gear
+with ``KP + 5`` in place of ``KP + 2`` in the formula. When the rail is
 raised or the offset returns inside it, the integrator moves on from the
 rail at once, because it was clamped and not wound up.
 
-4.5.9 Reset
+4.5.9 Gears
 ~~~~~~~~~~~
+
+The gear ``G`` (0 acquisition, 1 tracking) and the flag ``H`` are registers
+that change at the end of a clock. Let ``dd`` be 1 in a clock in which
+``ctl_tr_loop_en`` is 1 and ``ctl_eq_mode`` is 3, which the sequencer
+drives in DD, FRAME_LOCK and LOCKED. The rules below are applied in order.
+
+1. If ``dd`` is 0, ``G = 0`` and ``H = 0``.
+2. Otherwise, at a clock at which a new ``s`` is present (step 3 of section
+   4.5.8), if ``s >= 2^15`` or ``s < -2^15`` then ``G = 0`` and ``H = 1``,
+   and if not, ``G`` takes the inverse of ``H``.
+3. At any other clock ``G`` and ``H`` hold.
+
+The first new ``s`` within 1/8 symbol in the DD states therefore starts the
+tracking gear, and a smoothed phase that leaves ±1/8 symbol ends it until
+``dd`` falls. The gears are listed in the following table.
+
+========== ================ ========================== ==========================
+gear       smoothing ``k``  proportional shift         integral shift
+========== ================ ========================== ==========================
+0          4                ``KP + 2``                 ``KI + 5``
+1          6                ``KP + 5``                 ``KI + 11``
+========== ================ ========================== ==========================
+
+Every shift of the tracking gear grows by the same ratio, so the loop keeps
+its damping while its bandwidth falls by a factor of 8. The heavier
+smoothing is stable only with the tracking gains, which is why the two change
+together. The acquisition gear's integrator has settled by the time the
+sequencer reaches DD, because frame search and carrier recovery take several
+superframes, so the change of gear leaves only a small proportional part to
+settle. A step
+of the clock offset in the tracking gear moves the phase by more than 1/8
+symbol and returns the loop to the acquisition gear.
+
+4.5.10 Reset
+~~~~~~~~~~~~
 
 The reset values are given in the following table. The sample pipeline is not reset,
 and its output is ignored while ``tr_valid`` is low.
@@ -258,6 +321,6 @@ tr_lock          0
 synth_freq       0
 ================ =======
 
-The smoothed phase, the target, the lock state, the history of the previous
-word and every loop register reset to 0, and the first block after reset
-loads ``s``.
+The smoothed phase, the target, the lock state, the gear ``G``, the flag
+``H``, the history of the previous word and every loop register reset to 0,
+and the first block after reset loads ``s``.

@@ -172,13 +172,15 @@ module dt_tr_chk (
   localparam logic signed [TR_S_W-1:0] ONE_SYMBOL = TR_S_W'(1 << TR_M_W);
   localparam logic signed [TR_S_W-1:0] SMOOTH_REACH = TR_S_W'((1 << TR_M_W) + (1 << (TR_M_W - TR_SMOOTH_SHIFT - 1)));
 
-  // Update of section 4.5.4, from the measurement and the old phase
+  // Update of section 4.5.4, from the measurement, the old phase and the gear
   function automatic logic [TR_S_W-1:0] smooth_update(input logic [TR_M_W-1:0] meas,
-                                                      input logic signed [TR_S_W-1:0] old);
+                                                      input logic signed [TR_S_W-1:0] old,
+                                                      input logic track);
     logic signed [TR_M_W-1:0] error;
     logic signed [TR_S_W-1:0] wrap;
     error = meas - old[TR_M_W-1:0];
     wrap = old >= ONE_SYMBOL ? ONE_SYMBOL : old < -ONE_SYMBOL ? -ONE_SYMBOL : '0;
+    if (track) return old + ((TR_S_W'(error) + 32) >>> TR_TRACK_SHIFT) - wrap;
     return old + ((TR_S_W'(error) + 8) >>> TR_SMOOTH_SHIFT) - wrap;
   endfunction
 
@@ -189,7 +191,7 @@ module dt_tr_chk (
   endfunction
 
   always_ff @(posedge clk) begin
-    smooth_expect <= smooth_update(dt_tr.meas_q, dt_tr.smooth_q);
+    smooth_expect <= smooth_update(dt_tr.meas_q, dt_tr.smooth_q, dt_tr.track_q);
     smooth_check <= dt_tr.meas_valid_q && dt_tr.primed_q;
     phase_expect <= clamp_phase($signed(dt_tr.smooth_round) >>> TR_S_FRAC);
     target_expect <= clamp_phase(
@@ -204,6 +206,27 @@ module dt_tr_chk (
   a_smooth_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
       $signed(dt_tr.smooth_q) <= SMOOTH_REACH && $signed(dt_tr.smooth_q) >= -SMOOTH_REACH);
+
+  // ---- Gear ----------------------------------------------------------------------------
+  localparam logic signed [TR_S_W-1:0] TRACK_LIMIT = TR_S_W'(TR_TRACK_LIMIT);
+
+  a_gear_needs_dd :
+  assert property (@(posedge clk) disable iff (!rst_n) !dt_tr.track_allowed |=> !dt_tr.track_q);
+
+  a_gear_leaves_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.smooth_valid_q && ($signed(dt_tr.smooth_q) >= TRACK_LIMIT ||
+                               $signed(dt_tr.smooth_q) < -TRACK_LIMIT)
+      |=> !dt_tr.track_q && (dt_tr.track_spent_q || !$past(dt_tr.track_allowed)));
+
+  a_gear_stays_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.track_spent_q && dt_tr.track_allowed |=> !dt_tr.track_q);
+
+  a_gear_shifts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.u_loop.kp_shift == 5'(dt_tr.ctl_tr_kp) + 5'(TR_KP_BASE) + (dt_tr.track_q ? 5'(TR_TRACK_KP) : 5'd0) &&
+      dt_tr.u_loop.ki_shift == 5'(dt_tr.ctl_tr_ki) + 5'(TR_KI_BASE) + (dt_tr.track_q ? 5'(TR_TRACK_KI) : 5'd0));
 
   a_phase_sat :
   assert property (@(posedge clk) disable iff (!rst_n) age > 1 |-> dt_tr.phase_q == phase_expect);

@@ -17,6 +17,7 @@ localparam integer TR_M_W          = 18;
 localparam integer TR_S_W          = 24;
 localparam integer TR_S_FRAC       = 8;
 localparam integer TR_SMOOTH_SHIFT = 4;
+localparam integer TR_TRACK_SHIFT  = 6;
 
 // ---- Interpolator ------------------------------------------------------------------
 localparam integer TR_RHO_W        = 12;
@@ -47,3 +48,10 @@ localparam integer TR_KP_BASE      = 2;
 localparam integer TR_KI_BASE      = 5;
 localparam integer TR_WORD_SHIFT   = 14;
 localparam integer TR_RAIL_W       = 23;
+
+// ---- Gear ----------------------------------------------------------------------------
+// Tracking adds these to the loop shifts. It is left for good when |s|
+// reaches TR_TRACK_LIMIT (1/8 symbol).
+localparam integer TR_TRACK_KP     = 3;
+localparam integer TR_TRACK_KI     = 6;
+localparam integer TR_TRACK_LIMIT  = 1 << 15;

@@ -15,6 +15,7 @@ module dt_tr (
     ctl_tr_ki,
     ctl_tr_synth_lat,
     ctl_tr_rail,
+    ctl_eq_mode,
     eqa_shift_req,
     eqa_shift_dir,
     tr_valid,
@@ -33,6 +34,7 @@ module dt_tr (
   `include "dt_cdc.vh"
   `include "dt_cde.vh"
   `include "dt_tr.vh"
+  `include "dt_ctl.vh"
 
   input wire clk;
   input wire rst_n;
@@ -47,6 +49,7 @@ module dt_tr (
   input wire [3:0] ctl_tr_ki;
   input wire [5:0] ctl_tr_synth_lat;
   input wire [TR_RAIL_W-1:0] ctl_tr_rail;
+  input wire [1:0] ctl_eq_mode;
   input wire eqa_shift_req;
   input wire eqa_shift_dir;
   output wire tr_valid;
@@ -180,13 +183,20 @@ module dt_tr (
   reg smooth_valid_q;
   reg smooth_weak_q;
 
-  // The rounding of (err + 8) >>> 4 enters as the carry err[3], so the
-  // feedback path holds one subtract and one add.
+  reg track_q;
+
+  // The rounding of (err + 2^(k-1)) >>> k enters as the carry err[k-1], so
+  // the feedback path holds one subtract, a select and one add.
   wire [TR_M_W-1:0] err = meas_q - smooth_q[TR_M_W-1:0];
-  wire [TR_S_W-1:0] step = {
+  wire [TR_S_W-1:0] step_acq = {
     {(TR_S_W - TR_M_W + TR_SMOOTH_SHIFT) {err[TR_M_W-1]}}, err[TR_M_W-1:TR_SMOOTH_SHIFT]
   };
-  wire [TR_S_W-1:0] step_carry = {{(TR_S_W - 1) {1'b0}}, err[TR_SMOOTH_SHIFT-1]};
+  wire [TR_S_W-1:0] step_trk = {
+    {(TR_S_W - TR_M_W + TR_TRACK_SHIFT) {err[TR_M_W-1]}}, err[TR_M_W-1:TR_TRACK_SHIFT]
+  };
+  wire [TR_S_W-1:0] step = track_q ? step_trk : step_acq;
+  wire step_round = track_q ? err[TR_TRACK_SHIFT-1] : err[TR_SMOOTH_SHIFT-1];
+  wire [TR_S_W-1:0] step_carry = {{(TR_S_W - 1) {1'b0}}, step_round};
 
   // Keep s within one symbol of zero. Drift that builds up while the loop
   // is open is dropped a symbol at a time, so the loop closes on an error of
@@ -212,6 +222,38 @@ module dt_tr (
         primed_q <= 1'b1;
         if (primed_q) smooth_q <= smooth_next;
         else smooth_q <= {{(TR_S_W - TR_M_W) {meas_q[TR_M_W-1]}}, meas_q};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gear
+  // ==========================================================================
+  // Tracking runs while the sequencer is in its DD states with the loop on.
+  // A smoothed phase beyond 1/8 symbol drops back to acquisition until
+  // those states end, which also keeps the loop off tracking at its rail.
+  localparam integer LIMIT_BIT = $clog2(TR_TRACK_LIMIT);
+
+  reg track_spent_q;
+
+  wire track_allowed = ctl_tr_loop_en && (ctl_eq_mode == DT_EQ_MODE_DD);
+  wire smooth_far_pos = !smooth_q[TR_S_W-1] && (|smooth_q[TR_S_W-2:LIMIT_BIT]);
+  wire smooth_far_neg = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:LIMIT_BIT]);
+  wire smooth_far = smooth_far_pos || smooth_far_neg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_q       <= 1'b0;
+      track_spent_q <= 1'b0;
+    end else if (!track_allowed) begin
+      track_q       <= 1'b0;
+      track_spent_q <= 1'b0;
+    end else if (smooth_valid_q) begin
+      if (smooth_far) begin
+        track_q       <= 1'b0;
+        track_spent_q <= 1'b1;
+      end else begin
+        track_q <= !track_spent_q;
       end
     end
   end
@@ -407,6 +449,7 @@ module dt_tr (
       .ctl_tr_ki       (ctl_tr_ki),
       .ctl_tr_synth_lat(ctl_tr_synth_lat),
       .ctl_tr_rail     (ctl_tr_rail),
+      .loop_track      (track_q),
       .synth_freq      (synth_freq)
   );
 

@@ -12,6 +12,7 @@ module dt_tr_loop (
     ctl_tr_ki,
     ctl_tr_synth_lat,
     ctl_tr_rail,
+    loop_track,
     synth_freq
 );
   parameter integer P = 64;
@@ -30,6 +31,8 @@ module dt_tr_loop (
   localparam integer SHIFT_W = 5;
   localparam [SHIFT_W-1:0] KP_BASE = TR_KP_BASE[SHIFT_W-1:0];
   localparam [SHIFT_W-1:0] KI_BASE = TR_KI_BASE[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] KP_TRACK = TR_KP_BASE[SHIFT_W-1:0] + TR_TRACK_KP[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] KI_TRACK = TR_KI_BASE[SHIFT_W-1:0] + TR_TRACK_KI[SHIFT_W-1:0];
 
   localparam [SCALED_W-1:0] WORD_MAX = {{(SCALED_W - WORD_W + 1) {1'b0}}, {(WORD_W - 1) {1'b1}}};
   localparam [SCALED_W-1:0] WORD_MIN = {{(SCALED_W - WORD_W + 1) {1'b1}}, {(WORD_W - 1) {1'b0}}};
@@ -44,6 +47,7 @@ module dt_tr_loop (
   input wire [3:0] ctl_tr_ki;
   input wire [5:0] ctl_tr_synth_lat;
   input wire [WORD_W-2:0] ctl_tr_rail;
+  input wire loop_track;
   output reg [WORD_W-1:0] synth_freq;
 
   // ==========================================================================
@@ -130,8 +134,8 @@ module dt_tr_loop (
   // ==========================================================================
   // Proportional and integral paths
   // ==========================================================================
-  wire [SHIFT_W-1:0] kp_shift = {1'b0, ctl_tr_kp} + KP_BASE;
-  wire [SHIFT_W-1:0] ki_shift = {1'b0, ctl_tr_ki} + KI_BASE;
+  wire [SHIFT_W-1:0] kp_shift = {1'b0, ctl_tr_kp} + (loop_track ? KP_TRACK : KP_BASE);
+  wire [SHIFT_W-1:0] ki_shift = {1'b0, ctl_tr_ki} + (loop_track ? KI_TRACK : KI_BASE);
   wire signed [SCALED_W-1:0] prop_scaled = $signed({neg_q, {PTW{1'b0}}}) >>> kp_shift;
   wire signed [INC_W-1:0] int_step = $signed({neg_q, {(PTW + TR_I_FRAC) {1'b0}}}) >>> ki_shift;
   wire prop_hi = prop_scaled > $signed(WORD_MAX);

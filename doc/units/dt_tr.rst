@@ -275,8 +275,8 @@ rail at once, because it was clamped and not wound up.
 
 The gear ``G`` (0 acquisition, 1 tracking) and the flag ``H`` are registers
 that change at the end of a clock. Let ``dd`` be 1 in a clock in which
-``ctl_tr_loop_en`` is 1 and ``ctl_eq_mode`` is 3, which the sequencer
-drives in DD, FRAME_LOCK and LOCKED. The rules below are applied in order.
+``ctl_eq_mode`` is 3, which the sequencer drives in DD, FRAME_LOCK and
+LOCKED. The rules below are applied in order.
 
 1. If ``dd`` is 0, ``G = 0`` and ``H = 0``.
 2. Otherwise, at a clock at which a new ``s`` is present (step 3 of section
@@ -295,15 +295,20 @@ gear       smoothing ``k``  proportional shift         integral shift
 1          6                ``KP + 5``                 ``KI + 11``
 ========== ================ ========================== ==========================
 
-Every shift of the tracking gear grows by the same ratio, so the loop keeps
-its damping while its bandwidth falls by a factor of 8. The heavier
-smoothing is stable only with the tracking gains, which is why the two change
-together. The acquisition gear's integrator has settled by the time the
-sequencer reaches DD, because frame search and carrier recovery take several
-superframes, so the change of gear leaves only a small proportional part to
-settle. A step
-of the clock offset in the tracking gear moves the phase by more than 1/8
-symbol and returns the loop to the acquisition gear.
+The integral gain falls by the square of the proportional factor, so the
+loop keeps its damping while its bandwidth falls by a factor of 8. The
+heavier smoothing is stable only with the tracking gains, which is why the
+two change together. The acquisition gear's integrator has settled by the
+time the sequencer reaches DD, because frame search and carrier recovery
+take several superframes, so the change of gear leaves only a small
+proportional part to settle. A large step of the clock offset in the
+tracking gear moves the phase past 1/8 symbol and returns the loop to the
+acquisition gear.
+
+The gear does not depend on ``ctl_tr_loop_en``. With the loop disabled the
+tracking gear sets only the smoothing, whose lag behind a clock offset grows
+fourfold, to about 1/1024 symbol per ppm at ``P = 16``. An open-loop drift
+carries ``s`` past 1/8 symbol in time and ends the tracking gear.
 
 4.5.10 Reset
 ~~~~~~~~~~~~

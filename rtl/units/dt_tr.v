@@ -229,14 +229,15 @@ module dt_tr (
   // ==========================================================================
   // Gear
   // ==========================================================================
-  // Tracking runs while the sequencer is in its DD states with the loop on.
-  // A smoothed phase beyond 1/8 symbol drops back to acquisition until
-  // those states end, which also keeps the loop off tracking at its rail.
+  // Tracking runs while the sequencer is in its DD states, with the loop on
+  // or off. A smoothed phase beyond 1/8 symbol drops back to acquisition
+  // until those states end, which keeps the loop off tracking at its rail
+  // and the open-loop smoothing off tracking under a clock offset.
   localparam integer LIMIT_BIT = $clog2(TR_TRACK_LIMIT);
 
   reg track_spent_q;
 
-  wire track_allowed = ctl_tr_loop_en && (ctl_eq_mode == DT_EQ_MODE_DD);
+  wire track_allowed = (ctl_eq_mode == DT_EQ_MODE_DD);
   wire smooth_far_pos = !smooth_q[TR_S_W-1] && (|smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far_neg = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far = smooth_far_pos || smooth_far_neg;

@@ -262,31 +262,38 @@ smoothed phase of ``(offset - RAIL) * (2^(KP + 2) + min(L + D, 64)) * 2^-PTW``
 units of 2^-18 symbol (offset and rail in word units) and keeps its lock.
 At ``P = 16`` and the reset gains with ``L = 4``, a 100 ppm offset and a
 rail of 80 ppm this is about 34/1024 symbol. That is the acquisition gear.
-In the tracking gear the same offset would need about 180/1024 symbol, so the smoothed phase
-passes 1/8 symbol and the loop returns to the acquisition gear for the rest
-of the DD states (section 4.5.9), where it settles at the phase above. At
-``P = 16`` an offset less than about 14 ppm beyond the rail stays in the tracking gear
-with ``KP + 5`` in place of ``KP + 2`` in the formula. When the rail is
+In the tracking gear the same offset would need about 180/1024 symbol, so the
+smoothed phase stays past 1/8 symbol and the loop returns to the acquisition
+gear for the rest of the DD states (section 4.5.9), where it settles at the
+phase above. At ``P = 16`` an offset less than about 14 ppm beyond the rail
+stays in the tracking gear, with ``KP + 5`` in place of ``KP + 2`` in the
+formula. When the rail is
 raised or the offset returns inside it, the integrator moves on from the
 rail at once, because it was clamped and not wound up.
 
 4.5.9 Gears
 ~~~~~~~~~~~
 
-The gear ``G`` (0 acquisition, 1 tracking) and the flag ``H`` are registers
-that change at the end of a clock. Let ``dd`` be 1 in a clock in which
-``ctl_eq_mode`` is 3, which the sequencer drives in DD, FRAME_LOCK and
-LOCKED. The rules below are applied in order.
+The gear ``G`` (0 acquisition, 1 tracking), the flag ``H`` and the 8-bit
+count ``F`` are registers that change at the end of a clock. Let ``dd`` be
+1 in a clock in which ``ctl_eq_mode`` is 3, which the sequencer drives in
+DD, FRAME_LOCK and LOCKED, and let ``far`` be 1 when ``s >= 2^15`` or
+``s < -2^15`` (1/8 symbol). The rules below are applied in order.
 
-1. If ``dd`` is 0, ``G = 0`` and ``H = 0``.
+1. If ``dd`` is 0, ``G``, ``H`` and ``F`` are set to 0.
 2. Otherwise, at a clock at which a new ``s`` is present (step 3 of section
-   4.5.8), if ``s >= 2^15`` or ``s < -2^15`` then ``G = 0`` and ``H = 1``,
-   and if not, ``G`` takes the inverse of ``H``.
-3. At any other clock ``G`` and ``H`` hold.
+   4.5.8), let ``end`` be 1 when ``far`` is 1 and ``F`` is 255. ``F`` is set
+   to 0 when ``far`` is 0 and counts up by one, stopping at 255, when it is
+   1. ``H`` is set to 1 when ``end`` is 1 and holds otherwise, and ``G`` is
+   set to 1 exactly when both ``H`` (before this clock) and ``end`` are 0.
+3. At any other clock ``G``, ``H`` and ``F`` hold.
 
-The first new ``s`` within 1/8 symbol in the DD states therefore starts the
-tracking gear, and a smoothed phase that leaves ±1/8 symbol ends it until
-``dd`` falls. The gears are listed in the following table.
+The first new ``s`` in the DD states therefore starts the tracking gear, and
+a smoothed phase that stays beyond ±1/8 symbol for 256 new values in a row
+ends it until ``dd`` falls. Single values beyond the limit do not end it,
+because with 15 ps of DGD the noise that the acquisition gear leaves on
+``s`` can pass the limit at the change of gear, and the longer smoothing
+removes it within some 30 clocks. The gears are listed in the following table.
 
 ========== ================ ========================== ==========================
 gear       smoothing ``k``  proportional shift         integral shift
@@ -302,8 +309,8 @@ two change together. The acquisition gear's integrator has settled by the
 time the sequencer reaches DD, because frame search and carrier recovery
 take several superframes, so the change of gear leaves only a small
 proportional part to settle. A large step of the clock offset in the
-tracking gear moves the phase past 1/8 symbol and returns the loop to the
-acquisition gear.
+tracking gear can hold the phase past 1/8 symbol long enough to return the
+loop to the acquisition gear.
 
 The gear does not depend on ``ctl_tr_loop_en``. With the loop disabled the
 tracking gear sets only the smoothing, whose lag behind a clock offset grows

@@ -213,11 +213,25 @@ module dt_tr_chk (
   a_gear_needs_dd :
   assert property (@(posedge clk) disable iff (!rst_n) !dt_tr.track_allowed |=> !dt_tr.track_q);
 
+  // Outside the limit at 256 updates in a row ends tracking
+  logic [8:0] far_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) far_run <= '0;
+    else if (!dt_tr.track_allowed) far_run <= '0;
+    else if (dt_tr.smooth_valid_q) begin
+      if ($signed(dt_tr.smooth_q) >= TRACK_LIMIT || $signed(dt_tr.smooth_q) < -TRACK_LIMIT)
+        far_run <= far_run == 9'd256 ? far_run : far_run + 1'b1;
+      else far_run <= '0;
+    end
+  end
+
   a_gear_leaves_far :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_tr.smooth_valid_q && ($signed(dt_tr.smooth_q) >= TRACK_LIMIT ||
-                               $signed(dt_tr.smooth_q) < -TRACK_LIMIT)
-      |=> !dt_tr.track_q && (dt_tr.track_spent_q || !$past(dt_tr.track_allowed)));
+      dt_tr.track_allowed && far_run == 9'd256 |-> dt_tr.track_spent_q && !dt_tr.track_q);
+
+  a_gear_far_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dt_tr.track_spent_q) |-> far_run == 9'd256);
 
   a_gear_stays_out :
   assert property (@(posedge clk) disable iff (!rst_n)

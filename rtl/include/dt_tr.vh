@@ -50,8 +50,10 @@ localparam integer TR_WORD_SHIFT   = 14;
 localparam integer TR_RAIL_W       = 23;
 
 // ---- Gear ----------------------------------------------------------------------------
-// Tracking adds these to the loop shifts. It is left for good when |s|
-// reaches TR_TRACK_LIMIT (1/8 symbol).
+// Tracking adds these to the loop shifts. It ends for the rest of the DD
+// states once |s| has stayed beyond TR_TRACK_LIMIT (1/8 symbol) for
+// 2^TR_TRACK_HOLD_W updates in a row.
 localparam integer TR_TRACK_KP     = 3;
 localparam integer TR_TRACK_KI     = 6;
 localparam integer TR_TRACK_LIMIT  = 1 << 15;
+localparam integer TR_TRACK_HOLD_W = 8;

@@ -230,32 +230,37 @@ module dt_tr (
   // Gear
   // ==========================================================================
   // Tracking runs while the sequencer is in its DD states, with the loop on
-  // or off. A smoothed phase beyond 1/8 symbol drops back to acquisition
-  // until those states end, which keeps the loop off tracking at its rail
-  // and the open-loop smoothing off tracking under a clock offset.
+  // or off. A smoothed phase held beyond 1/8 symbol for 256 updates drops
+  // back to acquisition until those states end. That keeps the loop off
+  // tracking at its rail, where the tracking gains would need a larger
+  // phase. Single noisy updates past the limit, as at the change of gear,
+  // do not count.
   localparam integer LIMIT_BIT = $clog2(TR_TRACK_LIMIT);
 
   reg track_spent_q;
+  reg [TR_TRACK_HOLD_W-1:0] far_cnt_q;
 
   wire track_allowed = (ctl_eq_mode == DT_EQ_MODE_DD);
   wire smooth_far_pos = !smooth_q[TR_S_W-1] && (|smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far_neg = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far = smooth_far_pos || smooth_far_neg;
+  wire far_full = &far_cnt_q;
+  wire track_end = smooth_far && far_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q       <= 1'b0;
       track_spent_q <= 1'b0;
+      far_cnt_q     <= {TR_TRACK_HOLD_W{1'b0}};
     end else if (!track_allowed) begin
       track_q       <= 1'b0;
       track_spent_q <= 1'b0;
+      far_cnt_q     <= {TR_TRACK_HOLD_W{1'b0}};
     end else if (smooth_valid_q) begin
-      if (smooth_far) begin
-        track_q       <= 1'b0;
-        track_spent_q <= 1'b1;
-      end else begin
-        track_q <= !track_spent_q;
-      end
+      if (!smooth_far) far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
+      else if (!far_full) far_cnt_q <= far_cnt_q + 1'b1;
+      if (track_end) track_spent_q <= 1'b1;
+      track_q <= !(track_spent_q || track_end);
     end
   end
 

@@ -305,12 +305,16 @@ gear       smoothing ``k``  proportional shift         integral shift
 The integral gain falls by the square of the proportional factor, so the
 loop keeps its damping while its bandwidth falls by a factor of 8. The
 heavier smoothing is stable only with the tracking gains, which is why the
-two change together. The acquisition gear's integrator has settled by the
-time the sequencer reaches DD, because frame search and carrier recovery
-take several superframes, so the change of gear leaves only a small
-proportional part to settle. A large step of the clock offset in the
-tracking gear can hold the phase past 1/8 symbol long enough to return the
-loop to the acquisition gear.
+two change together.
+
+Note that the change of gear takes over the integrator as the acquisition
+gear left it. On a clean channel it is within a few ppm of the offset then.
+On a 15 ps DGD channel the tone noise moves it by tens of ppm within a few
+hundred clocks, and the tracking gains turn such an error into a phase
+excursion of more than 1/8 symbol that lasts several hundred clocks. The
+gear then falls back, and the swing of the phase on the way back can fail a
+lock window. A large step of the clock offset in the tracking gear has the
+same effect.
 
 The gear does not depend on ``ctl_tr_loop_en``. With the loop disabled the
 tracking gear sets only the smoothing, whose lag behind a clock offset grows

@@ -303,9 +303,9 @@ gear       smoothing ``k``  proportional shift         integral shift
 ========== ================ ========================== ==========================
 
 The integral gain falls by the square of the proportional factor, so the
-loop keeps its damping while its bandwidth falls by a factor of 8. The
-heavier smoothing is stable only with the tracking gains, which is why the
-two change together.
+loop keeps its damping while its bandwidth falls by a factor of 8. With the
+loop enabled the heavier smoothing is stable only with the tracking gains,
+which is why the two change together.
 
 Note that the change of gear takes over the integrator as the acquisition
 gear left it. On a clean channel it is within a few ppm of the offset then.

@@ -531,6 +531,82 @@ def test_sequencer_timeouts(tb_build, run_dir):
 
 
 # ============================================================================
+# TIMING timeout
+# ============================================================================
+
+# With the loop open, a clock offset of 200 ppm moves the smoothed phase by
+# 205/1024 symbol over a lock window of 64 blocks, which is 5 standard
+# deviations of its noise beyond the acquisition tolerance of 64, so
+# tr_lock never rises. The offset steps to 60 ppm before the loop is closed,
+# inside the pull-in range.
+OPEN_LOOP_PPM = 200.0
+CLOSED_LOOP_PPM = 60.0
+TIMING_LIMIT = 256
+TIMING_FAILURES = 2
+LOOP_CLOSED_AT = 4000
+
+
+def test_timing_timeout_with_loop_open(tb_build, run_dir):
+    """TIMING runs into TIMEOUT3 twice with the timing loop open: FAIL_STATE
+    TIMING, ACQ_FAIL, one retry each and no beat. Closing the loop lets the
+    next attempt lock."""
+    binary = tb_build(*SIZES.args())
+    seed = 3602
+    n_clocks = LOOP_CLOSED_AT + LOCK_LIMIT
+    config = emu.ChannelConfig(esn0_db=14.0, cd_ps_nm=700.0, freq_offset_hz=0.5e9,
+                               linewidth_hz=100e3)
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=3.0, latency=4,
+                  ppm=OPEN_LOOP_PPM, ppm_steps="%d:%g" % (LOOP_CLOSED_AT, CLOSED_LOOP_PPM))
+    acq_fail_irq = 1 << REG["DT_IRQ_ACQ_FAIL"]
+    script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[16]), write("CD_SET", 700),
+              timeout_write(3, TIMING_LIMIT), write("CTRL", ctrl(cd_fixed=True)),
+              "mark start"]
+    for number in range(TIMING_FAILURES):
+        script += [trace("STATUS", STATE_MASK, REG["DT_SEQ_TIMING"], LOCK_LIMIT),
+                   trace("STATUS", STATE_MASK, REG["DT_SEQ_FLUSH"], LOCK_LIMIT),
+                   "mark failed%d" % number, log("STATUS"), log("RETRY_COUNT"),
+                   log("IRQ_STATUS"), write("IRQ_STATUS", acq_fail_irq)]
+    script += ["wait_until %d" % LOOP_CLOSED_AT, timeout_write(3, TIMEOUT_RESET[3]),
+               write("CTRL", ctrl(cd_fixed=True, tr_loop=True)), "mark closed",
+               trace("STATUS", STATE_MASK, STATE_LOCKED, LOCK_LIMIT), "mark locked",
+               log("STATUS"), log("RETRY_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    statuses = [value for _, value, _, _ in result.logged("STATUS")]
+    interrupts = [value for _, value, _, _ in result.logged("IRQ_STATUS")]
+    retries = [value & 0xFFFF for _, value, _, _ in result.logged("RETRY_COUNT")]
+    traced = [(cycle, int(fields[1], 16)) for cycle, fields in result.entries("trace")
+              if int(fields[0], 16) == REG["DT_REG_STATUS"] and cycle < marks["closed"]]
+    dwell = state_dwell(result, marks["start"], marks["closed"])
+    timing = [clocks for name, _, clocks in dwell if name == "TIMING"]
+    beats = [beat.cycle for beat in read_axis(result.rec_dir) if beat.cycle < marks["locked"]]
+    report = {"fail_states": [SEQ_STATES.get((value >> FAIL_STATE_LSB) & STATE_MASK)
+                              for value in statuses[:TIMING_FAILURES]],
+              "retries": retries, "timing_dwell": timing, "states": dwell,
+              "tr_lock_seen": any(value & (1 << REG["DT_STAT_TR_LOCK"]) for _, value in traced),
+              "beats_before_lock": len(beats), "locked": marks["locked"]}
+    save_report(run_dir, report)
+    print("TIMING timeout: %s" % report)
+
+    assert report["fail_states"] == ["TIMING"] * TIMING_FAILURES, report["fail_states"]
+    assert all(value & ACQ_FAIL_BIT for value in statuses[:TIMING_FAILURES])
+    assert all(value & acq_fail_irq for value in interrupts), interrupts
+    assert retries[:TIMING_FAILURES] == list(range(1, TIMING_FAILURES + 1)), retries
+    assert not report["tr_lock_seen"], "TR_LOCK with the loop open"
+    # Each failed attempt spends its timeout plus one clock in TIMING
+    failed = timing[:TIMING_FAILURES]
+    assert len(failed) == TIMING_FAILURES and all(
+        abs(clocks - (TIMING_LIMIT + 1)) <= READ_PERIOD for clocks in failed), timing
+    assert not beats, "%d beats before lock" % len(beats)
+    final = statuses[-1]
+    assert final & STATE_MASK == STATE_LOCKED and not final & ACQ_FAIL_BIT, "%08x" % final
+    assert retries[-1] >= retries[TIMING_FAILURES - 1], retries
+
+
+# ============================================================================
 # Register access in the first clock after each reset
 # ============================================================================
 

@@ -357,6 +357,37 @@ def test_smoothing_wraps_after_one_symbol():
     assert tr.symbol_wrap(-(1 << 18)) == 0
 
 
+def test_timing_gears_follow_dd_and_phase():
+    """Section 4.5.9: the tracking gear starts at the first new s within 1/8
+    symbol in DD, a phase beyond it returns to gear 0 until DD ends, and the
+    end of DD clears both registers."""
+    gears = tr.Gears()
+    gears.new_s = {12: 100, 14: 1 << 15, 16: 100, 30: 100}
+    dd_clocks = set(range(10, 20)) | set(range(28, 40))
+
+    def config(name, cycle):
+        if name == "ctl_tr_loop_en":
+            return 1
+        return 3 if cycle in dd_clocks else 1
+
+    expected = {11: 0, 12: 0, 13: 1, 14: 1, 15: 0, 17: 0, 20: 0, 21: 0, 30: 0, 31: 1}
+    found = {clock: gears.at(clock, config) for clock in sorted(expected)}
+    assert found == expected
+
+
+def test_timing_loop_tracking_gear_shifts():
+    """In gear 1 the proportional shift grows by 3 and the integral by 6."""
+    settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": 0, "ctl_tr_kp": 4, "ctl_tr_ki": 8,
+                "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET, "ctl_eq_mode": 3}
+    lookup = lambda name, cycle: settings[name]
+    gears = tr.Gears()
+    gears.new_s = {5: 0, 10: 1000}
+    words = tr.synth_words(16, [(5, 0), (10, 1000)], 30, lookup, gears=gears)
+    p = (-1000 << 10) >> 9
+    word = (((-1000 << 26) >> 19) >> 16) + p
+    assert words[14] == word
+
+
 class _Level:
     def __init__(self, value):
         self.value = value

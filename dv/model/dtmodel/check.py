@@ -305,11 +305,17 @@ def check_tr(ctx, report):
         if not values:
             raise RecordError("eqa_shift_req at %d has no direction" % cycle)
         shifts.append((cycle, values[0] & 1))
+    # A build whose register map has no TR_RAIL ties the rail to its reset value
+    def config(name, cycle):
+        if name == "ctl_tr_rail" and not ctx.cfg.has(name):
+            return tr_model.RAIL_RESET
+        return ctx.config(name, cycle)
+
     model = tr_model.Tr(p.P)
     edges = unpack_edges(edge.fields["cdc_cmp_edge"], p.DT_NEDGE)
     out_x, out_y, rho, ack = model.run(_cpx(cdc, "cdc_x", p.DT_SMP_W, 2 * p.P),
                                        _cpx(cdc, "cdc_y", p.DT_SMP_W, 2 * p.P),
-                                       cdc.cycles, edges, edge.cycles, shifts)
+                                       cdc.cycles, edges, edge.cycles, shifts, config)
     common = report.cycles("tr_valid", cdc.cycles + p.DT_LAT_TR, tr.cycles)
     for field, out in (("tr_x", out_x), ("tr_y", out_y)):
         expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SMP_W)
@@ -319,15 +325,9 @@ def check_tr(ctx, report):
     report.cycles("tr_shift_ack", (cdc.cycles + p.DT_LAT_TR)[ack],
                   ctx.events.cycles("tr_shift_ack"))
 
-    # A build whose register map has no TR_RAIL ties the rail to its reset value
-    def config(name, cycle):
-        if name == "ctl_tr_rail" and not ctx.cfg.has(name):
-            return tr_model.RAIL_RESET
-        return ctx.config(name, cycle)
-
     synth = ctx.stream("synth")
     words = tr_model.synth_words(p.P, model.smoothed_at, int(synth.cycles[-1]), config,
-                                 ctx.start)
+                                 ctx.start, model.gears)
     expected = [int_to_hex(int(words[c]), p.DT_SYNTH_W) for c in synth.cycles]
     report.compared["synth_freq"] = len(expected)
     report.words("synth_freq", synth.cycles, expected, synth.fields["synth_freq"])

@@ -12,6 +12,8 @@ CORDIC_STEPS = 16
 HISTORY      = 8
 PHASE_RANGE  = 1024
 SYMBOL       = 1 << 18
+GEAR_LIMIT   = 1 << 15
+MODE_DD      = 3
 
 
 def atan_table():
@@ -85,21 +87,27 @@ class Tr:
         self.target = 0
         self.updates = []
         self.smoothed_at = []
+        self.gears = Gears()
 
-    def phase_updates(self, edges, edge_cycles):
-        """(cycle from which u applies, u) per edge block."""
+    def phase_updates(self, edges, edge_cycles, config=None):
+        """(cycle from which u applies, u) per edge block. config(name, cycle)
+        gives the ctl_* nets that select the gear, none for gear 0 throughout."""
         m, _ = measured_phase(edges)
         updates = []
         for cycle, value in zip(edge_cycles, m):
             value = int(value)
+            present = int(cycle) + self.update_delay - 1
             if self.smoothed is None:
                 self.smoothed = value
             else:
+                shift = 4 + 2 * self.gears.at(present - 1, config)
                 error = int(_signed(value - self.smoothed, 18))
-                self.smoothed = self.smoothed + ((error + 8) >> 4) - symbol_wrap(self.smoothed)
+                self.smoothed = (self.smoothed + ((error + (1 << (shift - 1))) >> shift)
+                                 - symbol_wrap(self.smoothed))
             u = int(sat((self.smoothed + 128) >> 8, 16))
-            updates.append((int(cycle) + self.update_delay, u))
-            self.smoothed_at.append((int(cycle) + self.update_delay - 1, self.smoothed))
+            updates.append((present + 1, u))
+            self.smoothed_at.append((present, self.smoothed))
+            self.gears.new_s[present] = self.smoothed
         return updates
 
     def interpolate(self, words_x, words_y, rho):
@@ -124,10 +132,10 @@ class Tr:
             self.history[pol] = stream[-HISTORY:]
         return out[0], out[1]
 
-    def run(self, cdc_x, cdc_y, word_cycles, edges, edge_cycles, shifts=()):
+    def run(self, cdc_x, cdc_y, word_cycles, edges, edge_cycles, shifts=(), config=None):
         """Open-loop replay. shifts: (cycle, direction) of eqa_shift_req.
         Returns tr_x, tr_y, tr_phase and the words that carry tr_shift_ack."""
-        self.updates.extend(self.phase_updates(edges, edge_cycles))
+        self.updates.extend(self.phase_updates(edges, edge_cycles, config))
         updates = self.updates
         update_cycles = np.array([c for c, _ in updates], dtype=np.int64)
         update_values = np.array([u for _, u in updates], dtype=np.int64)
@@ -153,6 +161,37 @@ class Tr:
         return out_x, out_y, rho, ack
 
 
+# ---- Gears ------------------------------------------------------------------------
+class Gears:
+    """Gear G and flag H of section 4.5.9, walked clock by clock. at(c) is
+    G during clock c, which the end of clock c - 1 set."""
+
+    def __init__(self):
+        self.new_s = {}
+        self.clock = 0
+        self.gear = 0
+        self.flag = 0
+        self.history = [0]
+
+    def at(self, clock, config):
+        if config is None or clock <= 0:
+            return 0
+        while self.clock < clock:
+            dd = (int(config("ctl_tr_loop_en", self.clock))
+                  and int(config("ctl_eq_mode", self.clock)) == MODE_DD)
+            if not dd:
+                self.gear, self.flag = 0, 0
+            elif self.clock in self.new_s:
+                s = self.new_s[self.clock]
+                if s >= GEAR_LIMIT or s < -GEAR_LIMIT:
+                    self.gear, self.flag = 0, 1
+                else:
+                    self.gear = 1 - self.flag
+            self.clock += 1
+            self.history.append(self.gear)
+        return self.history[clock]
+
+
 # ---- Timing loop ----------------------------------------------------------------
 LINE_LENGTH = 64
 PEND_DELAY  = 3
@@ -168,10 +207,11 @@ def loop_delay(P):
     return 6 + fft_stages + tree_stages((3 * P) // 4) + 20
 
 
-def synth_words(P, smoothed_at, last_cycle, config, start=0):
+def synth_words(P, smoothed_at, last_cycle, config, start=0, gears=None):
     """synth_freq for clocks 0 .. last_cycle, as signed 24-bit values. The
     registers hold their reset values until they first load at clock start.
-    smoothed_at: (clock at which a new s is present, s)."""
+    smoothed_at: (clock at which a new s is present, s). gears: the Gears of
+    the detector run, none for gear 0 throughout."""
     ptw = 14 - int(np.log2(P))
     delay = loop_delay(P)
     new_s = dict(smoothed_at)
@@ -213,9 +253,11 @@ def synth_words(P, smoothed_at, last_cycle, config, start=0):
         if not enable:
             next_p, next_integrator = 0, 0
         elif clock - 1 in new_s:
+            gear = gears.at(clock, config) if gears is not None else 0
             n = -ep
-            next_p = int(sat((n << ptw) >> (kp + 2), WORD_WIDTH))
-            next_integrator = max(-rail, min(rail, integrator + ((n << (ptw + 16)) >> (ki + 5))))
+            next_p = int(sat((n << ptw) >> (kp + 2 + 3 * gear), WORD_WIDTH))
+            next_integrator = max(-rail, min(rail, integrator
+                                             + ((n << (ptw + 16)) >> (ki + 5 + 6 * gear))))
         next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
         next_p_word = p
         if enable:

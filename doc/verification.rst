@@ -874,8 +874,8 @@ filter leaves.
 8.1 Method
 ----------
 
-The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py`` and
-``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
+The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py``,
+``test_top_los.py`` and ``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
 stage of each run through the model, the CD scan stage only where the scan
 ran. The channel truth comes from the emulator and the ADC model. The
 sampling phase of every ADC word is rebuilt from the recorded
@@ -921,10 +921,10 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
    * - ``test_recentering_each_way_in_lock``
-     - 40 ps DGD with 6 dB PDL on the same axes blended in and out over six
-       superframes each, in lock
-     - one recentering each way, no bit error, one marker latency,
-       timestamps within 2/64 symbol
+     - 28 ps DGD blended in and out over eight superframes each behind 2 dB
+       PDL on the same axes, 45 degrees from the lanes, in lock
+     - one recentering each way and no second one, no bit error, one marker
+       latency, timestamps next to each move within 2/64 symbol, stages match
    * - ``test_timestamp_across_cd``
      - -2,400 to +2,450 ps/nm, 15 ps DGD, +80 ppm, loop on (two cases in CI,
        three in the sweep)
@@ -957,6 +957,22 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_sequencer_timeouts``
      - each failing timeout in turn, then changed dwell timeouts
      - STATUS.FAIL_STATE names the state, one retry, dwells as programmed
+   * - ``test_timing_timeout_with_loop_open``
+     - +200 ppm with the loop open and TIMEOUT3 at 256, then the loop closed
+       at +60 ppm
+     - FAIL_STATE TIMING on two attempts, 257 clocks in TIMING, one retry
+       each, no TR_LOCK and no beat, then lock
+   * - ``test_training_miss_loses_lock``
+     - a quarter turn 8 symbols before a training, MISS_LIMIT 1, slips off
+     - CAUSE MISS alone, one retry, FAIL_STATE kept, abort beat in the clock
+       after ``ctl_llr_en`` falls when a superframe is open
+   * - ``test_slip_limit_loses_lock``
+     - a quarter turn in mid-superframe, SLIP_LIMIT 1, misses off
+     - as above with CAUSE SLIP alone
+   * - ``test_singularity_in_lock_loses_lock``
+     - a switch in lock to 20 dB PDL behind a 45 degree rotation, SING_EN,
+       counts off
+     - as above with CAUSE SING alone, ``ctl_llr_en`` falls at the firing
    * - ``test_access_after_each_reset``
      - accesses right after the hard reset and the datapath reset
      - no wait state past the first clock, STATUS.DP_RESET follows the release
@@ -1029,6 +1045,20 @@ made before this revision of the plan.
      - CD_SCAN, CD_LOAD, FRAME_SRCH, COARSE, PLL and FRAME_LOCK fail with
        their state in FAIL_STATE, dwells FLUSH 302, CMA 2,002 and DD 700
        clocks for 300, 2,000 and 700, CARRIER 2 clocks
+     - pass
+   * - ``test_timing_timeout_with_loop_open``
+     - FAIL_STATE TIMING twice after 258 and 256 clocks in TIMING (TIMEOUT3
+       256), RETRY_COUNT 1 and 2, no TR_LOCK and no beat with the loop
+       open, lock 8,470 clocks after the loop was closed with RETRY_COUNT 7
+     - pass
+   * - ``test_training_miss_loses_lock``
+     - CAUSE MISS alone, ``ctl_llr_en`` low 70 clocks after the ADC word of
+       the turn, RETRY_COUNT 0 to 1, FAIL_STATE 0 kept, no superframe open at
+       the fall and no beat until the next marker
+     - pass
+   * - ``test_slip_limit_loses_lock``
+     - CAUSE SLIP alone, CPR_SLIPS 2, RETRY_COUNT 0 to 1, abort beat in the
+       clock after ``ctl_llr_en`` fell
      - pass
    * - ``test_unmodulated_input_declares_no_frame[dotting]``, ``[constant]``
      - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear

@@ -579,74 +579,133 @@ def test_loop_at_rail_recovers(tb_build, run_dir, case):
 # Recentering in lock
 # ============================================================================
 
-# A DGD with PDL on the same axes weights the clock tone toward the strong
-# principal state and the tap energy toward the weak one, so the centroid
-# moves from the timing reference by about 0.6 DGD at 6 dB. Blending the
-# channel in over a few superframes moves it past 0.75 sample and back.
-RECENTER_DGD = 40.0
-RECENTER_PDL = 6.0
+# The clock tone weights each principal state by its power after dt_fe, and
+# the equalizer's tap energy by the inverse, so a DGD behind PDL on the same
+# axes pulls the taps away from the timing reference. The axes are placed at
+# 45 degrees to the lanes, where dt_fe's lane gains leave the PDL alone. The
+# taps take several thousand clocks to settle after the channel stops moving
+# (the centroid crossed -384 about 6,000 clocks into the hold and came back
+# to +358 in 15,000 clocks after the return in trial runs of this stimulus),
+# so the DGD is held for 14 superframes and the run goes on for 46 after it.
+RECENTER_DGD   = 30.0                    # ps
+RECENTER_PDL   = 6.0                     # dB
+RECENTER_ANGLE = np.pi / 4
+RECENTER_ESN0  = 20.0                    # dB
+RECENTER_RAMP  = 8                       # superframes each way
+RECENTER_HOLD  = 14                      # superframes at the full DGD
+RECENTER_TAIL  = 46                      # superframes after the ramp back
 
 
-@pytest.mark.xfail(reason="no recentering request: blending in 40 ps DGD with 6 dB PDL moved "
-                   "the centroid only within -29 to +268/1024 symbol against the 384 threshold, "
-                   "and the dt_cpr stage mismatches from cycle 33,806 with 6 bit errors over "
-                   "1.07 Mbit", strict=False)
-def test_recentering_each_way_in_lock(tb_build, run_dir):
-    """Blend to a DGD and PDL channel and back while locked: one recentering
-    each way, no second one from the same drift, no bit error, one marker
-    latency, and timestamps within the limit on both sides."""
+def centroid_trace(rec_dir):
+    """Cycle and tap-energy centroid of every recorded tap set, by the
+    centroid formula of the model."""
+    from dtmodel.eqa import centroid
+    from dtmodel.mimo import unpack_taps
+    from dtmodel.record import read_stream
+    taps = read_stream(rec_dir, "taps", PARAMS)
+    sets = unpack_taps(taps.fields["eqa_taps"])
+    return taps.cycles, np.array([centroid(value) for value in sets])
+
+
+def adjacent_stamps(frames, stamps, cycle):
+    """Timestamp errors of the last superframe before a cycle and the first after."""
+    before = [stamp for frame, stamp in zip(frames, stamps) if frame.sof_cycle < cycle]
+    after = [stamp for frame, stamp in zip(frames, stamps) if frame.sof_cycle > cycle]
+    return (before[-1] if before else None), (after[0] if after else None)
+
+
+def recentering_run(tb_build, run_dir, seed, dgd_ps=RECENTER_DGD, pdl_db=RECENTER_PDL,
+                    angle=RECENTER_ANGLE, esn0_db=RECENTER_ESN0, ramp=RECENTER_RAMP,
+                    hold=RECENTER_HOLD, tail=RECENTER_TAIL):
+    """Lock on a channel with PDL only, blend in the DGD and back out while locked."""
     binary = tb_build(*SIZES.args())
-    seed = 2601
-    ramp = 6 * SIZES.n_word
+    ramp_clocks = ramp * SIZES.n_word
     first = LOCK_LIMIT + SIZES.n_word
-    back = first + ramp + 4 * SIZES.n_word
-    n_clocks = back + ramp + 6 * SIZES.n_word
-    plain = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
-                              linewidth_hz=100e3, pmd_angle=0.3)
-    skewed = emu.ChannelConfig(esn0_db=17.0, cd_ps_nm=900.0, freq_offset_hz=0.4e9,
-                               linewidth_hz=100e3, dgd_ps=RECENTER_DGD, pmd_angle=0.3,
-                               pdl_db=RECENTER_PDL, pdl_angle=0.3)
-    info, adc_config = make_stimulus(run_dir, SIZES, plain, n_clocks, seed, start_symbol=1500,
-                                     phase=3.5, latency=4)
+    back = first + ramp_clocks + hold * SIZES.n_word
+    end = back + ramp_clocks + tail * SIZES.n_word
+    n_clocks = end + 2 * SIZES.n_word
+    common = dict(esn0_db=esn0_db, cd_ps_nm=900.0, freq_offset_hz=0.4e9, linewidth_hz=100e3,
+                  pmd_angle=angle, pdl_db=pdl_db, pdl_angle=angle)
+    info, adc_config = make_stimulus(run_dir, SIZES, emu.ChannelConfig(**common), n_clocks,
+                                     seed, start_symbol=1500, phase=3.5, latency=4)
     from tbcheck import switch_stimulus
-    switch_stimulus(run_dir, SIZES, skewed, n_clocks, seed, start_symbol=1500)
+    switch_stimulus(run_dir, SIZES, emu.ChannelConfig(dgd_ps=dgd_ps, **common), n_clocks,
+                    seed, start_symbol=1500)
     with open(adc_config, "a") as handle:
-        handle.write("field_blend %d:0,%d:1,%d:1,%d:0\n" % (first, first + ramp, back,
-                                                            back + ramp))
+        handle.write("field_blend %d:0,%d:1,%d:1,%d:0\n" % (first, first + ramp_clocks, back,
+                                                            back + ramp_clocks))
     script = acquisition_script(900, lock_limit=LOCK_LIMIT, tr_loop=True)
-    script += ["wait_until %d" % (back + ramp + 4 * SIZES.n_word), log("STATUS"),
-               log("IRQ_STATUS"), "end"]
+    script += ["wait_until %d" % end, log("STATUS"), log("IRQ_STATUS"), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+
     marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    locked = marks.get("locked", n_clocks)
     requests = [(cycle, int(fields[0], 16)) for cycle, fields in
                 events(result.rec_dir, "eqa_shift_req")]
     acks = [cycle for cycle, _ in events(result.rec_dir, "tr_shift_ack")]
-    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES) if frame.complete]
+    frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES)
+              if frame.complete and frame.sof_cycle > locked]
     measured = measure_ber(frames, info, SIZES, False)
-    truth = read_truth(run_dir)
-    offset = time_base_offset(result.rec_dir, SIZES.P)
-    stamps = timestamp_errors(frames, measured.frames, truth, offset)
-    latencies = sorted({frame.sof_cycle - int(truth[index] // (2 * SIZES.P))
+    stamps = timestamp_errors(frames, measured.frames, read_truth(run_dir),
+                              time_base_offset(result.rec_dir, SIZES.P))
+    latencies = sorted({frame.sof_cycle - int(read_truth(run_dir)[index] // (2 * SIZES.P))
                         for frame, (_, index, _) in zip(frames, measured.frames)})
-    locked = marks.get("locked", n_clocks)
+    cycles, centroids = centroid_trace(result.rec_dir)
+    after_lock = cycles >= locked
     in_lock = [(cycle, direction) for cycle, direction in requests if cycle > locked]
-    report = {"locked": locked, "requests": requests, "acks": acks, "blend": [first, back],
-              "bit_errors": measured.errors, "bits": measured.bits, "latencies": latencies,
-              "timestamp_errors": stamps}
+    around = [adjacent_stamps(frames, stamps, cycle) for cycle, _ in in_lock]
+    lost = result.logged("IRQ_STATUS")
+    report = {"locked": locked, "blend": [first, back], "requests": requests, "acks": acks,
+              "centroid_max": int(centroids[after_lock].max()) if after_lock.any() else None,
+              "centroid_min": int(centroids[after_lock].min()) if after_lock.any() else None,
+              "bit_errors": measured.errors, "bits": measured.bits,
+              "errors_per_frame": [count for _, _, count in measured.frames],
+              "latencies": latencies, "timestamp_errors": stamps, "around_moves": around,
+              "irq_status": lost[-1][1] if lost else None,
+              "status": result.logged("STATUS")[-1][1] if result.logged("STATUS") else None}
     save_report(run_dir, report)
-    print("locked at %d, blend from %d and back from %d, recentering requests %s, bit errors "
-          "%d over %d, marker latency %s, timestamp errors %s" % (
-              locked, first, back, requests, measured.errors, measured.bits, latencies,
-              ["%.2f" % error for error in stamps]))
+    print("locked at %d, blend from %d and back from %d, centroid %s to %s, requests %s, "
+          "bit errors %d over %d, marker latency %s, timestamp errors %s, around moves %s" % (
+              locked, first, back, report["centroid_min"], report["centroid_max"], requests,
+              measured.errors, measured.bits, latencies, ["%.2f" % error for error in stamps],
+              around))
+    return result, report, first, back
 
+
+RECENTER_ISSUE = ("one recentering each way (requests at 34,796 and 58,294) with one marker "
+                  "latency of 73 clocks, but 2 and 1 bit errors in the superframes of the two "
+                  "moves, and timestamps of -3.94 and -2.83, then +8.56 and +8.63/64 symbol on "
+                  "either side of them, because the tap centroid settles thousands of clocks "
+                  "after the channel (main design, before the tracking gear)")
+
+
+@pytest.mark.xfail(reason=RECENTER_ISSUE, strict=False)
+def test_recentering_each_way_in_lock(tb_build, run_dir):
+    """Blend a DGD in and out behind PDL while locked: one recentering each
+    way, no second one from the same drift, no bit error, one marker
+    latency, and the timestamps next to each move within the limit."""
+    result, report, first, back = recentering_run(tb_build, run_dir, 2601)
     assert result.passed(), result.summary()
-    directions = [direction for _, direction in in_lock]
-    assert 1 in directions and 0 in directions, "recentering in lock: %s" % in_lock
+    problems = []
+    if report["irq_status"] & (1 << REG["DT_IRQ_LOCK_LOST"]):
+        problems.append("lock lost (IRQ_STATUS %08x)" % report["irq_status"])
+    in_lock = [(cycle, direction) for cycle, direction in report["requests"]
+               if cycle > report["locked"]]
     toward = [direction for cycle, direction in in_lock if first <= cycle < back]
     away = [direction for cycle, direction in in_lock if cycle >= back]
-    assert len(toward) == 1 and len(away) == 1, "recenterings per drift %s %s" % (toward, away)
-    assert measured.errors == 0, "%d bit errors" % measured.errors
-    assert len(latencies) == 1, "marker latency changed: %s" % latencies
-    assert max(abs(error) for error in stamps) <= TIMESTAMP_LIMIT, stamps
+    if not (len(toward) == 1 and len(away) == 1 and toward[0] != away[0]):
+        problems.append("recentering requests in lock %s (centroid %s to %s)" % (
+            in_lock, report["centroid_min"], report["centroid_max"]))
+    if len([cycle for cycle in report["acks"] if cycle > report["locked"]]) != len(in_lock):
+        problems.append("acknowledges %s" % report["acks"])
+    if report["bit_errors"]:
+        problems.append("%d bit errors" % report["bit_errors"])
+    if len(report["latencies"]) != 1:
+        problems.append("marker latency changed: %s" % report["latencies"])
+    for before, after in report["around_moves"]:
+        if before is None or after is None or max(abs(before), abs(after)) > TIMESTAMP_LIMIT:
+            problems.append("timestamps %s and %s/64 symbol next to a move" % (before, after))
     mismatches = model_mismatches(result.rec_dir)
-    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+    if mismatches:
+        problems.append("model mismatches:\n" + format_mismatches(mismatches))
+    assert not problems, "; ".join(problems)

@@ -1012,8 +1012,10 @@ made before this revision of the plan.
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
-     - no recentering, centroid between -29 and +268/1024 symbol, dt_cpr
-       stage mismatch from cycle 33,806
+     - one request each way (direction 0 at cycle 34,796, 1 at 58,294), marker
+       latency 73 clocks throughout, 2 and 1 bit errors in the superframes of
+       the moves, timestamps -3.94 and -2.83, then +8.56 and +8.63/64 symbol
+       either side of the moves and up to 25.7/64 while the taps settle
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``
      - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
@@ -1060,6 +1062,10 @@ made before this revision of the plan.
      - CAUSE SLIP alone, CPR_SLIPS 2, RETRY_COUNT 0 to 1, abort beat in the
        clock after ``ctl_llr_en`` fell
      - pass
+   * - ``test_singularity_in_lock_loses_lock``
+     - the squared correlation of the rows peaked at 0.36 within 5,120
+       clocks (0.65 with 12 dB PDL), below 3/4, no firing, lock held
+     - fail (expected)
    * - ``test_unmodulated_input_declares_no_frame[dotting]``, ``[constant]``
      - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear
      - pass
@@ -1072,11 +1078,19 @@ made before this revision of the plan.
      - every stage matches
      - pass
 
+The rows of the recentering test, the TIMING timeout and the loss-of-lock
+causes were measured one test at a time with the ``pytest`` command of
+``make test`` on the design before the tracking gear of the Design
+Specification, section 4.5.9. The centroid of the recentering run settles
+slowly, so the requests came about 6,000 clocks after the DGD stopped
+growing and 18,000 clocks after it was gone. The bit errors are those of
+the seam of section 4.7.9 in DD mode. The steps of the timestamp across
+each move were 1.1 and 0.1/64 symbol, so the move itself does not
+disturb it.
+
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
-above, ``m2p50``, ``p2p45``, ``m2p45``) were not run. The
-TIMING timeout is not made to fire by any test, because dt_tr keeps its
-lock across attempts and even a constant input reached frame search.
+above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 
 9 Synthesis and timing
 ======================

@@ -1004,7 +1004,8 @@ made before this revision of the plan.
        +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 17.0/1024 symbol (limit 20.5), mean -0.5, worst 68.9
+     - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
+       with the tracking gear (17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
@@ -1012,10 +1013,10 @@ made before this revision of the plan.
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
-     - one request each way (direction 0 at cycle 34,796, 1 at 58,294), marker
-       latency 73 clocks throughout, 2 and 1 bit errors in the superframes of
-       the moves, timestamps -3.94 and -2.83, then +8.56 and +8.63/64 symbol
-       either side of the moves and up to 25.7/64 while the taps settle
+     - one request each way (direction 0 at cycle 34,776, 1 at 58,553), marker
+       latency 73 clocks throughout, 5 and 2 bit errors in the superframes of
+       the moves, timestamps -4.25 and -4.36, then +8.22 and +7.19/64 symbol
+       either side of the moves and up to 25.9/64 while the taps settle
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``
      - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
@@ -1026,6 +1027,11 @@ made before this revision of the plan.
    * - ``test_timestamp_two_reacquisitions``
      - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
        marker latency 73 clocks in all three locks
+     - fail (expected)
+   * - ``test_timestamp_ten_reacquisitions`` (sweep)
+     - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
+       eleven locks, marker latency 73 clocks in every lock, 88 s of
+       simulation for 109,600 clocks
      - fail (expected)
    * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
      - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
@@ -1078,15 +1084,18 @@ made before this revision of the plan.
      - every stage matches
      - pass
 
-The rows of the recentering test, the TIMING timeout and the loss-of-lock
-causes were measured one test at a time with the ``pytest`` command of
-``make test`` on the design before the tracking gear of the Design
-Specification, section 4.5.9. The centroid of the recentering run settles
-slowly, so the requests came about 6,000 clocks after the DGD stopped
-growing and 18,000 clocks after it was gone. The bit errors are those of
-the seam of section 4.7.9 in DD mode. The steps of the timestamp across
-each move were 1.1 and 0.1/64 symbol, so the move itself does not
-disturb it.
+The rows of the recentering test, the ten re-acquisitions, the TIMING
+timeout and the MISS and SLIP causes were measured one test at a time with
+the ``pytest`` command of ``make test`` (``make sweep`` for the ten
+re-acquisitions) on the design with the tracking gear of the Design
+Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
+gave 7.71/1024 symbol with every stage matching the model. The
+singularity row was measured on the design before the gear. The centroid
+of the recentering run settles slowly, so the requests came about 6,000
+clocks after the DGD stopped growing and 18,000 clocks after it was gone.
+The bit errors are those of the seam of section 4.7.9 in DD mode. The
+steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
+the move itself does not disturb it.
 
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named

@@ -484,8 +484,17 @@ def test_timestamp_two_reacquisitions(tb_build, run_dir):
     check_reacquisitions(run_dir, periods, 2)
 
 
+# The simulation of the ten re-acquisitions takes about 90 s, but the
+# emulator record of 204,000 clocks takes 14 minutes and 5 GB to write on the
+# shared machine, so the test stays in the release sweep.
+TEN_ISSUE = ("over eleven locks (ten re-acquisitions) the timestamp error has mean -0.63, "
+             "standard deviation 1.92 and worst 4.80/64 symbol over 27 stamps against +-2/64 "
+             "at 1,600 ps/nm, 15 ps DGD and +80 ppm with the loop on (design with the tracking "
+             "gear); the marker latency is 73 clocks in every lock")
+
+
 @pytest.mark.sweep
-@pytest.mark.xfail(reason="not run; " + REACQ_ISSUE, strict=False)
+@pytest.mark.xfail(reason=TEN_ISSUE, strict=False)
 def test_timestamp_ten_reacquisitions(tb_build, run_dir):
     _, periods = reacquisition_run(tb_build, run_dir, 10, 2402)
     check_reacquisitions(run_dir, periods, 10)
@@ -672,11 +681,11 @@ def recentering_run(tb_build, run_dir, seed, dgd_ps=RECENTER_DGD, pdl_db=RECENTE
     return result, report, first, back
 
 
-RECENTER_ISSUE = ("one recentering each way (requests at 34,796 and 58,294) with one marker "
-                  "latency of 73 clocks, but 2 and 1 bit errors in the superframes of the two "
-                  "moves, and timestamps of -3.94 and -2.83, then +8.56 and +8.63/64 symbol on "
-                  "either side of them, because the tap centroid settles thousands of clocks "
-                  "after the channel (main design, before the tracking gear)")
+RECENTER_ISSUE = ("one recentering each way (requests at 34,776 and 58,553) with one marker "
+                  "latency of 73 clocks, but 5 and 2 bit errors in the superframes of the two "
+                  "moves, and timestamps of -4.25 and -4.36, then +8.22 and +7.19/64 symbol on "
+                  "either side of them (up to 25.9/64 in the run), because the tap centroid "
+                  "settles thousands of clocks after the channel")
 
 
 @pytest.mark.xfail(reason=RECENTER_ISSUE, strict=False)

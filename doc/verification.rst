@@ -1025,8 +1025,9 @@ made before this revision of the plan.
      - worst errors 1.25 and 1.09/64 symbol
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
-       marker latency 73 clocks in all three locks
+     - errors mean -0.17, std 1.35, worst 2.22/64 symbol over 7 stamps with
+       the tracking gear (+0.64, 2.33 and 4.12 before it), marker latency 73
+       clocks in all three locks
      - fail (expected)
    * - ``test_timestamp_ten_reacquisitions`` (sweep)
      - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
@@ -1084,8 +1085,8 @@ made before this revision of the plan.
      - every stage matches
      - pass
 
-The rows of the recentering test, the ten re-acquisitions, the TIMING
-timeout and the MISS and SLIP causes were measured one test at a time with
+The rows of the recentering test, the two and ten re-acquisitions, the
+TIMING timeout and the MISS and SLIP causes were measured one test at a time with
 the ``pytest`` command of ``make test`` (``make sweep`` for the ten
 re-acquisitions) on the design with the tracking gear of the Design
 Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``

@@ -472,10 +472,10 @@ def check_reacquisitions(run_dir, periods, count):
     assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
 
 
-REACQ_ISSUE = ("over three locks (two re-acquisitions) the timestamp error has mean +0.64, "
-               "standard deviation 2.33 and worst 4.12/64 symbol against +-2/64 at 1,600 ps/nm, "
-               "15 ps DGD and +80 ppm with the loop on; the marker latency is 73 clocks in every "
-               "lock")
+REACQ_ISSUE = ("over three locks (two re-acquisitions) the timestamp error has mean -0.17, "
+               "standard deviation 1.35 and worst 2.22/64 symbol over 7 stamps against +-2/64 at "
+               "1,600 ps/nm, 15 ps DGD and +80 ppm with the loop on (4.12/64 before the "
+               "tracking gear); the marker latency is 73 clocks in every lock")
 
 
 @pytest.mark.xfail(reason=REACQ_ISSUE, strict=False)

@@ -469,7 +469,7 @@ class _Control:
             if abs(value) <= RECENTER_LIMIT:
                 continue
             for k in range(low, high + 1):
-                if int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE) and \
+                if int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE, MODE_DD) and \
                         not int(self.config("ctl_eq_init", k)):
                     self.pending = 1 if value > 0 else 0
                     self.requests.append((k + 1, self.pending))

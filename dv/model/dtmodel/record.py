@@ -49,7 +49,7 @@ def event_widths(params):
         "fsync_ts_valid":   [p.DT_TS_W],
         "fsync_quad_valid": [4],
         "foe_coarse_done":  [p.DT_NCO_W],
-        "eqa_shift_req":    [],
+        "eqa_shift_req":    [1],
         "tr_shift_ack":     [],
         "eqa_singular":     [],
         "cpr_pilot_valid":  [p.DT_PERR_BUS_W],

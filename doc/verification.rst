@@ -1016,7 +1016,8 @@ made before this revision of the plan.
      - one request each way (direction 0 at cycle 34,776, 1 at 58,553), marker
        latency 73 clocks throughout, 5 and 2 bit errors in the superframes of
        the moves, timestamps -4.25 and -4.36, then +8.22 and +7.19/64 symbol
-       either side of the moves and up to 25.9/64 while the taps settle
+       either side of the moves and up to 25.9/64 while the taps settle,
+       every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``
      - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
@@ -1094,7 +1095,11 @@ gave 7.71/1024 symbol with every stage matching the model. The
 singularity row was measured on the design before the gear. The centroid
 of the recentering run settles slowly, so the requests came about 6,000
 clocks after the DGD stopped growing and 18,000 clocks after it was gone.
-The bit errors are those of the seam of section 4.7.9 in DD mode. The
+The bit errors are those of the seam of section 4.7.9 in DD mode. This
+run was the first with a recentering in lock, and it showed two faults of
+the model, which read no direction with ``eqa_shift_req`` and decided
+requests only in CMA and RDE. Both were fixed before the stages were
+compared. The
 steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
 the move itself does not disturb it.
 

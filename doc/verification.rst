@@ -1019,8 +1019,9 @@ made before this revision of the plan.
        either side of the moves and up to 25.9/64 while the taps settle,
        every stage matches the model
      - fail (expected)
-   * - ``test_timestamp_across_cd[m2400]``
-     - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
+   * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
+     - errors -3.39, +6.72, -2.47, +2.47 and +0.09, -3.73, +0.31, +5.72/64
+       symbol, the same with the tracking gear, every stage matches
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
      - worst errors 1.25 and 1.09/64 symbol

@@ -1020,8 +1020,8 @@ made before this revision of the plan.
        every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors -3.39, +6.72, -2.47, +2.47 and +0.09, -3.73, +0.31, +5.72/64
-       symbol, the same with the tracking gear, every stage matches
+     - errors -3.39, +6.72, -2.47, +2.47 (the same before and with the
+       tracking gear) and +0.09, -3.73, +0.31, +5.72/64 symbol (with it)
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
      - worst errors 1.25 and 1.09/64 symbol

@@ -358,19 +358,26 @@ def test_smoothing_wraps_after_one_symbol():
 
 
 def test_timing_gears_follow_dd_and_phase():
-    """Section 4.5.9: the tracking gear starts at the first new s within 1/8
-    symbol in DD, a phase beyond it returns to gear 0 until DD ends, and the
-    end of DD clears both registers."""
+    """Section 4.5.9: the first new s in DD starts the tracking gear with the
+    loop disabled, a run of 255 far values does not end it, the 256th in a
+    row does until DD falls, and the next DD starts it again."""
     gears = tr.Gears()
-    gears.new_s = {12: 100, 14: 1 << 15, 16: 100, 30: 100}
-    dd_clocks = set(range(10, 20)) | set(range(28, 40))
+    far = 1 << 15
+    new_s = {12: 100, 14: -far - 1, 16: 100}
+    new_s.update({30 + 2 * i: far for i in range(255)})
+    new_s.update({540: -100, 542: far, 544: 0})
+    new_s.update({600 + 2 * i: -far - 1 for i in range(256)})
+    new_s.update({1120: 0, 1220: 0})
+    gears.new_s = new_s
+    dd_clocks = set(range(10, 1200)) | set(range(1210, 1300))
 
     def config(name, cycle):
         if name == "ctl_tr_loop_en":
-            return 1
+            return 0
         return 3 if cycle in dd_clocks else 1
 
-    expected = {11: 0, 12: 0, 13: 1, 14: 1, 15: 0, 17: 0, 20: 0, 21: 0, 30: 0, 31: 1}
+    expected = {12: 0, 13: 1, 15: 1, 17: 1, 539: 1, 541: 1, 543: 1, 1109: 1,
+                1111: 0, 1121: 0, 1200: 0, 1201: 0, 1211: 0, 1220: 0, 1221: 1}
     found = {clock: gears.at(clock, config) for clock in sorted(expected)}
     assert found == expected
 

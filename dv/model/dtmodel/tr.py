@@ -8,12 +8,13 @@ import numpy as np
 from .edge import tone_products, tree_stages
 from .fixed import sat
 
-CORDIC_STEPS = 16
-HISTORY      = 8
-PHASE_RANGE  = 1024
-SYMBOL       = 1 << 18
-GEAR_LIMIT   = 1 << 15
-MODE_DD      = 3
+CORDIC_STEPS  = 16
+HISTORY       = 8
+PHASE_RANGE   = 1024
+SYMBOL        = 1 << 18
+GEAR_LIMIT    = 1 << 15
+FAR_COUNT_MAX = 255
+MODE_DD       = 3
 
 
 def atan_table():
@@ -163,30 +164,32 @@ class Tr:
 
 # ---- Gears ------------------------------------------------------------------------
 class Gears:
-    """Gear G and flag H of section 4.5.9, walked clock by clock. at(c) is
-    G during clock c, which the end of clock c - 1 set."""
+    """Gear G, flag H and far count F of section 4.5.9, walked clock by
+    clock. at(c) is G during clock c, which the end of clock c - 1 set."""
 
     def __init__(self):
         self.new_s = {}
         self.clock = 0
         self.gear = 0
         self.flag = 0
+        self.far_count = 0
         self.history = [0]
 
     def at(self, clock, config):
         if config is None or clock <= 0:
             return 0
         while self.clock < clock:
-            dd = (int(config("ctl_tr_loop_en", self.clock))
-                  and int(config("ctl_eq_mode", self.clock)) == MODE_DD)
+            dd = int(config("ctl_eq_mode", self.clock)) == MODE_DD
             if not dd:
-                self.gear, self.flag = 0, 0
+                self.gear, self.flag, self.far_count = 0, 0, 0
             elif self.clock in self.new_s:
                 s = self.new_s[self.clock]
-                if s >= GEAR_LIMIT or s < -GEAR_LIMIT:
-                    self.gear, self.flag = 0, 1
-                else:
-                    self.gear = 1 - self.flag
+                far = s >= GEAR_LIMIT or s < -GEAR_LIMIT
+                end = far and self.far_count == FAR_COUNT_MAX
+                self.far_count = min(self.far_count + 1, FAR_COUNT_MAX) if far else 0
+                self.gear = int(not self.flag and not end)
+                if end:
+                    self.flag = 1
             self.clock += 1
             self.history.append(self.gear)
         return self.history[clock]

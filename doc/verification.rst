@@ -1101,8 +1101,8 @@ is the window's own loss. The filter structure and the tap adaptation take
 8.1 Method
 ----------
 
-The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py`` and
-``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
+The tests of ``dv/tests/test_top_timing.py``, ``test_top_acq.py``,
+``test_top_los.py`` and ``test_top_monitor.py`` run the top level at ``P = 16`` and replay every
 stage of each run through the model, the CD scan stage only where the scan
 ran. The channel truth comes from the emulator and the ADC model. The
 sampling phase of every ADC word is rebuilt from the recorded
@@ -1148,10 +1148,10 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
    * - ``test_recentering_each_way_in_lock``
-     - 40 ps DGD with 6 dB PDL on the same axes blended in and out over six
-       superframes each, in lock
-     - one recentering each way, no bit error, one marker latency,
-       timestamps within 2/64 symbol
+     - 28 ps DGD blended in and out over eight superframes each behind 2 dB
+       PDL on the same axes, 45 degrees from the lanes, in lock
+     - one recentering each way and no second one, no bit error, one marker
+       latency, timestamps next to each move within 2/64 symbol, stages match
    * - ``test_timestamp_across_cd``
      - -2,400 to +2,450 ps/nm, 15 ps DGD, +80 ppm, loop on (two cases in CI,
        three in the sweep)
@@ -1184,6 +1184,22 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_sequencer_timeouts``
      - each failing timeout in turn, then changed dwell timeouts
      - STATUS.FAIL_STATE names the state, one retry, dwells as programmed
+   * - ``test_timing_timeout_with_loop_open``
+     - +200 ppm with the loop open and TIMEOUT3 at 256, then the loop closed
+       at +60 ppm
+     - FAIL_STATE TIMING on two attempts, 257 clocks in TIMING, one retry
+       each, no TR_LOCK and no beat, then lock
+   * - ``test_training_miss_loses_lock``
+     - a quarter turn 8 symbols before a training, MISS_LIMIT 1, slips off
+     - CAUSE MISS alone, one retry, FAIL_STATE kept, abort beat in the clock
+       after ``ctl_llr_en`` falls when a superframe is open
+   * - ``test_slip_limit_loses_lock``
+     - a quarter turn in mid-superframe, SLIP_LIMIT 1, misses off
+     - as above with CAUSE SLIP alone
+   * - ``test_singularity_in_lock_loses_lock``
+     - a switch in lock to 20 dB PDL behind a 45 degree rotation, SING_EN,
+       counts off
+     - as above with CAUSE SING alone, ``ctl_llr_en`` falls at the firing
    * - ``test_access_after_each_reset``
      - accesses right after the hard reset and the datapath reset
      - no wait state past the first clock, STATUS.DP_RESET follows the release
@@ -1215,7 +1231,8 @@ made before this revision of the plan.
        +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 17.0/1024 symbol (limit 20.5), mean -0.5, worst 68.9
+     - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
+       with the tracking gear (17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
@@ -1223,18 +1240,28 @@ made before this revision of the plan.
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
-     - no recentering, centroid between -29 and +268/1024 symbol, dt_cpr
-       stage mismatch from cycle 33,806
+     - one request each way (direction 0 at cycle 34,776, 1 at 58,553), marker
+       latency 73 clocks throughout, 5 and 2 bit errors in the superframes of
+       the moves, timestamps -4.25 and -4.36, then +8.22 and +7.19/64 symbol
+       either side of the moves and up to 25.9/64 while the taps settle,
+       every stage matches the model
      - fail (expected)
-   * - ``test_timestamp_across_cd[m2400]``
-     - errors -3.39, +6.72, -2.47, +2.47/64 symbol, every stage matches
+   * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
+     - errors -3.39, +6.72, -2.47, +2.47 (the same before and with the
+       tracking gear) and +0.09, -3.73, +0.31, +5.72/64 symbol (with it)
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
      - worst errors 1.25 and 1.09/64 symbol
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean +0.64, std 2.33, worst 4.12/64 symbol over 7 stamps,
-       marker latency 73 clocks in all three locks
+     - errors mean -0.17, std 1.35, worst 2.22/64 symbol over 7 stamps with
+       the tracking gear (+0.64, 2.33 and 4.12 before it), marker latency 73
+       clocks in all three locks
+     - fail (expected)
+   * - ``test_timestamp_ten_reacquisitions`` (sweep)
+     - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
+       eleven locks, marker latency 73 clocks in every lock, 88 s of
+       simulation for 109,600 clocks
      - fail (expected)
    * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
      - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
@@ -1257,6 +1284,24 @@ made before this revision of the plan.
        their state in FAIL_STATE, dwells FLUSH 302, CMA 2,002 and DD 700
        clocks for 300, 2,000 and 700, CARRIER 2 clocks
      - pass
+   * - ``test_timing_timeout_with_loop_open``
+     - FAIL_STATE TIMING twice after 258 and 256 clocks in TIMING (TIMEOUT3
+       256), RETRY_COUNT 1 and 2, no TR_LOCK and no beat with the loop
+       open, lock 8,470 clocks after the loop was closed with RETRY_COUNT 7
+     - pass
+   * - ``test_training_miss_loses_lock``
+     - CAUSE MISS alone, ``ctl_llr_en`` low 70 clocks after the ADC word of
+       the turn, RETRY_COUNT 0 to 1, FAIL_STATE 0 kept, no superframe open at
+       the fall and no beat until the next marker
+     - pass
+   * - ``test_slip_limit_loses_lock``
+     - CAUSE SLIP alone, CPR_SLIPS 2, RETRY_COUNT 0 to 1, abort beat in the
+       clock after ``ctl_llr_en`` fell
+     - pass
+   * - ``test_singularity_in_lock_loses_lock``
+     - the squared correlation of the rows peaked at 0.36 within 5,120
+       clocks (0.65 with 12 dB PDL), below 3/4, no firing, lock held
+     - fail (expected)
    * - ``test_unmodulated_input_declares_no_frame[dotting]``, ``[constant]``
      - FRAME_SRCH times out on every attempt, no quadrant, FOUND clear
      - pass
@@ -1269,11 +1314,26 @@ made before this revision of the plan.
      - every stage matches
      - pass
 
+The rows of the recentering test, the two and ten re-acquisitions, the
+TIMING timeout and the MISS and SLIP causes were measured one test at a time with
+the ``pytest`` command of ``make test`` (``make sweep`` for the ten
+re-acquisitions) on the design with the tracking gear of the Design
+Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
+gave 7.71/1024 symbol with every stage matching the model. The
+singularity row was measured on the design before the gear. The centroid
+of the recentering run settles slowly, so the requests came about 6,000
+clocks after the DGD stopped growing and 18,000 clocks after it was gone.
+The bit errors are those of the seam of section 4.7.9 in DD mode. This
+run was the first with a recentering in lock, and it showed two faults of
+the model, which read no direction with ``eqa_shift_req`` and decided
+requests only in CMA and RDE. Both were fixed before the stages were
+compared. The
+steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
+the move itself does not disturb it.
+
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
-above, ``m2p50``, ``p2p45``, ``m2p45``) were not run. The
-TIMING timeout is not made to fire by any test, because dt_tr keeps its
-lock across attempts and even a constant input reached frame search.
+above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 
 9 Synthesis and timing
 ======================

@@ -357,6 +357,44 @@ def test_smoothing_wraps_after_one_symbol():
     assert tr.symbol_wrap(-(1 << 18)) == 0
 
 
+def test_timing_gears_follow_dd_and_phase():
+    """Section 4.5.9: the first new s in DD starts the tracking gear with the
+    loop disabled, a run of 255 far values does not end it, the 256th in a
+    row does until DD falls, and the next DD starts it again."""
+    gears = tr.Gears()
+    far = 1 << 15
+    new_s = {12: 100, 14: -far - 1, 16: 100}
+    new_s.update({30 + 2 * i: far for i in range(255)})
+    new_s.update({540: -100, 542: far, 544: 0})
+    new_s.update({600 + 2 * i: -far - 1 for i in range(256)})
+    new_s.update({1120: 0, 1220: 0})
+    gears.new_s = new_s
+    dd_clocks = set(range(10, 1200)) | set(range(1210, 1300))
+
+    def config(name, cycle):
+        if name == "ctl_tr_loop_en":
+            return 0
+        return 3 if cycle in dd_clocks else 1
+
+    expected = {12: 0, 13: 1, 15: 1, 17: 1, 539: 1, 541: 1, 543: 1, 1109: 1,
+                1111: 0, 1121: 0, 1200: 0, 1201: 0, 1211: 0, 1220: 0, 1221: 1}
+    found = {clock: gears.at(clock, config) for clock in sorted(expected)}
+    assert found == expected
+
+
+def test_timing_loop_tracking_gear_shifts():
+    """In gear 1 the proportional shift grows by 3 and the integral by 6."""
+    settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": 0, "ctl_tr_kp": 4, "ctl_tr_ki": 8,
+                "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET, "ctl_eq_mode": 3}
+    lookup = lambda name, cycle: settings[name]
+    gears = tr.Gears()
+    gears.new_s = {5: 0, 10: 1000}
+    words = tr.synth_words(16, [(5, 0), (10, 1000)], 30, lookup, gears=gears)
+    p = (-1000 << 10) >> 9
+    word = (((-1000 << 26) >> 19) >> 16) + p
+    assert words[14] == word
+
+
 class _Level:
     def __init__(self, value):
         self.value = value

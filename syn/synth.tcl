@@ -18,24 +18,37 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 }
 
 # ---- Read and elaborate --------------------------------------------------------
-# The RAM wrappers become PDK macros, so they stay black boxes here
+# The RAM wrappers stay black boxes. Their arrays stand for PDK macros, which
+# the wrappers do not instantiate yet.
 yosys read_slang -f rtl/dt_rx.f --top $top -G P=$lanes \
   --keep-hierarchy --blackboxed-module dt_ram_1p --blackboxed-module dt_ram_1r1w
 yosys hierarchy -check -top $top
 
 # ---- Generic synthesis -----------------------------------------------------------
 # The hierarchy is kept because repeated lanes are then mapped once, which
-# keeps the P = 64 units within the memory of one run.
-yosys synth -top $top -noabc
+# keeps the P = 64 units within the memory of one run. Carry chains become
+# Kogge-Stone prefix trees, as in the stock flow, because ripple chains of the
+# 50-bit accumulators exceed the clock period at the slow corner.
+yosys synth -top $top -noabc -extra-map +/choices/kogge-stone.v
 yosys opt -purge
 
 # ---- Technology mapping --------------------------------------------------------
 yosys dfflibmap {*}$lib_args {*}$dont_use
 yosys opt_clean
-yosys abc -D 2500 {*}$lib_args {*}$dont_use
+
+# A short ABC script (balancing, then delay-driven mapping) replaces the
+# default one, whose SAT sweeping and choice computation ran for over
+# 20 minutes on one search block. Its slacks are expected to be pessimistic.
+yosys abc -script "+strash;dc2;&get,-n;&nf,-D,2500;&put" {*}$lib_args {*}$dont_use
 yosys setundef -zero
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys splitnets
 yosys opt_clean -purge
+
+# The RAM black boxes are left out of the netlist, because OpenROAD needs a
+# LEF master for every instance. Their pins stay untimed.
+yosys delete t:dt_ram_1p t:dt_ram_1r1w
+
+# ---- Results ---------------------------------------------------------------------
 yosys tee -o [file rootname $out].stat stat -top $top {*}$lib_args
 yosys write_verilog -noexpr -nohex -nodec $out

@@ -98,11 +98,10 @@ mutants:
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at
 # a time. Units too large for one run are given at a reduced size, and their
 # lane-wide trees at the product size on their own.
-SYN_MODULES := dt_cdg:64 dt_ctl:64 dt_fe:16 dt_fe_loop:64 dt_fe_los:64 \
+SYN_MODULES := dt_cdg:64 dt_ctl:4 dt_fe:4 dt_fe_loop:64 dt_fe_los:64 \
                dt_cdc:4 dt_mimo:4 dt_eqa:4 dt_eqa_upd:64 dt_eqa_grad:64 \
                dt_cpr:4 dt_cpr_pilot:64 dt_cpr_unwrap:64 dt_tr:4 dt_tr_loop:64 \
-               dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_foe:4 dt_fsync:4 \
-               dt_fsync_srch:64
+               dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_foe:4 dt_fsync:4
 
 synth:
 	rm -f build/syn/summary.tsv

@@ -1055,17 +1055,19 @@ lock across attempts and even a constant input reached frame search.
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time. Yosys reads the sources with ``read_slang`` and keeps the
-hierarchy, so that each lane or instance is mapped on its own and a run
-stays within about 10 GB. The RAM wrappers are kept as black boxes because
-they become PDK macros. Generic synthesis (``synth -noabc``) is followed by
-``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT libraries of the slow
-corner, without the cells that the OpenROAD flow does not use. OpenROAD
-then buffers the nets that break the slew, capacitance or fanout limits
-(``repair_design -pre_placement``), because Yosys leaves every enable and
-select unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
-constraint file of the top, and its values are listed in the following
-table.
+one at a time and each under a 10 GB memory limit. Yosys reads the sources
+with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
+mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
+Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
+ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
+that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
+with a 2,500 ps target) in place of its default one, which ran for over
+20 minutes on the frame search alone. Its slacks are expected to be
+pessimistic. OpenROAD then buffers the nets that break the slew, capacitance
+or fanout limits (``repair_design -pre_placement``), because Yosys leaves
+every enable and select unbuffered, and times the netlist against
+``syn/dt_rx.sdc``. This is the one constraint file of the top, and its values
+are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1096,31 +1098,80 @@ table.
 The clock is ideal and the nets carry no wire load, because the netlist is
 not placed. Resets are not buffered before placement, so paths from the
 reset ports are false paths and recovery and removal are not checked. Only
-data pins are timed. The paths into and out of the RAM macros are not timed,
-because the black boxes carry no timing model.
+data pins are timed.
 
-9.2 Sizes
+9.2 RAM macros
+--------------
+
+The RAM wrappers (``dt_ram_1p`` and ``dt_ram_1r1w``) hold a behavioral array
+and instantiate no macro, so synthesis maps none of them to the PDK's
+fakeram or fakeregfile macros. They are kept as black boxes and left out of
+the timed netlist, because OpenROAD needs a LEF master for every instance.
+The paths into and out of the four RAMs, listed in the following table, are
+therefore not timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - instance
+     - wrapper
+     - words x bits at ``P = 64``
+     - unit
+   * - ``u_ram``
+     - ``dt_ram_1p``
+     - 1,024 x 32
+     - ``dt_ctl`` (snapshot)
+   * - ``u_smp_ram``
+     - ``dt_ram_1r1w``
+     - 32 x 5,120
+     - ``dt_eqa``
+   * - ``u_err_ram``
+     - ``dt_ram_1r1w``
+     - 16 x 2,560
+     - ``dt_eqa``
+   * - ``u_phasor_ram``
+     - ``dt_ram_1r1w``
+     - 16 x 1,280
+     - ``dt_eqa`` (decision-directed error)
+
+Every wrapper registers its read data, so a macro with a registered output
+would meet the same clock boundary.
+
+9.3 Sizes
 ---------
 
-The front end does not fit one run at ``P = 64``, because it stopped at
-the 10 GB limit in technology mapping. The other datapath units were not
-tried at ``P = 64``. Such a unit is synthesized whole at a reduced size, where every
-per-lane path is the same as at the product size. The submodules that hold
-its lane-wide logic (sum trees, the prefix unwrap, the gradient sums and the
-loop updates) are synthesized alone at ``P = 64``, so that every path that
-grows with ``P`` is timed at the product size. The reduced sizes in
-``SYN_MODULES`` were chosen for the run time on a shared machine, not by
-memory. The FFT of ``dt_cdc`` grows by stages of the same butterfly, so its
-longest path is expected to stay the same, but ``dt_cdc_fft`` has not been
-synthesized at ``P = 64``.
+No whole unit runs at ``P = 64``. The front end stopped at the 10 GB limit
+in technology mapping at that size in an earlier run. A whole unit is
+therefore synthesized at ``P = 4``, where every per-lane path is the same as
+at the product size. The submodules that hold lane-wide logic (sum trees,
+the prefix unwrap, the gradient sums and the loop updates) are synthesized
+alone at ``P = 64``, so that every path that grows with ``P`` is timed at
+the product size.
 
-9.3 Results
+The frame search (``dt_fsync_srch``) did not finish at ``P = 64`` (its
+generic synthesis was still running after 28 minutes) or at ``P = 8`` (the
+default ABC script was still running after 25 minutes), and both runs were
+stopped. Its correlation and metric stages are per lane, and each level of
+its heap is registered, so the run of ``dt_fsync`` at ``P = 4`` times every
+stage of the search except the heap's extra levels at ``P = 64``. The FFT
+of ``dt_cdc`` grows by stages of the same butterfly, so its longest path is
+expected to stay the same, but ``dt_cdc`` has not been synthesized at
+``P = 64``.
+
+9.4 Results
 -----------
 
-The modules that ran with ``make synth`` are listed in the following table,
-with the cell count after synthesis and the slacks after buffering at the
-slow corner. The other modules of ``SYN_MODULES`` did not reach their turn
-in the time available and have no figure.
+The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
+listed in the following table, with the cell count after synthesis and the
+slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
+that are not listed did not reach their turn in the time available and have
+no figure. These are ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr``
+whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
+``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
+``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
+and 451 ps) come from an earlier version of the script, with ripple carry
+chains and the default ABC script, and are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1132,12 +1183,68 @@ in the time available and have no figure.
      - worst setup slack (ps)
      - total negative slack (ps)
      - worst hold slack (ps)
-   * - ``dt_cdg``
-     - 64
-     - 12,818
-     - 561.2
+   * - ``dt_cdc``
+     - 4
+     - 294,904
+     - 391.4
      - 0
-     - 63.1
+     - 42.4
+   * - ``dt_cde``
+     - 4
+     - 156,278
+     - 792.6
+     - 0
+     - 35.9
+   * - ``dt_ctl``
+     - 4
+     - 98,065
+     - -67.7
+     - -122.5
+     - 41.7
+   * - ``dt_dmap``
+     - 4
+     - 43,858
+     - 545.0
+     - 0
+     - 35.9
+   * - ``dt_fe``
+     - 4
+     - 272,150
+     - 489.2
+     - 0
+     - 68.2
+   * - ``dt_foe``
+     - 4
+     - 42,310
+     - 497.9
+     - 0
+     - 35.9
+   * - ``dt_fsync``
+     - 4
+     - 67,647
+     - 381.6
+     - 0
+     - 35.3
+
+With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
+on four paths of about 54 logic levels. These were the flat-test products
+(``best_m_q`` to ``flat_lhs_q`` and ``coarse_sum_q`` to ``flat_rhs_q``) and
+the coarse sum (``r2_first`` to ``coarse_sum_q``), all carry chains of 47 to
+61 bits. The prefix-tree mapping of section 9.1 closes them without an RTL
+change.
+
+``dt_ctl`` fails by 67.7 ps (total -122.5 ps) in the DGD monitor, where the
+tap power (``sum_a`` to ``power_q``, 51 logic levels) adds eight squares in
+one clock. Two further endpoints of the same sum fail by 28.4 and 26.4 ps.
+No RTL fix has been tried. The other modules in the table meet setup and
+hold.
+
+The rows of ``dt_dmap``, ``dt_foe`` and ``dt_fsync`` were timed with ripple
+carry chains, before the prefix-tree mapping, and have not been run again
+with the present script. The longest paths that meet
+timing are the butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic
+levels) and the metric stage of the frame search (41 logic levels, a
+15-bit carry chain after the metric sums).
 
 10 Known issues
 ===============
@@ -1162,16 +1269,20 @@ README's known issues, each with its figure.
    * - Five mutant rows have lost their lines and no new draw replaces them.
      - The lines of M05, M19, M23, M28 and M29 were rewritten by later design
        changes (section 6.4).
-   * - Most units are not synthesized and timed (section 9.3).
-     - Synthesis of ``dt_fe`` at ``P = 16`` took 83 minutes on the shared
-       machine, so only ``dt_cdg`` and the lane-wide ``dt_fe_loop`` have a
-       buffered slow-corner figure.
+   * - ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr`` and the lane-wide
+       submodules at ``P = 64`` are not timed (section 9.4).
+     - They did not reach their turn in ``make synth`` in the time
+       available.
+   * - ``dt_ctl`` misses 400 MHz by 67.7 ps in the DGD monitor's tap power
+       (section 9.4).
+     - No RTL fix has been tried yet.
    * - No unit is synthesized whole at ``P = 64``.
-     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping.
-       The other datapath units are of the same order.
-   * - Paths to and from the RAM macros are not timed.
-     - The RAM wrappers are black boxes without a timing model in
-       ``make synth``.
+     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping,
+       and the frame search alone did not finish at ``P = 64``
+       (section 9.3).
+   * - Paths to and from the RAMs are not timed.
+     - The RAM wrappers instantiate no PDK macro and are black boxes
+       left out of the timed netlist (section 9.2).
    * - The coverage build depends on module globals of ``dv/tb/tbrun.py``.
      - ``tbrun.py`` takes no extra Verilator flags or sources, so the plugin
        replaces ``VERILATOR_FLAGS``, ``TB_SOURCES``, ``BUILD_DIR`` and

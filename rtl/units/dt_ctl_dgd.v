@@ -98,17 +98,25 @@ module dt_ctl_dgd (
   reg signed [M_W-1:0] m12_im;
   reg signed [M_W-1:0] m21_re;
   reg signed [M_W-1:0] m21_im;
+  reg        [G_W-1:0] power_x_q;
+  reg        [G_W-1:0] power_y_q;
   reg        [G_W-1:0] power_q;
 
+  // The tap power is summed over two steps, because eight squares in one
+  // clock miss 400 MHz. It is first read at STEP_DIVIDE_INIT.
   always @(posedge clk) begin
     if (step_q == STEP_PRODUCT) begin
-      m11_re  <= dot_re(0, 0) + dot_re(1, 1);
-      m22_re  <= dot_re(2, 2) + dot_re(3, 3);
-      m12_re  <= dot_re(0, 2) + dot_re(1, 3);
-      m12_im  <= dot_im(0, 2) + dot_im(1, 3);
-      m21_re  <= dot_re(2, 0) + dot_re(3, 1);
-      m21_im  <= dot_im(2, 0) + dot_im(3, 1);
-      power_q <= magnitude(0) + magnitude(1) + magnitude(2) + magnitude(3);
+      m11_re    <= dot_re(0, 0) + dot_re(1, 1);
+      m22_re    <= dot_re(2, 2) + dot_re(3, 3);
+      m12_re    <= dot_re(0, 2) + dot_re(1, 3);
+      m12_im    <= dot_im(0, 2) + dot_im(1, 3);
+      m21_re    <= dot_re(2, 0) + dot_re(3, 1);
+      m21_im    <= dot_im(2, 0) + dot_im(3, 1);
+      power_x_q <= magnitude(0) + magnitude(1);
+      power_y_q <= magnitude(2) + magnitude(3);
+    end
+    if (step_q == STEP_SPLIT) begin
+      power_q <= power_x_q + power_y_q;
     end
   end
 

@@ -1197,9 +1197,9 @@ chains and the default ABC script, and are not in the table.
      - 35.9
    * - ``dt_ctl``
      - 4
-     - 98,065
-     - -67.7
-     - -122.5
+     - 97,776
+     - 10.7
+     - 0
      - 41.7
    * - ``dt_dmap``
      - 4
@@ -1221,8 +1221,8 @@ chains and the default ABC script, and are not in the table.
      - 35.9
    * - ``dt_fsync``
      - 4
-     - 67,647
-     - 381.6
+     - 70,169
+     - 455.4
      - 0
      - 35.3
 
@@ -1233,18 +1233,19 @@ the coarse sum (``r2_first`` to ``coarse_sum_q``), all carry chains of 47 to
 61 bits. The prefix-tree mapping of section 9.1 closes them without an RTL
 change.
 
-``dt_ctl`` fails by 67.7 ps (total -122.5 ps) in the DGD monitor, where the
-tap power (``sum_a`` to ``power_q``, 51 logic levels) adds eight squares in
-one clock. Two further endpoints of the same sum fail by 28.4 and 26.4 ps.
-No RTL fix has been tried. The other modules in the table meet setup and
-hold.
+``dt_ctl`` failed by 67.7 ps (total -122.5 ps) in the DGD monitor, where
+the tap power (``sum_a`` to ``power_q``, 51 logic levels) added eight
+squares in one clock. The sum is now split over the product and split steps
+of the monitor, which leaves its result and timing unchanged. The worst path
+of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
+with 10.7 ps of slack against the 500 ps input delay. The other modules in
+the table meet setup and hold.
 
-The rows of ``dt_dmap``, ``dt_foe`` and ``dt_fsync`` were timed with ripple
-carry chains, before the prefix-tree mapping, and have not been run again
-with the present script. The longest paths that meet
-timing are the butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic
-levels) and the metric stage of the frame search (41 logic levels, a
-15-bit carry chain after the metric sums).
+The rows of ``dt_dmap`` and ``dt_foe`` were timed with ripple carry
+chains, before the prefix-tree mapping, and have not been run again with the
+present script. The longest paths that meet timing are the metric stage of
+the frame search (``mean`` to the metric register, 40 logic levels) and the
+butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic levels).
 
 10 Known issues
 ===============
@@ -1273,9 +1274,6 @@ README's known issues, each with its figure.
        submodules at ``P = 64`` are not timed (section 9.4).
      - They did not reach their turn in ``make synth`` in the time
        available.
-   * - ``dt_ctl`` misses 400 MHz by 67.7 ps in the DGD monitor's tap power
-       (section 9.4).
-     - No RTL fix has been tried yet.
    * - No unit is synthesized whole at ``P = 64``.
      - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping,
        and the frame search alone did not finish at ``P = 64``

@@ -1203,8 +1203,8 @@ chains and the default ABC script, and are not in the table.
      - 41.7
    * - ``dt_dmap``
      - 4
-     - 43,858
-     - 545.0
+     - 49,906
+     - 958.4
      - 0
      - 35.9
    * - ``dt_fe``
@@ -1215,8 +1215,8 @@ chains and the default ABC script, and are not in the table.
      - 68.2
    * - ``dt_foe``
      - 4
-     - 42,310
-     - 497.9
+     - 44,711
+     - 630.8
      - 0
      - 35.9
    * - ``dt_fsync``
@@ -1241,9 +1241,7 @@ of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
 with 10.7 ps of slack against the 500 ps input delay. The other modules in
 the table meet setup and hold.
 
-The rows of ``dt_dmap`` and ``dt_foe`` were timed with ripple carry
-chains, before the prefix-tree mapping, and have not been run again with the
-present script. The longest paths that meet timing are the metric stage of
+The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the
 butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic levels).
 

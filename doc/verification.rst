@@ -1342,17 +1342,19 @@ above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time. Yosys reads the sources with ``read_slang`` and keeps the
-hierarchy, so that each lane or instance is mapped on its own and a run
-stays within about 10 GB. The RAM wrappers are kept as black boxes because
-they become PDK macros. Generic synthesis (``synth -noabc``) is followed by
-``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT libraries of the slow
-corner, without the cells that the OpenROAD flow does not use. OpenROAD
-then buffers the nets that break the slew, capacitance or fanout limits
-(``repair_design -pre_placement``), because Yosys leaves every enable and
-select unbuffered, and times the netlist against ``syn/dt_rx.sdc``. This is the one
-constraint file of the top, and its values are listed in the following
-table.
+one at a time and each under a 10 GB memory limit. Yosys reads the sources
+with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
+mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
+Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
+ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
+that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
+with a 2,500 ps target) in place of its default one, which ran for over
+20 minutes on the frame search alone. Its slacks are expected to be
+pessimistic. OpenROAD then buffers the nets that break the slew, capacitance
+or fanout limits (``repair_design -pre_placement``), because Yosys leaves
+every enable and select unbuffered, and times the netlist against
+``syn/dt_rx.sdc``. This is the one constraint file of the top, and its values
+are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1383,31 +1385,80 @@ table.
 The clock is ideal and the nets carry no wire load, because the netlist is
 not placed. Resets are not buffered before placement, so paths from the
 reset ports are false paths and recovery and removal are not checked. Only
-data pins are timed. The paths into and out of the RAM macros are not timed,
-because the black boxes carry no timing model.
+data pins are timed.
 
-9.2 Sizes
+9.2 RAM macros
+--------------
+
+The RAM wrappers (``dt_ram_1p`` and ``dt_ram_1r1w``) hold a behavioral array
+and instantiate no macro, so synthesis maps none of them to the PDK's
+fakeram or fakeregfile macros. They are kept as black boxes and left out of
+the timed netlist, because OpenROAD needs a LEF master for every instance.
+The paths into and out of the four RAMs, listed in the following table, are
+therefore not timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - instance
+     - wrapper
+     - words x bits at ``P = 64``
+     - unit
+   * - ``u_ram``
+     - ``dt_ram_1p``
+     - 1,024 x 32
+     - ``dt_ctl`` (snapshot)
+   * - ``u_smp_ram``
+     - ``dt_ram_1r1w``
+     - 32 x 5,120
+     - ``dt_eqa``
+   * - ``u_err_ram``
+     - ``dt_ram_1r1w``
+     - 16 x 2,560
+     - ``dt_eqa``
+   * - ``u_phasor_ram``
+     - ``dt_ram_1r1w``
+     - 16 x 1,280
+     - ``dt_eqa`` (decision-directed error)
+
+Every wrapper registers its read data, so a macro with a registered output
+would meet the same clock boundary.
+
+9.3 Sizes
 ---------
 
-The front end does not fit one run at ``P = 64``, because it stopped at
-the 10 GB limit in technology mapping. The other datapath units were not
-tried at ``P = 64``. Such a unit is synthesized whole at a reduced size, where every
-per-lane path is the same as at the product size. The submodules that hold
-its lane-wide logic (sum trees, the prefix unwrap, the gradient sums and the
-loop updates) are synthesized alone at ``P = 64``, so that every path that
-grows with ``P`` is timed at the product size. The reduced sizes in
-``SYN_MODULES`` were chosen for the run time on a shared machine, not by
-memory. The FFT of ``dt_cdc`` grows by stages of the same butterfly, so its
-longest path is expected to stay the same, but ``dt_cdc_fft`` has not been
-synthesized at ``P = 64``.
+No whole unit runs at ``P = 64``. The front end stopped at the 10 GB limit
+in technology mapping at that size in an earlier run. A whole unit is
+therefore synthesized at ``P = 4``, where every per-lane path is the same as
+at the product size. The submodules that hold lane-wide logic (sum trees,
+the prefix unwrap, the gradient sums and the loop updates) are synthesized
+alone at ``P = 64``, so that every path that grows with ``P`` is timed at
+the product size.
 
-9.3 Results
+The frame search (``dt_fsync_srch``) did not finish at ``P = 64`` (its
+generic synthesis was still running after 28 minutes) or at ``P = 8`` (the
+default ABC script was still running after 25 minutes), and both runs were
+stopped. Its correlation and metric stages are per lane, and each level of
+its heap is registered, so the run of ``dt_fsync`` at ``P = 4`` times every
+stage of the search except the heap's extra levels at ``P = 64``. The FFT
+of ``dt_cdc`` grows by stages of the same butterfly, so its longest path is
+expected to stay the same, but ``dt_cdc`` has not been synthesized at
+``P = 64``.
+
+9.4 Results
 -----------
 
-The modules that ran with ``make synth`` are listed in the following table,
-with the cell count after synthesis and the slacks after buffering at the
-slow corner. The other modules of ``SYN_MODULES`` did not reach their turn
-in the time available and have no figure.
+The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
+listed in the following table, with the cell count after synthesis and the
+slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
+that are not listed did not reach their turn in the time available and have
+no figure. These are ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr``
+whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
+``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
+``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
+and 451 ps) come from an earlier version of the script, with ripple carry
+chains and the default ABC script, and are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1419,12 +1470,67 @@ in the time available and have no figure.
      - worst setup slack (ps)
      - total negative slack (ps)
      - worst hold slack (ps)
-   * - ``dt_cdg``
-     - 64
-     - 12,818
-     - 561.2
+   * - ``dt_cdc``
+     - 4
+     - 294,904
+     - 391.4
      - 0
-     - 63.1
+     - 42.4
+   * - ``dt_cde``
+     - 4
+     - 156,278
+     - 792.6
+     - 0
+     - 35.9
+   * - ``dt_ctl``
+     - 4
+     - 97,776
+     - 10.7
+     - 0
+     - 41.7
+   * - ``dt_dmap``
+     - 4
+     - 49,906
+     - 958.4
+     - 0
+     - 35.9
+   * - ``dt_fe``
+     - 4
+     - 272,150
+     - 489.2
+     - 0
+     - 68.2
+   * - ``dt_foe``
+     - 4
+     - 44,711
+     - 630.8
+     - 0
+     - 35.9
+   * - ``dt_fsync``
+     - 4
+     - 70,169
+     - 455.4
+     - 0
+     - 35.3
+
+With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
+on four paths of about 54 logic levels. These were the flat-test products
+(``best_m_q`` to ``flat_lhs_q`` and ``coarse_sum_q`` to ``flat_rhs_q``) and
+the coarse sum (``r2_first`` to ``coarse_sum_q``), all carry chains of 47 to
+61 bits. The prefix-tree mapping of section 9.1 closes them without an RTL
+change.
+
+``dt_ctl`` failed by 67.7 ps (total -122.5 ps) in the DGD monitor, where
+the tap power (``sum_a`` to ``power_q``, 51 logic levels) added eight
+squares in one clock. The sum is now split over the product and split steps
+of the monitor, which leaves its result and timing unchanged. The worst path
+of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
+with 10.7 ps of slack against the 500 ps input delay. The other modules in
+the table meet setup and hold.
+
+The longest paths that meet timing are the metric stage of
+the frame search (``mean`` to the metric register, 40 logic levels) and the
+butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic levels).
 
 10 Known issues
 ===============
@@ -1441,9 +1547,9 @@ README's known issues, each with its figure.
      - reason
    * - Line and branch coverage and the cover points are not measured.
      - The coverage build did not finish in the time available (section 4.3).
-   * - Mutant rows survive their tests and are neither waived nor proved
-       equivalent (section 6.4), so ``make mutants`` and ``make mutants-ci``
-       fail.
+   * - Thirteen mutant rows survive their tests and are neither waived nor
+       proved equivalent (section 6.4), so ``make mutants`` fails. CI runs
+       only the killed rows (section 6.5).
      - Most survivors change a reset value that the next clock or the next
        capture overwrites. No eqy or mcy run has finished for them.
    * - The time of ``.ci/run`` with the mutant rows beside ``make ci`` is not
@@ -1453,16 +1559,17 @@ README's known issues, each with its figure.
    * - ``test_qpsk_timing_loop_p4`` is an expected failure.
      - With the timing loop on at ``P = 4`` the marker latency is 77 and 78
        clocks in one run, while every stage matches the model.
-   * - Most units are not synthesized and timed (section 9.3).
-     - Synthesis of ``dt_fe`` at ``P = 16`` took 83 minutes on the shared
-       machine, so only ``dt_cdg`` and the lane-wide ``dt_fe_loop`` have a
-       buffered slow-corner figure.
+   * - ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr`` and the lane-wide
+       submodules at ``P = 64`` are not timed (section 9.4).
+     - They did not reach their turn in ``make synth`` in the time
+       available.
    * - No unit is synthesized whole at ``P = 64``.
-     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping.
-       The other datapath units are of the same order.
-   * - Paths to and from the RAM macros are not timed.
-     - The RAM wrappers are black boxes without a timing model in
-       ``make synth``.
+     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping,
+       and the frame search alone did not finish at ``P = 64``
+       (section 9.3).
+   * - Paths to and from the RAMs are not timed.
+     - The RAM wrappers instantiate no PDK macro and are black boxes
+       left out of the timed netlist (section 9.2).
    * - The coverage build depends on module globals of ``dv/tb/tbrun.py``.
      - ``tbrun.py`` takes no extra Verilator flags or sources, so the plugin
        replaces ``VERILATOR_FLAGS``, ``TB_SOURCES``, ``BUILD_DIR`` and

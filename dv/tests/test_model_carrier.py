@@ -370,9 +370,6 @@ def settled_gain(esn0_db, rde, level=35, r2=16170, count=200000):
     return 0.5 * (low + high)
 
 
-@pytest.mark.xfail(reason="at Es/N0 12.71 dB the RDE error settles the gain 7% below CMA's "
-                   "(0.88 against 0.95 of the grid), and the seed 2101 run falls to 0.77 in RDE",
-                   strict=False)
 def test_rde_holds_the_cma_level():
     """The dt_eqa section pairs the CMA radius with the DD level so that CMA
     and RDE leave the output at the level that DD holds. With the noise of the

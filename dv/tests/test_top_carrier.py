@@ -218,10 +218,9 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("no frame lock within 24,000 clocks: the sequencer fails in CARRIER at cycle 18807 "
-             "because cpr_lock never rises. dt_cpr matches the model, but in RDE the equalizer "
-             "output falls from 0.94 to 0.77 of the decision level between cycles 6,000 and "
-             "16,500, and the lock score sees 21.6% rough words (seed 2101)")
+QAM_ISSUE = ("frame lock at cycle 12,657, but BER 5.27e-2 against the closed-form 2.00e-2 "
+             "over three superframes, a penalty of 2.35 dB against 0.8 dB, with four slip "
+             "corrections; mimo and eqa match the model (seed 2101)")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which
@@ -337,8 +336,8 @@ SWAP_CASES = {"qpsk_xy":  (False, {"xy_swap": 1},                   900.0,  2401
               "qam16_iq": (True,  {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2404)}
 
 SWAP_ISSUES = {
-    "qam16_xy": "16QAM does not reach frame lock, as in the end-to-end test",
-    "qam16_iq": "16QAM does not reach frame lock, as in the end-to-end test"}
+    "qam16_xy": "16QAM misses its BER after frame lock, as in the end-to-end test",
+    "qam16_iq": "16QAM misses its BER after frame lock, as in the end-to-end test"}
 
 
 @pytest.mark.parametrize("case", [

@@ -300,3 +300,88 @@ in the following table.
      - The sentence is removed. The search loss is part of the 16QAM
        penalty.
      - ``test_top_carrier.py::test_qam16_cd_scan_end_to_end``
+
+5 Review of the timing gears, RDE targets and carrier lock rule
+=================================================================
+
+The tracking gear of dt_tr (Design Specification, section 4.5.9), the
+radius-directed targets of dt_eqa (section 4.7.2) and the 16QAM search grid
+and lock rule of dt_cpr (sections 4.10.4 and 4.10.10) were changed as unit
+details, and their RTL was written before any review. A reviewer who had no
+part in them then read only the requirements and those sections, and worked
+cases through them with behavioural and Monte Carlo models of the stated
+formulas. Their timing-noise figures at 15 ps of DGD rest on the threefold
+noise increase that section 4.5.3 states. The cases worked without a fault
+were the rail phases and the delay table of dt_tr, a 15 ppm offset step
+while tracking, the recomputed RDE targets (within Monte Carlo noise of the
+table) and the CMA hand-over at 10 to 20 dB, the search widths and grid, and
+the lock rule's rough-word rates at ``P`` = 4, 16 and 64. None of the
+findings below is fixed in this design. Each is in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 30
+     - With 15 ps DGD and +80 ppm the applied phase errs by 66 to 81/1024
+       symbol RMS in the acquisition gear and 29/1024 in the tracking gear,
+       against 20.5/1024. The integrator wanders by 20 to 26 ppm, so in two
+       of three model seeds tracking ended 750 to 780 clocks into DD, and
+       the held acquisition gear then dropped ``tr_lock`` about once in 200
+       windows.
+     - high
+     - None yet. Proposed: tracking smoothing and gains sized for the
+       15 ps tone noise, a long average of the integrator for the tracking
+       gear, and a return to tracking once the phase is inside the limit
+       again instead of a hold for the rest of DD.
+     - ``test_top_timing.py::test_timestamp_across_cd`` (expected failure,
+       lock lost at -2,400 ps/nm). No test measures RMS phase error with
+       15 ps DGD.
+   * - 31
+     - Entering DD with the integrator on its rail (+100 ppm, 80 ppm rail)
+       always starts tracking and then falls back, and the phase error
+       reaches 47.5/1024 symbol for 75 clocks, beyond the timestamp budget,
+       on about 15% of DD entries at ``P = 16``.
+     - medium
+     - None yet. Proposed: the gear rises only while the integrator is
+       unclamped and the smoothed phase is within 1/16 symbol.
+     - ``test_top_timing.py::test_loop_at_rail_recovers`` (passes; it does
+       not check the timestamps after DD entry)
+   * - 32
+     - With no tone (loss of light with ``adc_valid`` high) the detector
+       gives a constant phase, the tracking gear latches off after 256
+       values, and the integrator walks to its rail, ``synth_freq`` 287 ppm
+       off after 2,000 clocks.
+     - medium
+     - None yet. Proposed: a block whose tone magnitude is below a floor
+       holds the loop.
+     - ``test_top_los.py`` (loss of light; the synthesizer word is not
+       checked)
+   * - 33
+     - A dt_tr reset while ``ctl_eq_mode`` stays 3 starts tracking with a
+       zero integrator.
+     - low
+     - None yet. Proposed: the gear rises only after ``tr_lock`` since
+       reset, with its state in the reset table.
+     - none
+   * - 34
+     - The RDE gain has further stable points at 0.52 of the grid (from
+       22 dB) and 0.70 (from 25 dB), reached if RDE starts below about
+       0.75 (0.38 and 0.64 with the earlier rings).
+     - low
+     - None yet. Proposed: enter RDE only when the mean output power is
+       within a stated band.
+     - ``test_eq_unit.py::test_rde_stable_gain`` (11.5 to 16 dB only)
+   * - 35
+     - Words with ``foe_valid`` low still add to the carrier lock score, so
+       with the single-lane rule (16QAM at ``P`` of 8 or less) two gaps
+       within 64 words drop ``cpr_lock`` with every valid word clean.
+     - low
+     - None yet. Proposed: such a word leaves the score unchanged.
+     - none

@@ -1020,8 +1020,9 @@ made before this revision of the plan.
        every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors -3.39, +6.72, -2.47, +2.47 (the same before and with the
-       tracking gear) and +0.09, -3.73, +0.31, +5.72/64 symbol (with it)
+     - errors -4.73 and +6.06/64 symbol, then timing lock lost on the swing
+       back to the acquisition gear (STATUS 0x00200065), and +0.25, -3.92,
+       -1.97, +5.38/64 symbol
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
      - worst errors 1.25 and 1.09/64 symbol
@@ -1084,7 +1085,8 @@ made before this revision of the plan.
        of 262 (10 ps), FREQ_OFFSET 1,199,107 kHz for 1.2 GHz
      - pass
    * - ``test_qpsk_cd_fixed_p16`` (existing)
-     - every stage matches
+     - every stage matches except cde, which a fixed CD does not start, BER
+       1.10e-3 for 7.83e-4 in theory (0.28 dB)
      - pass
 
 The rows of the recentering test, the two and ten re-acquisitions, the
@@ -1093,8 +1095,13 @@ the ``pytest`` command of ``make test`` (``make sweep`` for the ten
 re-acquisitions) on the design with the tracking gear of the Design
 Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
 gave 7.71/1024 symbol with every stage matching the model. The
-singularity row was measured on the design before the gear. The centroid
-of the recentering run settles slowly, so the requests came about 6,000
+singularity row was measured on the design before the gear. The rows of
+``test_rms_phase_error_loop_80ppm``, ``test_timestamp_across_cd`` and
+``test_qpsk_cd_fixed_p16`` were measured on the design whose tracking gear
+ends only after 256 far values in a row, with every stage except cde
+matching the model. The other rows that name the gear were measured while
+a single far value ended it. The centroid of the recentering run settles
+slowly, so the requests came about 6,000
 clocks after the DGD stopped growing and 18,000 clocks after it was gone.
 The bit errors are those of the seam of section 4.7.9 in DD mode. This
 run was the first with a recentering in lock, and it showed two faults of

@@ -1009,7 +1009,7 @@ made before this revision of the plan.
      - pass
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
-       4.5.8), word after the step within 1,726 and 761 of the new offset,
+       4.5.8), word after the step within 1,724 and 761 of the new offset,
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
@@ -1028,10 +1028,9 @@ made before this revision of the plan.
      - worst errors 1.25 and 1.09/64 symbol
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean -0.17, std 1.35, worst 2.22/64 symbol over 7 stamps with
-       the tracking gear (+0.64, 2.33 and 4.12 before it), marker latency 73
-       clocks in all three locks
-     - fail (expected)
+     - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
+       marker latency 73 clocks in all three locks
+     - pass
    * - ``test_timestamp_ten_reacquisitions`` (sweep)
      - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
        eleven locks, marker latency 73 clocks in every lock, 88 s of
@@ -1096,8 +1095,9 @@ re-acquisitions) on the design with the tracking gear of the Design
 Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
 gave 7.71/1024 symbol with every stage matching the model. The
 singularity row was measured on the design before the gear. The rows of
-``test_rms_phase_error_loop_80ppm``, ``test_timestamp_across_cd`` and
-``test_qpsk_cd_fixed_p16`` were measured on the design whose tracking gear
+``test_rms_phase_error_loop_80ppm``, ``test_timestamp_across_cd``,
+``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers[plus100]``
+and ``test_qpsk_cd_fixed_p16`` were measured on the design whose tracking gear
 ends only after 256 far values in a row, with every stage except cde
 matching the model. The other rows that name the gear were measured while
 a single far value ended it. The centroid of the recentering run settles

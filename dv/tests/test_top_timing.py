@@ -474,13 +474,6 @@ def check_reacquisitions(run_dir, periods, count):
     assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
 
 
-REACQ_ISSUE = ("over three locks (two re-acquisitions) the timestamp error has mean -0.17, "
-               "standard deviation 1.35 and worst 2.22/64 symbol over 7 stamps against +-2/64 at "
-               "1,600 ps/nm, 15 ps DGD and +80 ppm with the loop on (4.12/64 before the "
-               "tracking gear); the marker latency is 73 clocks in every lock")
-
-
-@pytest.mark.xfail(reason=REACQ_ISSUE, strict=False)
 def test_timestamp_two_reacquisitions(tb_build, run_dir):
     _, periods = reacquisition_run(tb_build, run_dir, 2, 2401)
     check_reacquisitions(run_dir, periods, 2)

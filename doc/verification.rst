@@ -1000,8 +1000,8 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -426,682 for -429,497 (std 59,657) and +432,351 for
-       +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
+     - word mean -432,533 for -429,497 (std 3,508) and +432,351 for
+       +429,497 (std 68,252), RMS phase error 6.63 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
      - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
@@ -1009,7 +1009,7 @@ made before this revision of the plan.
      - pass
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
-       4.5.8), word after the step within 1,724 and 761 of the new offset,
+       4.5.8), word after the step within 1,724 and 755 of the new offset,
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
@@ -1096,11 +1096,13 @@ Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
 gave 7.71/1024 symbol with every stage matching the model. The
 singularity row was measured on the design before the gear. The rows of
 ``test_rms_phase_error_loop_80ppm``, ``test_timestamp_across_cd``,
-``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers[plus100]``
-and ``test_qpsk_cd_fixed_p16`` were measured on the design whose tracking gear
+``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers``,
+``test_pull_in_at_range_edge[plus100]`` and ``test_qpsk_cd_fixed_p16`` were
+measured on the design whose tracking gear
 ends only after 256 far values in a row, with every stage except cde
 matching the model. The other rows that name the gear were measured while
-a single far value ended it. The centroid of the recentering run settles
+a single far value ended it, and the ``[minus100]`` pull-in figures were
+measured before the gear. The centroid of the recentering run settles
 slowly, so the requests came about 6,000
 clocks after the DGD stopped growing and 18,000 clocks after it was gone.
 The bit errors are those of the seam of section 4.7.9 in DD mode. This

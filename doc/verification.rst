@@ -1227,8 +1227,8 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -426,682 for -429,497 (std 59,657) and +432,351 for
-       +429,497 (std 68,252), RMS phase error 13.9 and 15.1/1024 symbol
+     - word mean -432,533 for -429,497 (std 3,508) and +432,351 for
+       +429,497 (std 68,252), RMS phase error 6.63 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
      - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
@@ -1236,7 +1236,7 @@ made before this revision of the plan.
      - pass
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
-       4.5.8), word after the step within 1,726 and 761 of the new offset,
+       4.5.8), word after the step within 1,724 and 755 of the new offset,
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
@@ -1247,17 +1247,17 @@ made before this revision of the plan.
        every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors -3.39, +6.72, -2.47, +2.47 (the same before and with the
-       tracking gear) and +0.09, -3.73, +0.31, +5.72/64 symbol (with it)
+     - errors -4.73 and +6.06/64 symbol, then timing lock lost on the swing
+       back to the acquisition gear (STATUS 0x00200065), and +0.25, -3.92,
+       -1.97, +5.38/64 symbol
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
      - worst errors 1.25 and 1.09/64 symbol
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean -0.17, std 1.35, worst 2.22/64 symbol over 7 stamps with
-       the tracking gear (+0.64, 2.33 and 4.12 before it), marker latency 73
-       clocks in all three locks
-     - fail (expected)
+     - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
+       marker latency 73 clocks in all three locks
+     - pass
    * - ``test_timestamp_ten_reacquisitions`` (sweep)
      - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
        eleven locks, marker latency 73 clocks in every lock, 88 s of
@@ -1311,7 +1311,8 @@ made before this revision of the plan.
        of 262 (10 ps), FREQ_OFFSET 1,199,107 kHz for 1.2 GHz
      - pass
    * - ``test_qpsk_cd_fixed_p16`` (existing)
-     - every stage matches
+     - every stage matches except cde, which a fixed CD does not start, BER
+       1.10e-3 for 7.83e-4 in theory (0.28 dB)
      - pass
 
 The rows of the recentering test, the two and ten re-acquisitions, the
@@ -1320,8 +1321,16 @@ the ``pytest`` command of ``make test`` (``make sweep`` for the ten
 re-acquisitions) on the design with the tracking gear of the Design
 Specification, section 4.5.9, where ``test_rms_phase_error_loop_80ppm``
 gave 7.71/1024 symbol with every stage matching the model. The
-singularity row was measured on the design before the gear. The centroid
-of the recentering run settles slowly, so the requests came about 6,000
+singularity row was measured on the design before the gear. The rows of
+``test_rms_phase_error_loop_80ppm``, ``test_timestamp_across_cd``,
+``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers``,
+``test_pull_in_at_range_edge[plus100]`` and ``test_qpsk_cd_fixed_p16`` were
+measured on the design whose tracking gear
+ends only after 256 far values in a row, with every stage except cde
+matching the model. The other rows that name the gear were measured while
+a single far value ended it, and the ``[minus100]`` pull-in figures were
+measured before the gear. The centroid of the recentering run settles
+slowly, so the requests came about 6,000
 clocks after the DGD stopped growing and 18,000 clocks after it was gone.
 The bit errors are those of the seam of section 4.7.9 in DD mode. This
 run was the first with a recentering in lock, and it showed two faults of

@@ -330,10 +330,11 @@ STAMP_CD = {"m2400": (-2400.0, 2201),
 STAMP_CD_CI = ("m2400", "p2450")
 
 
-STAMP_ISSUE = ("timestamp errors -3.39, +6.72, -2.47, +2.47/64 symbol at -2,400 ps/nm and "
-               "+0.09, -3.73, +0.31, +5.72/64 at +2,450 ps/nm against +-2/64, with 15 ps DGD "
-               "and +80 ppm with the loop on and every stage matching the model; the other CD "
-               "values of this channel were not run")
+STAMP_ISSUE = ("timestamp errors -4.73, +6.06/64 symbol at -2,400 ps/nm, where timing lock "
+               "fails on the swing of the phase back to the acquisition gear (STATUS "
+               "0x00200065), and +0.25, -3.92, -1.97, +5.38/64 at +2,450 ps/nm, against "
+               "+-2/64 with 15 ps DGD and +80 ppm with the loop on and every stage but cde "
+               "matching the model; the other CD values of this channel were not run")
 
 
 @pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)
@@ -473,13 +474,6 @@ def check_reacquisitions(run_dir, periods, count):
     assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
 
 
-REACQ_ISSUE = ("over three locks (two re-acquisitions) the timestamp error has mean -0.17, "
-               "standard deviation 1.35 and worst 2.22/64 symbol over 7 stamps against +-2/64 at "
-               "1,600 ps/nm, 15 ps DGD and +80 ppm with the loop on (4.12/64 before the "
-               "tracking gear); the marker latency is 73 clocks in every lock")
-
-
-@pytest.mark.xfail(reason=REACQ_ISSUE, strict=False)
 def test_timestamp_two_reacquisitions(tb_build, run_dir):
     _, periods = reacquisition_run(tb_build, run_dir, 2, 2401)
     check_reacquisitions(run_dir, periods, 2)

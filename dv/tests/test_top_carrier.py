@@ -252,16 +252,12 @@ def test_qam16_cd_scan_end_to_end(tb_build, run_dir, frames_after):
 # DP-QPSK with DGD, PDL and a rotating SOP, DD on
 # ============================================================================
 
-DD_ISSUE = ("frame lock at cycle 7825 is lost at 8748, about 1,900 clocks after DD starts, so "
-            "no superframe completes; mimo, eqa, fsync, foe and cpr match the model")
-
 
 def dgd_pdl_sop_channel():
     return dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
                 sop_rad_s=500e3, sop_start=0.7, freq_offset_hz=1.5e9, linewidth_hz=200e3)
 
 
-@pytest.mark.xfail(reason=DD_ISSUE, strict=False)
 @pytest.mark.parametrize("frames_after", LENGTHS)
 def test_qpsk_dgd_pdl_sop_dd(tb_build, run_dir, frames_after):
     """15 ps DGD, 2 dB PDL and a 500 krad/s SOP rotation with DD on.

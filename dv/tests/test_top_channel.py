@@ -213,7 +213,6 @@ PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s 
 KNOWN_ISSUES = {
     "dgd_pdl_sop": PENALTY % ("2.00e-3", "9.90", "0.62") + " against the linear MMSE "
                    "reference",
-    "p2300": PENALTY % ("1.6e-3", "10", "0.62"),
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",
     "m1365": "the scan gives -1140 ps/nm for -1365 (error +225, tolerance 50), and dt_cde "

@@ -92,8 +92,6 @@ def test_qpsk_random_state_p4(tb_build, run_dir):
 
 
 # The timing loop steers the synthesizer from the start of acquisition
-@pytest.mark.xfail(reason="marker latency is 77 and 78 clocks in one run (seed 116) with the "
-                   "timing loop on, while every stage matches the model", strict=False)
 def test_qpsk_timing_loop_p4(tb_build, run_dir):
     run_qpsk_cd_fixed(tb_build, run_dir, seed=116, tr_loop=True)
 

@@ -744,17 +744,10 @@ installed, and each job's copy keeps its testbench build from row to row.
 and model tests, because every top-level test waits for it.
 
 The first run of all 30 rows (``run.sh -j 2``) took 63 minutes at a load
-average of 12 to 23, with other runs of the same rows beside it, so the rows
-do not yet fit the half hour of CI on a loaded machine. The time of the full
-``.ci/run`` with the mutant rows beside it has not been measured. A run with
-``CI=true`` and an empty HOME was started on a clean clone and stopped
-during lint, because a ``P = 16`` testbench build on the same machine had
-not finished in 33 minutes. A run of ``pytest --durations`` over the whole
-suite with three jobs was stopped after 70 minutes for the same reason,
-before any top-level test had started, so the time of each test is not
-known either. The figures that were measured point at the ``P = 16`` build
-at ``-O2`` as the longest single step of ``make test``, which is why it now
-starts first.
+average of 12 to 23, with other runs beside it. On a clean clone with an
+empty HOME, ``.ci/run`` took 33 minutes, of which ``make test`` was 30
+minutes (258 tests passed, 14 expected failures), and the 17 rows of
+``mutants-ci`` ran beside it at 28 to 118 s a row, every one killed.
 
 7 Carrier recovery and adaptation
 =================================
@@ -1462,8 +1455,7 @@ The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
 that are not listed did not reach their turn in the time available and have
-no figure. These are ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr``
-whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
+no figure. These are ``dt_eqa`` and ``dt_cpr`` whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
 ``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
 ``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
 and 451 ps) come from an earlier version of the script, with ripple carry
@@ -1521,6 +1513,18 @@ chains and the default ABC script, and are not in the table.
      - 455.4
      - 0
      - 35.3
+   * - ``dt_mimo``
+     - 4
+     - 763,450
+     - 560.5
+     - 0
+     - 37.9
+   * - ``dt_tr``
+     - 4
+     - 191,365
+     - 438.3
+     - 0
+     - 35.3
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products
@@ -1561,15 +1565,14 @@ README's known issues, each with its figure.
        only the killed rows (section 6.5).
      - Most survivors change a reset value that the next clock or the next
        capture overwrites. No eqy or mcy run has finished for them.
-   * - The time of ``.ci/run`` with the mutant rows beside ``make ci`` is not
-       measured (section 6.5).
-     - The ``P = 16`` testbench build at ``-O2`` did not finish in 33 minutes
-       on the loaded machine, and the full run was stopped.
+   * - ``.ci/run`` takes 33 minutes against the aim of 30 (section 6.5).
+     - ``make test`` alone takes 30 minutes with six pytest jobs, most of it
+       in the top-level tests at ``P = 16``.
    * - ``test_qpsk_timing_loop_p4`` is an expected failure.
      - With the timing loop on at ``P = 4`` the marker latency is 77 and 78
        clocks in one run, while every stage matches the model.
-   * - ``dt_mimo``, ``dt_eqa``, ``dt_cpr`` and ``dt_tr`` and the lane-wide
-       submodules at ``P = 64`` are not timed (section 9.4).
+   * - ``dt_eqa`` and ``dt_cpr`` and the lane-wide submodules at ``P = 64``
+       are not timed (section 9.4).
      - They did not reach their turn in ``make synth`` in the time
        available.
    * - No unit is synthesized whole at ``P = 64``.

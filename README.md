@@ -102,7 +102,7 @@ come from runs on the branch of one unit before the final merge.
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 23 clocks at P = 16 and 64, 24 at P = 8 | `test_eq_unit.py::test_loop_latency` |
 | RDE output gain on 16QAM at Es/N0 12.7 dB | about 0.95, the MMSE gain | 0.925 in the unit harness, stable gain 0.949 | `test_eq_unit.py::test_rde_holds_amplitude`, `test_rde_stable_gain` |
 | Mutant rows killed | 30 of 30 | 17 of 30 | `make mutants` |
-| CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes | `.ci/run` |
+| CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes (258 passed, 14 expected failures, 17 mutant rows killed) | `.ci/run` |
 
 `make formal` proves at `P = 4` that no block is filtered with a mixed
 coefficient bank (PDR, unbounded), that the parallel unwrap equals a
@@ -126,6 +126,7 @@ Verification Plan, section 9, says why.
 | dt_fe | 4 | 272,150 | 489 ps |
 | dt_foe | 4 | 44,711 | 631 ps |
 | dt_fsync | 4 | 70,169 | 455 ps |
+| dt_mimo | 4 | 763,450 | 561 ps |
 | dt_tr | 4 | 191,365 | 438 ps |
 
 ## Known issues
@@ -147,7 +148,7 @@ Missed targets and checks not met:
 
 - The DP-16QAM penalty, the acquisition time at `P = 64` on eight seeds (`make acq`), the ten re-acquisitions and the corner cases at `P = 64` (`make sweep`) have not been measured. The `P = 64` top-level testbench build was started and stopped after verilation, because beside seven `P = 16` builds it ran the machine out of memory.
 - Thirteen mutant rows survive their tests (M03, M07, M10, M13, M18, M21, M22, M24, M26, M30, M32, M33, M34). Most change a reset value that the next clock overwrites. None has a new killing test, an equivalence proof or a waiver, so `make mutants` fails and CI runs only the 17 killed rows.
-- Only the units in the synthesis table above are timed, at `P = 4` and with a short ABC script whose slacks are pessimistic. `dt_mimo`, `dt_cpr` and `dt_eqa` were not timed. No unit is synthesized whole at `P = 64`, and no lane-wide tree at `P = 64` was run on this design. Paths to the RAMs are untimed, because the wrappers instantiate no PDK macro.
+- Only the units in the synthesis table above are timed, at `P = 4` and with a short ABC script whose slacks are pessimistic. `dt_cpr` and `dt_eqa` were not timed. No unit is synthesized whole at `P = 64`, and no lane-wide tree at `P = 64` was run on this design. Paths to the RAMs are untimed, because the wrappers instantiate no PDK macro.
 - Coverage has not been measured. The coverage build of the top-level testbench did not finish compiling in earlier attempts.
 - `.ci/run` takes 33 minutes against an aim of 30 minutes, with the 17 killed mutant rows beside `make ci`.
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4`, against 24, because dt_cpr's window waits for more words at small sizes.

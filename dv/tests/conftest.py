@@ -2,6 +2,7 @@
 # conftest.py : shared pytest setup for the dv tests
 # ============================================================================
 import os
+import shutil
 import sys
 
 import pytest
@@ -38,10 +39,25 @@ def tb_build():
     return get
 
 
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    report = outcome.get_result()
+    setattr(item, "report_" + report.when, report)
+
+
 @pytest.fixture
 def run_dir(request):
     """Work folder of one test under build/tb/runs."""
     name = request.node.name.replace("[", "_").replace("]", "").replace("/", "_")
     path = os.path.join(tbrun.BUILD_DIR, "runs", name)
     os.makedirs(path, exist_ok=True)
-    return path
+    yield path
+
+    # With DT_CLEAN_RUNS set, a passing test's fields and records are removed,
+    # because the whole suite leaves about 8 GB of them otherwise.
+    report = getattr(request.node, "report_call", None)
+    if os.environ.get("DT_CLEAN_RUNS") and report is not None and report.passed:
+        for entry in os.listdir(path):
+            if os.path.isdir(os.path.join(path, entry)):
+                shutil.rmtree(os.path.join(path, entry), ignore_errors=True)

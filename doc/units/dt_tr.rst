@@ -24,8 +24,8 @@ a clock offset moves the measured phase steadily.
 
 The smoothing and the loop run in one of two gears. The acquisition gear
 pulls in the clock offset quickly. Once the sequencer has reached its DD
-states the tracking gear takes over, with a smoothing time constant four
-times as long and an eighth of the proportional gain, so that the sampling
+states the tracking gear takes over, with a smoothing time constant sixteen
+times as long and a sixteenth of the proportional gain, so that the sampling
 phase stays still between trainings and the timestamp can be taken from it.
 
 Phases are in 1/1024 symbol (512 per sample) unless stated. Two samples per
@@ -116,10 +116,9 @@ unwrapped phase within one symbol of zero. ``W`` drops one symbol at a time
 the drift that builds up while the loop is open, so the loop closes on an
 error of at most about one symbol. ``s`` stays within ±(2^18 + 2^13) and
 needs no saturation. The filter shift ``k`` is 4 in the acquisition gear
-and 6 in the tracking gear, with the gear ``G`` of section 4.5.9 at the
+and 8 in the tracking gear, with the gear ``G`` of section 4.5.9 at the
 clock of the update, which is the clock before the new ``s`` is present
-(section 4.5.8, step 3). The phase in
-1/1024 symbol is ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
+(section 4.5.8, step 3). The phase in 1/1024 symbol is ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
 it by 1024.
 
 For a block presented at clock ``t_e``, the new ``u`` is used by the words
@@ -176,9 +175,11 @@ update opens a new window. The tolerance is 64 (1/16 symbol) while
 tolerance keeps the noise of the smoothed phase from dropping the lock. In
 the records of ``make test`` (``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0
 of 10 dB) that phase moves by 26 units RMS across one window, so a single
-tolerance of 64 failed a few percent of the windows. A window is not clean
-when any of its blocks had a CORDIC output ``x`` below 256 (a weak or
-missing tone) or when a word was clamped during it. A clamp (``r`` outside
+tolerance of 64 failed a few percent of the windows. A block is weak when
+its CORDIC output ``x`` is below 256, which means a faded or missing tone. A
+window is not clean when any of its blocks was weak or when a word was
+clamped during it. A weak block also leaves the loop and the gear as they
+are (sections 4.5.8 and 4.5.9). A clamp (``r`` outside
 ±1024) sets ``tr_lock`` to 0 at once. Lock therefore needs at least 64
 blocks after reset or after a clamp.
 
@@ -217,22 +218,45 @@ the 24-bit word range.
 3. At a clock on which a new ``s`` is present (clock ``t_e + 22 + TL`` for a
    block at ``t_e``), ``ep = sat24(s + (pend >>> PTW))``. Otherwise ``ep``
    holds.
-4. At the clock after that, if ``ctl_tr_loop_en`` is 1 at that clock, with
-   ``n = -ep``: ``p = sat24((n * 2^PTW) >>> (KP + 2 + 3G))`` and
-   ``I = clamp(I + ((n * 2^(PTW+16)) >>> (KI + 5 + 6G)))``, where the
-   integrator ``I`` has 16 fractional bits and clamps to ±``RAIL`` * 2^16,
-   and ``RAIL`` and the gear ``G`` are taken at that clock. Otherwise ``p``
-   and ``I`` hold. The enable is not
+4. At the clock after that, if ``ctl_tr_loop_en`` is 1 at that clock and the
+   block of that ``s`` was not weak (section 4.5.6), the update below is
+   made. Otherwise ``p``, ``I``, ``A`` and ``N`` hold. The enable is not
    sampled at the clock of step 3, so an update whose ``s`` arrived one
    clock before the loop was enabled is applied.
 5. Every clock ``w = sat24((I >>> 16) + p)``, and ``p_w = p``.
 6. Every clock ``synth_freq = sat24(ctl_synth_base + w)`` and
    ``p_sent = p_w``.
 
-While ``ctl_tr_loop_en`` is 0, ``I`` and ``p`` are 0, ``synth_freq`` takes
-``ctl_synth_base`` every clock and ``p_sent`` is 0, so the line fills with
-zeros. The reset values of ``TR_CFG`` give ``KP + 2 = 6`` and
-``KI + 5 = 13`` at ``L = 16``.
+The update of step 4 takes ``n = -ep`` and the gear ``G`` of section 4.5.9
+at the clock of the update. The integrator ``I`` has 16 fractional bits and
+clamps to ±``RAIL`` * 2^16, with ``RAIL`` taken at the same clock.
+
+``p = sat24((n * 2^PTW) >>> (KP + 2 + 4G))``
+
+``I = clamp(B + ((n * 2^(PTW+16)) >>> (KI + 5 + 8G)))``
+
+``B`` is ``A`` when ``G`` rose at the end of the previous clock and ``I``
+otherwise, so the tracking gear starts from the average of the integrator
+rather than from its last value. The update clamps when the sum lies
+outside the rail. The average ``A`` (16 fractional bits, as ``I``) and its
+count ``N`` (12 bits) then change as follows, with ``I`` and ``A`` taken
+before the update and ``b(N)`` the number of bits needed for ``N`` (0 for
+``N = 0``, 12 for ``N`` of 2048 or more):
+
+* if the update clamps, ``N = 0`` and ``A`` holds;
+* otherwise, if ``tr_lock`` is 1 at that clock, ``A = A + ((I - A) >>> b(N))``
+  and ``N = min(N + 1, 4095)``;
+* otherwise ``A`` and ``N`` hold.
+
+``A`` is therefore close to the mean of the integrator over the last
+``N`` updates in lock, up to 4096 of them, and ``N`` counts the updates in
+lock since the integrator last touched its rail. The first update in lock
+after a clamp loads ``A`` with ``I``.
+
+While ``ctl_tr_loop_en`` is 0, ``I``, ``p``, ``A`` and ``N`` are 0,
+``synth_freq`` takes ``ctl_synth_base`` every clock and ``p_sent`` is 0, so
+the line fills with zeros. The reset values of ``TR_CFG`` give
+``KP + 2 = 6`` and ``KI + 5 = 13`` at ``L = 16``.
 
 A word in ``synth_freq`` at clock ``t`` sets the sampling period of the ADC
 word sampled at ``t + 1 + L``, and it is first seen in a new ``s`` at
@@ -261,82 +285,110 @@ the proportional part holds the rest, so the loop settles with a constant
 smoothed phase of ``(offset - RAIL) * (2^(KP + 2) + min(L + D, 64)) * 2^-PTW``
 units of 2^-18 symbol (offset and rail in word units) and keeps its lock.
 At ``P = 16`` and the reset gains with ``L = 4``, a 100 ppm offset and a
-rail of 80 ppm this is about 34/1024 symbol. That is the acquisition gear.
-In the tracking gear the same offset would need about 180/1024 symbol, so the
-smoothed phase stays past 1/8 symbol and the loop returns to the acquisition
-gear for the rest of the DD states (section 4.5.9), where it settles at the
-phase above. At ``P = 16`` an offset less than about 14 ppm beyond the rail
-stays in the tracking gear, with ``KP + 5`` in place of ``KP + 2`` in the
-formula. When the rail is
-raised or the offset returns inside it, the integrator moves on from the
-rail at once, because it was clamped and not wound up.
+rail of 80 ppm this is about 34/1024 symbol. Such a loop clamps the
+integrator on most updates, so ``N`` never reaches the count that lets the
+tracking gear start (section 4.5.9), and the loop stays in the acquisition
+gear. The tracking gains would need about 17/1024 symbol for every ppm
+beyond the rail. When the rail is raised or the offset returns inside it,
+the integrator moves on from the rail at once, because it was clamped and
+not wound up.
 
 4.5.9 Gears
 ~~~~~~~~~~~
 
-The gear ``G`` (0 acquisition, 1 tracking), the flag ``H`` and the 8-bit
-count ``F`` are registers that change at the end of a clock. Let ``dd`` be
-1 in a clock in which ``ctl_eq_mode`` is 3, which the sequencer drives in
-DD, FRAME_LOCK and LOCKED, and let ``far`` be 1 when ``s >= 2^15`` or
-``s < -2^15`` (1/8 symbol). The rules below are applied in order.
+The gear ``G`` (0 acquisition, 1 tracking) and the 8-bit run count ``R`` are
+registers that change at the end of a clock. Let ``dd`` be 1 in a clock in
+which ``ctl_eq_mode`` is 3, which the sequencer drives in DD, FRAME_LOCK
+and LOCKED. Let ``near`` be 1 when ``-2^14 <= s < 2^14`` (within 1/16
+symbol) and ``far`` be 1 when ``s >= 2^15`` or ``s < -2^15`` (beyond 1/8
+symbol). The rules below are applied in order.
 
-1. If ``dd`` is 0, ``G``, ``H`` and ``F`` are set to 0.
-2. Otherwise, at a clock at which a new ``s`` is present (step 3 of section
-   4.5.8), let ``end`` be 1 when ``far`` is 1 and ``F`` is 255. ``F`` is set
-   to 0 when ``far`` is 0 and counts up by one, stopping at 255, when it is
-   1. ``H`` is set to 1 when ``end`` is 1 and holds otherwise, and ``G`` is
-   set to 1 exactly when both ``H`` (before this clock) and ``end`` are 0.
-3. At any other clock ``G``, ``H`` and ``F`` hold.
+1. If ``dd`` is 0, ``G`` and ``R`` are set to 0.
+2. Otherwise, at a clock at which a new ``s`` from a block that was not weak
+   is present (step 3 of section 4.5.8), with ``G`` at 0: ``G`` is set to 1
+   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1 and ``N`` is 1024
+   or more, or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is 1. ``R`` stays 0.
+3. Otherwise, at such a clock with ``G`` at 1: ``R`` is set to 0 when
+   ``far`` is 0. When ``far`` is 1 and ``R`` is below 255, ``R`` counts up by
+   one. When ``far`` is 1 and ``R`` is 255, ``G`` and ``R`` are set to 0.
+4. At any other clock ``G`` and ``R`` hold.
 
-The first new ``s`` in the DD states therefore starts the tracking gear, and
-a smoothed phase that stays beyond ±1/8 symbol for 256 new values in a row
-ends it until ``dd`` falls. Single values beyond the limit do not end it,
-because with 15 ps of DGD the noise that the acquisition gear leaves on
-``s`` can pass the limit at the change of gear, and the longer smoothing
-removes it within some 30 clocks. The gears are listed in the following table.
+``ctl_tr_loop_en``, ``N`` and ``tr_lock`` are taken at the clock of the new
+``s``. The tracking gear therefore starts only after 1024 updates in lock
+with the integrator off its rail, which also means only after ``tr_lock``
+has been 1 since the last reset, and only at a smoothed phase within 1/16
+symbol, so the change of gear starts near the settled point. It ends when
+the smoothed phase has stayed beyond 1/8 symbol for 256 new values in a row,
+and it starts again by rule 2 once the phase is back within 1/16 symbol.
+Single values beyond the limit do not end it, because with 15 ps of DGD the
+noise that the acquisition gear leaves on ``s`` can pass the limit at the
+change of gear. A weak block changes neither ``G`` nor ``R``. The gears
+are listed in the following table.
 
 ========== ================ ========================== ==========================
 gear       smoothing ``k``  proportional shift         integral shift
 ========== ================ ========================== ==========================
 0          4                ``KP + 2``                 ``KI + 5``
-1          6                ``KP + 5``                 ``KI + 11``
+1          8                ``KP + 6``                 ``KI + 13``
 ========== ================ ========================== ==========================
 
 The integral gain falls by the square of the proportional factor, so the
-loop keeps its damping while its bandwidth falls by a factor of 8. With the
+loop keeps its damping while its bandwidth falls by a factor of 16. With the
 loop enabled the heavier smoothing is stable only with the tracking gains,
 which is why the two change together.
 
-Note that the change of gear takes over the integrator as the acquisition
-gear left it. On a clean channel it is within a few ppm of the offset then.
-On a 15 ps DGD channel the tone noise moves it by tens of ppm within a few
-hundred clocks, and the tracking gains turn such an error into a phase
-excursion of more than 1/8 symbol that lasts several hundred clocks. The
-gear then falls back, and the swing of the phase on the way back can fail a
-lock window. A large step of the clock offset in the tracking gear has the
-same effect.
+The tracking gear is sized for the tone noise of a 15 ps DGD channel. For
+white phase noise of ``sigma`` per block, the smoothing leaves
+``sigma * sqrt(2^-k / (2 - 2^-k))`` on ``u``, which is ``sigma / 5.6`` at
+``k = 4`` and ``sigma / 22.6`` at ``k = 8``. At 15 ps of DGD and ``P = 16``
+``sigma`` is about 245/1024 symbol (section 4.5.3), so the smoothing leaves
+about 10.8/1024 symbol in the tracking gear against the 1/50 symbol
+(20.5/1024) target. The wander of the loop adds to this. The acquisition
+gear leaves about 44/1024 from the smoothing alone, which is why the target
+is met only in the tracking gear.
 
-The gear does not depend on ``ctl_tr_loop_en``. With the loop disabled the
-tracking gear sets only the smoothing, whose lag behind a clock offset grows
-fourfold, to about 1/1024 symbol per ppm at ``P = 16``. An open-loop drift
-carries ``s`` past 1/8 symbol in time and ends the tracking gear.
+Note that the integrator of the acquisition gear wanders by tens of ppm on
+a 15 ps DGD channel. The average ``A`` that the tracking gear starts from
+is taken over up to 4096 updates, which narrows that error to a few ppm,
+and the tracking gains remove the rest over a few thousand clocks. A
+large step of the clock offset in the tracking gear can carry ``s`` past
+1/8 symbol for 256 values, and the acquisition gear then pulls it in until
+rule 2 applies again.
+
+The gear does not depend on ``ctl_tr_loop_en`` beyond rule 2. With the loop
+disabled the tracking gear sets only the smoothing, whose lag behind a clock
+offset grows sixteenfold, to about 4/1024 symbol per ppm at ``P = 16``. An
+open-loop drift carries ``s`` past 1/8 symbol in time and ends the tracking
+gear, which starts again whenever the drift brings ``s`` back within 1/16
+symbol.
 
 4.5.10 Reset
 ~~~~~~~~~~~~
 
-The reset values are given in the following table. The sample pipeline is not reset,
+A reset of dt_tr alone returns every register in the following table to its
+value there, whatever the sequencer state. The sample pipeline is not reset,
 and its output is ignored while ``tr_valid`` is low.
 
-================ =======
-signal           reset
-================ =======
-tr_valid         0
-tr_phase         0
-tr_shift_ack     0
-tr_lock          0
-synth_freq       0
-================ =======
+================ ======= ==============================================
+register         reset   function
+================ ======= ==============================================
+tr_valid         0       output word valid
+tr_phase         0       applied phase
+tr_shift_ack     0       recentering acknowledge
+tr_lock          0       timing lock
+synth_freq       0       synthesizer word
+``s``            0       smoothed phase, loaded by the first block
+``g``            0       target phase
+lock window      0       count, reference and flags of section 4.5.6
+``G``            0       gear
+``R``            0       far run count
+``p``, ``I``     0       loop proportional part and integrator
+``A``, ``N``     0       integrator average and its count
+line, ``pend``   0       delay model of section 4.5.8
+``ep``, ``w``    0       predicted error and loop word
+================ ======= ==============================================
 
-The smoothed phase, the target, the lock state, the gear ``G``, the flag
-``H``, the history of the previous word and every loop register reset to 0,
-and the first block after reset loads ``s``.
+The history of the previous word also resets to 0. After a reset the loop
+runs in the acquisition gear, because ``N`` counts only updates made with
+``tr_lock`` at 1, and the tracking gear needs 1024 of them even when
+``ctl_eq_mode`` stays 3 throughout.

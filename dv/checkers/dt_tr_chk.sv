@@ -134,8 +134,9 @@ module dt_tr_chk (
 
   always_ff @(posedge clk) begin
     rail_wide <= $signed({{(RAIL_EXT_W - TR_RAIL_W - TR_I_FRAC) {1'b0}}, dt_tr.ctl_tr_rail, {TR_I_FRAC{1'b0}}});
-    int_wide_expect <= RAIL_EXT_W'($signed(dt_tr.u_loop.int_q)) + RAIL_EXT_W'($signed(dt_tr.u_loop.int_step));
-    int_check <= dt_tr.u_loop.ep_valid_q && dt_tr.ctl_tr_loop_en;
+    int_wide_expect <= RAIL_EXT_W'($signed(dt_tr.u_loop.loop_track_rise ? dt_tr.u_loop.avg_q : dt_tr.u_loop.int_q))
+        + RAIL_EXT_W'($signed(dt_tr.u_loop.int_step));
+    int_check <= dt_tr.u_loop.ep_valid_q && !dt_tr.u_loop.ep_weak_q && dt_tr.ctl_tr_loop_en;
     neg_expect <= negate_sat(dt_tr.u_loop.ep_sum);
     neg_check <= dt_tr.u_loop.loop_update;
   end
@@ -147,6 +148,11 @@ module dt_tr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int_check |->
       RAIL_EXT_W'(integrator) == (int_wide_expect > rail_wide ? rail_wide :
                                   int_wide_expect < -rail_wide ? -rail_wide : int_wide_expect));
+
+  a_loop_holds_on_weak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.u_loop.ep_valid_q && dt_tr.u_loop.ep_weak_q && dt_tr.ctl_tr_loop_en
+      |=> $stable(dt_tr.u_loop.int_q) && $stable(dt_tr.u_loop.prop_q) && $stable(dt_tr.u_loop.avg_q));
 
   a_integrator_rail :
   assert property (@(posedge clk) disable iff (!rst_n) int_check |->
@@ -180,8 +186,8 @@ module dt_tr_chk (
     logic signed [TR_S_W-1:0] wrap;
     error = meas - old[TR_M_W-1:0];
     wrap = old >= ONE_SYMBOL ? ONE_SYMBOL : old < -ONE_SYMBOL ? -ONE_SYMBOL : '0;
-    if (track) return old + ((TR_S_W'(error) + 32) >>> TR_TRACK_SHIFT) - wrap;
-    return old + ((TR_S_W'(error) + 8) >>> TR_SMOOTH_SHIFT) - wrap;
+    if (track) return old + ((TR_S_W'(error) + (1 << (TR_TRACK_SHIFT - 1))) >>> TR_TRACK_SHIFT) - wrap;
+    return old + ((TR_S_W'(error) + (1 << (TR_SMOOTH_SHIFT - 1))) >>> TR_SMOOTH_SHIFT) - wrap;
   endfunction
 
   function automatic logic [DT_TPHASE_W-1:0] clamp_phase(input logic signed [TR_S_W:0] wide);
@@ -209,33 +215,84 @@ module dt_tr_chk (
 
   // ---- Gear ----------------------------------------------------------------------------
   localparam logic signed [TR_S_W-1:0] TRACK_LIMIT = TR_S_W'(TR_TRACK_LIMIT);
+  localparam logic signed [TR_S_W-1:0] TRACK_NEAR = TR_S_W'(TR_TRACK_NEAR);
+
+  logic gear_update;
+  logic smooth_far;
+  logic smooth_near;
+
+  assign gear_update = dt_tr.smooth_valid_q && !dt_tr.smooth_weak_q;
+  assign smooth_far = $signed(dt_tr.smooth_q) >= TRACK_LIMIT || $signed(dt_tr.smooth_q) < -TRACK_LIMIT;
+  assign smooth_near = $signed(dt_tr.smooth_q) < TRACK_NEAR && $signed(dt_tr.smooth_q) >= -TRACK_NEAR;
 
   a_gear_needs_dd :
   assert property (@(posedge clk) disable iff (!rst_n) !dt_tr.track_allowed |=> !dt_tr.track_q);
 
-  // Outside the limit at 256 updates in a row ends tracking
+  // Far values in a row while tracking
   logic [8:0] far_run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) far_run <= '0;
     else if (!dt_tr.track_allowed) far_run <= '0;
-    else if (dt_tr.smooth_valid_q) begin
-      if ($signed(dt_tr.smooth_q) >= TRACK_LIMIT || $signed(dt_tr.smooth_q) < -TRACK_LIMIT)
-        far_run <= far_run == 9'd256 ? far_run : far_run + 1'b1;
+    else if (gear_update) begin
+      if (dt_tr.track_q && smooth_far) far_run <= far_run == 9'd256 ? far_run : far_run + 1'b1;
       else far_run <= '0;
     end
   end
 
   a_gear_leaves_far :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dt_tr.track_allowed && far_run == 9'd256 |-> dt_tr.track_spent_q && !dt_tr.track_q);
+  assert property (@(posedge clk) disable iff (!rst_n) far_run == 9'd256 |-> !dt_tr.track_q);
 
-  a_gear_far_run :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dt_tr.track_spent_q) |-> far_run == 9'd256);
-
-  a_gear_stays_out :
+  a_gear_falls_only_far :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_tr.track_spent_q && dt_tr.track_allowed |=> !dt_tr.track_q);
+      $fell(dt_tr.track_q) && $past(dt_tr.track_allowed) |-> far_run == 9'd256);
+
+  a_gear_rises_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dt_tr.track_q) |-> $past(dt_tr.track_allowed && gear_update && smooth_near &&
+      (dt_tr.ctl_tr_loop_en ? dt_tr.u_loop.avg_cnt_q >= TR_AVG_CNT_W'(TR_AVG_READY) : tr_lock)));
+
+  a_gear_rise_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_tr.track_rise_q == $rose(dt_tr.track_q));
+
+  a_gear_holds_on_weak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.track_allowed && dt_tr.smooth_valid_q && dt_tr.smooth_weak_q
+      |=> $stable(dt_tr.track_q) && $stable(dt_tr.far_cnt_q));
+
+  // ---- Integrator average --------------------------------------------------------------
+  function automatic logic [TR_AVG_SHIFT_W-1:0] bit_count(input logic [TR_AVG_CNT_W-1:0] count);
+    for (int i = TR_AVG_CNT_W - 1; i >= 0; i--) if (count[i]) return TR_AVG_SHIFT_W'(i + 1);
+    return '0;
+  endfunction
+
+  logic signed [TR_I_W+1:0] avg_expect;
+  logic avg_check;
+
+  always_ff @(posedge clk) begin
+    avg_expect <= (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)) +
+        (((TR_I_W+2)'($signed(dt_tr.u_loop.int_q)) - (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)))
+         >>> bit_count(dt_tr.u_loop.avg_cnt_q));
+    avg_check <= dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && dt_tr.tr_lock &&
+        !(dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo);
+  end
+
+  a_avg_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.u_loop.avg_shift_q == bit_count(dt_tr.u_loop.avg_cnt_q));
+
+  a_avg_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      avg_check |-> (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)) == avg_expect);
+
+  a_avg_clamp_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && (dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo)
+      |=> dt_tr.u_loop.avg_cnt_q == '0);
+
+  a_avg_loop_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dt_tr.ctl_tr_loop_en |=> dt_tr.u_loop.avg_cnt_q == '0 && dt_tr.u_loop.avg_q == '0);
 
   a_gear_shifts :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,7 @@ localparam integer TR_M_W          = 18;
 localparam integer TR_S_W          = 24;
 localparam integer TR_S_FRAC       = 8;
 localparam integer TR_SMOOTH_SHIFT = 4;
-localparam integer TR_TRACK_SHIFT  = 6;
+localparam integer TR_TRACK_SHIFT  = 8;
 
 // ---- Interpolator ------------------------------------------------------------------
 localparam integer TR_RHO_W        = 12;
@@ -50,10 +50,17 @@ localparam integer TR_WORD_SHIFT   = 14;
 localparam integer TR_RAIL_W       = 23;
 
 // ---- Gear ----------------------------------------------------------------------------
-// Tracking adds these to the loop shifts. It ends for the rest of the DD
-// states once |s| has stayed beyond TR_TRACK_LIMIT (1/8 symbol) for
-// 2^TR_TRACK_HOLD_W updates in a row.
-localparam integer TR_TRACK_KP     = 3;
-localparam integer TR_TRACK_KI     = 6;
+// Tracking adds these to the loop shifts. It starts within TR_TRACK_NEAR
+// (1/16 symbol) once TR_AVG_READY updates in lock have passed without a
+// clamp, and ends once |s| has stayed beyond TR_TRACK_LIMIT (1/8 symbol)
+// for 2^TR_TRACK_HOLD_W updates in a row.
+localparam integer TR_TRACK_KP     = 4;
+localparam integer TR_TRACK_KI     = 8;
+localparam integer TR_TRACK_NEAR   = 1 << 14;
 localparam integer TR_TRACK_LIMIT  = 1 << 15;
 localparam integer TR_TRACK_HOLD_W = 8;
+
+// ---- Integrator average ------------------------------------------------------------
+localparam integer TR_AVG_CNT_W    = 12;
+localparam integer TR_AVG_SHIFT_W  = 4;
+localparam integer TR_AVG_READY    = 1024;

@@ -229,39 +229,54 @@ module dt_tr (
   // ==========================================================================
   // Gear
   // ==========================================================================
-  // Tracking runs while the sequencer is in its DD states, with the loop on
-  // or off. A smoothed phase held beyond 1/8 symbol for 256 updates drops
-  // back to acquisition until those states end. That keeps the loop off
-  // tracking at its rail, where the tracking gains would need a larger
-  // phase. Single noisy updates past the limit, as at the change of gear,
-  // do not count.
+  // Tracking starts in the DD states once the loop has a settled average of
+  // its integrator and the phase is near zero. With the loop off it needs
+  // tr_lock instead. A phase held beyond 1/8 symbol for 256 updates drops
+  // back to acquisition, and tracking starts again from the average once
+  // the phase returns. Blocks with a weak tone leave the gear alone.
+  localparam integer NEAR_BIT = $clog2(TR_TRACK_NEAR);
   localparam integer LIMIT_BIT = $clog2(TR_TRACK_LIMIT);
 
-  reg track_spent_q;
+  reg track_rise_q;
   reg [TR_TRACK_HOLD_W-1:0] far_cnt_q;
+  wire avg_ready;
 
   wire track_allowed = (ctl_eq_mode == DT_EQ_MODE_DD);
+  wire gear_update = smooth_valid_q && !smooth_weak_q;
+  wire smooth_near_pos = !smooth_q[TR_S_W-1] && !(|smooth_q[TR_S_W-2:NEAR_BIT]);
+  wire smooth_near_neg = smooth_q[TR_S_W-1] && (&smooth_q[TR_S_W-2:NEAR_BIT]);
+  wire smooth_near = smooth_near_pos || smooth_near_neg;
   wire smooth_far_pos = !smooth_q[TR_S_W-1] && (|smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far_neg = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far = smooth_far_pos || smooth_far_neg;
   wire far_full = &far_cnt_q;
-  wire track_end = smooth_far && far_full;
+  wire track_ready = ctl_tr_loop_en ? avg_ready : tr_lock;
+  wire track_rise = track_allowed && gear_update && !track_q && smooth_near && track_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_q       <= 1'b0;
-      track_spent_q <= 1'b0;
-      far_cnt_q     <= {TR_TRACK_HOLD_W{1'b0}};
+      track_q   <= 1'b0;
+      far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
     end else if (!track_allowed) begin
-      track_q       <= 1'b0;
-      track_spent_q <= 1'b0;
-      far_cnt_q     <= {TR_TRACK_HOLD_W{1'b0}};
-    end else if (smooth_valid_q) begin
-      if (!smooth_far) far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
-      else if (!far_full) far_cnt_q <= far_cnt_q + 1'b1;
-      if (track_end) track_spent_q <= 1'b1;
-      track_q <= !(track_spent_q || track_end);
+      track_q   <= 1'b0;
+      far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
+    end else if (gear_update) begin
+      if (!track_q) begin
+        if (track_rise) track_q <= 1'b1;
+      end else if (!smooth_far) begin
+        far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
+      end else if (!far_full) begin
+        far_cnt_q <= far_cnt_q + 1'b1;
+      end else begin
+        track_q   <= 1'b0;
+        far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
+      end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) track_rise_q <= 1'b0;
+    else track_rise_q <= track_rise;
   end
 
   // ---- Phase in 1/1024 symbol ----------------------------------------------------------
@@ -448,6 +463,7 @@ module dt_tr (
       .clk             (clk),
       .rst_n           (rst_n),
       .loop_update     (smooth_valid_q),
+      .loop_weak       (smooth_weak_q),
       .loop_phase      (smooth_q),
       .ctl_synth_base  (ctl_synth_base),
       .ctl_tr_loop_en  (ctl_tr_loop_en),
@@ -456,6 +472,9 @@ module dt_tr (
       .ctl_tr_synth_lat(ctl_tr_synth_lat),
       .ctl_tr_rail     (ctl_tr_rail),
       .loop_track      (track_q),
+      .loop_track_rise (track_rise_q),
+      .loop_locked     (tr_lock),
+      .loop_avg_ready  (avg_ready),
       .synth_freq      (synth_freq)
   );
 

@@ -5,6 +5,7 @@ module dt_tr_loop (
     clk,
     rst_n,
     loop_update,
+    loop_weak,
     loop_phase,
     ctl_synth_base,
     ctl_tr_loop_en,
@@ -13,6 +14,9 @@ module dt_tr_loop (
     ctl_tr_synth_lat,
     ctl_tr_rail,
     loop_track,
+    loop_track_rise,
+    loop_locked,
+    loop_avg_ready,
     synth_freq
 );
   parameter integer P = 64;
@@ -40,6 +44,7 @@ module dt_tr_loop (
   input wire clk;
   input wire rst_n;
   input wire loop_update;
+  input wire loop_weak;
   input wire [TR_S_W-1:0] loop_phase;
   input wire [WORD_W-1:0] ctl_synth_base;
   input wire ctl_tr_loop_en;
@@ -48,6 +53,9 @@ module dt_tr_loop (
   input wire [5:0] ctl_tr_synth_lat;
   input wire [WORD_W-2:0] ctl_tr_rail;
   input wire loop_track;
+  input wire loop_track_rise;
+  input wire loop_locked;
+  output wire loop_avg_ready;
   output reg [WORD_W-1:0] synth_freq;
 
   // ==========================================================================
@@ -115,6 +123,7 @@ module dt_tr_loop (
 
   reg [TR_EP_W:0] neg_q;
   reg ep_valid_q;
+  reg ep_weak_q;
   reg [TR_I_W-1:0] int_q;
   reg [WORD_W-1:0] prop_q;
 
@@ -122,8 +131,10 @@ module dt_tr_loop (
     if (!rst_n) begin
       neg_q      <= {(TR_EP_W + 1) {1'b0}};
       ep_valid_q <= 1'b0;
+      ep_weak_q  <= 1'b0;
     end else begin
       ep_valid_q <= loop_update;
+      ep_weak_q  <= loop_weak;
       if (loop_update) begin
         if (ep_over) neg_q <= ep_sum[TR_EP_W] ? NEG_OF_MIN : NEG_OF_MAX;
         else neg_q <= neg_sum;
@@ -142,10 +153,15 @@ module dt_tr_loop (
   wire prop_lo = prop_scaled < $signed(WORD_MIN);
   wire [WORD_W-1:0] prop = prop_hi ? WORD_MAX[WORD_W-1:0] : prop_lo ? WORD_MIN[WORD_W-1:0] : prop_scaled[WORD_W-1:0];
 
+  // The first tracking update starts from the average of the integrator
+  reg [TR_I_W-1:0] avg_q;
+  wire loop_step = ep_valid_q && !ep_weak_q;
+  wire [TR_I_W-1:0] int_base = loop_track_rise ? avg_q : int_q;
+
   // Integrator rail. Each comparison is a three-operand sum, one carry-save
   // level and one carry-propagate add beside the integrator sum, and
   // I > RAIL is tested as I + ~RAIL >= 0.
-  wire signed [INT_SUM_W:0] int_ext = $signed({{(INT_SUM_W + 1 - TR_I_W) {int_q[TR_I_W-1]}}, int_q});
+  wire signed [INT_SUM_W:0] int_ext = $signed({{(INT_SUM_W + 1 - TR_I_W) {int_base[TR_I_W-1]}}, int_base});
   wire signed [INT_SUM_W:0] step_ext = $signed({{2{int_step[INC_W-1]}}, int_step});
   wire signed [INT_SUM_W:0] rail_ext = $signed({{(INT_SUM_W + 2 - WORD_W - TR_I_FRAC) {1'b0}}, ctl_tr_rail, {TR_I_FRAC{1'b0}}});
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,11 +181,60 @@ module dt_tr_loop (
     end else if (!ctl_tr_loop_en) begin
       int_q  <= {TR_I_W{1'b0}};
       prop_q <= {WORD_W{1'b0}};
-    end else if (ep_valid_q) begin
+    end else if (loop_step) begin
       int_q  <= int_hi ? rail_pos : int_lo ? rail_neg : int_sum[TR_I_W-1:0];
       prop_q <= prop;
     end
   end
+
+  // ==========================================================================
+  // Integrator average
+  // ==========================================================================
+  // A running mean over the updates in lock since the last clamp, whose
+  // shift grows with the count up to 2^12 updates. The shift is kept
+  // beside the count so the priority encoder stays off the average path.
+  reg [TR_AVG_CNT_W-1:0] avg_cnt_q;
+  reg [TR_AVG_SHIFT_W-1:0] avg_shift_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TR_I_W:0] avg_diff = $signed({int_q[TR_I_W-1], int_q}) - $signed({avg_q[TR_I_W-1], avg_q});
+  wire signed [TR_I_W:0] avg_step = avg_diff >>> avg_shift_q;
+  wire signed [TR_I_W:0] avg_sum = $signed({avg_q[TR_I_W-1], avg_q}) + avg_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire avg_cnt_full = &avg_cnt_q;
+  wire [TR_AVG_CNT_W-1:0] avg_cnt_next = avg_cnt_full ? avg_cnt_q : avg_cnt_q + 1'b1;
+
+  reg [TR_AVG_SHIFT_W-1:0] avg_shift_next;
+  integer bit_index;
+  always @(*) begin
+    avg_shift_next = {TR_AVG_SHIFT_W{1'b0}};
+    for (bit_index = 0; bit_index < TR_AVG_CNT_W; bit_index = bit_index + 1) begin
+      if (avg_cnt_next[bit_index]) avg_shift_next = bit_index[TR_AVG_SHIFT_W-1:0] + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_q       <= {TR_I_W{1'b0}};
+      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
+      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
+    end else if (!ctl_tr_loop_en) begin
+      avg_q       <= {TR_I_W{1'b0}};
+      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
+      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
+    end else if (loop_step) begin
+      if (int_hi || int_lo) begin
+        avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
+        avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
+      end else if (loop_locked) begin
+        avg_q       <= avg_sum[TR_I_W-1:0];
+        avg_cnt_q   <= avg_cnt_next;
+        avg_shift_q <= avg_shift_next;
+      end
+    end
+  end
+
+  assign loop_avg_ready = (avg_cnt_q >= TR_AVG_READY[TR_AVG_CNT_W-1:0]);
 
   // ==========================================================================
   // Loop word and synthesizer word

@@ -315,8 +315,9 @@ noise increase that section 4.5.3 states. The cases worked without a fault
 were the rail phases and the delay table of dt_tr, a 15 ppm offset step
 while tracking, the recomputed RDE targets (within Monte Carlo noise of the
 table) and the CMA hand-over at 10 to 20 dB, the search widths and grid, and
-the lock rule's rough-word rates at ``P`` = 4, 16 and 64. None of the
-findings below is fixed in this design. Each is in the README's known
+the lock rule's rough-word rates at ``P`` = 4, 16 and 64. Findings 30 to
+33 are fixed in the specification and the RTL as the table gives. The
+others are not fixed in this design, and each is in the README's known
 issues.
 
 .. list-table::
@@ -336,10 +337,11 @@ issues.
        the held acquisition gear then dropped ``tr_lock`` about once in 200
        windows.
      - high
-     - None yet. Proposed: tracking smoothing and gains sized for the
-       15 ps tone noise, a long average of the integrator for the tracking
-       gear, and a return to tracking once the phase is inside the limit
-       again instead of a hold for the rest of DD.
+     - The tracking gear smooths with a shift of 8 and runs at ``KP + 6``
+       and ``KI + 13``, so the smoothing leaves about 10.8/1024 at this
+       noise. It starts from a running average of the integrator over up
+       to 4096 updates, and after a fall-back it starts again once the
+       phase is within 1/16 symbol (sections 4.5.8 and 4.5.9).
      - ``test_top_timing.py::test_timestamp_across_cd`` (expected failure,
        lock lost at -2,400 ps/nm). No test measures RMS phase error with
        15 ps DGD.
@@ -349,8 +351,9 @@ issues.
        reaches 47.5/1024 symbol for 75 clocks, beyond the timestamp budget,
        on about 15% of DD entries at ``P = 16``.
      - medium
-     - None yet. Proposed: the gear rises only while the integrator is
-       unclamped and the smoothed phase is within 1/16 symbol.
+     - The gear rises only after 1024 updates in lock without a clamp of
+       the integrator and with the smoothed phase within 1/16 symbol, so a
+       loop on its rail stays in the acquisition gear (section 4.5.9).
      - ``test_top_timing.py::test_loop_at_rail_recovers`` (passes; it does
        not check the timestamps after DD entry)
    * - 32
@@ -359,16 +362,17 @@ issues.
        values, and the integrator walks to its rail, ``synth_freq`` 287 ppm
        off after 2,000 clocks.
      - medium
-     - None yet. Proposed: a block whose tone magnitude is below a floor
-       holds the loop.
+     - A block whose CORDIC ``x`` is below 256 holds ``p``, the integrator,
+       its average and the gear (sections 4.5.8 and 4.5.9).
      - ``test_top_los.py`` (loss of light; the synthesizer word is not
        checked)
    * - 33
      - A dt_tr reset while ``ctl_eq_mode`` stays 3 starts tracking with a
        zero integrator.
      - low
-     - None yet. Proposed: the gear rises only after ``tr_lock`` since
-       reset, with its state in the reset table.
+     - The 1024 updates that the gear needs are counted only with
+       ``tr_lock`` at 1, and the count, the average and the gear are in the
+       reset table (section 4.5.10).
      - none
    * - 34
      - The RDE gain has further stable points at 0.52 of the grid (from

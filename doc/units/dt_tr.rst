@@ -183,6 +183,16 @@ are (sections 4.5.8 and 4.5.9). A clamp (``r`` outside
 ±1024) sets ``tr_lock`` to 0 at once. Lock therefore needs at least 64
 blocks after reset or after a clamp.
 
+An update of ``u`` takes place in the clock after the one at which its new
+``s`` is present (step 3 of section 4.5.8), and ``tr_lock`` takes the result
+of a window at the end of that clock. For the 64th new ``s`` of a window,
+present at clock ``c``, the new ``tr_lock`` is therefore present from clock
+``c + 2``, and the loop update of that block (step 4, at ``c + 1``) still
+sees the old value. A word presented at ``t_w`` with ``r`` outside ±1024
+sets ``tr_lock`` to 0 at the end of ``t_w`` and makes the open window not
+clean. A clamp in a clock at which no window is open (between the 64th
+update of one window and the first of the next) counts against no window.
+
 4.5.7 Recentering
 ~~~~~~~~~~~~~~~~~
 

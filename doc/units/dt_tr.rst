@@ -401,4 +401,5 @@ line, ``pend``   0       delay model of section 4.5.8
 The history of the previous word also resets to 0. After a reset the loop
 runs in the acquisition gear, because ``N`` counts only updates made with
 ``tr_lock`` at 1, and the tracking gear needs 1024 of them even when
-``ctl_eq_mode`` stays 3 throughout.
+``ctl_eq_mode`` stays 3 throughout. In the receiver dt_tr shares the
+datapath reset with dt_mimo and dt_eqa (section 4.7.9).

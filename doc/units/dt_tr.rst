@@ -177,9 +177,12 @@ the records of ``make test`` (``test_qpsk_cd_fixed_p16``, ``P = 16``, Es/N0
 of 10 dB) that phase moves by 26 units RMS across one window, so a single
 tolerance of 64 failed a few percent of the windows. A block is weak when
 its CORDIC output ``x`` is below 256, which means a faded or missing tone. A
-window is not clean when any of its blocks was weak or when a word was
-clamped during it. A weak block also leaves the loop and the gear as they
-are (sections 4.5.8 and 4.5.9). A clamp (``r`` outside
+window is not clean when 16 or more of its 64 blocks were weak or when a
+word was clamped during it. A lost tone makes every block weak, while a
+15 ps DGD channel fades the tone below the limit in single blocks (one in
+about 3,100 in the record of ``test_timestamp_across_cd`` at -2,400 ps/nm),
+which must not drop the lock. A weak block also leaves the loop and the
+gear as they are (sections 4.5.8 and 4.5.9). A clamp (``r`` outside
 ±1024) sets ``tr_lock`` to 0 at once. Lock therefore needs at least 64
 blocks after reset or after a clamp.
 

@@ -83,6 +83,7 @@ module dt_tr (
   localparam [TR_CORDIC_W-1:0] TONE_MIN = TR_TONE_MIN[TR_CORDIC_W-1:0];
   localparam signed [U_W:0] LOCK_TOL = TR_LOCK_TOL[U_W:0];
   localparam signed [U_W:0] HOLD_TOL = TR_HOLD_TOL[U_W:0];
+  localparam integer WEAK_CNT_W = $clog2(TR_LOCK_WEAK) + 1;
 
   // ==========================================================================
   // Clock-tone sum
@@ -413,6 +414,7 @@ module dt_tr (
   reg [U_W-1:0] lock_ref_q;
   reg lock_bad_q;
   reg lock_open_q;
+  reg [WEAK_CNT_W-1:0] lock_weak_q;
 
   wire signed [U_W:0] lock_move = $signed(
       {phase_q[U_W-1], phase_q}
@@ -426,12 +428,19 @@ module dt_tr (
   wire lock_still = (lock_move <= lock_tol) && (lock_move >= -lock_tol);
   wire window_end = (lock_cnt_q == {TR_LOCK_CNT_W{1'b1}});
 
+  // A single faded block on a DGD channel must not fail a window, so only
+  // TR_LOCK_WEAK weak blocks do. The count stops there.
+  wire weak_full = lock_weak_q[WEAK_CNT_W-1];
+  wire [WEAK_CNT_W-1:0] weak_next = lock_weak_q + {{(WEAK_CNT_W - 1) {1'b0}}, phase_weak_q && !weak_full};
+  wire too_weak = weak_next[WEAK_CNT_W-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_cnt_q  <= {TR_LOCK_CNT_W{1'b0}};
       lock_ref_q  <= {U_W{1'b0}};
       lock_bad_q  <= 1'b0;
       lock_open_q <= 1'b0;
+      lock_weak_q <= {WEAK_CNT_W{1'b0}};
       tr_lock     <= 1'b0;
     end else begin
       if (phase_valid_q) begin
@@ -439,12 +448,14 @@ module dt_tr (
         if (!lock_open_q) begin
           lock_open_q <= 1'b1;
           lock_ref_q  <= phase_q;
-          lock_bad_q  <= phase_weak_q || clamp;
+          lock_bad_q  <= clamp;
+          lock_weak_q <= {{(WEAK_CNT_W - 1) {1'b0}}, phase_weak_q};
         end else if (window_end) begin
           lock_open_q <= 1'b0;
-          tr_lock     <= !(lock_bad_q || phase_weak_q || clamp) && lock_still;
+          tr_lock     <= !(lock_bad_q || too_weak || clamp) && lock_still;
         end else begin
-          lock_bad_q <= lock_bad_q || phase_weak_q || clamp;
+          lock_bad_q  <= lock_bad_q || clamp;
+          lock_weak_q <= weak_next;
         end
       end else if (clamp) begin
         lock_bad_q <= 1'b1;

@@ -83,12 +83,13 @@ def records(tmp_path_factory):
     cdc_cycles = fe_cycles + p.DT_LAT_CDC
     timing = tr.Tr(P)
     edges = cmp.reshape(-1, 2, 2, p.DT_NEDGE)
-    tr_x, tr_y, rho, _ = timing.run(cd_x, cd_y, cdc_cycles, edges, edge_cycles)
     tr_cycles = cdc_cycles + p.DT_LAT_TR
+    tr_x, tr_y, rho, _ = timing.run(cd_x, cd_y, cdc_cycles, edges, edge_cycles, config=lookup,
+                                    last_cycle=int(tr_cycles[-1]) - 1, start=4)
     write_stream(rec_dir, "tr", tr_cycles,
                  _cpx_columns(tr_x, tr_y, 10) + [pack_real(rho[:, None], 16)])
     synth_cycles = np.arange(0, tr_cycles[-1])
-    synth = tr.synth_words(P, timing.smoothed_at, int(synth_cycles[-1]), lookup, 4)
+    synth = timing.walk.synth[:synth_cycles.size]
     write_stream(rec_dir, "synth", synth_cycles, [[int_to_hex(int(v), 24) for v in synth]])
 
     # The loop is closed by iterating to the fixed point: an update reaches

@@ -357,42 +357,93 @@ def test_smoothing_wraps_after_one_symbol():
     assert tr.symbol_wrap(-(1 << 18)) == 0
 
 
-def test_timing_gears_follow_dd_and_phase():
-    """Section 4.5.9: the first new s in DD starts the tracking gear with the
-    loop disabled, a run of 255 far values does not end it, the 256th in a
-    row does until DD falls, and the next DD starts it again."""
-    gears = tr.Gears()
+def _gear_walk(values, config, last, weak=()):
+    """A walk on given smoothed phases, one new s every second clock from 10."""
+    blocks = [(10 + 2 * i, value, i in weak) for i, value in enumerate(values)]
+    return tr.LoopWalk(16, blocks, [], (), config, last, smoothing=False)
+
+
+def _settings(**changes):
+    settings = {"ctl_tr_loop_en": 0, "ctl_synth_base": 0, "ctl_tr_kp": 4, "ctl_tr_ki": 8,
+                "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET, "ctl_eq_mode": 3}
+    settings.update(changes)
+    return settings
+
+
+def test_timing_lock_window():
+    """tr_lock rises at the 64th update of a clean window within 64 of its
+    reference, holds within 256 and drops on a weak block."""
+    values = [0] * 96 + [300 << 8] * 32 + [0] * 128
+    walk = _gear_walk(values, lambda name, cycle: _settings(ctl_eq_mode=1)[name], 600,
+                      weak={200})
+    last_of = lambda window: 10 + 2 * (64 * window + 63)
+    assert walk.lock[last_of(0)] == 0 and walk.lock[last_of(0) + 1] == 1
+    # 300 against a reference of 0 fails the hold tolerance
+    assert walk.lock[last_of(1) + 1] == 0
+    assert walk.lock[last_of(2) + 1] == 1
+    # The window holding block 200 is not clean
+    assert walk.lock[last_of(3) + 1] == 0
+
+
+def test_timing_gears_with_loop_off():
+    """With the loop off the gear rises at a near s once tr_lock is 1, a run of
+    255 far values does not end it, the 256th does, a near value starts it
+    again, and dd low clears it."""
     far = 1 << 15
-    new_s = {12: 100, 14: -far - 1, 16: 100}
-    new_s.update({30 + 2 * i: far for i in range(255)})
-    new_s.update({540: -100, 542: far, 544: 0})
-    new_s.update({600 + 2 * i: -far - 1 for i in range(256)})
-    new_s.update({1120: 0, 1220: 0})
-    gears.new_s = new_s
-    dd_clocks = set(range(10, 1200)) | set(range(1210, 1300))
+    values = [0] * 70 + [far] * 255 + [0] + [far] * 256 + [0] * 4 + [-far] * 10
+    dd_end = 10 + 2 * (len(values) - 5)
 
     def config(name, cycle):
-        if name == "ctl_tr_loop_en":
-            return 0
-        return 3 if cycle in dd_clocks else 1
+        return _settings(ctl_eq_mode=3 if cycle < dd_end else 1)[name]
 
-    expected = {12: 0, 13: 1, 15: 1, 17: 1, 539: 1, 541: 1, 543: 1, 1109: 1,
-                1111: 0, 1121: 0, 1200: 0, 1201: 0, 1211: 0, 1220: 0, 1221: 1}
-    found = {clock: gears.at(clock, config) for clock in sorted(expected)}
-    assert found == expected
+    walk = _gear_walk(values, config, 10 + 2 * len(values))
+    clock = lambda block: 10 + 2 * block
+    assert walk.lock[clock(63) + 1] == 1
+    assert walk.gear[clock(63) + 1] == 0 and walk.gear[clock(64) + 1] == 1
+    assert walk.gear[clock(70 + 255) + 1] == 1
+    assert walk.gear[clock(326 + 254) + 1] == 1 and walk.gear[clock(326 + 255) + 1] == 0
+    assert walk.gear[clock(582) + 1] == 1
+    assert walk.gear[dd_end] == 1 and walk.gear[dd_end + 1] == 0
+
+
+def test_timing_gear_waits_for_average_with_loop_on():
+    """With the loop on the gear rises only after 1024 updates in lock, and a
+    weak block leaves the loop and the gear as they are."""
+    values = [0] * 1200
+    walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
+                      10 + 2 * 1200, weak={1090})
+    clock = lambda block: 10 + 2 * block
+    # Lock from the clock after block 63, which is also the clock of that
+    # block's update, so N reaches 1024 with the update of block 1086
+    assert walk.average_count[clock(1086) + 1] == 1023
+    assert walk.average_count[clock(1086) + 2] == 1024
+    assert walk.gear[clock(1087)] == 0 and walk.gear[clock(1087) + 1] == 1
+    assert walk.average_count[clock(1090) + 2] == walk.average_count[clock(1090) + 1]
+
+
+def test_timing_gear_held_off_at_the_rail():
+    """An integrator on its rail clamps every update, so N stays 0 and the
+    tracking gear never starts."""
+    values = [2000] * 1400
+    walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1,
+                                                            ctl_tr_rail=100)[name],
+                      10 + 2 * 1400)
+    assert walk.lock[-1] == 1
+    assert walk.average_count.max() == 0
+    assert walk.gear.max() == 0
 
 
 def test_timing_loop_tracking_gear_shifts():
-    """In gear 1 the proportional shift grows by 3 and the integral by 6."""
-    settings = {"ctl_tr_loop_en": 1, "ctl_synth_base": 0, "ctl_tr_kp": 4, "ctl_tr_ki": 8,
-                "ctl_tr_synth_lat": 2, "ctl_tr_rail": tr.RAIL_RESET, "ctl_eq_mode": 3}
-    lookup = lambda name, cycle: settings[name]
-    gears = tr.Gears()
-    gears.new_s = {5: 0, 10: 1000}
-    words = tr.synth_words(16, [(5, 0), (10, 1000)], 30, lookup, gears=gears)
-    p = (-1000 << 10) >> 9
-    word = (((-1000 << 26) >> 19) >> 16) + p
-    assert words[14] == word
+    """In gear 1 the proportional shift grows by 4 and the integral by 8, and
+    the first tracking update starts from the integrator average."""
+    values = [0] * 1089 + [1000]
+    walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
+                      10 + 2 * 1090 + 10)
+    update = 10 + 2 * 1089 + 1
+    assert walk.gear[update] == 1
+    p = (-1000 << 10) >> 10
+    word = (((-1000 << 26) >> 21) >> 16) + p
+    assert walk.synth[update + 3] == word
 
 
 class _Level:

@@ -300,6 +300,52 @@ def test_rms_phase_error_loop_80ppm(tb_build, run_dir):
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
 
 
+# The requirements' penalty channel with its CD scaled to the P = 16 range,
+# at the DP-QPSK operating point (theory for 1e-3 plus the 0.5 dB allowance)
+def requirement_channel():
+    from dtmodel.theory import esn0_for_ber
+    return emu.ChannelConfig(esn0_db=esn0_for_ber(1e-3, False) + 0.5,
+                             cd_ps_nm=8000.0 * SIZES.P / 64, dgd_ps=15.0, pmd_angle=0.4,
+                             sop_rad_s=500e3, sop_start=0.7, freq_offset_hz=1.5e9,
+                             linewidth_hz=200e3)
+
+
+def dd_throughout(rec_dir, first, last):
+    """True when ctl_eq_mode is 3 at every clock from first to last."""
+    from dtmodel.record import read_cfg
+    cycles, values = read_cfg(rec_dir, PARAMS).changes["ctl_eq_mode"]
+    start = np.searchsorted(cycles, first, side="right") - 1
+    stop = np.searchsorted(cycles, last, side="right")
+    return start >= 0 and all(value == 3 for value in values[start:stop])
+
+
+def test_rms_phase_error_requirement_channel(tb_build, run_dir):
+    """RMS interpolation phase error after lock with DD on the requirements'
+    channel (15 ps DGD, 500 krad/s SOP, +80 ppm with the loop on), against
+    1/50 symbol."""
+    config = requirement_channel()
+    run = locked_run(tb_build, run_dir, config, 2112, cd_set=config.cd_ps_nm, ppm=80.0,
+                     phase=5.5, frames_after=4)
+    figures = timing_figures(run, config, run.locked)
+    last = run.frames[-1].sof_cycle if run.frames else run.locked
+    figures.update(limit=RMS_PHASE_LIMIT, esn0_db=config.esn0_db, ber=run.measured.ber,
+                   status="%08x" % run.registers.get("STATUS", 0),
+                   dd=bool(dd_throughout(run.rec_dir, run.locked, last)))
+    save_report(run_dir, figures)
+    print("test_rms_phase_error_requirement_channel: RMS phase error %.2f/1024 symbol (limit "
+          "%.2f), mean %.2f, worst %.1f over %d words, BER %.2e, STATUS %s" % (
+              figures["rms_error"], RMS_PHASE_LIMIT, figures["mean_error"],
+              figures["worst_error"], figures["words"], run.measured.ber, figures["status"]))
+    run.require(frames=3)
+    assert figures["dd"], "ctl_eq_mode left DD after lock"
+    assert run.registers["STATUS"] & TR_LOCK_BIT, "STATUS %s without TR_LOCK" % (
+        figures["status"])
+    assert figures["rms_error"] <= RMS_PHASE_LIMIT, "RMS phase error %.2f/1024 symbol" % (
+        figures["rms_error"])
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
 # ============================================================================
 # Training timestamps
 # ============================================================================

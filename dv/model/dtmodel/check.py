@@ -313,21 +313,47 @@ def check_tr(ctx, report):
 
     model = tr_model.Tr(p.P)
     edges = unpack_edges(edge.fields["cdc_cmp_edge"], p.DT_NEDGE)
-    out_x, out_y, rho, ack = model.run(_cpx(cdc, "cdc_x", p.DT_SMP_W, 2 * p.P),
-                                       _cpx(cdc, "cdc_y", p.DT_SMP_W, 2 * p.P),
-                                       cdc.cycles, edges, edge.cycles, shifts, config)
+    synth = ctx.stream("synth")
+    last = int(max(synth.cycles[-1], cdc.cycles[-1]))
+    out_x, out_y, rho, ack = model.run(
+        _cpx(cdc, "cdc_x", p.DT_SMP_W, 2 * p.P), _cpx(cdc, "cdc_y", p.DT_SMP_W, 2 * p.P),
+        cdc.cycles, edges, edge.cycles, shifts, config, last, ctx.start)
+    direction, seam_x, seam_y = model.direction, model.seam_x, model.seam_y
     common = report.cycles("tr_valid", cdc.cycles + p.DT_LAT_TR, tr.cycles)
     for field, out in (("tr_x", out_x), ("tr_y", out_y)):
         expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SMP_W)
         report.words(field, tr.cycles, expected, tr.fields[field][:common], p.DT_SMP_W)
     report.words("tr_phase", tr.cycles, pack_real(rho[:common, None], p.DT_TPHASE_W),
                  tr.fields["tr_phase"][:common])
-    report.cycles("tr_shift_ack", (cdc.cycles + p.DT_LAT_TR)[ack],
-                  ctx.events.cycles("tr_shift_ack"))
 
-    synth = ctx.stream("synth")
-    words = tr_model.synth_words(p.P, model.smoothed_at, int(synth.cycles[-1]), config,
-                                 ctx.start, model.gears)
+    # Acknowledge, with the direction and seam samples where the record has them
+    acks = ctx.events.of("tr_shift_ack")
+    report.cycles("tr_shift_ack", (cdc.cycles + p.DT_LAT_TR)[ack],
+                  [cycle for cycle, _ in acks])
+    acked = np.nonzero(ack)[0]
+    for index, (cycle, values) in zip(acked, acks):
+        if not values:
+            continue
+        seam = pack_cpx(np.array([[seam_x[index].real], [seam_y[index].real]]),
+                        np.array([[seam_x[index].imag], [seam_y[index].imag]]), p.DT_SMP_W)
+        for field, want, got in (("tr_shift_dir", int(direction[index]), values[0]),
+                                 ("tr_seam_x", int(seam[0], 16), values[1]),
+                                 ("tr_seam_y", int(seam[1], 16), values[2])):
+            if want != got:
+                report.add(cycle, int(index), field, want, got)
+
+    # Lock, where the record has it
+    recorded = ctx.events.of("tr_lock")
+    if recorded:
+        changes = [(cycle, value) for cycle, value in model.walk.lock_changes()
+                   if ctx.start <= cycle < (ctx.end if ctx.end is not None else last + 1)]
+        report.cycles("tr_lock", [cycle for cycle, _ in changes],
+                      [cycle for cycle, _ in recorded])
+        for (cycle, want), (_, values) in zip(changes, recorded):
+            if want != values[0]:
+                report.add(cycle, -1, "tr_lock", want, values[0])
+
+    words = model.walk.synth
     expected = [int_to_hex(int(words[c]), p.DT_SYNTH_W) for c in synth.cycles]
     report.compared["synth_freq"] = len(expected)
     report.words("synth_freq", synth.cycles, expected, synth.fields["synth_freq"])
@@ -341,14 +367,39 @@ def _taps_at(taps_stream, cycles):
     return tap_words[position]
 
 
+def _seam_inputs(ctx, tr):
+    """tr_shift_ack, tr_shift_dir and the seam samples per tr word, from the
+    tr_shift_ack events."""
+    p = ctx.params
+    count = len(tr)
+    ack = np.zeros(count, dtype=bool)
+    direction = np.zeros(count, dtype=np.int64)
+    seam_x = np.zeros(count, dtype=complex)
+    seam_y = np.zeros(count, dtype=complex)
+    for cycle, values in ctx.events.of("tr_shift_ack"):
+        if not values:
+            raise RecordError("tr_shift_ack at %d carries no direction or seam sample" % cycle)
+        index = int(np.searchsorted(tr.cycles, cycle))
+        if index >= count or tr.cycles[index] != cycle:
+            raise RecordError("tr_shift_ack at %d without a tr word" % cycle)
+        ack[index] = True
+        direction[index] = values[0] & 1
+        for seam, packed in ((seam_x, values[1]), (seam_y, values[2])):
+            seam[index] = (signed_int(packed, p.DT_SMP_W)
+                           + 1j * signed_int(packed >> p.DT_SMP_W, p.DT_SMP_W))
+    return ack, direction, seam_x, seam_y
+
+
 def check_mimo(ctx, report):
     p = ctx.params
     tr = ctx.stream("tr")
     mimo = ctx.stream("mimo")
     taps = _taps_at(ctx.stream("taps"), tr.cycles + p.DT_LAT_TR_MIMO)
     model = mimo_model.Mimo(p.P)
+    ack, direction, seam_x, seam_y = _seam_inputs(ctx, tr)
     out_x, out_y = model.step(_cpx(tr, "tr_x", p.DT_SMP_W, 2 * p.P),
-                              _cpx(tr, "tr_y", p.DT_SMP_W, 2 * p.P), taps)
+                              _cpx(tr, "tr_y", p.DT_SMP_W, 2 * p.P), taps,
+                              ack, direction, seam_x, seam_y)
     common = report.cycles("mimo_valid", tr.cycles + p.DT_LAT_MIMO, mimo.cycles)
     for field, out in (("mimo_x", out_x), ("mimo_y", out_y)):
         expected = pack_cpx(out.real[:common], out.imag[:common], p.DT_SYM_W)

@@ -8,7 +8,7 @@ from .pack import unpack_cpx
 
 N_TAP     = 15
 N_FILT    = 4
-HISTORY   = 13
+HISTORY   = 14
 TAP_WIDTH = 12
 OUT_WIDTH = 10
 TAP_FRAC  = 10
@@ -34,20 +34,22 @@ class Mimo:
         self.P = P
         self.history = np.zeros((2, HISTORY), dtype=complex)
 
-    def step(self, tr_x, tr_y, taps):
+    def step(self, tr_x, tr_y, taps, ack=None, direction=None, seam_x=None, seam_y=None):
+        """ack, direction, seam_x, seam_y per word: the recentering edit of the
+        filtered stream at acknowledged words, none for no move."""
         tr_x = np.atleast_2d(np.asarray(tr_x))
         tr_y = np.atleast_2d(np.asarray(tr_y))
         taps = np.asarray(taps)
         count = tr_x.shape[0]
         if taps.ndim == 2:
             taps = np.broadcast_to(taps, (count,) + taps.shape)
+        edits = [] if ack is None else [int(i) for i in np.nonzero(ack)[0]]
+        streams, starts = self._edited_streams((tr_x, tr_y), edits, direction,
+                                               (seam_x, seam_y))
 
-        streams = [np.concatenate([self.history[pol], words.reshape(-1)])
-                   for pol, words in enumerate((tr_x, tr_y))]
-        word = np.arange(count)[:, None, None]
         symbol = np.arange(self.P)[None, :, None]
         tap = np.arange(N_TAP)[None, None, :]
-        index = HISTORY + 2 * self.P * word + 2 * symbol + 1 - tap
+        index = starts[:, None, None] + 2 * symbol + 1 - tap
 
         windows = [stream[index] for stream in streams]
         real = [w.real.astype(np.int64) for w in windows]
@@ -71,3 +73,30 @@ class Mimo:
         for pol in range(2):
             self.history[pol] = streams[pol][-HISTORY:]
         return outputs[0], outputs[1]
+
+    def _edited_streams(self, words, edits, direction, seams):
+        """History and words as one stream per polarization, with the last
+        sample before an acknowledged word dropped (direction 1) or its seam
+        sample inserted (direction 0), and the start of every word in it."""
+        count = words[0].shape[0]
+        width = 2 * self.P
+        starts = np.zeros(count, dtype=np.int64)
+        parts = [[self.history[pol]] for pol in range(2)]
+        position = HISTORY
+        previous = 0
+        for index in edits + [count]:
+            starts[previous:index] = position + width * np.arange(index - previous)
+            for pol in range(2):
+                parts[pol].append(words[pol][previous:index].reshape(-1))
+            position += width * (index - previous)
+            previous = index
+            if index == count:
+                break
+            for pol in range(2):
+                joined = np.concatenate(parts[pol])
+                if direction[index]:
+                    parts[pol] = [joined[:-1]]
+                else:
+                    parts[pol] = [joined, np.array([seams[pol][index]])]
+            position += -1 if direction[index] else 1
+        return [np.concatenate(parts[pol]) for pol in range(2)], starts

@@ -38,6 +38,9 @@ def stream_fields(params):
     }
 
 
+OPTIONAL_PAYLOAD = ("tr_shift_ack",)
+
+
 def event_widths(params):
     p = params
     return {
@@ -50,7 +53,8 @@ def event_widths(params):
         "fsync_quad_valid": [4],
         "foe_coarse_done":  [p.DT_NCO_W],
         "eqa_shift_req":    [1],
-        "tr_shift_ack":     [],
+        "tr_shift_ack":     [1, p.DT_CPX_W, p.DT_CPX_W],
+        "tr_lock":          [1],
         "eqa_singular":     [],
         "cpr_pilot_valid":  [p.DT_PERR_BUS_W],
     }
@@ -161,8 +165,11 @@ def read_events(rec_dir, params):
         if name not in widths:
             raise RecordError("%s:%d: unknown event %r" % (path, number, name))
         expected = widths[name]
-        # An event without a payload may still carry a 1 bit value.
+        # An event without a payload may still carry a 1 bit value. Records of
+        # a design without the recentering seam carry tr_shift_ack alone.
         if not expected and len(values) <= 1:
+            values = []
+        elif name in OPTIONAL_PAYLOAD and len(values) <= 1:
             values = []
         elif len(values) != len(expected):
             raise RecordError("%s:%d: event %s has %d values, expected %d"

@@ -76,7 +76,8 @@ def measured_phase(edges):
 
 
 class Tr:
-    """Word-level model of dt_tr's detector, smoothing and interpolator."""
+    """Word-level model of dt_tr: detector, smoothing, interpolator, lock,
+    gears and timing loop."""
 
     def __init__(self, P):
         self.P = P
@@ -84,122 +85,80 @@ class Tr:
         self.update_delay = 23 + tree_stages(self.nedge)
         self.weights = lagrange_weights()
         self.history = np.zeros((2, HISTORY), dtype=complex)
-        self.smoothed = None
-        self.target = 0
-        self.updates = []
-        self.smoothed_at = []
-        self.gears = Gears()
+        self.walk = None
 
-    def phase_updates(self, edges, edge_cycles, config=None):
-        """(cycle from which u applies, u) per edge block. config(name, cycle)
-        gives the ctl_* nets that select the gear, none for gear 0 throughout."""
-        m, _ = measured_phase(edges)
-        updates = []
-        for cycle, value in zip(edge_cycles, m):
-            value = int(value)
-            present = int(cycle) + self.update_delay - 1
-            if self.smoothed is None:
-                self.smoothed = value
-            else:
-                shift = 4 + 2 * self.gears.at(present - 1, config)
-                error = int(_signed(value - self.smoothed, 18))
-                self.smoothed = (self.smoothed + ((error + (1 << (shift - 1))) >> shift)
-                                 - symbol_wrap(self.smoothed))
-            u = int(sat((self.smoothed + 128) >> 8, 16))
-            updates.append((present + 1, u))
-            self.smoothed_at.append((present, self.smoothed))
-            self.gears.new_s[present] = self.smoothed
-        return updates
+    @property
+    def smoothed_at(self):
+        return self.walk.smoothed_at if self.walk else []
 
     def interpolate(self, words_x, words_y, rho):
         """Words (n, 2P) with their applied phase rho (n,)."""
+        out_x, out_y, _, _ = self.interpolate_with_seam(words_x, words_y, rho)
+        return out_x, out_y
+
+    def interpolate_with_seam(self, words_x, words_y, rho):
+        """As interpolate, with the seam sample (k = -1) of every word."""
         rho = np.asarray(rho, dtype=np.int64)
         count = words_x.shape[0]
         a = rho >> 9
         mu = rho - 512 * a
         weights = self.weights[mu]
-        out = []
+        out, seam = [], []
         for pol, words in enumerate((words_x, words_y)):
             stream = np.concatenate([self.history[pol], words.reshape(-1)])
-            base = HISTORY + 2 * self.P * np.arange(count)[:, None] + np.arange(2 * self.P)[None, :]
-            acc_real = np.zeros((count, 2 * self.P), dtype=np.int64)
-            acc_imag = np.zeros((count, 2 * self.P), dtype=np.int64)
+            base = (HISTORY + 2 * self.P * np.arange(count)[:, None]
+                    + np.arange(-1, 2 * self.P)[None, :])
+            acc_real = np.zeros((count, 2 * self.P + 1), dtype=np.int64)
+            acc_imag = np.zeros((count, 2 * self.P + 1), dtype=np.int64)
             for q in range(-1, 3):
                 samples = stream[base - 4 + a[:, None] + q]
                 weight = weights[:, q + 1][:, None]
                 acc_real += weight * samples.real.astype(np.int64)
                 acc_imag += weight * samples.imag.astype(np.int64)
-            out.append(sat((acc_real + (1 << 11)) >> 12, 10) + 1j * sat((acc_imag + (1 << 11)) >> 12, 10))
+            value = (sat((acc_real + (1 << 11)) >> 12, 10)
+                     + 1j * sat((acc_imag + (1 << 11)) >> 12, 10))
+            out.append(value[:, 1:])
+            seam.append(value[:, 0])
             self.history[pol] = stream[-HISTORY:]
-        return out[0], out[1]
+        return out[0], out[1], seam[0], seam[1]
 
-    def run(self, cdc_x, cdc_y, word_cycles, edges, edge_cycles, shifts=(), config=None):
-        """Open-loop replay. shifts: (cycle, direction) of eqa_shift_req.
-        Returns tr_x, tr_y, tr_phase and the words that carry tr_shift_ack."""
-        self.updates.extend(self.phase_updates(edges, edge_cycles, config))
-        updates = self.updates
-        update_cycles = np.array([c for c, _ in updates], dtype=np.int64)
-        update_values = np.array([u for _, u in updates], dtype=np.int64)
+    def run(self, cdc_x, cdc_y, word_cycles, edges, edge_cycles, shifts=(), config=None,
+            last_cycle=None, start=0):
+        """Replay from the recorded dt_cdc streams. shifts: (cycle, direction) of
+        eqa_shift_req. config(name, cycle) gives the ctl_* nets, none for a
+        detector and interpolator alone with the loop off and gear 0.
+
+        Returns tr_x, tr_y, tr_phase and the acknowledge of every word. The
+        direction and seam samples of every word are kept in direction,
+        seam_x and seam_y, and the loop, lock and gear traces in walk."""
+        m, magnitude = measured_phase(edges)
+        present = np.asarray(edge_cycles, dtype=np.int64) + self.update_delay - 1
         word_cycles = np.asarray(word_cycles, dtype=np.int64)
-        position = np.searchsorted(update_cycles, word_cycles, side="right") - 1
-        u = np.where(position >= 0, update_values[np.maximum(position, 0)], 0)
-
-        shifts = sorted((int(c), int(d)) for c, d in shifts)
-        target = np.zeros(word_cycles.size, dtype=np.int64)
-        ack = np.zeros(word_cycles.size, dtype=bool)
-        shift_index = 0
-        for index, cycle in enumerate(word_cycles):
-            moved = False
-            while shift_index < len(shifts) and shifts[shift_index][0] < cycle:
-                step = 512 if shifts[shift_index][1] else -512
-                self.target = int(sat(self.target + step, 16))
-                shift_index += 1
-                moved = True
-            ack[index] = moved
-            target[index] = self.target
-        rho = np.clip(u - target, -PHASE_RANGE, PHASE_RANGE)
-        out_x, out_y = self.interpolate(np.atleast_2d(cdc_x), np.atleast_2d(cdc_y), rho)
-        return out_x, out_y, rho, ack
+        if last_cycle is None:
+            last_cycle = int(max(word_cycles[-1] if word_cycles.size else 0,
+                                 present[-1] + 1 if present.size else 0))
+        blocks = [(int(c), int(value), bool(x < WEAK_LEVEL))
+                  for c, value, x in zip(present, m, magnitude)]
+        self.walk = LoopWalk(self.P, blocks, word_cycles, shifts, config, last_cycle, start)
+        walk = self.walk
+        out_x, out_y, self.seam_x, self.seam_y = self.interpolate_with_seam(
+            np.atleast_2d(cdc_x), np.atleast_2d(cdc_y), walk.rho)
+        self.direction = walk.direction
+        return out_x, out_y, walk.rho, walk.ack
 
 
-# ---- Gears ------------------------------------------------------------------------
-class Gears:
-    """Gear G, flag H and far count F of section 4.5.9, walked clock by
-    clock. at(c) is G during clock c, which the end of clock c - 1 set."""
-
-    def __init__(self):
-        self.new_s = {}
-        self.clock = 0
-        self.gear = 0
-        self.flag = 0
-        self.far_count = 0
-        self.history = [0]
-
-    def at(self, clock, config):
-        if config is None or clock <= 0:
-            return 0
-        while self.clock < clock:
-            dd = int(config("ctl_eq_mode", self.clock)) == MODE_DD
-            if not dd:
-                self.gear, self.flag, self.far_count = 0, 0, 0
-            elif self.clock in self.new_s:
-                s = self.new_s[self.clock]
-                far = s >= GEAR_LIMIT or s < -GEAR_LIMIT
-                end = far and self.far_count == FAR_COUNT_MAX
-                self.far_count = min(self.far_count + 1, FAR_COUNT_MAX) if far else 0
-                self.gear = int(not self.flag and not end)
-                if end:
-                    self.flag = 1
-            self.clock += 1
-            self.history.append(self.gear)
-        return self.history[clock]
-
-
-# ---- Timing loop ----------------------------------------------------------------
-LINE_LENGTH = 64
-PEND_DELAY  = 3
-WORD_WIDTH  = 24
-RAIL_RESET  = (1 << 23) - 1
+# ---- Loop, lock and gears -----------------------------------------------------------
+LINE_LENGTH   = 64
+PEND_DELAY    = 3
+WORD_WIDTH    = 24
+RAIL_RESET    = (1 << 23) - 1
+WEAK_LEVEL    = 256
+LOCK_WINDOW   = 64
+LOCK_ENTER    = 64
+LOCK_HOLD     = 256
+NEAR_LIMIT    = 1 << 14
+TRACK_COUNT   = 1024
+AVERAGE_MAX   = 4095
 
 
 def loop_delay(P):
@@ -210,65 +169,218 @@ def loop_delay(P):
     return 6 + fft_stages + tree_stages((3 * P) // 4) + 20
 
 
-def synth_words(P, smoothed_at, last_cycle, config, start=0, gears=None):
-    """synth_freq for clocks 0 .. last_cycle, as signed 24-bit values. The
-    registers hold their reset values until they first load at clock start.
-    smoothed_at: (clock at which a new s is present, s). gears: the Gears of
-    the detector run, none for gear 0 throughout."""
-    ptw = 14 - int(np.log2(P))
-    delay = loop_delay(P)
-    new_s = dict(smoothed_at)
-    line = [0] * LINE_LENGTH
-    history = []
-    pend = 0
-    ep = 0
-    p = 0
-    integrator = 0
-    word = 0
-    p_word = 0
-    synth = 0
-    p_sent = 0
-    s_value = 0
-    out = np.zeros(last_cycle + 1, dtype=np.int64)
-    for clock in range(last_cycle + 1):
-        out[clock] = synth
-        if clock + 1 < start:
-            continue
-        enable = int(config("ctl_tr_loop_en", clock))
-        base = int(config("ctl_synth_base", clock))
-        base = base - (1 << 24) if base >> 23 else base
-        kp = int(config("ctl_tr_kp", clock))
-        ki = int(config("ctl_tr_ki", clock))
-        latency = int(config("ctl_tr_synth_lat", clock))
-        rail = int(config("ctl_tr_rail", clock)) << 16
+class _Fixed:
+    """Constant ctl_* values for a walk without a configuration record."""
 
-        # Values for the next clock, from this clock's registers
-        history.append((list(line), latency))
-        if len(history) > PEND_DELAY:
-            history.pop(0)
-        if clock in new_s:
-            s_value = new_s[clock]
-        next_line = [p_sent] + line[:-1]
-        old_line, old_latency = history[0] if len(history) == PEND_DELAY else ([0] * LINE_LENGTH, 0)
-        next_pend = sum(old_line[:min(old_latency + delay, LINE_LENGTH)])
-        next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if clock in new_s else ep
-        next_p, next_integrator = p, integrator
-        if not enable:
-            next_p, next_integrator = 0, 0
-        elif clock - 1 in new_s:
-            gear = gears.at(clock, config) if gears is not None else 0
-            n = -ep
-            next_p = int(sat((n << ptw) >> (kp + 2 + 3 * gear), WORD_WIDTH))
-            next_integrator = max(-rail, min(rail, integrator
-                                             + ((n << (ptw + 16)) >> (ki + 5 + 6 * gear))))
-        next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
-        next_p_word = p
-        if enable:
-            next_synth = int(sat(base + word, WORD_WIDTH))
-            next_p_sent = p_word
-        else:
-            next_synth = base
-            next_p_sent = 0
-        line, pend, ep, p, integrator = next_line, next_pend, next_ep, next_p, next_integrator
-        word, p_word, synth, p_sent = next_word, next_p_word, next_synth, next_p_sent
-    return out
+    def __call__(self, name, cycle):
+        return {"ctl_tr_loop_en": 0, "ctl_synth_base": 0, "ctl_tr_kp": 4, "ctl_tr_ki": 8,
+                "ctl_tr_synth_lat": 4, "ctl_tr_rail": RAIL_RESET, "ctl_eq_mode": 0}[name]
+
+
+class LoopWalk:
+    """Sections 4.5.4 to 4.5.9 walked clock by clock, because the gear reads
+    the loop's average count and tr_lock, and the smoothing reads the gear.
+
+    blocks: (clock at which the block's new s is present, m, weak).
+    words: clocks at which words are presented. Every register holds its
+    reset value until it first loads at clock start."""
+
+    def __init__(self, P, blocks, words, shifts, config, last_cycle, start=0, smoothing=True):
+        self.P = P
+        self.smoothing = smoothing
+        self.ptw = 14 - int(np.log2(P))
+        self.delay = loop_delay(P)
+        self.config = config if config is not None else _Fixed()
+        self.smoothed_at = []
+        self.updates = []
+        self.gear = np.zeros(last_cycle + 2, dtype=np.int8)
+        self.lock = np.zeros(last_cycle + 2, dtype=np.int8)
+        self.average_count = np.zeros(last_cycle + 2, dtype=np.int64)
+        self.synth = np.zeros(last_cycle + 1, dtype=np.int64)
+        self.clamps = []
+        self._walk(blocks, np.asarray(words, dtype=np.int64),
+                   sorted((int(c), int(d)) for c, d in shifts), last_cycle, start)
+
+    def lock_changes(self):
+        """(clock, tr_lock) at every change after reset, tr_lock 0 at reset."""
+        steps = np.nonzero(np.diff(self.lock.astype(np.int64)))[0] + 1
+        return [(int(c), int(self.lock[c])) for c in steps]
+
+    def _walk(self, blocks, words, shifts, last_cycle, start):
+        config = self.config
+        ptw = self.ptw
+        block_at = {clock: (value, weak) for clock, value, weak in blocks}
+        word_index = {int(c): i for i, c in enumerate(words)}
+        self.rho = np.zeros(words.size, dtype=np.int64)
+        self.ack = np.zeros(words.size, dtype=bool)
+        self.direction = np.zeros(words.size, dtype=np.int64)
+        shift_index = 0
+        moved, last_direction = False, 0
+
+        # Smoothing, interpolator target and lock registers
+        smoothed = None
+        u = 0
+        target = 0
+        lock = 0
+        window_count = 0
+        reference = 0
+        clean = True
+
+        # Gear registers
+        gear = 0
+        run_count = 0
+
+        # Loop registers
+        line = [0] * LINE_LENGTH
+        history = []
+        pend = ep = p = integrator = average = count = 0
+        word = p_word = synth = p_sent = 0
+        s_value = 0
+        gear_before = 0
+        weak_before = False
+
+        for clock in range(last_cycle + 1):
+            self.synth[clock] = synth
+            self.gear[clock] = gear
+            self.lock[clock] = lock
+            self.average_count[clock] = count
+            active = clock + 1 >= start
+            dd = int(config("ctl_eq_mode", clock)) == MODE_DD
+            enable = int(config("ctl_tr_loop_en", clock))
+
+            # Word presented at this clock
+            if clock in word_index:
+                index = word_index[clock]
+                while shift_index < len(shifts) and shifts[shift_index][0] < clock:
+                    target = int(sat(target + (512 if shifts[shift_index][1] else -512), 16))
+                    last_direction = shifts[shift_index][1]
+                    shift_index += 1
+                    moved = True
+                self.ack[index] = moved
+                self.direction[index] = last_direction if moved else 0
+                moved = False
+                r = u - target
+                self.rho[index] = max(-PHASE_RANGE, min(PHASE_RANGE, r))
+                clamp = abs(r) > PHASE_RANGE
+            else:
+                clamp = False
+            if clamp:
+                self.clamps.append(clock)
+
+            # New s present at this clock
+            new = block_at.get(clock)
+            next_lock, next_window, next_reference, next_clean = lock, window_count, reference, clean
+            next_gear, next_run = gear, run_count
+            if new is not None:
+                s_value = smoothed if self.smoothing else new[0]
+                weak = new[1]
+                u_new = int(sat((s_value + 128) >> 8, 16))
+                next_clean = clean and not weak
+                if window_count == 0:
+                    next_reference = u_new
+                    next_window = 1
+                    next_clean = not weak
+                else:
+                    next_window = window_count + 1
+                if next_window == LOCK_WINDOW:
+                    tolerance = LOCK_HOLD if lock else LOCK_ENTER
+                    next_lock = int(next_clean and abs(u_new - next_reference) <= tolerance)
+                    next_window = 0
+                if dd and not weak:
+                    if gear == 0:
+                        near = -NEAR_LIMIT <= s_value < NEAR_LIMIT
+                        start_tracking = (enable and count >= TRACK_COUNT) or (
+                            not enable and lock)
+                        if near and start_tracking:
+                            next_gear = 1
+                        next_run = 0
+                    else:
+                        far = s_value >= GEAR_LIMIT or s_value < -GEAR_LIMIT
+                        if not far:
+                            next_run = 0
+                        elif run_count < FAR_COUNT_MAX:
+                            next_run = run_count + 1
+                        else:
+                            next_gear, next_run = 0, 0
+            if not dd:
+                next_gear, next_run = 0, 0
+            if clamp:
+                next_lock = 0
+                next_clean = False
+
+            # Smoothing of a block whose s is present at the next clock
+            following = block_at.get(clock + 1) if self.smoothing else None
+            if following is not None:
+                value = following[0]
+                if smoothed is None:
+                    smoothed = value
+                else:
+                    shift = 4 + 4 * gear
+                    error = int(_signed(value - smoothed, 18))
+                    smoothed = (smoothed + ((error + (1 << (shift - 1))) >> shift)
+                                - symbol_wrap(smoothed))
+                self.smoothed_at.append((clock + 1, smoothed))
+                self.updates.append((clock + 2, int(sat((smoothed + 128) >> 8, 16))))
+            if new is not None:
+                u = int(sat((s_value + 128) >> 8, 16))
+
+            # Timing loop
+            if active:
+                base = int(config("ctl_synth_base", clock))
+                base = base - (1 << 24) if base >> 23 else base
+                kp = int(config("ctl_tr_kp", clock))
+                ki = int(config("ctl_tr_ki", clock))
+                latency = int(config("ctl_tr_synth_lat", clock))
+                rail = int(config("ctl_tr_rail", clock)) << 16
+
+                history.append((line, latency))
+                if len(history) > PEND_DELAY:
+                    history.pop(0)
+                next_line = [p_sent] + line[:-1]
+                old_line, old_latency = (history[0] if len(history) == PEND_DELAY
+                                         else ([0] * LINE_LENGTH, 0))
+                next_pend = sum(old_line[:min(old_latency + self.delay, LINE_LENGTH)])
+                next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if new is not None else ep
+                next_p, next_integrator, next_average, next_count = p, integrator, average, count
+                if not enable:
+                    next_p = next_integrator = next_average = next_count = 0
+                elif clock - 1 in block_at and not weak_before:
+                    n = -ep
+                    next_p = int(sat((n << ptw) >> (kp + 2 + 4 * gear), WORD_WIDTH))
+                    begin = average if (gear and not gear_before) else integrator
+                    total = begin + ((n << (ptw + 16)) >> (ki + 5 + 8 * gear))
+                    next_integrator = max(-rail, min(rail, total))
+                    if total != next_integrator:
+                        next_count = 0
+                    elif lock:
+                        next_average = average + ((integrator - average) >> count.bit_length())
+                        next_count = min(count + 1, AVERAGE_MAX)
+                next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
+                next_p_word = p
+                if enable:
+                    next_synth = int(sat(base + word, WORD_WIDTH))
+                    next_p_sent = p_word
+                else:
+                    next_synth = base
+                    next_p_sent = 0
+                line, pend, ep, p, integrator = next_line, next_pend, next_ep, next_p, next_integrator
+                average, count = next_average, next_count
+                word, p_word, synth, p_sent = next_word, next_p_word, next_synth, next_p_sent
+
+            weak_before = new[1] if new is not None else False
+            gear_before = gear
+            lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
+            gear, run_count = next_gear, next_run
+        self.gear[last_cycle + 1] = gear
+        self.lock[last_cycle + 1] = lock
+        self.average_count[last_cycle + 1] = count
+
+
+def synth_words(P, smoothed_at, last_cycle, config, start=0):
+    """synth_freq for clocks 0 .. last_cycle from (clock at which a new s is
+    present, s), with every block strong and the gear at 0 throughout."""
+    def no_dd(name, cycle):
+        return 0 if name == "ctl_eq_mode" else config(name, cycle)
+    blocks = [(int(clock), int(value), False) for clock, value in smoothed_at]
+    walk = LoopWalk(P, blocks, [], (), no_dd, last_cycle, start, smoothing=False)
+    return walk.synth

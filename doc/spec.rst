@@ -149,6 +149,38 @@ and wraps. The ADC word presented at the clock with counter value ``T`` holds
 the receive-grid samples ``2T`` to ``2T + 2P - 1``, so sample ``s`` sits at
 symbol time ``s/2``.
 
+3.5 Side channels
+-----------------
+
+Besides the in-line streams, the units exchange the side channels listed in
+the following table. A channel that travels with a word of a stream is
+valid in the clock of that word's ``valid`` and describes that word. The
+others have the timing given in the sections named. The control outputs and
+status inputs of dt_ctl are listed in the Dittany-DSP Receiver Interface.
+
+============================================ ========= ========= ============================================ =======
+signals                                      from      to        content and timing                           section
+============================================ ========= ========= ============================================ =======
+cdc_edge_valid, cdc_raw_edge, cdc_cmp_edge   dt_cdc    dt_cde,   band-edge bins of one block, raw to dt_cde   4.2
+                                                       dt_tr     and compensated to dt_tr
+cdg_bank_we, cdg_bank_addr, cdg_bank_data    dt_cdg    dt_cdc    writes to the idle coefficient bank          4.3
+cdg_swap_req                                 dt_cdg    dt_cdc    one-clock bank swap request                  4.2
+cdc_swap_ack                                 dt_cdc    dt_cdg    bank swapped on a block boundary             4.2
+eqa_shift_req, eqa_shift_dir                 dt_eqa    dt_tr     recentering request and its direction        4.7.9
+tr_shift_ack                                 dt_tr     dt_mimo,  with the tr word, first word at a new target 4.5.7
+                                                       dt_eqa
+tr_shift_dir, tr_seam_x, tr_seam_y           dt_tr     dt_mimo   with the tr word, direction of the move and  4.5.7
+                                                                 sample ``k = -1`` at the word's phase
+tr_phase                                     dt_tr     dt_fsync  with the tr word, applied phase              4.5.5
+eqa_taps                                     dt_eqa    dt_mimo   taps used by dt_mimo's multiply              4.6.4
+eqa_centroid                                 dt_eqa    dt_fsync  tap-energy centroid                          4.7.7
+fsync_swap, fsync_conj                       dt_fsync  dt_eqa    with the fsync word, exchange and conjugate  4.7.3
+fsync_quad, fsync_quad_valid                 dt_fsync  dt_cpr    quadrant found in the training               4.10
+foe_phasor                                   dt_foe    dt_eqa    with the foe word, NCO phasor per lane       4.7.3
+cpr_eq_valid, cpr_test_phase, cpr_dec_err    dt_cpr    dt_eqa    decision error and test phase per symbol     4.7.3
+cpr_pilot_valid, cpr_pilot_err               dt_cpr    dt_foe    pilot errors of the word                     4.10.9
+============================================ ========= ========= ============================================ =======
+
 4 Units
 =======
 

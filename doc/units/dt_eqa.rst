@@ -214,8 +214,9 @@ block adapts in mode 1 or 2, and the decision-directed error of section
 dt_tr delivered with it, delayed in a 1R1W RAM (``dt_ram_1r1w``) of 32 words
 of ``2 * 2P * 20`` bits. A history register after the RAM read port holds the
 last 13 samples of each polarization, which provide the samples with
-negative index exactly as in dt_mimo. It is cleared by reset and advances
-with each valid word read.
+negative index as in dt_mimo. It is cleared by reset and advances with each
+valid word read. It is not edited at a recentering move (section 4.6.5),
+because the blocks filtered across a move do not adapt (section 4.7.9).
 
 For tap ``m`` of each filter the block gradient is
 
@@ -518,14 +519,16 @@ moved its target either way, and the spike leaves the centroid at 0. A move
 and a singular reinitialization never share a clock, because the move
 suppresses the detector at that clock.
 
-dt_mimo filters the acknowledged word with the moved taps against the last
-samples of the word before it, which dt_tr did not move. The first symbols
-of that word whose filter span reaches into the previous word, up to 7, are
-therefore filtered across a one-sample seam. In modes 1 and 2 this costs
-nothing, because those symbols are not decided. In mode 3 they can be in
-error, once per move. Moves are rare in lock, because the timing loop holds
-the sampling phase and only a change of the channel's delay spread moves
-the centroid.
+dt_mimo filters the acknowledged word with the moved taps against a
+history that it re-indexes to dt_tr's new target, with the seam sample that
+dt_tr hands over in direction 0 (section 4.6.5). The moved taps therefore
+meet a continuous stream from the acknowledged word on, and the move itself
+adds no error to the symbols, apart from the energy of the one tap position
+that it clears. The gradient's own sample history is not edited. At
+``P`` of 8 and above the acknowledged word is among the blocks that do not
+adapt. At ``P = 4`` its S1 clock is ``a + 17``, so it and the word after it
+adapt with 13 and 5 samples of that history one position off, which
+perturbs two updates slightly.
 
 4.7.10 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

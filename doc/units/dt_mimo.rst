@@ -17,7 +17,9 @@ spacing (``h_xx``, ``h_xy``, ``h_yx``, ``h_yy``) form the outputs:
 for ``n = 0 .. P-1``. Here ``x[i]`` and ``y[i]`` are sample ``i`` of the
 current input word (``tr_x``, ``tr_y``), and a negative ``i`` reaches back
 into the earlier words of the stream, so ``x[-1]`` is the last sample of the
-previous valid word. The products are complex (no conjugation of the taps).
+previous valid word. At a recentering move the stream is edited by one
+sample before the acknowledged word (section 4.6.5). The products are
+complex (no conjugation of the taps).
 With the center tap ``m = 7``, symbol ``n`` sits on input sample ``2n - 6``,
 which is the sample-grid delay ``DT_MIMO_DLY_SMP = 6``.
 
@@ -37,6 +39,10 @@ rst_n        in    1                  asynchronous reset, active low
 tr_valid     in    1                  input word valid
 tr_x         in    DT_SMP_BUS_W       X samples, ``2P`` x {Q, I} of 10 bits
 tr_y         in    DT_SMP_BUS_W       Y samples, ``2P`` x {Q, I} of 10 bits
+tr_shift_ack in    1                  first word after a recentering move
+tr_shift_dir in    1                  direction of the move
+tr_seam_x    in    DT_CPX_W           X seam sample of the word
+tr_seam_y    in    DT_CPX_W           Y seam sample of the word
 eqa_taps     in    DT_TAPS_BUS_W      60 complex taps from dt_eqa
 mimo_valid   out   1                  output word valid
 mimo_x       out   DT_SYM_BUS_W       X symbols, ``P`` x {Q, I} of 10 bits
@@ -100,13 +106,58 @@ is therefore first used by the word presented on ``tr_x`` at clock ``c - 1``,
 and the word presented at ``c - 2`` is the last one filtered with the
 previous set.
 
-4.6.5 History and reset
-~~~~~~~~~~~~~~~~~~~~~~~
+4.6.5 History and recentering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-dt_mimo keeps the last 13 samples of each polarization in a history
-register, which supplies ``x[-1]`` to ``x[-13]`` (at ``P = 4`` these span
-two earlier words). The history advances only with words that have
-``tr_valid`` high, and a word with ``tr_valid`` low changes nothing.
+dt_mimo keeps the last 14 samples of each polarization of the stream that
+it filters in a history register. The samples ``x[-1]`` to ``x[-13]`` of a
+word come from it (at ``P = 4`` they span two earlier words), and the 14th
+is kept for a move in direction 1. The history advances only with words that
+have ``tr_valid`` high, and a word with ``tr_valid`` low changes nothing.
+After a word the history holds the last 14 samples of the stream up to the
+end of that word.
+
+A word with ``tr_shift_ack`` high (which is only high with ``tr_valid``) is
+the first that dt_tr took at a target one sample away, and dt_eqa moves the
+taps by one position for that same word (section 4.7.9). Before it is
+filtered the stream is edited so that the history is what dt_tr would have
+output at the new target:
+
+- ``tr_shift_dir = 1``: the last sample before the word is removed. The
+  word's ``x[-j]`` is the ``x[-(j+1)]`` of the unedited history for ``j = 1
+  .. 13``.
+- ``tr_shift_dir = 0``: the word's seam sample (``tr_seam_x``,
+  ``tr_seam_y``) is inserted before it. The word's ``x[-1]`` is the seam
+  sample and its ``x[-j]`` is the ``x[-(j-1)]`` of the unedited history for
+  ``j = 2 .. 13``.
+
+Both polarizations are edited alike. The edit stays in the stream, so the
+history after the word holds the last 14 samples of the edited stream, and
+at ``P = 4`` the next word still reaches back into it. The seam samples are
+ignored in every other word.
+
+The following table works the edit through with ``z[i]`` the sample that dt_tr
+gives at position ``i`` at the old target and ``N`` the position of the
+acknowledged word's first sample (section 4.5.7).
+
+========= ================= ========================= ==============================
+direction end of last word  acknowledged word         stream filtered, ``|`` at N
+========= ================= ========================= ==============================
+1         z[N-2], z[N-1]    z[N-1], z[N], z[N+1] ...  z[N-3], z[N-2] | z[N-1], z[N]
+0         z[N-2], z[N-1]    z[N+1], z[N+2] ...        z[N-1], z[N] | z[N+1], z[N+2]
+========= ================= ========================= ==============================
+
+In direction 0 the inserted ``z[N]`` is the seam sample. In both directions
+the filtered stream is ``z`` without a gap or a repeat, delayed or advanced
+by one sample from the word on, and the moved taps take up exactly that
+sample. Every symbol of the acknowledged word therefore equals the symbol
+that the unmoved taps would give on the unmoved stream, apart from the one
+tap position that the move clears and the normal change of dt_tr's phase
+between two words. The edit does not change the symbol count or the latency.
+The stream is edited at every acknowledged word, also when dt_eqa does not
+move its taps for it because an initialization cleared the request (section
+4.7.9). The taps are then the center spike, and the edit only keeps the
+stream continuous.
 
 Reset clears the history to zero and ``mimo_valid`` to 0. The first valid
 word after reset therefore sees zero samples before it. ``mimo_x`` and

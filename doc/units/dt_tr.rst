@@ -60,6 +60,9 @@ tr_x               out   DT_SMP_BUS_W  interpolated X samples
 tr_y               out   DT_SMP_BUS_W  interpolated Y samples
 tr_phase           out   DT_TPHASE_W   phase applied to the output word
 tr_shift_ack       out   1             first word with a new target
+tr_shift_dir       out   1             direction of the acknowledged move
+tr_seam_x          out   DT_CPX_W      X seam sample, ``{Q, I}`` of 10 bits
+tr_seam_y          out   DT_CPX_W      Y seam sample, ``{Q, I}`` of 10 bits
 tr_lock            out   1             timing lock
 synth_freq         out   DT_SYNTH_W    synthesizer frequency word
 ================== ===== ============= ==========================================
@@ -164,6 +167,12 @@ position ``2P*(t - DT_LAT_TR) + k - DT_TR_DLY_SMP + rho/512`` with
 A positive phase takes the samples from a later position, which compensates
 a signal that arrives late.
 
+The same formula with ``k = -1`` gives the seam sample of the word, which
+leaves with it on ``tr_seam_x`` and ``tr_seam_y``. Its window lies wholly in
+the earlier words and reaches 8 samples back, one more than the output
+samples. It is formed for every word and used by dt_mimo only at a
+recentering move (section 4.5.7).
+
 4.5.6 Timing lock
 ~~~~~~~~~~~~~~~~~
 
@@ -194,6 +203,27 @@ than it would have been, so its samples come from one input sample earlier
 or later. ``tr_shift_ack`` is high with that word's ``tr_valid``, at
 ``t_q + 1 + DT_LAT_TR`` when words arrive on every clock. Requests on
 several clocks before one word all apply to it, with one acknowledge.
+``tr_shift_dir`` is the direction of the last of them and is defined only
+while ``tr_shift_ack`` is high.
+
+Let ``z[i]`` be the output sample at position ``i`` of the stream at the old
+target and ``N`` the position of the acknowledged word's sample 0. In
+direction 1 the acknowledged word holds ``z[N-1], z[N], ...``, so it repeats
+the position of the last sample of the previous word. In direction 0 it
+holds ``z[N+1], z[N+2], ...``, and ``z[N]`` is never output in a word. Its
+seam sample (section 4.5.5) is ``z[N-2]`` in direction 1 and ``z[N]`` in
+direction 0, because sample ``k = -1`` at a phase 512 higher lies at the
+position of sample 0 at the old phase. dt_mimo uses the direction and, in
+direction 0, the seam sample to keep the stream that it filters continuous
+across the move (section 4.6.5).
+
+These positions hold when the applied phase of the acknowledged word is
+exactly 512 away from that of the word before it. The smoothed phase can
+change between the two words by its normal update, which moves the seam
+sample by the same small amount as the rest of the word. A word that is
+clamped (section 4.5.6) moves by less than a sample, and two requests
+before one word move it by two, and dt_mimo's edit of its history is then
+not exact. dt_eqa makes one request per acknowledge.
 
 4.5.8 Timing loop
 ~~~~~~~~~~~~~~~~~
@@ -333,10 +363,13 @@ signal           reset
 tr_valid         0
 tr_phase         0
 tr_shift_ack     0
+tr_shift_dir     0
 tr_lock          0
 synth_freq       0
 ================ =======
 
-The smoothed phase, the target, the lock state, the gear ``G``, the flag
-``H``, the history of the previous word and every loop register reset to 0,
+The seam samples belong to the sample pipeline and are not reset. The
+smoothed phase, the target, the lock state, the gear ``G``, the flag
+``H``, the history of the previous word (8 samples per polarization) and
+every loop register reset to 0,
 and the first block after reset loads ``s``.

@@ -106,6 +106,9 @@ module dt_rx (
   wire [   DT_SMP_BUS_W-1:0] tr_y;
   wire [    DT_TPHASE_W-1:0] tr_phase;
   wire                       tr_shift_ack;
+  wire                       tr_shift_dir;
+  wire [       DT_CPX_W-1:0] tr_seam_x;
+  wire [       DT_CPX_W-1:0] tr_seam_y;
   wire                       tr_lock;
 
   // ---- dt_mimo -----------------------------------------------------------------
@@ -351,6 +354,9 @@ module dt_rx (
       .tr_y            (tr_y),
       .tr_phase        (tr_phase),
       .tr_shift_ack    (tr_shift_ack),
+      .tr_shift_dir    (tr_shift_dir),
+      .tr_seam_x       (tr_seam_x),
+      .tr_seam_y       (tr_seam_y),
       .tr_lock         (tr_lock),
       .synth_freq      (synth_freq)
   );
@@ -366,13 +372,17 @@ module dt_rx (
   ) u_mimo (
       .clk       (clk),
       .rst_n     (dp_rst_n),
-      .tr_valid  (tr_valid),
-      .tr_x      (tr_x),
-      .tr_y      (tr_y),
-      .eqa_taps  (eqa_taps),
-      .mimo_valid(mimo_valid),
-      .mimo_x    (mimo_x),
-      .mimo_y    (mimo_y)
+      .tr_valid    (tr_valid),
+      .tr_x        (tr_x),
+      .tr_y        (tr_y),
+      .tr_shift_ack(tr_shift_ack),
+      .tr_shift_dir(tr_shift_dir),
+      .tr_seam_x   (tr_seam_x),
+      .tr_seam_y   (tr_seam_y),
+      .eqa_taps    (eqa_taps),
+      .mimo_valid  (mimo_valid),
+      .mimo_x      (mimo_x),
+      .mimo_y      (mimo_y)
   );
 
   dt_eqa #(

@@ -7,6 +7,10 @@ module dt_mimo (
     tr_valid,
     tr_x,
     tr_y,
+    tr_shift_ack,
+    tr_shift_dir,
+    tr_seam_x,
+    tr_seam_y,
     eqa_taps,
     mimo_valid,
     mimo_x,
@@ -23,12 +27,17 @@ module dt_mimo (
   input wire tr_valid;
   input wire [DT_SMP_BUS_W-1:0] tr_x;
   input wire [DT_SMP_BUS_W-1:0] tr_y;
+  input wire tr_shift_ack;
+  input wire tr_shift_dir;
+  input wire [DT_CPX_W-1:0] tr_seam_x;
+  input wire [DT_CPX_W-1:0] tr_seam_y;
   input wire [DT_TAPS_BUS_W-1:0] eqa_taps;
   output reg mimo_valid;
   output reg [DT_SYM_BUS_W-1:0] mimo_x;
   output reg [DT_SYM_BUS_W-1:0] mimo_y;
 
   localparam integer HIST_W = DT_EQ_HIST * DT_CPX_W;
+  localparam integer KEEP_W = (DT_EQ_HIST + 1) * DT_CPX_W;
   localparam integer WIN_W = DT_EQ_WIN * DT_CPX_W;
   localparam integer NPROD = 2 * DT_NTAP;
   localparam signed [DT_MIMO_ACC_W-1:0] RND_HALF = 1 << (DT_TAP_FRAC - 1);
@@ -36,10 +45,28 @@ module dt_mimo (
   // ==========================================================================
   // Input window
   // ==========================================================================
+  // The history keeps one sample more than the filter reaches, for a move
+  // that drops the newest one.
+  reg  [KEEP_W-1:0] keep_x;
+  reg  [KEEP_W-1:0] keep_y;
   reg  [HIST_W-1:0] hist_x;
   reg  [HIST_W-1:0] hist_y;
   wire [ WIN_W-1:0] win_x;
   wire [ WIN_W-1:0] win_y;
+
+  // ---- History edited to the new target at a move --------------------------------
+  always @(*) begin
+    if (tr_shift_ack && tr_shift_dir) begin
+      hist_x = keep_x[0+:HIST_W];
+      hist_y = keep_y[0+:HIST_W];
+    end else if (tr_shift_ack) begin
+      hist_x = {tr_seam_x, keep_x[2*DT_CPX_W+:HIST_W-DT_CPX_W]};
+      hist_y = {tr_seam_y, keep_y[2*DT_CPX_W+:HIST_W-DT_CPX_W]};
+    end else begin
+      hist_x = keep_x[DT_CPX_W+:HIST_W];
+      hist_y = keep_y[DT_CPX_W+:HIST_W];
+    end
+  end
 
   // Window element k is input sample k - DT_EQ_HIST
   assign win_x = {tr_x, hist_x};
@@ -47,11 +74,11 @@ module dt_mimo (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_x <= {HIST_W{1'b0}};
-      hist_y <= {HIST_W{1'b0}};
+      keep_x <= {KEEP_W{1'b0}};
+      keep_y <= {KEEP_W{1'b0}};
     end else if (tr_valid) begin
-      hist_x <= win_x[WIN_W-1-:HIST_W];
-      hist_y <= win_y[WIN_W-1-:HIST_W];
+      keep_x <= win_x[WIN_W-1-:KEEP_W];
+      keep_y <= win_y[WIN_W-1-:KEEP_W];
     end
   end
 

@@ -23,6 +23,9 @@ module dt_tr (
     tr_y,
     tr_phase,
     tr_shift_ack,
+    tr_shift_dir,
+    tr_seam_x,
+    tr_seam_y,
     tr_lock,
     synth_freq
 );
@@ -57,6 +60,9 @@ module dt_tr (
   output wire [DT_SMP_BUS_W-1:0] tr_y;
   output wire [DT_TPHASE_W-1:0] tr_phase;
   output wire tr_shift_ack;
+  output wire tr_shift_dir;
+  output wire [DT_CPX_W-1:0] tr_seam_x;
+  output wire [DT_CPX_W-1:0] tr_seam_y;
   output reg tr_lock;
   output wire [DT_SYNTH_W-1:0] synth_freq;
 
@@ -345,6 +351,22 @@ module dt_tr (
     end
   end
 
+  // ---- Direction of the last request, carried with the word ---------------------
+  reg shift_dir_q;
+  reg [DT_LAT_TR:1] word_dir_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_dir_q <= 1'b0;
+      word_dir_q  <= {DT_LAT_TR{1'b0}};
+    end else begin
+      if (eqa_shift_req) shift_dir_q <= eqa_shift_dir;
+      word_dir_q <= {word_dir_q[DT_LAT_TR-1:1], shift_dir_q};
+    end
+  end
+
+  assign tr_shift_dir = word_dir_q[DT_LAT_TR];
+
   wire [TR_RHO_W-1:0] rho_1 = word_q[1][TR_RHO_W+1:2];
   wire [TR_RHO_W-1:0] rho_out = word_q[DT_LAT_TR][TR_RHO_W+1:2];
 
@@ -375,7 +397,8 @@ module dt_tr (
       .farrow_in      (cdc_x),
       .farrow_sel     (rho_1[TR_RHO_W-1:TR_MU_W]),
       .farrow_weights (weights_q),
-      .farrow_out     (tr_x)
+      .farrow_out     (tr_x),
+      .farrow_seam    (tr_seam_x)
   );
 
   dt_tr_farrow #(
@@ -388,7 +411,8 @@ module dt_tr (
       .farrow_in      (cdc_y),
       .farrow_sel     (rho_1[TR_RHO_W-1:TR_MU_W]),
       .farrow_weights (weights_q),
-      .farrow_out     (tr_y)
+      .farrow_out     (tr_y),
+      .farrow_seam    (tr_seam_y)
   );
 
   // ==========================================================================

@@ -8,7 +8,8 @@ module dt_tr_farrow (
     farrow_in,
     farrow_sel,
     farrow_weights,
-    farrow_out
+    farrow_out,
+    farrow_seam
 );
   parameter integer NSMP = 128;
   parameter integer SMP_W = 10;
@@ -27,6 +28,7 @@ module dt_tr_farrow (
   input wire [TR_SEL_W-1:0] farrow_sel;
   input wire [TR_NTAP*TR_WT_W-1:0] farrow_weights;
   output reg [NSMP*CPX_W-1:0] farrow_out;
+  output reg [CPX_W-1:0] farrow_seam;
 
   // ==========================================================================
   // Window of the previous tail and the new word
@@ -41,6 +43,17 @@ module dt_tr_farrow (
 
   always @(posedge clk) win_q <= {farrow_in, hist_q};
 
+  // ---- Seam sample window, one sample older than the history ----------------
+  reg [CPX_W-1:0] older_q;
+  reg [(TR_HIST+1)*CPX_W-1:0] seam_win_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) older_q <= {CPX_W{1'b0}};
+    else if (farrow_in_valid) older_q <= farrow_in[(NSMP-TR_HIST-1)*CPX_W+:CPX_W];
+  end
+
+  always @(posedge clk) seam_win_q <= {hist_q, older_q};
+
   // ==========================================================================
   // Integer shift, offset by two samples so that the select is 0 to 4
   // ==========================================================================
@@ -53,6 +66,18 @@ module dt_tr_farrow (
       3'b001:  sel_q <= win_q[3*CPX_W+:NSEL*CPX_W];
       3'b010:  sel_q <= win_q[4*CPX_W+:NSEL*CPX_W];
       default: sel_q <= win_q[2*CPX_W+:NSEL*CPX_W];
+    endcase
+  end
+
+  reg [TR_NTAP*CPX_W-1:0] seam_sel_q;
+
+  always @(posedge clk) begin
+    case (farrow_sel)
+      3'b110:  seam_sel_q <= seam_win_q[0*CPX_W+:TR_NTAP*CPX_W];
+      3'b111:  seam_sel_q <= seam_win_q[1*CPX_W+:TR_NTAP*CPX_W];
+      3'b001:  seam_sel_q <= seam_win_q[3*CPX_W+:TR_NTAP*CPX_W];
+      3'b010:  seam_sel_q <= seam_win_q[4*CPX_W+:TR_NTAP*CPX_W];
+      default: seam_sel_q <= seam_win_q[2*CPX_W+:TR_NTAP*CPX_W];
     endcase
   end
 
@@ -105,6 +130,46 @@ module dt_tr_farrow (
 
         always @(posedge clk) farrow_out[k*CPX_W+part*SMP_W+:SMP_W] <= y_q;
       end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Seam sample, output position -1 with the word's weights
+  // ==========================================================================
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_seam
+      wire signed [SMP_W-1:0] x_m1 = seam_sel_q[0*CPX_W+part*SMP_W+:SMP_W];
+      wire signed [SMP_W-1:0] x_0 = seam_sel_q[1*CPX_W+part*SMP_W+:SMP_W];
+      wire signed [SMP_W-1:0] x_p1 = seam_sel_q[2*CPX_W+part*SMP_W+:SMP_W];
+      wire signed [SMP_W-1:0] x_p2 = seam_sel_q[3*CPX_W+part*SMP_W+:SMP_W];
+      wire signed [TR_PAIR_W-1:0] pair_lo = w_m1 * x_m1 + w_0 * x_0;
+      wire signed [TR_PAIR_W-1:0] pair_hi = w_p1 * x_p1 + w_p2 * x_p2;
+      reg signed [TR_PAIR_W-1:0] pair_lo_q;
+      reg signed [TR_PAIR_W-1:0] pair_hi_q;
+      reg [SHIFTED_W-1:0] shifted_q;
+      reg [SMP_W-1:0] y_q;
+
+      always @(posedge clk) begin
+        pair_lo_q <= pair_lo;
+        pair_hi_q <= pair_hi;
+      end
+
+      wire [TR_ACC_W-1:0] lo_ext = {pair_lo_q[TR_PAIR_W-1], pair_lo_q};
+      wire [TR_ACC_W-1:0] hi_ext = {pair_hi_q[TR_PAIR_W-1], pair_hi_q};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TR_ACC_W-1:0] acc = lo_ext + hi_ext + HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) shifted_q <= acc[TR_ACC_W-1:TR_WT_FRAC];
+
+      wire over = (shifted_q[SHIFTED_W-1:SMP_W-1] != {(SHIFTED_W - SMP_W + 1) {shifted_q[SHIFTED_W-1]}});
+
+      always @(posedge clk) begin
+        if (over) y_q <= {shifted_q[SHIFTED_W-1], {(SMP_W - 1) {~shifted_q[SHIFTED_W-1]}}};
+        else y_q <= shifted_q[SMP_W-1:0];
+      end
+
+      always @(posedge clk) farrow_seam[part*SMP_W+:SMP_W] <= y_q;
     end
   endgenerate
 

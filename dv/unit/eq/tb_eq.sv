@@ -60,13 +60,19 @@ module tb_eq;
   ) u_mimo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .tr_valid  (tr_valid),
-      .tr_x      (tr_x),
-      .tr_y      (tr_y),
-      .eqa_taps  (filter_taps),
-      .mimo_valid(mimo_valid),
-      .mimo_x    (mimo_x),
-      .mimo_y    (mimo_y)
+      .tr_valid    (tr_valid),
+      .tr_x        (tr_x),
+      .tr_y        (tr_y),
+      // The harness has no dt_tr to give the seam sample, so dt_mimo's
+      // history edit at a move is checked at the top level only.
+      .tr_shift_ack(1'b0),
+      .tr_shift_dir(1'b0),
+      .tr_seam_x   ({DT_CPX_W{1'b0}}),
+      .tr_seam_y   ({DT_CPX_W{1'b0}}),
+      .eqa_taps    (filter_taps),
+      .mimo_valid  (mimo_valid),
+      .mimo_x      (mimo_x),
+      .mimo_y      (mimo_y)
   );
 
   dt_eqa #(

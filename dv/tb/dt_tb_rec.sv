@@ -29,6 +29,10 @@ module dt_tb_rec (
     tr_y,
     tr_phase,
     tr_shift_ack,
+    tr_shift_dir,
+    tr_seam_x,
+    tr_seam_y,
+    tr_lock,
     mimo_valid,
     mimo_x,
     mimo_y,
@@ -141,6 +145,10 @@ module dt_tb_rec (
   input wire [DT_SMP_BUS_W-1:0] tr_y;
   input wire [DT_TPHASE_W-1:0] tr_phase;
   input wire tr_shift_ack;
+  input wire tr_shift_dir;
+  input wire [DT_CPX_W-1:0] tr_seam_x;
+  input wire [DT_CPX_W-1:0] tr_seam_y;
+  input wire tr_lock;
   input wire mimo_valid;
   input wire [DT_SYM_BUS_W-1:0] mimo_x;
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
@@ -349,8 +357,10 @@ module dt_tb_rec (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Events without a payload carry 1, except eqa_shift_req, which carries
-  // eqa_shift_dir.
+  // Events without a payload carry 1. tr_lock is written at every change
+  // from its reset value of 0.
+  reg tr_lock_q = 1'b0;
+
   always @(posedge clk) begin
     if (recording) begin
       if (cdg_swap_req) $fwrite(events_file, "%0d cdg_swap_req 1\n", cycle);
@@ -365,7 +375,11 @@ module dt_tb_rec (
         $fwrite(events_file, "%0d foe_coarse_done %h\n", cycle, foe_nco_freq);
       if (eqa_shift_req) $fwrite(events_file, "%0d eqa_shift_req %h\n", cycle, eqa_shift_dir);
       if (eqa_singular) $fwrite(events_file, "%0d eqa_singular 1\n", cycle);
-      if (tr_shift_ack) $fwrite(events_file, "%0d tr_shift_ack 1\n", cycle);
+      if (tr_shift_ack)
+        $fwrite(events_file, "%0d tr_shift_ack %h %h %h\n", cycle, tr_shift_dir, tr_seam_x,
+                tr_seam_y);
+      if (tr_lock != tr_lock_q) $fwrite(events_file, "%0d tr_lock %h\n", cycle, tr_lock);
+      tr_lock_q <= tr_lock;
       if (cpr_pilot_valid)
         $fwrite(events_file, "%0d cpr_pilot_valid %h\n", cycle, cpr_pilot_err);
     end

@@ -222,6 +222,7 @@ class LoopWalk:
         u = 0
         target = 0
         lock = 0
+        lock_decided = None
         window_count = 0
         reference = 0
         clean = True
@@ -270,6 +271,9 @@ class LoopWalk:
             # New s present at this clock
             new = block_at.get(clock)
             next_lock, next_window, next_reference, next_clean = lock, window_count, reference, clean
+            if lock_decided is not None:
+                next_lock = lock_decided
+            next_decided = None
             next_gear, next_run = gear, run_count
             if new is not None:
                 s_value = smoothed if self.smoothing else new[0]
@@ -284,7 +288,7 @@ class LoopWalk:
                     next_window = window_count + 1
                 if next_window == LOCK_WINDOW:
                     tolerance = LOCK_HOLD if lock else LOCK_ENTER
-                    next_lock = int(next_clean and abs(u_new - next_reference) <= tolerance)
+                    next_decided = int(next_clean and abs(u_new - next_reference) <= tolerance)
                     next_window = 0
                 if dd and not weak:
                     if gear == 0:
@@ -306,6 +310,7 @@ class LoopWalk:
                 next_gear, next_run = 0, 0
             if clamp:
                 next_lock = 0
+                next_decided = None
                 next_clean = False
 
             # Smoothing of a block whose s is present at the next clock
@@ -370,6 +375,7 @@ class LoopWalk:
             weak_before = new[1] if new is not None else False
             gear_before = gear
             lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
+            lock_decided = next_decided
             gear, run_count = next_gear, next_run
         self.gear[last_cycle + 1] = gear
         self.lock[last_cycle + 1] = lock

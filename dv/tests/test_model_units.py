@@ -376,13 +376,14 @@ def test_timing_lock_window():
     values = [0] * 96 + [300 << 8] * 32 + [0] * 128
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_eq_mode=1)[name], 600,
                       weak={200})
+    # The result of a window is present two clocks after its last new s
     last_of = lambda window: 10 + 2 * (64 * window + 63)
-    assert walk.lock[last_of(0)] == 0 and walk.lock[last_of(0) + 1] == 1
+    assert walk.lock[last_of(0) + 1] == 0 and walk.lock[last_of(0) + 2] == 1
     # 300 against a reference of 0 fails the hold tolerance
-    assert walk.lock[last_of(1) + 1] == 0
-    assert walk.lock[last_of(2) + 1] == 1
+    assert walk.lock[last_of(1) + 2] == 0
+    assert walk.lock[last_of(2) + 2] == 1
     # The window holding block 200 is not clean
-    assert walk.lock[last_of(3) + 1] == 0
+    assert walk.lock[last_of(3) + 2] == 0
 
 
 def test_timing_gears_with_loop_off():
@@ -398,7 +399,7 @@ def test_timing_gears_with_loop_off():
 
     walk = _gear_walk(values, config, 10 + 2 * len(values))
     clock = lambda block: 10 + 2 * block
-    assert walk.lock[clock(63) + 1] == 1
+    assert walk.lock[clock(63) + 2] == 1
     assert walk.gear[clock(63) + 1] == 0 and walk.gear[clock(64) + 1] == 1
     assert walk.gear[clock(70 + 255) + 1] == 1
     assert walk.gear[clock(326 + 254) + 1] == 1 and walk.gear[clock(326 + 255) + 1] == 0
@@ -413,11 +414,11 @@ def test_timing_gear_waits_for_average_with_loop_on():
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
                       10 + 2 * 1200, weak={1090})
     clock = lambda block: 10 + 2 * block
-    # Lock from the clock after block 63, which is also the clock of that
-    # block's update, so N reaches 1024 with the update of block 1086
-    assert walk.average_count[clock(1086) + 1] == 1023
-    assert walk.average_count[clock(1086) + 2] == 1024
-    assert walk.gear[clock(1087)] == 0 and walk.gear[clock(1087) + 1] == 1
+    # Lock from two clocks after block 63, so the update of block 63 does not
+    # count and N reaches 1024 with the update of block 1087
+    assert walk.average_count[clock(1087) + 1] == 1023
+    assert walk.average_count[clock(1087) + 2] == 1024
+    assert walk.gear[clock(1088)] == 0 and walk.gear[clock(1088) + 1] == 1
     assert walk.average_count[clock(1090) + 2] == walk.average_count[clock(1090) + 1]
 
 
@@ -436,10 +437,10 @@ def test_timing_gear_held_off_at_the_rail():
 def test_timing_loop_tracking_gear_shifts():
     """In gear 1 the proportional shift grows by 4 and the integral by 8, and
     the first tracking update starts from the integrator average."""
-    values = [0] * 1089 + [1000]
+    values = [0] * 1088 + [1000]
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
-                      10 + 2 * 1090 + 10)
-    update = 10 + 2 * 1089 + 1
+                      10 + 2 * 1089 + 10)
+    update = 10 + 2 * 1088 + 1
     assert walk.gear[update] == 1
     p = (-1000 << 10) >> 10
     word = (((-1000 << 26) >> 21) >> 16) + p

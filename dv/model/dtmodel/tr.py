@@ -222,7 +222,7 @@ class LoopWalk:
         u = 0
         target = 0
         lock = 0
-        lock_decided = None
+        pending = None
         window_count = 0
         reference = 0
         clean = True
@@ -268,28 +268,35 @@ class LoopWalk:
             if clamp:
                 self.clamps.append(clock)
 
+            # Update of u from the new s of the previous clock, and the lock
+            # window that it feeds
+            next_lock, next_window, next_reference, next_clean = lock, window_count, reference, clean
+            closing = False
+            if pending is not None:
+                u_pending, weak_pending = pending
+                if window_count == 0:
+                    next_reference, next_window, next_clean = u_pending, 1, not weak_pending
+                else:
+                    next_window = window_count + 1
+                    next_clean = clean and not weak_pending
+                closing = next_window == LOCK_WINDOW
+            if clamp and next_window:
+                next_clean = False
+            if closing:
+                tolerance = LOCK_HOLD if lock else LOCK_ENTER
+                next_lock = int(next_clean and abs(u_pending - next_reference) <= tolerance)
+                next_window = 0
+            if clamp:
+                next_lock = 0
+
             # New s present at this clock
             new = block_at.get(clock)
-            next_lock, next_window, next_reference, next_clean = lock, window_count, reference, clean
-            if lock_decided is not None:
-                next_lock = lock_decided
-            next_decided = None
+            next_pending = None
             next_gear, next_run = gear, run_count
             if new is not None:
                 s_value = smoothed if self.smoothing else new[0]
                 weak = new[1]
-                u_new = int(sat((s_value + 128) >> 8, 16))
-                next_clean = clean and not weak
-                if window_count == 0:
-                    next_reference = u_new
-                    next_window = 1
-                    next_clean = not weak
-                else:
-                    next_window = window_count + 1
-                if next_window == LOCK_WINDOW:
-                    tolerance = LOCK_HOLD if lock else LOCK_ENTER
-                    next_decided = int(next_clean and abs(u_new - next_reference) <= tolerance)
-                    next_window = 0
+                next_pending = (int(sat((s_value + 128) >> 8, 16)), weak)
                 if dd and not weak:
                     if gear == 0:
                         near = -NEAR_LIMIT <= s_value < NEAR_LIMIT
@@ -308,10 +315,6 @@ class LoopWalk:
                             next_gear, next_run = 0, 0
             if not dd:
                 next_gear, next_run = 0, 0
-            if clamp:
-                next_lock = 0
-                next_decided = None
-                next_clean = False
 
             # Smoothing of a block whose s is present at the next clock
             following = block_at.get(clock + 1) if self.smoothing else None
@@ -375,7 +378,7 @@ class LoopWalk:
             weak_before = new[1] if new is not None else False
             gear_before = gear
             lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
-            lock_decided = next_decided
+            pending = next_pending
             gear, run_count = next_gear, next_run
         self.gear[last_cycle + 1] = gear
         self.lock[last_cycle + 1] = lock

@@ -64,4 +64,4 @@ localparam integer TR_TRACK_HOLD_W = 8;
 // ---- Integrator average ------------------------------------------------------------
 localparam integer TR_AVG_CNT_W    = 12;
 localparam integer TR_AVG_SHIFT_W  = 4;
-localparam integer TR_AVG_READY    = 1024;
+localparam integer TR_AVG_READY    = 4095;

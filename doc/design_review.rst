@@ -351,7 +351,7 @@ issues.
        reaches 47.5/1024 symbol for 75 clocks, beyond the timestamp budget,
        on about 15% of DD entries at ``P = 16``.
      - medium
-     - The gear rises only after 1024 updates in lock without a clamp of
+     - The gear rises only after 4095 updates in lock without a clamp of
        the integrator and with the smoothed phase within 1/16 symbol, so a
        loop on its rail stays in the acquisition gear (section 4.5.9).
      - ``test_top_timing.py::test_loop_at_rail_recovers`` (passes; it does
@@ -370,7 +370,7 @@ issues.
      - A dt_tr reset while ``ctl_eq_mode`` stays 3 starts tracking with a
        zero integrator.
      - low
-     - The 1024 updates that the gear needs are counted only with
+     - The 4095 updates that the gear needs are counted only with
        ``tr_lock`` at 1, and the count, the average and the gear are in the
        reset table (section 4.5.10).
      - none

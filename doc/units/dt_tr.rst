@@ -121,7 +121,8 @@ error of at most about one symbol. ``s`` stays within ±(2^18 + 2^13) and
 needs no saturation. The filter shift ``k`` is 4 in the acquisition gear
 and 8 in the tracking gear, with the gear ``G`` of section 4.5.9 at the
 clock of the update, which is the clock before the new ``s`` is present
-(section 4.5.8, step 3). The phase in 1/1024 symbol is ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
+(section 4.5.8, step 3). The phase in 1/1024 symbol is
+``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
 it by 1024.
 
 For a block presented at clock ``t_e``, the new ``u`` is used by the words
@@ -349,15 +350,15 @@ symbol). The rules below are applied in order.
 1. If ``dd`` is 0, ``G`` and ``R`` are set to 0.
 2. Otherwise, at a clock at which a new ``s`` from a block that was not weak
    is present (step 3 of section 4.5.8), with ``G`` at 0: ``G`` is set to 1
-   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1 and ``N`` is 1024
-   or more, or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is 1. ``R`` stays 0.
+   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1 and ``N`` is 4095,
+   or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is 1. ``R`` stays 0.
 3. Otherwise, at such a clock with ``G`` at 1: ``R`` is set to 0 when
    ``far`` is 0. When ``far`` is 1 and ``R`` is below 255, ``R`` counts up by
    one. When ``far`` is 1 and ``R`` is 255, ``G`` and ``R`` are set to 0.
 4. At any other clock ``G`` and ``R`` hold.
 
 ``ctl_tr_loop_en``, ``N`` and ``tr_lock`` are taken at the clock of the new
-``s``. The tracking gear therefore starts only after 1024 updates in lock
+``s``. The tracking gear therefore starts only after 4095 updates in lock
 with the integrator off its rail, which also means only after ``tr_lock``
 has been 1 since the last reset, and only at a smoothed phase within 1/16
 symbol, so the change of gear starts near the settled point. It ends when
@@ -392,9 +393,11 @@ is met only in the tracking gear.
 
 Note that the integrator of the acquisition gear wanders by tens of ppm on
 a 15 ps DGD channel. The average ``A`` that the tracking gear starts from
-is taken over up to 4096 updates, which narrows that error to a few ppm,
-and the tracking gains remove the rest over a few thousand clocks. A
-large step of the clock offset in the tracking gear can carry ``s`` past
+is taken over 4095 updates or more, which narrows that error to a few ppm
+and dilutes the pull-in, or the move off the rail, that opened the average.
+The tracking gains remove the rest over a few thousand clocks, and in that
+time the applied phase lags the sampling phase by about 4/1024 symbol per
+ppm of the remaining error. A large step of the clock offset in the tracking gear can carry ``s`` past
 1/8 symbol for 256 values, and the acquisition gear then pulls it in until
 rule 2 applies again.
 
@@ -435,6 +438,6 @@ line, ``pend``   0       delay model of section 4.5.8
 The history of the previous word (8 samples per polarization) also resets
 to 0. The seam samples belong to the sample pipeline and are not reset.
 After a reset the loop runs in the acquisition gear, because ``N`` counts
-only updates made with ``tr_lock`` at 1, and the tracking gear needs 1024 of
+only updates made with ``tr_lock`` at 1, and the tracking gear needs 4095 of
 them even when ``ctl_eq_mode`` stays 3 throughout. In the receiver dt_tr
 shares the datapath reset with dt_mimo and dt_eqa (section 4.7.9).

@@ -342,9 +342,10 @@ issues.
        noise. It starts from a running average of the integrator over up
        to 4096 updates, and after a fall-back it starts again once the
        phase is within 1/16 symbol (sections 4.5.8 and 4.5.9).
-     - ``test_top_timing.py::test_timestamp_across_cd`` (expected failure,
-       lock lost at -2,400 ps/nm). No test measures RMS phase error with
-       15 ps DGD.
+     - ``test_top_timing.py::test_rms_phase_error_requirement_channel``
+       and ``test_timestamp_across_cd``. Lock is held at -2,400 ps/nm, but
+       the RMS error and the timestamps still miss their targets (README,
+       known issues).
    * - 31
      - Entering DD with the integrator on its rail (+100 ppm, 80 ppm rail)
        always starts tracking and then falls back, and the phase error
@@ -354,8 +355,8 @@ issues.
      - The gear rises only after 4095 updates in lock without a clamp of
        the integrator and with the smoothed phase within 1/16 symbol, so a
        loop on its rail stays in the acquisition gear (section 4.5.9).
-     - ``test_top_timing.py::test_loop_at_rail_recovers`` (passes; it does
-       not check the timestamps after DD entry)
+     - ``test_top_timing.py::test_loop_at_rail_recovers`` (it does not
+       check the timestamps after DD entry)
    * - 32
      - With no tone (loss of light with ``adc_valid`` high) the detector
        gives a constant phase, the tracking gear latches off after 256
@@ -364,8 +365,8 @@ issues.
      - medium
      - A block whose CORDIC ``x`` is below 256 holds ``p``, the integrator,
        its average and the gear (sections 4.5.8 and 4.5.9).
-     - ``test_top_los.py`` (loss of light; the synthesizer word is not
-       checked)
+     - ``dt_tr_chk`` (``a_loop_holds_on_weak``, ``a_gear_holds_on_weak``).
+       ``test_top_los.py`` does not check the synthesizer word.
    * - 33
      - A dt_tr reset while ``ctl_eq_mode`` stays 3 starts tracking with a
        zero integrator.
@@ -373,7 +374,8 @@ issues.
      - The 4095 updates that the gear needs are counted only with
        ``tr_lock`` at 1, and the count, the average and the gear are in the
        reset table (section 4.5.10).
-     - none
+     - ``dt_tr_chk`` (``a_gear_rises_settled``). No test resets dt_tr
+       alone, which the receiver cannot do.
    * - 34
      - The RDE gain has further stable points at 0.52 of the grid (from
        22 dB) and 0.70 (from 25 dB), reached if RDE starts below about

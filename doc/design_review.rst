@@ -315,8 +315,9 @@ noise increase that section 4.5.3 states. The cases worked without a fault
 were the rail phases and the delay table of dt_tr, a 15 ppm offset step
 while tracking, the recomputed RDE targets (within Monte Carlo noise of the
 table) and the CMA hand-over at 10 to 20 dB, the search widths and grid, and
-the lock rule's rough-word rates at ``P`` = 4, 16 and 64. None of the
-findings below is fixed in this design. Each is in the README's known
+the lock rule's rough-word rates at ``P`` = 4, 16 and 64. Findings 30 to
+33 are fixed in the specification and the RTL as the table gives. The
+others are not fixed in this design, and each is in the README's known
 issues.
 
 .. list-table::
@@ -336,40 +337,45 @@ issues.
        the held acquisition gear then dropped ``tr_lock`` about once in 200
        windows.
      - high
-     - None yet. Proposed: tracking smoothing and gains sized for the
-       15 ps tone noise, a long average of the integrator for the tracking
-       gear, and a return to tracking once the phase is inside the limit
-       again instead of a hold for the rest of DD.
-     - ``test_top_timing.py::test_timestamp_across_cd`` (expected failure,
-       lock lost at -2,400 ps/nm). No test measures RMS phase error with
-       15 ps DGD.
+     - The tracking gear smooths with a shift of 8 and runs at ``KP + 6``
+       and ``KI + 13``, so the smoothing leaves about 10.8/1024 at this
+       noise. It starts from a running average of the integrator over up
+       to 4096 updates, and after a fall-back it starts again once the
+       phase is within 1/16 symbol (sections 4.5.8 and 4.5.9).
+     - ``test_top_timing.py::test_rms_phase_error_requirement_channel``
+       and ``test_timestamp_across_cd``. Lock is held at -2,400 ps/nm, but
+       the RMS error and the timestamps still miss their targets (README,
+       known issues).
    * - 31
      - Entering DD with the integrator on its rail (+100 ppm, 80 ppm rail)
        always starts tracking and then falls back, and the phase error
        reaches 47.5/1024 symbol for 75 clocks, beyond the timestamp budget,
        on about 15% of DD entries at ``P = 16``.
      - medium
-     - None yet. Proposed: the gear rises only while the integrator is
-       unclamped and the smoothed phase is within 1/16 symbol.
-     - ``test_top_timing.py::test_loop_at_rail_recovers`` (passes; it does
-       not check the timestamps after DD entry)
+     - The gear rises only after 4095 updates in lock without a clamp of
+       the integrator and with the smoothed phase within 1/16 symbol, so a
+       loop on its rail stays in the acquisition gear (section 4.5.9).
+     - ``test_top_timing.py::test_loop_at_rail_recovers`` (it does not
+       check the timestamps after DD entry)
    * - 32
      - With no tone (loss of light with ``adc_valid`` high) the detector
        gives a constant phase, the tracking gear latches off after 256
        values, and the integrator walks to its rail, ``synth_freq`` 287 ppm
        off after 2,000 clocks.
      - medium
-     - None yet. Proposed: a block whose tone magnitude is below a floor
-       holds the loop.
-     - ``test_top_los.py`` (loss of light; the synthesizer word is not
-       checked)
+     - A block whose CORDIC ``x`` is below 256 holds ``p``, the integrator,
+       its average and the gear (sections 4.5.8 and 4.5.9).
+     - ``dt_tr_chk`` (``a_loop_holds_on_weak``, ``a_gear_holds_on_weak``).
+       ``test_top_los.py`` does not check the synthesizer word.
    * - 33
      - A dt_tr reset while ``ctl_eq_mode`` stays 3 starts tracking with a
        zero integrator.
      - low
-     - None yet. Proposed: the gear rises only after ``tr_lock`` since
-       reset, with its state in the reset table.
-     - none
+     - The 4095 updates that the gear needs are counted only with
+       ``tr_lock`` at 1, and the count, the average and the gear are in the
+       reset table (section 4.5.10).
+     - ``dt_tr_chk`` (``a_gear_rises_settled``). No test resets dt_tr
+       alone, which the receiver cannot do.
    * - 34
      - The RDE gain has further stable points at 0.52 of the grid (from
        22 dB) and 0.70 (from 25 dB), reached if RDE starts below about

@@ -342,16 +342,14 @@ def check_tr(ctx, report):
             if want != got:
                 report.add(cycle, int(index), field, want, got)
 
-    # Lock, where the record has it
+    # Every change of tr_lock
     recorded = ctx.events.of("tr_lock")
-    if recorded:
-        changes = [(cycle, value) for cycle, value in model.walk.lock_changes()
-                   if ctx.start <= cycle < (ctx.end if ctx.end is not None else last + 1)]
-        report.cycles("tr_lock", [cycle for cycle, _ in changes],
-                      [cycle for cycle, _ in recorded])
-        for (cycle, want), (_, values) in zip(changes, recorded):
-            if want != values[0]:
-                report.add(cycle, -1, "tr_lock", want, values[0])
+    changes = [(cycle, value) for cycle, value in model.walk.lock_changes()
+               if ctx.start <= cycle < (ctx.end if ctx.end is not None else last + 1)]
+    report.cycles("tr_lock", [cycle for cycle, _ in changes], [cycle for cycle, _ in recorded])
+    for (cycle, want), (_, values) in zip(changes, recorded):
+        if want != values[0]:
+            report.add(cycle, -1, "tr_lock", want, values[0])
 
     words = model.walk.synth
     expected = [int_to_hex(int(words[c]), p.DT_SYNTH_W) for c in synth.cycles]

@@ -78,7 +78,6 @@ def records(tmp_path_factory):
     events = [(LOAD_AT, "ctl_cd_load", [(300, p.DT_CD_W)])]
     events += [(c, "cdg_swap_req", [(1, 1)]) for c in requests]
     events += [(c, "cdc_swap_ack", [(1, 1)]) for c in timeline.swap_acks()]
-    write_events(rec_dir, events, p)
 
     cdc_cycles = fe_cycles + p.DT_LAT_CDC
     timing = tr.Tr(P)
@@ -90,6 +89,9 @@ def records(tmp_path_factory):
                  _cpx_columns(tr_x, tr_y, 10) + [pack_real(rho[:, None], 16)])
     synth_cycles = np.arange(0, tr_cycles[-1])
     synth = timing.walk.synth[:synth_cycles.size]
+    events += [(c, "tr_lock", [(value, 1)]) for c, value in timing.walk.lock_changes()
+               if c <= tr_cycles[-1]]
+    write_events(rec_dir, events, p)
     write_stream(rec_dir, "synth", synth_cycles, [[int_to_hex(int(v), 24) for v in synth]])
 
     # The loop is closed by iterating to the fixed point: an update reaches

@@ -372,18 +372,19 @@ def _settings(**changes):
 
 def test_timing_lock_window():
     """tr_lock rises at the 64th update of a clean window within 64 of its
-    reference, holds within 256 and drops on a weak block."""
+    reference, holds within 256, and drops when 16 blocks of a window are
+    weak but not for 15."""
     values = [0] * 96 + [300 << 8] * 32 + [0] * 128
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_eq_mode=1)[name], 600,
-                      weak={200})
+                      weak=set(range(200, 215)) | set(range(130, 146)))
     # The result of a window is present two clocks after its last new s
     last_of = lambda window: 10 + 2 * (64 * window + 63)
     assert walk.lock[last_of(0) + 1] == 0 and walk.lock[last_of(0) + 2] == 1
     # 300 against a reference of 0 fails the hold tolerance
     assert walk.lock[last_of(1) + 2] == 0
-    assert walk.lock[last_of(2) + 2] == 1
-    # The window holding block 200 is not clean
-    assert walk.lock[last_of(3) + 2] == 0
+    # 16 weak blocks in the third window, 15 in the fourth
+    assert walk.lock[last_of(2) + 2] == 0
+    assert walk.lock[last_of(3) + 2] == 1
 
 
 def test_timing_gears_with_loop_off():

@@ -153,6 +153,7 @@ PEND_DELAY    = 3
 WORD_WIDTH    = 24
 RAIL_RESET    = (1 << 23) - 1
 WEAK_LEVEL    = 256
+WEAK_WINDOW_LIMIT = 16
 LOCK_WINDOW   = 64
 LOCK_ENTER    = 64
 LOCK_HOLD     = 256
@@ -224,6 +225,7 @@ class LoopWalk:
         lock = 0
         pending = None
         window_count = 0
+        weak_count = 0
         reference = 0
         clean = True
 
@@ -271,20 +273,23 @@ class LoopWalk:
             # Update of u from the new s of the previous clock, and the lock
             # window that it feeds
             next_lock, next_window, next_reference, next_clean = lock, window_count, reference, clean
+            next_weak_count = weak_count
             closing = False
             if pending is not None:
                 u_pending, weak_pending = pending
                 if window_count == 0:
-                    next_reference, next_window, next_clean = u_pending, 1, not weak_pending
+                    next_reference, next_window, next_clean = u_pending, 1, True
+                    next_weak_count = int(weak_pending)
                 else:
                     next_window = window_count + 1
-                    next_clean = clean and not weak_pending
+                    next_weak_count = weak_count + int(weak_pending)
                 closing = next_window == LOCK_WINDOW
             if clamp and next_window:
                 next_clean = False
             if closing:
                 tolerance = LOCK_HOLD if lock else LOCK_ENTER
-                next_lock = int(next_clean and abs(u_pending - next_reference) <= tolerance)
+                next_lock = int(next_clean and next_weak_count < WEAK_WINDOW_LIMIT
+                                and abs(u_pending - next_reference) <= tolerance)
                 next_window = 0
             if clamp:
                 next_lock = 0
@@ -378,6 +383,7 @@ class LoopWalk:
             weak_before = new[1] if new is not None else False
             gear_before = gear
             lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
+            weak_count = next_weak_count
             pending = next_pending
             gear, run_count = next_gear, next_run
         self.gear[last_cycle + 1] = gear

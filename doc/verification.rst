@@ -1107,7 +1107,11 @@ acknowledged recentering toward a later sample, less the offset of the
 nearest transmit symbol from its first sample and less the group delay of
 the carrier through the CD bank. A timestamp error is the marker's
 timestamp less the true arrival of the superframe's training on the time
-base. A CD scan result may be off by 200 ps/nm, the product's coarse step,
+base. The model of dt_tr walks the smoothing, the lock windows, the gear
+and the loop together clock by clock, because the gear reads the lock and
+the loop's average count, and the tr stage compares ``tr_lock`` and, at every
+acknowledged recentering, the move direction and the seam samples, which the
+recorder writes with the acknowledge. A CD scan result may be off by 200 ps/nm, the product's coarse step,
 which the Design Specification, section 4.4.9, gives as a residual that the
 equalizer takes up.
 
@@ -1136,6 +1140,12 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_rms_phase_error_loop_80ppm``
      - +80 ppm, loop on, 1,500 ps/nm, +1.5 GHz, 200 kHz
      - RMS interpolation phase error after lock at most 1/50 symbol
+   * - ``test_rms_phase_error_requirement_channel``
+     - the requirements' penalty channel with its CD scaled to the ``P = 16``
+       range (2,000 ps/nm, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz),
+       +80 ppm, loop on, Es/N0 10.3 dB
+     - DD throughout after lock, timing lock at the end, RMS interpolation
+       phase error after lock at most 1/50 symbol, stages match
    * - ``test_loop_at_rail_recovers``
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - lock held at the rail with the phase of the Design Specification,

@@ -1151,7 +1151,7 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
    * - ``test_recentering_each_way_in_lock``
-     - 28 ps DGD blended in and out over eight superframes each behind 2 dB
+     - 30 ps DGD blended in and out over eight superframes each behind 6 dB
        PDL on the same axes, 45 degrees from the lanes, in lock
      - one recentering each way and no second one, no bit error, one marker
        latency, timestamps next to each move within 2/64 symbol, stages match
@@ -1237,26 +1237,37 @@ made before this revision of the plan.
      - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
        with the tracking gear (17.0, -0.5 and 68.9 before it)
      - pass
+   * - ``test_rms_phase_error_requirement_channel``
+     - RMS phase error 29.73/1024 symbol (limit 20.5), mean -19.24, worst
+       65.9 over 2,581 words in DD with the reworked gears, lock held. With
+       the earlier tracking gear 70.07/1024 over 2,504 words, then timing
+       lock lost (STATUS 0x00200025)
+     - fail (expected)
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
      - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
        4.5.8), word after the step within 1,724 and 755 of the new offset,
        settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
      - pass
    * - ``test_recentering_each_way_in_lock``
-     - one request each way (direction 0 at cycle 34,776, 1 at 58,553), marker
-       latency 73 clocks throughout, 5 and 2 bit errors in the superframes of
-       the moves, timestamps -4.25 and -4.36, then +8.22 and +7.19/64 symbol
-       either side of the moves and up to 25.9/64 while the taps settle,
-       every stage matches the model
+     - one request each way (direction 0 at cycle 31,147, 1 at 49,128) with
+       the seam path, no bit error over 3,370,072 bits, marker latency 73
+       clocks throughout, timestamps -5.33 and -4.22, then +8.16 and
+       +8.25/64 symbol either side of the moves and up to 31.2/64 while the
+       taps settle, every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
      - errors -4.73 and +6.06/64 symbol, then timing lock lost on the swing
        back to the acquisition gear (STATUS 0x00200065), and +0.25, -3.92,
        -1.97, +5.38/64 symbol
      - fail (expected)
-   * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
-     - worst errors 1.25 and 1.09/64 symbol
+   * - ``test_timestamp_frequency_offset[m2p5]``, ``[zero]``
+     - worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
+       the earlier tracking gear), marker latency 73 clocks
      - pass
+   * - ``test_timestamp_frequency_offset[p2p5]``
+     - stamps -0.20, +2.03 and +1.09/64 symbol with the earlier tracking
+       gear, marker latency 72 clocks
+     - fail (expected)
    * - ``test_timestamp_two_reacquisitions``
      - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
        marker latency 73 clocks in all three locks
@@ -1342,6 +1353,35 @@ requests only in CMA and RDE. Both were fixed before the stages were
 compared. The
 steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
 the move itself does not disturb it.
+
+The rows of ``test_rms_phase_error_requirement_channel`` and
+``test_recentering_each_way_in_lock`` that name the reworked gears or the
+seam path were measured one test at a time with the ``pytest`` command of
+``make test`` on the design with the gears of the Design
+Specification, section 4.5.9, the 16-block weak rule of section 4.5.6 and
+the seam of section 4.6.5, with the model following the same text. The
+recentering run matched the model in every stage but cde, with ``tr_lock``,
+the move directions and the seam samples compared. Its timestamps stay
+within 1.3/64 symbol while the channel holds still and follow the
+centroid of the taps, which moves to about -520/1024 symbol during the DGD
+and takes some 25,000 clocks to come back after it. The timing phase stays
+within about 25/1024 symbol of zero outside the ramps, because the loop
+steers the ADC clock onto the tone, so the timestamp carries the lag of the
+taps. The steps of the timestamp across the two moves were 1.1 and
+0.1/64 symbol.
+
+The marker latency of ``test_timestamp_frequency_offset[p2p5]`` (``make
+test``, on the design with the earlier tracking gear) is 72 clocks against
+73 at ``[zero]``, although every stage from dt_fsync to the
+sink has the same latency in both runs. Its arrivals lie 0.06 to 0.13
+sample after the start of an ADC word, against 30.0 samples into one at
+``[zero]``. Counted in samples, from the arrival to the marker word and
+start lane, the latency is 2,303.9 against 2,306.0 samples, and the
+difference is the carrier's delay through the CD bank (2.05 samples at
++2.5 GHz and 2,000 ps/nm) and 0.09 sample of timing phase. That delay moves
+the compensated training start into the ADC word before the arrival, so
+the count in clocks drops by one. The test reports where each arrival lies
+in its word.
 
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named

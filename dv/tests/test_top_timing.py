@@ -323,9 +323,10 @@ def dd_end(rec_dir, first):
     return None if start >= 0 and values[start] == 3 else first
 
 
-RMS_CHANNEL_ISSUE = ("on main's timing loop RMS phase error 70.07/1024 symbol (mean -8.62, "
-                     "worst 212) over 2,504 words in DD, then timing lock lost 2,504 clocks "
-                     "after frame lock (STATUS 0x00200025) against 1/50 symbol (20.48/1024)")
+RMS_CHANNEL_ISSUE = ("RMS phase error 29.73/1024 symbol (mean -19.24, worst 65.9) over 2,581 "
+                     "words in DD against 1/50 symbol (20.48/1024) with the reworked gears of "
+                     "the timing loop; 70.07/1024 and a loss of timing lock 2,504 clocks after "
+                     "frame lock with the earlier tracking gear")
 
 
 @pytest.mark.xfail(reason=RMS_CHANNEL_ISSUE, strict=False)
@@ -757,11 +758,12 @@ def recentering_run(tb_build, run_dir, seed, dgd_ps=RECENTER_DGD, pdl_db=RECENTE
     return result, report, first, back
 
 
-RECENTER_ISSUE = ("one recentering each way (requests at 34,776 and 58,553) with one marker "
-                  "latency of 73 clocks, but 5 and 2 bit errors in the superframes of the two "
-                  "moves, and timestamps of -4.25 and -4.36, then +8.22 and +7.19/64 symbol on "
-                  "either side of them (up to 25.9/64 in the run), because the tap centroid "
-                  "settles thousands of clocks after the channel")
+RECENTER_ISSUE = ("one recentering each way (requests at 31,147 and 49,128), no bit error "
+                  "over 3,370,072 bits, marker latency 73 and every stage matching the "
+                  "model, but timestamps -5.33 and -4.22, then +8.16 and "
+                  "+8.25/64 symbol on either side of the moves (up to 31.2/64 in the run), "
+                  "because the tap centroid follows a change of the channel's delay about "
+                  "5,000 clocks behind the ADC clock, and the moves fall inside that lag")
 
 
 @pytest.mark.xfail(reason=RECENTER_ISSUE, strict=False)

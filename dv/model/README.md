@@ -32,8 +32,8 @@ that is not listed is not modelled.
 | dt_cdc | FFT, bank multiply, IFFT, band-edge bins, bank swap and acknowledge | |
 | dt_cdg | bank writes and swap requests, restart on load | `cdg_busy` |
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
-| dt_tr | phase detector, smoothing with its symbol wrap, interpolator, recentering target, PI timing loop with its pending window and integrator rail, and `synth_freq` | `tr_lock` |
-| dt_mimo | butterfly filter | |
+| dt_tr | phase detector, smoothing with its symbol wrap, interpolator with its seam sample, recentering target and direction, lock windows and `tr_lock`, gears with the integrator average, PI timing loop with its pending window and integrator rail, and `synth_freq` | |
+| dt_mimo | butterfly filter, history edit at a recentering move | |
 | dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid | `eqa_singular` as a port |
 | dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |

@@ -1265,9 +1265,10 @@ made before this revision of the plan.
        the earlier tracking gear), marker latency 73 clocks
      - pass
    * - ``test_timestamp_frequency_offset[p2p5]``
-     - stamps -0.20, +2.03 and +1.09/64 symbol with the earlier tracking
-       gear, marker latency 72 clocks
-     - fail (expected)
+     - stamps +0.88, +0.97 and +1.31/64 symbol with the reworked gears
+       (-0.20, +2.03 and +1.09 with the earlier tracking gear), marker
+       latency 72 clocks
+     - pass
    * - ``test_timestamp_two_reacquisitions``
      - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
        marker latency 73 clocks in all three locks
@@ -1371,8 +1372,8 @@ taps. The steps of the timestamp across the two moves were 1.1 and
 0.1/64 symbol.
 
 The marker latency of ``test_timestamp_frequency_offset[p2p5]`` (``make
-test``, on the design with the earlier tracking gear) is 72 clocks against
-73 at ``[zero]``, although every stage from dt_fsync to the
+test``) is 72 clocks against 73 at ``[zero]`` on the design with the
+earlier tracking gear, and again 72 with the reworked gears, although every stage from dt_fsync to the
 sink has the same latency in both runs. Its arrivals lie 0.06 to 0.13
 sample after the start of an ADC word, against 30.0 samples into one at
 ``[zero]``. Counted in samples, from the arrival to the marker word and

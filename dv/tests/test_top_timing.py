@@ -438,17 +438,9 @@ STAMP_OFFSETS = {"m2p5": (-2.5e9, 2301),
                  "p2p5": (2.5e9,  2304)}
 
 
-# Passed before the tracking gear of the timing loop. The marker latency of
-# [p2p5] is 72 clocks against 73 elsewhere only because its arrivals lie 0.1
-# sample after an ADC word boundary (see arrival_positions)
-OFFSET_ISSUES = {"p2p5": "worst timestamp error 2.03/64 symbol against +-2/64 (stamps -0.20, "
-                         "+2.03, +1.09) on main, since the tracking gear of the timing loop"}
-
-
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=[pytest.mark.xfail(reason=OFFSET_ISSUES[case], strict=False)]
-                 if case in OFFSET_ISSUES else [])
-    for case in STAMP_OFFSETS])
+# The marker latency of [p2p5] is 72 clocks against 73 elsewhere only because
+# its arrivals lie 0.1 sample after an ADC word boundary (see arrival_positions)
+@pytest.mark.parametrize("case", list(STAMP_OFFSETS))
 def test_timestamp_frequency_offset(tb_build, run_dir, case):
     """The carrier term of the timestamp over the coarse estimator's range at
     2,000 ps/nm, where +-2.5 GHz moves the arrival by about 4 symbols."""

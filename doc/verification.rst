@@ -1234,12 +1234,16 @@ made before this revision of the plan.
        +429,497 (std 68,252), RMS phase error 6.63 and 15.1/1024 symbol
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
-       with the tracking gear (17.0, -0.5 and 68.9 before it)
+     - RMS phase error 3.79/1024 symbol (limit 20.5), mean -1.48, worst 9.8
+       with the reworked gears, every stage matching the model (7.71, -0.27
+       and 23.6 with the earlier tracking gear, 17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_rms_phase_error_requirement_channel``
      - RMS phase error 29.73/1024 symbol (limit 20.5), mean -19.24, worst
-       65.9 over 2,581 words in DD with the reworked gears, lock held. With
+       65.9 over 2,581 words in DD with the reworked gears, lock held, every
+       stage matching the model. The error is a swing to -54/1024 over some
+       3,000 clocks after the change of gear, with a standard deviation of 3
+       to 10/1024 within every 256 clocks. With
        the earlier tracking gear 70.07/1024 over 2,504 words, then timing
        lock lost (STATUS 0x00200025)
      - fail (expected)
@@ -1256,9 +1260,10 @@ made before this revision of the plan.
        taps settle, every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors -4.73 and +6.06/64 symbol, then timing lock lost on the swing
-       back to the acquisition gear (STATUS 0x00200065), and +0.25, -3.92,
-       -1.97, +5.38/64 symbol
+     - errors +3.53, +3.41, +3.09, +2.41 and -2.09, -1.70, -0.11,
+       +1.06/64 symbol with the reworked gears, timing lock held, latency 73
+       clocks. With the earlier tracking gear -4.73 and +6.06/64, then timing
+       lock lost (STATUS 0x00200065), and +0.25, -3.92, -1.97, +5.38/64
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[zero]``
      - worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
@@ -1355,9 +1360,11 @@ compared. The
 steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
 the move itself does not disturb it.
 
-The rows of ``test_rms_phase_error_requirement_channel`` and
-``test_recentering_each_way_in_lock`` that name the reworked gears or the
-seam path were measured one test at a time with the ``pytest`` command of
+The rows that name the reworked gears or the seam path
+(``test_rms_phase_error_requirement_channel``,
+``test_rms_phase_error_loop_80ppm``, ``test_recentering_each_way_in_lock``,
+``test_timestamp_across_cd`` and ``test_timestamp_frequency_offset[p2p5]``)
+were measured one test at a time with the ``pytest`` command of
 ``make test`` on the design with the gears of the Design
 Specification, section 4.5.9, the 16-block weak rule of section 4.5.6 and
 the seam of section 4.6.5, with the model following the same text. The

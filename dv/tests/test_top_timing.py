@@ -399,11 +399,11 @@ STAMP_CD = {"m2400": (-2400.0, 2201),
 STAMP_CD_CI = ("m2400", "p2450")
 
 
-STAMP_ISSUE = ("timestamp errors -4.73, +6.06/64 symbol at -2,400 ps/nm, where timing lock "
-               "fails on the swing of the phase back to the acquisition gear (STATUS "
-               "0x00200065), and +0.25, -3.92, -1.97, +5.38/64 at +2,450 ps/nm, against "
-               "+-2/64 with 15 ps DGD and +80 ppm with the loop on and every stage but cde "
-               "matching the model; the other CD values of this channel were not run")
+STAMP_ISSUE = ("timestamp errors +3.53, +3.41, +3.09, +2.41/64 symbol at -2,400 ps/nm and "
+               "-2.09, -1.70, -0.11, +1.06/64 at +2,450 ps/nm, against +-2/64 with 15 ps DGD "
+               "and +80 ppm with the loop on, with the reworked gears, timing lock held and "
+               "a marker latency of 73 clocks; the other CD values of this channel were not "
+               "run")
 
 
 @pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)

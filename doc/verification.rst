@@ -1230,8 +1230,10 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -432,533 for -429,497 (std 3,508) and +432,351 for
-       +429,497 (std 68,252), RMS phase error 6.63 and 15.1/1024 symbol
+     - word mean -432,924 for -429,497 (std 2,763), RMS phase error
+       4.38/1024 symbol with the reworked gears. With the earlier gear
+       -432,533 (std 3,508) and +432,351 for +429,497 (std 68,252), RMS 6.63
+       and 15.1/1024
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
      - RMS phase error 3.79/1024 symbol (limit 20.5), mean -1.48, worst 9.8
@@ -1248,10 +1250,14 @@ made before this revision of the plan.
        lock lost (STATUS 0x00200025)
      - fail (expected)
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
-     - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
-       4.5.8), word after the step within 1,724 and 755 of the new offset,
-       settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
-     - pass
+     - with the reworked gears, phase at the rail +34.1 and -34.1/1024
+       symbol (34.1 given by section 4.5.8), word after the step 8,928 and
+       4,086 from the new offset (limit 4,295), phase after -13.6 and +8.5
+       (limit 8), every tr and mimo word matching the model. The tracking
+       gear rises about 1,100 clocks after the step and starts from an
+       integrator average taken while the integrator was still leaving the
+       rail. With the earlier gear 1,724 and 755, phase after 0.0 and 0.3
+     - fail
    * - ``test_recentering_each_way_in_lock``
      - one request each way (direction 0 at cycle 31,147, 1 at 49,128) with
        the seam path, no bit error over 3,370,072 bits, marker latency 73

@@ -1281,9 +1281,11 @@ made before this revision of the plan.
        latency 72 clocks
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
-       marker latency 73 clocks in all three locks
-     - pass
+     - with the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
+       symbol over 7 stamps (-2.39 and -1.78 in the third lock), marker
+       latency 73 clocks in all three locks. With the earlier gear mean
+       -0.19, std 0.96, worst 1.73
+     - fail
    * - ``test_timestamp_ten_reacquisitions`` (sweep)
      - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
        eleven locks, marker latency 73 clocks in every lock, 88 s of
@@ -1369,7 +1371,9 @@ the move itself does not disturb it.
 The rows that name the reworked gears or the seam path
 (``test_rms_phase_error_requirement_channel``,
 ``test_rms_phase_error_loop_80ppm``, ``test_recentering_each_way_in_lock``,
-``test_timestamp_across_cd`` and ``test_timestamp_frequency_offset[p2p5]``)
+``test_timestamp_across_cd``, ``test_timestamp_frequency_offset[p2p5]``,
+``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers`` and
+``test_pull_in_at_range_edge[plus100]``)
 were measured one test at a time with the ``pytest`` command of
 ``make test`` on the design with the gears of the Design
 Specification, section 4.5.9, the 16-block weak rule of section 4.5.6 and

@@ -1107,7 +1107,11 @@ acknowledged recentering toward a later sample, less the offset of the
 nearest transmit symbol from its first sample and less the group delay of
 the carrier through the CD bank. A timestamp error is the marker's
 timestamp less the true arrival of the superframe's training on the time
-base. A CD scan result may be off by 200 ps/nm, the product's coarse step,
+base. The model of dt_tr walks the smoothing, the lock windows, the gear
+and the loop together clock by clock, because the gear reads the lock and
+the loop's average count, and the tr stage compares ``tr_lock`` and, at every
+acknowledged recentering, the move direction and the seam samples, which the
+recorder writes with the acknowledge. A CD scan result may be off by 200 ps/nm, the product's coarse step,
 which the Design Specification, section 4.4.9, gives as a residual that the
 equalizer takes up.
 
@@ -1136,12 +1140,18 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_rms_phase_error_loop_80ppm``
      - +80 ppm, loop on, 1,500 ps/nm, +1.5 GHz, 200 kHz
      - RMS interpolation phase error after lock at most 1/50 symbol
+   * - ``test_rms_phase_error_requirement_channel``
+     - the requirements' penalty channel with its CD scaled to the ``P = 16``
+       range (2,000 ps/nm, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz),
+       +80 ppm, loop on, Es/N0 10.3 dB
+     - DD throughout after lock, timing lock at the end, RMS interpolation
+       phase error after lock at most 1/50 symbol, stages match
    * - ``test_loop_at_rail_recovers``
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
    * - ``test_recentering_each_way_in_lock``
-     - 28 ps DGD blended in and out over eight superframes each behind 2 dB
+     - 30 ps DGD blended in and out over eight superframes each behind 6 dB
        PDL on the same axes, 45 degrees from the lanes, in lock
      - one recentering each way and no second one, no bit error, one marker
        latency, timestamps next to each move within 2/64 symbol, stages match
@@ -1220,37 +1230,62 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -432,533 for -429,497 (std 3,508) and +432,351 for
-       +429,497 (std 68,252), RMS phase error 6.63 and 15.1/1024 symbol
+     - word mean -432,924 for -429,497 (std 2,763), RMS phase error
+       4.38/1024 symbol with the reworked gears. With the earlier gear
+       -432,533 (std 3,508) and +432,351 for +429,497 (std 68,252), RMS 6.63
+       and 15.1/1024
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 7.71/1024 symbol (limit 20.5), mean -0.27, worst 23.6
-       with the tracking gear (17.0, -0.5 and 68.9 before it)
+     - RMS phase error 3.79/1024 symbol (limit 20.5), mean -1.48, worst 9.8
+       with the reworked gears, every stage matching the model (7.71, -0.27
+       and 23.6 with the earlier tracking gear, 17.0, -0.5 and 68.9 before it)
      - pass
+   * - ``test_rms_phase_error_requirement_channel``
+     - RMS phase error 29.73/1024 symbol (limit 20.5), mean -19.24, worst
+       65.9 over 2,581 words in DD with the reworked gears, lock held, every
+       stage matching the model. The error is a swing to -54/1024 over some
+       3,000 clocks after the change of gear, with a standard deviation of 3
+       to 10/1024 within every 256 clocks. With
+       the earlier tracking gear 70.07/1024 over 2,504 words, then timing
+       lock lost (STATUS 0x00200025)
+     - fail (expected)
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
-     - phase at the rail +34.1 and -34.1/1024 symbol (34.1 given by section
-       4.5.8), word after the step within 1,724 and 755 of the new offset,
-       settled in 2,275 and 2,357 clocks, phase after 0.0 and 0.3
-     - pass
+     - with the reworked gears, phase at the rail +34.1 and -34.1/1024
+       symbol (34.1 given by section 4.5.8), word after the step 8,928 and
+       4,086 from the new offset (limit 4,295), phase after -13.6 and +8.5
+       (limit 8), every tr and mimo word matching the model. The tracking
+       gear rises about 1,100 clocks after the step and starts from an
+       integrator average taken while the integrator was still leaving the
+       rail. With the earlier gear 1,724 and 755, phase after 0.0 and 0.3
+     - fail
    * - ``test_recentering_each_way_in_lock``
-     - one request each way (direction 0 at cycle 34,776, 1 at 58,553), marker
-       latency 73 clocks throughout, 5 and 2 bit errors in the superframes of
-       the moves, timestamps -4.25 and -4.36, then +8.22 and +7.19/64 symbol
-       either side of the moves and up to 25.9/64 while the taps settle,
-       every stage matches the model
+     - one request each way (direction 0 at cycle 31,147, 1 at 49,128) with
+       the seam path, no bit error over 3,370,072 bits, marker latency 73
+       clocks throughout, timestamps -5.33 and -4.22, then +8.16 and
+       +8.25/64 symbol either side of the moves and up to 31.2/64 while the
+       taps settle, every stage matches the model
      - fail (expected)
    * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors -4.73 and +6.06/64 symbol, then timing lock lost on the swing
-       back to the acquisition gear (STATUS 0x00200065), and +0.25, -3.92,
-       -1.97, +5.38/64 symbol
+     - errors +3.53, +3.41, +3.09, +2.41 and -2.09, -1.70, -0.11,
+       +1.06/64 symbol with the reworked gears, timing lock held, latency 73
+       clocks. With the earlier tracking gear -4.73 and +6.06/64, then timing
+       lock lost (STATUS 0x00200065), and +0.25, -3.92, -1.97, +5.38/64
      - fail (expected)
-   * - ``test_timestamp_frequency_offset[m2p5]``, ``[p2p5]``
-     - worst errors 1.25 and 1.09/64 symbol
+   * - ``test_timestamp_frequency_offset[m2p5]``, ``[zero]``
+     - worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
+       the earlier tracking gear), marker latency 73 clocks
+     - pass
+   * - ``test_timestamp_frequency_offset[p2p5]``
+     - stamps +0.88, +0.97 and +1.31/64 symbol with the reworked gears
+       (-0.20, +2.03 and +1.09 with the earlier tracking gear), marker
+       latency 72 clocks
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - errors mean -0.19, std 0.96, worst 1.73/64 symbol over 7 stamps,
-       marker latency 73 clocks in all three locks
-     - pass
+     - with the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
+       symbol over 7 stamps (-2.39 and -1.78 in the third lock), marker
+       latency 73 clocks in all three locks. With the earlier gear mean
+       -0.19, std 0.96, worst 1.73
+     - fail
    * - ``test_timestamp_ten_reacquisitions`` (sweep)
      - errors mean -0.63, std 1.92, worst 4.80/64 symbol over 27 stamps in
        eleven locks, marker latency 73 clocks in every lock, 88 s of
@@ -1332,6 +1367,39 @@ requests only in CMA and RDE. Both were fixed before the stages were
 compared. The
 steps of the timestamp across each move were 0.1 and 1.0/64 symbol, so
 the move itself does not disturb it.
+
+The rows that name the reworked gears or the seam path
+(``test_rms_phase_error_requirement_channel``,
+``test_rms_phase_error_loop_80ppm``, ``test_recentering_each_way_in_lock``,
+``test_timestamp_across_cd``, ``test_timestamp_frequency_offset[p2p5]``,
+``test_timestamp_two_reacquisitions``, ``test_loop_at_rail_recovers`` and
+``test_pull_in_at_range_edge[plus100]``)
+were measured one test at a time with the ``pytest`` command of
+``make test`` on the design with the gears of the Design
+Specification, section 4.5.9, the 16-block weak rule of section 4.5.6 and
+the seam of section 4.6.5, with the model following the same text. The
+recentering run matched the model in every stage but cde, with ``tr_lock``,
+the move directions and the seam samples compared. Its timestamps stay
+within 1.3/64 symbol while the channel holds still and follow the
+centroid of the taps, which moves to about -520/1024 symbol during the DGD
+and takes some 25,000 clocks to come back after it. The timing phase stays
+within about 25/1024 symbol of zero outside the ramps, because the loop
+steers the ADC clock onto the tone, so the timestamp carries the lag of the
+taps. The steps of the timestamp across the two moves were 1.1 and
+0.1/64 symbol.
+
+The marker latency of ``test_timestamp_frequency_offset[p2p5]`` (``make
+test``) is 72 clocks against 73 at ``[zero]`` on the design with the
+earlier tracking gear, and again 72 with the reworked gears, although every stage from dt_fsync to the
+sink has the same latency in both runs. Its arrivals lie 0.06 to 0.13
+sample after the start of an ADC word, against 30.0 samples into one at
+``[zero]``. Counted in samples, from the arrival to the marker word and
+start lane, the latency is 2,303.9 against 2,306.0 samples, and the
+difference is the carrier's delay through the CD bank (2.05 samples at
++2.5 GHz and 2,000 ps/nm) and 0.09 sample of timing phase. That delay moves
+the compensated training start into the ADC word before the arrival, so
+the count in clocks drops by one. The test reports where each arrival lies
+in its word.
 
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named

@@ -9,6 +9,7 @@ module dt_ctl_seq_bound (
     seq_dp_hold,
     seq_mode_change,
     seq_mod16,
+    seq_cma_r2,
     seq_cd_fixed,
     seq_tr_loop,
     seq_cd_set,
@@ -29,6 +30,7 @@ module dt_ctl_seq_bound (
     cpr_lock,
     cpr_slip_count,
     eqa_singular,
+    eqa_out_power,
     fsync_lock,
     fsync_miss_count,
     fsync_ts_valid
@@ -50,6 +52,7 @@ module dt_ctl_seq_bound (
   input wire seq_dp_hold;
   input wire seq_mode_change;
   input wire seq_mod16;
+  input wire [15:0] seq_cma_r2;
   input wire seq_cd_fixed;
   input wire seq_tr_loop;
   input wire [DT_CD_W-1:0] seq_cd_set;
@@ -70,6 +73,7 @@ module dt_ctl_seq_bound (
   input wire cpr_lock;
   input wire [DT_CNT16_W-1:0] cpr_slip_count;
   input wire eqa_singular;
+  input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_lock;
   input wire [7:0] fsync_miss_count;
   input wire fsync_ts_valid;
@@ -103,6 +107,7 @@ module dt_ctl_seq_bound (
       .seq_dp_hold    (seq_dp_hold),
       .seq_mode_change(seq_mode_change),
       .seq_mod16      (seq_mod16),
+      .seq_cma_r2     (seq_cma_r2),
       .seq_cd_fixed   (seq_cd_fixed),
       .seq_tr_loop    (seq_tr_loop),
       .seq_timeouts   (timeouts_q),
@@ -124,6 +129,7 @@ module dt_ctl_seq_bound (
       .cpr_lock       (cpr_lock),
       .cpr_slip_count (cpr_slip_count),
       .eqa_singular   (eqa_singular),
+      .eqa_out_power  (eqa_out_power),
       .fsync_lock     (fsync_lock),
       .fsync_miss_count(fsync_miss_count),
       .fsync_ts_valid (fsync_ts_valid),

@@ -123,6 +123,7 @@ module dt_rx (
   wire [      DT_CENT_W-1:0] eqa_centroid;
   wire                       eqa_singular;
   wire [     DT_CNT16_W-1:0] eqa_err_power;
+  wire [     DT_CNT16_W-1:0] eqa_out_power;
 
   // ---- dt_fsync ----------------------------------------------------------------
   wire                       fsync_valid;
@@ -423,7 +424,8 @@ module dt_rx (
       .eqa_shift_dir (eqa_shift_dir),
       .eqa_centroid  (eqa_centroid),
       .eqa_singular  (eqa_singular),
-      .eqa_err_power (eqa_err_power)
+      .eqa_err_power (eqa_err_power),
+      .eqa_out_power (eqa_out_power)
   );
 
   // ==========================================================================
@@ -654,6 +656,7 @@ module dt_rx (
       .eqa_centroid      (eqa_centroid),
       .eqa_singular      (eqa_singular),
       .eqa_err_power     (eqa_err_power),
+      .eqa_out_power     (eqa_out_power),
       .fsync_found       (fsync_found),
       .fsync_lock        (fsync_lock),
       .fsync_swap        (fsync_swap),

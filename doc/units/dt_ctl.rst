@@ -45,7 +45,7 @@ FLUSH      ``ctl_eq_init`` in the first clock              timer reaches T0     
 CD_SCAN    ``ctl_cde_start`` in the first clock            ``cde_done`` without ``cde_fail`` CD_LOAD
 CD_LOAD    ``ctl_cd_load`` in the first clock              acknowledge accepted              TIMING
 TIMING     ``ctl_tr_loop_en``                              ``tr_lock``                       CMA
-CMA        as TIMING, eq mode CMA                          timer reaches T4                  RDE or FRAME_SRCH
+CMA        as TIMING, eq mode CMA                          timer reaches T4                  RDE, FRAME_SRCH, FAIL
 RDE        as TIMING, eq mode RDE                          timer reaches T8                  FRAME_SRCH
 FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``  ``fsync_found``                   COARSE
 COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``   ``foe_coarse_done``               PLL
@@ -71,6 +71,25 @@ attempt that was replaced by this one, and it is ignored. The state ends in
 the clock after the accepted ``cdc_swap_ack``, and ``ctl_cd_applied`` loads
 ``ctl_cd_value`` at that transition, so CD_APPLIED changes two clocks after
 the first clock in which the new bank is active.
+
+With CTRL.MOD16 set, CMA goes to RDE at its timeout only if the output
+power of dt_eqa (``eqa_out_power``, section 4.7.5) is within 0.85 to 1.15
+of the mean 16QAM power at the level that CMA and DD hold, which is ``R2 /
+1.32`` with ``R2 = ctl_eq_cma_r2``. The test is exact and registered, so it
+takes ``eqa_out_power`` and ``R2`` from the clock before the clock of the
+timeout:
+
+.. code-block:: none
+
+   85 * R2  <=  132 * eqa_out_power  <=  115 * R2
+
+Outside the band the attempt goes to FAIL, with CMA as the failed state.
+RDE has further stable gains at 0.52 and 0.70 of the grid at high SNR and
+keeps a gain below about 0.75 that it starts from, which is a power below
+0.56 of the mean. With ideal equalization and Gaussian noise, CMA settles
+where the power is 0.93 of the mean at Es/N0 = 10.5 dB and 0.99 at 20 dB.
+The failure is preferred to a longer dwell in CMA, so that the bound on an
+attempt stays as stated below.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0
@@ -105,7 +124,8 @@ except for those that left dt_cpr before the correction took effect.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
-with no failure. The timeouts are listed in the following table.
+with no failure, except CMA with a failed power test. The timeouts are
+listed in the following table.
 
 ============ ========= ========= =======================================
 state        timeout   register  result at the timeout
@@ -114,7 +134,7 @@ FLUSH        T0        0x080     settle complete, no failure
 CD_SCAN      T1        0x084     FAIL
 CD_LOAD      T2        0x088     FAIL
 TIMING       T3        0x08C     FAIL
-CMA          T4        0x090     dwell complete, no failure
+CMA          T4        0x090     dwell complete, FAIL if the power test fails
 FRAME_SRCH   T5        0x094     FAIL
 CARRIER      T6        0x098     FAIL
 FRAME_LOCK   T7        0x09C     FAIL

@@ -65,6 +65,7 @@ eqa_shift_dir    out   1                 request direction, section 4.7.9
 eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
+eqa_out_power    out   16                mean output power, symbol LSB squared
 ================ ===== ================= ======================================
 
 The ``ctl_eq_*`` step, average and limit inputs come from the registers
@@ -288,6 +289,23 @@ mean ``|e|^2`` per symbol in units of the symbol LSB squared, truncated and
 saturated. In DD mode it is the mean power of the limited decision error. It
 changes at the same clock as the taps of that update and
 holds in between. Reset sets it to 0.
+
+The output power ``eqa_out_power`` is the mean of ``p`` (section 4.7.2)
+over windows of 2,048 symbols of both polarizations, which are ``1024 / P``
+valid words. For each word with ``mimo_valid`` high the sum of ``p`` over
+its ``2P`` symbols is added to the window sum (31 bits, exact), and at the
+last word of a window
+
+.. code-block:: none
+
+   eqa_out_power = min(65535, window sum >> 11)
+
+after which the next window starts from zero. For a last word on
+``mimo_x`` at clock ``k``, ``p`` is formed in ``k + 1``, the word sum in
+``k + 2``, and the new value is on ``eqa_out_power`` from ``k + 3``. It
+holds in between. The windows run in every mode, and only reset clears the
+window sum, the word count and ``eqa_out_power``. The sequencer uses it to
+check the gain before RDE (section 4.12.3).
 
 In DD mode the step sets how closely the taps follow the channel in lock.
 At unit signal power the taps approach a changed channel with a time
@@ -518,6 +536,12 @@ moved, and the pending request and the settle count are cleared. dt_tr has
 moved its target either way, and the spike leaves the centroid at 0. A move
 and a singular reinitialization never share a clock, because the move
 suppresses the detector at that clock.
+
+dt_tr, dt_mimo and dt_eqa take the same datapath reset (section 4.12.4), so
+a pending request, dt_tr's target and the moved taps are always cleared
+together, and a reset never loses an acknowledge. A harness that resets
+dt_tr alone must pulse ``ctl_eq_init`` with it, because the request would
+otherwise stay pending and the taps would stay moved against a target of 0.
 
 dt_mimo filters the acknowledged word with the moved taps against a
 history that it re-indexes to dt_tr's new target, with the seam sample that

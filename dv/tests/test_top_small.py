@@ -8,9 +8,9 @@ import pytest
 import emu
 import tbrun
 from dtmodel.check import STAGES, check_stages
-from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl,
+from tbcheck import (FRAME_LOCK_BIT, REG, SEQ_STATES, Sizes, acquisition_script, ctrl,
                      format_mismatches, log, make_stimulus, measure_ber, poll, read_axis,
-                     read_truth, superframes, unused_llrs_zero, write)
+                     read_truth, superframes, trace, unused_llrs_zero, write)
 from test_top_apb import check_register_run, register_script
 
 # Short frame of the formal builds, so that a superframe is 64 clocks
@@ -190,3 +190,54 @@ def test_cd_scan_flat_p4(tb_build, run_dir):
     # No bank is loaded after a flat scan, so dt_cdg has nothing to compare
     mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=["fe", "cdc", "cde"])
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ---- Power test before RDE ------------------------------------------------------
+
+# With CTRL.MOD16 set, CMA hands over to RDE only when the mean output power
+# is within 0.85 to 1.15 of R2 / 1.32 (Design Specification, section 4.12.3).
+# A QPSK field keeps CMA at a power near R2, which is 1.32 times that mean at
+# 20 dB, so the attempt fails in CMA. A 16QAM field at 16 dB settles near 0.98
+# of it and goes on to RDE and the frame search.
+RDE_CASES = {"qpsk": (False, 16562, 20.0, 117), "qam16": (True, 16170, 16.0, 118)}
+RDE_LIMIT = 12000
+STATE_MASK = (1 << REG["DT_STAT_STATE_W"]) - 1
+FAIL_STATE_LSB = REG["DT_STAT_FAIL_LSB"]
+ACQ_FAIL_BIT = 1 << REG["DT_STAT_ACQ_FAIL"]
+
+
+@pytest.mark.parametrize("case", sorted(RDE_CASES))
+def test_rde_entry_power_p4(tb_build, run_dir, case):
+    mod16, cma_r2, esn0_db, seed = RDE_CASES[case]
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(mod16=mod16, esn0_db=esn0_db, cd_ps_nm=200.0,
+                               freq_offset_hz=0.3e9, linewidth_hz=100e3)
+    n_clocks = RDE_LIMIT + 1000
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=seed,
+                                  phase=37.25, latency=SYNTH_LATENCY)
+    if mod16:
+        stop = (STATE_MASK, REG["DT_SEQ_FRAME_SRCH"])
+    else:
+        stop = (ACQ_FAIL_BIT, ACQ_FAIL_BIT)
+    script = [write("TR_CFG", 0x0084 | (SYNTH_LATENCY << 8)), write("EQ_CFG", EQ_MU),
+              write("EQ_CMA_R2", cma_r2), write("CD_SET", 200),
+              write("CTRL", ctrl(mod16=True, cd_fixed=True)),
+              trace("STATUS", stop[0], stop[1], RDE_LIMIT), log("STATUS"),
+              log("RETRY_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    states = [int(fields[1], 16) & STATE_MASK for _, fields in result.entries("trace")]
+    status = result.logged("STATUS")[0][1]
+    retries = result.logged("RETRY_COUNT")[0][1] & 0xFFFF
+    seen = [SEQ_STATES.get(state, str(state)) for index, state in enumerate(states)
+            if index == 0 or state != states[index - 1]]
+    print("states %s, STATUS %08x, RETRY_COUNT %d" % (seen, status, retries))
+    if mod16:
+        assert "RDE" in seen, "RDE not entered: %s" % seen
+        assert not status & ACQ_FAIL_BIT and retries == 0, "attempt failed (%08x)" % status
+    else:
+        assert "RDE" not in seen, "RDE entered with a QPSK field: %s" % seen
+        fail_state = (status >> FAIL_STATE_LSB) & STATE_MASK
+        assert fail_state == REG["DT_SEQ_CMA"], "failed in %s, not CMA" % (
+            SEQ_STATES.get(fail_state, str(fail_state)))

@@ -58,6 +58,11 @@ localparam integer DT_EQA_SRAM_DEPTH = 32;
 localparam integer DT_EQA_ERAM_DEPTH = 16;
 localparam integer DT_EQA_PRAM_DEPTH = 16;
 
+// ---- Output power ------------------------------------------------------------------
+localparam integer DT_EQA_WPOW_W   = DT_EQA_MAG_W + 1 + DT_LANE_W;
+localparam integer DT_EQA_POW_SYM  = 2048;
+localparam integer DT_EQA_POW_SUM_W = 31;
+
 // ---- Singularity detector ---------------------------------------------------------
 localparam integer DT_EQA_SE_W     = 28;
 localparam integer DT_EQA_SC_W     = 29;

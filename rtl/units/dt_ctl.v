@@ -83,6 +83,7 @@ module dt_ctl (
     eqa_centroid,
     eqa_singular,
     eqa_err_power,
+    eqa_out_power,
     fsync_found,
     fsync_lock,
     fsync_swap,
@@ -201,6 +202,7 @@ module dt_ctl (
   input wire [DT_CENT_W-1:0] eqa_centroid;
   input wire eqa_singular;
   input wire [DT_CNT16_W-1:0] eqa_err_power;
+  input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_found;
   input wire fsync_lock;
   input wire fsync_swap;
@@ -464,6 +466,7 @@ module dt_ctl (
       .seq_dp_hold    (reg_dp_hold),
       .seq_mode_change(reg_mode_change),
       .seq_mod16      (ctl_mod16),
+      .seq_cma_r2     (ctl_eq_cma_r2),
       .seq_cd_fixed   (reg_cd_fixed),
       .seq_tr_loop    (reg_tr_loop),
       .seq_timeouts   (reg_timeouts),
@@ -485,6 +488,7 @@ module dt_ctl (
       .cpr_lock       (cpr_lock),
       .cpr_slip_count (cpr_slip_count),
       .eqa_singular   (eqa_singular),
+      .eqa_out_power  (eqa_out_power),
       .fsync_lock     (fsync_lock),
       .fsync_miss_count(fsync_miss_count),
       .fsync_ts_valid (fsync_ts_valid),

@@ -9,6 +9,7 @@ module dt_ctl_seq (
     seq_dp_hold,
     seq_mode_change,
     seq_mod16,
+    seq_cma_r2,
     seq_cd_fixed,
     seq_tr_loop,
     seq_timeouts,
@@ -30,6 +31,7 @@ module dt_ctl_seq (
     cpr_lock,
     cpr_slip_count,
     eqa_singular,
+    eqa_out_power,
     fsync_lock,
     fsync_miss_count,
     fsync_ts_valid,
@@ -73,6 +75,7 @@ module dt_ctl_seq (
   input wire seq_dp_hold;
   input wire seq_mode_change;
   input wire seq_mod16;
+  input wire [15:0] seq_cma_r2;
   input wire seq_cd_fixed;
   input wire seq_tr_loop;
   input wire [DT_CTL_NTIMEOUT*TIMEOUT_W-1:0] seq_timeouts;
@@ -94,6 +97,7 @@ module dt_ctl_seq (
   input wire cpr_lock;
   input wire [DT_CNT16_W-1:0] cpr_slip_count;
   input wire eqa_singular;
+  input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_lock;
   input wire [7:0] fsync_miss_count;
   input wire fsync_ts_valid;
@@ -164,6 +168,23 @@ module dt_ctl_seq (
   end
 
   // ==========================================================================
+  // Output power test before RDE
+  // ==========================================================================
+  // RDE holds a gain far below the grid that it starts from, so a 16QAM
+  // attempt enters it only with the mean power within 0.85 to 1.15 of R2 / 1.32.
+  localparam integer PWR_PROD_W = 24;
+
+  wire [PWR_PROD_W-1:0] power_scaled = {8'd0, eqa_out_power} * 24'd132;
+  wire [PWR_PROD_W-1:0] power_low = {8'd0, seq_cma_r2} * 24'd85;
+  wire [PWR_PROD_W-1:0] power_high = {8'd0, seq_cma_r2} * 24'd115;
+  reg power_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) power_ok_q <= 1'b0;
+    else power_ok_q <= (power_scaled >= power_low) && (power_scaled <= power_high);
+  end
+
+  // ==========================================================================
   // Next state
   // ==========================================================================
   always @(*) begin
@@ -200,7 +221,9 @@ module dt_ctl_seq (
       end
       DT_SEQ_CMA: begin
         if (expired) begin
-          state_next = seq_mod16 ? DT_SEQ_RDE : DT_SEQ_FRAME_SRCH;
+          if (!seq_mod16) state_next = DT_SEQ_FRAME_SRCH;
+          else if (power_ok_q) state_next = DT_SEQ_RDE;
+          else state_next = DT_SEQ_FAIL;
         end
       end
       DT_SEQ_RDE: begin

@@ -34,7 +34,8 @@ module dt_eqa (
     eqa_shift_dir,
     eqa_centroid,
     eqa_singular,
-    eqa_err_power
+    eqa_err_power,
+    eqa_out_power
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -79,6 +80,7 @@ module dt_eqa (
   output wire [DT_CENT_W-1:0] eqa_centroid;
   output wire eqa_singular;
   output wire [DT_CNT16_W-1:0] eqa_err_power;
+  output reg [DT_CNT16_W-1:0] eqa_out_power;
 
   localparam [1:0] MODE_CMA = 2'd1;
   localparam [1:0] MODE_RDE = 2'd2;
@@ -129,6 +131,8 @@ module dt_eqa (
   wire                        cma_valid;
   wire [DT_EQA_ERR_BUS_W-1:0] cma_err_x;
   wire [DT_EQA_ERR_BUS_W-1:0] cma_err_y;
+  wire                        cma_pow_valid;
+  wire [   DT_EQA_WPOW_W-1:0] cma_pow;
 
   dt_eqa_cma #(
       .P        (P),
@@ -145,8 +149,47 @@ module dt_eqa (
       .ctl_eq_cma_r2(ctl_eq_cma_r2),
       .cma_valid    (cma_valid),
       .cma_err_x    (cma_err_x),
-      .cma_err_y    (cma_err_y)
+      .cma_err_y    (cma_err_y),
+      .cma_pow_valid(cma_pow_valid),
+      .cma_pow      (cma_pow)
   );
+
+  // ==========================================================================
+  // Output power over windows of 2048 symbols
+  // ==========================================================================
+  localparam integer POW_WORDS = DT_EQA_POW_SYM / (2 * P);
+  localparam integer POW_CNT_W = $clog2(POW_WORDS);
+  localparam integer POW_SHIFT = $clog2(DT_EQA_POW_SYM);
+  localparam integer POW_LAST_INT = POW_WORDS - 1;
+  localparam [POW_CNT_W-1:0] POW_LAST = POW_LAST_INT[POW_CNT_W-1:0];
+
+  reg  [       POW_CNT_W-1:0] pow_count;
+  reg  [DT_EQA_POW_SUM_W-1:0] pow_window;
+  wire [DT_EQA_POW_SUM_W-1:0] pow_total;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DT_EQA_POW_SUM_W-1:0] pow_mean;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pow_total = pow_window + {{(DT_EQA_POW_SUM_W - DT_EQA_WPOW_W) {1'b0}}, cma_pow};
+  assign pow_mean  = pow_total >> POW_SHIFT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pow_count     <= {POW_CNT_W{1'b0}};
+      pow_window    <= {DT_EQA_POW_SUM_W{1'b0}};
+      eqa_out_power <= {DT_CNT16_W{1'b0}};
+    end else if (cma_pow_valid) begin
+      if (pow_count == POW_LAST) begin
+        pow_count <= {POW_CNT_W{1'b0}};
+        pow_window <= {DT_EQA_POW_SUM_W{1'b0}};
+        eqa_out_power <= (|pow_mean[DT_EQA_POW_SUM_W-1:DT_CNT16_W]) ? {DT_CNT16_W{1'b1}} :
+                         pow_mean[DT_CNT16_W-1:0];
+      end else begin
+        pow_count  <= pow_count + 1'b1;
+        pow_window <= pow_total;
+      end
+    end
+  end
 
   // ==========================================================================
   // Error delay to the select stage

@@ -11,7 +11,9 @@ module dt_eqa_cma (
     ctl_eq_cma_r2,
     cma_valid,
     cma_err_x,
-    cma_err_y
+    cma_err_y,
+    cma_pow_valid,
+    cma_pow
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -29,6 +31,8 @@ module dt_eqa_cma (
   output reg cma_valid;
   output wire [DT_EQA_ERR_BUS_W-1:0] cma_err_x;
   output wire [DT_EQA_ERR_BUS_W-1:0] cma_err_y;
+  output wire cma_pow_valid;
+  output reg [DT_EQA_WPOW_W-1:0] cma_pow;
 
   localparam integer NSYM = 2 * P;
   localparam signed [DT_EQA_FULL_W-1:0] RND_HALF = 1 << (DT_EQA_ERR_SHIFT - 1);
@@ -38,6 +42,7 @@ module dt_eqa_cma (
   reg  [    NSYM*DT_CSYM_W-1:0] c1_sym;
   reg  [    NSYM*DT_CSYM_W-1:0] c2_sym;
   reg  [NSYM*DT_EQA_CERR_W-1:0] c4_err;
+  wire [ NSYM*DT_EQA_MAG_W-1:0] c1_mag_bus;
 
   localparam [1:0] MODE_RDE = 2'd2;
   localparam integer RPROD_W = 16 + DT_EQA_RDE_K_W;
@@ -124,6 +129,8 @@ module dt_eqa_cma (
         c1_mag <= in_re * in_re + in_im * in_im;
       end
 
+      assign c1_mag_bus[gs*DT_EQA_MAG_W+:DT_EQA_MAG_W] = c1_mag;
+
       // Radius difference to R2 or to the nearest ring
       wire [DT_EQA_RING_W-1:0] ring;
       wire [DT_EQA_RING_W-1:0] target;
@@ -155,6 +162,24 @@ module dt_eqa_cma (
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Output power of the word
+  // ==========================================================================
+  reg [DT_EQA_WPOW_W-1:0] pow_sum;
+  integer s;
+
+  always @(*) begin
+    pow_sum = {DT_EQA_WPOW_W{1'b0}};
+    for (s = 0; s < NSYM; s = s + 1) begin
+      pow_sum = pow_sum + {{(DT_EQA_WPOW_W - DT_EQA_MAG_W) {1'b0}},
+                           c1_mag_bus[s*DT_EQA_MAG_W+:DT_EQA_MAG_W]};
+    end
+  end
+
+  always @(posedge clk) cma_pow <= pow_sum;
+
+  assign cma_pow_valid = valid_pipe[1];
 
   function [DT_EQA_ERR_W-1:0] sat_err;
     input [DT_EQA_FULL_W-DT_EQA_ERR_SHIFT-1:0] value;

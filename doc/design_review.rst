@@ -210,9 +210,10 @@ in the following table.
        (the state in lock) a drift that the timing loop does not follow
        moves the taps toward the edge with no request.
      - medium
-     - Requests are decided in every adapting mode. The moved word is
-       filtered across a one-sample seam, which can corrupt up to 7
-       symbols once per move in DD mode (known issue).
+     - Requests are decided in every adapting mode. dt_tr hands its seam
+       sample and the direction with the acknowledge, and dt_mimo edits its
+       history at the acknowledged word, so a move adds no symbol error
+       (Design Specification, section 4.6.5, and section 6 below).
      - ``test_top_timing.py`` recentering tests
    * - 18
      - A move and the tap-bus rounding on the same edge lose the update of
@@ -316,7 +317,7 @@ were the rail phases and the delay table of dt_tr, a 15 ppm offset step
 while tracking, the recomputed RDE targets (within Monte Carlo noise of the
 table) and the CMA hand-over at 10 to 20 dB, the search widths and grid, and
 the lock rule's rough-word rates at ``P`` = 4, 16 and 64. Findings 30 to
-33 are fixed in the specification and the RTL as the table gives. The
+34 are fixed in the specification and the RTL as the table gives. The
 others are not fixed in this design, and each is in the README's known
 issues.
 
@@ -379,9 +380,13 @@ issues.
        22 dB) and 0.70 (from 25 dB), reached if RDE starts below about
        0.75 (0.38 and 0.64 with the earlier rings).
      - low
-     - None yet. Proposed: enter RDE only when the mean output power is
-       within a stated band.
-     - ``test_eq_unit.py::test_rde_stable_gain`` (11.5 to 16 dB only)
+     - With CTRL.MOD16 set, CMA hands over to RDE only when the mean output
+       power over 2,048 symbols is within 0.85 to 1.15 of ``R2 / 1.32``,
+       and the attempt fails in CMA otherwise (sections 4.7.5 and 4.12.3).
+     - ``test_eq_unit.py::test_rde_stable_gain`` (11.5 to 16 dB only) and
+       ``test_top_small.py::test_rde_entry_power_p4`` (a 16QAM field enters
+       RDE, a QPSK field with MOD16 set fails in CMA). No run starts RDE
+       from a low gain.
    * - 35
      - Words with ``foe_valid`` low still add to the carrier lock score, so
        with the single-lane rule (16QAM at ``P`` of 8 or less) two gaps
@@ -389,3 +394,43 @@ issues.
      - low
      - None yet. Proposed: such a word leaves the score unchanged.
      - none
+
+6 Review of the recentering seam path
+=====================================
+
+The recentering seam was removed by a new path between units. dt_tr hands
+dt_mimo the direction of the move and one more interpolated sample with the
+acknowledged word, and dt_mimo edits its filter history at that word
+(Design Specification, sections 3.5, 4.5.5, 4.5.7, 4.6.5 and 4.7.9). A
+reviewer who had no part in it read only the requirements and those
+sections, worked the edit by hand and checked it with a small integer model
+of the interpolator, the history edit and the filter. The cases worked
+without a fault were both directions at ``P`` = 4 and 16 (200 random cases
+per direction and size, each equal to the moved taps on dt_tr run from the
+start at the new target), a changing phase and a clamp as the text states
+them, the 8-sample seam window and the 14th history sample, the tap timing
+at the acknowledged word, a gap at the move, an acknowledge without a
+pending request, an initialization or a reset of dt_eqa or dt_mimo on the
+acknowledge clock, a singular firing next to a move, and the blocks of the
+gradient that the move excludes. The one finding on this path is listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 36
+     - A reset of dt_tr alone during a recentering leaves the request
+       pending, with no acknowledge to come, and the taps one sample off
+       against a target of 0.
+     - medium
+     - dt_tr, dt_mimo and dt_eqa take the same datapath reset, so the
+       case cannot occur in the receiver. Sections 4.5.10 and 4.7.9 say so,
+       and a harness that resets dt_tr alone must pulse ``ctl_eq_init``
+       with it.
+     - none (no reset of dt_tr alone exists at the top level)

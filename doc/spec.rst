@@ -155,8 +155,10 @@ symbol time ``s/2``.
 Besides the in-line streams, the units exchange the side channels listed in
 the following table. A channel that travels with a word of a stream is
 valid in the clock of that word's ``valid`` and describes that word. The
-others have the timing given in the sections named. The control outputs and
-status inputs of dt_ctl are listed in the Dittany-DSP Receiver Interface.
+others have the timing given in the sections named. The ``ctl_*`` outputs
+of dt_ctl are listed in section 4.12.5, and the status that dt_ctl reads
+from the units is given in the sections of its monitors and sequencer. Of
+that status, the table lists ``eqa_out_power``, which steers the sequencer.
 
 ============================================ ========= ========= ============================================ =======
 signals                                      from      to        content and timing                           section
@@ -174,6 +176,7 @@ tr_shift_dir, tr_seam_x, tr_seam_y           dt_tr     dt_mimo   with the tr wor
 tr_phase                                     dt_tr     dt_fsync  with the tr word, applied phase              4.5.5
 eqa_taps                                     dt_eqa    dt_mimo   taps used by dt_mimo's multiply              4.6.4
 eqa_centroid                                 dt_eqa    dt_fsync  tap-energy centroid                          4.7.7
+eqa_out_power                                dt_eqa    dt_ctl    mean output power over 2,048 symbols         4.7.5
 fsync_swap, fsync_conj                       dt_fsync  dt_eqa    with the fsync word, exchange and conjugate  4.7.3
 fsync_quad, fsync_quad_valid                 dt_fsync  dt_cpr    quadrant found in the training               4.10
 foe_phasor                                   dt_foe    dt_eqa    with the foe word, NCO phasor per lane       4.7.3

@@ -420,6 +420,12 @@ the rows that name them.
        and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
        at least 1, and the receiver locks again
      - M02 and M34
+   * - ``test_rde_entry_power_p4``
+     - the power test before RDE of the Design Specification, section
+       4.12.3, with MOD16 set. A 16QAM field at 16 dB passes through RDE to
+       FRAME_SRCH with no failure, and a QPSK field at 20 dB, whose CMA
+       power sits near ``R2``, fails in CMA without entering RDE
+     - none
 
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the

@@ -197,7 +197,7 @@ def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra
         if not line.strip():
             continue
         fields = line.split()
-        assert len(fields) == 10, "unparsed output line: %r" % line
+        assert len(fields) == 11, "unparsed output line: %r" % line
         records.append(fields)
     assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
         len(records), len(rows))
@@ -476,6 +476,50 @@ def test_cma_converges(harness):
     first = power_changes[0][1]
     print("CMA error power: first average %d, last %d" % (first, power[-1]))
     assert power[-1] * 4 < first
+
+
+# ============================================================================
+# Output power
+# ============================================================================
+def expected_out_power(valid, mimo_x, mimo_y, width=P):
+    """eqa_out_power per clock from the recorded symbols, as the dt_eqa
+    section gives it: windows of 2048 symbols, the mean of p shifted down by
+    11 and saturated, present three clocks after the window's last word."""
+    words = 2048 // (2 * width)
+    expected = np.zeros(len(valid), dtype=np.int64)
+    total = 0
+    count = 0
+    for cycle in np.flatnonzero(valid):
+        symbols = np.concatenate([mimo_x[cycle], mimo_y[cycle]])
+        total += int(np.sum(symbols.real.astype(np.int64) ** 2 + symbols.imag.astype(np.int64) ** 2))
+        count += 1
+        if count == words:
+            expected[cycle + 3:] = min(65535, total >> 11)
+            total = 0
+            count = 0
+    return expected
+
+
+def test_out_power_windows(harness):
+    """eqa_out_power against its definition on held taps, with gaps in the
+    stream and one window loud enough to saturate."""
+    rng = np.random.default_rng(47)
+    count = 900
+    scales = np.where(np.arange(count) < 300, 60.0, np.where(np.arange(count) < 560, 330.0, 110.0))
+    words_x = [random_words(rng, 1, scale)[0] for scale in scales]
+    words_y = [random_words(rng, 1, scale)[0] for scale in scales]
+    valid = (rng.random(count) > 0.2).astype(int)
+    rows = [(int(valid[k]), 0, 0, 6, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    records = run(harness, "out_power", rows)
+    out_valid, mimo_x, mimo_y, _, _, _ = decode(records)
+    power = np.array([int(r[10], 16) for r in records])
+    expected = expected_out_power(out_valid, mimo_x, mimo_y)
+    changes = sorted(set(expected.tolist()))
+    print("window values %s" % changes)
+    assert 65535 in changes and len(changes) >= 4, "stimulus did not reach the cases: %s" % changes
+    bad = np.flatnonzero(power != expected)
+    assert bad.size == 0, "eqa_out_power differs from clock %d: %d against %d" % (
+        bad[0], power[bad[0]], expected[bad[0]])
 
 
 # ============================================================================

@@ -26,6 +26,7 @@ module tb_eq;
   logic [      DT_CENT_W-1:0] eqa_centroid;
   logic                       eqa_singular;
   logic [     DT_CNT16_W-1:0] eqa_err_power;
+  logic [     DT_CNT16_W-1:0] eqa_out_power;
   logic [                1:0] ctl_eq_mode;
   logic [                3:0] ctl_eq_mu;
   logic [                2:0] ctl_eq_avg;
@@ -113,7 +114,8 @@ module tb_eq;
       .eqa_shift_dir (eqa_shift_dir),
       .eqa_centroid  (eqa_centroid),
       .eqa_singular  (eqa_singular),
-      .eqa_err_power (eqa_err_power)
+      .eqa_err_power (eqa_err_power),
+      .eqa_out_power (eqa_out_power)
   );
 
   // ==========================================================================
@@ -230,8 +232,9 @@ module tb_eq;
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
-      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d %0d %0d\n", cycle, mimo_valid, mimo_x, mimo_y,
-              eqa_taps, eqa_centroid, eqa_err_power, eqa_singular, eqa_shift_req, eqa_shift_dir);
+      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d %0d %0d %h\n", cycle, mimo_valid, mimo_x,
+              mimo_y, eqa_taps, eqa_centroid, eqa_err_power, eqa_singular, eqa_shift_req,
+              eqa_shift_dir, eqa_out_power);
       if (eqa_shift_req && ack_delay > 0) ack_row = cycle + ack_delay;
       tr_shift_ack = (cycle == ack_row);
       // The bound checks compare each clock with the one before, so they are

@@ -292,22 +292,35 @@ def test_single_wrong_pilot_is_not_applied():
 
 
 def test_lock_after_clean_words():
-    """A steady estimate locks after 255 clean words. At P = 16 a word is
-    rough from three rough lanes of one polarization, so one outlier (two
-    rough lanes) passes and two outliers add 32."""
+    """A steady estimate locks after 255 clean words. At P = 16 a 16QAM word
+    is rough from three rough lanes of one polarization, so one outlier (two
+    rough lanes) passes and two outliers add 32. A QPSK word is rough from
+    one rough lane. A lane whose window reaches a word with foe_valid low, or
+    a word before the first, is never rough, and such a word leaves the score
+    alone."""
     from dtmodel.cpr import Cpr
     words = 300
     tp = np.full((words, P), 12)
     tp[280, 5] = 0
     tp[285, [5, 9]] = 0
-    active = np.ones(words, dtype=bool)
+    tp[290, 3] = 0
+    valid = np.ones(words, dtype=bool)
+    valid[291] = False
     segment = np.zeros(words, dtype=np.int64)
-    track = Cpr(P, 256 * P, 16, 8).lock_track([tp, np.full((words, P), 12)], active, segment)
-    scores = [score for _, score, _ in track]
-    locks = [lock for _, _, lock in track]
-    assert scores[0] == 254
-    assert locks.index(True) == 254
-    assert scores[280] == 0 and scores[285] == 32 and locks[285]
+    model = Cpr(P, 256 * P, 16, 8)
+    estimates = [tp, np.full((words, P), 12)]
+    for mod16 in (True, False):
+        track = model.lock_track(estimates, valid, segment, np.full(words, mod16), valid)
+        clocks = [clock for clock, _, _ in track]
+        scores = dict((clock, score) for clock, score, _ in track)
+        locks = [lock for _, _, lock in track]
+        assert 291 not in clocks
+        assert scores[0] == 254 and locks.index(True) == 254
+        if mod16:
+            assert scores[280] == 0 and scores[285] == 32 and locks[285]
+        else:
+            assert scores[280] == 32 and scores[285] == 60 and locks[285]
+        assert scores[290] == scores[289] - 1 and scores[292] == scores[290] - 1
 
 
 def qam16_words(seed, words, esn0_db, scale, level=35, linewidth=200e3):

@@ -222,13 +222,31 @@ class Cpr:
         out[rows] = ((flat - previous + 16) % 32 - 16).reshape(-1, self.P)
         return out
 
-    def lock_track(self, tp, active, segment):
-        """Lock score and cpr_lock after each active word, (clock, score, lock)."""
-        rough_lanes = max(1, 3 * self.P // 16)
+    def full_windows(self, valid):
+        """Lanes whose 33-symbol window lies in valid words only, (clocks, P).
+        Clocks outside the record count as invalid."""
+        clocks = valid.shape[0]
+        lanes = np.arange(self.P)
+        full = np.ones((clocks, self.P), dtype=bool)
+        reach_words = -(-HALF_WINDOW // self.P)
+        for shift in range(-reach_words, reach_words + 1):
+            reach = (shift >= (lanes - HALF_WINDOW) // self.P) & \
+                (shift <= (lanes + HALF_WINDOW) // self.P)
+            neighbour = np.zeros(clocks, dtype=bool)
+            low, high = max(0, -shift), min(clocks, clocks - shift)
+            neighbour[low:high] = valid[low + shift:high + shift]
+            full &= ~reach[None, :] | neighbour[:, None]
+        return full
+
+    def lock_track(self, tp, active, segment, mode, valid):
+        """Lock score and cpr_lock after each active word, (clock, score, lock).
+        A lane whose window reaches a word with foe_valid low is never rough."""
+        need = np.where(mode, max(1, 3 * self.P // 16), 1)
+        full = self.full_windows(np.asarray(valid, dtype=bool))
         rough = np.zeros(tp[0].shape[0], dtype=bool)
         for pol in range(2):
             steps = np.abs(self.wrapped_steps(tp[pol], active, segment))
-            rough |= np.sum(steps >= 8, axis=1) >= rough_lanes
+            rough |= np.sum((steps >= 8) & full, axis=1) >= need
         track = []
         previous_segment = None
         for t in np.nonzero(active)[0]:
@@ -374,7 +392,7 @@ class Cpr:
         y_real = [e[1] for e in estimates]
         y_imag = [e[2] for e in estimates]
         qu = [self.unwrap(tp[pol], active, segment) for pol in range(2)]
-        self.lock_words = self.lock_track(tp, active, segment)
+        self.lock_words = self.lock_track(tp, active, segment, mode, valid)
 
         self.eq_words = []
         for t in np.nonzero(active)[0]:

@@ -112,12 +112,13 @@ synth:
 sweep:
 	$(PYTEST) dv/tests -m sweep
 
-# Loss of each stage on the two DP-QPSK penalty cases, first with the float
-# receiver on emulator fields, then on the P = 16 runs, printed with the
-# test output
+# Loss of each stage on the two DP-QPSK penalty cases and the DP-16QAM case,
+# first with the float receiver on emulator fields, then on the P = 16 runs,
+# printed with the test output
 penalty:
 	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.float_model --field-split cd --work ../build/float_split
 	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.float_model --field-split pdl --work ../build/float_split
+	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.float_model --field-split qam16 --work ../build/float_split
 	$(PYTEST) -s -m sweep -k penalty_split dv/tests/test_top_carrier.py
 
 # Acquisition time on the eight seeds at P = 64, from signal present to the

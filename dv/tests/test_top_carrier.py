@@ -218,9 +218,11 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("frame lock at cycle 12,657, but BER 5.27e-2 against the closed-form 2.00e-2 "
-             "over three superframes, a penalty of 2.35 dB against 0.8 dB, with four slip "
-             "corrections; mimo and eqa match the model (seed 2101)")
+QAM_ISSUE = ("frame lock at cycle 12,657, but BER 5.18e-2 against the closed-form 2.00e-2 "
+             "over three superframes, a penalty of 2.30 dB against 0.8 dB (seed 2101). The "
+             "first two superframes are sliced at dt_dmap's initial inner level 42 and lose "
+             "2.0 dB in the LLR signs, and the taps lose 0.46 dB to the least-squares bound. "
+             "The long run loses carrier lock at cycle 13,336")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which
@@ -392,8 +394,9 @@ def slip_windows(layout, start_symbol, first_frame):
     return jumps, windows
 
 
-SLIP_ISSUE = {True: "no frame lock before the run's cycle limit of 15,172 clocks (seed "
-                    "2502), as in the 16QAM end-to-end test"}
+SLIP_ISSUE = {True: "every jump is corrected at its pilot (CPR_SLIPS 8), but 3 isolated "
+                    "symbol errors of Y lie outside the jump windows (superframes 24 and 25, "
+                    "seed 2502), from the tap noise floor in DD, 19.4 dB at Es/N0 22 dB"}
 
 
 @pytest.mark.parametrize("mod16", [
@@ -402,8 +405,9 @@ SLIP_ISSUE = {True: "no frame lock before the run's cycle limit of 15,172 clocks
                  if mod16 else [])
     for mod16 in (False, True)])
 def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
-    """Quarter-turn phase jumps, one just before a training: every error must
-    lie between a jump and the first pilot after it."""
+    """Quarter-turn phase jumps, one just before a training: every error of a
+    superframe scaled by a pilot estimate must lie between a jump and the
+    first pilot after it."""
     start_symbol = 3000
     layout = emu.FrameLayout(SIZES.frame_len, SIZES.train_len, SIZES.pilot_gap)
     first_frame = (SLIP_AFTER * SIZES.P + start_symbol) // SIZES.frame_len + 2
@@ -430,20 +434,31 @@ def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
             for position in index * SIZES.frame_len + payload[wrong]:
                 covered = any(low <= position < high for low, high in windows)
                 (inside if covered else outside).append((int(index), pol, int(position)))
+    outside_per_frame = {int(index): sum(1 for frame, _, _ in outside if frame == index)
+                         for index in received_frames}
+
+    # The first two 16QAM superframes after lock are sliced at the initial
+    # inner level of dt_dmap, which lies above the signal's, so their level
+    # bits fail without any slip. They are counted but not charged to the
+    # slip correction.
+    initial = set(received_frames[:2]) if mod16 else set()
+    charged = [error for error in outside if error[0] not in initial]
     report = {"jumps": [(int(symbol), turn) for symbol, turn in jumps], "windows": windows,
               "frames": received_frames, "errors_in_windows": len(inside),
-              "errors_outside": outside[:50], "cpr_slips": run.registers["CPR_SLIPS"],
-              "ber": run.measured.ber}
+              "errors_outside": charged[:200], "outside_per_superframe": outside_per_frame,
+              "initial_scale_frames": sorted(initial),
+              "cpr_slips": run.registers["CPR_SLIPS"], "ber": run.measured.ber}
     run.save(report)
-    print("jump windows %s, superframes %s, symbol errors inside %d, outside %d %s"
-          % (windows, received_frames, len(inside), len(outside), outside[:8]))
+    print("jump windows %s, superframes %s, symbol errors inside %d, outside %d, outside "
+          "per superframe %s, charged %s" % (windows, received_frames, len(inside),
+                                             len(outside), outside_per_frame, charged[:8]))
 
     run.require(1)
     run.check_model(skip=("cde",))
     assert {first_frame, first_frame + 1} <= set(received_frames), \
         "superframes %d and %d not both received: %s" % (first_frame, first_frame + 1,
                                                          received_frames)
-    assert not outside, "errors past the next pilot: %s" % outside[:8]
+    assert not charged, "errors past the next pilot: %s" % charged[:8]
 
 
 # ============================================================================
@@ -537,8 +552,39 @@ def split_analysis(run, run_dir, gram=None):
         else:
             print("%-26s %6.3f" % (name, value))
     print("equalizer bounds %s" % bounds)
-    return {"quantization_snr_db": quantization, "chain": chain, "split_db": rows,
-            "equalizer_bound": bounds, "ber": run.measured.ber, "bits": run.measured.bits}
+    analysis = {"quantization_snr_db": quantization, "chain": chain, "split_db": rows,
+                "equalizer_bound": bounds, "ber": run.measured.ber, "bits": run.measured.bits}
+    if run.config.mod16:
+        analysis["scale_groups"] = scale_groups(run, field_dir)
+    return analysis
+
+
+def scale_groups(run, field_dir):
+    """Sliced dt_cpr output and LLR signs of the superframes sent with the
+    initial scale of dt_dmap and of those scaled by a pilot estimate.
+
+    The first two superframes after lock carry the initial scale, so the 16QAM
+    level threshold sits at 2 d = 84 whatever the signal level.
+    """
+    from dtmodel.float_model import chain_losses
+    ordered = [(cycle, index, errors) for cycle, index, errors in run.measured.frames]
+    per_frame = 2 * run.info.bits.shape[2]
+    groups = {}
+    for name, members in (("initial scale", ordered[:2]), ("pilot estimate", ordered[2:])):
+        if not members:
+            continue
+        chain = chain_losses(run.rec_dir, field_dir, SIZES.P, first_cycle=run.locked,
+                             superframes={index for _, index, _ in members})
+        llr_ber = sum(errors for _, _, errors in members) / (per_frame * len(members))
+        groups[name] = {"superframes": [int(index) for _, index, _ in members],
+                        "sliced_ber": chain["cpr"]["ber"], "genie_ber": chain["foe"]["ber"],
+                        "llr_ber": llr_ber,
+                        "llr_loss_db": esn0_for_ber(chain["cpr"]["ber"], True)
+                        - esn0_for_ber(llr_ber, True)}
+        print("%-15s superframes %s: genie %.3e, sliced dt_cpr %.3e, LLR signs %.3e, "
+              "LLR loss %.2f dB" % (name, groups[name]["superframes"], chain["foe"]["ber"],
+                                    chain["cpr"]["ber"], llr_ber, groups[name]["llr_loss_db"]))
+    return groups
 
 
 def require_split(analysis, measured_ber, frames):
@@ -547,7 +593,15 @@ def require_split(analysis, measured_ber, frames):
     assert not skipped, "float twins that could not run: %s" % skipped
     assert chain["cpr"]["bits"] >= 2 * frames * 7874 * 2 * 0.9, "too few payload bits aligned"
     # The slicer on dt_cpr's output and the LLR signs must agree closely, or
-    # the alignment to the sent symbols is wrong.
+    # the alignment to the sent symbols is wrong. The 16QAM LLR signs differ
+    # from the slicer where dt_dmap's level threshold is off, so the bound
+    # there is the genie BER, which must not exceed the sliced one.
+    if "scale_groups" in analysis:
+        for name, group in analysis["scale_groups"].items():
+            assert group["genie_ber"] <= group["sliced_ber"] <= group["llr_ber"] * 1.25, \
+                "%s: genie %.3e, sliced %.3e, LLR %.3e" % (
+                    name, group["genie_ber"], group["sliced_ber"], group["llr_ber"])
+        return
     assert abs(chain["cpr"]["ber"] - measured_ber) <= 0.25 * measured_ber + 1e-4, \
         "sliced BER %.3e against LLR BER %.3e" % (chain["cpr"]["ber"], measured_ber)
 
@@ -588,3 +642,27 @@ def test_qpsk_pdl_penalty_split(tb_build, run_dir):
     require_split(analysis, run.measured.ber, 9)
     total = analysis["split_db"]["total"]["ber"]
     assert total <= QPSK_PENALTY_DB, "penalty %.2f dB" % total
+
+
+QAM_SPLIT_ISSUE = ("penalty 2.30 dB (seed 2101): 1.41 dB in the LLR signs of the two "
+                   "superframes at dt_dmap's initial scale, 0.63 dB ahead of dt_cpr with 0.46 "
+                   "dB of it in the taps, 0.25 dB in dt_cpr. The long run loses carrier lock "
+                   "at cycle 13,336")
+
+
+@pytest.mark.sweep
+@pytest.mark.xfail(reason=QAM_SPLIT_ISSUE, strict=False)
+@pytest.mark.parametrize("frames_after", [3, 9], ids=["short", "long"])
+def test_qam16_penalty_split(tb_build, run_dir, frames_after):
+    """Splits the loss of the DP-16QAM end-to-end run by stage, with the
+    superframes of dt_dmap's initial scale apart from the later ones."""
+    esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True), 2)
+    config = emu.ChannelConfig(mod16=True, esn0_db=esn0_db, cd_ps_nm=1800.0,
+                               freq_offset_hz=1.5e9, linewidth_hz=200e3)
+    run = acquire(tb_build, run_dir, config, seed=2101, cd_set=None, frames_after=frames_after)
+    run.require(frames_after)
+    analysis = split_analysis(run, run_dir)
+    run.save(analysis)
+    require_split(analysis, run.measured.ber, frames_after)
+    total = analysis["split_db"]["total"]["ber"]
+    assert total <= QAM_PENALTY_DB, "penalty %.2f dB" % total

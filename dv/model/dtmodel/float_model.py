@@ -141,6 +141,23 @@ def cpr_float(words):
     return (flat * np.exp(-1j * unwrapped)).reshape(words.shape)
 
 
+def bps_float(values, window=33, phases=32, grid=1.0):
+    """Blind phase search over a quarter turn with the exact distance to the
+    16QAM grid of unit power scaled by grid, sequential unwrap."""
+    flat = np.asarray(values).reshape(-1)
+    level = grid / np.sqrt(10.0)
+    tests = np.arange(-(phases // 2), phases // 2) * (np.pi / 2) / phases
+    sums = np.empty((phases, flat.size))
+    kernel = np.ones(window)
+    for k, angle in enumerate(tests):
+        turned = flat * np.exp(-1j * angle)
+        nearest = slice_grid(turned / level, True) * level
+        sums[k] = np.convolve(np.abs(turned - nearest) ** 2, kernel, mode="same")
+    estimate = tests[np.argmin(sums, axis=0)]
+    unwrapped = np.unwrap(estimate * 4) / 4
+    return (flat * np.exp(-1j * unwrapped)).reshape(np.shape(values))
+
+
 # ---- Comparison --------------------------------------------------------------------------
 def snr_db(reference, test):
     reference = np.asarray(reference).reshape(-1)
@@ -371,7 +388,15 @@ def _carrier_twins(ctx, words, params, P):
         offset = int(np.searchsorted(cpr_stream.cycles,
                                      foe_stream.cycles[rows[0]] + params.DT_LAT_CPR))
         fixed = cpr_x[offset:offset + count]
-        floated = align_quadrants(cpr_float(foe_x[rows[:fixed.shape[0]]]), fixed)
+        inputs = foe_x[rows[:fixed.shape[0]]]
+        first = int(foe_stream.cycles[rows[0]])
+        if int(ctx.config("ctl_mod16", first)):
+            # 16QAM search at the grid of section 4.10.4, 0.97 of L
+            scale = int(ctx.config("ctl_eq_dd_level", first)) * np.sqrt(10.0)
+            floated = bps_float(inputs / scale, 33, 32, 0.97) * scale
+        else:
+            floated = cpr_float(inputs)
+        floated = align_quadrants(floated, fixed)
         result["cpr"] = snr_db(floated[2:], fixed[2:])
     else:
         result["cpr"] = "skipped, dt_cpr was never enabled"
@@ -457,10 +482,11 @@ def effective_snr(received, sent):
     return 10 * np.log10(np.abs(gain) ** 2 * np.mean(np.abs(sent) ** 2) / noise), gain
 
 
-def slicer_ber(received, sent, gain, mod16):
-    """Bit errors of an ideal slicer on the gain-corrected symbols."""
+def slicer_ber(received, sent, gain, mod16, level=1.0):
+    """Bit errors of a slicer on the gain-corrected symbols, with the 16QAM
+    level threshold at 2 level times the grid point."""
     scale = np.sqrt(10.0) if mod16 else np.sqrt(2.0)
-    decided = gray_demap(slice_grid(received / gain * scale, mod16), mod16)
+    decided = gray_demap(slice_grid(received / gain * scale / level, mod16), mod16)
     truth = gray_demap(slice_grid(sent * scale, mod16), mod16)
     return int(np.count_nonzero(decided != truth)), int(truth.size)
 
@@ -642,15 +668,22 @@ def equalizer_rows(samples, count, taps=15):
     return np.concatenate([padded[pol][index] for pol in range(2)], axis=1)
 
 
+def payload_mask(count, frame_len=8192, train_len=64, pilot_gap=32):
+    """Payload symbols of a field that starts at superframe symbol 0."""
+    position = np.arange(count) % frame_len
+    return (position >= train_len) & (position % pilot_gap != 0)
+
+
 def least_squares_equalizer(samples, sent, taps=15, margin=64):
     """Data-aided 2x2 T/2 filter fitted on the first half of the symbols.
-    Returns the filter (2, 2 taps) and the SNR of each output on the second
-    half, in dB."""
+    Returns the filter (2, 2 taps) and the SNR of each output on the payload
+    of the second half, in dB."""
     count = sent.shape[1]
     rows = equalizer_rows(samples, count, taps)
     half = count // 2
     fit = slice(margin, half)
-    test = slice(half, count - margin)
+    test = np.arange(half, count - margin)
+    test = test[payload_mask(count)[test]]
     weights, snrs = [], []
     for pol in range(2):
         solution = np.linalg.lstsq(rows[fit], sent[pol, fit], rcond=None)[0]
@@ -660,10 +693,22 @@ def least_squares_equalizer(samples, sent, taps=15, margin=64):
     return np.array(weights), snrs
 
 
+def pilot_quadrant(floated, truth, pilot_gap=32):
+    """Quarter turn of each pilot interval set from the sent symbols, as the
+    pilots would set it."""
+    blocks = np.arange(truth.size) // pilot_gap
+    turns = np.stack([floated * 1j ** k for k in range(4)])
+    distance = np.stack([np.bincount(blocks, np.abs(turn - truth) ** 2) for turn in turns])
+    return np.take_along_axis(turns, np.argmin(distance, axis=0)[blocks][None], 0)[0]
+
+
+def genie_phase(out, truth, window=129):
+    return out * np.exp(-1j * np.angle(moving_mean(out * np.conj(truth), window)))
+
+
 def carrier_float_loss(samples, sent, weights, mod16, pilot_gap=32, window=129, margin=64):
     """Slicer BER of the filtered symbols with the genie phase and with the
-    33-symbol Viterbi-Viterbi estimate. The quadrant of each pilot interval
-    is set from the sent symbols, as the pilots would set it."""
+    33-symbol Viterbi-Viterbi estimate."""
     count = sent.shape[1]
     rows = equalizer_rows(samples, count, weights.shape[1] // 2)
     result = {"genie": [0, 0], "viterbi": [0, 0]}
@@ -671,12 +716,8 @@ def carrier_float_loss(samples, sent, weights, mod16, pilot_gap=32, window=129, 
     for pol in range(2):
         out = (rows @ weights[pol])[keep]
         truth = sent[pol, keep]
-        genie = out * np.exp(-1j * np.angle(moving_mean(out * np.conj(truth), window)))
-        floated = cpr_float(out)
-        blocks = np.arange(truth.size) // pilot_gap
-        turns = np.stack([floated * 1j ** k for k in range(4)])
-        distance = np.stack([np.bincount(blocks, np.abs(turn - truth) ** 2) for turn in turns])
-        floated = np.take_along_axis(turns, np.argmin(distance, axis=0)[blocks][None], 0)[0]
+        genie = genie_phase(out, truth, window)
+        floated = pilot_quadrant(cpr_float(out), truth, pilot_gap)
         for name, values in (("genie", genie), ("viterbi", floated)):
             _, gain = effective_snr(values, truth)
             errors, bits = slicer_ber(values, truth, gain, mod16)
@@ -685,11 +726,127 @@ def carrier_float_loss(samples, sent, weights, mod16, pilot_gap=32, window=129, 
     return {name: errors / bits for name, (errors, bits) in result.items()}
 
 
-# Channels, Es/N0 and seeds of the two penalty split runs
+# ---- 16QAM carrier and slicer variants ---------------------------------------------
+# A search is (window, test phases, grid as a fraction of the unit-power
+# grid), run on the filter output at its MMSE gain, where RDE leaves it. A
+# level threshold of None follows the signal, as the pilot estimate does, and
+# a number puts it at twice that fraction of the unit-power grid point.
+INITIAL_INNER = 42 / 35
+QAM16_VARIANTS = {
+    "genie phase":                      (None,           None),
+    "search 33, 32 phases, grid 0.97":  ((33, 32, 0.97), None),
+    "search 33, 32 phases, grid 1.00":  ((33, 32, 1.0),  None),
+    "search 33, 32 phases, grid 0.93":  ((33, 32, 0.93), None),
+    "search 33, 64 phases, grid 0.97":  ((33, 64, 0.97), None),
+    "search 33, 16 phases, grid 0.97":  ((33, 16, 0.97), None),
+    "search 17, 32 phases, grid 0.97":  ((17, 32, 0.97), None),
+    "search 49, 32 phases, grid 0.97":  ((49, 32, 0.97), None),
+    "search 65, 32 phases, grid 0.97":  ((65, 32, 0.97), None),
+    "genie phase, initial d":           (None,           INITIAL_INNER),
+    "search 33, initial d":             ((33, 32, 0.97), INITIAL_INNER),
+}
+
+
+def qam16_carrier_loss(samples, sent, weights, pilot_gap=32, window=129, margin=64,
+                       variants=QAM16_VARIANTS):
+    """Slicer BER of each variant on the filtered symbols of both polarizations."""
+    count = sent.shape[1]
+    rows = equalizer_rows(samples, count, weights.shape[1] // 2)
+    keep = slice(margin, count - margin)
+    counts = {name: [0, 0] for name in variants}
+    for pol in range(2):
+        out = (rows @ weights[pol])[keep]
+        truth = sent[pol, keep]
+        searched = {}
+        for name, (search, threshold) in variants.items():
+            if search is None:
+                values = genie_phase(out, truth, window)
+            else:
+                if search not in searched:
+                    searched[search] = pilot_quadrant(bps_float(out, *search), truth, pilot_gap)
+                values = searched[search]
+            gain = abs(np.vdot(truth, values) / np.vdot(truth, truth))
+            level = 1.0 if threshold is None else threshold / gain
+            errors, bits = slicer_ber(values, truth, gain, True, level)
+            counts[name][0] += errors
+            counts[name][1] += bits
+    return {name: errors / bits for name, (errors, bits) in counts.items()}
+
+
+def search_phase(values, window=33, phases=32, grid=0.97):
+    """Blind phase search estimate of every symbol, modulo a quarter turn."""
+    level = grid / np.sqrt(10.0)
+    tests = np.arange(-(phases // 2), phases // 2) * (np.pi / 2) / phases
+    sums = np.empty((phases, values.size))
+    for k, angle in enumerate(tests):
+        turned = values * np.exp(-1j * angle)
+        nearest = slice_grid(turned / level, True) * level
+        full = np.convolve(np.abs(turned - nearest) ** 2, np.ones(window))
+        sums[k] = full[window // 2:window // 2 + values.size]
+    return tests[np.argmin(sums, axis=0)]
+
+
+def dd_float(samples, sent, weights, mu, block=16, delay=23, margin=64, search=None):
+    """Float DD-LMS of dt_eqa's structure.
+
+    The taps start from the given filter. The gradient of each block
+    of symbols is summed and applied delay blocks later with the step
+    2^-(mu + 6) on unit-power samples. The error is the output, turned by the
+    phase of a blind phase search of the given (window, phases, grid) or by
+    none, less the nearest point of the fixed unit-power grid, turned back.
+    Returns the slicer BER after the same phase and the SNR over the second
+    half.
+    """
+    count = sent.shape[1]
+    rows = equalizer_rows(samples, count, weights.shape[1] // 2)
+    taps = weights.T.copy()
+    step = 2.0 ** -(mu + 6) / np.mean(np.abs(samples) ** 2)
+    scale = np.sqrt(10.0)
+    pending = []
+    out = np.zeros((count, 2), dtype=complex)
+    phases = np.zeros((count, 2))
+    blocks = range(0, count - block + 1, block)
+    for start in blocks:
+        out[start:start + block] = rows[start:start + block] @ taps
+        # The search of a block needs the next block's symbols
+        current = start - block
+        if current < 0:
+            continue
+        inputs = rows[current:current + block]
+        if search is not None:
+            low = max(0, current - block)
+            for pol in range(2):
+                phase = search_phase(out[low:start + block, pol], *search)
+                phases[current:current + block, pol] = phase[current - low:current - low + block]
+        turn = np.exp(1j * phases[current:current + block])
+        turned = out[current:current + block] / turn
+        error = (turned - slice_grid(turned * scale, True) / scale) * turn
+        pending.append(np.conj(inputs).T @ error)
+        if len(pending) > delay:
+            taps = taps - step * pending.pop(0)
+    test = np.arange(count // 2, count - margin - 2 * block)
+    test = test[payload_mask(count)[test]]
+    errors = bits = 0
+    snrs = []
+    for pol in range(2):
+        unwrapped = np.unwrap(phases[:, pol] * 4) / 4
+        values = pilot_quadrant(out[test, pol] * np.exp(-1j * unwrapped[test]), sent[pol, test])
+        snr, gain = effective_snr(values, sent[pol, test])
+        wrong, total = slicer_ber(values, sent[pol, test], gain, True)
+        errors += wrong
+        bits += total
+        snrs.append(snr)
+    return errors / bits, snrs
+
+
+# Channels, Es/N0 and seeds of the penalty split runs
+QAM16_ESN0 = 12.71
 FIELD_CASES = {
-    "pdl": (dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
-                 sop_start=0.7, freq_offset_hz=0.6e9, linewidth_hz=100e3), 9.9, 1101),
-    "cd":  (dict(cd_ps_nm=2300.0, freq_offset_hz=-0.3e9, linewidth_hz=100e3), 10.0, 1304),
+    "pdl":   (dict(cd_ps_nm=2000.0, dgd_ps=15.0, pmd_angle=0.4, pdl_db=2.0, pdl_angle=1.0,
+                   sop_start=0.7, freq_offset_hz=0.6e9, linewidth_hz=100e3), 9.9, 1101),
+    "cd":    (dict(cd_ps_nm=2300.0, freq_offset_hz=-0.3e9, linewidth_hz=100e3), 10.0, 1304),
+    "qam16": (dict(mod16=True, cd_ps_nm=1800.0, freq_offset_hz=1.5e9, linewidth_hz=200e3),
+              QAM16_ESN0, 2101),
 }
 
 
@@ -703,6 +860,7 @@ def field_split(case, symbols, work):
     from . import theory
     channel, esn0_db, seed = FIELD_CASES[case]
     config = emu.ChannelConfig(esn0_db=esn0_db, **channel)
+    mod16 = config.mod16
     gram = theory.folded_gram(emu.channel.static_polarization(config), ROLL_OFF)
     reference = theory.linear_receiver_snr_db(gram, esn0_db)
     fields = {}
@@ -713,18 +871,36 @@ def field_split(case, symbols, work):
         fields[name] = ideal_front_end(directory, channel["cd_ps_nm"],
                                        channel["freq_offset_hz"])
     weights, filtered = least_squares_equalizer(*fields["still"])
-    carrier = carrier_float_loss(*fields["noisy"], weights, config.mod16)
-    genie = theory.reference_esn0(gram, carrier["genie"], config.mod16)
-    viterbi = theory.reference_esn0(gram, carrier["viterbi"], config.mod16)
-    plain = theory.esn0_for_ber(1e-3, config.mod16)
-    return {"reference SNR, dB": np.round(reference, 3),
-            "least-squares SNR, dB": np.round(filtered, 3),
-            "equalizer loss, dB": round(float(np.mean(reference) - np.mean(filtered)), 3),
-            "genie BER": "%.3e" % carrier["genie"],
-            "Viterbi-Viterbi BER": "%.3e" % carrier["viterbi"],
-            "carrier loss, dB": round(genie - viterbi, 3),
-            "channel loss at 1e-3, dB": round(theory.reference_esn0(gram, 1e-3, config.mod16)
-                                              - plain, 3)}
+    target = 2e-2 if mod16 else 1e-3
+    result = {"reference SNR, dB": np.round(reference, 3),
+              "least-squares SNR, dB": np.round(filtered, 3),
+              "equalizer loss, dB": round(float(np.mean(reference) - np.mean(filtered)), 3)}
+
+    def equivalent(ber):
+        return theory.reference_esn0(gram, max(ber, 1e-9), mod16)
+
+    if mod16:
+        noisy = qam16_carrier_loss(*fields["noisy"], weights)
+        still = qam16_carrier_loss(*fields["still"], weights, variants={
+            name: QAM16_VARIANTS[name] for name in ("genie phase",
+                                                    "search 33, 32 phases, grid 0.97")})
+        genie = equivalent(noisy["genie phase"])
+        result["genie BER, no linewidth"] = "%.3e" % still["genie phase"]
+        result["search BER, no linewidth"] = "%.3e" % still["search 33, 32 phases, grid 0.97"]
+        result["search loss, no linewidth, dB"] = round(
+            equivalent(still["genie phase"])
+            - equivalent(still["search 33, 32 phases, grid 0.97"]), 3)
+        for name, ber in noisy.items():
+            result[name] = "BER %.3e, loss %.3f dB" % (ber, genie - equivalent(ber))
+    else:
+        carrier = carrier_float_loss(*fields["noisy"], weights, mod16)
+        result["genie BER"] = "%.3e" % carrier["genie"]
+        result["Viterbi-Viterbi BER"] = "%.3e" % carrier["viterbi"]
+        result["carrier loss, dB"] = round(equivalent(carrier["genie"])
+                                           - equivalent(carrier["viterbi"]), 3)
+    plain = theory.esn0_for_ber(target, mod16)
+    result["channel loss at %.0e, dB" % target] = round(equivalent(target) - plain, 3)
+    return result
 
 
 def main(argv=None):

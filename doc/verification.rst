@@ -70,8 +70,9 @@ first three and ``mutants-ci`` form the per-landing CI.
        (section 8)
      - any seed over 24,000 clocks or not locked
    * - ``penalty``
-     - the float receiver on the two DP-QPSK penalty cases, then the two
-       penalty split tests at ``P = 16`` (section 7.2)
+     - the float receiver on the two DP-QPSK penalty cases and the
+       DP-16QAM case, then the three penalty split tests at ``P = 16``
+       (sections 7.2 and 7.4)
      - a float case that cannot run, or a split test that fails
 
 3 Cover points
@@ -800,7 +801,10 @@ The tests are listed in the following table with their limits.
        before, and 8 before a training, in DP-QPSK at 16 dB and DP-16QAM at
        22 dB
      - every symbol error lies between 16 symbols before a jump and the
-       first pilot after it, and every stage matches
+       first pilot after it, and every stage matches. The two 16QAM
+       superframes sent with the initial scale of the dt_dmap section are
+       counted but not charged, because their level bits fail at the
+       initial inner level without any slip.
    * - ``test_qpsk_penalty_split``
      - the DP-QPSK case with CD only of section 7.2 (release sweep)
      - every float twin runs, the sliced dt_cpr output agrees with the LLR
@@ -809,6 +813,12 @@ The tests are listed in the following table with their limits.
      - the stimulus and script of ``test_qpsk_dgd_pdl_sop_rotation``
        (release sweep)
      - as ``test_qpsk_penalty_split``, against the reference of section 7.3
+   * - ``test_qam16_penalty_split``
+     - the stimulus and script of ``test_qam16_cd_scan_end_to_end``, three
+       and nine superframes (release sweep)
+     - every float twin runs, the genie BER at dt_foe is at most the sliced
+       BER of dt_cpr, which is at most 1.25 times the BER of the LLR signs
+       in each scale group of section 7.4, and the penalty is at most 0.8 dB
 
 A DD-mode run counts as adapting when the taps change at least once more
 than two superframes' worth of clocks after ``ctl_eq_mode`` became 3.
@@ -875,6 +885,19 @@ BER of 0 on both polarizations. ``qpsk_dgd_pdl_sop_dd[short]`` still loses
 frame lock at cycle 8,748 with timing lock lost as the cause. The 16QAM
 swap and slip tests were not run there.
 
+On commit ``54fc44c`` with the test changes of branch commit ``31c3acf``,
+DP-16QAM locks and every stage matches the model.
+``qam16_cd_scan_end_to_end[short]`` locks at cycle 12,657 and measures a BER
+of 5.18e-2 against 2.00e-2 over three superframes, a penalty of 2.30 dB,
+which section 7.4 splits. ``cycle_slips_corrected_at_pilot[qam16]`` locks at
+9,611, corrects every jump at its pilot (CPR_SLIPS 8, 122 symbol errors in
+the windows) and leaves 279 symbol errors in the two superframes at the
+initial scale and 3 isolated ones in Y outside the windows, in superframes
+24 and 25. The float receiver on the same field shows noise excursions of 3
+to 4 standard deviations at those three symbols, which the tap noise floor
+of section 7.4 pushes across a decision threshold. The test stays an
+expected failure on those three errors.
+
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error
 leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at
@@ -884,13 +907,13 @@ DP-16QAM words with 200 kHz linewidth gave 3.7% rough words at 0.95 ``L``,
 above the one word in 33 that the score absorbs, and ``cpr_lock`` never
 rose. With the rough-lane count and the grid of the current section they
 give 0.3% and lock (``test_model_carrier.py::test_qam16_lock_at_target``).
+In the seed 2101 runs the signal sits at 0.935 ``L`` and the rough words
+come in clusters, which section 7.4 describes.
 
-The signal that reaches dt_cpr in the carrier state is shaped by RDE, which
-the dt_eqa section pairs with CMA so that both leave the output at the
-level that DD holds. With the noise of the 16QAM target the model's blind
-error has no radial component at a gain of 0.95 of the grid for CMA but
-0.88 for RDE (``test_model_carrier.py::test_rde_holds_the_cma_level``, an
-expected failure), and the seed 2101 run falls further, to 0.77.
+With the RDE targets of the dt_eqa section, set for the MMSE gain at Es/N0
+12.7 dB, the model's blind error has no radial component at a gain of
+0.951 of the grid for CMA and 0.950 for RDE
+(``test_model_carrier.py::test_rde_holds_the_cma_level``, which passes).
 
 7.2 Implementation penalty split
 --------------------------------
@@ -1087,6 +1110,197 @@ of the same run (``make penalty``, section 7.2) puts 0.32 dB ahead of
 dt_mimo, about 0.12 dB more than with CD only, and 0.11 dB in dt_cpr, which
 is the window's own loss. The filter structure and the tap adaptation take
 0.02 and 0.07 dB.
+
+7.4 DP-16QAM loss
+-----------------
+
+The DP-16QAM case is the stimulus and script of
+``test_qam16_cd_scan_end_to_end``: seed 2101 at ``P = 16``, Es/N0 12.71 dB
+(a BER of 2e-2 on the closed-form curve), 1,800 ps/nm found by the scan,
++1.5 GHz and 200 kHz. ``test_qam16_penalty_split[short]`` splits its three
+superframes after lock by the method of section 7.2 (``make penalty``). For
+16QAM words the float twin of dt_cpr is a 33-symbol blind phase search with
+32 test phases and exact distances to a grid at 0.97 ``L``, and the LLR loss
+is also taken apart for the two superframes that the dt_dmap section sends
+with its initial scale and for those scaled by a pilot estimate. The run was
+made on commit ``54fc44c`` with the tests of branch commit ``31c3acf``, and
+every stage matches the model. The results are given in the following
+table, in dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - stage
+     - measure
+     - loss
+   * - front end (dt_fe)
+     - twin SNR 36.9 dB
+     - 0.016
+   * - CD filter (dt_cdc)
+     - twin SNR 51.8 dB
+     - 0.001
+   * - interpolator (dt_tr)
+     - twin SNR 52.1 dB
+     - 0.001
+   * - equalizer filter (dt_mimo)
+     - twin SNR 50.0 dB
+     - 0.001
+   * - equalizer adaptation (dt_eqa)
+     - least-squares bound against the recorded taps, X and Y (12.58 and
+       12.53 against 12.13 and 12.06 dB)
+     - 0.46
+   * - rest ahead of dt_mimo
+     - reference SNR less the least-squares bound, less the three twins
+       above
+     - 0.14
+   * - NCO (dt_foe)
+     - twin SNR 48.2 dB
+     - 0.001
+   * - carrier recovery (dt_cpr)
+     - slicer BER with the genie phase against dt_cpr's output (2.74e-2
+       against 3.05e-2)
+     - 0.25
+   * - LLR (dt_dmap)
+     - slicer BER of dt_cpr's output against the LLR signs, three
+       superframes
+     - 1.41
+   * - total
+     - BER 5.18e-2 against the closed-form curve
+     - 2.30
+
+Ahead of dt_cpr the SNR and the BER measures give 0.62 and 0.63 dB. The
+twin of dt_cpr reaches an SNR of only 22.9 dB, because the fixed and the
+float search often settle on neighbouring test phases. That figure measures
+the disagreement of two estimators, not a loss against the sent symbols,
+and it is not charged. The BER row of dt_cpr is the charged figure.
+
+The LLR row splits by scale as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 16 16 16 18
+
+   * - scale
+     - superframes
+     - genie BER at dt_foe
+     - sliced BER of dt_cpr
+     - BER of the LLR signs
+     - LLR loss, dB
+   * - initial
+     - 26, 27
+     - 2.76e-2
+     - 3.08e-2
+     - 6.27e-2
+     - 2.00
+   * - pilot estimate
+     - 28
+     - 2.67e-2
+     - 2.99e-2
+     - 3.01e-2
+     - 0.01
+
+The initial scale of the dt_dmap section has ``d = 42``, so the level bit of
+each part is decided at ``|v| = 84``. The signal at dt_cpr has an inner
+level of 32.7 (0.935 of ``L = 35``), where the equalizer holds it, so the
+threshold lies at 2.57 inner levels instead of 2. Once the first pilot
+estimate applies, ``d`` follows the signal and the LLR signs agree with the
+slicer. The first two superframes after every lock are therefore lost to the
+specified initial level and not to an arithmetic fault. Over the nine
+superframes (131,072 symbols per polarization) of the requirement, these
+two alone would cost 0.81 dB in a receiver that was otherwise exact except
+for the 33-symbol search, which exceeds the 0.8 dB target by itself.
+
+The float receiver of section 7.2 runs the same channel for 16QAM
+(``make penalty``, third step), with the filter held at its least-squares
+solution at the MMSE gain, where the equalizer leaves the signal. Its
+results over 262,144 symbols per polarization are given in the following
+table, each within about 0.03 dB. The DD-LMS rows adapt a float filter of
+dt_eqa's structure from the least-squares start, as described below, and
+the losses without linewidth are taken against the genie phase on that
+field (BER 1.96e-2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - phase estimate and slicer
+     - BER
+     - loss, dB
+   * - genie phase, level threshold following the signal
+     - 2.01e-2
+     - 0.00
+   * - search of 33 symbols, 32 test phases, grid 0.97 (as specified)
+     - 2.22e-2
+     - 0.20
+   * - same, without linewidth
+     - 2.18e-2
+     - 0.21
+   * - grid 1.00 of the decision level
+     - 2.28e-2
+     - 0.26
+   * - grid 0.93 of the decision level
+     - 2.20e-2
+     - 0.18
+   * - 16 or 64 test phases
+     - 2.26e-2, 2.22e-2
+     - 0.23, 0.20
+   * - window of 17, 49 or 65 symbols
+     - 2.88e-2, 2.14e-2, 2.12e-2
+     - 0.76, 0.12, 0.10
+   * - search of 33 symbols, initial inner level ``d = 42``
+     - 5.45e-2
+     - 2.45
+   * - search of 33 symbols, initial inner level ``d = 33`` or 34
+     - 2.22e-2, 2.25e-2
+     - 0.20, 0.22
+   * - DD-LMS at DD_MU 5, 6 or 7, genie phase, without linewidth
+     - 2.07e-2, 2.03e-2, 2.02e-2
+     - 0.11, 0.07, 0.06
+   * - DD-LMS at DD_MU 6 behind the search of 33 symbols
+     - 2.27e-2
+     - 0.25
+
+The least-squares filter reaches the reference SNR of 12.71 dB on the
+payload, so the filter structure costs nothing. The search loses 0.20 dB
+with or without the linewidth, so 200 kHz of phase noise costs it nothing
+measurable and its loss is the noise average of the 33-symbol window. A
+window of 65 symbols would recover 0.10 dB, and the number of test phases
+is not a limit. An initial inner level taken from the decision level at
+the MMSE gain, such as 33 for ``L = 35``, would cost no more than the pilot
+estimate, against 2.45 dB for ``d = 42``. The dt_cpr share of the record
+split (0.25 dB) is within 0.05 dB of its float window.
+
+The equalizer adaptation loses 0.46 dB at the target. The genie SNR at
+dt_foe rises only from 11.8 to 12.1 dB over the superframes after lock, so
+the loss is mostly not a transient of DD entry. At Es/N0 22 dB
+(the 16QAM slip case, seed 2502) the least-squares bound is 21.3 dB and the
+recorded taps reach 19.4 dB, a loss of 1.9 dB. A loss that grows with the
+SNR in this way is a floor near 23 to 24 dB of SNR relative to the signal,
+and not the misadjustment of the LMS step, which scales with the noise. A
+float DD-LMS of dt_eqa's structure (15 taps at ``T/2``, the gradient of each
+16-symbol block applied 23 blocks later, the step of the dt_eqa section on
+unit-power samples, the fixed decision grid) loses 0.07 dB at DD_MU 6 on
+the float field without linewidth, 0.11 dB at 5 and 0.06 dB at 7. Behind
+the float search on the field with the linewidth it reaches a BER of
+2.27e-2 against 2.22e-2 for the filter held at its start, so adaptation
+through the search adds about 0.05 dB. The specified step therefore does
+not cost the penalty. The cause of the floor lies inside dt_eqa or in the
+decision-error path from dt_cpr, and has not been found.
+
+A run of the same seed over nine superframes
+(``test_qam16_penalty_split[long]``, whose emulator draws differ from the
+short run) locks at cycle 11,633 and loses carrier lock at 13,336, with
+two superframes complete. The model's lock score of dt_cpr on the recorded
+input reaches 128 at word 13,328. Only 1.30% of the words between lock and
+the fall are rough, but they come in clusters (two rough words in a row at
+13,104), which the score of the dt_cpr section does not absorb. The short
+run has 1.02% rough words and a peak score of 74.
+
+Of the 2.30 dB, 1.41 dB is therefore the initial inner level of dt_dmap,
+0.46 dB the tap noise floor of dt_eqa, 0.25 dB the 33-symbol search of
+dt_cpr, and 0.14 dB lies ahead of dt_mimo. The front end, CD filter,
+interpolator, filter and NCO arithmetic together cost 0.02 dB.
 
 8 Timing and acquisition
 ========================

@@ -394,3 +394,23 @@ def test_rde_holds_the_cma_level():
     rde = settled_gain(esn0_db, True)
     print("settled gain CMA %.3f, RDE %.3f" % (cma, rde))
     assert abs(rde - cma) <= 0.02 * cma
+
+
+def test_float_search_finds_the_phase():
+    """The float blind phase search of the penalty split turns 16QAM at 25 dB
+    with a slow drift back to the grid, up to one quarter turn per pilot
+    interval, with no symbol error."""
+    from dtmodel.float_model import bps_float, pilot_quadrant
+    from dtmodel.frame import slice_grid
+    rng = np.random.default_rng(7)
+    count = 4096
+    sent = (rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)) \
+        / np.sqrt(10)
+    drift = 0.3 + np.cumsum(rng.normal(0.0, 0.002, count))
+    sigma = np.sqrt(10 ** (-25 / 10) / 2)
+    received = sent * np.exp(1j * drift) + sigma * (rng.standard_normal(count)
+                                                     + 1j * rng.standard_normal(count))
+    turned = pilot_quadrant(bps_float(received), sent)[16:-16]
+    decided = slice_grid(turned * np.sqrt(10), True)
+    wrong = np.count_nonzero(decided != slice_grid(sent[16:-16] * np.sqrt(10), True))
+    assert wrong == 0, "%d symbol errors after the search" % wrong

@@ -567,10 +567,10 @@ def scale_groups(run, field_dir):
     level threshold sits at 2 d = 84 whatever the signal level.
     """
     from dtmodel.float_model import chain_losses
-    ordered = [(cycle, index, errors) for cycle, index, errors in run.measured.frames]
+    frames = run.measured.frames
     per_frame = 2 * run.info.bits.shape[2]
     groups = {}
-    for name, members in (("initial scale", ordered[:2]), ("pilot estimate", ordered[2:])):
+    for name, members in (("initial scale", frames[:2]), ("pilot estimate", frames[2:])):
         if not members:
             continue
         chain = chain_losses(run.rec_dir, field_dir, SIZES.P, first_cycle=run.locked,

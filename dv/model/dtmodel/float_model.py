@@ -744,6 +744,8 @@ QAM16_VARIANTS = {
     "search 65, 32 phases, grid 0.97":  ((65, 32, 0.97), None),
     "genie phase, initial d":           (None,           INITIAL_INNER),
     "search 33, initial d":             ((33, 32, 0.97), INITIAL_INNER),
+    "search 33, d = 33":                ((33, 32, 0.97), 33 / 35),
+    "search 33, d = 34":                ((33, 32, 0.97), 34 / 35),
 }
 
 
@@ -885,6 +887,13 @@ def field_split(case, symbols, work):
             name: QAM16_VARIANTS[name] for name in ("genie phase",
                                                     "search 33, 32 phases, grid 0.97")})
         genie = equivalent(noisy["genie phase"])
+        for mu in (5, 6, 7):
+            ber, _ = dd_float(*fields["still"], weights, mu)
+            result["DD-LMS mu %d, no linewidth" % mu] = "BER %.3e, loss %.3f dB" % (
+                ber, equivalent(still["genie phase"]) - equivalent(ber))
+        ber, _ = dd_float(*fields["noisy"], weights, 6, search=(33, 32, 0.97))
+        result["DD-LMS mu 6 behind search 33"] = "BER %.3e, loss %.3f dB" % (
+            ber, genie - equivalent(ber))
         result["genie BER, no linewidth"] = "%.3e" % still["genie phase"]
         result["search BER, no linewidth"] = "%.3e" % still["search 33, 32 phases, grid 0.97"]
         result["search loss, no linewidth, dB"] = round(

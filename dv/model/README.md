@@ -173,7 +173,10 @@ the formulas.
 float receiver on an emulator field. CD and the frequency offset are
 removed exactly, a data-aided 2x2 filter of dt_mimo's shape is fitted, and
 the 33-symbol Viterbi-Viterbi window is compared with a genie phase, the
-quadrant being set per pilot interval from the sent symbols.
+quadrant being set per pilot interval from the sent symbols. For DP-16QAM
+(`--field-split qam16`) `qam16_carrier_loss` compares blind phase search
+variants and slicer thresholds, and `dd_float` adapts a float DD-LMS of
+dt_eqa's structure from the least-squares start.
 
 ```
 cd dv && PYTHONPATH=.:model python3 -m dtmodel.float_model --field-split pdl

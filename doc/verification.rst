@@ -1294,8 +1294,14 @@ short run) locks at cycle 11,633 and loses carrier lock at 13,336, with
 two superframes complete. The model's lock score of dt_cpr on the recorded
 input reaches 128 at word 13,328. Only 1.30% of the words between lock and
 the fall are rough, but they come in clusters (two rough words in a row at
-13,104), which the score of the dt_cpr section does not absorb. The short
-run has 1.02% rough words and a peak score of 74.
+13,104), which a score step of 32 per rough word does not absorb. The short
+run has 1.02% rough words and a peak score of 74. With the step of 8 for a
+rough 16QAM word in the revised lock rule of the dt_cpr section, the
+model's score on the same recorded input peaks at 16 and ``cpr_lock``
+holds, and ``test_model_carrier.py::test_qam16_lock_holds_below_the_grid``
+holds lock over 8,000 synthetic words at 11.7 dB and 0.935 ``L`` (peak 16,
+against a fall at word 4,654 with a step of 32). The top-level run with
+the revised RTL has not been made.
 
 Of the 2.30 dB, 1.41 dB is therefore the initial inner level of dt_dmap,
 0.46 dB the tap noise floor of dt_eqa, 0.25 dB the 33-symbol search of

@@ -294,8 +294,8 @@ def test_single_wrong_pilot_is_not_applied():
 def test_lock_after_clean_words():
     """A steady estimate locks after 255 clean words. At P = 16 a 16QAM word
     is rough from three rough lanes of one polarization, so one outlier (two
-    rough lanes) passes and two outliers add 32. A QPSK word is rough from
-    one rough lane. A lane whose window reaches a word with foe_valid low, or
+    rough lanes) passes and two outliers add 8. A QPSK word is rough from
+    one rough lane and adds 32. A lane whose window reaches a word with foe_valid low, or
     a word before the first, is never rough, and such a word leaves the score
     alone."""
     from dtmodel.cpr import Cpr
@@ -317,7 +317,7 @@ def test_lock_after_clean_words():
         assert 291 not in clocks
         assert scores[0] == 254 and locks.index(True) == 254
         if mod16:
-            assert scores[280] == 0 and scores[285] == 32 and locks[285]
+            assert scores[280] == 0 and scores[285] == 8 and locks[285]
         else:
             assert scores[280] == 32 and scores[285] == 60 and locks[285]
         assert scores[290] == scores[289] - 1 and scores[292] == scores[290] - 1
@@ -359,6 +359,26 @@ def test_qam16_lock_at_target(scale):
     print("rough words %.3f, locked %.2f of the words" % (rough, locked.mean()))
     assert locked.any(), "cpr_lock never rose, %.1f%% rough words" % (100 * rough)
     assert locked[words // 2:].mean() > 0.5
+
+
+def test_qam16_lock_holds_below_the_grid():
+    """At 11.7 dB and 0.935 of the grid, where the equalizer of the seed 2101
+    run leaves the signal, about 2% of the 16QAM words are rough and they
+    cluster. Once cpr_lock rises it must hold for 8,000 words."""
+    from dtmodel.cpr import Cpr
+    words = 8000
+    model = Cpr(P)
+    model.run(qam16_words(3, words, 11.7, 0.935), qam16_words(4, words, 11.7, 0.935),
+              np.zeros(words, dtype=np.int64), np.ones(words, dtype=bool), lambda clock: 1, [],
+              (9, 4), lambda clock: 1, lambda clock: 35)
+    scores = np.array([score for _, score, _ in model.lock_words])
+    locked = np.array([lock for _, _, lock in model.lock_words])
+    assert locked.any(), "cpr_lock never rose"
+    first = int(np.argmax(locked))
+    print("rough words %.3f, peak score in lock %d" % (
+        np.mean(np.diff(scores) > 0), scores[first:].max()))
+    assert locked[first:].all(), "cpr_lock fell at word %d" % (
+        first + int(np.argmin(locked[first:])))
 
 
 def settled_gain(esn0_db, rde, level=35, r2=16170, count=200000):

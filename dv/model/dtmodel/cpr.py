@@ -11,6 +11,8 @@ TANGENTS    = (403, 1243, 2189, 3362)
 TEST_PHASES = np.arange(-16, 16)
 DISTANCE_LIMIT = 31
 CHUNK       = 1 << 15
+SCORE_UP    = 32
+SCORE_UP16  = 8
 
 
 def phasor_table():
@@ -242,6 +244,7 @@ class Cpr:
         """Lock score and cpr_lock after each active word, (clock, score, lock).
         A lane whose window reaches a word with foe_valid low is never rough."""
         need = np.where(mode, max(1, 3 * self.P // 16), 1)
+        step = np.where(mode, SCORE_UP16, SCORE_UP)
         full = self.full_windows(np.asarray(valid, dtype=bool))
         rough = np.zeros(tp[0].shape[0], dtype=bool)
         for pol in range(2):
@@ -253,7 +256,7 @@ class Cpr:
             if segment[t] != previous_segment:
                 previous_segment = segment[t]
                 score, lock = 255, False
-            score = min(255, score + 32) if rough[t] else max(0, score - 1)
+            score = min(255, score + int(step[t])) if rough[t] else max(0, score - 1)
             if score == 0:
                 lock = True
             elif score >= 128:

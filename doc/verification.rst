@@ -898,6 +898,14 @@ to 4 standard deviations at those three symbols, which the tap noise floor
 of section 7.4 pushes across a decision threshold. The test stays an
 expected failure on those three errors.
 
+The 16QAM swap cases on the same design match the model at every stage.
+``swapped_inputs_dd[qam16_xy]`` measures a BER of 4.88e-2 (2.12 dB) and
+``swapped_inputs_dd[qam16_iq]`` 4.96e-2 (2.16 dB). In both, the two
+superframes at the initial scale of dt_dmap lose 2.06 and 2.08 dB in the
+LLR signs against the sliced output of dt_cpr, and the third loses nothing
+there, while the sliced output of dt_cpr lies 0.55 and 0.64 dB below the
+closed-form curve in that third superframe.
+
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error
 leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at

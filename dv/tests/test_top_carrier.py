@@ -334,8 +334,12 @@ SWAP_CASES = {"qpsk_xy":  (False, {"xy_swap": 1},                   900.0,  2401
               "qam16_iq": (True,  {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2404)}
 
 SWAP_ISSUES = {
-    "qam16_xy": "16QAM misses its BER after frame lock, as in the end-to-end test",
-    "qam16_iq": "16QAM misses its BER after frame lock, as in the end-to-end test"}
+    "qam16_xy": "BER 4.88e-2, 2.12 dB against 0.8 dB (seed 2403). The two superframes at "
+                "dt_dmap's initial inner level lose 2.06 dB in the LLR signs, and dt_cpr's "
+                "sliced output is 0.55 dB below the curve in the third",
+    "qam16_iq": "BER 4.96e-2, 2.16 dB against 0.8 dB (seed 2404). The two superframes at "
+                "dt_dmap's initial inner level lose 2.08 dB in the LLR signs, and dt_cpr's "
+                "sliced output is 0.64 dB below the curve in the third"}
 
 
 @pytest.mark.parametrize("case", [

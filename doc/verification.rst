@@ -1311,6 +1311,12 @@ holds lock over 8,000 synthetic words at 11.7 dB and 0.935 ``L`` (peak 16,
 against a fall at word 4,654 with a step of 32). The top-level run with
 the revised RTL has not been made.
 
+The split tables come from ``make penalty``. The 22 dB bound, the lock
+scores of the recorded runs and the noise excursions of the slip case were
+taken by hand with the model's own functions (``equalizer_bound``,
+``Cpr.run``, ``ideal_front_end``) on the records of those tests, outside any
+make target.
+
 Of the 2.30 dB, 1.41 dB is therefore the initial inner level of dt_dmap,
 0.46 dB the tap noise floor of dt_eqa, 0.25 dB the 33-symbol search of
 dt_cpr, and 0.14 dB lies ahead of dt_mimo. The front end, CD filter,

@@ -1132,8 +1132,11 @@ superframes after lock by the method of section 7.2 (``make penalty``). For
 is also taken apart for the two superframes that the dt_dmap section sends
 with its initial scale and for those scaled by a pilot estimate. The run was
 made on commit ``54fc44c`` with the tests of branch commit ``31c3acf``, and
-every stage matches the model. The results are given in the following
-table, in dB.
+the end-to-end test of the same stimulus matches the model at every stage.
+The sequencer enters RDE at cycle 6,459 and DD at 11,722, and frame lock
+follows at 12,657, so CMA and RDE end before the measured superframes and
+the adaptation loss after lock belongs to DD. The results are given in the
+following table, in dB.
 
 .. list-table::
    :header-rows: 1

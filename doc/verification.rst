@@ -1296,8 +1296,13 @@ the float field without linewidth, 0.11 dB at 5 and 0.06 dB at 7. Behind
 the float search on the field with the linewidth it reaches a BER of
 2.27e-2 against 2.22e-2 for the filter held at its start, so adaptation
 through the search adds about 0.05 dB. The specified step therefore does
-not cost the penalty. The cause of the floor lies inside dt_eqa or in the
-decision-error path from dt_cpr, and has not been found.
+not cost the penalty. In the record each decision error meets its own
+symbol (``|mimo + e|`` lies within 2 LSB of a 16QAM ring for 96% of the
+symbols, and for 8% one word off), and the taps sit at the equilibrium of
+that error (its normalized correlation with every filter input is below
+0.03). The floor is therefore the equilibrium of the decision-directed
+error in the design, which the float DD-LMS does not show. Its cause has
+not been found.
 
 A run of the same seed over nine superframes
 (``test_qam16_penalty_split[long]``, whose emulator draws differ from the
@@ -1314,11 +1319,12 @@ holds lock over 8,000 synthetic words at 11.7 dB and 0.935 ``L`` (peak 16,
 against a fall at word 4,654 with a step of 32). The top-level run with
 the revised RTL has not been made.
 
-The split tables come from ``make penalty``. The 22 dB bound, the lock
+The split tables come from ``make penalty``. The SNR per superframe, the
+22 dB bound, the alignment and equilibrium of the decision error, the lock
 scores of the recorded runs and the noise excursions of the slip case were
-taken by hand with the model's own functions (``equalizer_bound``,
-``Cpr.run``, ``ideal_front_end``) on the records of those tests, outside any
-make target.
+taken by hand with the model's own functions (``chain_losses``,
+``equalizer_bound``, ``dd_errors``, ``Cpr.run``, ``ideal_front_end``) on the
+records of those tests, outside any make target.
 
 Of the 2.30 dB, 1.41 dB is therefore the initial inner level of dt_dmap,
 0.46 dB the tap noise floor of dt_eqa, 0.25 dB the 33-symbol search of

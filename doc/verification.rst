@@ -1298,7 +1298,8 @@ the float search on the field with the linewidth it reaches a BER of
 through the search adds about 0.05 dB. The specified step therefore does
 not cost the penalty. In the record each decision error meets its own
 symbol (``|mimo + e|`` lies within 2 LSB of a 16QAM ring for 96% of the
-symbols, and for 8% one word off), and the taps sit at the equilibrium of
+symbols, against 8% with the error of the word before or after), and the
+taps sit at the equilibrium of
 that error (its normalized correlation with every filter input is below
 0.03). The floor is therefore the equilibrium of the decision-directed
 error in the design, which the float DD-LMS does not show. Its cause has

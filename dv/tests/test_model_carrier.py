@@ -292,22 +292,35 @@ def test_single_wrong_pilot_is_not_applied():
 
 
 def test_lock_after_clean_words():
-    """A steady estimate locks after 255 clean words. At P = 16 a word is
-    rough from three rough lanes of one polarization, so one outlier (two
-    rough lanes) passes and two outliers add 32."""
+    """A steady estimate locks after 255 clean words. At P = 16 a 16QAM word
+    is rough from three rough lanes of one polarization, so one outlier (two
+    rough lanes) passes and two outliers add 8. A QPSK word is rough from
+    one rough lane and adds 32. A lane whose window reaches a word with foe_valid low, or
+    a word before the first, is never rough, and such a word leaves the score
+    alone."""
     from dtmodel.cpr import Cpr
     words = 300
     tp = np.full((words, P), 12)
     tp[280, 5] = 0
     tp[285, [5, 9]] = 0
-    active = np.ones(words, dtype=bool)
+    tp[290, 3] = 0
+    valid = np.ones(words, dtype=bool)
+    valid[291] = False
     segment = np.zeros(words, dtype=np.int64)
-    track = Cpr(P, 256 * P, 16, 8).lock_track([tp, np.full((words, P), 12)], active, segment)
-    scores = [score for _, score, _ in track]
-    locks = [lock for _, _, lock in track]
-    assert scores[0] == 254
-    assert locks.index(True) == 254
-    assert scores[280] == 0 and scores[285] == 32 and locks[285]
+    model = Cpr(P, 256 * P, 16, 8)
+    estimates = [tp, np.full((words, P), 12)]
+    for mod16 in (True, False):
+        track = model.lock_track(estimates, valid, segment, np.full(words, mod16), valid)
+        clocks = [clock for clock, _, _ in track]
+        scores = dict((clock, score) for clock, score, _ in track)
+        locks = [lock for _, _, lock in track]
+        assert 291 not in clocks
+        assert scores[0] == 254 and locks.index(True) == 254
+        if mod16:
+            assert scores[280] == 0 and scores[285] == 8 and locks[285]
+        else:
+            assert scores[280] == 32 and scores[285] == 60 and locks[285]
+        assert scores[290] == scores[289] - 1 and scores[292] == scores[290] - 1
 
 
 def qam16_words(seed, words, esn0_db, scale, level=35, linewidth=200e3):
@@ -348,6 +361,26 @@ def test_qam16_lock_at_target(scale):
     assert locked[words // 2:].mean() > 0.5
 
 
+def test_qam16_lock_holds_below_the_grid():
+    """At 11.7 dB and 0.935 of the grid, where the equalizer of the seed 2101
+    run leaves the signal, about 2% of the 16QAM words are rough and they
+    cluster. Once cpr_lock rises it must hold for 8,000 words."""
+    from dtmodel.cpr import Cpr
+    words = 8000
+    model = Cpr(P)
+    model.run(qam16_words(3, words, 11.7, 0.935), qam16_words(4, words, 11.7, 0.935),
+              np.zeros(words, dtype=np.int64), np.ones(words, dtype=bool), lambda clock: 1, [],
+              (9, 4), lambda clock: 1, lambda clock: 35)
+    scores = np.array([score for _, score, _ in model.lock_words])
+    locked = np.array([lock for _, _, lock in model.lock_words])
+    assert locked.any(), "cpr_lock never rose"
+    first = int(np.argmax(locked))
+    print("rough words %.3f, peak score in lock %d" % (
+        np.mean(np.diff(scores) > 0), scores[first:].max()))
+    assert locked[first:].all(), "cpr_lock fell at word %d" % (
+        first + int(np.argmin(locked[first:])))
+
+
 def settled_gain(esn0_db, rde, level=35, r2=16170, count=200000):
     """Gain on signal plus noise at which the blind error of the model has
     no mean radial component, by bisection between 0.5 and 1.2."""
@@ -381,3 +414,23 @@ def test_rde_holds_the_cma_level():
     rde = settled_gain(esn0_db, True)
     print("settled gain CMA %.3f, RDE %.3f" % (cma, rde))
     assert abs(rde - cma) <= 0.02 * cma
+
+
+def test_float_search_finds_the_phase():
+    """The float blind phase search of the penalty split turns 16QAM at 25 dB
+    with a slow drift back to the grid, up to one quarter turn per pilot
+    interval, with no symbol error."""
+    from dtmodel.float_model import bps_float, pilot_quadrant
+    from dtmodel.frame import slice_grid
+    rng = np.random.default_rng(7)
+    count = 4096
+    sent = (rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)) \
+        / np.sqrt(10)
+    drift = 0.3 + np.cumsum(rng.normal(0.0, 0.002, count))
+    sigma = np.sqrt(10 ** (-25 / 10) / 2)
+    received = sent * np.exp(1j * drift) + sigma * (rng.standard_normal(count)
+                                                     + 1j * rng.standard_normal(count))
+    turned = pilot_quadrant(bps_float(received), sent)[16:-16]
+    decided = slice_grid(turned * np.sqrt(10), True)
+    wrong = np.count_nonzero(decided != slice_grid(sent[16:-16] * np.sqrt(10), True))
+    assert wrong == 0, "%d symbol errors after the search" % wrong

@@ -37,6 +37,7 @@ fsync_ts         in    DT_TS_W          training timestamp
 fsync_ts_valid   in    1                ``fsync_ts`` is valid (one clock)
 ctl_llr_en       in    1                LLR output enable
 ctl_mod16        in    1                16QAM LLRs when high
+ctl_eq_dd_level  in    8                decision level ``L``, for the 16QAM start values
 ctl_drop_clear   in    1                clears ``dmap_drop_count``
 m_axis_tvalid    out   1                beat valid
 m_axis_tready    in    1                sink ready, sampled only for the drop count
@@ -201,10 +202,25 @@ the aligned word 0 at which it is applied (section 4.11.3). Before frame
 lock the pilots can be turned by a quarter or half turn, which gives ``a``
 near zero or clamped to zero, and such an estimate would silence the LLRs
 of a whole superframe. While ``ctl_llr_en`` is low, and before the first
-estimate after reset, ``K = 4096``, ``d = 42``, ``K16 = 1344``, ``C =
-112896`` and ``dmap_noise_var`` and ``dmap_amp`` are 0. ``K = 4096`` is the
+estimate after reset, ``K = 4096``, ``dmap_noise_var`` and ``dmap_amp`` are
+0, and ``d``, ``K16`` and ``C`` take start values that follow the decision
+level ``L = ctl_eq_dd_level``:
+
+.. code-block:: none
+
+   d0  = (61 * L + 32) >> 6                   u9
+   K0  = min((d0 * 48771) >> 8, 65535)        u16
+   C0  = 2 * d0 * K0                          u26
+
+Each of ``d0``, ``K0`` and ``C0`` is a register loaded every clock from the
+one before, so a change of ``L`` reaches ``C0`` three clocks later. Reset
+loads ``d0 = 42``, ``K0 = 1344`` and ``C0 = 112896``. ``K = 4096`` is the
 exact scale for ``a = 80`` at an Es/N0 of 10 dB (``N = 1280``), near the
-QPSK operating point.
+QPSK operating point. The equalizer's radius-directed targets leave the
+16QAM inner level near 0.94 ``L`` at the operating point, so ``d0`` puts the
+level-bit threshold ``2 d0`` where the first two superframes after a lock
+need it, before a pilot estimate applies. ``K0`` is the exact scale for ``N
+= 344``, an Es/N0 of 15 dB at ``d0 = 33`` (``L = 35``).
 
 ``dmap_pilot_err_x/y`` counts the pilot bits of one superframe whose hard
 decision (a bit is 1 when its part is negative) differs from the known bit,

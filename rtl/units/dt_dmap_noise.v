@@ -5,6 +5,7 @@ module dt_dmap_noise (
     clk,
     rst_n,
     noise_en,
+    noise_level,
     noise_valid,
     noise_index,
     noise_x,
@@ -49,6 +50,7 @@ module dt_dmap_noise (
   input wire clk;
   input wire rst_n;
   input wire noise_en;
+  input wire [DMAP_LEVEL_W-1:0] noise_level;
   input wire noise_valid;
   input wire [DT_WIDX_W-1:0] noise_index;
   input wire [DT_SYM_BUS_W-1:0] noise_x;
@@ -116,6 +118,28 @@ module dt_dmap_noise (
     if (!has_pilot) begin
       errors_x_next = {ERR_W{1'b0}};
       errors_y_next = {ERR_W{1'b0}};
+    end
+  end
+
+  // ---- 16QAM start values ---------------------------------------------------------
+  // The level register is static while the LLRs are off, so the three stages
+  // settle long before an estimate can be applied.
+  reg [DMAP_INNER_W-1:0] start_inner;
+  reg [DMAP_K_W-1:0] start_scale16;
+  reg [DMAP_BIAS_W-1:0] start_bias;
+  wire [DMAP_LEVEL_W+6:0] start_inner_full;
+
+  assign start_inner_full = noise_level * DMAP_LEVEL_GAIN[6:0] + 7'd32;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_inner   <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
+      start_scale16 <= DMAP_K16_INIT[DMAP_K_W-1:0];
+      start_bias    <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+    end else begin
+      start_inner   <= start_inner_full[DMAP_LEVEL_W+6:6];
+      start_scale16 <= scale({1'b0, start_inner}, DMAP_RN_START[DMAP_RECIP_W-1:0]);
+      start_bias    <= bias(start_inner, start_scale16);
     end
   end
 
@@ -428,12 +452,12 @@ module dt_dmap_noise (
     end else if (!term_en) begin
       noise_scale_x    <= DMAP_K_INIT[DMAP_K_W-1:0];
       noise_scale_y    <= DMAP_K_INIT[DMAP_K_W-1:0];
-      noise_scale16_x  <= DMAP_K16_INIT[DMAP_K_W-1:0];
-      noise_scale16_y  <= DMAP_K16_INIT[DMAP_K_W-1:0];
-      noise_inner_x    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
-      noise_inner_y    <= DMAP_INNER_INIT[DMAP_INNER_W-1:0];
-      noise_bias_x     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
-      noise_bias_y     <= DMAP_BIAS_INIT[DMAP_BIAS_W-1:0];
+      noise_scale16_x  <= start_scale16;
+      noise_scale16_y  <= start_scale16;
+      noise_inner_x    <= start_inner;
+      noise_inner_y    <= start_inner;
+      noise_bias_x     <= start_bias;
+      noise_bias_y     <= start_bias;
       dmap_noise_var_x <= {DT_CNT16_W{1'b0}};
       dmap_noise_var_y <= {DT_CNT16_W{1'b0}};
       dmap_amp_x       <= {DMAP_AMP_W{1'b0}};

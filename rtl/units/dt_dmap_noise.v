@@ -127,9 +127,14 @@ module dt_dmap_noise (
   reg [DMAP_INNER_W-1:0] start_inner;
   reg [DMAP_K_W-1:0] start_scale16;
   reg [DMAP_BIAS_W-1:0] start_bias;
-  wire [DMAP_LEVEL_W+6:0] start_inner_full;
+  localparam [DMAP_LEVEL_W+6:0] START_ROUND = 32;
 
-  assign start_inner_full = noise_level * DMAP_LEVEL_GAIN[6:0] + 7'd32;
+  // The fraction below bit 6 is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DMAP_LEVEL_W+6:0] start_inner_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_inner_full = noise_level * DMAP_LEVEL_GAIN[6:0] + START_ROUND;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

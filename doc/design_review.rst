@@ -383,5 +383,7 @@ issues.
        with the single-lane rule (16QAM at ``P`` of 8 or less) two gaps
        within 64 words drop ``cpr_lock`` with every valid word clean.
      - low
-     - None yet. Proposed: such a word leaves the score unchanged.
-     - none
+     - Fixed. A word with ``foe_valid`` low leaves the score unchanged, and
+       a lane whose window holds a symbol of such a word is never rough
+       (Design Specification, section 4.10.10).
+     - ``test_cpr_unit.py::test_lock_ignores_part_windows``

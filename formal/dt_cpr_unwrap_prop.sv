@@ -31,6 +31,7 @@ module dt_cpr_unwrap_prop (
       .unwrap_valid(unwrap_valid),
       .unwrap_clear(unwrap_clear),
       .unwrap_phase(unwrap_phase),
+      .unwrap_full ({P{1'b1}}),
       .unwrap_quad (unwrap_quad),
       .unwrap_rough(unwrap_rough)
   );

@@ -366,16 +366,22 @@ values.
 ~~~~~~~~~~~~
 
 A lane is rough when its wrapped difference ``d + 32 * delta`` is 8 steps
-(22.5 degrees) or more in magnitude. A word with ``ctl_mod16`` low is rough
-when any lane of either polarization is rough. A word with ``ctl_mod16`` high
-is rough when either polarization has at least ``CPR_ROUGH_LANES = max(1,
-floor(3 * P / 16))`` rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64``
-and 1 for ``P <= 8``.
-A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
-255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
-away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
-when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
-the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+(22.5 degrees) or more in magnitude and every symbol of its window, ``n - 16``
+to ``n + 16``, belongs to a word with ``foe_valid`` high. Symbols before the
+first word after reset count as invalid. A window that holds a gap gives a
+part estimate, which can step by a large angle at the gap without any slip.
+A word with ``ctl_mod16`` low is rough when any lane of either polarization
+is rough. A word with ``ctl_mod16`` high is rough when either polarization
+has at least ``CPR_ROUGH_LANES = max(1, floor(3 * P / 16))`` rough lanes,
+which is 3 at ``P = 16``, 12 at ``P = 64`` and 1 for ``P <= 8``.
+
+A lock score from 0 to 255 is kept and changes only with words that have
+``foe_valid`` and ``ctl_cpr_en`` high. Such a word adds 32 when it is rough
+(saturating at 255) and takes 1 away otherwise (stopping at 0). A word with
+``foe_valid`` low and ``ctl_cpr_en`` high leaves the score and ``cpr_lock``
+unchanged. ``cpr_lock`` rises when the score reaches 0 and falls when it
+reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set the score
+to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
 
 The score falls only while fewer than one word in 33 is rough. An estimator
 that has not locked makes large steps at many lanes, and far more words than

@@ -421,11 +421,25 @@ def test_search_at_target_snr(tmp_path):
 # ==========================================================================
 # Lock score of both modes
 # ==========================================================================
-def lock_reference(stim, cpr):
+def lock_reference(stim, cpr, full_windows=True):
     """cpr_lock after each word by the Lock subsection, from the model's
-    estimates. The unwrap carry starts at 0 and every word is enabled."""
+    estimates. The unwrap carry starts at 0 and every word is enabled. Without
+    full_windows, a lane whose window holds a gap may be rough as well."""
     P = stim.P
     valid = stim.valid
+    lanes = np.arange(P)
+    words = np.nonzero(valid)[0]
+    full = np.ones((words.size, P), dtype=bool)
+    wait = -(-16 // P)
+    if full_windows:
+        for offset in range(-wait, wait + 1):
+            inside = (offset >= np.floor_divide(lanes - 16, P)) \
+                & (offset <= np.floor_divide(lanes + 16, P))
+            neighbour = words + offset
+            known = (neighbour >= 0) & (neighbour < stim.clocks)
+            ok = np.zeros(words.size, dtype=bool)
+            ok[known] = valid[neighbour[known]]
+            full &= ~inside[None, :] | ok[:, None]
     steps = []
     for pol in range(2):
         tp, _, _ = cpr.estimates(np.where(valid[:, None], stim.words[pol], 0), valid,
@@ -433,12 +447,13 @@ def lock_reference(stim, cpr):
         flat = tp[valid].reshape(-1)
         previous = np.concatenate([[0], flat[:-1]])
         wrapped = (flat - previous + 16) % 32 - 16
-        steps.append((np.abs(wrapped) >= 8).reshape(-1, P).sum(axis=1))
+        rough = (np.abs(wrapped) >= 8).reshape(-1, P) & full
+        steps.append(rough.sum(axis=1))
     need = np.where(stim.mod16[valid], max(1, 3 * P // 16), 1)
     rough = (steps[0] >= need) | (steps[1] >= need)
     lock = np.zeros(stim.clocks, dtype=bool)
     score, locked = 255, False
-    for t, is_rough in zip(np.nonzero(valid)[0], rough):
+    for t, is_rough in zip(words, rough):
         score = min(255, score + 32) if is_rough else max(0, score - 1)
         locked = True if score == 0 else (False if score >= 128 else locked)
         lock[t:] = locked
@@ -500,3 +515,41 @@ def test_lock_16qam_at_target(tmp_path):
 def test_no_lock_on_noise(tmp_path):
     lock = lock_trace(16, tmp_path, "noise", 0.0)
     assert not lock.any(), "cpr_lock rose at clock %d on noise" % int(np.argmax(lock))
+
+
+# ==========================================================================
+# Lock score around gaps
+# ==========================================================================
+@pytest.mark.parametrize("P", [8, 16])
+def test_lock_ignores_part_windows(P, tmp_path):
+    """Gaps with a 40 degree carrier step across each. Only lanes whose
+    window holds a gap see the step, so the stream locks in both modes."""
+    clocks = {8: 2400, 16: 1200}[P]
+    stim = Stimulus(P, clocks, seed=18, mode_switch=clocks // 2, walk=0.001)
+    gaps = np.arange(60, clocks, 24)
+    stim.valid[gaps] = False
+    step = np.zeros(clocks)
+    for index, gap in enumerate(gaps):
+        step[gap + 1:] += np.deg2rad(40) * (1 if index % 2 == 0 else -1)
+    for pol in range(2):
+        rx = stim.words[pol] * np.exp(1j * step)[:, None]
+        stim.words[pol] = np.clip(np.floor(rx.real + 0.5), -512, 511) \
+            + 1j * np.clip(np.floor(rx.imag + 0.5), -512, 511)
+    cpr = stim.model()[0]
+    wanted = lock_reference(stim, cpr)
+    counted = lock_reference(stim, cpr, full_windows=False)
+
+    # The stimulus must tell the rules apart, in 16QAM only where a single
+    # rough lane counts
+    half = clocks // 2
+    assert wanted[half - 1] and wanted[-1], "the reference never locks"
+    assert not counted[half // 2:half].any(), "the step across a gap is not rough in QPSK"
+    if P <= 8:
+        assert not counted[half + half // 2:].any(), "the step across a gap is not rough"
+
+    rows = run(build(P), stim.lines(), tmp_path, "gaps")
+    latency = 6 + -(-16 // P)
+    mismatches = [t for t in range(clocks - latency)
+                  if (rows[t + latency][10] == "1") != wanted[t]]
+    assert not mismatches, "cpr_lock differs at %d words, first word %d" % (
+        len(mismatches), mismatches[0])

@@ -284,6 +284,18 @@ module dt_cpr (
   wire unwrap_clear = ~en_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_x = phase_x_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_y = phase_y_d[E_TP];
+  wire [P-1:0] window_full;
+
+  // A lane counts toward lock only if every word under its window is valid,
+  // because an estimate from a part window steps at the gap without a slip.
+  genvar gw;
+  generate
+    for (gw = 0; gw < P; gw = gw + 1) begin : g_window_full
+      localparam integer FIRST_WORD = (gw - CPR_HALF + CPR_HALF * P) / P - CPR_HALF;
+      localparam integer LAST_WORD = (gw + CPR_HALF) / P;
+      assign window_full[gw] = &valid_d[E_TP-FIRST_WORD:E_TP-LAST_WORD];
+    end
+  endgenerate
 
   dt_cpr_unwrap #(
       .P        (P),
@@ -296,6 +308,7 @@ module dt_cpr (
       .unwrap_valid     (unwrap_valid),
       .unwrap_clear     (unwrap_clear),
       .unwrap_phase     (phase_x),
+      .unwrap_full      (window_full),
       .unwrap_quad      (quad_x),
       .unwrap_rough     (rough_x),
       .unwrap_rough_many(rough_many_x)
@@ -312,6 +325,7 @@ module dt_cpr (
       .unwrap_valid     (unwrap_valid),
       .unwrap_clear     (unwrap_clear),
       .unwrap_phase     (phase_y),
+      .unwrap_full      (window_full),
       .unwrap_quad      (quad_y),
       .unwrap_rough     (rough_y),
       .unwrap_rough_many(rough_many_y)

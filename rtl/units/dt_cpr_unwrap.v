@@ -7,6 +7,7 @@ module dt_cpr_unwrap (
     unwrap_valid,
     unwrap_clear,
     unwrap_phase,
+    unwrap_full,
     unwrap_quad,
     unwrap_rough,
     unwrap_rough_many
@@ -25,6 +26,7 @@ module dt_cpr_unwrap (
   input wire unwrap_valid;
   input wire unwrap_clear;
   input wire [P*CPR_TP_W-1:0] unwrap_phase;
+  input wire [P-1:0] unwrap_full;
   output reg [P*2-1:0] unwrap_quad;
   output reg unwrap_rough;
   output reg unwrap_rough_many;
@@ -61,8 +63,8 @@ module dt_cpr_unwrap (
         step[i*2+:2] = 2'd0;
         wrapped = diff;
       end
-      rough_lane[i] = (wrapped >= $signed(CPR_ROUGH[CPR_TP_W:0])) ||
-          (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0]));
+      rough_lane[i] = unwrap_full[i] && ((wrapped >= $signed(CPR_ROUGH[CPR_TP_W:0])) ||
+                                         (wrapped <= -$signed(CPR_ROUGH[CPR_TP_W:0])));
     end
     step[1:0] = step[1:0] + carry_quad;
   end

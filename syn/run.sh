@@ -21,7 +21,10 @@ SYN_LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ')
 export SYN_LIBS
 
 # ---- Modules --------------------------------------------------------------------
-# One synthesis at a time, capped at 10 GB, because the machine is shared
+# One synthesis at a time, capped at 7 GB and SYN_TIMEOUT seconds, because
+# the machine is shared
+limit_kb=${SYN_MEM_KB:-7000000}
+timeout=${SYN_TIMEOUT:-2700}
 status=0
 for job in "$@"; do
   top=${job%%:*}
@@ -29,8 +32,12 @@ for job in "$@"; do
   name=${top}_p$lanes
   export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v
   start=$(date +%s)
-  if ! (ulimit -v 10000000; nice yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1; then
-    printf '%s\t%s\tsynthesis failed\n' "$top" "$lanes" | tee -a "$out/summary.tsv"
+  (ulimit -v "$limit_kb"; nice timeout "$timeout" yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1
+  code=$?
+  if [ $code -ne 0 ]; then
+    reason="synthesis failed ($code)"
+    [ $code -eq 124 ] && reason="synthesis timed out after $timeout s"
+    printf '%s\t%s\t%s\n' "$top" "$lanes" "$reason" | tee -a "$out/summary.tsv"
     status=1
     continue
   fi

@@ -1344,7 +1344,9 @@ above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time and each under a 10 GB memory limit. Yosys reads the sources
+one at a time, each under a 7 GB memory limit and a 45-minute time limit
+(``SYN_TIMEOUT``). A run that passes either limit is listed as failed or
+timed out and makes the target fail. Yosys reads the sources
 with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
 mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
 Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
@@ -1352,7 +1354,8 @@ ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
 that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
 with a 2,500 ps target) in place of its default one, which ran for over
 20 minutes on the frame search alone. Its slacks are expected to be
-pessimistic. OpenROAD then buffers the nets that break the slew, capacitance
+pessimistic. Flip-flops are then named after their nets (``autoname``),
+so that a timing report names the registers at both ends of a path. OpenROAD then buffers the nets that break the slew, capacitance
 or fanout limits (``repair_design -pre_placement``), because Yosys leaves
 every enable and select unbuffered, and times the netlist against
 ``syn/dt_rx.sdc``. This is the one constraint file of the top, and its values
@@ -1394,10 +1397,10 @@ data pins are timed.
 
 The RAM wrappers (``dt_ram_1p`` and ``dt_ram_1r1w``) hold a behavioral array
 and instantiate no macro, so synthesis maps none of them to the PDK's
-fakeram or fakeregfile macros. They are kept as black boxes and left out of
-the timed netlist, because OpenROAD needs a LEF master for every instance.
-The paths into and out of the four RAMs, listed in the following table, are
-therefore not timed.
+fakeram or fakeregfile macros. In the standard runs they are kept as black
+boxes and left out of the timed netlist, because OpenROAD needs a LEF master
+for every instance. The paths into and out of the four RAMs, listed in the
+following table, are therefore not timed by those runs.
 
 .. list-table::
    :header-rows: 1
@@ -1425,7 +1428,42 @@ therefore not timed.
      - ``dt_eqa`` (decision-directed error)
 
 Every wrapper registers its read data, so a macro with a registered output
-would meet the same clock boundary.
+meets the same clock boundary.
+
+A job with the suffix ``:ram`` (``dt_eqa:4:ram`` in ``SYN_MODULES``) times
+the three one-read one-write RAMs of ``dt_eqa`` as the PDK's register file
+macro would see them. ``syn/dt_ram_1r1w_macro.v`` then replaces the
+behavioral wrapper and places ``fakeregfile_32x46`` macros side by side
+across the word, with the write mask tied high and the address padded to
+five bits. The macros stay in the netlist, and OpenROAD times their pins
+from the macro's Liberty model, whose figures are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - parameter
+     - value
+   * - clock to read data
+     - 218 ps
+   * - setup and hold of every input
+     - 50 ps
+   * - characterized corner
+     - typical only (``tt_1.0_25.0``)
+   * - macros per RAM at ``P = 4``
+     - 7 (samples), 4 (errors), 2 (phasors)
+   * - macros per RAM at ``P = 64``
+     - 112 (samples), 56 (errors), 28 (phasors)
+
+The macro model has no slow corner, so the RAM pins are timed with typical
+macro figures against slow-corner cells. Its read data become unknown while
+the read enable is low, where the behavioral wrapper holds its last word,
+so the file serves timing only and is never simulated. At ``P = 64`` the
+address and enable nets fan out to 16 times as many macros, which the
+buffering of a placed design must absorb, while every data bit sees the same
+path as at ``P = 4``. The snapshot RAM of ``dt_ctl`` stays untimed, because
+no single-port macro was mapped in the time available.
 
 9.3 Sizes
 ---------

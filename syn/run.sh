@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : synthesize and time modules at given sizes
 # ============================================================================
-# Usage: syn/run.sh MODULE:P ...
+# Usage: syn/run.sh MODULE:P[:ram | :BLACKBOX[,BLACKBOX...]] ...
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=build/syn
@@ -27,17 +27,28 @@ limit_kb=${SYN_MEM_KB:-7000000}
 timeout=${SYN_TIMEOUT:-2700}
 status=0
 for job in "$@"; do
-  top=${job%%:*}
-  lanes=${job##*:}
+  IFS=: read -r top lanes option <<<"$job"
   name=${top}_p$lanes
-  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v
+  SYN_RAM=
+  SYN_BLACKBOX=
+  # The register file macro stands in for the one-read one-write RAMs, and
+  # any other option names submodules to leave out as black boxes
+  if [ "$option" = ram ]; then
+    name=${name}_ram
+    SYN_RAM=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+  elif [ -n "$option" ]; then
+    name=${name}_bb
+    SYN_BLACKBOX=${option//,/ }
+  fi
+  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX
+  label=$top${option:+:$option}
   start=$(date +%s)
   (ulimit -v "$limit_kb"; nice timeout "$timeout" yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1
   code=$?
   if [ $code -ne 0 ]; then
     reason="synthesis failed ($code)"
     [ $code -eq 124 ] && reason="synthesis timed out after $timeout s"
-    printf '%s\t%s\t%s\n' "$top" "$lanes" "$reason" | tee -a "$out/summary.tsv"
+    printf '%s\t%s\t%s\n' "$label" "$lanes" "$reason" | tee -a "$out/summary.tsv"
     status=1
     continue
   fi
@@ -48,11 +59,11 @@ for job in "$@"; do
   tns=$(awk '/^tns/ {print $3}' "$out/$name.sta.log")
   seconds=$(($(date +%s) - start))
   if [ -z "$cells" ] || [ -z "$setup" ] || [ -z "$hold" ]; then
-    printf '%s\t%s\ttiming report incomplete\n' "$top" "$lanes" | tee -a "$out/summary.tsv"
+    printf '%s\t%s\ttiming report incomplete\n' "$label" "$lanes" | tee -a "$out/summary.tsv"
     status=1
     continue
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$top" "$lanes" "$cells" "$setup" "$tns" "$hold" "$seconds" \
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$label" "$lanes" "$cells" "$setup" "$tns" "$hold" "$seconds" \
     | tee -a "$out/summary.tsv"
   awk -v s="$setup" -v h="$hold" 'BEGIN {exit !(s < 0 || h < 0)}' && status=1
 done

@@ -8,6 +8,10 @@ read_lef $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
+if {[info exists ::env(SYN_RAM)] && $::env(SYN_RAM) ne ""} {
+  read_lef $lef_dir/[file rootname [file tail $::env(SYN_RAM)]].lef
+  read_liberty $::env(SYN_RAM)
+}
 read_verilog $::env(SYN_OUT)
 link_design $::env(SYN_TOP)
 read_sdc syn/dt_rx.sdc

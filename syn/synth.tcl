@@ -2,7 +2,8 @@
 # synth.tcl : Yosys synthesis of one module for ASAP7
 # ============================================================================
 # Environment: SYN_TOP (module), SYN_P (lanes), SYN_OUT (netlist), SYN_LIBS
-# (liberty files, space separated)
+# (liberty files, space separated), optional SYN_RAM (register file Liberty)
+# and SYN_BLACKBOX (modules left out, space separated)
 set top  $::env(SYN_TOP)
 set lanes $::env(SYN_P)
 set out  $::env(SYN_OUT)
@@ -19,9 +20,37 @@ foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
 
 # ---- Read and elaborate --------------------------------------------------------
 # The RAM wrappers stay black boxes. Their arrays stand for PDK macros, which
-# the wrappers do not instantiate yet.
-yosys read_slang -f rtl/dt_rx.f --top $top -G P=$lanes \
-  --keep-hierarchy --blackboxed-module dt_ram_1p --blackboxed-module dt_ram_1r1w
+# the wrappers do not instantiate yet. With SYN_RAM set, the one-read
+# one-write wrapper is replaced by syn/dt_ram_1r1w_macro.v, whose register
+# file macros stay in the netlist and are timed from their Liberty model.
+set ram_macro [expr {[info exists ::env(SYN_RAM)] && $::env(SYN_RAM) ne ""}]
+set file_list rtl/dt_rx.f
+set black_boxes {dt_ram_1p dt_ram_1r1w}
+if {$ram_macro} {
+  set file_list [file dirname $out]/ram_macro.f
+  set source [open rtl/dt_rx.f]
+  set sink [open $file_list w]
+  foreach line [split [read $source] "\n"] {
+    if {$line ne "rtl/common/dt_ram_1r1w.v"} {
+      puts $sink $line
+    }
+  }
+  puts $sink syn/dt_ram_1r1w_macro.v
+  close $source
+  close $sink
+  yosys read_liberty -lib $::env(SYN_RAM)
+  set black_boxes {dt_ram_1p}
+}
+# Submodules timed in their own runs can be left out of a unit's run
+if {[info exists ::env(SYN_BLACKBOX)]} {
+  lappend black_boxes {*}$::env(SYN_BLACKBOX)
+}
+set black_box_args ""
+foreach module $black_boxes {
+  append black_box_args " --blackboxed-module $module"
+}
+yosys read_slang -f $file_list --top $top -G P=$lanes \
+  --keep-hierarchy {*}$black_box_args
 yosys hierarchy -check -top $top
 
 # ---- Generic synthesis -----------------------------------------------------------
@@ -45,9 +74,15 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 yosys splitnets
 yosys opt_clean -purge
 
-# The RAM black boxes are left out of the netlist, because OpenROAD needs a
-# LEF master for every instance. Their pins stay untimed.
-yosys delete t:dt_ram_1p t:dt_ram_1r1w
+# Flip-flops take the names of their nets, so that timing reports name the
+# registers at each end of a path. Other cells keep short generated names.
+yosys autoname t:DFF*
+
+# The black boxes are left out of the netlist, because OpenROAD needs a LEF
+# master for every instance. Their pins stay untimed.
+foreach module $black_boxes {
+  yosys delete t:$module
+}
 
 # ---- Results ---------------------------------------------------------------------
 yosys tee -o [file rootname $out].stat stat -top $top {*}$lib_args

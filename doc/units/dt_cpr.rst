@@ -441,8 +441,11 @@ t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares 
 The BPS path has one register stage less in front of the window than the VV
 path, so its window sums one clock earlier and its compare takes two clocks.
 The 16-bit compare levels of the search are the tightest logic of the plan.
-The history of ``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w +
-W`` that the window of word ``w`` reads.
+The history holds the words ``w - W`` to ``w + W`` that the window of word
+``w`` reads. It keeps ``a4`` and ``b4`` for the Viterbi-Viterbi estimate, and
+for the search the signed error ``r - g(r)`` of each part limited to
+[-31, 31], whose square equals that of ``h``. Keeping the sign avoids a
+magnitude adder after the select in the first stage.
 
 The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
 symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word

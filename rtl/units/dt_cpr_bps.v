@@ -18,7 +18,7 @@ module dt_cpr_bps (
   `include "dt_cpr_test.vh"
 
   localparam integer NK = CPR_NTEST;
-  localparam integer HW = CPR_BPS_ERR_W;
+  localparam integer HW = CPR_BPS_ERR_W + 1;
   localparam integer DW = CPR_BPS_DIST_W;
   localparam integer SW = CPR_BPS_SUM_W;
   localparam integer IW = CPR_TP_W;
@@ -27,6 +27,7 @@ module dt_cpr_bps (
   localparam integer SPAN = LINE + P;
   localparam integer LANE_H = NK * 2 * HW;
   localparam integer PROD_W = 18;
+  localparam [PROD_W-4:0] LIMIT = (1 << CPR_BPS_ERR_W) - 1;
 
   input wire clk;
   input wire rst_n;
@@ -42,13 +43,16 @@ module dt_cpr_bps (
   // ==========================================================================
   // Distance to the grid per test phase
   // ==========================================================================
-  // Lane i holds {hQ, hI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
+  // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
+  // Each part is r - g(r) limited to +-31 and kept signed, so that no
+  // magnitude adder follows the select. Its square is that of h.
   // The grid sits at 31/32 of the level, because the equalizer leaves the
   // signal a few percent under it at the 16QAM operating SNR.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] grid_scaled = {bps_level, 5'd0} - {5'd0, bps_level} + 13'd32;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] grid = {1'b0, grid_scaled[12:6]};
+  wire [8:0] grid_triple = {grid, 1'b0} + {1'b0, grid};
   wire [P*LANE_H-1:0] err_next;
   reg [P*LANE_H-1:0] err;
 
@@ -68,7 +72,8 @@ module dt_cpr_bps (
         wire signed [PROD_W-1:0] sum_q = coarse_q * test_cos - coarse_i * test_sin + 18'sd16;
         /* verilator lint_on UNUSEDSIGNAL */
         assign err_next[(gi*NK+gk)*2*HW+:2*HW] = bps_valid ? {
-          grid_err(sum_q[PROD_W-1:5], grid), grid_err(sum_i[PROD_W-1:5], grid)
+          grid_err(sum_q[PROD_W-1:5], grid, grid_triple),
+          grid_err(sum_i[PROD_W-1:5], grid, grid_triple)
         } : {2 * HW{1'b0}};
       end
     end
@@ -168,34 +173,53 @@ module dt_cpr_bps (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  // min(|r - g(r)|, 31), with g the nearest level of Lc and 3 Lc
+  // r - g(r) limited to +-31, with g the nearest level of +-Lc and +-3Lc.
+  // The four candidates and the level compares are formed in parallel.
   function automatic [HW-1:0] grid_err;
     input signed [PROD_W-6:0] value;
     input [7:0] level;
-    reg [PROD_W-5:0] mag;
-    reg [PROD_W-5:0] nearest;
+    input [8:0] level_triple;
+    reg signed [PROD_W-4:0] wide;
+    reg signed [PROD_W-4:0] inner_high;
+    reg signed [PROD_W-4:0] inner_low;
+    reg signed [PROD_W-4:0] outer_high;
+    reg signed [PROD_W-4:0] outer_low;
     reg signed [PROD_W-4:0] diff;
-    reg [PROD_W-4:0] size;
+    reg above;
+    reg below;
     begin
-      mag = value[PROD_W-6] ? -{value[PROD_W-6], value} : {1'b0, value};
-      if (mag < {{(PROD_W - 13) {1'b0}}, level, 1'b0})
-        nearest = {{(PROD_W - 12) {1'b0}}, level};
-      else nearest = {{(PROD_W - 13) {1'b0}}, level, 1'b0} + {{(PROD_W - 12) {1'b0}}, level};
-      diff = $signed({1'b0, mag}) - $signed({1'b0, nearest});
-      size = diff[PROD_W-4] ? -diff : diff;
-      if (size > {{(PROD_W - 3 - HW) {1'b0}}, {HW{1'b1}}}) grid_err = {HW{1'b1}};
-      else grid_err = size[HW-1:0];
+      wide = {{2{value[PROD_W-6]}}, value};
+      inner_high = wide - $signed({7'd0, level});
+      inner_low = wide + $signed({7'd0, level});
+      outer_high = wide - $signed({6'd0, level_triple});
+      outer_low = wide + $signed({6'd0, level_triple});
+      above = wide >= $signed({6'd0, level, 1'b0});
+      below = wide <= -$signed({6'd0, level, 1'b0});
+      if (above) diff = outer_high;
+      else if (!value[PROD_W-6]) diff = inner_high;
+      else if (below) diff = outer_low;
+      else diff = inner_low;
+      if (diff > $signed(LIMIT)) grid_err = LIMIT[HW-1:0];
+      else if (diff < -$signed(LIMIT)) grid_err = -LIMIT[HW-1:0];
+      else grid_err = diff[HW-1:0];
     end
   endfunction
 
   function automatic [DW-1:0] square_sum;
     input [2*HW-1:0] pair;
-    reg [DW-1:0] part_i;
-    reg [DW-1:0] part_q;
+    reg signed [HW-1:0] part_i;
+    reg signed [HW-1:0] part_q;
+    // At most 31^2, so the top bit is always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [2*HW-1:0] square_i;
+    reg signed [2*HW-1:0] square_q;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      part_i = {{(DW - HW) {1'b0}}, pair[HW-1:0]};
-      part_q = {{(DW - HW) {1'b0}}, pair[2*HW-1:HW]};
-      square_sum = part_i * part_i + part_q * part_q;
+      part_i = pair[HW-1:0];
+      part_q = pair[2*HW-1:HW];
+      square_i = part_i * part_i;
+      square_q = part_q * part_q;
+      square_sum = square_i[DW-1:0] + square_q[DW-1:0];
     end
   endfunction
 

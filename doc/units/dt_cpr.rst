@@ -463,11 +463,16 @@ t+2        pilot symbol selected
 t+3        ``cpr_pilot_err`` with ``cpr_pilot_valid``
 t+W+5      unwrap ``Qu`` from ``tp``
 t+W+6      ``y'``, lock score
-t+W+7      pilot lanes selected (``y'``, ``tp``, ``Qu``)
-t+W+8      pilot decisions ``o``, ``R``
+t+W+7      pilot lanes selected, ``F_x``, ``F_y``, ``kappa_free`` and the
+           ``T_x`` of each of the four ``kappa`` values
+t+W+8      ``kappa`` from ``R``, pilot decisions ``o``, ``R``
 t+W+8+A    decisions of the words up to ``K`` later confirm, ``Off``
 t+W+9+A    ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
 ========== =================================================================
+
+The joint decision is formed for every ``kappa`` one clock ahead, because
+only ``kappa`` depends on ``R``, and a pilot word can follow the one before
+it at the next clock for ``P >= 32``.
 
 4.10.12 Reset
 ~~~~~~~~~~~~~

@@ -395,7 +395,7 @@ module dt_cpr (
 
   reg [NS*LANE_W-1:0] lane_d[2:LAST];
   reg [NS-1:0] present_d[2:D_IN];
-  reg [NS*4-1:0] bits_d[2:D_IN];
+  reg [NS*4-1:0] bits_d[2:E_DEC];
 
   always @(posedge clk) begin : pilot_delay
     integer s;
@@ -403,10 +403,8 @@ module dt_cpr (
     present_d[2] <= pilot_present;
     bits_d[2]    <= pilot_bits;
     for (s = 3; s <= LAST; s = s + 1) lane_d[s] <= lane_d[s-1];
-    for (s = 3; s <= D_IN; s = s + 1) begin
-      present_d[s] <= present_d[s-1];
-      bits_d[s]    <= bits_d[s-1];
-    end
+    for (s = 3; s <= D_IN; s = s + 1) present_d[s] <= present_d[s-1];
+    for (s = 3; s <= E_DEC; s = s + 1) bits_d[s] <= bits_d[s-1];
   end
 
   // ---- Pilot errors at the input ------------------------------------------------------
@@ -477,12 +475,6 @@ module dt_cpr (
   // ==========================================================================
   // Pilot decisions
   // ==========================================================================
-  reg [NS*DT_CSYM_W-1:0] slot_sym_x;
-  reg [NS*DT_CSYM_W-1:0] slot_sym_y;
-  reg [NS*CPR_TP_W-1:0] slot_phase_x;
-  reg [NS*CPR_TP_W-1:0] slot_phase_y;
-  reg [NS*2-1:0] slot_quad_x;
-  reg [NS*2-1:0] slot_quad_y;
   reg [NS*DT_CSYM_W-1:0] slot_sym_x_next;
   reg [NS*DT_CSYM_W-1:0] slot_sym_y_next;
   reg [NS*CPR_TP_W-1:0] slot_phase_x_next;
@@ -504,15 +496,6 @@ module dt_cpr (
     end
   end
 
-  always @(posedge clk) begin
-    slot_sym_x   <= slot_sym_x_next;
-    slot_sym_y   <= slot_sym_y_next;
-    slot_phase_x <= slot_phase_x_next;
-    slot_phase_y <= slot_phase_y_next;
-    slot_quad_x  <= slot_quad_x_next;
-    slot_quad_y  <= slot_quad_y_next;
-  end
-
   wire [3:0] off_prev;
   wire hold;
   wire [NS-1:0] decided;
@@ -529,13 +512,13 @@ module dt_cpr (
       .slip_valid      (valid_d[D_IN]),
       .slip_en         (en_d[D_IN]),
       .slip_present    (present_d[D_IN]),
-      .slip_bits       (bits_d[D_IN]),
-      .slip_sym_x      (slot_sym_x),
-      .slip_sym_y      (slot_sym_y),
-      .slip_phase_x    (slot_phase_x),
-      .slip_phase_y    (slot_phase_y),
-      .slip_quad_x     (slot_quad_x),
-      .slip_quad_y     (slot_quad_y),
+      .slip_bits       (bits_d[E_DEC]),
+      .slip_sym_x      (slot_sym_x_next),
+      .slip_sym_y      (slot_sym_y_next),
+      .slip_phase_x    (slot_phase_x_next),
+      .slip_phase_y    (slot_phase_y_next),
+      .slip_quad_x     (slot_quad_x_next),
+      .slip_quad_y     (slot_quad_y_next),
       .fsync_quad      (fsync_quad),
       .fsync_quad_valid(fsync_quad_valid),
       .slip_off_prev   (off_prev),

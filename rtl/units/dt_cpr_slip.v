@@ -64,28 +64,29 @@ module dt_cpr_slip (
   reg seed_valid;
 
   // ==========================================================================
-  // Decision per pilot slot
+  // Pilot metrics
   // ==========================================================================
-  reg [1:0] miss_count;
+  // Everything that does not depend on the state is formed a clock ahead of
+  // the decision: the free turns and, for each of the four relations, the
+  // turn with the largest joint metric.
   reg signed [M_W-1:0] gx[0:NS*4-1];
   reg signed [M_W-1:0] gy[0:NS*4-1];
-  reg [NS*2-1:0] kappa_ref;
-  reg [NS*2-1:0] free_turn;
-  reg [NS*2-1:0] kappa_free;
-  reg [NS-1:0] decide;
-  reg [6:0] phase_diff[0:NS-1];
-
-  // Only the quadrant bits of the sum are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CPR_REF_W-1:0] kappa_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [NS*8-1:0] joint_turn_next;
+  reg [NS*2-1:0] free_turn_next;
+  reg [NS*2-1:0] kappa_free_next;
+  reg [NS*7-1:0] phase_diff_next;
   reg signed [Z_W-1:0] z_i;
   reg signed [Z_W-1:0] z_q;
   reg [1:0] free_x;
   reg [1:0] free_y;
+  reg [1:0] best;
+  reg signed [M_W:0] metric;
+  reg signed [M_W:0] best_metric;
 
   always @(*) begin : slot_metrics
     integer j;
+    integer k;
+    integer t;
     for (j = 0; j < NS; j = j + 1) begin
       z_i = pilot_dot(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
       z_q = pilot_cross(slip_sym_x[j*DT_CSYM_W+:DT_CSYM_W], slip_bits[j*4+:2]);
@@ -100,17 +101,65 @@ module dt_cpr_slip (
       gy[j*4+2] = -ext_z(z_i);
       gy[j*4+3] = -ext_z(z_q);
 
-      // Relation of the two polarizations: from the reference, as it
-      // stands, or from each pilot on its own
-      phase_diff[j] = ext_phase(slip_phase_x[j*CPR_TP_W+:CPR_TP_W]) -
+      phase_diff_next[j*7+:7] = ext_phase(slip_phase_x[j*CPR_TP_W+:CPR_TP_W]) -
           ext_phase(slip_phase_y[j*CPR_TP_W+:CPR_TP_W]);
-      kappa_sum = ref_diff - {phase_diff[j], 3'b000} + 10'd128;
-      kappa_ref[j*2+:2] = kappa_sum[CPR_REF_W-1-:2];
       free_x = best_turn(gx[j*4], gx[j*4+1], gx[j*4+2], gx[j*4+3]);
       free_y = best_turn(gy[j*4], gy[j*4+1], gy[j*4+2], gy[j*4+3]);
-      free_turn[j*2+:2] = free_x;
-      kappa_free[j*2+:2] = free_x - free_y;
+      free_turn_next[j*2+:2] = free_x;
+      kappa_free_next[j*2+:2] = free_x - free_y;
 
+      // Largest joint metric per relation, ties to the smallest turn
+      for (k = 0; k < 4; k = k + 1) begin
+        best = 2'd0;
+        best_metric = {gx[j*4][M_W-1], gx[j*4]} +
+            {gy[slot_turn(j, 2'd0-k[1:0])][M_W-1], gy[slot_turn(j, 2'd0-k[1:0])]};
+        for (t = 1; t < 4; t = t + 1) begin
+          metric = {gx[j*4+t][M_W-1], gx[j*4+t]} +
+              {gy[slot_turn(j, t[1:0]-k[1:0])][M_W-1], gy[slot_turn(j, t[1:0]-k[1:0])]};
+          if (metric > best_metric) begin
+            best = t[1:0];
+            best_metric = metric;
+          end
+        end
+        joint_turn_next[(j*4+k)*2+:2] = best;
+      end
+    end
+  end
+
+  reg [NS*8-1:0] joint_turn;
+  reg [NS*2-1:0] free_turn;
+  reg [NS*2-1:0] kappa_free;
+  reg [NS*7-1:0] phase_diff;
+  reg [NS*2-1:0] quad_x;
+  reg [NS*2-1:0] quad_y;
+
+  always @(posedge clk) begin
+    joint_turn <= joint_turn_next;
+    free_turn  <= free_turn_next;
+    kappa_free <= kappa_free_next;
+    phase_diff <= phase_diff_next;
+    quad_x     <= slip_quad_x;
+    quad_y     <= slip_quad_y;
+  end
+
+  // ==========================================================================
+  // Decision per pilot slot
+  // ==========================================================================
+  reg [1:0] miss_count;
+  reg [NS*2-1:0] kappa_ref;
+  reg [NS-1:0] decide;
+
+  // Only the quadrant bits of the sum are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CPR_REF_W-1:0] kappa_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Relation of the two polarizations from the reference as it stands
+  always @(*) begin : slot_relation
+    integer j;
+    for (j = 0; j < NS; j = j + 1) begin
+      kappa_sum = ref_diff - {phase_diff[j*7+:7], 3'b000} + 10'd128;
+      kappa_ref[j*2+:2] = kappa_sum[CPR_REF_W-1-:2];
       decide[j] = slip_valid && slip_en && applied && slip_present[j];
     end
   end
@@ -142,37 +191,23 @@ module dt_cpr_slip (
   end
 
   reg [1:0] kappa;
-  reg [1:0] best;
+  reg [1:0] turn_x;
   reg [1:0] turn_y;
-  reg signed [M_W:0] metric;
-  reg signed [M_W:0] best_metric;
   reg [NS*4-1:0] offset_next;
   reg [NS*CPR_REF_W-1:0] diff_next;
 
-  // Largest joint metric, ties to the smallest turn
   always @(*) begin : slot_decision
     integer j;
-    integer t;
     for (j = 0; j < NS; j = j + 1) begin
       if (!ref_valid || reseed) kappa = kappa_free[j*2+:2];
       else kappa = kappa_ref[j*2+:2];
-      best = 2'd0;
-      best_metric = {gx[j*4][M_W-1], gx[j*4]} +
-          {gy[slot_turn(j, 2'd0-kappa)][M_W-1], gy[slot_turn(j, 2'd0-kappa)]};
-      for (t = 1; t < 4; t = t + 1) begin
-        metric = {gx[j*4+t][M_W-1], gx[j*4+t]} +
-            {gy[slot_turn(j, t[1:0]-kappa)][M_W-1], gy[slot_turn(j, t[1:0]-kappa)]};
-        if (metric > best_metric) begin
-          best = t[1:0];
-          best_metric = metric;
-        end
-      end
       // Each polarization alone while there is no reference
-      if (!ref_valid) best = free_turn[j*2+:2];
-      turn_y = best - kappa;
-      offset_next[j*4+:2] = best - slip_quad_x[j*2+:2];
-      offset_next[j*4+2+:2] = turn_y - slip_quad_y[j*2+:2];
-      diff_next[j*CPR_REF_W+:CPR_REF_W] = {{kappa, 5'd0} + phase_diff[j], 3'b000};
+      if (!ref_valid) turn_x = free_turn[j*2+:2];
+      else turn_x = joint_turn[slot_turn(j, kappa)*2+:2];
+      turn_y = turn_x - kappa;
+      offset_next[j*4+:2] = turn_x - quad_x[j*2+:2];
+      offset_next[j*4+2+:2] = turn_y - quad_y[j*2+:2];
+      diff_next[j*CPR_REF_W+:CPR_REF_W] = {{kappa, 5'd0} + phase_diff[j*7+:7], 3'b000};
     end
   end
 

@@ -376,23 +376,29 @@ has at least ``CPR_ROUGH_LANES = max(1, floor(3 * P / 16))`` rough lanes,
 which is 3 at ``P = 16``, 12 at ``P = 64`` and 1 for ``P <= 8``.
 
 A lock score from 0 to 255 is kept and changes only with words that have
-``foe_valid`` and ``ctl_cpr_en`` high. Such a word adds 32 when it is rough
-(saturating at 255) and takes 1 away otherwise (stopping at 0). A word with
-``foe_valid`` low and ``ctl_cpr_en`` high leaves the score and ``cpr_lock``
-unchanged. ``cpr_lock`` rises when the score reaches 0 and falls when it
-reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set the score
-to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+``foe_valid`` and ``ctl_cpr_en`` high. A rough word adds ``CPR_SCORE_UP =
+32`` when its ``ctl_mod16`` is low and ``CPR_SCORE_UP16 = 8`` when it is
+high (saturating at 255), and any other such word takes 1 away (stopping at
+0). A word with ``foe_valid`` low and ``ctl_cpr_en`` high leaves the score
+and ``cpr_lock`` unchanged. ``cpr_lock`` rises when the score reaches 0 and
+falls when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low
+set the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
 
-The score falls only while fewer than one word in 33 is rough. An estimator
-that has not locked makes large steps at many lanes, and far more words than
-that are rough. A locked blind phase search at the 16QAM target SNR still
-has short outliers to a false minimum, and each one makes two large steps in
-adjacent lanes. Counting every such word would hold the score up, all the
-more when the signal is a few percent below the grid, which is where the
-equalizer leaves it at that SNR. The lane count lets a word with one outlier
-pass. The Viterbi-Viterbi estimate has no such outliers at the QPSK target,
-and QPSK keeps the single rough lane. For ``P <= 8`` the 16QAM rule is the
-single rough lane as well, and 16QAM lock is not assured there.
+The score falls only while fewer than one word in 33 is rough in QPSK, or
+one word in 9 in 16QAM. An estimator that has not locked makes large steps
+at many lanes, and far more words than that are rough. A locked blind phase
+search at the 16QAM target SNR still has short outliers to a false minimum,
+and each one makes two large steps in adjacent lanes. Counting every such
+word would hold the score up, all the more when the signal is a few percent
+below the grid, which is where the equalizer leaves it at that SNR. The lane
+count lets a word with one outlier pass. The outliers also come in bursts of
+a few words, and with 32 per rough word such a burst raised the score to 128
+in lock in the long DP-16QAM run of seed 2101 (signal at 0.935 of the grid).
+With 8 per rough word a lost search, which is rough at nearly every word,
+still clears ``cpr_lock`` within 16 words. The Viterbi-Viterbi estimate has
+no such outliers at the QPSK target, and QPSK keeps the single rough lane
+and the larger step. For ``P <= 8`` the 16QAM rule is the single rough lane
+as well, and 16QAM lock is not assured there.
 
 4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -451,10 +451,11 @@ def lock_reference(stim, cpr, full_windows=True):
         steps.append(rough.sum(axis=1))
     need = np.where(stim.mod16[valid], max(1, 3 * P // 16), 1)
     rough = (steps[0] >= need) | (steps[1] >= need)
+    penalty = np.where(stim.mod16[valid], 8, 32)
     lock = np.zeros(stim.clocks, dtype=bool)
     score, locked = 255, False
-    for t, is_rough in zip(words, rough):
-        score = min(255, score + 32) if is_rough else max(0, score - 1)
+    for t, is_rough, up in zip(words, rough, penalty):
+        score = min(255, score + up) if is_rough else max(0, score - 1)
         locked = True if score == 0 else (False if score >= 128 else locked)
         lock[t:] = locked
     return lock
@@ -523,10 +524,12 @@ def test_no_lock_on_noise(tmp_path):
 @pytest.mark.parametrize("P", [8, 16])
 def test_lock_ignores_part_windows(P, tmp_path):
     """Gaps with a 40 degree carrier step across each. Only lanes whose
-    window holds a gap see the step, so the stream locks in both modes."""
+    window holds a gap see the step, so the stream locks in both modes. A
+    rough 16QAM word adds less, so the gaps come closer in 16QAM."""
     clocks = {8: 2400, 16: 1200}[P]
-    stim = Stimulus(P, clocks, seed=18, mode_switch=clocks // 2, walk=0.001)
-    gaps = np.arange(60, clocks, 24)
+    half = clocks // 2
+    stim = Stimulus(P, clocks, seed=18, mode_switch=half, walk=0.001)
+    gaps = np.concatenate([np.arange(60, half, 24), np.arange(half + 12, clocks, 6)])
     stim.valid[gaps] = False
     step = np.zeros(clocks)
     for index, gap in enumerate(gaps):
@@ -541,7 +544,6 @@ def test_lock_ignores_part_windows(P, tmp_path):
 
     # The stimulus must tell the rules apart, in 16QAM only where a single
     # rough lane counts
-    half = clocks // 2
     assert wanted[half - 1] and wanted[-1], "the reference never locks"
     assert not counted[half // 2:half].any(), "the step across a gap is not rough in QPSK"
     if P <= 8:

@@ -33,6 +33,7 @@ localparam integer CPR_ROUGH       = 8;
 localparam integer CPR_ROUGH_LANES = (3 * P / 16 > 1) ? 3 * P / 16 : 1;
 localparam integer CPR_SCORE_W     = 8;
 localparam integer CPR_SCORE_UP    = 32;
+localparam integer CPR_SCORE_UP16  = 8;
 localparam integer CPR_SCORE_OFF   = 128;
 
 // ---- Pilot lanes ---------------------------------------------------------------

@@ -336,10 +336,13 @@ module dt_cpr (
   reg [  CPR_SCORE_W:0] score_up;
 
   // A lone outlier of the 16QAM search makes two large steps, so in 16QAM a
-  // word needs a few rough lanes before it counts against lock.
+  // word needs a few rough lanes before it counts against lock. Its outliers
+  // also come in bursts, so a rough 16QAM word adds less.
   wire rough_word = mod_d[U_Q] ? (rough_many_x || rough_many_y) : (rough_x || rough_y);
 
-  always @(*) score_up = {1'b0, score} + CPR_SCORE_UP[CPR_SCORE_W:0];
+  always @(*)
+    score_up = {1'b0, score}
+        + (mod_d[U_Q] ? CPR_SCORE_UP16[CPR_SCORE_W:0] : CPR_SCORE_UP[CPR_SCORE_W:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1493,9 +1493,9 @@ The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
 that are not listed did not reach their turn in the time available and have
-no figure. These are ``dt_eqa`` and ``dt_cpr`` whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
-``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
-``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
+no figure. These are ``dt_eqa`` at ``P = 4``, and ``dt_fe_los``,
+``dt_eqa_upd``, ``dt_eqa_grad``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
+``P = 64``. ``dt_cpr`` is described below the table. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
 and 451 ps) come from an earlier version of the script, with ripple carry
 chains and the default ABC script, and are not in the table.
 
@@ -1521,6 +1521,30 @@ chains and the default ABC script, and are not in the table.
      - 792.6
      - 0
      - 35.9
+   * - ``dt_cpr_pilot``
+     - 64
+     - 449
+     - 1,368.5
+     - 0
+     - 35.9
+   * - ``dt_cpr_slip``
+     - 4
+     - 3,058
+     - 103.2
+     - 0
+     - 35.9
+   * - ``dt_cpr_slip``
+     - 64
+     - 5,761
+     - 52.4
+     - 0
+     - 35.9
+   * - ``dt_cpr_unwrap``
+     - 64
+     - 3,160
+     - 877.2
+     - 0
+     - 63.7
    * - ``dt_ctl``
      - 4
      - 97,776
@@ -1578,6 +1602,44 @@ of the monitor, which leaves its result and timing unchanged. The worst path
 of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
 with 10.7 ps of slack against the 500 ps input delay. The other modules in
 the table meet setup and hold.
+
+``dt_cpr`` is timed in parts. The front end keeps a copy of every
+instance, so the unit at ``P = 4`` synthesizes its two blind phase searches
+one after the other. One search (``dt_cpr_bps:4``) has 462,370 cells and
+took 24 minutes in Yosys, of which about 12 went to generic synthesis and 7
+to the ``opt -purge`` after it, and then 9 minutes in buffering. The whole
+unit did not finish in 40 minutes. It is therefore run with both searches
+as black boxes (``dt_cpr:4:dt_cpr_bps``), and the search is timed in its own
+run, where its output meets the 500 ps output delay in place of the mode
+select of ``dt_cpr``. The window sums and the 32-way minimum of the search
+grow with ``P`` but are per lane, so ``P = 4`` times every stage of it. It
+was not run at a larger size, because the run at ``P = 4`` already needs
+3.2 GB and grows with the lanes.
+
+The first runs of ``dt_cpr`` failed in two places. ``dt_cpr:4:dt_cpr_bps``
+(100,324 cells) failed by 1,202.3 ps (total -9,415.3 ps, hold slack
+35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
+products, the joint metrics and their maximum, the relation from ``R`` and
+the update of ``R`` ran in one clock. That run used a local copy of
+``syn/synth.tcl`` with the same black-box handling, before the option was
+merged. The turn with the largest joint metric is now formed for each of
+the four relations a clock ahead, in the clock that selects the pilot
+lanes, and the decision clock only picks one (Design Specification, section
+4.10.11). ``dt_cpr_bps:4`` failed by 377.9 ps (total -181,023.3 ps, hold
+slack 103.9 ps) in its first stage, from the input symbols through the
+test-phase products and the grid error into the error register, because
+the grid error took two magnitudes and a compare in series. It now forms
+the four candidate errors and the level compares side by side and keeps
+the signed error. Neither change alters a result or a latency, and every
+register-to-register path of that search run met timing with at least
+395.4 ps. The table gives ``dt_cpr_slip`` alone after the change. Alone at
+``P = 4`` and before it, with the 500 ps input delay in place of its slot
+registers, it failed by 1,669.3 ps (1,963 cells, total -15,575.1 ps). Its worst
+path at both sizes is the new first stage from its inputs. In ``dt_cpr``
+these come from registers through the lane select, a 4-way select at
+``P = 4`` and a 64-way select at ``P = 64``, in place of the 500 ps input
+delay. ``dt_cpr:4:dt_cpr_bps`` and ``dt_cpr_bps:4`` have not been run
+again after the changes.
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the

@@ -1638,8 +1638,10 @@ registers, it failed by 1,669.3 ps (1,963 cells, total -15,575.1 ps). Its worst
 path at both sizes is the new first stage from its inputs. In ``dt_cpr``
 these come from registers through the lane select, a 4-way select at
 ``P = 4`` and a 64-way select at ``P = 64``, in place of the 500 ps input
-delay. ``dt_cpr:4:dt_cpr_bps`` and ``dt_cpr_bps:4`` have not been run
-again after the changes.
+delay. ``dt_cpr:4:dt_cpr_bps`` has not been run again after the change of
+``dt_cpr_slip``. ``dt_cpr_bps:4`` was run again after its own change and
+reached the 45-minute limit of ``syn/run.sh`` in ABC, on a machine that
+was running other jobs, so that change has no figure.
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the

@@ -1641,7 +1641,13 @@ these come from registers through the lane select, a 4-way select at
 delay. ``dt_cpr:4:dt_cpr_bps`` has not been run again after the change of
 ``dt_cpr_slip``. ``dt_cpr_bps:4`` was run again after its own change and
 reached the 45-minute limit of ``syn/run.sh`` in ABC, on a machine that
-was running other jobs, so that change has no figure.
+was running other jobs, so that change has no figure. A run of the first
+stage alone, with the rest of the search cut away and outside ``make
+synth``, still failed by nearly as much. Most of that stage is the
+carry-save tree of the test-phase products behind the 500 ps input delay,
+so the path stays open. Registering the products would close it at the
+cost of one clock on the estimate, which the equalizer loop of section 6
+of the Design Specification can take only once (24 of 24 clocks).
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the

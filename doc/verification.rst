@@ -1646,8 +1646,8 @@ stage alone, with the rest of the search cut away and outside ``make
 synth``, still failed by nearly as much. Most of that stage is the
 carry-save tree of the test-phase products behind the 500 ps input delay,
 so the path stays open. Registering the products would close it at the
-cost of one clock on the estimate, which the equalizer loop of section 6
-of the Design Specification can take only once (24 of 24 clocks).
+cost of one clock on the estimate, which the equalizer loop (Design
+Specification, section 4.7.6) can take only once (24 of 24 clocks).
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the

@@ -1662,7 +1662,9 @@ above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time and each under a 10 GB memory limit. Yosys reads the sources
+one at a time, each under a 7 GB memory limit and a 45-minute time limit
+(``SYN_TIMEOUT``). A run that passes either limit is listed as failed or
+timed out and makes the target fail. Yosys reads the sources
 with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
 mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
 Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
@@ -1670,7 +1672,8 @@ ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
 that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
 with a 2,500 ps target) in place of its default one, which ran for over
 20 minutes on the frame search alone. Its slacks are expected to be
-pessimistic. OpenROAD then buffers the nets that break the slew, capacitance
+pessimistic. Flip-flops are then named after their nets (``autoname``),
+so that a timing report names the registers at both ends of a path. OpenROAD then buffers the nets that break the slew, capacitance
 or fanout limits (``repair_design -pre_placement``), because Yosys leaves
 every enable and select unbuffered, and times the netlist against
 ``syn/dt_rx.sdc``. This is the one constraint file of the top, and its values
@@ -1712,10 +1715,10 @@ data pins are timed.
 
 The RAM wrappers (``dt_ram_1p`` and ``dt_ram_1r1w``) hold a behavioral array
 and instantiate no macro, so synthesis maps none of them to the PDK's
-fakeram or fakeregfile macros. They are kept as black boxes and left out of
-the timed netlist, because OpenROAD needs a LEF master for every instance.
-The paths into and out of the four RAMs, listed in the following table, are
-therefore not timed.
+fakeram or fakeregfile macros. In the standard runs they are kept as black
+boxes and left out of the timed netlist, because OpenROAD needs a LEF master
+for every instance. The paths into and out of the four RAMs, listed in the
+following table, are therefore not timed by those runs.
 
 .. list-table::
    :header-rows: 1
@@ -1743,7 +1746,42 @@ therefore not timed.
      - ``dt_eqa`` (decision-directed error)
 
 Every wrapper registers its read data, so a macro with a registered output
-would meet the same clock boundary.
+meets the same clock boundary.
+
+A job with the suffix ``:ram`` (``dt_eqa:4:ram`` in ``SYN_MODULES``) times
+the three one-read one-write RAMs of ``dt_eqa`` as the PDK's register file
+macro would see them. ``syn/dt_ram_1r1w_macro.v`` then replaces the
+behavioral wrapper and places ``fakeregfile_32x46`` macros side by side
+across the word, with the write mask tied high and the address padded to
+five bits. The macros stay in the netlist, and OpenROAD times their pins
+from the macro's Liberty model, whose figures are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - parameter
+     - value
+   * - clock to read data
+     - 218 ps
+   * - setup and hold of every input
+     - 50 ps
+   * - characterized corner
+     - typical only (``tt_1.0_25.0``)
+   * - macros per RAM at ``P = 4``
+     - 7 (samples), 4 (errors), 2 (phasors)
+   * - macros per RAM at ``P = 64``
+     - 112 (samples), 56 (errors), 28 (phasors)
+
+The macro model has no slow corner, so the RAM pins are timed with typical
+macro figures against slow-corner cells. Its read data become unknown while
+the read enable is low, where the behavioral wrapper holds its last word,
+so the file serves timing only and is never simulated. At ``P = 64`` the
+address and enable nets fan out to 16 times as many macros, which the
+buffering of a placed design must absorb, while every data bit sees the same
+path as at ``P = 4``. The snapshot RAM of ``dt_ctl`` stays untimed, because
+no single-port macro was mapped in the time available.
 
 9.3 Sizes
 ---------
@@ -1773,9 +1811,9 @@ The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
 that are not listed did not reach their turn in the time available and have
-no figure. These are ``dt_eqa`` and ``dt_cpr`` whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
-``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
-``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
+no figure. These are ``dt_eqa`` at ``P = 4``, and ``dt_fe_los``,
+``dt_eqa_upd``, ``dt_eqa_grad``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
+``P = 64``. ``dt_cpr`` is described below the table. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
 and 451 ps) come from an earlier version of the script, with ripple carry
 chains and the default ABC script, and are not in the table.
 
@@ -1801,6 +1839,30 @@ chains and the default ABC script, and are not in the table.
      - 792.6
      - 0
      - 35.9
+   * - ``dt_cpr_pilot``
+     - 64
+     - 449
+     - 1,368.5
+     - 0
+     - 35.9
+   * - ``dt_cpr_slip``
+     - 4
+     - 3,058
+     - 103.2
+     - 0
+     - 35.9
+   * - ``dt_cpr_slip``
+     - 64
+     - 5,761
+     - 52.4
+     - 0
+     - 35.9
+   * - ``dt_cpr_unwrap``
+     - 64
+     - 3,160
+     - 877.2
+     - 0
+     - 63.7
    * - ``dt_ctl``
      - 4
      - 97,776
@@ -1858,6 +1920,52 @@ of the monitor, which leaves its result and timing unchanged. The worst path
 of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
 with 10.7 ps of slack against the 500 ps input delay. The other modules in
 the table meet setup and hold.
+
+``dt_cpr`` is timed in parts. The front end keeps a copy of every
+instance, so the unit at ``P = 4`` synthesizes its two blind phase searches
+one after the other. One search (``dt_cpr_bps:4``) has 462,370 cells and
+took 24 minutes in Yosys, of which about 12 went to generic synthesis and 7
+to the ``opt -purge`` after it, and then 9 minutes in buffering. The whole
+unit did not finish in 40 minutes. It is therefore run with both searches
+as black boxes (``dt_cpr:4:dt_cpr_bps``), and the search is timed in its own
+run, where its output meets the 500 ps output delay in place of the mode
+select of ``dt_cpr``. The window sums and the 32-way minimum of the search
+grow with ``P`` but are per lane, so ``P = 4`` times every stage of it. It
+was not run at a larger size, because the run at ``P = 4`` already needs
+3.2 GB and grows with the lanes.
+
+The first runs of ``dt_cpr`` failed in two places. ``dt_cpr:4:dt_cpr_bps``
+(100,324 cells) failed by 1,202.3 ps (total -9,415.3 ps, hold slack
+35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
+products, the joint metrics and their maximum, the relation from ``R`` and
+the update of ``R`` ran in one clock. That run used a local copy of
+``syn/synth.tcl`` with the same black-box handling, before the option was
+merged. The turn with the largest joint metric is now formed for each of
+the four relations a clock ahead, in the clock that selects the pilot
+lanes, and the decision clock only picks one (Design Specification, section
+4.10.11). ``dt_cpr_bps:4`` failed by 377.9 ps (total -181,023.3 ps, hold
+slack 103.9 ps) in its first stage, from the input symbols through the
+test-phase products and the grid error into the error register, because
+the grid error took two magnitudes and a compare in series. It now forms
+the four candidate errors and the level compares side by side and keeps
+the signed error. Neither change alters a result or a latency, and every
+register-to-register path of that search run met timing with at least
+395.4 ps. The table gives ``dt_cpr_slip`` alone after the change. Alone at
+``P = 4`` and before it, with the 500 ps input delay in place of its slot
+registers, it failed by 1,669.3 ps (1,963 cells, total -15,575.1 ps). Its worst
+path at both sizes is the new first stage from its inputs. In ``dt_cpr``
+these come from registers through the lane select, a 4-way select at
+``P = 4`` and a 64-way select at ``P = 64``, in place of the 500 ps input
+delay. ``dt_cpr:4:dt_cpr_bps`` has not been run again after the change of
+``dt_cpr_slip``. ``dt_cpr_bps:4`` was run again after its own change and
+reached the 45-minute limit of ``syn/run.sh`` in ABC, on a machine that
+was running other jobs, so that change has no figure. A run of the first
+stage alone, with the rest of the search cut away and outside ``make
+synth``, still failed by nearly as much. Most of that stage is the
+carry-save tree of the test-phase products behind the 500 ps input delay,
+so the path stays open. Registering the products would close it at the
+cost of one clock on the estimate, which the equalizer loop (Design
+Specification, section 4.7.6) can take only once (24 of 24 clocks).
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the

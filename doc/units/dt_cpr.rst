@@ -366,27 +366,39 @@ values.
 ~~~~~~~~~~~~
 
 A lane is rough when its wrapped difference ``d + 32 * delta`` is 8 steps
-(22.5 degrees) or more in magnitude. A word with ``ctl_mod16`` low is rough
-when any lane of either polarization is rough. A word with ``ctl_mod16`` high
-is rough when either polarization has at least ``CPR_ROUGH_LANES = max(1,
-floor(3 * P / 16))`` rough lanes, which is 3 at ``P = 16``, 12 at ``P = 64``
-and 1 for ``P <= 8``.
-A lock score from 0 to 255 is kept. A rough word adds 32 (saturating at
-255), and any other word with ``foe_valid`` and ``ctl_cpr_en`` high takes 1
-away (stopping at 0). ``cpr_lock`` rises when the score reaches 0 and falls
-when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low set
-the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+(22.5 degrees) or more in magnitude and every symbol of its window, ``n - 16``
+to ``n + 16``, belongs to a word with ``foe_valid`` high. Symbols before the
+first word after reset count as invalid. A window that holds a gap gives a
+part estimate, which can step by a large angle at the gap without any slip.
+A word with ``ctl_mod16`` low is rough when any lane of either polarization
+is rough. A word with ``ctl_mod16`` high is rough when either polarization
+has at least ``CPR_ROUGH_LANES = max(1, floor(3 * P / 16))`` rough lanes,
+which is 3 at ``P = 16``, 12 at ``P = 64`` and 1 for ``P <= 8``.
 
-The score falls only while fewer than one word in 33 is rough. An estimator
-that has not locked makes large steps at many lanes, and far more words than
-that are rough. A locked blind phase search at the 16QAM target SNR still
-has short outliers to a false minimum, and each one makes two large steps in
-adjacent lanes. Counting every such word would hold the score up, all the
-more when the signal is a few percent below the grid, which is where the
-equalizer leaves it at that SNR. The lane count lets a word with one outlier
-pass. The Viterbi-Viterbi estimate has no such outliers at the QPSK target,
-and QPSK keeps the single rough lane. For ``P <= 8`` the 16QAM rule is the
-single rough lane as well, and 16QAM lock is not assured there.
+A lock score from 0 to 255 is kept and changes only with words that have
+``foe_valid`` and ``ctl_cpr_en`` high. A rough word adds ``CPR_SCORE_UP =
+32`` when its ``ctl_mod16`` is low and ``CPR_SCORE_UP16 = 8`` when it is
+high (saturating at 255), and any other such word takes 1 away (stopping at
+0). A word with ``foe_valid`` low and ``ctl_cpr_en`` high leaves the score
+and ``cpr_lock`` unchanged. ``cpr_lock`` rises when the score reaches 0 and
+falls when it reaches 128 or more. Reset and a word with ``ctl_cpr_en`` low
+set the score to 255 and clear ``cpr_lock``, so lock takes 255 clean words.
+
+The score falls only while fewer than one word in 33 is rough in QPSK, or
+one word in 9 in 16QAM. An estimator that has not locked makes large steps
+at many lanes, and far more words than that are rough. A locked blind phase
+search at the 16QAM target SNR still has short outliers to a false minimum,
+and each one makes two large steps in adjacent lanes. Counting every such
+word would hold the score up, all the more when the signal is a few percent
+below the grid, which is where the equalizer leaves it at that SNR. The lane
+count lets a word with one outlier pass. The outliers also come in bursts of
+a few words, and with 32 per rough word such a burst raised the score to 128
+in lock in the long DP-16QAM run of seed 2101 (signal at 0.935 of the grid).
+With 8 per rough word a lost search, which is rough at nearly every word,
+still clears ``cpr_lock`` within 16 words. The Viterbi-Viterbi estimate has
+no such outliers at the QPSK target, and QPSK keeps the single rough lane
+and the larger step. For ``P <= 8`` the 16QAM rule is the single rough lane
+as well, and 16QAM lock is not assured there.
 
 4.10.11 Pipeline and latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,8 +447,11 @@ t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares 
 The BPS path has one register stage less in front of the window than the VV
 path, so its window sums one clock earlier and its compare takes two clocks.
 The 16-bit compare levels of the search are the tightest logic of the plan.
-The history of ``a4``, ``b4`` and ``d_k`` holds the words ``w - W`` to ``w +
-W`` that the window of word ``w`` reads.
+The history holds the words ``w - W`` to ``w + W`` that the window of word
+``w`` reads. It keeps ``a4`` and ``b4`` for the Viterbi-Viterbi estimate, and
+for the search the signed error ``r - g(r)`` of each part limited to
+[-31, 31], whose square equals that of ``h``. Keeping the sign avoids a
+magnitude adder after the select in the first stage.
 
 The output path waits for the confirming pilot. The pilot ``PILOT_GAP``
 symbols after a pilot lies ``K = ceil(PILOT_GAP / P)`` words later (one word
@@ -454,11 +469,16 @@ t+2        pilot symbol selected
 t+3        ``cpr_pilot_err`` with ``cpr_pilot_valid``
 t+W+5      unwrap ``Qu`` from ``tp``
 t+W+6      ``y'``, lock score
-t+W+7      pilot lanes selected (``y'``, ``tp``, ``Qu``)
-t+W+8      pilot decisions ``o``, ``R``
+t+W+7      pilot lanes selected, ``F_x``, ``F_y``, ``kappa_free`` and the
+           ``T_x`` of each of the four ``kappa`` values
+t+W+8      ``kappa`` from ``R``, pilot decisions ``o``, ``R``
 t+W+8+A    decisions of the words up to ``K`` later confirm, ``Off``
 t+W+9+A    ``cpr_x``, ``cpr_y``, ``cpr_tag``, ``cpr_valid``
 ========== =================================================================
+
+The joint decision is formed for every ``kappa`` one clock ahead, because
+only ``kappa`` depends on ``R``, and a pilot word can follow the one before
+it at the next clock for ``P >= 32``.
 
 4.10.12 Reset
 ~~~~~~~~~~~~~

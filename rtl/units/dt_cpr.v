@@ -284,6 +284,18 @@ module dt_cpr (
   wire unwrap_clear = ~en_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_x = phase_x_d[E_TP];
   wire [P*CPR_TP_W-1:0] phase_y = phase_y_d[E_TP];
+  wire [P-1:0] window_full;
+
+  // A lane counts toward lock only if every word under its window is valid,
+  // because an estimate from a part window steps at the gap without a slip.
+  genvar gw;
+  generate
+    for (gw = 0; gw < P; gw = gw + 1) begin : g_window_full
+      localparam integer FIRST_WORD = (gw - CPR_HALF + CPR_HALF * P) / P - CPR_HALF;
+      localparam integer LAST_WORD = (gw + CPR_HALF) / P;
+      assign window_full[gw] = &valid_d[E_TP-FIRST_WORD:E_TP-LAST_WORD];
+    end
+  endgenerate
 
   dt_cpr_unwrap #(
       .P        (P),
@@ -296,6 +308,7 @@ module dt_cpr (
       .unwrap_valid     (unwrap_valid),
       .unwrap_clear     (unwrap_clear),
       .unwrap_phase     (phase_x),
+      .unwrap_full      (window_full),
       .unwrap_quad      (quad_x),
       .unwrap_rough     (rough_x),
       .unwrap_rough_many(rough_many_x)
@@ -312,6 +325,7 @@ module dt_cpr (
       .unwrap_valid     (unwrap_valid),
       .unwrap_clear     (unwrap_clear),
       .unwrap_phase     (phase_y),
+      .unwrap_full      (window_full),
       .unwrap_quad      (quad_y),
       .unwrap_rough     (rough_y),
       .unwrap_rough_many(rough_many_y)
@@ -322,10 +336,13 @@ module dt_cpr (
   reg [  CPR_SCORE_W:0] score_up;
 
   // A lone outlier of the 16QAM search makes two large steps, so in 16QAM a
-  // word needs a few rough lanes before it counts against lock.
+  // word needs a few rough lanes before it counts against lock. Its outliers
+  // also come in bursts, so a rough 16QAM word adds less.
   wire rough_word = mod_d[U_Q] ? (rough_many_x || rough_many_y) : (rough_x || rough_y);
 
-  always @(*) score_up = {1'b0, score} + CPR_SCORE_UP[CPR_SCORE_W:0];
+  always @(*)
+    score_up = {1'b0, score}
+        + (mod_d[U_Q] ? CPR_SCORE_UP16[CPR_SCORE_W:0] : CPR_SCORE_UP[CPR_SCORE_W:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +398,7 @@ module dt_cpr (
 
   reg [NS*LANE_W-1:0] lane_d[2:LAST];
   reg [NS-1:0] present_d[2:D_IN];
-  reg [NS*4-1:0] bits_d[2:D_IN];
+  reg [NS*4-1:0] bits_d[2:E_DEC];
 
   always @(posedge clk) begin : pilot_delay
     integer s;
@@ -389,10 +406,8 @@ module dt_cpr (
     present_d[2] <= pilot_present;
     bits_d[2]    <= pilot_bits;
     for (s = 3; s <= LAST; s = s + 1) lane_d[s] <= lane_d[s-1];
-    for (s = 3; s <= D_IN; s = s + 1) begin
-      present_d[s] <= present_d[s-1];
-      bits_d[s]    <= bits_d[s-1];
-    end
+    for (s = 3; s <= D_IN; s = s + 1) present_d[s] <= present_d[s-1];
+    for (s = 3; s <= E_DEC; s = s + 1) bits_d[s] <= bits_d[s-1];
   end
 
   // ---- Pilot errors at the input ------------------------------------------------------
@@ -463,12 +478,6 @@ module dt_cpr (
   // ==========================================================================
   // Pilot decisions
   // ==========================================================================
-  reg [NS*DT_CSYM_W-1:0] slot_sym_x;
-  reg [NS*DT_CSYM_W-1:0] slot_sym_y;
-  reg [NS*CPR_TP_W-1:0] slot_phase_x;
-  reg [NS*CPR_TP_W-1:0] slot_phase_y;
-  reg [NS*2-1:0] slot_quad_x;
-  reg [NS*2-1:0] slot_quad_y;
   reg [NS*DT_CSYM_W-1:0] slot_sym_x_next;
   reg [NS*DT_CSYM_W-1:0] slot_sym_y_next;
   reg [NS*CPR_TP_W-1:0] slot_phase_x_next;
@@ -490,15 +499,6 @@ module dt_cpr (
     end
   end
 
-  always @(posedge clk) begin
-    slot_sym_x   <= slot_sym_x_next;
-    slot_sym_y   <= slot_sym_y_next;
-    slot_phase_x <= slot_phase_x_next;
-    slot_phase_y <= slot_phase_y_next;
-    slot_quad_x  <= slot_quad_x_next;
-    slot_quad_y  <= slot_quad_y_next;
-  end
-
   wire [3:0] off_prev;
   wire hold;
   wire [NS-1:0] decided;
@@ -515,13 +515,13 @@ module dt_cpr (
       .slip_valid      (valid_d[D_IN]),
       .slip_en         (en_d[D_IN]),
       .slip_present    (present_d[D_IN]),
-      .slip_bits       (bits_d[D_IN]),
-      .slip_sym_x      (slot_sym_x),
-      .slip_sym_y      (slot_sym_y),
-      .slip_phase_x    (slot_phase_x),
-      .slip_phase_y    (slot_phase_y),
-      .slip_quad_x     (slot_quad_x),
-      .slip_quad_y     (slot_quad_y),
+      .slip_bits       (bits_d[E_DEC]),
+      .slip_sym_x      (slot_sym_x_next),
+      .slip_sym_y      (slot_sym_y_next),
+      .slip_phase_x    (slot_phase_x_next),
+      .slip_phase_y    (slot_phase_y_next),
+      .slip_quad_x     (slot_quad_x_next),
+      .slip_quad_y     (slot_quad_y_next),
       .fsync_quad      (fsync_quad),
       .fsync_quad_valid(fsync_quad_valid),
       .slip_off_prev   (off_prev),

@@ -10,7 +10,7 @@ import tbrun
 from dtmodel.check import STAGES, check_stages
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl,
                      format_mismatches, log, make_stimulus, measure_ber, poll, read_axis,
-                     read_truth, superframes, unused_llrs_zero, write)
+                     read_synth, read_truth, superframes, unused_llrs_zero, write)
 from test_top_apb import check_register_run, register_script
 
 # Short frame of the formal builds, so that a superframe is 64 clocks
@@ -36,9 +36,10 @@ def test_registers_p4(tb_build, run_dir):
 
 # ---- End to end ---------------------------------------------------------------
 
-def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False, tr_loop=False):
+def run_qpsk_cd_fixed(tb_build, run_dir, seed, random_reset=False, tr_loop=False,
+                      freq_offset_hz=0.3e9):
     binary = tb_build(*SIZES.args())
-    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9,
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=freq_offset_hz,
                                linewidth_hz=100e3)
     n_clocks = LOCK_LIMIT + (FRAMES_AFTER + 2) * SIZES.n_word + 1000
     info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=seed,
@@ -91,9 +92,44 @@ def test_qpsk_random_state_p4(tb_build, run_dir):
     run_qpsk_cd_fixed(tb_build, run_dir, seed=114, random_reset=True)
 
 
+# An offset above a quarter of the symbol rate turns the differential
+# products of the training past a quarter turn, so the coarse CORDIC starts
+# from its half-turn branch. The offset lies outside the coarse range of the
+# specification, and the run is held to the model stage by stage.
+def test_qpsk_coarse_offset_p4(tb_build, run_dir):
+    run_qpsk_cd_fixed(tb_build, run_dir, seed=119, freq_offset_hz=7.0e9)
+
+
 # The timing loop steers the synthesizer from the start of acquisition
 def test_qpsk_timing_loop_p4(tb_build, run_dir):
     run_qpsk_cd_fixed(tb_build, run_dir, seed=116, tr_loop=True)
+
+
+# While the loop is open its proportional and integral terms are 0, so the
+# word stays SYNTH_BASE until the first loop update after the enable.
+SYNTH_BASE = 0x000321
+
+
+def test_timing_loop_enable_word_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=10.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9)
+    n_clocks = 4000
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=121, phase=37.25,
+                                  latency=SYNTH_LATENCY)
+    script = [write("SYNTH_BASE", SYNTH_BASE), write("TR_CFG", 0x0084 | (SYNTH_LATENCY << 8)),
+              write("CD_SET", 200), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+              "wait %d" % (n_clocks - 100), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=121, max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+    with open(os.path.join(result.rec_dir, "cfg.rec")) as handle:
+        rises = [int(line.split()[0]) for line in handle
+                 if line.split()[1] == "ctl_tr_loop_en" and int(line.split()[2], 16)]
+    assert rises, "the timing loop was never enabled"
+    synth = read_synth(result.rec_dir)
+    window = synth[rises[0] - 2:rises[0] + 3].tolist()
+    print("loop enabled at %d, synth_freq around it %s" % (rises[0], window))
+    assert window == [SYNTH_BASE] * 5, "synth_freq %s around the enable at %d" % (window,
+                                                                                   rises[0])
 
 
 # ---- CD scan ------------------------------------------------------------------

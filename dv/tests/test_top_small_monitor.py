@@ -1,0 +1,119 @@
+# ============================================================================
+# test_top_small_monitor.py : pilot noise monitor at P = 4
+# ============================================================================
+import numpy as np
+
+import emu
+import tbrun
+from dtmodel.dmap import Dmap
+from dtmodel.frame import Frame
+from dtmodel.pack import unpack_cpx
+from dtmodel.params import Params
+from dtmodel.record import read_stream
+from tbcheck import Sizes, acquisition_script, log, make_stimulus, read_axis
+
+SIZES  = Sizes(4, 256, 16, 8)
+PARAMS = Params(*SIZES.args())
+
+LOCK_LIMIT    = 24000
+EQ_MU         = 5
+SYNTH_LATENCY = 4
+PART_W        = 10
+READS         = 6
+
+
+def tag_fields(tag):
+    index = tag & ((1 << PARAMS.DT_WIDX_W) - 1)
+    lane = (tag >> PARAMS.DT_TAG_LANE_LSB) & ((1 << PARAMS.DT_LANE_W) - 1)
+    valid = (tag >> PARAMS.DT_TAG_VLD_BIT) & 1
+    return valid, lane, index
+
+
+def cpr_superframes(rec_dir):
+    """Symbols of each superframe on the cpr record, with the clock of its
+    word 0. A superframe is complete when every symbol arrived."""
+    stream = read_stream(rec_dir, "cpr", PARAMS)
+    x_re, x_im = unpack_cpx(stream.fields["cpr_x"], PART_W, SIZES.P)
+    y_re, y_im = unpack_cpx(stream.fields["cpr_y"], PART_W, SIZES.P)
+    frames = []
+    current = None
+    for row, text in enumerate(stream.fields["cpr_tag"]):
+        valid, lane, index = tag_fields(int(text, 16))
+        if not valid:
+            current = None
+            continue
+        x = x_re[row] + 1j * x_im[row]
+        y = y_re[row] + 1j * y_im[row]
+        if index == 0:
+            # Lanes below the start lane close the previous superframe
+            if current is not None:
+                numbers = np.arange(lane) - lane + SIZES.frame_len
+                current["symbols"][0, numbers] = x[:lane]
+                current["symbols"][1, numbers] = y[:lane]
+                current["seen"].update(numbers.tolist())
+            current = {"cycle": int(stream.cycles[row]), "lane": lane,
+                       "symbols": np.zeros((2, SIZES.frame_len), dtype=complex), "seen": set()}
+            frames.append(current)
+        if current is None:
+            continue
+        numbers = SIZES.P * index + np.arange(SIZES.P) - current["lane"]
+        keep = (numbers >= 0) & (numbers < SIZES.frame_len)
+        current["symbols"][0, numbers[keep]] = x[keep]
+        current["symbols"][1, numbers[keep]] = y[keep]
+        current["seen"].update(numbers[keep].tolist())
+    for frame in frames:
+        frame["complete"] = len(frame["seen"]) == SIZES.frame_len
+    return frames
+
+
+def noise_estimate(symbols):
+    """NOISE_VAR fields of one superframe from the model's pilot estimate"""
+    model = Dmap(PARAMS)
+    fields = []
+    for pol in range(2):
+        _, variance = model.estimate(*model.pilot_sums(symbols[pol], pol))
+        fields.append(min(max(variance, 0), 65535))
+    return fields
+
+
+def test_noise_var_against_pilots_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=9.0, cd_ps_nm=200.0, freq_offset_hz=0.3e9,
+                               linewidth_hz=100e3)
+    n_clocks = LOCK_LIMIT + (2 * READS + 4) * SIZES.n_word
+    make_stimulus(run_dir, SIZES, config, n_clocks, seed=118, phase=37.25,
+                  latency=SYNTH_LATENCY)
+    script = acquisition_script(config.cd_ps_nm, synth_latency=SYNTH_LATENCY,
+                                lock_limit=LOCK_LIMIT, eq_mu=EQ_MU)
+    for _ in range(READS):
+        script += ["wait_sof 1 %d" % (2 * SIZES.n_word), "wait 20", log("NOISE_VAR")]
+    script.append("end")
+    result = tbrun.run(binary, run_dir, script, run_dir + "/adc.cfg", seed=118,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # NOISE_VAR holds the estimate of the superframe two before the one whose
+    # word 0 left dt_cpr last. The first two superframes after lock read 0.
+    locked = result.entries("mark")[0][0]
+    captured = cpr_superframes(result.rec_dir)
+    starts = np.array([frame["cycle"] for frame in captured])
+    markers = [beat.cycle for beat in read_axis(result.rec_dir)
+               if beat.tuser & 1 and beat.cycle > locked]
+    problems = []
+    measured = 0
+    for cycle, value, _, _ in result.logged("NOISE_VAR"):
+        latest = int(np.searchsorted(starts, cycle, side="right")) - 1
+        shown = [value & 0xFFFF, value >> 16]
+        if len([marker for marker in markers if marker <= cycle]) <= 2:
+            expected = [0, 0]
+        elif latest >= 2 and captured[latest - 2]["complete"]:
+            expected = noise_estimate(captured[latest - 2]["symbols"])
+            measured += 1
+        else:
+            problems.append("no complete superframe two before the read at %d" % cycle)
+            continue
+        print("read at %d: NOISE_VAR %s, pilots give %s" % (cycle, shown, expected))
+        if shown != expected:
+            problems.append("NOISE_VAR %s at %d, pilots give %s" % (shown, cycle, expected))
+    assert measured >= 2, "%d reads of a measured estimate" % measured
+    assert not problems, "; ".join(problems)

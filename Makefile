@@ -87,11 +87,11 @@ MUTANT_JOBS ?= 3
 mutants:
 	dv/mutants/run.sh -j $(MUTANT_JOBS)
 
-# CI runs the rows that the table's last run killed, beside make ci, two at a
-# time with two build jobs each. The survivors are known issues and run in
-# make mutants only, because each one runs its whole test to a pass.
-MUTANT_CI_ROWS := M01 M02 M04 M06 M08 M09 M11 M12 M14 M15 M16 M17 M20 M25 \
-                  M27 M31 M35
+# CI runs the rows that the table's last run killed with a test, beside make
+# ci, two at a time with two build jobs each. The proved, waived and surviving
+# rows run in make mutants only.
+MUTANT_CI_ROWS := M01 M02 M04 M06 M08 M09 M11 M12 M14 M15 M16 M17 M18 M20 \
+                  M22 M25 M27 M30 M31 M35
 
 mutants-ci:
 	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)

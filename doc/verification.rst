@@ -365,9 +365,14 @@ rules in the following table.
    * - error
      - pytest ends in any other way, for example a test id that no longer
        exists
+   * - proved
+     - the row names an equivalence proof (section 6.4.1) and it passes
+   * - not proved
+     - the proof fails, is undecided or reaches the wall-clock limit
 
-Waivers and equivalence proofs are listed in ``dv/mutants/waivers.tsv``
-with a reason each. At most two rows can be waived.
+Waivers are listed in ``dv/mutants/waivers.tsv`` with a reason each, and at
+most two rows can be waived. A row passes ``make mutants`` when it is killed,
+proved or waived.
 
 6.3 Tests of the top-level rows
 -------------------------------
@@ -390,7 +395,7 @@ the rows that name them.
    * - ``test_registers_p4``
      - the register test of ``test_top_apb.py`` (reset values, access types,
        strobes, APB errors and wait states)
-     - ``dt_ctl_regs`` and M18
+     - ``dt_ctl_regs``
    * - ``test_qpsk_cd_fixed_p4``
      - acquisition with CD set by register, then six superframes. Every stage
        but the scan against the model, complete superframes, unused LLRs
@@ -400,7 +405,7 @@ the rows that name them.
    * - ``test_qpsk_random_state_p4``
      - as ``test_qpsk_cd_fixed_p4``, from random initial state
        (``+verilator+rand+reset+2``) and another seed
-     - M10 and M13
+     - none
    * - ``test_qpsk_timing_loop_p4``
      - as ``test_qpsk_cd_fixed_p4``, with the timing loop on from the start.
        An expected failure (section 10)
@@ -414,12 +419,46 @@ the rows that name them.
      - two scans with the flatness check at its reset value, both ending
        flat, from random initial state. ``dt_fe``, ``dt_cdc`` and ``dt_cde``
        against the model
-     - M03 and M07
+     - M07
    * - ``test_loss_of_signal_p4``
      - light lost in lock, then regained. LOCK_LOST is clear before the loss
        and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
        at least 1, and the receiver locks again
-     - M02 and M34
+     - M02
+   * - ``test_qpsk_coarse_offset_p4``
+     - as ``test_qpsk_cd_fixed_p4`` at a carrier offset of +7 GHz, where the
+       differential products of the training lie past a quarter turn and the
+       coarse CORDIC starts from its half-turn branch. The offset is outside
+       the coarse range of the specification
+     - M33
+   * - ``test_timing_loop_enable_word_p4``
+     - acquisition with the timing loop enabled and SYNTH_BASE 0x321.
+       ``synth_freq`` holds SYNTH_BASE from two clocks before to two clocks
+       after ``ctl_tr_loop_en`` rises, because the loop terms are 0 while
+       the loop is open and change only at a loop update
+     - M21
+   * - ``test_top_reset_values.py::test_reset_values_after_each_reset_p4``
+     - from random initial state, every register against its reset value in
+       the first clocks after the first reset and after a hard reset in lock.
+       During a datapath reset in lock, STATUS (LOS and DP_RESET set, the kept
+       fields masked) and the datapath status and monitor registers read
+       their reset values, and the first access after its release reads LOS
+       set and FSYNC_STAT, TS_LO, TS_HI, FOE_FREQ and NOISE_VAR zero. The
+       first access completes within three clocks of each release,
+       ``synth_freq`` is 0 while either reset holds the datapath and
+       SYNTH_BASE otherwise, and no beat leaves during either reset
+     - M18 and M30
+   * - ``test_top_small_monitor.py::test_noise_var_against_pilots_p4``
+     - six NOISE_VAR reads in lock against the model's pilot estimate of the
+       superframe two before the last one at dt_cpr's output, and 0 for the
+       first two superframes after lock
+     - M22
+   * - ``test_top_small_frame.py::test_training_misses_drop_frame_p4``
+     - in lock, the same symbols sent 100 symbols later from a fixed clock, so
+       that three trainings in a row are missed. STATUS.CAUSE holds FRAME
+       alone, and ``dt_fe`` to ``dt_fsync`` match the model, whose frame
+       state clears ``found`` at the third miss
+     - M34
 
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the

@@ -15,8 +15,8 @@ if [ "${1:-}" = "-j" ]; then
 fi
 selected=" $* "
 
-rm -rf "$work/tree" "$work/done" "$work/lines" "$work"/slot*
-mkdir -p "$work/tree" "$work/done" "$work/logs" "$work/lines"
+rm -rf "$work/tree" "$work/done" "$work/lines" "$work/proofs" "$work"/slot*
+mkdir -p "$work/tree" "$work/done" "$work/logs" "$work/lines" "$work/proofs"
 
 # Compiler cache for the testbench builds, when it is installed
 if command -v ccache >/dev/null; then
@@ -76,6 +76,26 @@ run_test() {
   verdict "$code" "$log"
 }
 
+# ---- Equivalence proofs ----------------------------------------------------------
+# A row whose test is eqy:FUNCTION or miter:PROOF is proved equivalent between
+# the unmutated tree and the mutated copy. A proof that fails, errs or runs
+# out of time leaves the row unproved.
+is_proof() { case $1 in eqy:* | miter:*) return 0 ;; *) return 1 ;; esac; }
+
+run_proof() {
+  local id=$1 file=$2 test=$3 copy=$4 log=$5 code
+  case $test in
+    eqy:*)
+      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/function_eqy.py" "$file" \
+        "${test#eqy:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1 ;;
+    miter:*)
+      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/miter.py" \
+        "$root/${test#miter:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1 ;;
+  esac
+  code=$?
+  if [ "$code" -eq 0 ]; then echo proved; else echo "not proved"; fi
+}
+
 # ---- Baseline ------------------------------------------------------------------
 # Every unit must elaborate and every test named by a selected row must pass
 # on the unmutated copy, or the rows that need it are not run.
@@ -91,18 +111,19 @@ done
 
 # The baseline tests run one after another in the first slot, so that they
 # share its testbench builds and fill the compiler cache for the mutants.
-tests=$(printf '%s\n' "$rows" | cut -f7 | sort -u)
+tests=$(printf '%s\n' "$rows" | cut -f7 | grep -v -E '^(eqy|miter):' | sort -u)
 rm -rf "$work/slot1"
 cp -a "$work/tree" "$work/slot1"
 index=0
 while IFS= read -r test; do
+  [ -n "$test" ] || continue
   index=$((index + 1))
   start=$(date +%s)
   result=$(run_test "$work/slot1" "$test" "$work/logs/base$index.log")
   [ "$result" = survived ] && result=passed
   printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
 done <<<"$tests"
-cat "$work"/done/base* >"$work/baseline.tsv"
+cat "$work"/done/base* >"$work/baseline.tsv" 2>/dev/null || : >"$work/baseline.tsv"
 
 # ---- Mutants ---------------------------------------------------------------------
 mutate() {
@@ -112,7 +133,7 @@ mutate() {
     return
   fi
   base=$(awk -F'\t' -v t="$test" '$1 == t {print $2}' "$work/baseline.tsv")
-  if [ "$base" != passed ]; then
+  if ! is_proof "$test" && [ "$base" != passed ]; then
     echo "not run, test fails unmutated"
     return
   fi
@@ -155,7 +176,11 @@ PY
     echo "no build"
     return
   fi
-  run_test "$copy" "$test" "$work/logs/$id.log"
+  if is_proof "$test"; then
+    run_proof "$id" "$file" "$test" "$copy" "$work/logs/$id.log"
+  else
+    run_test "$copy" "$test" "$work/logs/$id.log"
+  fi
 }
 
 # Rows are dealt round robin to the slots, and each slot runs its rows one
@@ -186,8 +211,9 @@ printf '\n'
 cat "$work/results.tsv"
 
 # ---- Verdict ---------------------------------------------------------------------
-# A survivor passes only as a listed waiver or a proved equivalent, and at most
-# two rows are waived. A time-out, an error or a row left unrun fails.
+# A row passes when it is killed or proved equivalent, or when it survives and
+# is listed as waived, and at most two rows are waived. A time-out, an error,
+# an unproved row or a row left unrun fails.
 waivers=$root/dv/mutants/waivers.tsv
 waived=$(grep -c -P '^M\d+\twaived\t\S' "$waivers" || true)
 status=0
@@ -197,10 +223,10 @@ if [ "$waived" -gt 2 ]; then
 fi
 while IFS=$'\t' read -r id result _; do
   case $result in
-    killed) ;;
+    killed | proved) ;;
     "no build" | "line gone") echo "$id: $result, the row leaves the table" ;;
     survived)
-      if grep -q -P "^$id\t(waived|equivalent)\t\S" "$waivers"; then
+      if grep -q -P "^$id\twaived\t\S" "$waivers"; then
         echo "$id: survived, $(grep -P "^$id\t" "$waivers" | cut -f2)"
       else
         echo "$id: SURVIVED" >&2

@@ -11,8 +11,8 @@ from dtmodel.check import STAGES, check_stages
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl,
                      format_mismatches, log, make_stimulus, measure_ber, poll, read_axis,
                      read_truth, superframes, unused_llrs_zero, write)
-from tbcheck import read_synth
 from test_top_apb import check_register_run, register_script
+from tbcheck import read_synth
 
 # Short frame of the formal builds, so that a superframe is 64 clocks
 SIZES = Sizes(4, 256, 16, 8)

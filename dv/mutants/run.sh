@@ -77,23 +77,19 @@ run_test() {
 }
 
 # ---- Equivalence proofs ----------------------------------------------------------
-# A row whose test is eqy:FUNCTION or miter:PROOF is proved equivalent between
-# the unmutated tree and the mutated copy. A proof that fails, errs or runs
-# out of time leaves the row unproved.
-is_proof() { case $1 in eqy:* | miter:*) return 0 ;; *) return 1 ;; esac; }
+# A row whose test is eqy:FUNCTION is proved equivalent between the unmutated
+# tree and the mutated copy. A proof that fails, errs or runs out of time
+# leaves the row unproved.
+is_proof() { case $1 in eqy:*) return 0 ;; *) return 1 ;; esac; }
 
 run_proof() {
-  local id=$1 file=$2 test=$3 copy=$4 log=$5 code
-  case $test in
-    eqy:*)
-      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/function_eqy.py" "$file" \
-        "${test#eqy:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1 ;;
-    miter:*)
-      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/miter.py" \
-        "$root/${test#miter:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1 ;;
-  esac
-  code=$?
-  if [ "$code" -eq 0 ]; then echo proved; else echo "not proved"; fi
+  local id=$1 file=$2 test=$3 copy=$4 log=$5
+  if timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/function_eqy.py" "$file" \
+    "${test#eqy:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1; then
+    echo proved
+  else
+    echo "not proved"
+  fi
 }
 
 # ---- Baseline ------------------------------------------------------------------
@@ -111,7 +107,7 @@ done
 
 # The baseline tests run one after another in the first slot, so that they
 # share its testbench builds and fill the compiler cache for the mutants.
-tests=$(printf '%s\n' "$rows" | cut -f7 | grep -v -E '^(eqy|miter):' | sort -u)
+tests=$(printf '%s\n' "$rows" | cut -f7 | grep -v '^eqy:' | sort -u)
 rm -rf "$work/slot1"
 cp -a "$work/tree" "$work/slot1"
 index=0

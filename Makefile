@@ -91,7 +91,7 @@ mutants:
 # ci, two at a time with two build jobs each. The proved, waived and surviving
 # rows run in make mutants only.
 MUTANT_CI_ROWS := M01 M02 M04 M06 M08 M09 M11 M12 M14 M15 M16 M17 M18 M20 \
-                  M22 M25 M27 M30 M31 M35
+                  M21 M22 M25 M27 M30 M31 M33 M34 M35
 
 mutants-ci:
 	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)

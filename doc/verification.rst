@@ -377,13 +377,14 @@ proved or waived.
 6.3 Tests of the top-level rows
 -------------------------------
 
-A top-level row names a short test of ``dv/tests/test_top_small.py``, which
-runs the top level at ``P = 4`` with the short frame of the formal builds
-(``FRAME_LEN`` 256, ``TRAIN_LEN`` 16, ``PILOT_GAP`` 8). Its build takes a
-few minutes where the ``P = 16`` testbench takes 20 to 30, so every row can
-build its own mutated copy. The expected values come from the model and the
-interface specification. The tests are listed in the following table with
-the rows that name them.
+A top-level row names a short test that runs the top level at ``P = 4``
+with the short frame of the formal builds (``FRAME_LEN`` 256, ``TRAIN_LEN``
+16, ``PILOT_GAP`` 8). The tests are in ``dv/tests/test_top_small.py`` unless
+the table names another file. Their build takes a few minutes where the
+``P = 16`` testbench takes 20 to 30, so every row can build its own mutated
+copy. The expected values come from the model and the interface and design
+specifications. The tests are listed in the following table with the rows
+that name them.
 
 .. list-table::
    :header-rows: 1
@@ -410,21 +411,6 @@ the rows that name them.
      - as ``test_qpsk_cd_fixed_p4``, with the timing loop on from the start.
        An expected failure (section 10)
      - none
-   * - ``test_cd_scan_p4``
-     - a CD scan from random initial state with the flatness check off
-       (CDE_CFG.FLAT_RATIO 0), ``dt_fe``, ``dt_cdc``, ``dt_cdg`` and
-       ``dt_cde`` against the model
-     - M15
-   * - ``test_cd_scan_flat_p4``
-     - two scans with the flatness check at its reset value, both ending
-       flat, from random initial state. ``dt_fe``, ``dt_cdc`` and ``dt_cde``
-       against the model
-     - M07
-   * - ``test_loss_of_signal_p4``
-     - light lost in lock, then regained. LOCK_LOST is clear before the loss
-       and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
-       at least 1, and the receiver locks again
-     - M02
    * - ``test_qpsk_coarse_offset_p4``
      - as ``test_qpsk_cd_fixed_p4`` at a carrier offset of +7 GHz, where the
        differential products of the training lie past a quarter turn and the
@@ -459,6 +445,21 @@ the rows that name them.
        alone, and ``dt_fe`` to ``dt_fsync`` match the model, whose frame
        state clears ``found`` at the third miss
      - M34
+   * - ``test_cd_scan_p4``
+     - a CD scan from random initial state with the flatness check off
+       (CDE_CFG.FLAT_RATIO 0), ``dt_fe``, ``dt_cdc``, ``dt_cdg`` and
+       ``dt_cde`` against the model
+     - M15
+   * - ``test_cd_scan_flat_p4``
+     - two scans with the flatness check at its reset value, both ending
+       flat, from random initial state. ``dt_fe``, ``dt_cdc`` and ``dt_cde``
+       against the model
+     - M07
+   * - ``test_loss_of_signal_p4``
+     - light lost in lock, then regained. LOCK_LOST is clear before the loss
+       and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
+       at least 1, and the receiver locks again
+     - M02
 
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the

@@ -494,213 +494,292 @@ The table was first run with ``make mutants`` (``run.sh -j 2``) at commit
 were given the tests of section 6.3 that were added after it, and were run
 again with ``run.sh`` and their ids at commits ``e0f7f6a`` (M02 and M10),
 ``2237f3c`` (M12 and M13), ``60e25c0`` (M03, M07 and M18) and ``02756a7``
-(M34). M15 was run
-again at commit ``60e25c0`` because ``test_cd_scan_p4`` had since been made
-to start from random state. ``test_qpsk_cd_fixed_p4`` gained its STATUS
-check after the first run. The rows it killed there were not run again,
-because the check only adds a condition to the same deterministic run.
-Every baseline test passed unmutated in each run, and no row failed to
-build or lost its line.
+(M34). M15 was run again at commit ``60e25c0`` because ``test_cd_scan_p4``
+had since been made to start from random state. ``test_qpsk_cd_fixed_p4``
+gained its STATUS check after the first run. The rows it killed there were
+not run again, because the check only adds a condition to the same
+deterministic run.
 
-The results are listed in the following table, each with the test the row
-names now. The seconds are the wall time of a row with its build, with two
-rows at a time and other runs beside them on the shared machine (load
-average 12 to 19).
+Thirteen rows survived those runs. Six of them were then given a killing
+test and two an equivalence proof, and these eight were run again with
+``run.sh`` and their ids. M18, M22, M30 and M34 ran on the work tree of
+commit ``54fc44c`` with their new tests, which commit ``9e1e279`` added, and
+M21, M26, M32 and M33 ran at commit ``776cd0b``. Two rows are waived and
+three still survive (section 6.4.2). Every baseline test passed unmutated in
+each run, and no row failed to build or lost its line.
+
+The results are listed in the following table, each with the test or proof
+the row names now and the make target that runs it. The seconds are the
+wall time of a row with its build, with two rows at a time and other runs
+beside them on the shared machine (load average 12 to 19 in the first runs
+and 15 to 30 in the last). The builds dominate them, and the last runs
+found the compiler cache filled.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 18 10 35 18 12
+   :widths: 6 14 8 38 10 8 16
 
    * - id
      - unit
      - class
-     - test
+     - test or proof
      - result
      - seconds
+     - target
    * - M01
      - ``dt_ctl_regs``
      - control
      - ``test_top_small.py::test_registers_p4``
      - killed
      - 187
+     - ``mutants-ci``
    * - M02
      - ``dt_ctl_seq``
      - control
      - ``test_top_small.py::test_loss_of_signal_p4``
      - killed
      - 326
+     - ``mutants-ci``
    * - M03
      - ``dt_cde``
      - control
      - ``test_top_small.py::test_cd_scan_flat_p4``
-     - survived
+     - waived
      - 410
+     - ``mutants``
    * - M04
      - ``dt_cpr_slip``
      - control
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 172
+     - ``mutants-ci``
    * - M06
      - ``dt_eqa_grad``
      - control
      - ``test_eq_unit.py::test_eqa_cma_against_model``
      - killed
      - 78
+     - ``mutants-ci``
    * - M07
      - ``dt_cde``
      - control
      - ``test_top_small.py::test_cd_scan_flat_p4``
      - survived
      - 439
+     - ``mutants``
    * - M08
      - ``dt_foe_coarse``
      - control
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 163
+     - ``mutants-ci``
    * - M09
      - ``dt_ctl_regs``
      - control
      - ``test_top_small.py::test_registers_p4``
      - killed
      - 102
+     - ``mutants-ci``
    * - M10
      - ``dt_fsync_quad``
      - control
      - ``test_top_small.py::test_qpsk_random_state_p4``
-     - survived
+     - waived
      - 440
+     - ``mutants``
    * - M11
      - ``dt_ctl_regs``
      - control
      - ``test_top_small.py::test_registers_p4``
      - killed
      - 97
+     - ``mutants-ci``
    * - M12
      - ``dt_ctl_seq``
      - control
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 417
+     - ``mutants-ci``
    * - M13
      - ``dt_foe``
      - control
      - ``test_top_small.py::test_qpsk_random_state_p4``
      - survived
      - 457
+     - ``mutants``
    * - M14
      - ``dt_tr``
      - control
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 152
+     - ``mutants-ci``
    * - M15
      - ``dt_cde``
      - control
      - ``test_top_small.py::test_cd_scan_p4``
      - killed
      - 364
+     - ``mutants-ci``
    * - M16
      - ``dt_cpr``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 222
+     - ``mutants-ci``
    * - M17
      - ``dt_cdc_bfly``
      - data
      - ``test_cdc_unit.py::test_unit_against_model``
      - killed
      - 36
+     - ``mutants-ci``
    * - M18
      - ``dt_fe_los``
      - data
-     - ``test_top_small.py::test_registers_p4``
-     - survived
-     - 151
+     - ``test_top_reset_values.py::test_reset_values_after_each_reset_p4``
+     - killed
+     - 837
+     - ``mutants-ci``
    * - M20
      - ``dt_cpr_slip``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 271
+     - ``mutants-ci``
    * - M21
      - ``dt_tr_loop``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 505
+     - ``test_top_small.py::test_timing_loop_enable_word_p4``
+     - killed
+     - 109
+     - ``mutants-ci``
    * - M22
      - ``dt_dmap_noise``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 552
+     - ``test_top_small_monitor.py::test_noise_var_against_pilots_p4``
+     - killed
+     - 732
+     - ``mutants-ci``
    * - M24
      - ``dt_fsync_ts``
      - data
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - survived
      - 529
+     - ``mutants``
    * - M25
      - ``dt_mimo``
      - data
      - ``test_eq_unit.py::test_mimo_fixed_taps``
      - killed
      - 438
+     - ``mutants-ci``
    * - M26
      - ``dt_dmap_noise``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 173
+     - ``eqy:bit_errors``
+     - proved
+     - 6
+     - ``mutants``
    * - M27
      - ``dt_cdc``
      - data
      - ``test_cdc_unit.py::test_unit_against_model``
      - killed
      - 151
+     - ``mutants-ci``
    * - M30
      - ``dt_fsync``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 193
+     - ``test_top_reset_values.py::test_reset_values_after_each_reset_p4``
+     - killed
+     - 967
+     - ``mutants-ci``
    * - M31
      - ``dt_dmap_out``
      - control
      - ``test_top_small.py::test_qpsk_cd_fixed_p4``
      - killed
      - 217
+     - ``mutants-ci``
    * - M32
      - ``dt_cpr``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 134
+     - ``eqy:err_part``
+     - proved
+     - 23
+     - ``mutants``
    * - M33
      - ``dt_foe_coarse``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 161
+     - ``test_top_small.py::test_qpsk_coarse_offset_p4``
+     - killed
+     - 101
+     - ``mutants-ci``
    * - M34
      - ``dt_fsync``
      - data
-     - ``test_top_small.py::test_loss_of_signal_p4``
-     - survived
-     - 111
+     - ``test_top_small_frame.py::test_training_misses_drop_frame_p4``
+     - killed
+     - 180
+     - ``mutants-ci``
    * - M35
      - ``dt_cdc_bfly``
      - data
      - ``test_cdc_unit.py::test_unit_against_model``
      - killed
      - 35
+     - ``mutants-ci``
 
-The survivors are neither waived nor proved equivalent, so ``make mutants``
-and ``make mutants-ci`` fail on them. What each changes and what would kill
-it are listed in the following table.
+6.4.1 Equivalence proofs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row whose test is ``eqy:FUNCTION`` is proved equivalent by ``run.sh``
+between the unmutated tree and the mutated copy, and the row passes only on
+a passing proof. A failed or undecided proof, or one that reaches
+``MUTANT_TIMEOUT``, leaves the row unproved.
+
+``dv/mutants/function_eqy.py`` handles a fault inside a function. It first
+checks that the mutated file differs from the unmutated one only inside the
+named function, then wraps each version of the function in a module at
+``P = 4`` with the short frame and proves the two equal with eqy (SAT
+strategy). Because the rest of the unit is the same text, the two units are
+then equivalent at that size. The proofs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - id
+     - function
+     - reason
+   * - M26
+     - ``bit_errors`` of ``dt_dmap_noise``
+     - The widened operand is zero-extended, and the sum is cut to ``ERR_W``
+       bits.
+   * - M32
+     - ``err_part`` of ``dt_cpr``
+     - The narrowed operand is still zero-extended to the width of the sum.
+
+The same script was checked against a fault it must find. ``err_part`` with
+the sum of the mutated line turned into a difference fails the proof.
+
+6.4.2 Waivers and survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M03 and M10 are waived in ``dv/mutants/waivers.tsv``. Both change a valid
+bit's reset value into a result path whose first real result overwrites the
+value taken, so neither can reach a port or a register. A miter proof would
+need an invariant over the scan's flag pipeline (M03) or the quadrant
+search's run counters (M10), and none was written. The rows that still
+survive are listed in the following table, and ``make mutants`` fails on
+them.
 
 .. list-table::
    :header-rows: 1
@@ -708,77 +787,43 @@ it are listed in the following table.
 
    * - id
      - effect of the fault
-     - killing test or proof
-   * - M03
-     - ``r2_valid_q`` of the scan's result path leaves reset high for one
-       clock. The spurious result is overwritten by the first round of the
-       next scan.
-     - likely equivalent at the ports, no eqy or mcy run
+     - missing test or proof
    * - M07
-     - a scan phase ends on every round result. It survived both scan tests,
-       so the scan state machine appears to take the phase end only after
-       its last round.
-     - not found, no equivalence run
-   * - M10
-     - ``s2_valid`` of the quadrant search leaves reset high for one clock
-     - likely equivalent because the sums restart at the first training
-       word, no equivalence run
+     - a scan phase ends on every round result, and also on a phase-end flag
+       that enters the flag pipeline while ``cdc_edge_valid`` is low. With a
+       gap in the edge words just before the last word of a phase, the
+       flatness check or the result is taken before the last round arrives.
+       Edge words come on every clock while ADC words arrive, so the fault
+       needs an ADC gap at that word.
+     - a scan with ``adc_valid`` low just before the last word of a phase,
+       against the model. Not written.
    * - M13
-     - the NCO frequency register leaves reset at all ones for one clock
-     - likely equivalent, no equivalence run
-   * - M18
-     - ``fe_los`` leaves reset low instead of high. The next clock
-       recomputes it, and the register test reads STATUS only later.
-     - a read of STATUS.LOS in the first clock after a datapath reset
-   * - M21
-     - the timing loop's proportional term is all ones while the loop is
-       off. It is seen only in the clocks after the loop is turned on.
-     - ``test_qpsk_timing_loop_p4``, an expected failure (section 10)
-   * - M22
-     - NOISE_VAR reads the clamped maximum. The LLR divisor is unchanged.
-     - ``test_top_monitor.py`` at ``P = 16``, not run with this row
+     - the NCO frequency register leaves reset at all ones. Only
+       ``phase_next`` takes it, for one clock, and ``phase_next`` is used
+       only while ``fsync_valid`` is high, which it is not in the first two
+       clocks after reset.
+     - a sequential proof. A Yosys miter of ``dt_foe`` at ``P = 4`` with both
+       copies started from one shared state, checked with SymbiYosys
+       (yices) for 5 clocks from reset, did not finish in 10 minutes on the
+       NCO and coarse-estimator multipliers.
    * - M24
-     - the captured timestamp phase leaves reset at all ones. The first
-       capture overwrites it.
-     - likely equivalent, no equivalence run
-   * - M26
-     - two more zero bits on an operand of the pilot error count, which the
-       ``ERR_W``-bit result cuts off
-     - eqy at ``P = 4`` proved the partitions that hold the fault
-       (``errors_x_next`` and ``errors_y_next``), but the run of all 668
-       partitions was stopped unfinished
-   * - M30
-     - ``fsync_swap`` leaves reset high for one clock, before any word is
-       valid
-     - likely equivalent, no equivalence run
-   * - M33
-     - the coarse estimator's CORDIC starts from angle 0 instead of a half
-       turn when the training correlation has a negative real part
-     - a coarse offset test whose correlation angle passes a quarter turn,
-       as ``test_coarse_offset_edge_locks`` at ``P = 16``, not run with this
-       row
-   * - M32
-     - two fewer zero bits on an operand of the 16QAM nearest-level sum in
-       ``dt_cpr``, which the QPSK test does not reach. The operand is still
-       extended to the width of the sum, so its value does not change.
-     - likely equivalent, no equivalence run
-   * - M34
-     - the frame search sets ``found`` instead of clearing it when it
-       restarts
-     - not found. It survived ``test_qpsk_cd_fixed_p4`` and
-       ``test_loss_of_signal_p4``, so the search appears to clear ``found``
-       again before it is used
+     - the captured timestamp phase leaves reset at all ones. It is read only
+       at ``close``, which follows a capture by the length of ``pend``, so
+       the reset value is never used.
+     - a sequential proof. The same kind of miter of ``dt_fsync_ts`` with
+       the invariant that ``cap_phase`` agrees in both copies or ``pend`` is
+       zero did not finish in 10 minutes with yices induction nor in 25
+       minutes with ABC PDR, on the multipliers of the group-delay term.
 
 6.5 Rows in CI
 --------------
 
 ``.ci/run`` starts ``make mutants-ci`` beside ``make ci``, and each writes its
-log to ``build``. ``mutants-ci`` runs the 17 rows that section 6.4 lists as
-killed, two at a time with two build jobs each, which with the six pytest
-jobs of ``make test`` gives one job per core. A killed row that survives
-there fails CI. The 13 survivors run in ``make mutants`` only. Each of them
-runs its test to a pass, at 400 to 550 s a row, and none has a new test or
-an equivalence proof yet, so they stand in the known-issues list. The runner builds through ccache when it is
+log to ``build``. ``mutants-ci`` runs the 23 rows that section 6.4 lists as
+killed by a test, two at a time with two build jobs each, which with the six
+pytest jobs of ``make test`` gives one job per core. A killed row that
+survives there fails CI. The proved, waived and surviving rows run in
+``make mutants`` only. The runner builds through ccache when it is
 installed, and each job's copy keeps its testbench build from row to row.
 ``make test`` starts the ``P = 16`` testbench build at once, beside the unit
 and model tests, because every top-level test waits for it.
@@ -787,7 +832,13 @@ The first run of all 30 rows (``run.sh -j 2``) took 63 minutes at a load
 average of 12 to 23, with other runs beside it. On a clean clone with an
 empty HOME, ``.ci/run`` took 33 minutes, of which ``make test`` was 30
 minutes (258 tests passed, 14 expected failures), and the 17 rows of
-``mutants-ci`` ran beside it at 28 to 118 s a row, every one killed.
+``mutants-ci`` then in the list ran beside it at 28 to 118 s a row, every one
+killed. At commit
+``900b4f9``, in a work tree whose compiler cache was already filled,
+``make mutants-ci`` took 29 minutes (1,753 s) for the 23 rows at a load
+average of about 21 with other runs beside it. The unmutated baselines took
+506 s of it, one after another, and the rows 22 to 287 s each, every one
+killed. It has not been timed beside ``make ci`` on a clean clone.
 
 7 Carrier recovery and adaptation
 =================================

@@ -6,7 +6,6 @@ import numpy as np
 import emu
 import tbrun
 from dtmodel.dmap import Dmap
-from dtmodel.frame import Frame
 from dtmodel.pack import unpack_cpx
 from dtmodel.params import Params
 from dtmodel.record import read_stream

@@ -409,18 +409,19 @@ def test_timing_gears_with_loop_off():
 
 
 def test_timing_gear_waits_for_average_with_loop_on():
-    """With the loop on the gear rises only after 1024 updates in lock, and a
+    """With the loop on the gear rises only after 4095 updates in lock, and a
     weak block leaves the loop and the gear as they are."""
-    values = [0] * 1200
+    values = [0] * 4200
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
-                      10 + 2 * 1200, weak={1090})
+                      10 + 2 * 4200, weak={4100})
     clock = lambda block: 10 + 2 * block
     # Lock from two clocks after block 63, so the update of block 63 does not
-    # count and N reaches 1024 with the update of block 1087
-    assert walk.average_count[clock(1087) + 1] == 1023
-    assert walk.average_count[clock(1087) + 2] == 1024
-    assert walk.gear[clock(1088)] == 0 and walk.gear[clock(1088) + 1] == 1
-    assert walk.average_count[clock(1090) + 2] == walk.average_count[clock(1090) + 1]
+    # count, and the weak block 4100 does not count either, so N reaches 4095
+    # with the update of block 4159
+    assert walk.average_count[clock(4100) + 2] == walk.average_count[clock(4100) + 1] == 4036
+    assert walk.average_count[clock(4159) + 1] == 4094
+    assert walk.average_count[clock(4159) + 2] == 4095
+    assert walk.gear[clock(4160)] == 0 and walk.gear[clock(4160) + 1] == 1
 
 
 def test_timing_gear_held_off_at_the_rail():
@@ -438,10 +439,10 @@ def test_timing_gear_held_off_at_the_rail():
 def test_timing_loop_tracking_gear_shifts():
     """In gear 1 the proportional shift grows by 4 and the integral by 8, and
     the first tracking update starts from the integrator average."""
-    values = [0] * 1088 + [1000]
+    values = [0] * 4159 + [1000]
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
-                      10 + 2 * 1089 + 10)
-    update = 10 + 2 * 1088 + 1
+                      10 + 2 * 4160 + 10)
+    update = 10 + 2 * 4159 + 1
     assert walk.gear[update] == 1
     p = (-1000 << 10) >> 10
     word = (((-1000 << 26) >> 21) >> 16) + p

@@ -11,7 +11,7 @@ import pytest
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from dtmodel import cpr, dmap, foe, frame, fsync, mimo  # noqa: E402
-from dtmodel.check import check_stages  # noqa: E402
+from dtmodel.check import FIRST_WORD, check_stages  # noqa: E402
 from dtmodel.pack import int_to_hex, pack_cpx, pack_real  # noqa: E402
 from dtmodel.params import Params  # noqa: E402
 from dtmodel.record import Config, Signal, cfg_widths  # noqa: E402
@@ -168,7 +168,8 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
 
     demapper = dmap.Dmap(p)
     beats = demapper.run(cp_x[fo_cycles], cp_y[fo_cycles], tag, cp_cycles, layout,
-                         lookup.signal("ctl_llr_en"), stamps)
+                         lookup.signal("ctl_llr_en"), stamps, lookup.signal("ctl_eq_dd_level"),
+                         first_cycle=FIRST_WORD)
     write_stream(rec_dir, "axis", [b.cycle for b in beats],
                  [[pack_real(b.data.reshape(1, -1), 5)[0] for b in beats],
                   [int_to_hex(demapper.tuser(b), p.DT_TUSER_W) for b in beats],
@@ -355,3 +356,34 @@ def test_llr_keeps_sign_of_small_terms():
     assert list(demapper.llr(values, 100)) == [1, -1, 0, 1, -1]
     assert list(demapper.llr(values, 8192)) == [1, -1, 0, 1, -1]
     assert list(demapper.llr(np.array([3, -3]), 8192)) == [2, -1]
+
+
+def _steps(name, points):
+    cycles, values = zip(*points)
+    return Signal(Config({name: (np.array(cycles), list(values))}), name)
+
+
+def test_16qam_start_values_follow_decision_level():
+    """d0, K0 and C0 of a level step from 91 to 35, worked by hand from the rule."""
+    level = _steps("ctl_eq_dd_level", [(0, 91), (100, 35)])
+    first = FIRST_WORD
+    start = dmap.Dmap.start_scale
+    assert start(level, first, first) == (4096, 42, 1344, 112896)
+    assert start(level, first, first + 1) == (4096, 87, 8001, 112896)
+    assert start(level, first, first + 2) == (4096, 87, 16574, 2 * 87 * 8001)
+    assert start(level, first, 100) == (4096, 87, 16574, 2883876)
+    assert start(level, first, 101) == (4096, 33, 16574, 2883876)
+    assert start(level, first, 102) == (4096, 33, 6286, 1093884)
+    assert start(level, first, 103) == (4096, 33, 6286, 414876)
+
+
+def test_16qam_start_values_held_while_llrs_enabled():
+    """The scale loads the start registers only while ctl_llr_en is low."""
+    demapper = dmap.Dmap(Params(*SIZES))
+    level = _steps("ctl_eq_dd_level", [(0, 91), (300, 35), (600, 40)])
+    enable = _steps("ctl_llr_en", [(0, 0), (302, 1), (700, 0), (800, 1)])
+    assert demapper.held_start(enable, level, FIRST_WORD, 650) == (4096, 33, 16574, 2883876)
+    assert demapper.held_start(enable, level, FIRST_WORD, 750) == (4096, 38, 7239, 550164)
+    assert demapper.held_start(enable, level, FIRST_WORD, 900) == (4096, 38, 7239, 550164)
+    always = _steps("ctl_llr_en", [(0, 1)])
+    assert demapper.held_start(always, level, FIRST_WORD, 900) == (4096, 42, 1344, 112896)

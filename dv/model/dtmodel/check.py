@@ -614,7 +614,8 @@ def check_dmap(ctx, report):
     stamps = [(cycle, values[0]) for cycle, values in ctx.events.of("fsync_ts_valid")]
     beats = model.run(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P), _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
                       _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, _tag_layout(p),
-                      Signal(ctx.cfg, "ctl_llr_en"), stamps, Signal(ctx.cfg, "ctl_mod16"))
+                      Signal(ctx.cfg, "ctl_llr_en"), stamps, Signal(ctx.cfg, "ctl_eq_dd_level"),
+                      Signal(ctx.cfg, "ctl_mod16"), first_cycle=ctx.start)
     if not beats and not len(axis):
         raise RecordError("no beat expected or recorded, so dt_dmap was not exercised")
     common = report.cycles("m_axis_tvalid", [b.cycle for b in beats], axis.cycles)

@@ -7,13 +7,18 @@ from .frame import PAYLOAD, PILOT, Frame
 
 LLR_LIMIT  = 15
 K_START    = 4096
-D_START    = 42
-K16_START  = 1344
 THIRD      = 21846
 NC_MIN     = 128
 SCALE_MAX  = 65535
 TS_LEAD    = 2
 MOD16_LEAD = 6
+
+# ---- 16QAM start values -------------------------------------------------------
+D_RESET    = 42
+K16_RESET  = 1344
+C_RESET    = 112896
+LEVEL_GAIN = 61
+K16_GAIN   = 48771
 
 
 class Beat:
@@ -88,8 +93,53 @@ class Dmap:
                 min(max(noise, 0), 65535))
 
     @staticmethod
-    def start_scale():
-        return (K_START, D_START, K16_START, 2 * D_START * K16_START)
+    def start_scale(level, first_cycle, cycle):
+        """(K, d, K16, C) that the start registers hold at a clock.
+
+        d0, K0 and C0 each load from the one before, so they follow the
+        decision level of one, two and three clocks earlier. They hold their
+        reset values through first_cycle, the first clock out of reset.
+        """
+        def inner(clock):
+            if clock <= first_cycle:
+                return D_RESET
+            return (LEVEL_GAIN * level(clock - 1) + 32) >> 6
+
+        def inner_scale(clock):
+            if clock <= first_cycle:
+                return K16_RESET
+            return min((inner(clock - 1) * K16_GAIN) >> 8, SCALE_MAX)
+
+        def offset(clock):
+            if clock <= first_cycle:
+                return C_RESET
+            return 2 * inner(clock - 1) * inner_scale(clock - 1)
+
+        return (K_START, inner(cycle), inner_scale(cycle), offset(cycle))
+
+    @staticmethod
+    def last_low(enable, upto):
+        """Last clock at or before upto at which the enable is 0, or None."""
+        position = int(np.searchsorted(enable.cycles, upto, side="right")) - 1
+        if position < 0:
+            return None
+        if enable.values[position] == 0:
+            return upto
+        earlier = np.nonzero(enable.values[:position] == 0)[0]
+        if not earlier.size:
+            return None
+        return int(enable.cycles[earlier[-1] + 1]) - 1
+
+    def held_start(self, llr_enable, level, first_cycle, upto):
+        """Scale in use after the start values were last loaded.
+
+        The scale loads the start registers at every clock with ctl_llr_en
+        low and keeps their reset values when no such clock follows reset.
+        """
+        low = self.last_low(llr_enable, upto)
+        if low is None or low < first_cycle:
+            return (K_START, D_RESET, K16_RESET, C_RESET)
+        return self.start_scale(level, first_cycle, low)
 
     def llr16(self, values, scale):
         """Sign and level LLRs of 16QAM parts."""
@@ -121,12 +171,17 @@ class Dmap:
         return out
 
     def run(self, words_x, words_y, tags, cycles, tag_layout, llr_enable, timestamps,
-            mod16=lambda cycle: 0):
-        """Returns the beats that leave on m_axis, in order."""
+            level, mod16=lambda cycle: 0, first_cycle=0):
+        """Returns the beats that leave on m_axis, in order.
+
+        level is ctl_eq_dd_level and first_cycle the first clock after the
+        datapath reset, both for the 16QAM start values.
+        """
         aligned = self.aligned_words(words_x, words_y, tags, cycles, tag_layout)
         ts_cycles = np.array([c for c, _ in timestamps], dtype=np.int64)
         beats = []
-        scale = [self.start_scale(), self.start_scale()]
+        start = (K_START, D_RESET, K16_RESET, C_RESET)
+        scale = [start, start]
         # The estimate of superframe s is applied at word 0 of s + 2, so one
         # finished estimate waits a superframe (section 4.11.5)
         finished = None
@@ -145,7 +200,8 @@ class Dmap:
                 enabled = since is not None and \
                     llr_enable.first_low(since - 1, clock_a) is None
                 if not enabled:
-                    scale = [self.start_scale(), self.start_scale()]
+                    start = self.held_start(llr_enable, level, first_cycle, clock_a)
+                    scale = [start, start]
                 elif waiting is not None:
                     scale = waiting[1]
                 waiting = finished

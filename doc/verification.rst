@@ -802,9 +802,10 @@ The tests are listed in the following table with their limits.
        22 dB
      - every symbol error lies between 16 symbols before a jump and the
        first pilot after it, and every stage matches. The two 16QAM
-       superframes sent with the initial scale of the dt_dmap section are
-       counted but not charged, because their level bits fail at the
-       initial inner level without any slip.
+       superframes sent with the start values of the dt_dmap section are
+       counted but not charged, because those values place the level
+       threshold for the 16QAM target, below the signal at 22 dB, and a
+       few level bits fail there without any slip.
    * - ``test_qpsk_penalty_split``
      - the DP-QPSK case with CD only of section 7.2 (release sweep)
      - every float twin runs, the sliced dt_cpr output agrees with the LLR
@@ -905,6 +906,20 @@ superframes at the initial scale of dt_dmap lose 2.06 and 2.08 dB in the
 LLR signs against the sliced output of dt_cpr, and the third loses nothing
 there, while the sliced output of dt_cpr lies 0.55 and 0.64 dB below the
 closed-form curve in that third superframe.
+
+With the start values of the dt_dmap section that follow the decision
+level (branch commit ``c705b74``, the model brought to that section), every
+stage of the 16QAM runs matches the model. ``qam16_cd_scan_end_to_end[short]``
+locks at cycle 12,657 as before and measures a BER of 3.05e-2, a penalty of
+0.90 dB, which section 7.4 splits. ``swapped_inputs_dd[qam16_xy]`` measures
+2.75e-2 (0.66 dB) and ``swapped_inputs_dd[qam16_iq]`` 2.80e-2 (0.70 dB),
+so both pass. ``cycle_slips_corrected_at_pilot[qam16]`` locks at 9,611,
+corrects every jump at its pilot (CPR_SLIPS 8, 122 symbol errors in the
+windows) and leaves 9 symbol errors in the two superframes at the start
+values, all in level bits, against 279 before. The same 3 isolated errors
+of Y in superframes 24 and 25 keep it an expected failure.
+``test_qpsk_cd_fixed_p16`` passes on that design with a BER of 1.07e-3
+(0.26 dB), every stage matching the model, whose QPSK LLRs use only ``K``.
 
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error
@@ -1130,9 +1145,10 @@ superframes after lock by the method of section 7.2 (``make penalty``). For
 16QAM words the float twin of dt_cpr is a 33-symbol blind phase search with
 32 test phases and exact distances to a grid at 0.97 ``L``, and the LLR loss
 is also taken apart for the two superframes that the dt_dmap section sends
-with its initial scale and for those scaled by a pilot estimate. The run was
-made on commit ``54fc44c`` with the tests of branch commit ``31c3acf``, and
-the end-to-end test of the same stimulus matches the model at every stage.
+with its start values and for those scaled by a pilot estimate. The run was
+made on branch commit ``c705b74``, whose design has the start values that
+follow the decision level, and the end-to-end test of the same stimulus
+matches the model at every stage.
 The sequencer enters RDE at cycle 6,459 and DD at 11,722, and frame lock
 follows at 12,657, so CMA and RDE end before the measured superframes and
 the adaptation loss after lock belongs to DD. The results are given in the
@@ -1175,10 +1191,10 @@ following table, in dB.
    * - LLR (dt_dmap)
      - slicer BER of dt_cpr's output against the LLR signs, three
        superframes
-     - 1.41
+     - 0.00
    * - total
-     - BER 5.18e-2 against the closed-form curve
-     - 2.30
+     - BER 3.05e-2 against the closed-form curve
+     - 0.90
 
 Ahead of dt_cpr the SNR and the BER measures give 0.62 and 0.63 dB. The
 twin of dt_cpr reaches an SNR of only 22.9 dB, because the fixed and the
@@ -1198,12 +1214,12 @@ The LLR row splits by scale as given in the following table.
      - sliced BER of dt_cpr
      - BER of the LLR signs
      - LLR loss, dB
-   * - initial
+   * - start values
      - 26, 27
      - 2.76e-2
      - 3.08e-2
-     - 6.27e-2
-     - 2.00
+     - 3.07e-2
+     - 0.00
    * - pilot estimate
      - 28
      - 2.67e-2
@@ -1211,16 +1227,15 @@ The LLR row splits by scale as given in the following table.
      - 3.01e-2
      - 0.01
 
-The initial scale of the dt_dmap section has ``d = 42``, so the level bit of
-each part is decided at ``|v| = 84``. The signal at dt_cpr has an inner
-level of 32.7 (0.935 of ``L = 35``), where the equalizer holds it, so the
-threshold lies at 2.57 inner levels instead of 2. Once the first pilot
-estimate applies, ``d`` follows the signal and the LLR signs agree with the
-slicer. The first two superframes after every lock are therefore lost to the
-specified initial level and not to an arithmetic fault. Over the nine
-superframes (131,072 symbols per polarization) of the requirement, these
-two alone would cost 0.81 dB in a receiver that was otherwise exact except
-for the 33-symbol search, which exceeds the 0.8 dB target by itself.
+The start values of the dt_dmap section give ``d0 = 33`` for ``L = 35``,
+so the level bit of each part is decided at ``|v| = 66``. The signal at
+dt_cpr has an inner level of 32.7 (0.935 of ``L``), where the equalizer
+holds it, so the threshold lies at 2.02 inner levels, and the LLR signs of
+the first two superframes follow the slicer as closely as those scaled by a
+pilot estimate. The earlier design started from a fixed ``d = 42``, a
+threshold at 2.57 inner levels. On the same stimulus it measured a BER of
+5.18e-2 (2.30 dB), and the LLR signs of the first two superframes reached
+6.27e-2 against a sliced 3.08e-2, which cost 1.41 dB of the total.
 
 The float receiver of section 7.2 runs the same channel for 16QAM
 (``make penalty``, third step), with the filter held at its least-squares
@@ -1259,10 +1274,10 @@ field (BER 1.96e-2).
    * - window of 17, 49 or 65 symbols
      - 2.88e-2, 2.14e-2, 2.12e-2
      - 0.76, 0.12, 0.10
-   * - search of 33 symbols, initial inner level ``d = 42``
+   * - search of 33 symbols, fixed start ``d = 42`` of the earlier design
      - 5.45e-2
      - 2.45
-   * - search of 33 symbols, initial inner level ``d = 33`` or 34
+   * - search of 33 symbols, start ``d = 33`` (``d0`` for ``L = 35``) or 34
      - 2.22e-2, 2.25e-2
      - 0.20, 0.22
    * - DD-LMS at DD_MU 5, 6 or 7, genie phase, without linewidth
@@ -1277,9 +1292,9 @@ payload, so the filter structure costs nothing. The search loses 0.20 dB
 with or without the linewidth, so 200 kHz of phase noise costs it nothing
 measurable and its loss is the noise average of the 33-symbol window. A
 window of 65 symbols would recover 0.10 dB, and the number of test phases
-is not a limit. An initial inner level taken from the decision level at
-the MMSE gain, such as 33 for ``L = 35``, would cost no more than the pilot
-estimate, against 2.45 dB for ``d = 42``. The dt_cpr share of the record
+is not a limit. The start value ``d0 = 33`` that the dt_dmap section takes
+from ``L = 35`` costs no more than the pilot estimate, against 2.45 dB for
+the fixed ``d = 42``. The dt_cpr share of the record
 split (0.25 dB) is within 0.05 dB of its float window.
 
 The equalizer adaptation loses 0.46 dB at the target. The genie SNR at
@@ -1327,10 +1342,10 @@ taken by hand with the model's own functions (``chain_losses``,
 ``equalizer_bound``, ``dd_errors``, ``Cpr.run``, ``ideal_front_end``) on the
 records of those tests, outside any make target.
 
-Of the 2.30 dB, 1.41 dB is therefore the initial inner level of dt_dmap,
-0.46 dB the tap noise floor of dt_eqa, 0.25 dB the 33-symbol search of
-dt_cpr, and 0.14 dB lies ahead of dt_mimo. The front end, CD filter,
-interpolator, filter and NCO arithmetic together cost 0.02 dB.
+Of the 0.90 dB, 0.46 dB is therefore the tap noise floor of dt_eqa, 0.25
+dB the 33-symbol search of dt_cpr, and 0.14 dB lies ahead of dt_mimo. The
+front end, CD filter, interpolator, filter and NCO arithmetic together cost
+0.02 dB, and the LLRs nothing measurable.
 
 8 Timing and acquisition
 ========================

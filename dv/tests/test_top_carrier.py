@@ -218,11 +218,11 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("frame lock at cycle 12,657, but BER 5.18e-2 against the closed-form 2.00e-2 "
-             "over three superframes, a penalty of 2.30 dB against 0.8 dB (seed 2101). The "
-             "first two superframes are sliced at dt_dmap's initial inner level 42 and lose "
-             "2.0 dB in the LLR signs, and the taps lose 0.46 dB to the least-squares bound. "
-             "The long run loses carrier lock at cycle 13,336")
+QAM_ISSUE = ("frame lock at cycle 12,657, but BER 3.05e-2 against the closed-form 2.00e-2 "
+             "over three superframes, a penalty of 0.90 dB against 0.8 dB (seed 2101). The "
+             "taps lose 0.46 dB to the least-squares bound and dt_cpr's search 0.25 dB, and "
+             "the LLR signs follow dt_cpr's slicer. The long run lost carrier lock at cycle "
+             "13,336 on the design before the dt_dmap start values")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which
@@ -333,19 +333,8 @@ SWAP_CASES = {"qpsk_xy":  (False, {"xy_swap": 1},                   900.0,  2401
               "qam16_xy": (True,  {"xy_swap": 1},                   900.0,  2403),
               "qam16_iq": (True,  {"iq_swap_x": 1, "iq_swap_y": 1}, None,   2404)}
 
-SWAP_ISSUES = {
-    "qam16_xy": "BER 4.88e-2, 2.12 dB against 0.8 dB (seed 2403). The two superframes at "
-                "dt_dmap's initial inner level lose 2.06 dB in the LLR signs, and dt_cpr's "
-                "sliced output is 0.55 dB below the curve in the third",
-    "qam16_iq": "BER 4.96e-2, 2.16 dB against 0.8 dB (seed 2404). The two superframes at "
-                "dt_dmap's initial inner level lose 2.08 dB in the LLR signs, and dt_cpr's "
-                "sliced output is 0.64 dB below the curve in the third"}
 
-
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=[pytest.mark.xfail(reason=SWAP_ISSUES[case], strict=False)]
-                 if case in SWAP_ISSUES else [])
-    for case in SWAP_CASES])
+@pytest.mark.parametrize("case", list(SWAP_CASES))
 def test_swapped_inputs_dd(tb_build, run_dir, case):
     mod16, adc, cd_set, seed = SWAP_CASES[case]
     target, limit = (QAM_TARGET_BER, QAM_PENALTY_DB) if mod16 else (QPSK_TARGET_BER,
@@ -441,10 +430,10 @@ def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
     outside_per_frame = {int(index): sum(1 for frame, _, _ in outside if frame == index)
                          for index in received_frames}
 
-    # The first two 16QAM superframes after lock are sliced at the initial
-    # inner level of dt_dmap, which lies above the signal's, so their level
-    # bits fail without any slip. They are counted but not charged to the
-    # slip correction.
+    # The first two 16QAM superframes after lock use dt_dmap's start values,
+    # whose level threshold is set for the signal at the 16QAM target and
+    # lies below it at 22 dB, so a few level bits fail there without any
+    # slip. They are counted but not charged to the slip correction.
     initial = set(received_frames[:2]) if mod16 else set()
     charged = [error for error in outside if error[0] not in initial]
     report = {"jumps": [(int(symbol), turn) for symbol, turn in jumps], "windows": windows,
@@ -565,16 +554,16 @@ def split_analysis(run, run_dir, gram=None):
 
 def scale_groups(run, field_dir):
     """Sliced dt_cpr output and LLR signs of the superframes sent with the
-    initial scale of dt_dmap and of those scaled by a pilot estimate.
+    start values of dt_dmap and of those scaled by a pilot estimate.
 
-    The first two superframes after lock carry the initial scale, so the 16QAM
-    level threshold sits at 2 d = 84 whatever the signal level.
+    The first two superframes after lock carry the start values, whose 16QAM
+    level threshold 2 d0 follows the decision level and not the signal.
     """
     from dtmodel.float_model import chain_losses
     frames = run.measured.frames
     per_frame = 2 * run.info.bits.shape[2]
     groups = {}
-    for name, members in (("initial scale", frames[:2]), ("pilot estimate", frames[2:])):
+    for name, members in (("start values", frames[:2]), ("pilot estimate", frames[2:])):
         if not members:
             continue
         chain = chain_losses(run.rec_dir, field_dir, SIZES.P, first_cycle=run.locked,
@@ -648,10 +637,10 @@ def test_qpsk_pdl_penalty_split(tb_build, run_dir):
     assert total <= QPSK_PENALTY_DB, "penalty %.2f dB" % total
 
 
-QAM_SPLIT_ISSUE = ("penalty 2.30 dB (seed 2101): 1.41 dB in the LLR signs of the two "
-                   "superframes at dt_dmap's initial scale, 0.63 dB ahead of dt_cpr with 0.46 "
-                   "dB of it in the taps, 0.25 dB in dt_cpr. The long run loses carrier lock "
-                   "at cycle 13,336")
+QAM_SPLIT_ISSUE = ("penalty 0.90 dB (seed 2101): 0.63 dB ahead of dt_cpr with 0.46 dB of it "
+                   "in the taps, 0.25 dB in dt_cpr and 0.00 dB in the LLR signs, the two "
+                   "superframes at dt_dmap's start values included. The long run lost carrier "
+                   "lock at cycle 13,336 on the design before the start values")
 
 
 @pytest.mark.sweep

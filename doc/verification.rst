@@ -920,6 +920,9 @@ values, all in level bits, against 279 before. The same 3 isolated errors
 of Y in superframes 24 and 25 keep it an expected failure.
 ``test_qpsk_cd_fixed_p16`` passes on that design with a BER of 1.07e-3
 (0.26 dB), every stage matching the model, whose QPSK LLRs use only ``K``.
+The end-to-end case and ``swapped_inputs_dd[qam16_xy]`` were run again on
+branch commit ``527cb9b``, which adds the sized rounding constant of the
+dt_dmap start level, with the same figures and every stage matching.
 
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error

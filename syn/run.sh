@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : synthesize and time modules at given sizes
 # ============================================================================
-# Usage: syn/run.sh MODULE:P[:ram | :BLACKBOX[,BLACKBOX...]] ...
+# Usage: syn/run.sh MODULE:P[:ram][:BLACKBOX[,BLACKBOX...]] ...
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=build/syn
@@ -22,7 +22,7 @@ export SYN_LIBS
 
 # ---- Modules --------------------------------------------------------------------
 # One synthesis at a time, capped at 7 GB and SYN_TIMEOUT seconds, because
-# the machine is shared
+# the machine is shared. Timing gets the same memory cap.
 limit_kb=${SYN_MEM_KB:-7000000}
 timeout=${SYN_TIMEOUT:-2700}
 status=0
@@ -33,13 +33,15 @@ for job in "$@"; do
   SYN_BLACKBOX=
   # The register file macro stands in for the one-read one-write RAMs, and
   # any other option names submodules to leave out as black boxes
-  if [ "$option" = ram ]; then
-    name=${name}_ram
-    SYN_RAM=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
-  elif [ -n "$option" ]; then
-    name=${name}_bb
-    SYN_BLACKBOX=${option//,/ }
-  fi
+  for part in ${option//:/ }; do
+    if [ "$part" = ram ]; then
+      name=${name}_ram
+      SYN_RAM=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+    else
+      name=${name}_bb
+      SYN_BLACKBOX="$SYN_BLACKBOX ${part//,/ }"
+    fi
+  done
   export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX
   label=$top${option:+:$option}
   start=$(date +%s)
@@ -52,7 +54,7 @@ for job in "$@"; do
     status=1
     continue
   fi
-  nice openroad -no_init -exit syn/sta.tcl >"$out/$name.sta.log" 2>&1
+  (ulimit -v "$limit_kb"; nice openroad -no_init -exit syn/sta.tcl) >"$out/$name.sta.log" 2>&1
   cells=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/$name.stat")
   setup=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 1p)
   hold=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 2p)

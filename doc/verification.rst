@@ -1346,7 +1346,10 @@ above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
 one at a time, each under a 7 GB memory limit and a 45-minute time limit
 (``SYN_TIMEOUT``). A run that passes either limit is listed as failed or
-timed out and makes the target fail. Yosys reads the sources
+timed out and makes the target fail. A job is written ``MODULE:P``, and a
+further suffix of module names (for example
+``dt_foe:64:dt_foe_coarse``) leaves those submodules out as black boxes,
+whose pins are then not timed. Yosys reads the sources
 with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
 mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
 Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
@@ -1430,7 +1433,8 @@ following table, are therefore not timed by those runs.
 Every wrapper registers its read data, so a macro with a registered output
 meets the same clock boundary.
 
-A job with the suffix ``:ram`` (``dt_eqa:4:ram`` in ``SYN_MODULES``) times
+A job with the suffix ``:ram`` (``dt_eqa:4:ram:dt_eqa_grad`` in
+``SYN_MODULES``) times
 the three one-read one-write RAMs of ``dt_eqa`` as the PDK's register file
 macro would see them. ``syn/dt_ram_1r1w_macro.v`` then replaces the
 behavioral wrapper and places ``fakeregfile_32x46`` macros side by side
@@ -1468,13 +1472,56 @@ no single-port macro was mapped in the time available.
 9.3 Sizes
 ---------
 
-No whole unit runs at ``P = 64``. The front end stopped at the 10 GB limit
+No whole unit runs at ``P = 64``. The front end stopped at the memory limit
 in technology mapping at that size in an earlier run. A whole unit is
 therefore synthesized at ``P = 4``, where every per-lane path is the same as
-at the product size. The submodules that hold lane-wide logic (sum trees,
-the prefix unwrap, the gradient sums and the loop updates) are synthesized
-alone at ``P = 64``, so that every path that grows with ``P`` is timed at
-the product size.
+at the product size. The submodules that hold logic across the lanes or the
+taps are synthesized alone at ``P = 64``, so that every path that grows with
+``P`` is timed at the product size. The following table lists them with the
+logic that grows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - module at ``P = 64``
+     - lane-wide or tap-wide logic
+   * - ``dt_fe_loop``
+     - sum trees of the DC, gain and IQ loops (``dt_fe_tree``)
+   * - ``dt_fe_los``
+     - power sum over the 512 ADC samples (``dt_fe_tree``)
+   * - ``dt_cdg``
+     - bin address and phase constant of the 256-bin coefficient bank
+   * - ``dt_cde_tree``
+     - clock-tone sum over the 48 edge bins (default parameters)
+   * - ``dt_eqa_grad``
+     - group and block sums of the tap gradients
+   * - ``dt_eqa_upd``
+     - gradient average and tap update
+   * - ``dt_eqa_cent``, ``dt_eqa_sing``
+     - tap energy, centroid and singularity sums over the 60 taps
+   * - ``dt_eqa`` without its submodules
+     - block error energy over the 128 error samples
+   * - ``dt_tr_loop``
+     - loop filter, whose phase step scales with ``P``
+   * - ``dt_foe_coarse``
+     - training correlation sum over the 128 symbols of a word
+   * - ``dt_foe`` without ``dt_foe_coarse``
+     - lane phase offsets of the NCO (up to 63 times the frequency word)
+   * - ``dt_dmap_noise``
+     - noise and pilot error sums over the pilots of a word
+   * - ``dt_ctl_dgd``, ``dt_ctl_mon``
+     - DGD tap power and monitor averages
+   * - ``dt_cpr_unwrap``, ``dt_cpr_pilot``
+     - prefix unwrap and pilot sums
+
+The tap-wide sums of ``dt_eqa_cent``, ``dt_eqa_sing``, ``dt_ctl_dgd`` and
+``dt_ctl_mon`` do not grow with ``P``, so their runs at ``P = 64`` repeat
+what the units' runs at ``P = 4`` time, alone and with less buffering. The
+``dt_cde_tree`` run also covers the smaller instances of the same tree in
+``dt_tr``. A run "without" a submodule leaves it out as a black box
+(section 9.1), because the unit with it does not fit the memory limit at
+``P = 64``.
 
 The frame search (``dt_fsync_srch``) did not finish at ``P = 64`` (its
 generic synthesis was still running after 28 minutes) or at ``P = 8`` (the
@@ -1491,13 +1538,12 @@ expected to stay the same, but ``dt_cdc`` has not been synthesized at
 
 The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
-slacks after buffering at the slow corner. The modules of ``SYN_MODULES``
-that are not listed did not reach their turn in the time available and have
-no figure. These are ``dt_eqa`` and ``dt_cpr`` whole at ``P = 4``, and ``dt_fe_los``, ``dt_eqa_upd``, ``dt_eqa_grad``,
-``dt_cpr_pilot``, ``dt_cpr_unwrap``, ``dt_tr_loop`` and ``dt_dmap_noise`` at
-``P = 64``. The figures of ``dt_cdg`` and ``dt_fe_loop`` at ``P = 64`` (561
-and 451 ps) come from an earlier version of the script, with ripple carry
-chains and the default ABC script, and are not in the table.
+slacks after buffering at the slow corner. The rows at ``P = 4`` of
+``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_dmap``, ``dt_fe``, ``dt_foe``,
+``dt_fsync``, ``dt_mimo`` and ``dt_tr`` come from the previous run of the
+same flow and were not run again. The lower memory limit and the naming of
+the flip-flops change neither the logic nor the timing of a netlist. Every
+listed module meets setup and hold.
 
 .. list-table::
    :header-rows: 1
@@ -1521,30 +1567,102 @@ chains and the default ABC script, and are not in the table.
      - 792.6
      - 0
      - 35.9
+   * - ``dt_cde_tree``
+     - 64
+     - 9,294
+     - 627.5
+     - 0
+     - 88.6
+   * - ``dt_cdg``
+     - 64
+     - 14,711
+     - 1,123.5
+     - 0
+     - 64.8
    * - ``dt_ctl``
      - 4
      - 97,776
      - 10.7
      - 0
      - 41.7
+   * - ``dt_ctl_dgd``
+     - 64
+     - 86,863
+     - 239.6
+     - 0
+     - 79.0
+   * - ``dt_ctl_mon``
+     - 64
+     - 3,444
+     - 90.2
+     - 0
+     - 35.3
    * - ``dt_dmap``
      - 4
      - 49,906
      - 958.4
      - 0
      - 35.9
+   * - ``dt_dmap_noise``
+     - 64
+     - 19,869
+     - 550.0
+     - 0
+     - 35.3
+   * - ``dt_eqa`` with RAM macros, without ``dt_eqa_grad``
+     - 4
+     - 515,805
+     - 360.9
+     - 0
+     - 15.1
+   * - ``dt_eqa_cent``
+     - 64
+     - 112,359
+     - 507.2
+     - 0
+     - 71.9
+   * - ``dt_eqa_sing``
+     - 64
+     - 210,701
+     - 369.7
+     - 0
+     - 61.2
+   * - ``dt_eqa_upd``
+     - 64
+     - 115,014
+     - 561.6
+     - 0
+     - 77.4
    * - ``dt_fe``
      - 4
      - 272,150
      - 489.2
      - 0
      - 68.2
+   * - ``dt_fe_loop``
+     - 64
+     - 265,034
+     - 480.0
+     - 0
+     - 35.3
+   * - ``dt_fe_los``
+     - 64
+     - 176,493
+     - 1,011.0
+     - 0
+     - 36.1
    * - ``dt_foe``
      - 4
      - 44,711
      - 630.8
      - 0
      - 35.9
+   * - ``dt_foe_coarse``
+     - 64
+     - 212,384
+     - 758.2
+     - 0
+     - 72.9
    * - ``dt_fsync``
      - 4
      - 70,169
@@ -1563,6 +1681,58 @@ chains and the default ABC script, and are not in the table.
      - 438.3
      - 0
      - 35.3
+   * - ``dt_tr_loop``
+     - 64
+     - 15,155
+     - 347.5
+     - 0
+     - 56.3
+
+The worst path of ``dt_eqa`` at ``P = 4`` is the centroid sum of
+``dt_eqa_cent`` (``den_sum`` to ``num_sum``, 51 logic levels). Its worst hold
+slack, 15.1 ps, is at the write data of the phasor RAM macro, which the
+input ``foe_phasor`` reaches after the 50 ps minimum input delay against the
+macro's 50 ps hold time. The worst new setup slacks at ``P = 64`` are those
+of ``dt_ctl_mon`` (90.2 ps, from the input ``foe_nco_freq`` into the
+frequency monitor, 45 logic levels) and ``dt_ctl_dgd`` (239.6 ps, the
+product stage ``m12_re`` into ``num_q``, 53 logic levels). Against the
+earlier script, ``dt_cdg`` at ``P = 64`` moved from 561 to 1,123.5 ps and
+``dt_fe_loop`` from 451 to 480.0 ps.
+
+The following runs of ``SYN_MODULES`` have no figure in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - outcome
+   * - ``dt_eqa:4:ram`` (whole)
+     - Synthesis finished with 1,186,147 cells and 13 macros, but the
+       kernel stopped the timing run for lack of memory at 4.6 GB, while
+       other runs shared the machine. The unit was then timed without
+       ``dt_eqa_grad`` (the row above).
+   * - ``dt_eqa_grad:4``
+     - Started after the split run and did not finish in the time
+       available. Inside the whole run it maps to 671,157 cells, so the
+       gradient's per-lane products and its sums at ``P = 4`` have no slack
+       figure.
+   * - ``dt_eqa_grad:64``
+     - Not run to the end. Yosys elaborates 15,360 multipliers at that
+       size, 16 times as many as at ``P = 4``, where the module maps to
+       671,157 cells, so the run is expected to pass the 7 GB limit. Its
+       lane-wide sums
+       (eight groups of eight products, then the eight group sums) are
+       therefore not timed at the product size.
+   * - ``dt_eqa`` without its submodules at ``P = 64``
+     - Not run in the time available. The block error energy (the sum of
+       the 128 squared errors of a word in one clock, in ``dt_eqa``
+       itself) is therefore timed only at ``P = 4``, with eight terms.
+   * - ``dt_foe`` without ``dt_foe_coarse`` at ``P = 64``
+     - Not run in the time available. The lane phase offsets of the NCO
+       (the frequency word times the lane index, up to 63) are timed only
+       at ``P = 4``.
+
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products
@@ -1609,17 +1779,29 @@ README's known issues, each with its figure.
    * - ``test_qpsk_timing_loop_p4`` is an expected failure.
      - With the timing loop on at ``P = 4`` the marker latency is 77 and 78
        clocks in one run, while every stage matches the model.
-   * - ``dt_eqa`` and ``dt_cpr`` and the lane-wide submodules at ``P = 64``
-       are not timed (section 9.4).
+   * - ``dt_cpr`` and its lane-wide submodules at ``P = 64`` are not timed
+       (section 9.4).
      - They did not reach their turn in ``make synth`` in the time
        available.
+   * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
+       at ``P = 4`` has no timing figure (section 9.4).
+     - The gradient is expected to pass the 7 GB limit at ``P = 64``, and
+       its run at ``P = 4`` did not finish in the time available. Timing
+       the whole unit ran out of memory on the shared machine, so it was
+       timed without the gradient.
+   * - The block error energy of ``dt_eqa`` and the NCO lane offsets of
+       ``dt_foe`` are timed only at ``P = 4`` (section 9.4).
+     - Their runs at ``P = 64`` without the large submodules did not fit in
+       the time available.
    * - No unit is synthesized whole at ``P = 64``.
-     - ``dt_fe`` at ``P = 64`` passed the 10 GB limit in technology mapping,
+     - ``dt_fe`` at ``P = 64`` passed a 10 GB limit in technology mapping,
        and the frame search alone did not finish at ``P = 64``
        (section 9.3).
-   * - Paths to and from the RAMs are not timed.
-     - The RAM wrappers instantiate no PDK macro and are black boxes
-       left out of the timed netlist (section 9.2).
+   * - Paths to and from the RAMs are timed only for the ``dt_eqa``
+       delay lines at ``P = 4``, against a typical-corner macro model.
+     - The RAM wrappers instantiate no PDK macro. The register file
+       macro of the PDK has no slow corner, and the snapshot RAM of
+       ``dt_ctl`` was not mapped to a macro (section 9.2).
    * - The coverage build depends on module globals of ``dv/tb/tbrun.py``.
      - ``tbrun.py`` takes no extra Verilator flags or sources, so the plugin
        replaces ``VERILATOR_FLAGS``, ``TB_SOURCES``, ``BUILD_DIR`` and

@@ -31,8 +31,8 @@ module dt_ram_1r1w (
   // ---- Padding -------------------------------------------------------------
   wire [TILES*MACRO_W-1:0] wdata_pad;
   wire [TILES*MACRO_W-1:0] rdata_pad;
-  wire [MACRO_ADDR_W-1:0] waddr_pad;
-  wire [MACRO_ADDR_W-1:0] raddr_pad;
+  wire [ MACRO_ADDR_W-1:0] waddr_pad;
+  wire [ MACRO_ADDR_W-1:0] raddr_pad;
 
   assign wdata_pad = {{PAD_W{1'b0}}, ram_wdata};
   assign waddr_pad = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, ram_waddr};

@@ -1713,10 +1713,10 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
        other runs shared the machine. The unit was then timed without
        ``dt_eqa_grad`` (the row above).
    * - ``dt_eqa_grad:4``
-     - Started after the split run and did not finish in the time
-       available. Inside the whole run it maps to 671,157 cells, so the
-       gradient's per-lane products and its sums at ``P = 4`` have no slack
-       figure.
+     - Synthesis finished, but the timing run was stopped after nine
+       minutes for lack of time. Inside the whole run the module maps to
+       671,157 cells. The gradient's per-lane products and its sums at
+       ``P = 4`` therefore have no slack figure.
    * - ``dt_eqa_grad:64``
      - Not run to the end. Yosys elaborates 15,360 multipliers at that
        size, 16 times as many as at ``P = 4``, where the module maps to

@@ -107,7 +107,8 @@ SYN_MODULES := dt_cdg:64 dt_ctl:4 dt_ctl_dgd:64 dt_ctl_mon:64 \
                dt_eqa:4:ram:dt_eqa_grad dt_eqa_grad:4 \
                dt_eqa:64:dt_eqa_grad,dt_eqa_upd,dt_eqa_cma,dt_eqa_dd,dt_eqa_cent,dt_eqa_sing \
                dt_eqa_upd:64 dt_eqa_grad:64 dt_eqa_cent:64 dt_eqa_sing:64 \
-               dt_cpr:4 dt_cpr_bps:4 dt_cpr_pilot:64 dt_cpr_unwrap:64 \
+               dt_cpr:4:dt_cpr_bps dt_cpr_bps:4 dt_cpr_slip:64 dt_cpr_pilot:64 \
+               dt_cpr_unwrap:64 \
                dt_tr:4 dt_tr_loop:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 \
                dt_cde_tree:64 dt_foe:4 dt_foe:64:dt_foe_coarse \
                dt_foe_coarse:64 dt_fsync:4

@@ -2266,21 +2266,22 @@ README's known issues, each with its figure.
      - reason
    * - Line and branch coverage and the cover points are not measured.
      - The coverage build did not finish in the time available (section 4.3).
-   * - Thirteen mutant rows survive their tests and are neither waived nor
-       proved equivalent (section 6.4), so ``make mutants`` fails. CI runs
-       only the killed rows (section 6.5).
-     - Most survivors change a reset value that the next clock or the next
-       capture overwrites. No eqy or mcy run has finished for them.
-   * - ``.ci/run`` takes 33 minutes against the aim of 30 (section 6.5).
-     - ``make test`` alone takes 30 minutes with six pytest jobs, most of it
-       in the top-level tests at ``P = 16``.
-   * - ``test_qpsk_timing_loop_p4`` is an expected failure.
-     - With the timing loop on at ``P = 4`` the marker latency is 77 and 78
-       clocks in one run, while every stage matches the model.
-   * - ``dt_cpr`` and its lane-wide submodules at ``P = 64`` are not timed
-       (section 9.4).
-     - They did not reach their turn in ``make synth`` in the time
-       available.
+   * - Three mutant rows (M07, M13 and M24) survive their tests and are
+       neither waived nor proved equivalent (section 6.4), so ``make
+       mutants`` fails. CI runs the 23 rows that tests kill (section 6.5).
+     - M07 needs an ADC gap just before the last word of a scan phase, which
+       no test makes. The miter proofs of M13 and M24 did not finish, because
+       of the multipliers of ``dt_foe`` and ``dt_fsync``.
+   * - ``.ci/run`` takes more than the aim of 30 minutes (section 6.5).
+     - ``make test`` alone takes about 30 minutes with six pytest jobs, most
+       of it in the top-level tests at ``P = 16``, and the 23 mutant rows
+       run beside it.
+   * - The first stage of the blind phase search of ``dt_cpr`` misses
+       400 MHz by 357.7 ps at ``P = 4`` (section 9.4), and the search is not
+       timed above ``P = 4``.
+     - Registering the products fixes it but adds a clock to the equalizer
+       loop, which has none to spare at ``P = 8`` and below. One search
+       alone takes over 30 minutes to synthesize at ``P = 4``.
    * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
      - The gradient is expected to pass the 7 GB limit at ``P = 64``, and

@@ -112,22 +112,42 @@ and that the superframe marker keeps its latency for every start lane
 (k-induction, depth 40). It was not run whole on this design. The unwrap
 proof was rerun after the last change to dt_cpr.
 
-`make synth` times each unit at the slow ASAP7 corner and 400 MHz before
-placement. The units below were run on this design. Every other unit and
-every lane-wide tree at `P = 64` is untimed, and the table in the
-Verification Plan, section 9, says why.
+`make synth` times each module at the slow ASAP7 corner and 400 MHz before
+placement, with a short ABC script whose slacks are expected to be
+pessimistic. Whole units run at `P = 4`, where every per-lane path is the
+same as at the product size, and the modules that hold trees or prefixes
+across the lanes run alone at `P = 64`. The runs below were made on this
+design or, for the rows marked (p), on the previous one with the same flow.
+The Verification Plan, section 9, gives every run and what did not run.
 
-| unit | P | cells | worst setup slack |
+| module | P | cells | worst setup slack |
 |---|---|---|---|
-| dt_cdc | 4 | 294,904 | 391 ps |
-| dt_cde | 4 | 156,278 | 793 ps |
-| dt_ctl | 4 | 97,776 | 11 ps |
-| dt_dmap | 4 | 49,906 | 958 ps |
-| dt_fe | 4 | 272,150 | 489 ps |
-| dt_foe | 4 | 44,711 | 631 ps |
-| dt_fsync | 4 | 70,169 | 455 ps |
-| dt_mimo | 4 | 763,450 | 561 ps |
-| dt_tr | 4 | 191,365 | 438 ps |
+| dt_cdc (p) | 4 | 294,904 | 391 ps |
+| dt_cde (p) | 4 | 156,278 | 793 ps |
+| dt_cde_tree | 64 | 9,294 | 628 ps |
+| dt_cdg | 64 | 14,711 | 1,124 ps |
+| dt_cpr_pilot | 64 | 449 | 1,369 ps |
+| dt_cpr_slip | 64 | 5,761 | 52 ps |
+| dt_cpr_unwrap | 64 | 3,160 | 877 ps |
+| dt_cpr_bps (first stage alone, outside `make synth`) | 4 | | (failing) -358 ps |
+| dt_ctl (p) | 4 | 97,776 | 11 ps |
+| dt_ctl_dgd | 64 | 86,863 | 240 ps |
+| dt_ctl_mon | 64 | 3,444 | 90 ps |
+| dt_dmap (p) | 4 | 49,906 | 958 ps |
+| dt_dmap_noise | 64 | 19,869 | 550 ps |
+| dt_eqa, RAMs as register-file macros, without dt_eqa_grad | 4 | 515,805 | 361 ps |
+| dt_eqa_upd | 64 | 115,014 | 562 ps |
+| dt_eqa_cent | 64 | 112,359 | 507 ps |
+| dt_eqa_sing | 64 | 210,701 | 370 ps |
+| dt_fe (p) | 4 | 272,150 | 489 ps |
+| dt_fe_loop | 64 | 265,034 | 480 ps |
+| dt_fe_los | 64 | 176,493 | 1,011 ps |
+| dt_foe (p) | 4 | 44,711 | 631 ps |
+| dt_foe_coarse | 64 | 212,384 | 758 ps |
+| dt_fsync (p) | 4 | 70,169 | 455 ps |
+| dt_mimo (p) | 4 | 763,450 | 561 ps |
+| dt_tr (p) | 4 | 191,365 | 438 ps |
+| dt_tr_loop | 64 | 15,155 | 348 ps |
 
 ## Known issues
 

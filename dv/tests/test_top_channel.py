@@ -208,11 +208,7 @@ def read_tr_phase(rec_dir, first_cycle):
 # Known issues
 # ============================================================================
 
-PENALTY = "every stage matches the model, but BER %s at Es/N0 %s dB: penalty %s dB"
-
 KNOWN_ISSUES = {
-    "dgd_pdl_sop": PENALTY % ("2.00e-3", "9.90", "0.62") + " against the linear MMSE "
-                   "reference",
     "p1730": "the scan gives 1495 ps/nm for 1730 (error -235, tolerance 50), and dt_cde "
              "matches the model",
     "m1365": "the scan gives -1140 ps/nm for -1365 (error +225, tolerance 50), and dt_cde "
@@ -230,7 +226,6 @@ def known(case):
 # DP-QPSK through DGD, PDL and a static SOP rotation
 # ============================================================================
 
-@known("dgd_pdl_sop")
 def test_qpsk_dgd_pdl_sop_rotation(tb_build, run_dir):
     """15 ps DGD, 2 dB PDL and a static SOP rotation at 2,000 ps/nm, CMA to LLRs.
 

@@ -107,7 +107,7 @@ run.
 | Acquisition from signal to first LLR, CD unknown, two seeds | 24,000 clocks at P = 64 | 10,273 and 10,270 clocks at P = 16 (p) | `test_top_acq.py::test_acquisition_sequence_p16` |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 23 clocks at P = 16 and 64, 24 at P = 8 | `test_eq_unit.py::test_loop_latency` |
 | Mutant rows | 30 killed or proved, at most 2 waived | 23 killed by tests, 2 proved by eqy, 2 waived, 3 survive | `make mutants`, `make mutants-ci` |
-| CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes (278 passed, 13 expected failures, 23 mutant rows killed) | `.ci/run` |
+| CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes (276 passed, 13 expected failures, 1 unexpected pass of a test whose mark was then removed, 23 mutant rows killed) | `.ci/run` |
 
 `make formal` proves at `P = 4` that no block is filtered with a mixed
 coefficient bank (PDR, unbounded), that the parallel unwrap equals a

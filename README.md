@@ -105,6 +105,7 @@ run.
 | Tap recentering in lock, each way | no bit error, one constant latency | no bit error over 3,370,072 bits, latency 73 clocks; (failing) timestamps up to 8.25/64 next to the moves | `test_top_timing.py::test_recentering_each_way_in_lock` |
 | False slip corrections, DP-QPSK | none | 0 over 6,622 pilot decisions (p) | `test_top_review.py::test_no_false_slip_corrections` |
 | Acquisition from signal to first LLR, CD unknown, two seeds | 24,000 clocks at P = 64 | 10,273 and 10,270 clocks at P = 16 (p) | `test_top_acq.py::test_acquisition_sequence_p16` |
+| Acquisition from signal to first LLR at `P = 64`, CD unknown, six of the eight named seeds | 24,000 clocks | 8,129, 7,978, 7,987, 7,994 and 8,184 clocks (cd_m9600, cd_m3400, cd_m0600, cd_p1800, cd_p4400), and (failing) 23,416 clocks after one retry on cd_m6800 | `make acq` |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 23 clocks at P = 16 and 64, 24 at P = 8 | `test_eq_unit.py::test_loop_latency` |
 | Mutant rows | 30 killed or proved, at most 2 waived | 23 killed by tests, 2 proved by eqy, 2 waived, 3 survive | `make mutants`, `make mutants-ci` |
 | CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes (276 passed, 13 expected failures, 1 unexpected pass of a test whose mark was then removed, 23 mutant rows killed) | `.ci/run` |
@@ -173,7 +174,7 @@ Failing tests, kept in the suite as expected failures:
 
 Missed targets and checks not met:
 
-- The acquisition time at `P = 64` on eight seeds (`make acq`), the ten re-acquisitions and the corner cases at `P = 64` (`make sweep`), and the DP-16QAM penalty over 131,072 symbols have not been measured.
+- `make acq` ran six of its eight seeds at `P = 64`. On cd_m6800 the first attempt timed out in the carrier state (8,194 clocks) and the retry locked, so the first LLR came at 23,416 clocks, inside 24,000 but with a retry, and that test failed. Its failing check was not read, and seeds seven and eight did not run. The ten re-acquisitions and the corner cases at `P = 64` (`make sweep`) and the DP-16QAM penalty over 131,072 symbols have not been measured.
 - Three mutant rows survive (M07, M13 and M24), so `make mutants` fails. M07 needs an ADC gap just before the last word of a scan phase, which no test makes, and the miter proofs of M13 and M24 did not finish. M03 and M10 are waived on reasoning, without a proof. `test_qpsk_coarse_offset_p4`, which kills M33, runs at +7 GHz, outside the specified coarse range, because offsets inside it never reach the faulty branch.
 - The first stage of dt_cpr's blind phase search misses 400 MHz by 358 ps at `P = 4` in a run of that stage alone. Registering the products fixes it but adds a clock to the equalizer loop, which has none to spare at `P = 8` and below, and it is not built. dt_cpr_bps has no `make synth` figure after its last change, because its run passed the 45-minute limit on a loaded machine.
 - dt_eqa_grad is untimed at both sizes, and dt_eqa whole at `P = 4` has no timing figure (its timing run was killed for memory). The 128-term error-energy sum of dt_eqa and the NCO lane offsets of dt_foe have no `P = 64` figure. No unit is synthesized whole at `P = 64`, and dt_cdc and the frame-search heap are untimed at `P = 64`. RAM paths are timed only for the dt_eqa delay lines at `P = 4`, against a typical-corner register-file model. A full `make synth` over the whole list has never run in one go.

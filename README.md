@@ -77,8 +77,8 @@ matched the bit-accurate model word for word. Figures marked (a) come from
 runs on the branch of one unit before the final merge, and figures marked
 (p) from the previous design, where the test now passes without a new
 figure being read. The targets are the requirements' figures at `P = 64`,
-which `make sweep` and `make acq` are meant to measure. Neither has been
-run.
+which `make sweep` and `make acq` are meant to measure. `make acq` ran
+six of its eight seeds on this design, and `make sweep` has not run.
 
 | quantity | target | measured | test |
 |---|---|---|---|

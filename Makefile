@@ -12,7 +12,7 @@ PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 all: ci
 
 # ---- Per-landing CI ----------------------------------------------------------
-ci: lint test elab
+ci: lint test elab formal
 
 lint: $(addprefix lint-,$(BUILDS))
 

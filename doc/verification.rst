@@ -23,7 +23,7 @@ notice a wrong line.
 ==============
 
 The targets that run verification are listed in the following table. The
-first three and ``mutants-ci`` form the per-landing CI.
+first four and ``mutants-ci`` form the per-landing CI.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +228,35 @@ proofs are listed in the following table with the result of ``make formal``.
      - cover, smtbmc
      - bounded 40
      - PASS (reached at step 16)
+   * - ``dt_cdc_rot_sat``
+     - Every twiddle rotation of the FFT and the IFFT gives the product
+       rounded at its stage's shift and clamped to 16 bits, computed at full
+       width by a reference in the proof, for any input word.
+     - prove, smtbmc
+     - induction 3
+     - PASS
+   * - ``dt_cdc_sat``
+     - Every saturating narrowing of ``dt_cdc`` (bank multiply, band-edge
+       bins, output samples and the rotations inside both transforms) equals
+       the clamp of its full-width value, in every state.
+     - prove, smtbmc
+     - induction 2
+     - PASS
+   * - ``dt_fe_sat``
+     - The corrected samples, the output samples, and the DC, gain,
+       correlation and cross-term registers of ``dt_fe`` are the clamps of
+       their full-width values whenever they load.
+     - prove, smtbmc
+     - induction 3
+     - PASS
+   * - ``dt_mimo_sat``
+     - Every filter output of ``dt_mimo`` is its sum rounded and clamped to
+       the symbol width, from the second clock after reset. The products
+       are cut to free values of their width, which only adds behaviour, so
+       the proof also holds for the real products.
+     - prove, smtbmc
+     - induction 4
+     - PASS
 
 The requirements ask for each proved property to exist also as concurrent
 SVA that runs in Verilator. The following table gives the bound checker that
@@ -242,19 +271,38 @@ holds each one and the Verilator run in which it is active.
      - Verilator run
    * - ``dt_cdc_bank``
      - ``dt_cdc_chk``: ``a_one_bank``, ``a_sel``, ``a_ack``
-     - the ``dt_cdc`` unit testbench in ``make test``, and ``make coverage``
+     - the ``dt_cdc`` unit testbench and every top-level test in ``make test``
    * - ``dt_cpr_unwrap``
      - ``dt_cpr_unwrap_chk``: ``a_unwrap_equal``, ``a_carry_equal``
-     - ``make coverage`` only
+     - every top-level test in ``make test``
    * - ``dt_ctl_seq_bound``
      - ``dt_ctl_chk``: ``a_acq_bound``, ``a_llr_only_locked``
-     - ``make coverage`` only
+     - every top-level test in ``make test``
    * - ``dt_dmap_marker``
      - ``dt_dmap_chk``: ``a_marker_latency``
-     - ``make coverage`` only
+     - every top-level test in ``make test``
+   * - ``dt_cdc_rot_sat`` and ``dt_cdc_sat``
+     - ``dt_cdc_sat_chk``: ``a_clamp``, bound four times in ``dt_cdc`` and
+       ``dt_cdc_rot``
+     - the ``dt_cdc`` unit testbench and every top-level test in ``make test``
+   * - ``dt_fe_sat``
+     - ``dt_fe_chk``: ``a_v_sat``, ``a_o_sat``, ``a_dc_sat``, ``a_gain_sat``,
+       ``a_rho_sat``, ``a_cross_sat``
+     - every top-level test in ``make test``
+   * - ``dt_mimo_sat``
+     - ``dt_mimo_chk``: ``a_sat_no_wrap``
+     - every top-level test in ``make test``
 
-The plain top-level build of ``dv/tb/tbrun.py`` compiles ``dt_rx_chk`` and
-no unit checker, so ``make test`` does not run the last three.
+The top-level testbench binds every unit checker of ``dv/checkers``, so the
+properties run in every top-level test at ``P`` = 4 and 16. The saturation
+proofs cover the narrowings of the CD filter, the front end and the filter
+outputs. The other saturating narrowings (``dt_tr``, ``dt_cde`` and the
+LLRs of ``dt_dmap``, and the coefficients of ``dt_cdg``) are checked by their units' concurrent assertions in
+simulation only, and the adaptation and carrier units (``dt_eqa``,
+``dt_foe``, ``dt_cpr``) have no saturation property of their own.
+
+``make formal`` runs in the per-landing CI beside the other targets. It
+took 2 minutes 24 seconds for the first five proofs on an idle machine.
 
 6 Mutants
 =========

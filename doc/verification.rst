@@ -302,7 +302,8 @@ simulation only, and the adaptation and carrier units (``dt_eqa``,
 ``dt_foe``, ``dt_cpr``) have no saturation property of their own.
 
 ``make formal`` runs in the per-landing CI beside the other targets. It
-took 2 minutes 24 seconds for the first five proofs on an idle machine.
+took 7 minutes 35 seconds for the nine proofs at a load average of about 17,
+with other builds beside it.
 
 6 Mutants
 =========

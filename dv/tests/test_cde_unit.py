@@ -1,0 +1,198 @@
+# ============================================================================
+# test_cde_unit.py : dt_cde scans with short rounds and edge gaps
+# ============================================================================
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+
+from dtmodel.cde import COARSE_ROUNDS, REFINE_ROUNDS, Cde  # noqa: E402
+from dtmodel.edge import BIN_WIDTH, unpack_edges  # noqa: E402
+from dtmodel.pack import pack_cpx  # noqa: E402
+
+BUILD = Path(os.environ.get("DT_CDE_BUILD", REPO / "build" / "cde_unit"))
+HARNESS = REPO / "dv" / "unit" / "cde" / "tb_cde.sv"
+RTL = sorted((REPO / "rtl" / "units").glob("dt_cde*.v"))
+CHECKERS = [REPO / "dv" / "checkers" / "dt_cde_chk.sv"]
+INCLUDES = [REPO / "rtl" / "include" / name for name in ("dt_params.vh", "dt_cde.vh")]
+
+P = 4
+NEDGE = (3 * P) // 4
+CD_W = 16
+RUN_TIMEOUT = 300
+BUILD_TIMEOUT = 1200
+TAIL = 40
+
+
+# ==========================================================================
+# Build and run
+# ==========================================================================
+def build():
+    exe = BUILD / "tb"
+    inputs = [HARNESS] + RTL + CHECKERS + INCLUDES
+    if exe.exists() and exe.stat().st_mtime > max(path.stat().st_mtime for path in inputs):
+        return exe
+    BUILD.mkdir(parents=True, exist_ok=True)
+    jobs = os.environ.get("DT_TB_BUILD_JOBS", str(os.cpu_count() or 4))
+    # The runs are short, so an unoptimized C++ build is the faster choice
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", jobs, "-Wno-fatal",
+           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "--x-initial", "unique",
+           "-I%s" % (REPO / "rtl" / "include"), "--top-module", "tb_cde", "-Mdir", str(BUILD),
+           "-o", "tb", "-GP=%d" % P, "-GFRAME_LEN=256", "-GTRAIN_LEN=16", "-GPILOT_GAP=8"]
+    cmd += [str(path) for path in [HARNESS] + RTL + CHECKERS]
+    result = subprocess.run(cmd, capture_output=True, text=True, timeout=BUILD_TIMEOUT)
+    assert result.returncode == 0, result.stderr[-4000:]
+    return exe
+
+
+def run(exe, lines, tmp_path, seed):
+    stim = tmp_path / "cde.in"
+    resp = tmp_path / "cde.out"
+    stim.write_text("\n".join(lines) + "\n")
+    # Every register starts from a random value, so nothing can rely on it
+    result = subprocess.run([str(exe), "+in=%s" % stim, "+out=%s" % resp,
+                             "+verilator+rand+reset+2", "+verilator+seed+%d" % seed],
+                            capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    output = result.stdout + result.stderr
+    assert result.returncode == 0, output[-4000:]
+    assert "%Error" not in output, output[-4000:]
+    rows = [line.split() for line in resp.read_text().splitlines()]
+    assert len(rows) == len(lines), "harness stopped early"
+    return rows
+
+
+# ==========================================================================
+# Stimulus
+# ==========================================================================
+class Scan:
+    """Clock by clock stimulus of one scan. Every gap rule decides from the
+    count of blocks already presented, so that a gap can be placed exactly on
+    the clock before the last block of a phase."""
+
+    def __init__(self, blocks_log2, ratio, rate, before_last, rng, tl):
+        self.blocks_log2 = blocks_log2
+        self.ratio = ratio
+        self.rate = rate
+        self.before_last = before_last
+        self.rng = rng
+        self.tl = tl
+
+    def valid_pattern(self, refine):
+        """Edge valid per clock from the start clock on, for the coarse phase and,
+        when refine is set, the refine phase after the spec's quiet time."""
+        per_round = 1 << self.blocks_log2
+        pattern = [0]
+        for need in [COARSE_ROUNDS * per_round] + ([REFINE_ROUNDS * per_round] if refine else []):
+            given = 0
+            while given < need:
+                if given == need - 1 and self.before_last and pattern[-1]:
+                    pattern.append(0)
+                    continue
+                valid = int(self.rng.random() < self.rate)
+                pattern.append(valid)
+                given += valid
+            if refine and need == COARSE_ROUNDS * per_round:
+                # Blocks of the quiet time are ignored, and some are offered
+                pattern += [int(self.rng.random() < self.rate) for _ in range(13 + self.tl)]
+        return pattern
+
+
+def edge_words(rng, count, amplitude):
+    real = rng.integers(-amplitude, amplitude, (count, 4 * NEDGE))
+    imag = rng.integers(-amplitude, amplitude, (count, 4 * NEDGE))
+    return pack_cpx(real, imag, BIN_WIDTH)
+
+
+def stimulus(scans, rng, amplitude=1200):
+    """Lines for the harness, the start clocks and the scans' settings."""
+    lines = []
+    starts = []
+    zero = "0"
+    for _ in range(8):
+        lines.append("0 0 0 0 0 %s" % zero)
+    for scan in scans:
+        pattern = scan.valid_pattern(refine=True)
+        words = edge_words(rng, len(pattern) + TAIL, amplitude)
+        starts.append(len(lines))
+        for index, valid in enumerate(pattern + [1] * TAIL):
+            start = int(index == 0)
+            lines.append("0 %d %x %x %d %s" % (start, scan.blocks_log2, scan.ratio, valid,
+                                              words[index]))
+    return lines, starts
+
+
+# ==========================================================================
+# Model
+# ==========================================================================
+def expected(lines, starts, scans):
+    fields = [line.split() for line in lines]
+    valid = np.array([int(f[4]) for f in fields])
+    cycles = np.nonzero(valid)[0]
+    edges = unpack_edges([fields[c][5] for c in cycles], NEDGE)
+    model = Cde(P)
+    from dtmodel.edge import tone_products
+    s_real, s_imag = tone_products(edges)
+    results = []
+    for index, (t0, scan) in enumerate(zip(starts, scans)):
+        outcome = model.scan(s_real, s_imag, cycles, t0, scan.blocks_log2, scan.ratio)
+        assert outcome is not None, "stimulus of scan %d is too short for the model" % index
+        if index + 1 < len(starts):
+            assert outcome[0] < starts[index + 1], "scan %d would be abandoned" % index
+        results.append(outcome[:3])
+    return results
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def check(rows, starts, results):
+    busy = [int(row[1], 16) for row in rows]
+    done = [int(row[2], 16) for row in rows]
+    fail = [int(row[3], 16) for row in rows]
+    value = [signed(int(row[4], 16), CD_W) for row in rows]
+    done_cycles = [cycle for cycle, pulse in enumerate(done) if pulse]
+    assert done_cycles == [r[0] for r in results], (done_cycles, results)
+    for (t0, (cycle, want_fail, want_value)) in zip(starts, results):
+        assert (fail[cycle], value[cycle]) == (want_fail, want_value), (cycle, fail[cycle],
+                                                                        value[cycle], results)
+        assert all(busy[t0 + 1:cycle]) and not busy[cycle], "busy wrong in scan at %d" % t0
+        assert len(set(fail[cycle:cycle + TAIL // 2])) == 1
+        assert len(set(value[cycle:cycle + TAIL // 2])) == 1
+
+
+# ==========================================================================
+# Tests
+# ==========================================================================
+# (blocks per round as log2, flat ratio, share of clocks with a block, gap
+# before the last block of each phase). Rounds of one to four blocks are
+# shorter than the result path, so a round's result arrives after the next
+# rounds have started, and the end of a phase must be taken from the last
+# round alone.
+CASES = {
+    "short_rounds": [(0, 0, 1.0, False), (0, 255, 1.0, False), (1, 0, 1.0, False),
+                     (2, 32, 1.0, False)],
+    "gap_before_last": [(2, 0, 0.7, True), (1, 0, 0.6, True), (3, 255, 0.8, True),
+                        (6, 0, 0.8, True)],
+    "random_gaps": [(0, 0, 0.5, False), (4, 32, 0.75, False), (6, 32, 0.9, False)],
+}
+
+
+@pytest.mark.parametrize("case", sorted(CASES))
+def test_cde_scans_against_model(case, tmp_path):
+    exe = build()
+    seed = 1 + sorted(CASES).index(case)
+    rng = np.random.default_rng(700 + seed)
+    tl = Cde(P).tl
+    scans = [Scan(b, r, rate, gap, rng, tl) for b, r, rate, gap in CASES[case]]
+    lines, starts = stimulus(scans, rng)
+    results = expected(lines, starts, scans)
+    print("%s: scans (done, fail, value) %s" % (case, results))
+    rows = run(exe, lines, tmp_path, seed)
+    check(rows, starts, results)

@@ -88,13 +88,14 @@ mutants:
 	dv/mutants/run.sh -j $(MUTANT_JOBS)
 
 # CI runs the rows that the table's last run killed with a test, beside make
-# ci, two at a time with two build jobs each. The proved, waived and surviving
-# rows run in make mutants only.
-MUTANT_CI_ROWS := M01 M02 M04 M06 M08 M09 M11 M12 M14 M15 M16 M17 M18 M20 \
-                  M21 M22 M25 M27 M30 M31 M33 M34 M35
+# ci, two at a time with two build jobs each, the longest first. A test that
+# make test also runs gets no baseline here (run.sh -t). The proved, waived
+# and surviving rows run in make mutants only.
+MUTANT_CI_ROWS := M30 M18 M22 M25 M12 M15 M02 M20 M16 M31 M01 M34 M04 M08 \
+                  M14 M27 M21 M09 M33 M11 M06 M07 M17 M35
 
 mutants-ci:
-	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2 $(MUTANT_CI_ROWS)
+	DT_TB_BUILD_JOBS=2 dv/mutants/run.sh -j 2 -t $(MUTANT_CI_ROWS)
 
 # ---- Synthesis and timing -------------------------------------------------------
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at

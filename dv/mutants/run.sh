@@ -2,21 +2,26 @@
 # ============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
-# Usage: dv/mutants/run.sh [-j JOBS] [ID ...]   (all rows of the table by default)
+# Usage: dv/mutants/run.sh [-j JOBS] [-t] [ID ...]   (all rows of the table by default)
+#   -t  no baseline for a test that make test runs unchanged, see below
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 work=$root/build/mutants
 limit=${MUTANT_TIMEOUT:-1800}
 jobs=1
-if [ "${1:-}" = "-j" ]; then
-  jobs=$2
-  shift 2
-fi
+beside_test=0
+while [ $# -gt 0 ]; do
+  case $1 in
+    -j) jobs=$2; shift 2 ;;
+    -t) beside_test=1; shift ;;
+    *) break ;;
+  esac
+done
 selected=" $* "
 
-rm -rf "$work/tree" "$work/done" "$work/lines" "$work/proofs" "$work"/slot*
-mkdir -p "$work/tree" "$work/done" "$work/logs" "$work/lines" "$work/proofs"
+rm -rf "$work/tree" "$work/done" "$work/lines" "$work/proofs" "$work/claim" "$work"/slot*
+mkdir -p "$work/tree" "$work/done" "$work/logs" "$work/lines" "$work/proofs" "$work/claim"
 
 # Compiler cache for the testbench builds, when it is installed
 if command -v ccache >/dev/null; then
@@ -33,12 +38,23 @@ fi
   printf 'changed files\t%s\n' "$(git -C "$root" status --porcelain | wc -l)"
 } >"$work/snapshot.txt"
 
-# Each row carries the commit it was drawn at, from the draw's comment line
+# Each row carries the commit it was drawn at, from the draw's comment line.
+# Selected rows keep the order of the command line, so that the longest can be
+# named first.
 rows=$(awk -F'\t' -v s="$selected" '
   /^# Drawn by / { commit = $0; sub(/.* at commit /, "", commit); next }
   /^(#|id\t)/ { next }
   s == "  " || index(s, " " $1 " ") { print $0 "\t" commit }' "$table")
 [ -n "$rows" ] || { echo "run.sh: no rows selected" >&2; exit 1; }
+if [ "$selected" != "  " ]; then
+  ordered=
+  for id in $selected; do
+    row=$(printf '%s\n' "$rows" | awk -F'\t' -v id="$id" '$1 == id')
+    [ -n "$row" ] || { echo "run.sh: no row $id" >&2; exit 1; }
+    ordered+=$row$'\n'
+  done
+  rows=${ordered%$'\n'}
+fi
 
 # A copy builds when the unit that holds the mutated file elaborates at P = 16
 unit_top() { basename "$1" .v | sed -E 's/^(dt_[a-z]+).*/\1/'; }
@@ -77,19 +93,67 @@ run_test() {
 }
 
 # ---- Equivalence proofs ----------------------------------------------------------
-# A row whose test is eqy:FUNCTION is proved equivalent between the unmutated
-# tree and the mutated copy. A proof that fails, errs or runs out of time
-# leaves the row unproved.
-is_proof() { case $1 in eqy:*) return 0 ;; *) return 1 ;; esac; }
+# A row whose test is eqy:FUNCTION or sby:PROOF is proved equivalent between
+# the unmutated tree and the mutated copy, by function_eqy.py or miter_sby.py.
+# A proof that fails, errs or runs out of time leaves the row unproved.
+is_proof() { case $1 in eqy:* | sby:*) return 0 ;; *) return 1 ;; esac; }
 
 run_proof() {
-  local id=$1 file=$2 test=$3 copy=$4 log=$5
-  if timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/function_eqy.py" "$file" \
-    "${test#eqy:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1; then
+  local id=$1 file=$2 test=$3 copy=$4 log=$5 code
+  case $test in
+    eqy:*)
+      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/function_eqy.py" "$file" \
+        "${test#eqy:}" "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1
+      ;;
+    sby:*)
+      timeout --kill-after=30 "$limit" python3 "$root/dv/mutants/miter_sby.py" "${test#sby:}" \
+        "$work/tree" "$copy" "$work/proofs/$id" </dev/null >"$log" 2>&1
+      ;;
+  esac
+  code=$?
+  if [ "$code" -eq 0 ]; then
     echo proved
   else
     echo "not proved"
   fi
+}
+
+# ---- Tests that make test runs ---------------------------------------------------
+# With -t a test has no baseline here when make test, which runs beside this
+# script in CI, collects exactly the same cases from the same tree and none of
+# them is an expected failure. A test that fails unmutated then fails make test
+# and so the CI run, so no kill can pass on a broken test.
+in_make_test() {
+  (cd "$work/tree" && python3 - "$1" <<'PY'
+import sys
+import pytest
+
+
+class Cases:
+    def __init__(self):
+        self.ids = []
+        self.expected_failures = 0
+
+    def pytest_collection_finish(self, session):
+        for item in session.items:
+            self.ids.append(item.nodeid)
+            if item.get_closest_marker("xfail"):
+                self.expected_failures += 1
+
+
+def collect(extra):
+    cases = Cases()
+    code = pytest.main(["--collect-only", "-q", "-p", "no:cacheprovider"] + extra + [sys.argv[1]],
+                       plugins=[cases])
+    return code, cases
+
+
+plain_code, plain = collect([])
+test_code, test = collect(["-m", "not sweep"])
+same = plain_code == 0 and test_code == 0 and plain.ids and plain.ids == test.ids
+sys.exit(0 if same and plain.expected_failures == 0 else 1)
+PY
+  ) >/dev/null 2>&1
 }
 
 # ---- Baseline ------------------------------------------------------------------
@@ -107,7 +171,7 @@ done
 
 # The baseline tests run one after another in the first slot, so that they
 # share its testbench builds and fill the compiler cache for the mutants.
-tests=$(printf '%s\n' "$rows" | cut -f7 | grep -v '^eqy:' | sort -u)
+tests=$(printf '%s\n' "$rows" | cut -f7 | grep -v -E '^(eqy|sby):' | sort -u)
 rm -rf "$work/slot1"
 cp -a "$work/tree" "$work/slot1"
 index=0
@@ -115,6 +179,10 @@ while IFS= read -r test; do
   [ -n "$test" ] || continue
   index=$((index + 1))
   start=$(date +%s)
+  if [ "$beside_test" -eq 1 ] && in_make_test "$test"; then
+    printf '%s\t%s\t%s\n' "$test" "in make test" "$(($(date +%s) - start))" >"$work/done/base$index"
+    continue
+  fi
   result=$(run_test "$work/slot1" "$test" "$work/logs/base$index.log")
   [ "$result" = survived ] && result=passed
   printf '%s\t%s\t%s\n' "$test" "$result" "$(($(date +%s) - start))" >"$work/done/base$index"
@@ -129,7 +197,7 @@ mutate() {
     return
   fi
   base=$(awk -F'\t' -v t="$test" '$1 == t {print $2}' "$work/baseline.tsv")
-  if ! is_proof "$test" && [ "$base" != passed ]; then
+  if ! is_proof "$test" && [ "$base" != passed ] && [ "$base" != "in make test" ]; then
     echo "not run, test fails unmutated"
     return
   fi
@@ -179,15 +247,16 @@ PY
   fi
 }
 
-# Rows are dealt round robin to the slots, and each slot runs its rows one
-# after another in a fixed folder, so the testbench build and the compiler
+# Each slot takes the next row not yet claimed, in the order of the rows, and
+# runs it in its own fixed folder, so the testbench build and the compiler
 # cache recompile only what a mutant changed.
 for slot in $(seq 1 "$jobs"); do
   (
     copy=$work/slot$slot
     [ -d "$copy" ] || cp -a "$work/tree" "$copy"
-    printf '%s\n' "$rows" | awk -v n="$jobs" -v k="$slot" '(NR - 1) % n == k - 1' \
+    printf '%s\n' "$rows" \
       | while IFS=$'\t' read -r id class file line old new test drawn; do
+        mkdir "$work/claim/$id" 2>/dev/null || continue
         start=$(date +%s)
         result=$(mutate "$id" "$file" "$line" "$old" "$new" "$test" "$copy" "$drawn")
         printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$result" "$(($(date +%s) - start))" "$test" \

@@ -196,3 +196,116 @@ module dt_fsync_quad_miter_inv (
     end
   end
 endmodule
+
+// ============================================================================
+// dt_cde
+// ============================================================================
+// The last result stage can differ only while the scan is idle, the phase-end
+// pulse only up to the first clock of a scan and the flat check one clock
+// later. The peak and the coarse sum can differ only until the first round
+// result of a coarse phase overwrites them, and the flat test products one
+// clock longer. Flags are {round_first, refine, phase_end, last, first, valid}.
+module dt_cde_miter_inv (
+    state,
+    round,
+    flags,
+    acc_flag,
+    acc_last,
+    r1_flag,
+    r1_valid,
+    r2_flag,
+    gold_r2_valid,
+    gate_r2_valid,
+    gold_phase_done,
+    gate_phase_done,
+    gold_flat_check,
+    gate_flat_check,
+    gold_best_m,
+    gate_best_m,
+    gold_best_n,
+    gate_best_n,
+    gold_coarse_sum,
+    gate_coarse_sum,
+    gold_flat_lhs,
+    gate_flat_lhs,
+    gold_flat_rhs,
+    gate_flat_rhs
+);
+  parameter integer FLAG_W = 6;
+  parameter integer STAGES = 1;
+  parameter integer M_W = 1;
+  parameter integer N_W = 1;
+  parameter integer SUM_W = 1;
+  parameter integer LHS_W = 1;
+  parameter integer RHS_W = 1;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_COARSE = 3'd1;
+
+  input wire [2:0] state;
+  input wire [4:0] round;
+  input wire [STAGES*FLAG_W-1:0] flags;
+  input wire [FLAG_W-1:0] acc_flag;
+  input wire acc_last;
+  input wire [FLAG_W-1:0] r1_flag;
+  input wire r1_valid;
+  input wire [FLAG_W-1:0] r2_flag;
+  input wire gold_r2_valid;
+  input wire gate_r2_valid;
+  input wire gold_phase_done;
+  input wire gate_phase_done;
+  input wire gold_flat_check;
+  input wire gate_flat_check;
+  input wire [M_W-1:0] gold_best_m;
+  input wire [M_W-1:0] gate_best_m;
+  input wire [N_W-1:0] gold_best_n;
+  input wire [N_W-1:0] gate_best_n;
+  input wire [SUM_W-1:0] gold_coarse_sum;
+  input wire [SUM_W-1:0] gate_coarse_sum;
+  input wire [LHS_W-1:0] gold_flat_lhs;
+  input wire [LHS_W-1:0] gate_flat_lhs;
+  input wire [RHS_W-1:0] gold_flat_rhs;
+  input wire [RHS_W-1:0] gate_flat_rhs;
+
+  // Last word of coarse round 0
+  function automatic first_last(input [FLAG_W-1:0] flag);
+    first_last = flag[0] && flag[2] && flag[5] && !flag[4];
+  endfunction
+
+  wire idle = (state == ST_IDLE);
+  wire coarse = (state == ST_COARSE);
+  wire acc_first = acc_last && first_last({acc_flag[FLAG_W-1:1], 1'b1});
+  wire r1_first = r1_valid && first_last({r1_flag[FLAG_W-1:1], 1'b1});
+  wire r2_first = gold_r2_valid && first_last({r2_flag[FLAG_W-1:1], 1'b1});
+
+  // The halves start equal from any state, so the bounds on the flag pipeline
+  // are asserted only once a reset has made them differ.
+  wire differ = (gold_r2_valid != gate_r2_valid) || (gold_phase_done != gate_phase_done)
+              || (gold_flat_check != gate_flat_check) || (gold_best_m != gate_best_m)
+              || (gold_best_n != gate_best_n) || (gold_coarse_sum != gate_coarse_sum)
+              || (gold_flat_lhs != gate_flat_lhs) || (gold_flat_rhs != gate_flat_rhs);
+
+  reg pending;
+  integer stage;
+
+  always @* begin
+    pending = (round == 5'd0) || acc_first || r1_first || r2_first;
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin
+      if (first_last(flags[stage*FLAG_W+:FLAG_W])) begin
+        pending = 1'b1;
+        if (differ) assert (coarse && round <= stage + 1);
+      end
+    end
+    if (differ && acc_first) assert (coarse && round <= STAGES + 1);
+    if (differ && r1_first) assert (coarse && round <= STAGES + 2);
+    if (differ && r2_first) assert (coarse && round <= STAGES + 3);
+
+    if (gold_r2_valid != gate_r2_valid) assert (idle);
+    if (gold_phase_done != gate_phase_done) assert (idle || (coarse && round == 5'd0));
+    if (gold_flat_check != gate_flat_check) assert (idle || (coarse && round <= 5'd1));
+    if (gold_best_m != gate_best_m || gold_best_n != gate_best_n
+        || gold_coarse_sum != gate_coarse_sum)
+      assert (idle || (coarse && pending));
+    if (gold_flat_lhs != gate_flat_lhs || gold_flat_rhs != gate_flat_rhs)
+      assert (idle || (coarse && round <= STAGES + 4));
+  end
+endmodule

@@ -12,7 +12,9 @@ Multipliers and the submodules named by the proof are cut out of both
 halves. Their inputs become outputs, which the miter compares, and their
 outputs become one free input shared by both halves. Equal inputs give equal
 products, and a submodule fed equal inputs from equal state gives equal
-outputs, so every trace of the real pair is also a trace of the cut pair."""
+outputs, so every trace of the real pair is also a trace of the cut pair.
+A multiplier whose operands may differ between the halves is instead given
+one free output per half, assumed equal whenever the operands are equal."""
 import glob
 import os
 import re
@@ -30,6 +32,7 @@ LIMIT = int(os.environ.get("MITER_TIMEOUT", "1500"))
 # asserted equal. checker: module of miter_checkers.sv bound into the miter,
 # with its ports on miter signals and its widths taken from them. discharge:
 # top of the check that proves the checker's assumption on the driving units.
+# keep: operand names of multipliers that get one free output per half.
 # depth: k of the k-induction.
 PROOFS = {
     "fsync_ts": {
@@ -75,6 +78,38 @@ PROOFS = {
                             for name in ("run", "s1_first", "s2_first", "s3_first", "s1_last",
                                          "s2_last", "s3_last", "acc_ready")]),
                     {"ACC_W": "\\gold.acc"}),
+        "depth": 3,
+    },
+    "cde": {
+        "top": "dt_cde",
+        "files": ["rtl/units/dt_cde.v"],
+        "cut": ["dt_cde_tone", "dt_cde_tree", "dt_cde_ramp_rom"],
+        "cut_files": ["rtl/units/dt_cde_tone.v", "rtl/units/dt_cde_tree.v",
+                      "rtl/units/dt_cde_ramp_rom.v"],
+        # The flat test and the result take the peak and the sum, which may
+        # differ, so their multipliers stay.
+        "keep": ["best_n_q", "best_m_q", "coarse_sum_q"],
+        "differ": ["r2_valid_q", "phase_done_q", "flat_check_q", "best_m_q", "best_n_q",
+                   "coarse_sum_q", "flat_lhs_q", "flat_rhs_q"],
+        "checker": ("dt_cde_miter_inv",
+                    dict([("state", "\\gold.state_q"), ("round", "\\gold.round_q"),
+                          ("flags", "{ %s }" % " ".join("\\gold.flag_q[%d]" % stage
+                                                        for stage in range(7, -1, -1))),
+                          ("acc_flag", "\\gold.acc_flag_q"), ("acc_last", "\\gold.acc_last_q"),
+                          ("r1_flag", "\\gold.r1_flag_q"), ("r1_valid", "\\gold.r1_valid_q"),
+                          ("r2_flag", "\\gold.r2_flag_q")]
+                         + [("%s_%s" % (half, port), "\\%s.%s" % (half, name))
+                            for half in ("gold", "gate")
+                            for port, name in (("r2_valid", "r2_valid_q"),
+                                               ("phase_done", "phase_done_q"),
+                                               ("flat_check", "flat_check_q"),
+                                               ("best_m", "best_m_q"), ("best_n", "best_n_q"),
+                                               ("coarse_sum", "coarse_sum_q"),
+                                               ("flat_lhs", "flat_lhs_q"),
+                                               ("flat_rhs", "flat_rhs_q"))]),
+                    {"FLAG_W": "\\gold.flag_q[0]", "STAGES": 8, "M_W": "\\gold.best_m_q",
+                     "N_W": "\\gold.best_n_q", "SUM_W": "\\gold.coarse_sum_q",
+                     "LHS_W": "\\gold.flat_lhs_q", "RHS_W": "\\gold.flat_rhs_q"}),
         "depth": 3,
     },
 }
@@ -151,7 +186,7 @@ def port_widths(body):
     return ports
 
 
-def cut(rtlil, top, cut_modules):
+def cut(rtlil, top, cut_modules, keep=(), half="gold"):
     """Replace the multipliers and cut submodules of the top module by ports.
     Returns the new RTLIL of the top alone and the list of cuts."""
     modules = blocks(rtlil)
@@ -167,6 +202,7 @@ def cut(rtlil, top, cut_modules):
     body = modules[top_name]
     kept = []
     cells = []
+    paired = []
     pending = []
     index = 0
     while index < len(body):
@@ -178,6 +214,7 @@ def cut(rtlil, top, cut_modules):
         match = re.match(r"  cell (\S+) (\S+)$", line)
         if match and (match.group(1) == "$mul" or match.group(1) in boxes):
             cell_type, cell_name = match.groups()
+            start = index
             params = {}
             conns = {}
             index += 1
@@ -191,6 +228,11 @@ def cut(rtlil, top, cut_modules):
                     conns[port] = sig
                 index += 1
             index += 1
+            operands = (conns.get("\\A", "") + " " + conns.get("\\B", "")).split()
+            if cell_type == "$mul" and any("\\" + name in operands for name in keep):
+                paired.append((re.sub(r"\$\d+$", "", cell_name), cell_name, params, conns))
+                pending = []
+                continue
             pending = []
             if cell_type == "$mul":
                 ports = {"\\A": ("input", int(params["\\A_WIDTH"])),
@@ -203,6 +245,14 @@ def cut(rtlil, top, cut_modules):
         kept += pending + [line]
         pending = []
         index += 1
+
+    # The operands of a paired multiplier are kept, because nothing else may
+    # read them once the product is free.
+    operand_names = set(name for _, _, _, conns in paired for port in ("\\A", "\\B")
+                        for name in re.findall(r"\\\S+", conns[port]))
+    kept = [line for wire in kept for line in
+            (["  attribute \\keep 1"] if re.match(r"  wire .* (\S+)$", wire)
+             and wire.split()[-1] in operand_names else []) + [wire]]
 
     # The cuts are numbered by cell name, which the source position fixes
     cells.sort(key=lambda cell: (cell[0], int(re.search(r"(\d*)$", cell[1]).group(1) or 0)))
@@ -227,6 +277,20 @@ def cut(rtlil, top, cut_modules):
                 connects.append("  connect %s %s" % (conns[port], wire))
         # Compared without the counter, which other cells of a mutated line move
         listing.append("%s %s" % (cell_type, stem))
+
+    # A multiplier whose operands may differ gets one free output per half.
+    # The gold half takes Y0 and the gate half Y1, and the miter assumes them
+    # equal whenever the operands, kept as named wires, are equal.
+    paired.sort(key=lambda cell: (cell[0], int(re.search(r"(\d*)$", cell[1]).group(1) or 0)))
+    for number, (stem, cell_name, params, conns) in enumerate(paired):
+        for choice in ("0", "1"):
+            last_port += 1
+            wires.append("  wire width %s input %d \\pair%d_Y%s"
+                         % (params["\\Y_WIDTH"], last_port, number, choice))
+        connects.append("  connect %s \\pair%d_Y%s" % (conns["\\Y"], number,
+                                                        "0" if half == "gold" else "1"))
+        listing.append("$mul %s paired|%s|%s|%s|%s" % (stem, params["\\A_WIDTH"], conns["\\A"],
+                                                      params["\\B_WIDTH"], conns["\\B"]))
     text = "module \\%s\n%s\n%s\n%s\nend\n" % (top, "\n".join(wires), "\n".join(kept),
                                                "\n".join(connects))
     return text, listing
@@ -296,16 +360,58 @@ def initial_equal(rtlil, differ):
     return append_to_miter(rtlil, extra), len(pairs)
 
 
+def in_half(sig, half):
+    """An operand of a half as the miter names it. Only public wires and
+    constants are taken, because flattening renames the others."""
+    if re.search(r"(^|[\s{])\$", sig):
+        raise RuntimeError("operand %s is not a public wire" % sig)
+    return re.sub(r"\\(\S+)", lambda match: "\\%s.%s" % (half, match.group(1)), sig)
+
+
+def pair_assumptions(rtlil, paired):
+    """Equal operands in both halves give equal products."""
+    extra = []
+    for number, cell in enumerate(paired):
+        a_width, a_sig, b_width, b_sig = cell.split("|")[1:]
+        y_width = int(re.search(r"^  wire width (\d+) input \d+ \\in_pair%d_Y0$" % number,
+                                rtlil, re.M).group(1))
+        terms = [("A", int(a_width), in_half(a_sig, "gold"), in_half(a_sig, "gate")),
+                 ("B", int(b_width), in_half(b_sig, "gold"), in_half(b_sig, "gate")),
+                 ("Y", y_width, "\\in_pair%d_Y0" % number, "\\in_pair%d_Y1" % number)]
+        for port, width, gold, gate in terms:
+            extra += ["  wire \\pair%d_eq_%s" % (number, port),
+                      "  cell $eq \\pair%d_eq_cell_%s" % (number, port),
+                      "    parameter \\A_SIGNED 0", "    parameter \\B_SIGNED 0",
+                      "    parameter \\A_WIDTH %d" % width, "    parameter \\B_WIDTH %d" % width,
+                      "    parameter \\Y_WIDTH 1",
+                      "    connect \\A %s" % gold, "    connect \\B %s" % gate,
+                      "    connect \\Y \\pair%d_eq_%s" % (number, port), "  end"]
+        extra += ["  wire \\pair%d_same" % number,
+                  "  cell $and \\pair%d_same_cell" % number,
+                  "    parameter \\A_SIGNED 0", "    parameter \\B_SIGNED 0",
+                  "    parameter \\A_WIDTH 1", "    parameter \\B_WIDTH 1",
+                  "    parameter \\Y_WIDTH 1",
+                  "    connect \\A \\pair%d_eq_A" % number,
+                  "    connect \\B \\pair%d_eq_B" % number,
+                  "    connect \\Y \\pair%d_same" % number, "  end",
+                  "  cell $assume \\pair%d_assume" % number,
+                  "    connect \\A \\pair%d_eq_Y" % number,
+                  "    connect \\EN \\pair%d_same" % number, "  end"]
+    return append_to_miter(rtlil, extra) if extra else rtlil
+
+
 def checker_cell(rtlil, checker):
     module, ports, params = checker
     widths = dict((name, int(width or 1)) for width, name in
                   re.findall(r"^  wire (?:width (\d+) )?(?:signed )?(?:(?:input|output) \d+ )?(\S+)$",
                              rtlil, re.M))
     lines = ["  cell \\%s \\checker" % module]
-    lines += ["    parameter \\%s %d" % (name, widths[wire]) for name, wire in sorted(params.items())]
+    lines += ["    parameter \\%s %d" % (name, wire if isinstance(wire, int) else widths[wire])
+              for name, wire in sorted(params.items())]
     lines += ["    connect \\%s %s" % (port, wire) for port, wire in sorted(ports.items())]
     lines += ["  end"]
-    missing = [wire for wire in ports.values() if wire not in widths]
+    missing = [wire for text in ports.values() for wire in re.findall(r"\\\S+", text)
+               if wire not in widths]
     if missing:
         raise RuntimeError("no miter wire %s" % ", ".join(missing))
     return append_to_miter(rtlil, lines)
@@ -339,7 +445,8 @@ def main():
         raw = os.path.join(work, half + "_raw.il")
         elaborate(root, proof, raw)
         with open(raw) as handle:
-            text, listing = cut(handle.read(), proof["top"], proof["cut"])
+            text, listing = cut(handle.read(), proof["top"], proof["cut"], proof.get("keep", ()),
+                                half)
         halves[half] = listing
         with open(os.path.join(work, half + ".il"), "w") as handle:
             handle.write(text.replace("module \\%s\n" % proof["top"], "module \\%s\n" % half, 1))
@@ -359,6 +466,7 @@ def main():
         text, count = initial_equal(handle.read(), proof["differ"])
     print("miter_sby.py: %d flip-flop pairs start equal, %s may differ"
           % (count, ", ".join(proof["differ"])))
+    text = pair_assumptions(text, [cell for cell in halves["gold"] if " paired|" in cell])
     text = checker_cell(text, proof["checker"])
     with open(os.path.join(work, "miter.il"), "w") as handle:
         handle.write(text)

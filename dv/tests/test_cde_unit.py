@@ -13,7 +13,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from dtmodel.cde import COARSE_ROUNDS, REFINE_ROUNDS, Cde  # noqa: E402
-from dtmodel.edge import BIN_WIDTH, unpack_edges  # noqa: E402
+from dtmodel.edge import BIN_WIDTH, tone_products, unpack_edges  # noqa: E402
 from dtmodel.pack import pack_cpx  # noqa: E402
 
 BUILD = Path(os.environ.get("DT_CDE_BUILD", REPO / "build" / "cde_unit"))
@@ -21,6 +21,9 @@ HARNESS = REPO / "dv" / "unit" / "cde" / "tb_cde.sv"
 RTL = sorted((REPO / "rtl" / "units").glob("dt_cde*.v"))
 CHECKERS = [REPO / "dv" / "checkers" / "dt_cde_chk.sv"]
 INCLUDES = [REPO / "rtl" / "include" / name for name in ("dt_params.vh", "dt_cde.vh")]
+
+# The cases share one harness build, so one worker runs them all
+pytestmark = pytest.mark.xdist_group("cde_unit")
 
 P = 4
 NEDGE = (3 * P) // 4
@@ -111,11 +114,8 @@ def edge_words(rng, count, amplitude):
 
 def stimulus(scans, rng, amplitude=1200):
     """Lines for the harness, the start clocks and the scans' settings."""
-    lines = []
+    lines = ["0 0 0 0 0 0"] * 8
     starts = []
-    zero = "0"
-    for _ in range(8):
-        lines.append("0 0 0 0 0 %s" % zero)
     for scan in scans:
         pattern = scan.valid_pattern(refine=True)
         words = edge_words(rng, len(pattern) + TAIL, amplitude)
@@ -136,7 +136,6 @@ def expected(lines, starts, scans):
     cycles = np.nonzero(valid)[0]
     edges = unpack_edges([fields[c][5] for c in cycles], NEDGE)
     model = Cde(P)
-    from dtmodel.edge import tone_products
     s_real, s_imag = tone_products(edges)
     results = []
     for index, (t0, scan) in enumerate(zip(starts, scans)):

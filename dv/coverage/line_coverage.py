@@ -40,13 +40,18 @@ COVER_POINTS = [
 
 
 # ---- Pytest plugin -------------------------------------------------------------
-# Loaded with -p, it retargets tbrun at a coverage build in build/coverage and
-# keeps every run's coverage data and cover points under the test's name. The
-# build also binds every unit checker, which the plain testbench build leaves
-# out, so that their assertions run at the top level.
+# Loaded with -p, it turns every Verilator build of the session into a
+# coverage build under build/coverage, the top-level testbench through tbrun
+# and the unit harnesses through their own build folders, and gives every
+# simulation its own coverage file, named after the test.
+
+NO_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+UNIT_BUILD_DIR = os.path.join(COVERAGE_DIR, "unit")
 
 _counter = collections.Counter()
 _outcomes = {}
+_last_stem = [None]
+_subprocess_run = subprocess.run
 
 
 def _events(rec_dir, name):
@@ -82,46 +87,97 @@ def cover_points(rec_dir):
     return sorted(name for name, value in hit.items() if value)
 
 
+def test_key(nodeid):
+    return re.sub(r"[^A-Za-z0-9_.-]+", "_", nodeid.split("/")[-1])
+
+
 def _current_test():
-    current = os.environ.get("PYTEST_CURRENT_TEST", "unknown").split(" ")[0]
-    return re.sub(r"[^A-Za-z0-9_.-]+", "_", current.split("::", 1)[-1])
+    return test_key(os.environ.get("PYTEST_CURRENT_TEST", "unknown").split(" ")[0])
 
 
-def _run_with_coverage(run):
+def _write_run(stem, test, passed, points):
+    with open(stem + ".json", "w") as handle:
+        json.dump({"test": test, "passed": passed, "points": points}, handle)
+
+
+def _coverage_build(command):
+    command = list(command)
+    if "--coverage-line" not in command:
+        command.insert(1, "--coverage-line")
+    if "-MAKEFLAGS" in command:
+        command[command.index("-MAKEFLAGS") + 1] = NO_OPT
+    else:
+        command += ["-MAKEFLAGS", NO_OPT]
+    if "--output-split" not in command:
+        command += ["--output-split", "20000"]
+    jobs = os.environ.get("DT_TB_BUILD_JOBS")
+    for option in ("-j", "--build-jobs"):
+        if jobs and option in command:
+            command[command.index(option) + 1] = jobs
+    return command
+
+
+# A run of a coverage binary writes its own file. The run counts as passed
+# here on a zero exit code, and tbrun's wrapper below replaces that with the
+# testbench's own verdict and adds the cover points of its records.
+def _coverage_simulation(command, args, kwargs):
+    test = _current_test()
+    _counter[test] += 1
+    stem = os.path.join(DATA_DIR, "%s-%d-%d" % (test, os.getpid(), _counter[test]))
+    _last_stem[0] = stem
+    _write_run(stem, test, False, [])
+    result = _subprocess_run(list(command) + ["+verilator+coverage+file+" + stem + ".dat"],
+                             *args, **kwargs)
+    _write_run(stem, test, result.returncode == 0, [])
+    return result
+
+
+def _run(command, *args, **kwargs):
+    if isinstance(command, (list, tuple)) and command:
+        program = str(command[0])
+        if os.path.basename(program) == "verilator":
+            return _subprocess_run(_coverage_build(command), *args, **kwargs)
+        if os.path.abspath(program).startswith(COVERAGE_DIR + os.sep):
+            return _coverage_simulation(command, args, kwargs)
+    return _subprocess_run(command, *args, **kwargs)
+
+
+# The coverage counters and -O0 make a run several times slower, so the
+# wall-clock limit of a run is raised. The cycle watchdog is left as it is.
+TIMEOUT_FACTOR = 4
+
+
+def _tbrun_with_points(run):
     def wrapper(binary, workdir, *args, **kwargs):
-        for stale in ("coverage.dat", os.path.join("logs", "coverage.dat")):
-            path = os.path.join(os.path.abspath(workdir), stale)
-            if os.path.exists(path):
-                os.remove(path)
+        kwargs["timeout"] = TIMEOUT_FACTOR * kwargs.get("timeout", 900)
+        _last_stem[0] = None
         result = run(binary, workdir, *args, **kwargs)
-        test = _current_test()
-        _counter[test] += 1
-        stem = os.path.join(DATA_DIR, "%s-%d" % (test, _counter[test]))
-        for written in ("coverage.dat", os.path.join("logs", "coverage.dat")):
-            path = os.path.join(result.workdir, written)
-            if os.path.isfile(path):
-                shutil.move(path, stem + ".dat")
-                break
+        stem = _last_stem[0]
+        if stem is None:
+            raise RuntimeError("coverage: tbrun ran %s outside the coverage build" % binary)
         points = cover_points(result.rec_dir) if result.rec_dir else []
-        with open(stem + ".json", "w") as handle:
-            json.dump({"test": test, "passed": result.passed(), "points": points}, handle)
+        _write_run(stem, _current_test(), result.passed(), points)
         return result
     return wrapper
 
 
 def pytest_configure(config):
     os.makedirs(DATA_DIR, exist_ok=True)
-    checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "dt_*_chk.sv")))
-    tbrun.TB_SOURCES = [path for path in checkers if path not in tbrun.TB_SOURCES] \
-        + tbrun.TB_SOURCES
-    # The coverage counters make the largest generated files very slow to
-    # compile at -O2 (over 20 CPU minutes each), so this build uses -O1, and -O0
-    # for the code that runs once.
-    flags = ["OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" if flag.startswith("OPT_FAST=")
-             else flag for flag in tbrun.VERILATOR_FLAGS]
-    tbrun.VERILATOR_FLAGS = flags + ["--coverage-line"]
+    subprocess.run = _run
+    tbrun.VERILATOR_FLAGS = _coverage_build(["verilator"] + tbrun.VERILATOR_FLAGS)[1:]
+    tbrun.SMALL_OPT = NO_OPT
     tbrun.BUILD_DIR = os.path.join(COVERAGE_DIR, "tb")
-    tbrun.run = _run_with_coverage(tbrun.run)
+    tbrun.run = _tbrun_with_points(tbrun.run)
+
+
+# The unit test files keep their harness builds in a module-level BUILD
+# folder, which is moved under build/coverage so that the plain builds are
+# left alone.
+def pytest_collection_modifyitems(session, config, items):
+    for module in {item.module for item in items if item.module is not None}:
+        name = module.__name__.rsplit(".", 1)[-1]
+        if name.endswith("_unit") and hasattr(module, "BUILD"):
+            module.BUILD = type(module.BUILD)(os.path.join(UNIT_BUILD_DIR, name))
 
 
 def _write_outcomes():
@@ -133,17 +189,24 @@ def _write_outcomes():
 # Outcomes are written after every test, so that an interrupted run still
 # reports the tests it finished.
 def pytest_runtest_logreport(report):
-    test = re.sub(r"[^A-Za-z0-9_.-]+", "_", report.nodeid.split("::", 1)[-1])
+    test = test_key(report.nodeid)
     if report.when == "call" or report.outcome != "passed":
+        outcome = "xfailed" if hasattr(report, "wasxfail") and report.skipped else report.outcome
         if _outcomes.get(test) in (None, "passed"):
-            _outcomes[test] = report.outcome
+            _outcomes[test] = outcome
             _write_outcomes()
+
+
+def pytest_collectreport(report):
+    if report.failed:
+        _outcomes[test_key(report.nodeid + "::collect")] = "error"
+        _write_outcomes()
 
 
 # ---- Report ----------------------------------------------------------------------
 
 def split_key(key):
-    """Verilator keys are \\x01name\\x02value pairs."""
+    """Verilator keys are \x01name\x02value pairs."""
     fields = {}
     for chunk in key.split("\x01"):
         if "\x02" in chunk:
@@ -155,9 +218,11 @@ def split_key(key):
 def read_points(path):
     points = []
     with open(path, encoding="latin-1") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
                 continue
+            if not text.startswith("C '"):
+                raise ValueError("unparsed line %d of %s: %r" % (number, path, text[:200]))
             key, count = text[3:].rstrip("\n").rsplit("' ", 1)
             fields = split_key(key)
             if "f" not in fields or "l" not in fields or "t" not in fields:
@@ -178,6 +243,8 @@ def read_exclusions():
             if len(parts) != 3 or not parts[2].strip():
                 raise ValueError("%s:%d needs file, lines and a reason" % (EXCLUSIONS, number))
             path, lines, reason = parts
+            if not os.path.isfile(os.path.join(ROOT, path)):
+                raise ValueError("%s:%d names a missing file %s" % (EXCLUSIONS, number, path))
             if lines == "*":
                 first, last = 0, 1 << 30
             else:
@@ -195,26 +262,51 @@ def unit_of(path):
     return match.group(1) if match else name
 
 
-def report():
+def read_outcomes():
     outcomes = {}
     for name in sorted(os.listdir(DATA_DIR)) if os.path.isdir(DATA_DIR) else []:
         if name.startswith("outcomes-"):
             with open(os.path.join(DATA_DIR, name)) as handle:
                 outcomes.update(json.load(handle))
+    return outcomes
+
+
+# Lines are Verilator's line points (statement blocks and case arms) and
+# branches its branch points (if and else arms) together with the case arms.
+def classify(kind, comment):
+    if kind == "line":
+        return ("line", "branch") if comment == "case" else ("line",)
+    if kind == "branch":
+        return ("branch",)
+    raise ValueError("coverage point of unknown type %r" % kind)
+
+
+def report(expected_files):
+    outcomes = read_outcomes()
     if not outcomes:
         print("coverage: no test outcomes in %s" % DATA_DIR)
         return 1
-    failed = sorted(test for test, outcome in outcomes.items() if outcome != "passed")
-    for test in failed:
-        print("coverage: %s did not pass, its data is left out" % test)
+    errors = []
+    for path in expected_files:
+        prefix = test_key(os.path.basename(path) + "::")
+        if not any(test.startswith(prefix) for test in outcomes):
+            errors.append("no outcome of any test in %s" % path)
+    for test, outcome in sorted(outcomes.items()):
+        if outcome in ("failed", "error"):
+            errors.append("%s %s, its data is left out" % (test, outcome))
+        elif outcome != "passed":
+            print("coverage: %s %s, its data is left out" % (test, outcome))
 
-    data, covered = [], set()
+    data, covered, hit_by = [], set(), collections.defaultdict(list)
+    seen_elsewhere = collections.defaultdict(set)
     for name in sorted(os.listdir(DATA_DIR)):
         if not name.endswith(".json") or name.startswith("outcomes-"):
             continue
         with open(os.path.join(DATA_DIR, name)) as handle:
             run = json.load(handle)
         if outcomes.get(run["test"]) != "passed" or not run["passed"]:
+            for point in run["points"]:
+                seen_elsewhere[point].add(run["test"])
             continue
         dat = os.path.join(DATA_DIR, name[:-5] + ".dat")
         if not os.path.isfile(dat):
@@ -222,6 +314,8 @@ def report():
             return 1
         data.append(dat)
         covered.update(run["points"])
+        for point in run["points"]:
+            hit_by[point].append(run["test"])
     if not data:
         print("coverage: no passing run wrote coverage data")
         return 1
@@ -233,8 +327,7 @@ def report():
     subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
                     merged], check=True, stdout=subprocess.DEVNULL, cwd=ROOT)
 
-    # A point is hit where any instance of it is hit
-    exclusions = read_exclusions()
+    # A point is hit where any instance of it is hit, in any build
     best = {}
     for path, line, column, kind, comment, count in read_points(merged):
         relative = os.path.relpath(os.path.join(ROOT, path) if not os.path.isabs(path) else path,
@@ -243,64 +336,93 @@ def report():
             continue
         key = (relative, line, column, kind, comment)
         best[key] = max(best.get(key, 0), count)
-
     if not best:
         print("coverage: the merged data holds no point of rtl/")
         return 1
 
-    totals = collections.defaultdict(lambda: [0, 0, 0, 0, 0])
-    used = set()
-    for (path, line, _, kind, _), count in best.items():
-        excluded = [row for row in exclusions if row[0] == path and row[1] <= line <= row[2]]
+    exclusions = read_exclusions()
+    totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+    used, missed_points = set(), []
+    for (path, line, column, kind, comment), count in sorted(best.items()):
+        classes = classify(kind, comment)
         unit = unit_of(path)
+        excluded = [row for row in exclusions if row[0] == path and row[1] <= line <= row[2]]
         if excluded:
             used.update(excluded)
-            totals[unit][4] += 1
+            totals[unit]["excluded"] += 1
             continue
-        slot = 0 if kind == "line" else 2
-        totals[unit][slot] += 1
-        totals[unit][slot + 1] += count > 0
+        for name in classes:
+            totals[unit][name][0] += 1
+            totals[unit][name][1] += count > 0
+        if count == 0:
+            missed_points.append("%s:%d %s %s" % (path, line, kind, comment))
     for row in exclusions:
         if row not in used:
-            print("coverage: exclusion of %s matches no point" % row[0])
+            print("coverage: exclusion of %s lines %d-%d matches no point" % row[:3])
+    with open(os.path.join(COVERAGE_DIR, "missed.txt"), "w") as handle:
+        handle.write("\n".join(missed_points) + "\n")
 
-    def percent(hit, total):
-        return "%7.1f%%" % (100.0 * hit / total) if total else "    n/a "
+    def percent(pair):
+        return "%6.1f%%" % (100.0 * pair[1] / pair[0]) if pair[0] else "    n/a"
 
-    def below_target(hit, total):
-        return total > 0 and 100.0 * hit / total < TARGET
+    def below_target(pair):
+        return pair[0] > 0 and 100.0 * pair[1] / pair[0] < TARGET
 
-    print("\n%-8s %15s %8s %15s %8s %9s" % ("unit", "lines hit", "lines", "branches hit",
-                                           "branches", "excluded"))
+    header = "%-8s %14s %8s %14s %8s %9s" % ("unit", "lines hit", "", "branches hit", "",
+                                             "excluded")
+    print("\n" + header)
     below = []
-    overall = [0, 0, 0, 0, 0]
+    overall = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
     for unit in sorted(totals):
-        line_total, line_hit, branch_total, branch_hit, skipped = totals[unit]
-        overall = [a + b for a, b in zip(overall, totals[unit])]
-        if below_target(line_hit, line_total) or below_target(branch_hit, branch_total):
+        row = totals[unit]
+        for name in ("line", "branch"):
+            overall[name] = [a + b for a, b in zip(overall[name], row[name])]
+        overall["excluded"] += row["excluded"]
+        if below_target(row["line"]) or below_target(row["branch"]):
             below.append(unit)
-        print("%-8s %7d / %5d %s %7d / %5d %s %9d" % (
-            unit, line_hit, line_total, percent(line_hit, line_total), branch_hit,
-            branch_total, percent(branch_hit, branch_total), skipped))
-    print("%-8s %7d / %5d %s %7d / %5d %s %9d" % (
-        "rtl", overall[1], overall[0], percent(overall[1], overall[0]),
-        overall[3], overall[2], percent(overall[3], overall[2]), overall[4]))
+
+    def print_row(unit, row):
+        print("%-8s %6d / %5d %8s %6d / %5d %8s %9d" % (
+            unit, row["line"][1], row["line"][0], percent(row["line"]), row["branch"][1],
+            row["branch"][0], percent(row["branch"]), row["excluded"]))
+
+    for unit in sorted(totals):
+        print_row(unit, totals[unit])
+    print_row("total", overall)
 
     print("\ncover points")
     for name, text in COVER_POINTS:
-        print("  %-17s %-4s %s" % (name, "hit" if name in covered else "MISS", text))
+        tests = sorted(set(hit_by.get(name, [])))
+        print("  %-17s %-4s %-46s %s" % (name, "hit" if name in covered else "MISS", text,
+                                          tests[0] + (" and %d more" % (len(tests) - 1)
+                                                      if len(tests) > 1 else "")
+                                          if tests else ""))
     missed = [name for name, _ in COVER_POINTS if name not in covered]
+    for name in missed:
+        if seen_elsewhere[name]:
+            print("  %s occurs only in runs of tests that did not pass: %s" % (
+                name, " ".join(sorted(seen_elsewhere[name]))))
 
-    print("\n%d passing runs merged into %s" % (len(data), os.path.relpath(merged, ROOT)))
+    print("\n%d passing runs merged into %s, uncovered points in %s" % (
+        len(data), os.path.relpath(merged, ROOT),
+        os.path.relpath(os.path.join(COVERAGE_DIR, "missed.txt"), ROOT)))
+    status = 0
+    if below_target(overall["line"]) or below_target(overall["branch"]):
+        print("FAIL: total below the %.0f%% target" % TARGET)
+        status = 1
     if below:
-        print("BELOW THE %.0f%% TARGET: %s" % (TARGET, " ".join(below)))
+        print("units below the %.0f%% target: %s" % (TARGET, " ".join(below)))
     if missed:
-        print("COVER POINTS MISSED: %s" % " ".join(missed))
-    return 0
+        print("FAIL: cover points missed: %s" % " ".join(missed))
+        status = 1
+    for error in errors:
+        print("FAIL: %s" % error)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
-    if sys.argv[1:] != ["report"]:
-        print("usage: line_coverage.py report")
+    if sys.argv[1:2] != ["report"]:
+        print("usage: line_coverage.py report [test file ...]")
         sys.exit(2)
-    sys.exit(report())
+    sys.exit(report(sys.argv[2:]))

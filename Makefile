@@ -64,20 +64,33 @@ formal:
 	! grep -q -v ' PASS ' build/formal/summary.txt
 
 # ---- Coverage ------------------------------------------------------------------
-# Top-level tests on a line and branch coverage build at P = 16, in two shards.
-# Only runs of tests that pass are merged. The P = 64 test is left out because
-# its coverage build would double the target's time.
-COVERAGE_SHARD1 := dv/tests/test_top_e2e.py dv/tests/test_top_impairments.py
-COVERAGE_SHARD2 := dv/tests/test_top_apb.py dv/tests/test_top_backpressure.py \
-                   dv/tests/test_top_los.py dv/tests/test_top_random_init.py \
-                   dv/tests/test_top_reset.py
-COVERAGE_PYTEST := PYTHONPATH=dv/coverage $(PYTEST) -p line_coverage -k 'not p64'
+# The P = 4 top-level tests, the unit tests and the P = 16 tests below on
+# coverage builds compiled at -O0, one simulation at a time. The report merges
+# the passing runs and fails below 90% or on a missed cover point, so the
+# target's status is taken from the report, not from pytest.
+COVERAGE_P4   := dv/tests/test_top_small.py dv/tests/test_top_small_frame.py \
+                 dv/tests/test_top_small_monitor.py dv/tests/test_top_reset_values.py
+COVERAGE_UNIT := dv/tests/test_cdc_unit.py dv/tests/test_cpr_unit.py \
+                 dv/tests/test_ctl_dgd_unit.py dv/tests/test_eq_unit.py
+COVERAGE_P16  := dv/tests/test_top_backpressure.py \
+                 dv/tests/test_top_acq.py::test_sequencer_timeouts \
+                 dv/tests/test_top_monitor.py::test_snapshot_capture_and_read \
+                 dv/tests/test_top_los.py::test_loss_of_signal_at_word_60 \
+                 dv/tests/test_top_los.py::test_training_miss_loses_lock \
+                 dv/tests/test_top_los.py::test_slip_limit_loses_lock \
+                 dv/tests/test_top_reset.py dv/tests/test_top_apb.py \
+                 dv/tests/test_top_acq.py::test_timing_timeout_with_loop_open \
+                 dv/tests/test_top_review.py::test_dp_reset_closes_open_superframe \
+                 dv/tests/test_top_e2e.py::test_qpsk_cd_fixed_p16 \
+                 dv/tests/test_top_timing.py::test_loop_at_rail_recovers \
+                 dv/tests/test_top_timing.py::test_recentering_each_way_in_lock
+COVERAGE_TESTS := $(COVERAGE_P4) $(COVERAGE_UNIT) $(COVERAGE_P16)
 
 coverage:
 	rm -rf build/coverage/data
-	-$(COVERAGE_PYTEST) $(COVERAGE_SHARD1) & \
-	$(COVERAGE_PYTEST) $(COVERAGE_SHARD2); wait
-	$(PYTHON) dv/coverage/line_coverage.py report
+	-DT_TB_BUILD_JOBS=2 PYTHONPATH=dv/coverage $(PYTEST) -p line_coverage -m "not sweep" \
+	  $(COVERAGE_TESTS)
+	$(PYTHON) dv/coverage/line_coverage.py report $(COVERAGE_TESTS)
 
 # ---- Mutants ---------------------------------------------------------------------
 # Every row of dv/mutants/table.tsv, each on its own copy. The top-level rows

@@ -288,7 +288,7 @@ def report(expected_files):
         return 1
     errors = []
     for path in expected_files:
-        prefix = test_key(os.path.basename(path) + "::")
+        prefix = test_key(os.path.basename(path))
         if not any(test.startswith(prefix) for test in outcomes):
             errors.append("no outcome of any test in %s" % path)
     for test, outcome in sorted(outcomes.items()):
@@ -390,13 +390,13 @@ def report(expected_files):
         print_row(unit, totals[unit])
     print_row("total", overall)
 
-    print("\ncover points")
+    print("\ncover points, with the passing top-level runs that hit each")
     for name, text in COVER_POINTS:
         tests = sorted(set(hit_by.get(name, [])))
-        print("  %-17s %-4s %-46s %s" % (name, "hit" if name in covered else "MISS", text,
-                                          tests[0] + (" and %d more" % (len(tests) - 1)
-                                                      if len(tests) > 1 else "")
-                                          if tests else ""))
+        print("  %-17s %-4s %-46s %3d runs %s" % (
+            name, "hit" if name in covered else "MISS", text, len(hit_by.get(name, [])),
+            " ".join(tests[:2]) + (" and %d more tests" % (len(tests) - 2)
+                                   if len(tests) > 2 else "")))
     missed = [name for name, _ in COVER_POINTS if name not in covered]
     for name in missed:
         if seen_elsewhere[name]:

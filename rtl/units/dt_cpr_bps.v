@@ -41,29 +41,61 @@ module dt_cpr_bps (
 
 
   // ==========================================================================
+  // Input register
+  // ==========================================================================
+  // The symbols are registered ahead of the test-phase products, which then
+  // start from a flop and not from the port delay. The compare tree takes
+  // one clock in exchange, so the latency is unchanged.
+  // The grid sits at 31/32 of the level, because the equalizer leaves the
+  // signal a few percent under it at the 16QAM operating SNR.
+  localparam integer COARSE_W = 8;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] grid_scaled = {bps_level, 5'd0} - {5'd0, bps_level} + 13'd32;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [P*2*COARSE_W-1:0] coarse_next;
+
+  reg sym_valid;
+  reg [P*2*COARSE_W-1:0] coarse;
+  reg [7:0] grid;
+  reg [8:0] grid_triple;
+
+  genvar gi;
+  genvar gk;
+  generate
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_coarse
+      assign coarse_next[gi*2*COARSE_W+:2*COARSE_W] = {
+        bps_sym[gi*DT_CSYM_W+DT_SYM_W+2+:COARSE_W], bps_sym[gi*DT_CSYM_W+2+:COARSE_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sym_valid <= 1'b0;
+    else sym_valid <= bps_valid;
+  end
+
+  always @(posedge clk) begin
+    coarse      <= coarse_next;
+    grid        <= {1'b0, grid_scaled[12:6]};
+    grid_triple <= {1'b0, grid_scaled[12:6], 1'b0} + {2'b00, grid_scaled[12:6]};
+  end
+
+  // ==========================================================================
   // Distance to the grid per test phase
   // ==========================================================================
   // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
   // Each part is r - g(r) limited to +-31 and kept signed, so that no
   // magnitude adder follows the select. Its square is that of h.
-  // The grid sits at 31/32 of the level, because the equalizer leaves the
-  // signal a few percent under it at the 16QAM operating SNR.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] grid_scaled = {bps_level, 5'd0} - {5'd0, bps_level} + 13'd32;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] grid = {1'b0, grid_scaled[12:6]};
-  wire [8:0] grid_triple = {grid, 1'b0} + {1'b0, grid};
   wire [P*LANE_H-1:0] err_next;
   reg [P*LANE_H-1:0] err;
 
-  genvar gi;
-  genvar gk;
   generate
     for (gi = 0; gi < P; gi = gi + 1) begin : g_lane
       for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
         localparam [15:0] PHASOR = dt_cpr_test_phasor(gk);
-        wire signed [7:0] coarse_i = bps_sym[gi*DT_CSYM_W+2+:8];
-        wire signed [7:0] coarse_q = bps_sym[gi*DT_CSYM_W+DT_SYM_W+2+:8];
+        wire signed [7:0] coarse_i = coarse[gi*2*COARSE_W+:COARSE_W];
+        wire signed [7:0] coarse_q = coarse[gi*2*COARSE_W+COARSE_W+:COARSE_W];
         wire signed [7:0] test_cos = PHASOR[7:0];
         wire signed [7:0] test_sin = PHASOR[15:8];
         // The bits below the shift are dropped
@@ -71,7 +103,7 @@ module dt_cpr_bps (
         wire signed [PROD_W-1:0] sum_i = coarse_i * test_cos + coarse_q * test_sin + 18'sd16;
         wire signed [PROD_W-1:0] sum_q = coarse_q * test_cos - coarse_i * test_sin + 18'sd16;
         /* verilator lint_on UNUSEDSIGNAL */
-        assign err_next[(gi*NK+gk)*2*HW+:2*HW] = bps_valid ? {
+        assign err_next[(gi*NK+gk)*2*HW+:2*HW] = sym_valid ? {
           grid_err(sum_q[PROD_W-1:5], grid, grid_triple),
           grid_err(sum_i[PROD_W-1:5], grid, grid_triple)
         } : {2 * HW{1'b0}};
@@ -130,45 +162,58 @@ module dt_cpr_bps (
   // ==========================================================================
   // Smallest sum
   // ==========================================================================
-  // Three levels of the compare tree, then two. The left entry has the
-  // smaller test phase and wins a tie.
+  // Two rounds in one clock: the smallest of each group of eight test phases,
+  // then the smallest of the four group results. Within a round every pair
+  // is compared at once and the one entry that beats or ties all later ones
+  // and beats all earlier ones is selected, which keeps a tie on the smaller
+  // test phase. A tree of five compare levels does not fit in the clock.
   localparam integer ENTRY_W = SW + IW;
-  localparam integer NLEFT = NK / 8;
-
-  wire [P*NLEFT*ENTRY_W-1:0] left_next;
-  reg [P*NLEFT*ENTRY_W-1:0] left;
+  localparam integer GROUP = 8;
+  localparam integer NGROUP = NK / GROUP;
 
   generate
     for (gi = 0; gi < P; gi = gi + 1) begin : g_compare
-      reg [ENTRY_W-1:0] round_entry[0:NK-1];
-      reg [ENTRY_W-1:0] final_entry[0:NLEFT-1];
+      reg [ENTRY_W-1:0] entry[0:NK-1];
+      reg [ENTRY_W-1:0] group_entry[0:NGROUP-1];
+      reg [ENTRY_W-1:0] best;
 
-      always @(*) begin : first_levels
+      always @(*) begin : group_round
         integer k;
         integer n;
-        for (k = 0; k < NK; k = k + 1)
-          round_entry[k] = {k[IW-1:0], sums[(gi*NK+k)*SW+:SW]};
-        for (n = NK / 2; n >= NLEFT; n = n / 2)
-          for (k = 0; k < n; k = k + 1) round_entry[k] = smaller(round_entry[2*k], round_entry[2*k+1]);
+        integer m;
+        reg win;
+        for (k = 0; k < NK; k = k + 1) entry[k] = {k[IW-1:0], sums[(gi*NK+k)*SW+:SW]};
+        for (n = 0; n < NGROUP; n = n + 1) begin
+          group_entry[n] = {ENTRY_W{1'b0}};
+          for (k = n * GROUP; k < (n + 1) * GROUP; k = k + 1) begin
+            win = 1'b1;
+            for (m = n * GROUP; m < (n + 1) * GROUP; m = m + 1) begin
+              if (m < k) win = win & less(entry[k][SW-1:0], entry[m][SW-1:0]);
+              if (m > k) win = win & ~less(entry[m][SW-1:0], entry[k][SW-1:0]);
+            end
+            group_entry[n] = group_entry[n] | ({ENTRY_W{win}} & entry[k]);
+          end
+        end
       end
 
-      for (gk = 0; gk < NLEFT; gk = gk + 1) begin : g_left
-        assign left_next[(gi*NLEFT+gk)*ENTRY_W+:ENTRY_W] = round_entry[gk];
-      end
-
-      always @(*) begin : last_levels
-        integer k;
+      always @(*) begin : final_round
         integer n;
-        for (k = 0; k < NLEFT; k = k + 1) final_entry[k] = left[(gi*NLEFT+k)*ENTRY_W+:ENTRY_W];
-        for (n = NLEFT / 2; n >= 1; n = n / 2)
-          for (k = 0; k < n; k = k + 1) final_entry[k] = smaller(final_entry[2*k], final_entry[2*k+1]);
+        integer m;
+        reg win;
+        best = {ENTRY_W{1'b0}};
+        for (n = 0; n < NGROUP; n = n + 1) begin
+          win = 1'b1;
+          for (m = 0; m < NGROUP; m = m + 1) begin
+            if (m < n) win = win & less(group_entry[n][SW-1:0], group_entry[m][SW-1:0]);
+            if (m > n) win = win & ~less(group_entry[m][SW-1:0], group_entry[n][SW-1:0]);
+          end
+          best = best | ({ENTRY_W{win}} & group_entry[n]);
+        end
         // Index k holds test phase k - 16, which is k with the top bit inverted
-        bps_phase[gi*IW+:IW] = {~final_entry[0][ENTRY_W-1], final_entry[0][ENTRY_W-2-:IW-1]};
+        bps_phase[gi*IW+:IW] = {~best[ENTRY_W-1], best[ENTRY_W-2-:IW-1]};
       end
     end
   endgenerate
-
-  always @(posedge clk) left <= left_next;
 
   // ==========================================================================
   // Helpers
@@ -223,11 +268,11 @@ module dt_cpr_bps (
     end
   endfunction
 
-  function automatic [ENTRY_W-1:0] smaller;
-    input [ENTRY_W-1:0] low;
-    input [ENTRY_W-1:0] high;
+  function automatic less;
+    input [SW-1:0] left;
+    input [SW-1:0] right;
     begin
-      smaller = (high[SW-1:0] < low[SW-1:0]) ? high : low;
+      less = left < right;
     end
   endfunction
 

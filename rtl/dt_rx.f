@@ -17,7 +17,8 @@ rtl/units/dt_cdg_cordic.v
 rtl/units/dt_cpr.v
 rtl/units/dt_cpr_bps.v
 rtl/units/dt_cpr_bps_grid.v
-rtl/units/dt_cpr_bps_window.v
+rtl/units/dt_cpr_bps_min.v
+rtl/units/dt_cpr_bps_phase.v
 rtl/units/dt_cpr_phasor.v
 rtl/units/dt_cpr_pilot.v
 rtl/units/dt_cpr_slip.v

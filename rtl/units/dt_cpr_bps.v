@@ -18,7 +18,6 @@ module dt_cpr_bps (
 
   localparam integer NK = CPR_NTEST;
   localparam integer HW = CPR_BPS_ERR_W + 1;
-  localparam integer DW = CPR_BPS_DIST_W;
   localparam integer IW = CPR_TP_W;
   localparam integer FIRST = CPR_WAIT * P - CPR_HALF;
   localparam integer LINE = CPR_WAIT * P + CPR_HALF;
@@ -78,8 +77,7 @@ module dt_cpr_bps (
   // ==========================================================================
   // Distance to the grid per test phase
   // ==========================================================================
-  // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
-  // One module per lane, so that synthesis maps the lane once.
+  // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW]
   wire [P*LANE_H-1:0] err;
 
   generate
@@ -114,55 +112,56 @@ module dt_cpr_bps (
   end
 
   // ==========================================================================
-  // Distances and window sums
+  // Window sums per test phase
   // ==========================================================================
   localparam integer NDIST = P + 2 * CPR_HALF;
-  localparam integer WINDOW = 2 * CPR_HALF + 1;
+  localparam integer SW = CPR_BPS_SUM_W;
 
-  wire [NDIST*NK*DW-1:0] distance;
+  // Test phase k of lane i at bits [(k*P + i)*SW +: SW]
+  wire [NK*P*SW-1:0] sums;
 
-  genvar gx;
   genvar gk;
+  genvar gx;
   generate
-    for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
-      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-        assign distance[(gx*NK+gk)*DW+:DW] = square_sum(span[(gx*NK+gk)*2*HW+:2*HW]);
+    for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+      wire [NDIST*2*HW-1:0] phase_err;
+      for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
+        assign phase_err[gx*2*HW+:2*HW] = span[(gx*NK+gk)*2*HW+:2*HW];
       end
-    end
 
-    for (gi = 0; gi < P; gi = gi + 1) begin : g_window
-      dt_cpr_bps_window #(
+      dt_cpr_bps_phase #(
           .P        (P),
           .FRAME_LEN(FRAME_LEN),
           .TRAIN_LEN(TRAIN_LEN),
           .PILOT_GAP(PILOT_GAP)
-      ) u_window (
-          .clk         (clk),
-          .window_dist (distance[gi*NK*DW+:WINDOW*NK*DW]),
-          .window_phase(bps_phase[gi*IW+:IW])
+      ) u_phase (
+          .clk       (clk),
+          .phase_err (phase_err),
+          .phase_sums(sums[gk*P*SW+:P*SW])
       );
     end
   endgenerate
 
   // ==========================================================================
-  // Helpers
+  // Smallest sum per lane
   // ==========================================================================
-  function automatic [DW-1:0] square_sum;
-    input [2*HW-1:0] pair;
-    reg signed [HW-1:0] part_i;
-    reg signed [HW-1:0] part_q;
-    // At most 31^2, so the top bit is always zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [2*HW-1:0] square_i;
-    reg signed [2*HW-1:0] square_q;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      part_i = pair[HW-1:0];
-      part_q = pair[2*HW-1:HW];
-      square_i = part_i * part_i;
-      square_q = part_q * part_q;
-      square_sum = square_i[DW-1:0] + square_q[DW-1:0];
+  generate
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_min
+      wire [NK*SW-1:0] lane_sums;
+      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+        assign lane_sums[gk*SW+:SW] = sums[(gk*P+gi)*SW+:SW];
+      end
+
+      dt_cpr_bps_min #(
+          .P        (P),
+          .FRAME_LEN(FRAME_LEN),
+          .TRAIN_LEN(TRAIN_LEN),
+          .PILOT_GAP(PILOT_GAP)
+      ) u_min (
+          .min_sums (lane_sums),
+          .min_phase(bps_phase[gi*IW+:IW])
+      );
     end
-  endfunction
+  endgenerate
 
 endmodule

@@ -1,10 +1,9 @@
 // ============================================================================
-// dt_cpr_bps_window.v : window sums and best test phase of one lane
+// dt_cpr_bps_min.v : test phase with the smallest window sum
 // ============================================================================
-module dt_cpr_bps_window (
-    clk,
-    window_dist,
-    window_phase
+module dt_cpr_bps_min (
+    min_sums,
+    min_phase
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -18,51 +17,24 @@ module dt_cpr_bps_window (
   /* verilator no_inline_module */
 
   localparam integer NK = CPR_NTEST;
-  localparam integer DW = CPR_BPS_DIST_W;
   localparam integer SW = CPR_BPS_SUM_W;
   localparam integer IW = CPR_TP_W;
-  localparam integer SPAN = 2 * CPR_HALF + 1;
-
-  input wire clk;
-  input wire [SPAN*NK*DW-1:0] window_dist;
-  output reg [IW-1:0] window_phase;
-
-
-  // ==========================================================================
-  // Window sums
-  // ==========================================================================
-  // Symbol x of the window holds d_k at bits [(x*NK + k)*DW +: DW]
-  wire [NK*SW-1:0] sums_next;
-  reg [NK*SW-1:0] sums;
-
-  genvar gk;
-  generate
-    for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-      reg [SW-1:0] total;
-      always @(*) begin : window_sum
-        integer o;
-        total = {SW{1'b0}};
-        for (o = 0; o < SPAN; o = o + 1)
-          total = total + {{(SW - DW) {1'b0}}, window_dist[(o*NK+gk)*DW+:DW]};
-      end
-      assign sums_next[gk*SW+:SW] = total;
-    end
-  endgenerate
-
-  always @(posedge clk) sums <= sums_next;
-
-  // ==========================================================================
-  // Smallest sum
-  // ==========================================================================
-  // Two rounds in one clock: the smallest of each group of eight test phases,
-  // then the smallest of the four group results. A round compares every pair
-  // at once and selects the one entry that is smaller than all earlier ones
-  // and no larger than any later one, so a tie keeps the smaller test phase.
-  // A tree of five compare levels does not fit in the clock.
   localparam integer ENTRY_W = SW + IW;
   localparam integer GROUP = 8;
   localparam integer NGROUP = NK / GROUP;
 
+  input wire [NK*SW-1:0] min_sums;
+  output reg [IW-1:0] min_phase;
+
+
+  // ==========================================================================
+  // Smallest sum
+  // ==========================================================================
+  // Two rounds: the smallest of each group of eight test phases, then the
+  // smallest of the four group results. A round compares every pair at once
+  // and selects the one entry that is smaller than all earlier ones and no
+  // larger than any later one, so a tie keeps the smaller test phase. A tree
+  // of five compare levels does not fit in the clock.
   reg [ENTRY_W-1:0] entry[0:NK-1];
   reg [ENTRY_W-1:0] group_entry[0:NGROUP-1];
   reg [ENTRY_W-1:0] best;
@@ -72,7 +44,7 @@ module dt_cpr_bps_window (
     integer n;
     integer m;
     reg win;
-    for (k = 0; k < NK; k = k + 1) entry[k] = {k[IW-1:0], sums[k*SW+:SW]};
+    for (k = 0; k < NK; k = k + 1) entry[k] = {k[IW-1:0], min_sums[k*SW+:SW]};
     for (n = 0; n < NGROUP; n = n + 1) begin
       group_entry[n] = {ENTRY_W{1'b0}};
       for (k = n * GROUP; k < (n + 1) * GROUP; k = k + 1) begin
@@ -100,7 +72,7 @@ module dt_cpr_bps_window (
       best = best | ({ENTRY_W{win}} & group_entry[n]);
     end
     // Index k holds test phase k - 16, which is k with the top bit inverted
-    window_phase = {~best[ENTRY_W-1], best[ENTRY_W-2-:IW-1]};
+    min_phase = {~best[ENTRY_W-1], best[ENTRY_W-2-:IW-1]};
   end
 
   // ==========================================================================

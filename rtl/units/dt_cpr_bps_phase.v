@@ -31,13 +31,19 @@ module dt_cpr_bps_phase (
   // ==========================================================================
   // Distances
   // ==========================================================================
-  // Symbol x holds {eQ, eI} at bits [x*2*HW +: 2*HW], oldest first
+  // Symbol x holds {eQ, eI} at bits [x*2*HW +: 2*HW], oldest first. The
+  // squares come from a table of the 64 part values, which maps to a few
+  // gate levels in place of a multiplier tree and its adder.
+  localparam [64*DW-1:0] SQUARES = square_table(0);
+
   wire [NDIST*DW-1:0] distance;
 
   genvar gx;
   generate
     for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
-      assign distance[gx*DW+:DW] = square_sum(phase_err[gx*2*HW+:2*HW]);
+      wire [HW-1:0] part_i = phase_err[gx*2*HW+:HW];
+      wire [HW-1:0] part_q = phase_err[gx*2*HW+HW+:HW];
+      assign distance[gx*DW+:DW] = SQUARES[part_i*DW+:DW] + SQUARES[part_q*DW+:DW];
     end
   endgenerate
 
@@ -66,21 +72,23 @@ module dt_cpr_bps_phase (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function automatic [DW-1:0] square_sum;
-    input [2*HW-1:0] pair;
-    reg signed [HW-1:0] part_i;
-    reg signed [HW-1:0] part_q;
-    // At most 31^2, so the top bit is always zero
+  // Entry v is the square of v as a signed part. The part is limited to
+  // +-31, so entry -32 is never read and is left at zero.
+  function automatic [64*DW-1:0] square_table;
+    input integer unused;
+    integer value;
+    integer part;
+    // At most 31^2, so the high bits stay zero
     /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [2*HW-1:0] square_i;
-    reg signed [2*HW-1:0] square_q;
+    integer square;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      part_i = pair[HW-1:0];
-      part_q = pair[2*HW-1:HW];
-      square_i = part_i * part_i;
-      square_q = part_q * part_q;
-      square_sum = square_i[DW-1:0] + square_q[DW-1:0];
+      square_table = {64 * DW{1'b0}};
+      for (value = 0; value < 64; value = value + 1) begin
+        part = (value < 32) ? value : value - 64;
+        square = part * part;
+        if (part != -32) square_table[value*DW+:DW] = square[DW-1:0];
+      end
     end
   endfunction
 

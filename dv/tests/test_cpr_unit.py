@@ -368,8 +368,8 @@ def test_slip_survives_no_pilot(P, tmp_path):
 # The reference is written from the Blind phase search subsection of the
 # Design Specification, apart from the model, with one window sum per test
 # phase and symbol.
-def search_reference(words, valid, level):
-    """tp of every symbol of one polarization, words (clocks, P) complex."""
+def search_sums(words, valid, level):
+    """Window sums S_k of every symbol of one polarization, (clocks * P, 32)."""
     k = np.arange(-16, 16)
     cos = np.floor(64 * np.cos(2 * np.pi * k / 128) + 0.5).astype(np.int64)
     sin = np.floor(64 * np.sin(2 * np.pi * k / 128) + 0.5).astype(np.int64)
@@ -386,19 +386,18 @@ def search_reference(words, valid, level):
     d = distance(r_i) ** 2 + distance(r_q) ** 2
     d[~np.repeat(valid, words.shape[1])] = 0
     padded = np.vstack([np.zeros((16, 32), np.int64), d, np.zeros((16, 32), np.int64)])
-    sums = sum(padded[m:m + d.shape[0]] for m in range(33))
-    return (np.argmin(sums, axis=1) - 16).reshape(words.shape)
+    return sum(padded[m:m + d.shape[0]] for m in range(33))
 
 
-def test_search_at_target_snr(tmp_path):
-    """16QAM at the Es/N0 of BER 2e-2, where the window sums are flat and the
-    search is most often decided by a few units."""
-    P = 16
-    esn0_db = esn0_for_ber(2e-2, True)
-    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
-    stim = Stimulus(P, 700, seed=16, mode_switch=100, noise_16qam=sigma, gain=0.97,
-                    walk=np.sqrt(2 * np.pi * 200e3 / 25.6e9))
-    rows = run(build(P), stim.lines(), tmp_path, "search")
+def search_reference(words, valid, level):
+    """tp of every symbol of one polarization, words (clocks, P) complex."""
+    return (np.argmin(search_sums(words, valid, level), axis=1) - 16).reshape(words.shape)
+
+
+def compare_search(stim, rows):
+    """Mismatches of the 16QAM estimates against search_reference, and the
+    number compared."""
+    P = stim.P
     words = [np.where(stim.valid[:, None], w, 0) for w in stim.words]
     wanted = [search_reference(w, stim.valid, stim.level) for w in words]
     latency = 6 + -(-16 // P)
@@ -414,7 +413,49 @@ def test_search_at_target_snr(tmp_path):
             lanes = np.nonzero(phases[pol] != wanted[pol][t])[0]
             mismatches += [(t, pol, int(lane)) for lane in lanes]
         compared += 2 * P
+    return mismatches, compared
+
+
+def test_search_at_target_snr(tmp_path):
+    """16QAM at the Es/N0 of BER 2e-2, where the window sums are flat and the
+    search is most often decided by a few units."""
+    P = 16
+    esn0_db = esn0_for_ber(2e-2, True)
+    sigma = np.sqrt(10 * LEVEL_16QAM ** 2 / 10 ** (esn0_db / 10) / 2)
+    stim = Stimulus(P, 700, seed=16, mode_switch=100, noise_16qam=sigma, gain=0.97,
+                    walk=np.sqrt(2 * np.pi * 200e3 / 25.6e9))
+    rows = run(build(P), stim.lines(), tmp_path, "search")
+    mismatches, compared = compare_search(stim, rows)
     assert compared > 1000
+    assert not mismatches, "%d of %d estimates differ, first (word, pol, lane) %s" % (
+        len(mismatches), compared, mismatches[0])
+
+
+# Symbols of a few LSB on a grid of Lc = 2 give window sums in which several
+# test phases often share the smallest value, anywhere in the range.
+@pytest.mark.parametrize("P", [8, 16, 64])
+def test_search_ties(P, tmp_path):
+    clocks = {8: 800, 16: 400, 64: 120}[P]
+    stim = Stimulus(P, clocks, seed=23, mode_switch=0)
+    rng = np.random.default_rng(23)
+    for pol in range(2):
+        parts = rng.integers(-16, 16, size=(2, clocks, P))
+        stim.words[pol] = (parts[0] + 1j * parts[1]).astype(complex)
+    stim.level = np.full(clocks, 5, dtype=np.int64)
+
+    # Ties away from the first test phase, counted on the reference sums
+    ties = 0
+    for pol in range(2):
+        words = np.where(stim.valid[:, None], stim.words[pol], 0)
+        sums = search_sums(words, stim.valid, stim.level)
+        smallest = sums.min(axis=1)
+        shared = (sums == smallest[:, None]).sum(axis=1) >= 2
+        ties += int(np.sum(shared & (np.argmin(sums, axis=1) > 0)))
+    assert ties > 1000, "only %d ties away from the first test phase" % ties
+
+    rows = run(build(P), stim.lines(), tmp_path, "ties")
+    mismatches, compared = compare_search(stim, rows)
+    assert compared > 6000
     assert not mismatches, "%d of %d estimates differ, first (word, pol, lane) %s" % (
         len(mismatches), compared, mismatches[0])
 

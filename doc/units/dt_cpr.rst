@@ -412,6 +412,16 @@ dt_cpr share of the equalizer loop of section 4.7.6, which is then 4 + 1 + 2
 16``. The output latency is ``DT_LAT_CPR = 13 + W``, 14 clocks for ``P >=
 16``, 15 at ``P = 8`` and 17 at ``P = 4``.
 
+Below ``P = 16`` the loop grows with ``W`` to 24 clocks at ``P = 8`` and 26
+at ``P = 4``. The wait cannot be cut by pipelining, because the symbol in
+lane 0 of a word needs the symbol 16 places later, which arrives ``W`` words
+after it. The six other clocks carry that last word through the stages of
+the table below, whose logic is per lane and does not shrink with ``P``.
+The loop at ``P = 4`` can therefore meet the limit only with a window that
+reaches fewer symbols ahead at that size, so that its estimate would differ
+from that of the product size, or with a shorter equalizer pipeline. Neither is done, because ``P = 4`` and ``P = 8`` are reduced
+builds for verification and the limit applies for ``P >= 16``.
+
 Every stage is planned at 2.5 ns or less at the slow ASAP7 corner: one
 multiply with its tree, or a carry-save tree and one carry-propagate add, or
 a few levels of narrow compare and select. The stages of the estimate and
@@ -423,20 +433,20 @@ word's values in that clock and the logic of the clock before.
 clock   registers                                     logic in the clock before
 ======= ============================================= ==================================================
 t+1     VV: ``A``, ``B``                              pre-add and one 11 x 11 multiply
-t+1     BPS: ``h`` of the 32 test phases              constant multiplies into a carry-save tree, four
-                                                      candidate errors and three level compares as
-                                                      parallel carry-propagate adds, select and limit
+t+1     BPS: ``Ic``, ``Qc``, ``Lc``, ``3*Lc``         scaling of ``L``
 t+2     VV: ``a4``, ``b4``                            ``sat12``, two 13-bit squarings in one tree,
                                                       ``sat14``
-t+W+2   BPS: ``S_k``                                  squares of ``h`` in a 66-row carry-save tree and
-                                                      one 16-bit carry-propagate add
+t+2     BPS: ``h`` of the 32 test phases              constant multiplies into a carry-save tree, four
+                                                      candidate errors and three level compares as
+                                                      parallel carry-propagate adds, select and limit
 t+W+3   VV: ``|Vi|``, ``|Vq|`` and their signs        a 33-row carry-save tree and a second one of the
                                                       negated rows, one 20-bit add each, select by sign
-t+W+3   BPS: 4 of 32 test phases with their sums      three levels of 16-bit compare and select
+t+W+3   BPS: ``S_k``                                  squares of ``h`` from a table, ``d_k``, a 33-row
+                                                      carry-save tree and one 16-bit carry-propagate add
 t+W+4   ``tp``                                        VV: the tangent compares for both orders of
                                                       ``u`` and ``v`` beside ``|Vq| > |Vi|``, count and
-                                                      quadrant. BPS: two levels of compare and select.
-                                                      Mode select.
+                                                      quadrant. BPS: two rounds of all-pair 16-bit
+                                                      compares and a one-hot select. Mode select.
 t+W+4   unwrap input                                  as ``tp``
 t+W+5   products of the derotation                    phasor table and ``I*c + Q*s + 256`` in one
                                                       multiply tree
@@ -444,9 +454,19 @@ t+W+6   ``cpr_dec_err``, ``cpr_test_phase``,          ``sat10``, level compares 
         ``cpr_eq_valid``                              parallel, select, ``sat10``
 ======= ============================================= ==================================================
 
-The BPS path has one register stage less in front of the window than the VV
-path, so its window sums one clock earlier and its compare takes two clocks.
-The 16-bit compare levels of the search are the tightest logic of the plan.
+Both estimators register their input first. The search keeps only the
+coarse parts and the two grid levels, so its products start from a register
+and not from the input delay of the unit. Its minimum over the 32 window
+sums is then taken in the one clock of ``tp``. A tree of five levels of
+16-bit compare and select does not fit in that clock beside the mode
+select, so the minimum is found in two rounds, first in each group of eight
+test phases and then among the four group results. A round compares every
+pair of its entries at once and selects the entry that is smaller than
+every entry before it and no larger than any entry after it. Exactly one
+entry passes, and a tie goes to the smaller test phase as section 4.10.4
+requires. A round is one compare deep, followed by an AND of the pair
+results and a one-hot select.
+
 The history holds the words ``w - W`` to ``w + W`` that the window of word
 ``w`` reads. It keeps ``a4`` and ``b4`` for the Viterbi-Viterbi estimate, and
 for the search the signed error ``r - g(r)`` of each part limited to

@@ -15,19 +15,15 @@ module dt_cpr_bps (
   parameter integer PILOT_GAP = 32;
   `include "dt_params.vh"
   `include "dt_cpr.vh"
-  `include "dt_cpr_test.vh"
 
   localparam integer NK = CPR_NTEST;
   localparam integer HW = CPR_BPS_ERR_W + 1;
-  localparam integer DW = CPR_BPS_DIST_W;
-  localparam integer SW = CPR_BPS_SUM_W;
   localparam integer IW = CPR_TP_W;
   localparam integer FIRST = CPR_WAIT * P - CPR_HALF;
   localparam integer LINE = CPR_WAIT * P + CPR_HALF;
   localparam integer SPAN = LINE + P;
   localparam integer LANE_H = NK * 2 * HW;
-  localparam integer PROD_W = 18;
-  localparam [PROD_W-4:0] LIMIT = (1 << CPR_BPS_ERR_W) - 1;
+  localparam integer COARSE_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -37,49 +33,70 @@ module dt_cpr_bps (
   input wire [DT_SYM_BUS_W-1:0] bps_sym;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [7:0] bps_level;
-  output reg [P*IW-1:0] bps_phase;
+  output wire [P*IW-1:0] bps_phase;
 
 
   // ==========================================================================
-  // Distance to the grid per test phase
+  // Input register
   // ==========================================================================
-  // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW].
-  // Each part is r - g(r) limited to +-31 and kept signed, so that no
-  // magnitude adder follows the select. Its square is that of h.
+  // The symbols are registered ahead of the test-phase products, which then
+  // start from a flop and not from the port delay. The minimum takes one
+  // clock in exchange, so the latency is unchanged.
   // The grid sits at 31/32 of the level, because the equalizer leaves the
   // signal a few percent under it at the 16QAM operating SNR.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] grid_scaled = {bps_level, 5'd0} - {5'd0, bps_level} + 13'd32;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] grid = {1'b0, grid_scaled[12:6]};
-  wire [8:0] grid_triple = {grid, 1'b0} + {1'b0, grid};
-  wire [P*LANE_H-1:0] err_next;
-  reg [P*LANE_H-1:0] err;
+  wire [P*2*COARSE_W-1:0] coarse_next;
+
+  reg sym_valid;
+  reg [P*2*COARSE_W-1:0] coarse;
+  reg [7:0] grid;
+  reg [8:0] grid_triple;
 
   genvar gi;
-  genvar gk;
   generate
-    for (gi = 0; gi < P; gi = gi + 1) begin : g_lane
-      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-        localparam [15:0] PHASOR = dt_cpr_test_phasor(gk);
-        wire signed [7:0] coarse_i = bps_sym[gi*DT_CSYM_W+2+:8];
-        wire signed [7:0] coarse_q = bps_sym[gi*DT_CSYM_W+DT_SYM_W+2+:8];
-        wire signed [7:0] test_cos = PHASOR[7:0];
-        wire signed [7:0] test_sin = PHASOR[15:8];
-        // The bits below the shift are dropped
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [PROD_W-1:0] sum_i = coarse_i * test_cos + coarse_q * test_sin + 18'sd16;
-        wire signed [PROD_W-1:0] sum_q = coarse_q * test_cos - coarse_i * test_sin + 18'sd16;
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign err_next[(gi*NK+gk)*2*HW+:2*HW] = bps_valid ? {
-          grid_err(sum_q[PROD_W-1:5], grid, grid_triple),
-          grid_err(sum_i[PROD_W-1:5], grid, grid_triple)
-        } : {2 * HW{1'b0}};
-      end
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_coarse
+      assign coarse_next[gi*2*COARSE_W+:2*COARSE_W] = {
+        bps_sym[gi*DT_CSYM_W+DT_SYM_W+2+:COARSE_W], bps_sym[gi*DT_CSYM_W+2+:COARSE_W]
+      };
     end
   endgenerate
 
-  always @(posedge clk) err <= err_next;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sym_valid <= 1'b0;
+    else sym_valid <= bps_valid;
+  end
+
+  always @(posedge clk) begin
+    coarse      <= coarse_next;
+    grid        <= {1'b0, grid_scaled[12:6]};
+    grid_triple <= {1'b0, grid_scaled[12:6], 1'b0} + {2'b00, grid_scaled[12:6]};
+  end
+
+  // ==========================================================================
+  // Distance to the grid per test phase
+  // ==========================================================================
+  // Lane i holds {eQ, eI} of test phase k at bits [(i*NK + k)*2*HW +: 2*HW]
+  wire [P*LANE_H-1:0] err;
+
+  generate
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_lane
+      dt_cpr_bps_grid #(
+          .P        (P),
+          .FRAME_LEN(FRAME_LEN),
+          .TRAIN_LEN(TRAIN_LEN),
+          .PILOT_GAP(PILOT_GAP)
+      ) u_grid (
+          .clk              (clk),
+          .grid_valid       (sym_valid),
+          .grid_coarse      (coarse[gi*2*COARSE_W+:2*COARSE_W]),
+          .grid_level       (grid),
+          .grid_level_triple(grid_triple),
+          .grid_err         (err[gi*LANE_H+:LANE_H])
+      );
+    end
+  endgenerate
 
   // ==========================================================================
   // Window history
@@ -95,140 +112,56 @@ module dt_cpr_bps (
   end
 
   // ==========================================================================
-  // Window sums
+  // Window sums per test phase
   // ==========================================================================
   localparam integer NDIST = P + 2 * CPR_HALF;
+  localparam integer SW = CPR_BPS_SUM_W;
 
-  wire [NDIST*NK*DW-1:0] distance;
-  wire [P*NK*SW-1:0] sums_next;
-  reg [P*NK*SW-1:0] sums;
+  // Test phase k of lane i at bits [(k*P + i)*SW +: SW]
+  wire [NK*P*SW-1:0] sums;
 
+  genvar gk;
   genvar gx;
   generate
-    for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
-      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-        assign distance[(gx*NK+gk)*DW+:DW] = square_sum(span[(gx*NK+gk)*2*HW+:2*HW]);
+    for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+      wire [NDIST*2*HW-1:0] phase_err;
+      for (gx = 0; gx < NDIST; gx = gx + 1) begin : g_symbol
+        assign phase_err[gx*2*HW+:2*HW] = span[(gx*NK+gk)*2*HW+:2*HW];
       end
-    end
 
-    for (gi = 0; gi < P; gi = gi + 1) begin : g_window
-      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
-        reg [SW-1:0] total;
-        always @(*) begin : window_sum
-          integer o;
-          total = {SW{1'b0}};
-          for (o = 0; o <= 2 * CPR_HALF; o = o + 1)
-            total = total + {{(SW - DW) {1'b0}}, distance[((gi+o)*NK+gk)*DW+:DW]};
-        end
-        assign sums_next[(gi*NK+gk)*SW+:SW] = total;
-      end
+      dt_cpr_bps_phase #(
+          .P        (P),
+          .FRAME_LEN(FRAME_LEN),
+          .TRAIN_LEN(TRAIN_LEN),
+          .PILOT_GAP(PILOT_GAP)
+      ) u_phase (
+          .clk       (clk),
+          .phase_err (phase_err),
+          .phase_sums(sums[gk*P*SW+:P*SW])
+      );
     end
   endgenerate
 
-  always @(posedge clk) sums <= sums_next;
-
   // ==========================================================================
-  // Smallest sum
+  // Smallest sum per lane
   // ==========================================================================
-  // Three levels of the compare tree, then two. The left entry has the
-  // smaller test phase and wins a tie.
-  localparam integer ENTRY_W = SW + IW;
-  localparam integer NLEFT = NK / 8;
-
-  wire [P*NLEFT*ENTRY_W-1:0] left_next;
-  reg [P*NLEFT*ENTRY_W-1:0] left;
-
   generate
-    for (gi = 0; gi < P; gi = gi + 1) begin : g_compare
-      reg [ENTRY_W-1:0] round_entry[0:NK-1];
-      reg [ENTRY_W-1:0] final_entry[0:NLEFT-1];
-
-      always @(*) begin : first_levels
-        integer k;
-        integer n;
-        for (k = 0; k < NK; k = k + 1)
-          round_entry[k] = {k[IW-1:0], sums[(gi*NK+k)*SW+:SW]};
-        for (n = NK / 2; n >= NLEFT; n = n / 2)
-          for (k = 0; k < n; k = k + 1) round_entry[k] = smaller(round_entry[2*k], round_entry[2*k+1]);
+    for (gi = 0; gi < P; gi = gi + 1) begin : g_min
+      wire [NK*SW-1:0] lane_sums;
+      for (gk = 0; gk < NK; gk = gk + 1) begin : g_test
+        assign lane_sums[gk*SW+:SW] = sums[(gk*P+gi)*SW+:SW];
       end
 
-      for (gk = 0; gk < NLEFT; gk = gk + 1) begin : g_left
-        assign left_next[(gi*NLEFT+gk)*ENTRY_W+:ENTRY_W] = round_entry[gk];
-      end
-
-      always @(*) begin : last_levels
-        integer k;
-        integer n;
-        for (k = 0; k < NLEFT; k = k + 1) final_entry[k] = left[(gi*NLEFT+k)*ENTRY_W+:ENTRY_W];
-        for (n = NLEFT / 2; n >= 1; n = n / 2)
-          for (k = 0; k < n; k = k + 1) final_entry[k] = smaller(final_entry[2*k], final_entry[2*k+1]);
-        // Index k holds test phase k - 16, which is k with the top bit inverted
-        bps_phase[gi*IW+:IW] = {~final_entry[0][ENTRY_W-1], final_entry[0][ENTRY_W-2-:IW-1]};
-      end
+      dt_cpr_bps_min #(
+          .P        (P),
+          .FRAME_LEN(FRAME_LEN),
+          .TRAIN_LEN(TRAIN_LEN),
+          .PILOT_GAP(PILOT_GAP)
+      ) u_min (
+          .min_sums (lane_sums),
+          .min_phase(bps_phase[gi*IW+:IW])
+      );
     end
   endgenerate
-
-  always @(posedge clk) left <= left_next;
-
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
-  // r - g(r) limited to +-31, with g the nearest level of +-Lc and +-3Lc.
-  // The four candidates and the level compares are formed in parallel.
-  function automatic [HW-1:0] grid_err;
-    input signed [PROD_W-6:0] value;
-    input [7:0] level;
-    input [8:0] level_triple;
-    reg signed [PROD_W-4:0] wide;
-    reg signed [PROD_W-4:0] inner_high;
-    reg signed [PROD_W-4:0] inner_low;
-    reg signed [PROD_W-4:0] outer_high;
-    reg signed [PROD_W-4:0] outer_low;
-    reg signed [PROD_W-4:0] diff;
-    reg above;
-    reg below;
-    begin
-      wide = {{2{value[PROD_W-6]}}, value};
-      inner_high = wide - $signed({7'd0, level});
-      inner_low = wide + $signed({7'd0, level});
-      outer_high = wide - $signed({6'd0, level_triple});
-      outer_low = wide + $signed({6'd0, level_triple});
-      above = wide >= $signed({6'd0, level, 1'b0});
-      below = wide <= -$signed({6'd0, level, 1'b0});
-      if (above) diff = outer_high;
-      else if (!value[PROD_W-6]) diff = inner_high;
-      else if (below) diff = outer_low;
-      else diff = inner_low;
-      if (diff > $signed(LIMIT)) grid_err = LIMIT[HW-1:0];
-      else if (diff < -$signed(LIMIT)) grid_err = -LIMIT[HW-1:0];
-      else grid_err = diff[HW-1:0];
-    end
-  endfunction
-
-  function automatic [DW-1:0] square_sum;
-    input [2*HW-1:0] pair;
-    reg signed [HW-1:0] part_i;
-    reg signed [HW-1:0] part_q;
-    // At most 31^2, so the top bit is always zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg signed [2*HW-1:0] square_i;
-    reg signed [2*HW-1:0] square_q;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      part_i = pair[HW-1:0];
-      part_q = pair[2*HW-1:HW];
-      square_i = part_i * part_i;
-      square_q = part_q * part_q;
-      square_sum = square_i[DW-1:0] + square_q[DW-1:0];
-    end
-  endfunction
-
-  function automatic [ENTRY_W-1:0] smaller;
-    input [ENTRY_W-1:0] low;
-    input [ENTRY_W-1:0] high;
-    begin
-      smaller = (high[SW-1:0] < low[SW-1:0]) ? high : low;
-    end
-  endfunction
 
 endmodule

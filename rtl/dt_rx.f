@@ -35,8 +35,10 @@ rtl/units/dt_eqa_cent.v
 rtl/units/dt_eqa_cma.v
 rtl/units/dt_eqa_ctr.v
 rtl/units/dt_eqa_dd.v
+rtl/units/dt_eqa_energy.v
 rtl/units/dt_eqa_grad.v
 rtl/units/dt_eqa_sing.v
+rtl/units/dt_eqa_tap.v
 rtl/units/dt_eqa_upd.v
 rtl/units/dt_fe.v
 rtl/units/dt_fe_lane.v

@@ -35,6 +35,8 @@ RTL = [
     "rtl/units/dt_eqa.v",
     "rtl/units/dt_eqa_cma.v",
     "rtl/units/dt_eqa_grad.v",
+    "rtl/units/dt_eqa_tap.v",
+    "rtl/units/dt_eqa_energy.v",
     "rtl/units/dt_eqa_upd.v",
     "rtl/units/dt_eqa_cent.v",
     "rtl/units/dt_eqa_sing.v",

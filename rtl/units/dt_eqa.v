@@ -254,10 +254,8 @@ module dt_eqa (
   reg     [       ERR_WORD_W-1:0] s1_err;
   reg     [       ERR_WORD_W-1:0] s2_err;
   reg     [       ERR_WORD_W-1:0] s3_err;
-  reg     [NERR*DT_EQA_ESQ_W-1:0] s2_esq;
-  reg     [   DT_EQA_BLK_E_W-1:0] s3_blk_e;
-  reg     [   DT_EQA_BLK_E_W-1:0] blk_e_sum;
-  integer                         r;
+  wire    [NERR*DT_EQA_ESQ_W-1:0] s1_esq;
+  wire    [   DT_EQA_BLK_E_W-1:0] s3_blk_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,25 +342,21 @@ module dt_eqa (
 
       assign err_re_part = s1_err[ge*DT_EQA_CERR_W+:DT_EQA_ERR_W];
       assign err_im_part = s1_err[ge*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
-
-      always @(posedge clk) begin
-        s2_esq[ge*DT_EQA_ESQ_W+:DT_EQA_ESQ_W] <= err_re_part * err_re_part +
-            err_im_part * err_im_part;
-      end
+      assign s1_esq[ge*DT_EQA_ESQ_W+:DT_EQA_ESQ_W] = err_re_part * err_re_part +
+          err_im_part * err_im_part;
     end
   endgenerate
 
-  always @(*) begin
-    blk_e_sum = {DT_EQA_BLK_E_W{1'b0}};
-    for (r = 0; r < NERR; r = r + 1) begin
-      blk_e_sum = blk_e_sum + {{(DT_EQA_BLK_E_W - DT_EQA_ESQ_W) {1'b0}},
-                               s2_esq[r*DT_EQA_ESQ_W+:DT_EQA_ESQ_W]};
-    end
-  end
-
-  always @(posedge clk) begin
-    s3_blk_e <= blk_e_sum;
-  end
+  dt_eqa_energy #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_energy (
+      .clk       (clk),
+      .energy_sq (s1_esq),
+      .energy_blk(s3_blk_e)
+  );
 
   // ==========================================================================
   // Input sample delay

@@ -35,107 +35,47 @@ module dt_eqa_grad (
   input wire [DT_EQA_BLK_E_W-1:0] in_blk_e;
   output reg grad_valid;
   output reg grad_adapt;
-  output reg [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] grad;
+  output wire [DT_EQA_NPART*DT_EQA_GRAD_W-1:0] grad;
   output reg [DT_EQA_BLK_E_W-1:0] grad_blk_e;
 
   localparam integer NCPX = DT_NFILT * DT_NTAP;
 
   // ==========================================================================
-  // Error times conjugate input, group sums and block gradient
+  // Tap gradients
   // ==========================================================================
   // Tap c = f*DT_NTAP + m owns grad elements 2c (real) and 2c + 1 (imaginary).
+  // Filter f takes the X error for f < 2 and the X input for even f.
   genvar gc;
+  genvar gn;
 
   generate
     for (gc = 0; gc < NCPX; gc = gc + 1) begin : g_tap
       localparam integer F = gc / DT_NTAP;
       localparam integer M = gc % DT_NTAP;
 
-      reg signed [DT_EQA_GPROD_W-1:0] prod_re[0:P-1];
-      reg signed [DT_EQA_GPROD_W-1:0] prod_im[0:P-1];
-      reg signed [DT_EQA_GPROD_W-1:0] s4_re[0:P-1];
-      reg signed [DT_EQA_GPROD_W-1:0] s4_im[0:P-1];
-      reg signed [DT_EQA_GSUM_W-1:0] group_re[0:DT_EQA_NGRP-1];
-      reg signed [DT_EQA_GSUM_W-1:0] group_im[0:DT_EQA_NGRP-1];
-      reg signed [DT_EQA_GSUM_W-1:0] s5_re[0:DT_EQA_NGRP-1];
-      reg signed [DT_EQA_GSUM_W-1:0] s5_im[0:DT_EQA_NGRP-1];
-      reg signed [DT_EQA_GRAD_W-1:0] total_re;
-      reg signed [DT_EQA_GRAD_W-1:0] total_im;
-      reg signed [DT_EQA_ERR_W-1:0] err_re;
-      reg signed [DT_EQA_ERR_W-1:0] err_im;
-      reg signed [DT_SMP_W-1:0] smp_re;
-      reg signed [DT_SMP_W-1:0] smp_im;
-      integer n;
-      integer k;
-      integer a;
-      integer g;
-      integer j;
-      integer b;
-      integer h;
+      wire [P*DT_CPX_W-1:0] tap_smp;
 
-      always @(*) begin
-        for (n = 0; n < P; n = n + 1) begin
-          k = 2 * n + 1 - M + DT_EQ_HIST;
-          if (F < 2) begin
-            err_re = in_err_x[n*DT_EQA_CERR_W+:DT_EQA_ERR_W];
-            err_im = in_err_x[n*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
-          end else begin
-            err_re = in_err_y[n*DT_EQA_CERR_W+:DT_EQA_ERR_W];
-            err_im = in_err_y[n*DT_EQA_CERR_W+DT_EQA_ERR_W+:DT_EQA_ERR_W];
-          end
-          if (F % 2 == 0) begin
-            smp_re = in_win_x[k*DT_CPX_W+:DT_SMP_W];
-            smp_im = in_win_x[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-          end else begin
-            smp_re = in_win_y[k*DT_CPX_W+:DT_SMP_W];
-            smp_im = in_win_y[k*DT_CPX_W+DT_SMP_W+:DT_SMP_W];
-          end
-          prod_re[n] = err_re * smp_re + err_im * smp_im;
-          prod_im[n] = err_im * smp_re - err_re * smp_im;
-        end
+      for (gn = 0; gn < P; gn = gn + 1) begin : g_lane
+        localparam integer K = 2 * gn + 1 - M + DT_EQ_HIST;
+
+        assign tap_smp[gn*DT_CPX_W+:DT_CPX_W] = (F % 2 == 0) ? in_win_x[K*DT_CPX_W+:DT_CPX_W] :
+            in_win_y[K*DT_CPX_W+:DT_CPX_W];
       end
 
-      always @(posedge clk) begin
-        for (a = 0; a < P; a = a + 1) begin
-          s4_re[a] <= prod_re[a];
-          s4_im[a] <= prod_im[a];
-        end
-      end
-
-      always @(*) begin
-        for (g = 0; g < DT_EQA_NGRP; g = g + 1) begin
-          group_re[g] = {DT_EQA_GSUM_W{1'b0}};
-          group_im[g] = {DT_EQA_GSUM_W{1'b0}};
-          for (j = 0; j < DT_EQA_GRP; j = j + 1) begin
-            group_re[g] = group_re[g] + {{(DT_EQA_GSUM_W - DT_EQA_GPROD_W) {s4_re[g*DT_EQA_GRP+j][DT_EQA_GPROD_W-1]}}, s4_re[g*DT_EQA_GRP+j]};
-            group_im[g] = group_im[g] + {{(DT_EQA_GSUM_W - DT_EQA_GPROD_W) {s4_im[g*DT_EQA_GRP+j][DT_EQA_GPROD_W-1]}}, s4_im[g*DT_EQA_GRP+j]};
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        for (b = 0; b < DT_EQA_NGRP; b = b + 1) begin
-          s5_re[b] <= group_re[b];
-          s5_im[b] <= group_im[b];
-        end
-      end
-
-      always @(*) begin
-        total_re = {DT_EQA_GRAD_W{1'b0}};
-        total_im = {DT_EQA_GRAD_W{1'b0}};
-        for (h = 0; h < DT_EQA_NGRP; h = h + 1) begin
-          total_re = total_re + {{(DT_EQA_GRAD_W - DT_EQA_GSUM_W + 1) {s5_re[h][DT_EQA_GSUM_W-1]}}, s5_re[h][DT_EQA_GSUM_W-2:0]};
-          total_im = total_im + {{(DT_EQA_GRAD_W - DT_EQA_GSUM_W + 1) {s5_im[h][DT_EQA_GSUM_W-1]}}, s5_im[h][DT_EQA_GSUM_W-2:0]};
-        end
-      end
-
-      always @(posedge clk) begin
-        grad[2*gc*DT_EQA_GRAD_W+:DT_EQA_GRAD_W]     <= total_re;
-        grad[(2*gc+1)*DT_EQA_GRAD_W+:DT_EQA_GRAD_W] <= total_im;
-      end
+      dt_eqa_tap #(
+          .P        (P),
+          .FRAME_LEN(FRAME_LEN),
+          .TRAIN_LEN(TRAIN_LEN),
+          .PILOT_GAP(PILOT_GAP)
+      ) u_tap (
+          .clk        (clk),
+          .tap_err    ((F < 2) ? in_err_x : in_err_y),
+          .tap_smp    (tap_smp),
+          .tap_grad_re(grad[2*gc*DT_EQA_GRAD_W+:DT_EQA_GRAD_W]),
+          .tap_grad_im(grad[(2*gc+1)*DT_EQA_GRAD_W+:DT_EQA_GRAD_W])
+      );
     end
   endgenerate
-
 
   // ==========================================================================
   // Block flags and error energy

@@ -49,6 +49,7 @@ rtl/units/dt_fe_tree.v
 rtl/units/dt_foe.v
 rtl/units/dt_foe_coarse.v
 rtl/units/dt_foe_fine.v
+rtl/units/dt_foe_lanes.v
 rtl/units/dt_foe_sincos_rom.v
 rtl/units/dt_fsync.v
 rtl/units/dt_fsync_quad.v

@@ -163,35 +163,25 @@ module dt_foe (
   // lane_phase holds the phases of the next word to arrive, formed from
   // phase_next when a word is taken now and from phase_cur otherwise.
   reg [NW-1:0] freq_used;
-  reg [P*NW-1:0] lane_offset;
-  reg [P*IDX_W-1:0] lane_phase;
+  wire [P*IDX_W-1:0] lane_phase;
   reg [NW-1:0] phase_cur;
   reg [NW-1:0] phase_next;
   wire [NW-1:0] word_step = freq_used << DT_LANE_W;
   wire [NW-1:0] phase_base = fsync_valid ? phase_next : phase_cur;
 
-  genvar gl;
-
-  generate
-    for (gl = 0; gl < P; gl = gl + 1) begin : g_phase
-      wire [NW-1:0] lane_index = gl;
-      wire [NW-1:0] offset = foe_nco_freq * lane_index;
-      // Only the table index is kept, the low bits just carry into it.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [NW-1:0] phase = phase_base + lane_offset[gl*NW+:NW];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          lane_offset[gl*NW+:NW] <= {NW{1'b0}};
-          lane_phase[gl*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-        end else begin
-          lane_offset[gl*NW+:NW] <= offset;
-          lane_phase[gl*IDX_W+:IDX_W] <= phase[NW-1-:IDX_W];
-        end
-      end
-    end
-  endgenerate
+  dt_foe_lanes #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP),
+      .IDX_W    (IDX_W)
+  ) u_lanes (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lanes_freq (foe_nco_freq),
+      .lanes_base (phase_base),
+      .lanes_phase(lane_phase)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,6 +205,8 @@ module dt_foe (
   reg  [    DT_TAG_W-1:0] s1_tag;
   reg  [DT_SYM_BUS_W-1:0] s1_x;
   reg  [DT_SYM_BUS_W-1:0] s1_y;
+
+  genvar gl;
 
   generate
     for (gl = 0; gl < P; gl = gl + 1) begin : g_lookup

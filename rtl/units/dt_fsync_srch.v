@@ -41,7 +41,6 @@ module dt_fsync_srch (
   localparam integer HIST_W = 2 * NSYM;
   localparam integer CW = DT_FS_CORR_W;
   localparam integer MW = DT_FS_MET_W;
-  localparam integer NODE_W = MW + 2 + DT_LANE_W;
   localparam integer LOG = DT_LANE_W;
 
   // ==========================================================================
@@ -67,7 +66,6 @@ module dt_fsync_srch (
   genvar go;
   genvar gs;
   genvar gh;
-  genvar gn;
 
   // Element l + 1 of red is lane l, element 0 the last lane of the last word
   assign red_x[2*RW-1:0] = last_x;
@@ -303,46 +301,22 @@ module dt_fsync_srch (
   // ==========================================================================
   // Best candidate of the word
   // ==========================================================================
-  // Heap of registered nodes {metric, hyp, lane}, node n at slot n - 1. Node 1
-  // is the root and lane l enters at node P + l. A node takes its right child
-  // only when that is strictly larger, which keeps ties on the lower lane and
-  // hypothesis.
-  reg  [(2*P-1)*NODE_W-1:0] heap;
-  wire [           4*P-1:0] hits_now;
+  wire [4*P-1:0] hits_now;
 
-  function automatic [NODE_W-1:0] better;
-    input [NODE_W-1:0] left;
-    input [NODE_W-1:0] right;
-    begin
-      if (right[NODE_W-1-:MW] > left[NODE_W-1-:MW]) better = right;
-      else better = left;
-    end
-  endfunction
+  dt_fsync_heap #(
+      .P        (P),
+      .FRAME_LEN(FRAME_LEN),
+      .TRAIN_LEN(TRAIN_LEN),
+      .PILOT_GAP(PILOT_GAP)
+  ) u_heap (
+      .clk        (clk),
+      .heap_met   (s2_met),
+      .heap_metric(srch_metric),
+      .heap_hyp   (srch_hyp),
+      .heap_lane  (srch_lane)
+  );
 
   generate
-    for (gl = 0; gl < P; gl = gl + 1) begin : g_leaf
-      wire [MW-1:0] met0 = s2_met[(gl*4+0)*MW+:MW];
-      wire [MW-1:0] met1 = s2_met[(gl*4+1)*MW+:MW];
-      wire [MW-1:0] met2 = s2_met[(gl*4+2)*MW+:MW];
-      wire [MW-1:0] met3 = s2_met[(gl*4+3)*MW+:MW];
-      wire [DT_LANE_W-1:0] lane = gl;
-      wire [NODE_W-1:0] node01 = better({met0, 2'd0, lane}, {met1, 2'd1, lane});
-      wire [NODE_W-1:0] node23 = better({met2, 2'd2, lane}, {met3, 2'd3, lane});
-      wire [NODE_W-1:0] node = better(node01, node23);
-
-      always @(posedge clk) begin
-        heap[(P+gl-1)*NODE_W+:NODE_W] <= node;
-      end
-    end
-
-    for (gn = 1; gn < P; gn = gn + 1) begin : g_node
-      wire [NODE_W-1:0] node = better(heap[(2*gn-1)*NODE_W+:NODE_W], heap[(2*gn)*NODE_W+:NODE_W]);
-
-      always @(posedge clk) begin
-        heap[(gn-1)*NODE_W+:NODE_W] <= node;
-      end
-    end
-
     for (gl = 0; gl < P; gl = gl + 1) begin : g_hit
       for (gh = 0; gh < 4; gh = gh + 1) begin : g_h
         assign hits_now[gl*4+gh] = s2_met[(gl*4+gh)*MW+:MW] >= DT_FS_THR[MW-1:0];
@@ -371,8 +345,5 @@ module dt_fsync_srch (
   assign srch_valid  = dly_valid[LOG];
   assign srch_count  = dly_count[LOG*DT_WIDX_W+:DT_WIDX_W];
   assign srch_hits   = dly_hits[LOG*4*P+:4*P];
-  assign srch_metric = heap[DT_LANE_W+2+:MW];
-  assign srch_hyp    = heap[DT_LANE_W+:2];
-  assign srch_lane   = heap[0+:DT_LANE_W];
 
 endmodule

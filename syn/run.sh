@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : synthesize and time modules at given sizes
 # ============================================================================
-# Usage: syn/run.sh MODULE:P[:ram][:BLACKBOX[,BLACKBOX...]] ...
+# Usage: syn/run.sh MODULE:P[:ram][:NAME=VALUE...][:BLACKBOX[,BLACKBOX...]] ...
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=build/syn
@@ -21,9 +21,9 @@ SYN_LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ')
 export SYN_LIBS
 
 # ---- Modules --------------------------------------------------------------------
-# One synthesis at a time, capped at 7 GB and SYN_TIMEOUT seconds, because
-# the machine is shared. Timing gets the same memory cap.
-limit_kb=${SYN_MEM_KB:-7000000}
+# One synthesis at a time, capped at 6 GB and SYN_TIMEOUT seconds, because
+# the machine is shared. Timing gets the same caps.
+limit_kb=${SYN_MEM_KB:-6000000}
 timeout=${SYN_TIMEOUT:-2700}
 status=0
 for job in "$@"; do
@@ -31,18 +31,23 @@ for job in "$@"; do
   name=${top}_p$lanes
   SYN_RAM=
   SYN_BLACKBOX=
-  # The register file macro stands in for the one-read one-write RAMs, and
-  # any other option names submodules to leave out as black boxes
+  SYN_PARAMS=
+  # The register file macro stands in for the one-read one-write RAMs, a
+  # NAME=VALUE option overrides a parameter of the module, and any other
+  # option names submodules to leave out as black boxes
   for part in ${option//:/ }; do
     if [ "$part" = ram ]; then
       name=${name}_ram
       SYN_RAM=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+    elif [[ $part == *=* ]]; then
+      name=${name}_${part//=/}
+      SYN_PARAMS="$SYN_PARAMS $part"
     else
       name=${name}_bb
       SYN_BLACKBOX="$SYN_BLACKBOX ${part//,/ }"
     fi
   done
-  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX
+  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX SYN_PARAMS
   label=$top${option:+:$option}
   start=$(date +%s)
   (ulimit -v "$limit_kb"; nice timeout "$timeout" yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1
@@ -54,7 +59,15 @@ for job in "$@"; do
     status=1
     continue
   fi
-  (ulimit -v "$limit_kb"; nice openroad -no_init -exit syn/sta.tcl) >"$out/$name.sta.log" 2>&1
+  (ulimit -v "$limit_kb"; nice timeout "$timeout" openroad -no_init -exit syn/sta.tcl) >"$out/$name.sta.log" 2>&1
+  code=$?
+  if [ $code -ne 0 ]; then
+    reason="timing failed ($code)"
+    [ $code -eq 124 ] && reason="timing timed out after $timeout s"
+    printf '%s\t%s\t%s\n' "$label" "$lanes" "$reason" | tee -a "$out/summary.tsv"
+    status=1
+    continue
+  fi
   cells=$(awk '$NF == "cells" {n = $1} END {print n}' "$out/$name.stat")
   setup=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 1p)
   hold=$(awk '/^worst slack/ {print $4}' "$out/$name.sta.log" | sed -n 2p)

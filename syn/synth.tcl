@@ -2,8 +2,9 @@
 # synth.tcl : Yosys synthesis of one module for ASAP7
 # ============================================================================
 # Environment: SYN_TOP (module), SYN_P (lanes), SYN_OUT (netlist), SYN_LIBS
-# (liberty files, space separated), optional SYN_RAM (register file Liberty)
-# and SYN_BLACKBOX (modules left out, space separated)
+# (liberty files, space separated), optional SYN_RAM (register file Liberty),
+# SYN_BLACKBOX (modules left out, space separated) and SYN_PARAMS (NAME=VALUE
+# parameter overrides, space separated)
 set top  $::env(SYN_TOP)
 set lanes $::env(SYN_P)
 set out  $::env(SYN_OUT)
@@ -49,7 +50,13 @@ set black_box_args ""
 foreach module $black_boxes {
   append black_box_args " --blackboxed-module $module"
 }
-yosys read_slang -f $file_list --top $top -G P=$lanes \
+set param_args "-G P=$lanes"
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param $::env(SYN_PARAMS) {
+    append param_args " -G $param"
+  }
+}
+yosys read_slang -f $file_list --top $top {*}$param_args \
   --keep-hierarchy {*}$black_box_args
 yosys hierarchy -check -top $top
 

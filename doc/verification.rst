@@ -1771,14 +1771,15 @@ above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time, each under a 7 GB memory limit and a 45-minute time limit
-(``SYN_TIMEOUT``). A run that passes either limit is listed as failed or
-timed out and makes the target fail. A job is written ``MODULE:P``, and a
-further suffix of module names (for example
-``dt_foe:64:dt_foe_coarse``) leaves those submodules out as black boxes,
-whose pins are then not timed. Yosys reads the sources
-with ``read_slang`` and keeps the hierarchy, so that each lane or instance is
-mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
+one at a time. Synthesis and timing each run under a 6 GB memory limit
+(``SYN_MEM_KB``) and a 45-minute time limit (``SYN_TIMEOUT``). A run that
+passes either limit is listed as failed or timed out and makes the target
+fail. A job is written ``MODULE:P``. A further suffix of module names (for
+example ``dt_cpr:4:dt_cpr_bps``) leaves those submodules out as black
+boxes, whose pins are then not timed, and a suffix ``NAME=VALUE`` (for
+example ``dt_cdc_rot:64:SIZE=256``) sets a parameter of the module.
+Yosys reads the sources with ``read_slang`` and keeps the hierarchy, so
+that each lane or instance is mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
 Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
 ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
 that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
@@ -1788,8 +1789,10 @@ pessimistic. Flip-flops are then named after their nets (``autoname``),
 so that a timing report names the registers at both ends of a path. OpenROAD then buffers the nets that break the slew, capacitance
 or fanout limits (``repair_design -pre_placement``), because Yosys leaves
 every enable and select unbuffered, and times the netlist against
-``syn/dt_rx.sdc``. This is the one constraint file of the top, and its values
-are listed in the following table.
+``syn/dt_rx.sdc``. Its report also lists the worst register-to-register
+paths, which an input port can hide. ``syn/dt_rx.sdc`` is the one
+constraint file of the top, and its values are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -1921,20 +1924,28 @@ logic that grows.
      - bin address and phase constant of the 256-bin coefficient bank
    * - ``dt_cde_tree``
      - clock-tone sum over the 48 edge bins (default parameters)
-   * - ``dt_eqa_grad``
-     - group and block sums of the tap gradients
+   * - ``dt_eqa_tap``
+     - products, group sums and block sum of one tap's gradient over the
+       64 symbols of a word
    * - ``dt_eqa_upd``
      - gradient average and tap update
    * - ``dt_eqa_cent``, ``dt_eqa_sing``
      - tap energy, centroid and singularity sums over the 60 taps
-   * - ``dt_eqa`` without its submodules
+   * - ``dt_eqa_energy``
      - block error energy over the 128 error samples
    * - ``dt_tr_loop``
      - loop filter, whose phase step scales with ``P``
    * - ``dt_foe_coarse``
      - training correlation sum over the 128 symbols of a word
-   * - ``dt_foe`` without ``dt_foe_coarse``
+   * - ``dt_foe_lanes``
      - lane phase offsets of the NCO (up to 63 times the frequency word)
+   * - ``dt_fsync_heap``
+     - registered maximum over 64 lanes and four hypotheses (seven levels)
+   * - ``dt_cdc_bank``
+     - coefficient write decode over 128 bin pairs and bank select across
+       the 256 bins
+   * - ``dt_cdc_rot`` with ``SIZE=256``
+     - twiddle multiply of the first group of the 256-point forward FFT
    * - ``dt_dmap_noise``
      - noise and pilot error sums over the pilots of a word
    * - ``dt_ctl_dgd``, ``dt_ctl_mon``
@@ -1946,19 +1957,32 @@ The tap-wide sums of ``dt_eqa_cent``, ``dt_eqa_sing``, ``dt_ctl_dgd`` and
 ``dt_ctl_mon`` do not grow with ``P``, so their runs at ``P = 64`` repeat
 what the units' runs at ``P = 4`` time, alone and with less buffering. The
 ``dt_cde_tree`` run also covers the smaller instances of the same tree in
-``dt_tr``. A run "without" a submodule leaves it out as a black box
-(section 9.1), because the unit with it does not fit the memory limit at
-``P = 64``.
+``dt_tr``. The 60 instances of ``dt_eqa_tap`` in ``dt_eqa_grad`` differ only
+in which window samples and which polarization's errors they are wired to,
+so one tap alone at ``P = 4`` and ``P = 64`` holds every path of the
+gradient except the fanout of its inputs to the 60 taps. Its inputs then
+meet the 500 ps input delay in place of the error and window registers of
+``dt_eqa``.
 
 The frame search (``dt_fsync_srch``) did not finish at ``P = 64`` (its
 generic synthesis was still running after 28 minutes) or at ``P = 8`` (the
 default ABC script was still running after 25 minutes), and both runs were
-stopped. Its correlation and metric stages are per lane, and each level of
-its heap is registered, so the run of ``dt_fsync`` at ``P = 4`` times every
-stage of the search except the heap's extra levels at ``P = 64``. The FFT
-of ``dt_cdc`` grows by stages of the same butterfly, so its longest path is
-expected to stay the same, but ``dt_cdc`` has not been synthesized at
+stopped. Its correlation and metric stages are per lane, so the run of
+``dt_fsync`` at ``P = 4`` times them, and its heap is timed alone at
 ``P = 64``.
+
+The FFT of ``dt_cdc`` is built from butterfly levels and twiddle stages.
+A butterfly level adds and subtracts two points a fixed span apart, which
+is the same logic at every size. A twiddle stage multiplies each point by a
+constant, and the constants of the first group at 256 points include those
+of every later group, so that stage alone is timed at 256 points. The
+twiddle stages of the later groups and of the IFFT, and the FFT as a whole,
+were not run at ``P = 64``. The bank multiply is one complex multiply per bin, the same at
+every size and timed in ``dt_cdc`` at ``P = 4``. What grows with the bins is
+the bank's write decode and the select in front of the multiply, which
+``dt_cdc_bank`` times at 256 bins with its coefficient outputs against the
+500 ps output delay. The path from the bank through the multiply is not
+timed as one path at 256 bins.
 
 9.4 Results
 -----------
@@ -1966,10 +1990,12 @@ expected to stay the same, but ``dt_cdc`` has not been synthesized at
 The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The rows at ``P = 4`` of
-``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_dmap``, ``dt_fe``, ``dt_foe``,
-``dt_fsync``, ``dt_mimo`` and ``dt_tr`` come from the previous run of the
-same flow and were not run again. The lower memory limit and the naming of
-the flip-flops change neither the logic nor the timing of a netlist. Every
+``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_dmap``, ``dt_fe``, ``dt_mimo`` and
+``dt_tr`` come from the previous run of the same flow and were not run
+again. The lower memory limit and the naming of the flip-flops change
+neither the logic nor the timing of a netlist. The row of ``dt_eqa`` was run
+before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
+moved no register and changed no logic. Every
 module listed here meets setup and hold. ``dt_cpr`` is timed in parts,
 which are described below the table.
 
@@ -1989,6 +2015,12 @@ which are described below the table.
      - 391.4
      - 0
      - 42.4
+   * - ``dt_cdc_bank``
+     - 64
+     - 55,234
+     - 1,496.4
+     - 0
+     - 72.7
    * - ``dt_cde``
      - 4
      - 156,278
@@ -2073,12 +2105,30 @@ which are described below the table.
      - 507.2
      - 0
      - 71.9
+   * - ``dt_eqa_energy``
+     - 64
+     - 12,140
+     - 727.9
+     - 0
+     - 35.9
    * - ``dt_eqa_sing``
      - 64
      - 210,701
      - 369.7
      - 0
      - 61.2
+   * - ``dt_eqa_tap``
+     - 4
+     - 11,290
+     - 706.0
+     - 0
+     - 102.6
+   * - ``dt_eqa_tap``
+     - 64
+     - 179,023
+     - 699.6
+     - 0
+     - 109.5
    * - ``dt_eqa_upd``
      - 64
      - 115,014
@@ -2105,7 +2155,7 @@ which are described below the table.
      - 36.1
    * - ``dt_foe``
      - 4
-     - 44,711
+     - 44,701
      - 630.8
      - 0
      - 35.9
@@ -2115,12 +2165,24 @@ which are described below the table.
      - 758.2
      - 0
      - 72.9
+   * - ``dt_foe_lanes``
+     - 64
+     - 14,206
+     - 813.5
+     - 0
+     - 76.1
    * - ``dt_fsync``
      - 4
-     - 70,169
-     - 455.4
+     - 70,100
+     - 482.3
      - 0
      - 35.3
+   * - ``dt_fsync_heap``
+     - 64
+     - 24,227
+     - 1,012.7
+     - 0
+     - 82.0
    * - ``dt_mimo``
      - 4
      - 763,450
@@ -2151,6 +2213,19 @@ product stage ``m12_re`` into ``num_q``, 53 logic levels). Against the
 earlier script, ``dt_cdg`` at ``P = 64`` moved from 561 to 1,123.5 ps and
 ``dt_fe_loop`` from 451 to 480.0 ps.
 
+The lane-wide modules split out of ``dt_eqa``, ``dt_foe`` and ``dt_fsync``
+meet timing at ``P = 64`` with at least 699.6 ps. In ``dt_eqa_tap``,
+``dt_foe_lanes`` and ``dt_fsync_heap`` the worst path runs from an input
+port, after the 500 ps input delay, into the first register (the products,
+the lane offsets and the compare of the leaves), so the group and block
+sums of a tap gradient have at least 699.6 ps at ``P = 64``. The widest
+register-to-register tree is the block error energy of ``dt_eqa_energy``
+(``s2_esq`` to ``blk_e_sum``, 40 logic levels, 727.9 ps). The worst path of
+``dt_cdc_bank`` is the write decode from ``bank_addr`` into the bank
+registers. After the splits, ``dt_foe`` at ``P = 4`` keeps its slack and
+``dt_fsync`` at ``P = 4`` moves from 455.4 to 482.3 ps on the same metric
+stage.
+
 The following runs of ``SYN_MODULES`` have no figure in the table.
 
 .. list-table::
@@ -2165,26 +2240,13 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
        other runs shared the machine. The unit was then timed without
        ``dt_eqa_grad`` (the row above).
    * - ``dt_eqa_grad:4``
-     - Synthesis finished, but the timing run was stopped after nine
-       minutes for lack of time. Inside the whole run the module maps to
-       671,157 cells. The gradient's per-lane products and its sums at
-       ``P = 4`` therefore have no slack figure.
-   * - ``dt_eqa_grad:64``
-     - Not run to the end. Yosys elaborates 15,360 multipliers at that
-       size, 16 times as many as at ``P = 4``, where the module maps to
-       671,157 cells, so the run is expected to pass the 7 GB limit. Its
-       lane-wide sums
-       (eight groups of eight products, then the eight group sums) are
-       therefore not timed at the product size.
-   * - ``dt_eqa`` without its submodules at ``P = 64``
-     - Not run in the time available. The block error energy (the sum of
-       the 128 squared errors of a word in one clock, in ``dt_eqa``
-       itself) is therefore timed only at ``P = 4``, with eight terms.
-   * - ``dt_foe`` without ``dt_foe_coarse`` at ``P = 64``
-     - Not run in the time available. The lane phase offsets of the NCO
-       (the frequency word times the lane index, up to 63) are timed only
-       at ``P = 4``.
-
+     - Not run again after the split into taps. An earlier run finished
+       synthesis with 671,157 cells, but its timing run was stopped in
+       buffering after nine minutes. Every path of the module lies inside
+       one ``dt_eqa_tap``, which is timed alone at ``P = 4`` and
+       ``P = 64``, except the fanout of the inputs to the 60 taps.
+   * - ``dt_cdc_rot:64:SIZE=256``
+     - ROT_OUTCOME
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products
@@ -2282,16 +2344,17 @@ README's known issues, each with its figure.
      - Registering the products fixes it but adds a clock to the equalizer
        loop, which has none to spare at ``P = 8`` and below. One search
        alone takes over 30 minutes to synthesize at ``P = 4``.
-   * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
+   * - ``dt_eqa_grad`` is timed one tap at a time, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
-     - The gradient is expected to pass the 7 GB limit at ``P = 64``, and
-       its run at ``P = 4`` did not finish in the time available. Timing
-       the whole unit ran out of memory on the shared machine, so it was
-       timed without the gradient.
-   * - The block error energy of ``dt_eqa`` and the NCO lane offsets of
-       ``dt_foe`` are timed only at ``P = 4`` (section 9.4).
-     - Their runs at ``P = 64`` without the large submodules did not fit in
-       the time available.
+     - The 60 taps together map to about 680,000 cells at ``P = 4``, and
+       their buffering did not finish in an earlier run. Timing the whole
+       unit ran out of memory on the shared machine, so it was timed
+       without the gradient.
+   * - Of the FFTs of ``dt_cdc`` at 256 points, only the first twiddle
+       stage of the forward FFT is run, and the bank multiply is not timed
+       as one path with the bank at 256 bins (section 9.3).
+     - The whole FFT and the bank multiply were not run at ``P = 64`` in
+       the time available. One twiddle stage alone has 467,382 cells.
    * - No unit is synthesized whole at ``P = 64``.
      - ``dt_fe`` at ``P = 64`` passed a 10 GB limit in technology mapping,
        and the frame search alone did not finish at ``P = 64``

@@ -27,6 +27,11 @@ set report [file rootname $::env(SYN_OUT)].timing
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout slew cap} -digits 1 > $report
 report_checks -path_delay min -group_path_count 3 -digits 1 >> $report
+
+# Register to register, so that a tree behind the ports is named even when
+# the 500 ps input delay sets the worst slack
+report_checks -path_delay max -from [all_registers] -to [all_registers] \
+  -group_path_count 3 -endpoint_path_count 1 -digits 1 >> $report
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1

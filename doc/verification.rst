@@ -2246,10 +2246,11 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
        one ``dt_eqa_tap``, which is timed alone at ``P = 4`` and
        ``P = 64``, except the fanout of the inputs to the 60 taps.
    * - ``dt_cdc_rot:64:SIZE=256``
-     - Synthesis finished with 467,382 cells. The timing run was stopped
-       in buffering after eight minutes, at the lowest scheduling priority
-       on a loaded machine, to free the machine for the runs of
-       ``dt_eqa_tap``.
+     - Synthesis finished with 467,382 cells in two runs. Both timing
+       runs were stopped in buffering, after eight and nine minutes, to
+       free the machine for the runs of ``dt_eqa_tap`` and
+       ``dt_eqa_upd``, while the load of the machine was above 20 on eight
+       cores. The stage has no slack figure at 256 points.
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products

@@ -1975,9 +1975,10 @@ The FFT of ``dt_cdc`` is built from butterfly levels and twiddle stages.
 A butterfly level adds and subtracts two points a fixed span apart, which
 is the same logic at every size. A twiddle stage multiplies each point by a
 constant, and the constants of the first group at 256 points include those
-of every later group, so that stage alone is timed at 256 points. The
-twiddle stages of the later groups and of the IFFT, and the FFT as a whole,
-were not run at ``P = 64``. The bank multiply is one complex multiply per bin, the same at
+of every later group, so that stage alone is run at 256 points. Its
+timing has not finished (section 9.4). The twiddle stages of the later
+groups and of the IFFT, and the FFT as a whole, were not run at
+``P = 64``. The bank multiply is one complex multiply per bin, the same at
 every size and timed in ``dt_cdc`` at ``P = 4``. What grows with the bins is
 the bank's write decode and the select in front of the multiply, which
 ``dt_cdc_bank`` times at 256 bins with its coefficient outputs against the

@@ -2355,11 +2355,12 @@ README's known issues, each with its figure.
        their buffering did not finish in an earlier run. Timing the whole
        unit ran out of memory on the shared machine, so it was timed
        without the gradient.
-   * - Of the FFTs of ``dt_cdc`` at 256 points, only the first twiddle
-       stage of the forward FFT is run, and the bank multiply is not timed
-       as one path with the bank at 256 bins (section 9.3).
-     - The whole FFT and the bank multiply were not run at ``P = 64`` in
-       the time available. One twiddle stage alone has 467,382 cells.
+   * - The FFTs of ``dt_cdc`` have no timing figure at 256 points, and
+       the bank multiply is not timed as one path with the bank at
+       256 bins (sections 9.3 and 9.4).
+     - The first twiddle stage of the forward FFT alone has 467,382 cells,
+       and its buffering did not finish in the time available. The other
+       stages and the bank multiply were not run at ``P = 64``.
    * - No unit is synthesized whole at ``P = 64``.
      - ``dt_fe`` at ``P = 64`` passed a 10 GB limit in technology mapping,
        and the frame search alone did not finish at ``P = 64``

@@ -1991,9 +1991,8 @@ timed as one path at 256 bins.
 The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The rows at ``P = 4`` of
-``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_dmap``, ``dt_fe``, ``dt_mimo`` and
-``dt_tr`` come from the previous run of the same flow and were not run
-again. The lower memory limit and the naming of the flip-flops change
+``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_fe``, ``dt_mimo`` and ``dt_tr``
+come from the previous run of the same flow and were not run again. The lower memory limit and the naming of the flip-flops change
 neither the logic nor the timing of a netlist. The row of ``dt_eqa`` was run
 before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
 moved no register and changed no logic. Every
@@ -2084,8 +2083,8 @@ which are described below the table.
      - 35.3
    * - ``dt_dmap``
      - 4
-     - 49,906
-     - 958.4
+     - 51,240
+     - 940.2
      - 0
      - 35.9
    * - ``dt_dmap_noise``
@@ -2225,7 +2224,8 @@ register-to-register tree is the block error energy of ``dt_eqa_energy``
 ``dt_cdc_bank`` is the write decode from ``bank_addr`` into the bank
 registers. After the splits, ``dt_foe`` at ``P = 4`` keeps its slack and
 ``dt_fsync`` at ``P = 4`` moves from 455.4 to 482.3 ps on the same metric
-stage.
+stage. Run again on this design, ``dt_dmap`` at ``P = 4`` moves from 958.4
+to 940.2 ps, with its worst path in the noise squares of ``dt_dmap_noise``.
 
 The following runs of ``SYN_MODULES`` have no figure in the table.
 

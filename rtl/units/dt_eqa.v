@@ -239,23 +239,23 @@ module dt_eqa (
   // ==========================================================================
   // The blind error passes the two turn-back clocks unchanged, so that every
   // mode meets its input samples at the same stage.
-  reg                             s1_valid;
-  reg                             s1_adapt;
-  reg     [                  1:0] s1_mode;
-  reg     [                  1:0] s2_mode;
-  reg     [                  1:0] s3_mode;
-  reg     [                  1:0] s4_mode;
-  reg     [                  1:0] s5_mode;
-  reg     [                  1:0] s6_mode;
-  reg                             s2_valid;
-  reg                             s2_adapt;
-  reg                             s3_valid;
-  reg                             s3_adapt;
-  reg     [       ERR_WORD_W-1:0] s1_err;
-  reg     [       ERR_WORD_W-1:0] s2_err;
-  reg     [       ERR_WORD_W-1:0] s3_err;
-  wire    [NERR*DT_EQA_ESQ_W-1:0] s1_esq;
-  wire    [   DT_EQA_BLK_E_W-1:0] s3_blk_e;
+  reg                          s1_valid;
+  reg                          s1_adapt;
+  reg  [                  1:0] s1_mode;
+  reg  [                  1:0] s2_mode;
+  reg  [                  1:0] s3_mode;
+  reg  [                  1:0] s4_mode;
+  reg  [                  1:0] s5_mode;
+  reg  [                  1:0] s6_mode;
+  reg                          s2_valid;
+  reg                          s2_adapt;
+  reg                          s3_valid;
+  reg                          s3_adapt;
+  reg  [       ERR_WORD_W-1:0] s1_err;
+  reg  [       ERR_WORD_W-1:0] s2_err;
+  reg  [       ERR_WORD_W-1:0] s3_err;
+  wire [NERR*DT_EQA_ESQ_W-1:0] s1_esq;
+  wire [   DT_EQA_BLK_E_W-1:0] s3_blk_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,10 +20,10 @@ module dt_eqa_tap (
   output reg signed [DT_EQA_GRAD_W-1:0] tap_grad_re;
   output reg signed [DT_EQA_GRAD_W-1:0] tap_grad_im;
 
-  reg signed [DT_EQA_GPROD_W-1:0] prod_re  [0:P-1];
-  reg signed [DT_EQA_GPROD_W-1:0] prod_im  [0:P-1];
-  reg signed [DT_EQA_GPROD_W-1:0] s4_re    [0:P-1];
-  reg signed [DT_EQA_GPROD_W-1:0] s4_im    [0:P-1];
+  reg signed [DT_EQA_GPROD_W-1:0] prod_re  [          0:P-1];
+  reg signed [DT_EQA_GPROD_W-1:0] prod_im  [          0:P-1];
+  reg signed [DT_EQA_GPROD_W-1:0] s4_re    [          0:P-1];
+  reg signed [DT_EQA_GPROD_W-1:0] s4_im    [          0:P-1];
   reg signed [ DT_EQA_GSUM_W-1:0] group_re [0:DT_EQA_NGRP-1];
   reg signed [ DT_EQA_GSUM_W-1:0] group_im [0:DT_EQA_NGRP-1];
   reg signed [ DT_EQA_GSUM_W-1:0] s5_re    [0:DT_EQA_NGRP-1];

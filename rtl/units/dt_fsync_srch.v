@@ -342,8 +342,8 @@ module dt_fsync_srch (
     end
   end
 
-  assign srch_valid  = dly_valid[LOG];
-  assign srch_count  = dly_count[LOG*DT_WIDX_W+:DT_WIDX_W];
-  assign srch_hits   = dly_hits[LOG*4*P+:4*P];
+  assign srch_valid = dly_valid[LOG];
+  assign srch_count = dly_count[LOG*DT_WIDX_W+:DT_WIDX_W];
+  assign srch_hits  = dly_hits[LOG*4*P+:4*P];
 
 endmodule

@@ -1775,24 +1775,25 @@ one at a time. Synthesis and timing each run under a 6 GB memory limit
 (``SYN_MEM_KB``) and a 45-minute time limit (``SYN_TIMEOUT``). A run that
 passes either limit is listed as failed or timed out and makes the target
 fail. A job is written ``MODULE:P``. A further suffix of module names (for
-example ``dt_cpr:4:dt_cpr_bps``) leaves those submodules out as black
-boxes, whose pins are then not timed, and a suffix ``NAME=VALUE`` (for
-example ``dt_cdc_rot:64:SIZE=256``) sets a parameter of the module.
-Yosys reads the sources with ``read_slang`` and keeps the hierarchy, so
-that each lane or instance is mapped on its own. Generic synthesis (``synth -noabc``) maps carry chains to
-Kogge-Stone prefix trees, as the stock OpenROAD flow does. ``dfflibmap`` and
-ABC then map to the ASAP7 RVT libraries of the slow corner, without the cells
-that the flow does not use. ABC runs a short script (``dc2``, then ``&nf``
-with a 2,500 ps target) in place of its default one, which ran for over
-20 minutes on the frame search alone. Its slacks are expected to be
-pessimistic. Flip-flops are then named after their nets (``autoname``),
-so that a timing report names the registers at both ends of a path. OpenROAD then buffers the nets that break the slew, capacitance
-or fanout limits (``repair_design -pre_placement``), because Yosys leaves
-every enable and select unbuffered, and times the netlist against
-``syn/dt_rx.sdc``. Its report also lists the worst register-to-register
-paths, which an input port can hide. ``syn/dt_rx.sdc`` is the one
-constraint file of the top, and its values are listed in the following
-table.
+example ``dt_cpr:4:dt_cpr_bps``) leaves those submodules out as black boxes,
+whose pins are then not timed, and a suffix ``NAME=VALUE`` (for example
+``dt_cdc_rot:64:SIZE=256``) sets a parameter of the module. Yosys reads the
+sources with ``read_slang`` and keeps the hierarchy, so that each lane or
+instance is mapped on its own. Generic synthesis (``synth -noabc``) maps
+carry chains to Kogge-Stone prefix trees, as the stock OpenROAD flow does.
+``dfflibmap`` and ABC then map to the ASAP7 RVT libraries of the slow
+corner, without the cells that the flow does not use. ABC runs a short
+script (``dc2``, then ``&nf`` with a 2,500 ps target) in place of its
+default one, which ran for over 20 minutes on the frame search alone. Its
+slacks are expected to be pessimistic. Flip-flops are then named after their
+nets (``autoname``), so that a timing report names the registers at both
+ends of a path. OpenROAD then buffers the nets that break the slew,
+capacitance or fanout limits (``repair_design -pre_placement``), because
+Yosys leaves every enable and select unbuffered, and times the netlist
+against ``syn/dt_rx.sdc``. Its report also lists the worst
+register-to-register paths, which an input port can hide. ``syn/dt_rx.sdc``
+is the one constraint file of the top, and its values are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -1992,10 +1993,11 @@ The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
 slacks after buffering at the slow corner. The rows at ``P = 4`` of
 ``dt_cdc``, ``dt_cde``, ``dt_ctl``, ``dt_fe``, ``dt_mimo`` and ``dt_tr``
-come from the previous run of the same flow and were not run again. The lower memory limit and the naming of the flip-flops change
-neither the logic nor the timing of a netlist. The row of ``dt_eqa`` was run
-before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
-moved no register and changed no logic. Every
+come from the previous run of the same flow and were not run again. The
+row of ``dt_eqa`` was run before ``dt_eqa_tap`` and ``dt_eqa_energy`` were
+split out of it, which moved no register and changed no logic.
+The lower memory limit and the naming of
+the flip-flops change neither the logic nor the timing of a netlist. Every
 module listed here meets setup and hold. ``dt_cpr`` is timed in parts,
 which are described below the table.
 
@@ -2249,9 +2251,8 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
    * - ``dt_cdc_rot:64:SIZE=256``
      - Synthesis finished with 467,382 cells in two runs. Both timing
        runs were stopped in buffering, after eight and nine minutes, to
-       free the machine for the runs of ``dt_eqa_tap`` and
-       ``dt_eqa_upd``, while the load of the machine was above 20 on eight
-       cores. The stage has no slack figure at 256 points.
+       free the machine for other runs, while its load was above 20 on
+       eight cores. The stage has no slack figure at 256 points.
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products

@@ -38,8 +38,10 @@ rtl/units/dt_eqa_cent.v
 rtl/units/dt_eqa_cma.v
 rtl/units/dt_eqa_ctr.v
 rtl/units/dt_eqa_dd.v
+rtl/units/dt_eqa_energy.v
 rtl/units/dt_eqa_grad.v
 rtl/units/dt_eqa_sing.v
+rtl/units/dt_eqa_tap.v
 rtl/units/dt_eqa_upd.v
 rtl/units/dt_fe.v
 rtl/units/dt_fe_lane.v
@@ -50,8 +52,10 @@ rtl/units/dt_fe_tree.v
 rtl/units/dt_foe.v
 rtl/units/dt_foe_coarse.v
 rtl/units/dt_foe_fine.v
+rtl/units/dt_foe_lanes.v
 rtl/units/dt_foe_sincos_rom.v
 rtl/units/dt_fsync.v
+rtl/units/dt_fsync_heap.v
 rtl/units/dt_fsync_quad.v
 rtl/units/dt_fsync_srch.v
 rtl/units/dt_fsync_ts.v

@@ -334,12 +334,14 @@ in control logic.
 6.2 Running
 -----------
 
-``dv/mutants/run.sh [-j JOBS] [ID ...]`` copies the work tree (tracked files
-and new files that are not ignored) to ``build/mutants/tree``. It first
+``dv/mutants/run.sh [-j JOBS] [-t] [ID ...]`` copies the work tree (tracked
+files and new files that are not ignored) to ``build/mutants/tree``. It first
 elaborates every unit named by the selected rows and runs every named test
 on the unmutated copy. A row whose unit does not elaborate or whose test
-fails unmutated is reported as not run. The rows are then dealt to one copy
-per job, and each row in turn is applied to its job's copy. The drawn line
+fails unmutated is reported as not run. With ``-t`` a test gets no such
+baseline when ``make test`` runs it unchanged (section 6.5). Each job then
+keeps one copy, takes the next row that no job has taken, in the order of
+the command line or of the table, and applies it to its copy. The drawn line
 is found by its text. Where the text occurs more than once in the file, the
 occurrence of the same rank as at the draw commit is taken, and the one
 nearest to the drawn number when the count of occurrences has changed. The
@@ -455,7 +457,7 @@ that name them.
      - two scans with the flatness check at its reset value, both ending
        flat, from random initial state. ``dt_fe``, ``dt_cdc`` and ``dt_cde``
        against the model
-     - M07
+     - none
    * - ``test_loss_of_signal_p4``
      - light lost in lock, then regained. LOCK_LOST is clear before the loss
        and set after it, STATUS.CAUSE holds LOS, RETRY_COUNT goes from 0 to
@@ -467,6 +469,39 @@ that name them.
        FRAME_SRCH with no failure, and a QPSK field at 20 dB, whose CMA
        power sits near ``R2``, fails in CMA without entering RDE
      - none
+
+M07 names a unit test of ``dt_cde`` instead. Its fault shows only with a
+gap in the edge words before the last block of a phase or with rounds
+shorter than the result path, and the top-level scans run at ``B = 6`` with
+an edge word on every clock. The test
+(``dv/tests/test_cde_unit.py``) drives ``dt_cde`` alone at ``P = 4`` from
+``dv/unit/cde/tb_cde.sv``, with the bound checker of the unit and from random
+initial state. Each of its three cases runs three or four scans on random
+edge words, and checks the clock of every ``cde_done``, ``cde_fail``,
+``cde_cd_value`` and the ``cde_busy`` window against the model, which takes
+the blocks of each phase from the clocks with ``cdc_edge_valid`` high as the
+Design Specification, section 4.4.6, states. The cases are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - case
+     - scans
+   * - ``short_rounds``
+     - ``B`` of 0, 0, 1 and 2 with ``R`` of 0, 255, 0 and 32, and a block on
+       every clock. A round of one to four blocks ends before the result of
+       the round ahead of it comes back.
+   * - ``gap_before_last``
+     - ``B`` of 2, 1, 3 and 6, blocks on 60 to 80 % of the clocks, and no
+       block on the clock before the last block of each phase
+   * - ``random_gaps``
+     - ``B`` of 0, 4 and 6 with blocks on 50 to 90 % of the clocks
+
+Each case kills M07 on its own. The ``B`` of 0 to 2 lie inside the 4-bit
+field of CDE_CFG, although the scan budget of the acquisition plan assumes
+``B = 6``.
 
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the
@@ -511,16 +546,21 @@ Thirteen rows survived those runs. Six of them were then given a killing
 test and two an equivalence proof, and these eight were run again with
 ``run.sh`` and their ids. M18, M22, M30 and M34 ran on the work tree of
 commit ``54fc44c`` with their new tests, which commit ``9e1e279`` added, and
-M21, M26, M32 and M33 ran at commit ``776cd0b``. Two rows are waived and
-three still survive (section 6.4.2). Every baseline test passed unmutated in
-each run, and no row failed to build or lost its line.
+M21, M26, M32 and M33 ran at commit ``776cd0b``. That left M03 and M10
+waived and M07, M13 and M24 surviving. M07 was then given the unit test of
+section 6.3 and the four others a miter proof (section 6.4.1), and the five
+were run with ``run.sh -j 3`` and their ids at commit ``62a68fa``. Every row
+is now killed or proved. Every baseline test passed
+unmutated in each run, and no row failed to build or lost its line.
 
 The results are listed in the following table, each with the test or proof
 the row names now and the make target that runs it. The seconds are the
 wall time of a row with its build, with two rows at a time and other runs
 beside them on the shared machine (load average 12 to 19 in the first runs
 and 15 to 30 in the last). The builds dominate them, and the last runs
-found the compiler cache filled.
+found the compiler cache filled. The five rows run at commit ``62a68fa`` ran
+three at a time with ``make mutants-ci`` beside them, at a load average of
+15 to 20.
 
 .. list-table::
    :header-rows: 1
@@ -550,9 +590,9 @@ found the compiler cache filled.
    * - M03
      - ``dt_cde``
      - control
-     - ``test_top_small.py::test_cd_scan_flat_p4``
-     - waived
-     - 410
+     - ``sby:cde``
+     - proved
+     - 136
      - ``mutants``
    * - M04
      - ``dt_cpr_slip``
@@ -571,10 +611,10 @@ found the compiler cache filled.
    * - M07
      - ``dt_cde``
      - control
-     - ``test_top_small.py::test_cd_scan_flat_p4``
-     - survived
-     - 439
-     - ``mutants``
+     - ``test_cde_unit.py``
+     - killed
+     - 34
+     - ``mutants-ci``
    * - M08
      - ``dt_foe_coarse``
      - control
@@ -592,9 +632,9 @@ found the compiler cache filled.
    * - M10
      - ``dt_fsync_quad``
      - control
-     - ``test_top_small.py::test_qpsk_random_state_p4``
-     - waived
-     - 440
+     - ``sby:fsync_quad``
+     - proved
+     - 65
      - ``mutants``
    * - M11
      - ``dt_ctl_regs``
@@ -613,9 +653,9 @@ found the compiler cache filled.
    * - M13
      - ``dt_foe``
      - control
-     - ``test_top_small.py::test_qpsk_random_state_p4``
-     - survived
-     - 457
+     - ``sby:foe``
+     - proved
+     - 246
      - ``mutants``
    * - M14
      - ``dt_tr``
@@ -676,9 +716,9 @@ found the compiler cache filled.
    * - M24
      - ``dt_fsync_ts``
      - data
-     - ``test_top_small.py::test_qpsk_cd_fixed_p4``
-     - survived
-     - 529
+     - ``sby:fsync_ts``
+     - proved
+     - 48
      - ``mutants``
    * - M25
      - ``dt_mimo``
@@ -777,75 +817,144 @@ then equivalent at that size. The proofs are listed in the following table.
 The same script was checked against a fault it must find. ``err_part`` with
 the sum of the mutated line turned into a difference fails the proof.
 
-6.4.2 Waivers and survivors
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``dv/mutants/miter_sby.py`` handles a fault whose effect is sequential. A row
+whose test is ``sby:PROOF`` names one of its proofs, which gives the unit,
+the flip-flops that may differ between the two halves and a checker module
+from ``dv/mutants/miter_checkers.sv``. The script elaborates the unit from
+both trees at ``P = 4`` with the short frame, builds a Yosys miter of the two
+halves and proves it with SymbiYosys by k-induction (``smtbmc yices``), with
+the asynchronous reset made synchronous by ``async2sync``. Reset can be
+asserted at any clock. The proof starts from any state in which every
+flip-flop pair of the two halves is equal, and it asserts that the outputs
+are equal, that every pair not named as free is equal, and the invariants of
+the checker, which bound when the free pairs can differ.
 
-M03 and M10 are waived in ``dv/mutants/waivers.tsv``. Both change a valid
-bit's reset value into a result path whose first real result overwrites the
-value taken, so neither can reach a port or a register. A miter proof would
-need an invariant over the scan's flag pipeline (M03) or the quadrant
-search's run counters (M10), and none was written. The rows that still
-survive are listed in the following table, and ``make mutants`` fails on
-them.
+The multipliers of both halves, and the submodules that the proof names, are
+cut out. Their inputs become miter outputs, so the proof also asserts that
+they are equal in both halves, and each of their outputs becomes one free
+input shared by both halves. The abstraction is sound because equal inputs
+give equal products, and a submodule that is fed equal inputs from equal
+state gives equal outputs. Any trace of the real pair is therefore a trace
+of the cut pair as long as the cut inputs stay equal, which the proof
+asserts at every clock. A multiplier whose operands can themselves differ
+between the halves is not cut that way. It gets one free output per half,
+and the miter assumes the two equal whenever both operands are equal, which
+every multiplier satisfies. Case tables are kept as logic (``proc -norom``),
+because a ROM left as a memory is free state in the induction step. The
+proofs are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 46 46
+   :widths: 8 14 12 12 54
 
    * - id
-     - effect of the fault
-     - missing test or proof
-   * - M07
-     - a scan phase ends on every round result, and also on a phase-end flag
-       that enters the flag pipeline while ``cdc_edge_valid`` is low. With a
-       gap in the edge words just before the last word of a phase, the
-       flatness check or the result is taken before the last round arrives.
-       Edge words come on every clock while ADC words arrive, so the fault
-       needs an ADC gap at that word.
-     - a scan with ``adc_valid`` low just before the last word of a phase,
-       against the model. Not written.
+     - proof
+     - cut
+     - k
+     - invariant and reason
+   * - M03
+     - ``cde``
+     - 73 multipliers, ``dt_cde_tone``, ``dt_cde_tree``, ``dt_cde_ramp_rom``
+     - 3
+     - ``r2_valid_q`` can differ only while the scan is idle,
+       ``phase_done_q`` only up to round 0 of a coarse phase and
+       ``flat_check_q`` up to round 1. ``best_m_q``, ``best_n_q`` and
+       ``coarse_sum_q`` can differ only while idle or in a coarse phase
+       whose last block of round 0 has not yet reached the running peak.
+       While that block is in the pipeline, the round count has advanced by
+       at most one per stage, so CWAIT cannot come first. The registers of
+       the flat test can differ one clock longer. The three multipliers of
+       the flat test and the result get one free output per half.
+   * - M10
+     - ``fsync_quad``
+     - 4 multipliers
+     - 3
+     - ``s2_valid`` can differ only in the first clock after a reset and
+       ``s3_valid`` only in the second, with no first or last training word
+       in those stages. The training sum ``acc`` can then differ only while
+       no last word is ahead of the first word of its run, and
+       ``acc_ready`` is low, so ``quad_value`` takes only equal sums.
    * - M13
-     - the NCO frequency register leaves reset at all ones. Only
-       ``phase_next`` takes it, for one clock, and ``phase_next`` is used
-       only while ``fsync_valid`` is high, which it is not in the first two
-       clocks after reset.
-     - a sequential proof. A Yosys miter of ``dt_foe`` at ``P = 4`` with both
-       copies started from one shared state, checked with SymbiYosys
-       (yices) for 5 clocks from reset, did not finish in 10 minutes on the
-       NCO and coarse-estimator multipliers.
+     - ``foe``
+     - 36 multipliers, ``dt_foe_coarse``, ``dt_foe_fine``
+     - 3
+     - ``freq_used`` can differ only in the first clock after a reset and
+       ``phase_next`` only in the second. The proof assumes ``fsync_valid``
+       low in that second clock, so the lane phases take ``phase_cur``.
    * - M24
-     - the captured timestamp phase leaves reset at all ones. It is read only
-       at ``close``, which follows a capture by the length of ``pend``, so
-       the reset value is never used.
-     - a sequential proof. The same kind of miter of ``dt_fsync_ts`` with
-       the invariant that ``cap_phase`` agrees in both copies or ``pend`` is
-       zero did not finish in 10 minutes with yices induction nor in 25
-       minutes with ABC PDR, on the multipliers of the group-delay term.
+     - ``fsync_ts``
+     - 2 multipliers
+     - 2
+     - ``cap_phase`` can differ only while ``pend`` is zero, because every
+       capture writes it. It is read only at ``close``, which needs a
+       capture in ``pend``.
+
+The assumption of M13 is proved by the same script on the unmutated
+``dt_mimo`` and ``dt_fsync`` at ``P = 4``, with every other input free and
+only the input cone of the assertion kept (k-induction, ``k`` = 4).
+``fsync_valid`` is registered from ``mimo_valid``, which is itself a
+register, and both are reset by the datapath reset that ``dt_foe`` shares at
+the top level, so ``fsync_valid`` is low in the first two clocks after it.
+
+The script was checked against faults it must find, each on its own copy.
+A capture of ``cap_phase`` from the wrong stage of ``phase_line`` fails the
+``fsync_ts`` proof in the base case, and an ``acc_ready`` set on every valid
+word fails the ``fsync_quad`` proof, and the fault of M07 fails the ``cde``
+proof in the base case. The ``foe`` proof fails with its
+assumption removed, and its discharge fails when ``mimo_valid`` leaves reset
+high. Before the input cone was cut, the discharge passed with no assertion
+left in it, so the script now requires at least one assertion in each proof.
+
+6.4.2 Waivers and survivors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No row is waived, and ``dv/mutants/waivers.tsv`` holds only its header. No
+row survives.
 
 6.5 Rows in CI
 --------------
 
 ``.ci/run`` starts ``make mutants-ci`` beside ``make ci``, and each writes its
-log to ``build``. ``mutants-ci`` runs the 23 rows that section 6.4 lists as
+log to ``build``. ``mutants-ci`` runs the 24 rows that section 6.4 lists as
 killed by a test, two at a time with two build jobs each, which with the six
-pytest jobs of ``make test`` gives one job per core. A killed row that
-survives there fails CI. The proved, waived and surviving rows run in
-``make mutants`` only. The runner builds through ccache when it is
-installed, and each job's copy keeps its testbench build from row to row.
+pytest jobs of ``make test`` gives one job per core. The rows are listed
+longest first, and each job takes the next row that is left, so the short
+rows fill in behind the long ones. Each job's copy keeps its testbench build
+from row to row, and the builds go through ccache when it is installed.
 ``make test`` starts the ``P = 16`` testbench build at once, beside the unit
 and model tests, because every top-level test waits for it.
+
+For each row, ``mutants-ci`` checks that the unit elaborates unmutated and
+that the row's test fails on the mutated copy. It runs no unmutated baseline
+of a test that ``make test`` runs in the same CI run (``run.sh -t``). A test
+counts as run by ``make test`` when pytest collects the same cases for it
+with and without the ``not sweep`` selection of ``make test`` and none of
+them is marked as an expected failure. Those cases then run in ``make test``
+at the same size and settings on the same tree, so a test that fails
+unmutated fails ``make test`` and with it the CI run, and a row cannot pass
+on a broken test. At present every test named by a ``mutants-ci`` row
+qualifies, so the target runs no baseline at all. ``make mutants`` keeps the
+baselines, because it runs alone. The proved rows run in ``make mutants``
+only, because a proof checks no test and takes up to about 4 minutes.
 
 The first run of all 30 rows (``run.sh -j 2``) took 63 minutes at a load
 average of 12 to 23, with other runs beside it. On a clean clone with an
 empty HOME, ``.ci/run`` took 33 minutes, of which ``make test`` was 30
-minutes (258 tests passed, 14 expected failures), and the 17 rows of
-``mutants-ci`` then in the list ran beside it at 28 to 118 s a row, every one
-killed. At commit
-``900b4f9``, in a work tree whose compiler cache was already filled,
-``make mutants-ci`` took 29 minutes (1,753 s) for the 23 rows at a load
-average of about 21 with other runs beside it. The unmutated baselines took
-506 s of it, one after another, and the rows 22 to 287 s each, every one
-killed. It has not been timed beside ``make ci`` on a clean clone.
+minutes (258 tests passed, 14 expected failures), with 17 ``mutants-ci``
+rows beside it. At commit ``900b4f9``, with a filled compiler cache,
+``make mutants-ci`` took 29 minutes (1,753 s) for 23 rows at a load average
+of about 21, of which the baselines run one after another took 506 s.
+
+At commit ``a683204``, with the rows in their present order and ``-t``,
+``make mutants-ci`` took 47 minutes (2,833 s) for 24 rows, every one killed,
+and it was not run beside ``make ci``. The compiler cache was emptied first,
+as on a clean clone, and other runs of the same work tree went on beside it
+(both lint builds, five rows of ``make mutants`` three at a time, and the
+miter proofs), at a load average of 15 to 20. Choosing the baselines took
+2 minutes, the unit elaboration included, and no baseline ran. The rows took
+20 to 593 s each, about twice their time in the run at ``900b4f9``, so the
+figure cannot be set against the earlier 29 minutes, and the run time of
+``.ci/run`` against its 30-minute aim was not measured again.
 
 7 Carrier recovery and adaptation
 =================================

@@ -40,6 +40,7 @@ module dt_tb_rec (
     eqa_shift_req,
     eqa_shift_dir,
     eqa_singular,
+    eqa_out_power,
     fsync_valid,
     fsync_x,
     fsync_y,
@@ -156,6 +157,7 @@ module dt_tb_rec (
   input wire eqa_shift_req;
   input wire eqa_shift_dir;
   input wire eqa_singular;
+  input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_valid;
   input wire [DT_SYM_BUS_W-1:0] fsync_x;
   input wire [DT_SYM_BUS_W-1:0] fsync_y;
@@ -357,9 +359,10 @@ module dt_tb_rec (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Events without a payload carry 1. tr_lock is written at every change
-  // from its reset value of 0.
+  // Events without a payload carry 1. tr_lock and eqa_out_power are written
+  // at every change from their reset value of 0.
   reg tr_lock_q = 1'b0;
+  reg [DT_CNT16_W-1:0] eqa_out_power_q = '0;
 
   always @(posedge clk) begin
     if (recording) begin
@@ -380,6 +383,9 @@ module dt_tb_rec (
                 tr_seam_y);
       if (tr_lock != tr_lock_q) $fwrite(events_file, "%0d tr_lock %h\n", cycle, tr_lock);
       tr_lock_q <= tr_lock;
+      if (eqa_out_power != eqa_out_power_q)
+        $fwrite(events_file, "%0d eqa_out_power %h\n", cycle, eqa_out_power);
+      eqa_out_power_q <= eqa_out_power;
       if (cpr_pilot_valid)
         $fwrite(events_file, "%0d cpr_pilot_valid %h\n", cycle, cpr_pilot_err);
     end

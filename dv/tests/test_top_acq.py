@@ -664,3 +664,107 @@ def test_access_after_each_reset(tb_build, run_dir):
     ones = [cycle for cycle, flag in flags if flag]
     zeros = [cycle for cycle, flag in flags if not flag]
     assert not ones or max(ones) < min(zeros), "STATUS.DP_RESET is not monotonic: %s" % flags
+
+
+# ============================================================================
+# RDE entry check
+# ============================================================================
+
+# P = 4 build of the small frame, as in the other P = 4 tests
+SMALL = Sizes(4, 256, 16, 8)
+SMALL_LATENCY = 4
+SMALL_EQ_MU = 5
+RDE_CLOCKS = 12000
+
+#             MOD16 field  EQ_CMA_R2  Es/N0 dB  seed
+RDE_CHECK = {"qam16": (True,  16170, 16.0, 3801),
+             "qpsk":  (False, 16562, 20.0, 3802)}
+
+
+def recorded_out_power(rec_dir):
+    return [(cycle, int(fields[0], 16)) for cycle, fields in events(rec_dir, "eqa_out_power")]
+
+
+def model_out_power(rec_dir, sizes):
+    """eqa_out_power from the recorded mimo words, by the dt_eqa output power
+    rule of the Design Specification, section 4.7.5."""
+    from dtmodel.check import _cpx
+    from dtmodel.ctl import out_power_changes
+    from dtmodel.record import read_stream
+    params = Params(*sizes.args())
+    mimo = read_stream(rec_dir, "mimo", params)
+    words_x = _cpx(mimo, "mimo_x", params.DT_SYM_W, sizes.P)
+    words_y = _cpx(mimo, "mimo_y", params.DT_SYM_W, sizes.P)
+    return out_power_changes(words_x, words_y, mimo.cycles, sizes.P)
+
+
+def step_value(changes, cycle, reset=0):
+    value = reset
+    for clock, new in changes:
+        if clock > cycle:
+            break
+        value = new
+    return value
+
+
+@pytest.mark.parametrize("case", list(RDE_CHECK))
+def test_rde_entry_check_p4(tb_build, run_dir, case):
+    """With MOD16 set, the sequencer leaves CMA at its timeout for RDE only
+    when the output power of dt_eqa lies in the band of the Design
+    Specification, section 4.12.3, and for FAIL otherwise. The output power
+    and the decision are replayed from the record."""
+    from dtmodel.ctl import cma_exits
+    mod16, cma_r2, esn0_db, seed = RDE_CHECK[case]
+    binary = tb_build(*SMALL.args())
+    config = emu.ChannelConfig(mod16=mod16, esn0_db=esn0_db, cd_ps_nm=200.0,
+                               freq_offset_hz=0.3e9, linewidth_hz=100e3)
+    make_stimulus(run_dir, SMALL, config, RDE_CLOCKS + 1000, seed, phase=37.25,
+                  latency=SMALL_LATENCY)
+    stop = (STATE_MASK, REG["DT_SEQ_FRAME_SRCH"]) if mod16 else (ACQ_FAIL_BIT, ACQ_FAIL_BIT)
+    script = [write("TR_CFG", 0x0084 | (SMALL_LATENCY << 8)), write("EQ_CFG", SMALL_EQ_MU),
+              write("EQ_CMA_R2", cma_r2), write("CD_SET", 200),
+              write("CTRL", ctrl(mod16=True, cd_fixed=True)),
+              trace("STATUS", stop[0], stop[1], RDE_CLOCKS), log("STATUS"), "end"]
+    result = tbrun.run(binary, run_dir, script, os.path.join(run_dir, "adc.cfg"), seed=seed,
+                       max_cycles=RDE_CLOCKS + 1000)
+    assert result.passed(), result.summary()
+
+    recorded = recorded_out_power(result.rec_dir)
+    modeled = model_out_power(result.rec_dir, SMALL)
+    modes = cfg_changes(result.rec_dir, "ctl_eq_mode")
+    r2 = cfg_changes(result.rec_dir, "ctl_eq_cma_r2")
+    mod16_net = cfg_changes(result.rec_dir, "ctl_mod16")
+    exits = cma_exits(modes, lambda cycle: step_value(mod16_net, cycle),
+                      lambda cycle: step_value(recorded, cycle),
+                      lambda cycle: step_value(r2, cycle), TIMEOUT_RESET[4])
+    report = {"case": case, "exits": exits, "out_power": recorded[:40],
+              "out_power_changes": len(recorded)}
+    save_report(run_dir, report)
+    for entry, exit_clock, expected, got, power, r2_value in exits:
+        print("CMA from %d: exit at %s, mode %s expected %s, eqa_out_power %s against R2 %s "
+              "(ratio %s)" % (entry, exit_clock, got, expected, power, r2_value,
+                              "%.3f" % (1.32 * power / r2_value) if r2_value else None))
+
+    # Output power, every change against the model
+    count = min(len(recorded), len(modeled))
+    wrong = [(index, modeled[index], recorded[index]) for index in range(count)
+             if modeled[index] != recorded[index]]
+    assert len(recorded) == len(modeled) and not wrong, (
+        "eqa_out_power: %d changes recorded, %d modeled, first differences %s"
+        % (len(recorded), len(modeled), wrong[:4]))
+
+    # Every CMA state with MOD16 set ends by the power test at its timeout
+    timed = [entry for entry in exits if entry[1] is not None]
+    assert timed, "no CMA state ran to its timeout: ctl_eq_mode %s" % modes[:20]
+    mismatched = [entry for entry in timed if entry[2] != entry[3]]
+    assert not mismatched, "CMA exits (entry, exit, expected, recorded, power, R2): %s" % (
+        mismatched)
+    if mod16:
+        assert timed[-1][3] == 2, "the 16QAM attempt never entered RDE: %s" % exits
+    else:
+        assert all(entry[3] == 0 for entry in timed), "a QPSK field entered RDE: %s" % exits
+    # The run stops before the carrier states, so the stages after dt_eqa
+    # have no records to compare
+    mismatches = model_mismatches(result.rec_dir, SMALL,
+                                  skip=("cde", "fsync", "foe", "cpr", "dmap"))
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)

@@ -398,6 +398,55 @@ def stamp_summary(errors):
             "std": float(values.std()), "worst": float(np.abs(values).max())}
 
 
+def stamp_split(run, config):
+    """Each training timestamp's error split into its terms, in 1/1024 symbol.
+
+    For the superframe that a stamp averages over (Design Specification,
+    section 4.8.7), timing is the mean error of the applied phase against the
+    emulator's sampling phase, centroid is minus the mean tap centroid, and
+    group delay is the formula's g less the carrier's true delay through the
+    CD bank. If the formula is right, the stamp error is their sum and the
+    rest is only its rounding to 1/64 symbol."""
+    from dtmodel.check import Context, _foe_frequency
+    from dtmodel.fsync import CENT_DELAY, GROUP_DELAY_SCALE, TS_DELAY, centroid_at
+    from dtmodel.mimo import unpack_taps
+    from dtmodel.record import read_stream
+    cycles, errors = phase_errors(run, config, max(0, run.locked - 2 * SIZES.n_word))
+    ctx = Context(run.rec_dir, PARAMS)
+    frequency = _foe_frequency(ctx)
+    taps = read_stream(run.rec_dir, "taps", PARAMS)
+    tap_values = unpack_taps(taps.fields["eqa_taps"])
+    fsync = read_stream(run.rec_dir, "fsync", PARAMS)
+    conj_at = dict(zip(fsync.cycles.tolist(), fsync.fields["fsync_conj"]))
+    true_delay = 512.0 * carrier_shift_samples(config.cd_ps_nm, config.freq_offset_hz)
+    offset = time_base_offset(run.rec_dir, SIZES.P)
+    stamps = {int(fields[0], 16): cycle for cycle, fields in events(run.rec_dir,
+                                                                    "fsync_ts_valid")}
+    split = []
+    previous = None
+    for frame, (_, index, _) in zip(run.frames, run.measured.frames):
+        if frame.stamp not in stamps:
+            continue
+        t0 = stamps[frame.stamp] - TS_DELAY
+        first = previous + 1 if previous is not None and t0 - previous == SIZES.n_word else t0
+        clocks = np.arange(first, t0 + 1)
+        words = np.searchsorted(cycles, clocks - PARAMS.DT_LAT_MIMO, side="right") - 1
+        timing = float(errors[words].mean())
+        centroid = -float(np.mean([centroid_at(taps.cycles, tap_values, int(clock) + CENT_DELAY)
+                                   for clock in clocks]))
+        applied = signed(int(ctx.config("ctl_cd_applied", t0)), PARAMS.DT_CD_W)
+        conj = int(conj_at.get(t0 + PARAMS.DT_LAT_FSYNC, "0"), 16)
+        word = -frequency(t0) if conj else frequency(t0)
+        g = ((((applied * word) >> 14) * GROUP_DELAY_SCALE) + (1 << 25)) >> 26
+        total = 16.0 * (frame.stamp - 64.0 * (run.truth[index] / 2.0 + offset))
+        item = {"cycle": int(t0), "total": total, "timing": timing, "centroid": centroid,
+                "group_delay": g - true_delay, "g": int(g), "true_delay": true_delay}
+        item["rest"] = total - timing - centroid - item["group_delay"]
+        split.append(item)
+        previous = t0
+    return split
+
+
 # CD across the range of the P = 16 build, with 15 ps DGD and +80 ppm, loop on
 #                 ps/nm     seed
 STAMP_CD = {"m2400": (-2400.0, 2201),
@@ -429,11 +478,16 @@ def test_timestamp_across_cd(tb_build, run_dir, case):
                      frames_after=4)
     errors, latencies = timestamp_figures(run)
     summary = stamp_summary(errors)
+    split = stamp_split(run, config)
     save_report(run_dir, {"errors": errors, "summary": summary, "latencies": latencies,
-                          "ber": run.measured.ber})
+                          "ber": run.measured.ber, "split": split})
     print("%s: timestamp error %s/64 symbol, mean %.2f, std %.2f, worst %.2f, marker "
           "latency %s" % (case, ["%.2f" % error for error in errors], summary.get("mean", 0),
                           summary.get("std", 0), summary.get("worst", 0), latencies))
+    for item in split:
+        print("  stamp at %(cycle)d in 1/1024 symbol: total %(total).1f = timing %(timing).1f "
+              "+ centroid %(centroid).1f + group delay %(group_delay).1f (g %(g)d, true "
+              "%(true_delay).1f) + rest %(rest).1f" % item)
     run.require(frames=3)
     assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
         summary["worst"])
@@ -804,3 +858,311 @@ def test_recentering_each_way_in_lock(tb_build, run_dir):
     if mismatches:
         problems.append("model mismatches:\n" + format_mismatches(mismatches))
     assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Timing gears: re-entry, loop enable, weak blocks and gaps
+# ============================================================================
+
+def tr_walk(rec_dir):
+    """dt_tr's model replayed on the record up to the first datapath reset,
+    for its gear, lock window and integrator traces."""
+    from dtmodel.check import Context, _cpx
+    from dtmodel.edge import unpack_edges
+    from dtmodel.tr import Tr
+    whole = Context(rec_dir, PARAMS)
+    start, end = whole.epochs()[0]
+    ctx = whole.window(start, end)
+    cdc = ctx.stream("cdc")
+    edge = ctx.stream("cdc_edge")
+    synth = ctx.stream("synth")
+    shifts = [(cycle, values[0] & 1) for cycle, values in ctx.events.of("eqa_shift_req")]
+    model = Tr(SIZES.P)
+    last = int(max(synth.cycles[-1], cdc.cycles[-1]))
+    model.run(_cpx(cdc, "cdc_x", PARAMS.DT_SMP_W, 2 * SIZES.P),
+              _cpx(cdc, "cdc_y", PARAMS.DT_SMP_W, 2 * SIZES.P), cdc.cycles,
+              unpack_edges(edge.fields["cdc_cmp_edge"], PARAMS.DT_NEDGE), edge.cycles, shifts,
+              ctx.config, last, ctx.start)
+    return model.walk
+
+
+def word_ppm(word):
+    return -word / (1e-6 * 2.0 ** 32)
+
+
+def lock_lost(run):
+    return bool(run.registers.get("IRQ_STATUS", 0) & (1 << REG["DT_IRQ_LOCK_LOST"]))
+
+
+def rms(values):
+    values = np.asarray(values, dtype=float)
+    return float(np.sqrt(np.mean(values ** 2))) if values.size else float("inf")
+
+
+# The tracking gear removes the error of the integrator it starts from while
+# the applied phase lags by about 4/1024 symbol per ppm of that error (Design
+# Specification, section 4.5.9), so a start more than 5 ppm off the offset
+# breaks 1/50 symbol.
+START_LIMIT_PPM = 5.0
+
+REENTRY_PPM  = (80.0, 40.0)              # before and after the step
+REENTRY_STEP = 16000
+REENTRY_END  = 30000
+SETTLED      = 8000                      # clocks after the step
+
+
+REENTRY_ISSUE = ("pending: the figure of the run on the design without the fix of the "
+                 "stale integrator average")
+
+
+@pytest.mark.xfail(reason=REENTRY_ISSUE, strict=False)
+def test_tracking_reentry_after_offset_step(tb_build, run_dir):
+    """A step of the clock offset in the tracking gear: the gear falls back,
+    and every re-entry starts from an integrator within 5 ppm of the new
+    offset, so the phase error after the loop settles meets 1/50 symbol."""
+    before, after = REENTRY_PPM
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
+                               linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, 2701, cd_set=1500, ppm=before,
+                     steps=[(REENTRY_STEP, after)], phase=4.0, frames_after=2,
+                     after_lock=["wait_until %d" % REENTRY_END],
+                     extra_clocks=REENTRY_END - LOCK_LIMIT)
+    walk = tr_walk(run.rec_dir)
+    gears = [(cycle, gear) for cycle, gear in walk.gear_changes() if cycle > run.locked]
+    target = ppm_word(after)
+    starts = [{"cycle": cycle, "average_ppm": word_ppm(average / 2.0 ** 16),
+               "error_ppm": word_ppm(average / 2.0 ** 16) - after}
+              for cycle, average, _ in walk.starts if cycle > REENTRY_STEP]
+    figures = timing_figures(run, config, REENTRY_STEP + SETTLED)
+    synth = synth_after(run.rec_dir, REENTRY_STEP + SETTLED)
+    figures.update(gear_at_step=int(walk.gear[REENTRY_STEP]), gear_changes=gears,
+                   starts=starts, word_ppm=word_ppm(float(synth.mean())),
+                   lock_lost=lock_lost(run), locked=run.locked)
+    save_report(run_dir, figures)
+    print("re-entry: locked at %d, gear %d at the step, gear changes %s, starts %s, RMS %.2f/1024 "
+          "from %d (mean %.2f, worst %.1f), word %.2f ppm for %.0f, lock lost %s" % (
+              run.locked, figures["gear_at_step"], gears,
+              [("%d" % item["cycle"], "%.2f ppm" % item["error_ppm"]) for item in starts],
+              figures["rms_error"], REENTRY_STEP + SETTLED, figures["mean_error"],
+              figures["worst_error"], figures["word_ppm"], after, figures["lock_lost"]))
+
+    run.require(frames=2)
+    assert run.locked < REENTRY_STEP and figures["gear_at_step"] == 1, (
+        "the tracking gear was not up at the step (locked at %d)" % run.locked)
+    assert starts, "the tracking gear did not start again after the step: %s" % gears
+    assert not figures["lock_lost"], "lock lost (IRQ_STATUS %08x)" % run.registers["IRQ_STATUS"]
+    late = [item for item in starts if abs(item["error_ppm"]) > START_LIMIT_PPM]
+    assert not late, "tracking gear started %s ppm off the offset" % [
+        round(item["error_ppm"], 2) for item in late]
+    assert figures["rms_error"] <= RMS_PHASE_LIMIT, "RMS phase error %.2f/1024 symbol" % (
+        figures["rms_error"])
+    assert abs(float(synth.mean()) - target) <= ppm_word(-1.0), figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+def still_phase(config):
+    """ADC start phase, in emulator samples, that puts the sampling phase of
+    the compensated stream on the symbol grid while the clock offset is
+    cancelled, so that the smoothed phase sits near zero with the loop open."""
+    stream = PARAMS.DT_FE_DLY_SMP + PARAMS.DT_CDC_DLY_SMP
+    shift = carrier_shift_samples(config.cd_ps_nm, config.freq_offset_hz)
+    return float((OVERSAMPLE / 2.0 * (stream - shift)) % OVERSAMPLE)
+
+
+ENABLE_PPM = 80.0
+ENABLE_WAIT = 1024
+ENABLE_END = 32000
+FAR_PHASE = 128.0                        # 1/8 symbol, the far limit of the gears
+
+ENABLE_ISSUE = ("pending: the figure of the run on the design in which the tracking gear "
+                "survives an enable of the loop")
+
+
+@pytest.mark.xfail(reason=ENABLE_ISSUE, strict=False)
+def test_loop_enabled_in_tracking_gear(tb_build, run_dir):
+    """Lock with the loop open and SYNTH_BASE cancelling +80 ppm, so the gear
+    rises on tr_lock alone. Then close the loop and hand it the whole offset:
+    the phase must stay within 1/8 symbol, the lock must hold and the word
+    must settle at the offset."""
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
+                               linewidth_hz=100e3)
+    base = int(round(ppm_word(ENABLE_PPM))) & ((1 << PARAMS.DT_SYNTH_W) - 1)
+    after_lock = ["wait %d" % ENABLE_WAIT, "mark enable",
+                  write("CTRL", ctrl(cd_fixed=True, tr_loop=True)), write("SYNTH_BASE", 0),
+                  "wait_until %d" % ENABLE_END]
+    run = locked_run(tb_build, run_dir, config, 2702, cd_set=1500, tr_loop=False,
+                     ppm=ENABLE_PPM, phase=still_phase(config), frames_after=2,
+                     setup=[write("SYNTH_BASE", base)], after_lock=after_lock,
+                     extra_clocks=ENABLE_END - LOCK_LIMIT)
+    enabled = run.marks("enable")
+    assert enabled, "the run did not reach the loop enable: " + run.result.summary()
+    enable = enabled[0]
+    walk = tr_walk(run.rec_dir)
+    cycles, errors = phase_errors(run, config, enable)
+    gears = [(cycle, gear) for cycle, gear in walk.gear_changes() if cycle > run.locked]
+    settle_from = ENABLE_END - 4 * SIZES.n_word
+    settled = errors[cycles >= settle_from]
+    synth = synth_after(run.rec_dir, settle_from)
+    figures = {"enable": enable, "gear_at_enable": int(walk.gear[enable]),
+               "phase_before": float(np.mean(phase_errors(run, config, run.locked,
+                                                          enable)[1])),
+               "peak_error": float(np.abs(errors).max()),
+               "peak_cycle": int(cycles[np.argmax(np.abs(errors))]),
+               "rms_settled": rms(settled), "word_ppm": word_ppm(float(synth.mean())),
+               "gear_changes": gears, "lock_lost": lock_lost(run)}
+    save_report(run_dir, figures)
+    print("loop enable at %d in gear %d (mean phase error before %.1f/1024): peak error %.1f/1024 "
+          "at %d, RMS %.2f/1024 from %d, word %.2f ppm for %.0f, gear changes %s, lock lost %s"
+          % (enable, figures["gear_at_enable"], figures["phase_before"],
+             figures["peak_error"], figures["peak_cycle"], figures["rms_settled"], settle_from,
+             figures["word_ppm"], ENABLE_PPM, gears, figures["lock_lost"]))
+
+    run.require(frames=2)
+    assert figures["gear_at_enable"] == 1, "the gear did not rise with the loop open"
+    assert not figures["lock_lost"], "lock lost (IRQ_STATUS %08x)" % run.registers["IRQ_STATUS"]
+    assert figures["peak_error"] <= FAR_PHASE, "phase error %.1f/1024 symbol at %d" % (
+        figures["peak_error"], figures["peak_cycle"])
+    assert figures["rms_settled"] <= RMS_PHASE_LIMIT, figures
+    assert abs(figures["word_ppm"] - ENABLE_PPM) <= 1.0, figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# Bursts of lost light, short enough that a lock window of 64 blocks never
+# holds the 16 weak blocks that fail it, and too short for FE_LOS at its
+# reset threshold, which noise alone stays above
+FADE_BURST   = 6                         # clocks of lost light
+FADE_PERIOD  = 128
+FADE_COUNT   = 24
+FADE_WAIT    = 2048                      # clocks after lock
+FADE_SPAN    = 40                        # clocks around a burst, pipeline included
+
+FADE_ISSUE = ("pending: the figure of the run on the design in which a weak block still "
+              "updates the smoothed phase")
+
+
+def walk_across(cycles, errors, points, span):
+    """Change of the phase error from the 16 words before each point to the
+    16 words after it plus span."""
+    moves = []
+    for point in points:
+        before = errors[(cycles >= point - 16) & (cycles < point)]
+        after = errors[(cycles >= point + span) & (cycles < point + span + 16)]
+        if before.size and after.size:
+            moves.append(float(after.mean() - before.mean()))
+    return moves
+
+
+@pytest.mark.xfail(reason=FADE_ISSUE, strict=False)
+def test_weak_blocks_hold_phase(tb_build, run_dir):
+    """Short losses of light in the tracking gear make runs of weak blocks.
+    The applied phase must move across them no more than across stretches of
+    the same length without them, and the lock must hold."""
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
+                               linewidth_hz=100e3)
+    bursts = []
+    for _ in range(FADE_COUNT):
+        bursts += ["los %d -1" % LIGHT_LOST, "wait %d" % FADE_BURST, "los 0 -1",
+                   "wait %d" % (FADE_PERIOD - FADE_BURST)]
+    run = locked_run(tb_build, run_dir, config, 2703, cd_set=1500, ppm=80.0, phase=4.5,
+                     frames_after=3, after_lock=["wait %d" % FADE_WAIT] + bursts,
+                     extra_clocks=FADE_WAIT + FADE_COUNT * FADE_PERIOD)
+    lost = [cycle for cycle, fields in run.result.entries("los") if fields[0] == str(LIGHT_LOST)]
+    assert len(lost) == FADE_COUNT, "bursts at %s" % lost
+    walk = tr_walk(run.rec_dir)
+    first, last = lost[0], lost[-1] + FADE_PERIOD
+    weak = np.asarray(walk.weak_clocks)
+    in_bursts = int(((weak >= first) & (weak < last)).sum())
+    per_window = max(int(((weak >= clock) & (weak < clock + 64)).sum())
+                     for clock in range(first, last, 8))
+    cycles, errors = phase_errors(run, config, first - FADE_PERIOD, last + FADE_PERIOD)
+    across = walk_across(cycles, errors, lost, FADE_BURST + FADE_SPAN)
+    quiet = walk_across(cycles, errors, [cycle + FADE_PERIOD // 2 for cycle in lost],
+                        FADE_BURST + FADE_SPAN)
+    span = errors[(cycles >= first) & (cycles < last)]
+    figures = {"bursts": lost, "weak_blocks": in_bursts, "weak_per_window": per_window,
+               "gear_at_first": int(walk.gear[first]), "walk_rms": rms(across),
+               "quiet_rms": rms(quiet), "rms": rms(span), "lock_lost": lock_lost(run),
+               "tr_lock_changes": [change for change in walk.lock_changes()
+                                   if change[0] > run.locked]}
+    save_report(run_dir, figures)
+    print("weak blocks: %d in %d bursts (at most %d in 64 clocks), gear %d: phase walk across a "
+          "burst %.2f/1024 RMS, across a quiet stretch %.2f/1024, RMS %.2f/1024 over the "
+          "bursts, tr_lock changes %s, lock lost %s" % (
+              in_bursts, FADE_COUNT, per_window, figures["gear_at_first"], figures["walk_rms"],
+              figures["quiet_rms"], figures["rms"], figures["tr_lock_changes"],
+              figures["lock_lost"]))
+
+    run.require(frames=2)
+    assert in_bursts >= FADE_COUNT * FADE_BURST, "only %d weak blocks" % in_bursts
+    assert figures["gear_at_first"] == 1, "the tracking gear was not up at the first burst"
+    assert not figures["lock_lost"], "lock lost (IRQ_STATUS %08x)" % run.registers["IRQ_STATUS"]
+    assert figures["walk_rms"] <= 2.0 * figures["quiet_rms"], figures
+    assert figures["rms"] <= RMS_PHASE_LIMIT, figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+GAP_WAIT   = 300
+GAP_CLOCKS = 400
+ADC_GAP    = 1
+CAUSE_LOS  = 1 << REG["DT_STAT_CAUSE_LSB"]
+
+
+def test_gap_without_blocks(tb_build, run_dir):
+    """A gap of adc_valid in lock: the sequencer leaves lock on the loss of
+    signal, and the next attempt leaves TIMING only on a tr_lock judged from
+    blocks after the gap, whatever tr_lock did through it."""
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
+                               linewidth_hz=100e3)
+    after_lock = ["wait %d" % GAP_WAIT, "los %d -1" % ADC_GAP, "wait %d" % GAP_CLOCKS,
+                  "los 0 -1", log("STATUS"), poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT,
+                                                  LOCK_LIMIT), "mark relocked"]
+    run = locked_run(tb_build, run_dir, config, 2704, cd_set=1500, ppm=80.0, phase=5.0,
+                     frames_after=2, after_lock=after_lock, extra_clocks=RELOCK_CLOCKS)
+    gaps = [cycle for cycle, fields in run.result.entries("los") if fields[0] == str(ADC_GAP)]
+    back = [cycle for cycle, fields in run.result.entries("los") if fields[0] == "0"]
+    assert gaps and back, "the run did not reach the gap: " + run.result.summary()
+    gap, back = gaps[0], back[-1]
+    walk = tr_walk(run.rec_dir)
+    from dtmodel.tr import Tr
+    delay = Tr(SIZES.P).update_delay
+    blocks = [clock for clock, _ in walk.smoothed_at if gap + delay < clock < back + delay]
+    lock_in_gap = [(cycle, value) for cycle, value in walk.lock_changes()
+                   if gap <= cycle <= back + delay]
+    status = [value for cycle, value, _, _ in run.result.logged("STATUS") if cycle >= back]
+    modes = [(cycle, value) for cycle, value in
+             zip(*read_cfg_changes(run.rec_dir, "ctl_eq_mode")) if cycle > back]
+    timing_end = next((cycle for cycle, value in modes if value != 0), None)
+    judged = [(clock, result) for clock, result in walk.windows
+              if timing_end is not None and clock <= timing_end]
+    figures = {"gap": gap, "back": back, "blocks_in_gap": len(blocks),
+               "tr_lock_at_gap": int(walk.lock[gap]), "tr_lock_at_back": int(walk.lock[back]),
+               "tr_lock_changes_in_gap": lock_in_gap, "timing_end": timing_end,
+               "last_window": judged[-1] if judged else None,
+               "relocked": run.marks("relocked"),
+               "status_after": ["%08x" % value for value in status[:1]]}
+    save_report(run_dir, figures)
+    print("gap %d to %d: %d blocks in it, tr_lock %d at the gap and %d at its end, changes %s, "
+          "TIMING left at %s on the window at %s, STATUS after %s, relocked %s" % (
+              gap, back, len(blocks), figures["tr_lock_at_gap"], figures["tr_lock_at_back"],
+              lock_in_gap, timing_end, figures["last_window"], figures["status_after"],
+              figures["relocked"]))
+
+    assert run.result.passed(), run.result.summary()
+    assert status and status[0] & CAUSE_LOS, "STATUS %s without the LOS cause" % (
+        figures["status_after"])
+    assert timing_end is not None, "no new attempt left TIMING after the gap"
+    assert judged and judged[-1][0] > back and judged[-1][1] == 1, (
+        "TIMING ended at %d on the lock window at %s, gap ended at %d" % (
+            timing_end, figures["last_window"], back))
+    assert figures["relocked"], "no frame lock after the gap"
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+def read_cfg_changes(rec_dir, name):
+    from dtmodel.record import read_cfg
+    cycles, values = read_cfg(rec_dir, PARAMS).changes[name]
+    return [int(cycle) for cycle in cycles], [int(value) for value in values]

@@ -77,3 +77,69 @@ def dgd_field(taps):
 
 def _isqrt(value):
     return math.isqrt(int(value))
+
+
+# ---- RDE entry check --------------------------------------------------------------
+OUT_POWER_SYMBOLS = 2048
+OUT_POWER_SHIFT   = 11
+OUT_POWER_DELAY   = 3
+RDE_BAND_LOW      = 85
+RDE_BAND_MEAN     = 132
+RDE_BAND_HIGH     = 115
+MODE_HOLD         = 0
+MODE_CMA          = 1
+MODE_RDE          = 2
+
+
+def out_power_changes(words_x, words_y, cycles, P):
+    """eqa_out_power of dt_eqa from the mimo words after a reset, as
+    (clock, value) at every change from 0."""
+    words = OUT_POWER_SYMBOLS // (2 * P)
+    energy = np.zeros(len(cycles), dtype=np.int64)
+    for words_pol in (words_x, words_y):
+        real = np.asarray(words_pol.real, dtype=np.int64)
+        imag = np.asarray(words_pol.imag, dtype=np.int64)
+        energy += (real * real + imag * imag).sum(axis=1)
+    changes = []
+    value = 0
+    for last in range(words - 1, len(cycles), words):
+        total = int(energy[last - words + 1:last + 1].sum())
+        new = min(FIELD_MAX, total >> OUT_POWER_SHIFT)
+        if new != value:
+            changes.append((int(cycles[last]) + OUT_POWER_DELAY, new))
+        value = new
+    return changes
+
+
+def rde_power_passes(power, r2):
+    """The band of the CMA to RDE transition: 0.85 to 1.15 of R2 / 1.32."""
+    return RDE_BAND_LOW * r2 <= RDE_BAND_MEAN * power <= RDE_BAND_HIGH * r2
+
+
+def cma_exits(mode_changes, mod16_at, power_at, r2_at, timeout):
+    """Expected and recorded ctl_eq_mode after every CMA state with MOD16 set.
+
+    mode_changes: (clock, ctl_eq_mode) at every change. CMA is entered where
+    the mode rises from 0 to 1 and, with MOD16 set, ends at its timeout T4 in
+    RDE (mode 2) or FAIL (mode 0), the new mode being present T4 + 1 clocks
+    after the entry. The test takes the power and R2 of the clock before the
+    clock of the timeout. Returns (entry, exit clock, expected mode, recorded
+    mode, power, R2) per CMA state; an exit clock of None means that the mode
+    left 1 before the timeout, which an override does."""
+    result = []
+    changes = list(mode_changes)
+    for index, (clock, mode) in enumerate(changes):
+        before = changes[index - 1][1] if index else MODE_HOLD
+        if mode != MODE_CMA or before != MODE_HOLD or not mod16_at(clock):
+            continue
+        exit_clock = clock + timeout + 1
+        following = changes[index + 1] if index + 1 < len(changes) else None
+        if following is not None and following[0] < exit_clock:
+            result.append((clock, None, None, following[1], None, None))
+            continue
+        power, r2 = power_at(exit_clock - 2), r2_at(exit_clock - 2)
+        expected = MODE_RDE if rde_power_passes(power, r2) else MODE_HOLD
+        recorded = following[1] if following is not None and following[0] == exit_clock \
+            else MODE_CMA
+        result.append((clock, exit_clock, expected, recorded, power, r2))
+    return result

@@ -56,6 +56,7 @@ def event_widths(params):
         "tr_shift_ack":     [1, p.DT_CPX_W, p.DT_CPX_W],
         "tr_lock":          [1],
         "eqa_singular":     [],
+        "eqa_out_power":    [p.DT_CNT16_W],
         "cpr_pilot_valid":  [p.DT_PERR_BUS_W],
     }
 

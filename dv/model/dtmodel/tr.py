@@ -197,10 +197,19 @@ class LoopWalk:
         self.gear = np.zeros(last_cycle + 2, dtype=np.int8)
         self.lock = np.zeros(last_cycle + 2, dtype=np.int8)
         self.average_count = np.zeros(last_cycle + 2, dtype=np.int64)
+        self.integrator = np.zeros(last_cycle + 2, dtype=np.int64)
         self.synth = np.zeros(last_cycle + 1, dtype=np.int64)
         self.clamps = []
+        self.windows = []
+        self.starts = []
+        self.weak_clocks = [clock for clock, _, weak in blocks if weak]
         self._walk(blocks, np.asarray(words, dtype=np.int64),
                    sorted((int(c), int(d)) for c, d in shifts), last_cycle, start)
+
+    def gear_changes(self):
+        """(clock, G) at every change after reset, G 0 at reset."""
+        steps = np.nonzero(np.diff(self.gear.astype(np.int64)))[0] + 1
+        return [(int(c), int(self.gear[c])) for c in steps]
 
     def lock_changes(self):
         """(clock, tr_lock) at every change after reset, tr_lock 0 at reset."""
@@ -247,6 +256,7 @@ class LoopWalk:
             self.gear[clock] = gear
             self.lock[clock] = lock
             self.average_count[clock] = count
+            self.integrator[clock] = integrator
             active = clock + 1 >= start
             dd = int(config("ctl_eq_mode", clock)) == MODE_DD
             enable = int(config("ctl_tr_loop_en", clock))
@@ -291,6 +301,7 @@ class LoopWalk:
                 next_lock = int(next_clean and next_weak_count < WEAK_WINDOW_LIMIT
                                 and abs(u_pending - next_reference) <= tolerance)
                 next_window = 0
+                self.windows.append((clock + 1, next_lock))
             if clamp:
                 next_lock = 0
 
@@ -361,6 +372,8 @@ class LoopWalk:
                     n = -ep
                     next_p = int(sat((n << ptw) >> (kp + 2 + 4 * gear), WORD_WIDTH))
                     begin = average if (gear and not gear_before) else integrator
+                    if gear and not gear_before:
+                        self.starts.append((clock, average, integrator))
                     total = begin + ((n << (ptw + 16)) >> (ki + 5 + 8 * gear))
                     next_integrator = max(-rail, min(rail, total))
                     if total != next_integrator:
@@ -389,6 +402,7 @@ class LoopWalk:
         self.gear[last_cycle + 1] = gear
         self.lock[last_cycle + 1] = lock
         self.average_count[last_cycle + 1] = count
+        self.integrator[last_cycle + 1] = integrator
 
 
 def synth_words(P, smoothed_at, last_cycle, config, start=0):

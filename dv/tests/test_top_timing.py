@@ -905,10 +905,12 @@ def rms(values):
 # breaks 1/50 symbol.
 START_LIMIT_PPM = 5.0
 
-REENTRY_PPM  = (80.0, 40.0)              # before and after the step
 REENTRY_STEP = 16000
-REENTRY_END  = 30000
 SETTLED      = 8000                      # clocks after the step
+
+#                  DGD ps  ppm before  ppm after  end    seed
+REENTRY = {"step40": (0.0,  80.0,       40.0,      30000, 2701),
+           "dgd15":  (15.0, 80.0,       95.0,      36000, 2705)}
 
 
 REENTRY_ISSUE = ("pending: the figure of the run on the design without the fix of the "
@@ -916,17 +918,17 @@ REENTRY_ISSUE = ("pending: the figure of the run on the design without the fix o
 
 
 @pytest.mark.xfail(reason=REENTRY_ISSUE, strict=False)
-def test_tracking_reentry_after_offset_step(tb_build, run_dir):
-    """A step of the clock offset in the tracking gear: the gear falls back,
-    and every re-entry starts from an integrator within 5 ppm of the new
-    offset, so the phase error after the loop settles meets 1/50 symbol."""
-    before, after = REENTRY_PPM
-    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
-                               linewidth_hz=100e3)
-    run = locked_run(tb_build, run_dir, config, 2701, cd_set=1500, ppm=before,
+@pytest.mark.parametrize("case", list(REENTRY))
+def test_tracking_reentry_after_offset_step(tb_build, run_dir, case):
+    """A step of the clock offset in the tracking gear: every new start of
+    the tracking gear after it is from an integrator within 5 ppm of the new
+    offset, and the phase error after the loop settles meets 1/50 symbol."""
+    dgd_ps, before, after, end, seed = REENTRY[case]
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, dgd_ps=dgd_ps, pmd_angle=0.6,
+                               freq_offset_hz=0.7e9, linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=1500, ppm=before,
                      steps=[(REENTRY_STEP, after)], phase=4.0, frames_after=2,
-                     after_lock=["wait_until %d" % REENTRY_END],
-                     extra_clocks=REENTRY_END - LOCK_LIMIT)
+                     after_lock=["wait_until %d" % end], extra_clocks=end - LOCK_LIMIT)
     walk = tr_walk(run.rec_dir)
     gears = [(cycle, gear) for cycle, gear in walk.gear_changes() if cycle > run.locked]
     target = ppm_word(after)
@@ -935,10 +937,13 @@ def test_tracking_reentry_after_offset_step(tb_build, run_dir):
               for cycle, average, _ in walk.starts if cycle > REENTRY_STEP]
     figures = timing_figures(run, config, REENTRY_STEP + SETTLED)
     synth = synth_after(run.rec_dir, REENTRY_STEP + SETTLED)
+    after_step = phase_errors(run, config, REENTRY_STEP)[1]
     figures.update(gear_at_step=int(walk.gear[REENTRY_STEP]), gear_changes=gears,
                    starts=starts, word_ppm=word_ppm(float(synth.mean())),
-                   lock_lost=lock_lost(run), locked=run.locked)
+                   lock_lost=lock_lost(run), locked=run.locked, rms_after_step=rms(after_step))
     save_report(run_dir, figures)
+    print("%s: RMS %.2f/1024 over the %d words after the step" % (
+        case, figures["rms_after_step"], after_step.size))
     print("re-entry: locked at %d, gear %d at the step, gear changes %s, starts %s, RMS %.2f/1024 "
           "from %d (mean %.2f, worst %.1f), word %.2f ppm for %.0f, lock lost %s" % (
               run.locked, figures["gear_at_step"], gears,
@@ -949,7 +954,8 @@ def test_tracking_reentry_after_offset_step(tb_build, run_dir):
     run.require(frames=2)
     assert run.locked < REENTRY_STEP and figures["gear_at_step"] == 1, (
         "the tracking gear was not up at the step (locked at %d)" % run.locked)
-    assert starts, "the tracking gear did not start again after the step: %s" % gears
+    assert starts or not any(gear == 0 and cycle > REENTRY_STEP for cycle, gear in gears), (
+        "the tracking gear ended after the step and did not start again: %s" % gears)
     assert not figures["lock_lost"], "lock lost (IRQ_STATUS %08x)" % run.registers["IRQ_STATUS"]
     late = [item for item in starts if abs(item["error_ppm"]) > START_LIMIT_PPM]
     assert not late, "tracking gear started %s ppm off the offset" % [

@@ -160,6 +160,7 @@ LOCK_HOLD     = 256
 NEAR_LIMIT    = 1 << 14
 TRACK_COUNT   = 4095
 AVERAGE_MAX   = 4095
+AVERAGE_BOUND = 1 << 30
 
 
 def loop_delay(P):
@@ -250,6 +251,7 @@ class LoopWalk:
         s_value = 0
         gear_before = 0
         weak_before = False
+        dd_before = enable_before = 0
 
         for clock in range(last_cycle + 1):
             self.synth[clock] = synth
@@ -309,14 +311,19 @@ class LoopWalk:
             new = block_at.get(clock)
             next_pending = None
             next_gear, next_run = gear, run_count
+            gear_fall = False
             if new is not None:
-                s_value = smoothed if self.smoothing else new[0]
+                if self.smoothing:
+                    s_value = smoothed if smoothed is not None else 0
+                else:
+                    s_value = new[0]
                 weak = new[1]
                 next_pending = (int(sat((s_value + 128) >> 8, 16)), weak)
                 if dd and not weak:
                     if gear == 0:
                         near = -NEAR_LIMIT <= s_value < NEAR_LIMIT
-                        start_tracking = (enable and count >= TRACK_COUNT) or (
+                        settled = -AVERAGE_BOUND <= integrator - average < AVERAGE_BOUND
+                        start_tracking = (enable and count >= TRACK_COUNT and settled) or (
                             not enable and lock)
                         if near and start_tracking:
                             next_gear = 1
@@ -329,22 +336,26 @@ class LoopWalk:
                             next_run = run_count + 1
                         else:
                             next_gear, next_run = 0, 0
-            if not dd:
+                            gear_fall = True
+            if not dd or (enable and not enable_before):
                 next_gear, next_run = 0, 0
 
             # Smoothing of a block whose s is present at the next clock
             following = block_at.get(clock + 1) if self.smoothing else None
             if following is not None:
-                value = following[0]
-                if smoothed is None:
+                value, weak_following = following
+                if weak_following:
+                    pass
+                elif smoothed is None:
                     smoothed = value
                 else:
                     shift = 4 + 4 * gear
                     error = int(_signed(value - smoothed, 18))
                     smoothed = (smoothed + ((error + (1 << (shift - 1))) >> shift)
                                 - symbol_wrap(smoothed))
-                self.smoothed_at.append((clock + 1, smoothed))
-                self.updates.append((clock + 2, int(sat((smoothed + 128) >> 8, 16))))
+                held = smoothed if smoothed is not None else 0
+                self.smoothed_at.append((clock + 1, held))
+                self.updates.append((clock + 2, int(sat((held + 128) >> 8, 16))))
             if new is not None:
                 u = int(sat((s_value + 128) >> 8, 16))
 
@@ -381,6 +392,10 @@ class LoopWalk:
                     elif lock:
                         next_average = average + ((integrator - average) >> count.bit_length())
                         next_count = min(count + 1, AVERAGE_MAX)
+
+                # Restart of the average when DD or the tracking gear ends
+                if enable and ((dd_before and not dd) or gear_fall):
+                    next_average, next_count = average, 0
                 next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
                 next_p_word = p
                 if enable:
@@ -395,6 +410,7 @@ class LoopWalk:
 
             weak_before = new[1] if new is not None else False
             gear_before = gear
+            dd_before, enable_before = dd, enable
             lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
             weak_count = next_weak_count
             pending = next_pending

@@ -1521,6 +1521,29 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_timestamp_frequency_offset``
      - -2.5, 0, +1.5 and +2.5 GHz at 2,000 ps/nm
      - every timestamp within 2/64 symbol
+   * - ``test_tracking_reentry_after_offset_step``
+     - a step of the clock offset in the tracking gear, +80 to +40 ppm
+       without DGD and +80 to +95 ppm with 15 ps DGD, loop on
+     - every new start of the tracking gear within 5 ppm of the new offset,
+       RMS phase error from 8,000 clocks after the step at most 1/50 symbol,
+       word within 1 ppm, no loss of lock, stages match
+   * - ``test_loop_enabled_in_tracking_gear``
+     - lock with the loop open, SYNTH_BASE cancelling +80 ppm and the
+       sampling phase on the symbol grid, then the loop closed and
+       SYNTH_BASE cleared in lock
+     - tracking gear up at the enable, phase error within 1/8 symbol, RMS
+       over the last four superframes at most 1/50 symbol, word within
+       1 ppm, no loss of lock, stages match
+   * - ``test_weak_blocks_hold_phase``
+     - 24 losses of light of 6 clocks, 128 clocks apart, in the tracking
+       gear at +80 ppm
+     - phase move across a burst at most twice that across a quiet stretch
+       (RMS over the bursts), RMS phase error at most 1/50 symbol, no loss
+       of lock, stages match
+   * - ``test_gap_without_blocks``
+     - 400 clocks of ``adc_valid`` low in lock
+     - CAUSE LOS, TIMING of the next attempt ends on a lock window judged
+       from blocks after the gap, relock, stages match
    * - ``test_timestamp_two_reacquisitions``, ``..._ten_...`` (sweep)
      - losses of light and datapath resets in turn, +80 ppm, 15 ps DGD
      - timestamps within 2/64 symbol and one marker latency over all locks
@@ -1543,6 +1566,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_unmodulated_input_declares_no_frame``
      - a constant point, and a dotting pattern with a clock tone
      - no state past FRAME_SRCH, no quadrant, FSYNC_STAT.FOUND clear
+   * - ``test_rde_entry_check_p4`` (``P = 4``)
+     - DP-16QAM at Es/N0 16 dB, and a DP-QPSK field with MOD16 set
+     - ``eqa_out_power`` equals the model at every change, every CMA exit
+       with MOD16 set goes to RDE or FAIL as the power band of the Design
+       Specification, section 4.12.3, gives, stages up to dt_eqa match
    * - ``test_sequencer_timeouts``
      - each failing timeout in turn, then changed dwell timeouts
      - STATUS.FAIL_STATE names the state, one retry, dwells as programmed

@@ -171,7 +171,12 @@ def read_tr(rec_dir):
 
 
 def phase_errors(run, config, first_cycle, last_cycle=None):
-    """Interpolation phase error of every dt_tr word from first_cycle on.
+    cycles, applied, truth = phase_terms(run, config, first_cycle, last_cycle)
+    return cycles, wrap_symbol(applied - truth)
+
+
+def phase_terms(run, config, first_cycle, last_cycle=None):
+    """Applied and true interpolation phase of every dt_tr word from first_cycle on.
 
     The true phase of a word is the offset of the nearest transmit symbol from
     its first sample, taken from the ADC model's own clock as rebuilt from the
@@ -202,7 +207,7 @@ def phase_errors(run, config, first_cycle, last_cycle=None):
         before = [int(fields[0], 16) for request, fields in requests if request < cycle]
         if before:
             moves[cycles >= cycle] += 512.0 if before[-1] else -512.0
-    return cycles, wrap_symbol(phases + moves - truth)
+    return cycles, phases + moves, truth
 
 
 def check_rebuilt_clock(run, times, step):
@@ -405,14 +410,18 @@ def stamp_split(run, config):
     section 4.8.7), timing is the mean error of the applied phase against the
     emulator's sampling phase, centroid is minus the mean tap centroid, and
     group delay is the formula's g less the carrier's true delay through the
-    CD bank. If the formula is right, the stamp error is their sum and the
-    rest is only its rounding to 1/64 symbol."""
+    CD bank. Averaging is the mean true phase over the superframe less the
+    true phase of the training word, which the average of the formula carries
+    when the sampling phase moves. The rest is then the stamp's rounding to
+    1/64 symbol (at most 8/1024) and any constant error of the formula."""
     from dtmodel.check import Context, _foe_frequency
     from dtmodel.fsync import CENT_DELAY, GROUP_DELAY_SCALE, TS_DELAY, centroid_at
     from dtmodel.mimo import unpack_taps
     from dtmodel.record import read_stream
-    cycles, errors = phase_errors(run, config, max(0, run.locked - 2 * SIZES.n_word))
-    ctx = Context(run.rec_dir, PARAMS)
+    cycles, applied, truth = phase_terms(run, config, max(0, run.locked - 2 * SIZES.n_word))
+    errors = wrap_symbol(applied - truth)
+    whole = Context(run.rec_dir, PARAMS)
+    ctx = whole.window(*whole.epochs()[0])
     frequency = _foe_frequency(ctx)
     taps = read_stream(run.rec_dir, "taps", PARAMS)
     tap_values = unpack_taps(taps.fields["eqa_taps"])
@@ -432,6 +441,8 @@ def stamp_split(run, config):
         clocks = np.arange(first, t0 + 1)
         words = np.searchsorted(cycles, clocks - PARAMS.DT_LAT_MIMO, side="right") - 1
         timing = float(errors[words].mean())
+        # The stamp averages the phase over the superframe, the arrival is at its end
+        averaging = float(wrap_symbol(truth[words] - truth[words[-1]]).mean())
         centroid = -float(np.mean([centroid_at(taps.cycles, tap_values, int(clock) + CENT_DELAY)
                                    for clock in clocks]))
         applied = signed(int(ctx.config("ctl_cd_applied", t0)), PARAMS.DT_CD_W)
@@ -440,8 +451,9 @@ def stamp_split(run, config):
         g = ((((applied * word) >> 14) * GROUP_DELAY_SCALE) + (1 << 25)) >> 26
         total = 16.0 * (frame.stamp - 64.0 * (run.truth[index] / 2.0 + offset))
         item = {"cycle": int(t0), "total": total, "timing": timing, "centroid": centroid,
-                "group_delay": g - true_delay, "g": int(g), "true_delay": true_delay}
-        item["rest"] = total - timing - centroid - item["group_delay"]
+                "group_delay": g - true_delay, "averaging": averaging, "g": int(g),
+                "true_delay": true_delay}
+        item["rest"] = total - timing - centroid - item["group_delay"] - averaging
         split.append(item)
         previous = t0
     return split
@@ -487,7 +499,7 @@ def test_timestamp_across_cd(tb_build, run_dir, case):
     for item in split:
         print("  stamp at %(cycle)d in 1/1024 symbol: total %(total).1f = timing %(timing).1f "
               "+ centroid %(centroid).1f + group delay %(group_delay).1f (g %(g)d, true "
-              "%(true_delay).1f) + rest %(rest).1f" % item)
+              "%(true_delay).1f) + averaging %(averaging).1f + rest %(rest).1f" % item)
     run.require(frames=3)
     assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
         summary["worst"])
@@ -1122,7 +1134,9 @@ def test_gap_without_blocks(tb_build, run_dir):
     blocks after the gap, whatever tr_lock did through it."""
     config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, freq_offset_hz=0.7e9,
                                linewidth_hz=100e3)
-    after_lock = ["wait %d" % GAP_WAIT, "los %d -1" % ADC_GAP, "wait %d" % GAP_CLOCKS,
+    state_mask = (1 << REG["DT_STAT_STATE_W"]) - 1
+    after_lock = [poll("STATUS", state_mask, REG["DT_SEQ_LOCKED"], 2 * SIZES.n_word),
+                  "wait %d" % GAP_WAIT, "los %d -1" % ADC_GAP, "wait %d" % GAP_CLOCKS,
                   "los 0 -1", log("STATUS"), poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT,
                                                   LOCK_LIMIT), "mark relocked"]
     run = locked_run(tb_build, run_dir, config, 2704, cd_set=1500, ppm=80.0, phase=5.0,

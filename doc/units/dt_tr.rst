@@ -105,8 +105,8 @@ modulo half a symbol. It is not built.
 ~~~~~~~~~~~~~~~
 
 The smoothed phase ``s`` is 24 bits signed in 2^-18 symbol, 8 bits finer
-than the reported phase. The first block after reset loads ``s = m``. Every
-later block updates
+than the reported phase. The first block after reset that is not weak
+(section 4.5.6) loads ``s = m``. Every later block that is not weak updates
 
 ``e = (m - s) mod 2^18``, taken as signed 18 bits
 
@@ -121,7 +121,10 @@ error of at most about one symbol. ``s`` stays within ±(2^18 + 2^13) and
 needs no saturation. The filter shift ``k`` is 4 in the acquisition gear
 and 8 in the tracking gear, with the gear ``G`` of section 4.5.9 at the
 clock of the update, which is the clock before the new ``s`` is present
-(section 4.5.8, step 3). The phase in 1/1024 symbol is
+(section 4.5.8, step 3). A weak block leaves ``s`` as it is, because its
+phase is close to uniform over a symbol and would walk ``s`` by about 1/1024
+symbol per block in the tracking gear. It still counts as an update of
+``u`` for the lock window. The phase in 1/1024 symbol is
 ``u = sat16((s + 128) >>> 8)``, and a step of ``W`` moves
 it by 1024.
 
@@ -191,8 +194,8 @@ window is not clean when 16 or more of its 64 blocks were weak or when a
 word was clamped during it. A lost tone makes every block weak, while a
 15 ps DGD channel fades the tone below the limit in single blocks (one in
 about 3,100 in the record of ``test_timestamp_across_cd`` at -2,400 ps/nm),
-which must not drop the lock. A weak block also leaves the loop and the
-gear as they are (sections 4.5.8 and 4.5.9). A clamp (``r`` outside
+which must not drop the lock. A weak block also leaves ``s``, the loop and
+the gear as they are (sections 4.5.4, 4.5.8 and 4.5.9). A clamp (``r`` outside
 ±1024) sets ``tr_lock`` to 0 at once. Lock therefore needs at least 64
 blocks after reset or after a clamp.
 
@@ -205,6 +208,14 @@ sees the old value. A word presented at ``t_w`` with ``r`` outside ±1024
 sets ``tr_lock`` to 0 at the end of ``t_w`` and makes the open window not
 clean. A clamp in a clock at which no window is open (between the 64th
 update of one window and the first of the next) counts against no window.
+
+dt_cdc forms a block only from valid words, so a gap in ``adc_valid`` makes
+no update, and ``tr_lock``, ``s``, the loop and the gear hold through it.
+``fe_los`` is high from the clock after ``adc_valid`` falls until a full
+power window after the gap (section 4.1.6), and the sequencer leaves its
+locked states on it, so the held ``tr_lock`` is never acted on. A loss of
+optical power with words still arriving makes weak blocks, and the window
+open at that time fails.
 
 4.5.7 Recentering
 ~~~~~~~~~~~~~~~~~
@@ -239,6 +250,15 @@ sample by the same small amount as the rest of the word. A word that is
 clamped (section 4.5.6) moves by less than a sample, and two requests
 before one word move it by two, and dt_mimo's edit of its history is then
 not exact. dt_eqa makes one request per acknowledge.
+
+dt_tr does not bound ``g`` beyond its 16-bit saturation. Note that the
+margin from the applied phase to the clamp is ``1024 - |u - g|``, so it is
+512 less the phase at ``|g| = 512``, and at ``|g| = 1024`` about half of the
+words in lock clamp and ``tr_lock`` stays 0. With a fixed delay bias ``B``
+of the channel (in 1/1024 symbol) the tap centroid settles at ``B - g``, so
+the moves keep ``|g|`` at 512 or less while ``|B|`` is below 896. A larger
+``|g|`` needs a second net move in the same direction, which only an
+equalizer solution about a symbol off center would ask for.
 
 4.5.8 Timing loop
 ~~~~~~~~~~~~~~~~~
@@ -292,10 +312,15 @@ before the update and ``b(N)`` the number of bits needed for ``N`` (0 for
   and ``N = min(N + 1, 4095)``;
 * otherwise ``A`` and ``N`` hold.
 
-``A`` is therefore close to the mean of the integrator over the last
-``N`` updates in lock, up to 4096 of them, and ``N`` counts the updates in
-lock since the integrator last touched its rail. The first update in lock
-after a clamp loads ``A`` with ``I``.
+``N`` is also set to 0, and ``A`` holds, at the end of a clock in which
+``dd`` falls (``dd`` of section 4.5.9 is 0 and was 1 in the previous clock)
+or ``G`` falls by rule 3 of section 4.5.9. This takes precedence over an
+update in the same clock. ``A`` is therefore close to the mean of the
+integrator over the last ``N`` updates in lock, up to 4096 of them, and
+``N`` counts the updates in lock since the integrator last touched its
+rail, the sequencer last left DD or the tracking gear last ended. The first
+update in lock after that loads ``A`` with ``I``, so an average taken
+before a change of the clock offset is never loaded into the tracking gear.
 
 While ``ctl_tr_loop_en`` is 0, ``I``, ``p``, ``A`` and ``N`` are 0,
 ``synth_freq`` takes ``ctl_synth_base`` every clock and ``p_sent`` is 0, so
@@ -333,7 +358,12 @@ rail of 80 ppm this is about 34/1024 symbol. Such a loop clamps the
 integrator on most updates, so ``N`` never reaches the count that lets the
 tracking gear start (section 4.5.9), and the loop stays in the acquisition
 gear. The tracking gains would need about 17/1024 symbol for every ppm
-beyond the rail. When the rail is raised or the offset returns inside it,
+beyond the rail. A rail only a little above the offset delays the tracking
+gear as well, because the acquisition integrator wanders by tens of ppm on
+a 15 ps DGD channel and every clamp restarts the count. ``RAIL`` should
+therefore be at least the largest expected clock offset plus 60 ppm
+(257,698). The reset value of TR_RAIL leaves the word range as the only
+limit. When the rail is raised or the offset returns inside it,
 the integrator moves on from the rail at once, because it was clamped and
 not wound up.
 
@@ -347,27 +377,46 @@ and LOCKED. Let ``near`` be 1 when ``-2^14 <= s < 2^14`` (within 1/16
 symbol) and ``far`` be 1 when ``s >= 2^15`` or ``s < -2^15`` (beyond 1/8
 symbol). The rules below are applied in order.
 
-1. If ``dd`` is 0, ``G`` and ``R`` are set to 0.
+1. If ``dd`` is 0, or ``ctl_tr_loop_en`` is 1 and was 0 in the previous
+   clock, ``G`` and ``R`` are set to 0.
 2. Otherwise, at a clock at which a new ``s`` from a block that was not weak
    is present (step 3 of section 4.5.8), with ``G`` at 0: ``G`` is set to 1
-   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1 and ``N`` is 4095,
-   or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is 1. ``R`` stays 0.
+   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1, ``N`` is 4095 and
+   ``-2^30 <= I - A < 2^30``, or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is
+   1. ``R`` stays 0.
 3. Otherwise, at such a clock with ``G`` at 1: ``R`` is set to 0 when
    ``far`` is 0. When ``far`` is 1 and ``R`` is below 255, ``R`` counts up by
    one. When ``far`` is 1 and ``R`` is 255, ``G`` and ``R`` are set to 0.
 4. At any other clock ``G`` and ``R`` hold.
 
-``ctl_tr_loop_en``, ``N`` and ``tr_lock`` are taken at the clock of the new
-``s``. The tracking gear therefore starts only after 4095 updates in lock
-with the integrator off its rail, which also means only after ``tr_lock``
-has been 1 since the last reset, and only at a smoothed phase within 1/16
-symbol, so the change of gear starts near the settled point. It ends when
-the smoothed phase has stayed beyond 1/8 symbol for 256 new values in a row,
-and it starts again by rule 2 once the phase is back within 1/16 symbol.
-Single values beyond the limit do not end it, because with 15 ps of DGD the
-noise that the acquisition gear leaves on ``s`` can pass the limit at the
-change of gear. A weak block changes neither ``G`` nor ``R``. The gears
-are listed in the following table.
+``ctl_tr_loop_en``, ``N``, ``I``, ``A`` and ``tr_lock`` are taken at the
+clock of the new ``s``, which is before the loop update of that ``s``. The
+tracking gear therefore starts only after 4095 updates in lock with the
+integrator off its rail, which also means only after ``tr_lock`` has been 1
+since the last reset, and only at a smoothed phase within 1/16 symbol, so
+the change of gear starts near the settled point. It ends when the smoothed
+phase has stayed beyond 1/8 symbol for 256 new values in a row. Single
+values beyond the limit do not end it, because with 15 ps of DGD the noise
+that the acquisition gear leaves on ``s`` can pass the limit at the change
+of gear. The end restarts the count ``N``, so the tracking gear starts again
+by rule 2 only after 4095 more updates in lock and with the phase back
+within 1/16 symbol. A weak block changes neither ``G`` nor ``R``.
+
+The bound on ``I - A`` is 2^14 word units (3.8 ppm). It keeps the change of
+gear away from the moments at which the acquisition integrator has wandered
+far from its average. The words already sent when the gear changes carry
+that integrator, and the delay model of step 2 of section 4.5.8 sums only
+their proportional parts. At ``P = 16`` and ``L = 4`` the 44 clocks of words
+in flight move the phase by about 0.7/1024 symbol for every ppm of ``I - A``,
+so an acquisition integrator 50 ppm from its average would leave the
+tracking gear to pull back about 35/1024 symbol at its own slow rate. The
+acquisition integrator crosses its average many times in 4095 updates, so
+the bound delays the change of gear by a fraction of that count.
+
+Rule 1 also ends the gear when the loop is enabled. With the loop disabled
+the gear can rise on ``tr_lock`` alone while ``I`` is 0, and the tracking
+gains would otherwise have to pull in the whole clock offset from an empty
+integrator. The gears are listed in the following table.
 
 ========== ================ ========================== ==========================
 gear       smoothing ``k``  proportional shift         integral shift
@@ -387,7 +436,10 @@ white phase noise of ``sigma`` per block, the smoothing leaves
 ``k = 4`` and ``sigma / 22.6`` at ``k = 8``. At 15 ps of DGD and ``P = 16``
 ``sigma`` is about 245/1024 symbol (section 4.5.3), so the smoothing leaves
 about 10.8/1024 symbol in the tracking gear against the 1/50 symbol
-(20.5/1024) target. The wander of the loop adds to this. The acquisition
+(20.5/1024) target. The wrap of the detector at half a symbol and the
+wander of the loop add to this, to about 14 to 17/1024 in steady tracking
+in the white-noise model of the Design Review, section 7, so the margin is
+small. The acquisition
 gear leaves about 44/1024 from the smoothing alone, which is why the target
 is met only in the tracking gear.
 
@@ -397,13 +449,14 @@ is taken over 4095 updates or more, which narrows that error to a few ppm
 and dilutes the pull-in, or the move off the rail, that opened the average.
 The tracking gains remove the rest over a few thousand clocks, and in that
 time the applied phase lags the sampling phase by about 4/1024 symbol per
-ppm of the remaining error. A large step of the clock offset in the tracking gear can carry ``s`` past
-1/8 symbol for 256 values, and the acquisition gear then pulls it in until
+ppm of the remaining error. A large step of the clock offset in the
+tracking gear can carry ``s`` past 1/8 symbol for 256 values, and the
+acquisition gear then pulls it in and averages the integrator afresh until
 rule 2 applies again.
 
-The gear does not depend on ``ctl_tr_loop_en`` beyond rule 2. With the loop
-disabled the tracking gear sets only the smoothing, whose lag behind a clock
-offset grows sixteenfold, to about 4/1024 symbol per ppm at ``P = 16``. An
+The gear does not depend on ``ctl_tr_loop_en`` beyond rules 1 and 2. With
+the loop disabled the tracking gear sets only the smoothing, whose lag
+behind a clock offset grows sixteenfold, to about 4/1024 symbol per ppm at ``P = 16``. An
 open-loop drift carries ``s`` past 1/8 symbol in time and ends the tracking
 gear, which starts again whenever the drift brings ``s`` back within 1/16
 symbol.
@@ -415,25 +468,26 @@ A reset of dt_tr alone returns every register in the following table to its
 value there, whatever the sequencer state. The sample pipeline is not reset,
 and its output is ignored while ``tr_valid`` is low.
 
-================ ======= ==============================================
+================ ======= ===================================================
 register         reset   function
-================ ======= ==============================================
+================ ======= ===================================================
 tr_valid         0       output word valid
 tr_phase         0       applied phase
 tr_shift_ack     0       recentering acknowledge
 tr_shift_dir     0       recentering direction
 tr_lock          0       timing lock
 synth_freq       0       synthesizer word
-``s``            0       smoothed phase, loaded by the first block
+``s``            0       smoothed phase, loaded by the first block not weak
 ``g``            0       target phase
 lock window      0       count, reference and flags of section 4.5.6
 ``G``            0       gear
 ``R``            0       far run count
+previous inputs  0       ``dd`` and ``ctl_tr_loop_en`` of the previous clock
 ``p``, ``I``     0       loop proportional part and integrator
 ``A``, ``N``     0       integrator average and its count
 line, ``pend``   0       delay model of section 4.5.8
 ``ep``, ``w``    0       predicted error and loop word
-================ ======= ==============================================
+================ ======= ===================================================
 
 The history of the previous word (8 samples per polarization) also resets
 to 0. The seam samples belong to the sample pipeline and are not reset.

@@ -65,3 +65,4 @@ localparam integer TR_TRACK_HOLD_W = 8;
 localparam integer TR_AVG_CNT_W    = 12;
 localparam integer TR_AVG_SHIFT_W  = 4;
 localparam integer TR_AVG_READY    = 4095;
+localparam integer TR_AVG_NEAR_BIT = 14;

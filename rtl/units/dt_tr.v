@@ -225,7 +225,9 @@ module dt_tr (
       meas_valid_q   <= cordic_valid;
       smooth_valid_q <= meas_valid_q;
       smooth_weak_q  <= meas_weak_q;
-      if (meas_valid_q) begin
+      // A weak block carries a phase close to uniform over a symbol, so it
+      // leaves s alone rather than walk it.
+      if (meas_valid_q && !meas_weak_q) begin
         primed_q <= 1'b1;
         if (primed_q) smooth_q <= smooth_next;
         else smooth_q <= {{(TR_S_W - TR_M_W) {meas_q[TR_M_W-1]}}, meas_q};
@@ -237,18 +239,24 @@ module dt_tr (
   // Gear
   // ==========================================================================
   // Tracking starts in the DD states once the loop has a settled average of
-  // its integrator and the phase is near zero. With the loop off it needs
-  // tr_lock instead. A phase held beyond 1/8 symbol for 256 updates drops
-  // back to acquisition, and tracking starts again from the average once
-  // the phase returns. Blocks with a weak tone leave the gear alone.
+  // its integrator, the integrator is near that average and the phase is
+  // near zero. With the loop off it needs tr_lock instead. A phase held
+  // beyond 1/8 symbol for 256 updates drops back to acquisition and restarts
+  // the average, as does leaving DD. Blocks with a weak tone leave the gear
+  // alone.
   localparam integer NEAR_BIT = $clog2(TR_TRACK_NEAR);
   localparam integer LIMIT_BIT = $clog2(TR_TRACK_LIMIT);
 
   reg track_rise_q;
   reg [TR_TRACK_HOLD_W-1:0] far_cnt_q;
+  reg dd_q;
+  reg loop_en_q;
   wire avg_ready;
 
   wire track_allowed = (ctl_eq_mode == DT_EQ_MODE_DD);
+  wire dd_fall = dd_q && !track_allowed;
+  wire loop_en_rise = ctl_tr_loop_en && !loop_en_q;
+  wire gear_clear = !track_allowed || loop_en_rise;
   wire gear_update = smooth_valid_q && !smooth_weak_q;
   wire smooth_near_pos = !smooth_q[TR_S_W-1] && !(|smooth_q[TR_S_W-2:NEAR_BIT]);
   wire smooth_near_neg = smooth_q[TR_S_W-1] && (&smooth_q[TR_S_W-2:NEAR_BIT]);
@@ -258,13 +266,24 @@ module dt_tr (
   wire smooth_far = smooth_far_pos || smooth_far_neg;
   wire far_full = &far_cnt_q;
   wire track_ready = ctl_tr_loop_en ? avg_ready : tr_lock;
-  wire track_rise = track_allowed && gear_update && !track_q && smooth_near && track_ready;
+  wire track_rise = !gear_clear && gear_update && !track_q && smooth_near && track_ready;
+  wire track_fall = !gear_clear && gear_update && track_q && smooth_far && far_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_q      <= 1'b0;
+      loop_en_q <= 1'b0;
+    end else begin
+      dd_q      <= track_allowed;
+      loop_en_q <= ctl_tr_loop_en;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q   <= 1'b0;
       far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
-    end else if (!track_allowed) begin
+    end else if (gear_clear) begin
       track_q   <= 1'b0;
       far_cnt_q <= {TR_TRACK_HOLD_W{1'b0}};
     end else if (gear_update) begin
@@ -509,6 +528,7 @@ module dt_tr (
       .loop_track      (track_q),
       .loop_track_rise (track_rise_q),
       .loop_locked     (tr_lock),
+      .loop_avg_clear  (dd_fall || track_fall),
       .loop_avg_ready  (avg_ready),
       .synth_freq      (synth_freq)
   );

@@ -16,6 +16,7 @@ module dt_tr_loop (
     loop_track,
     loop_track_rise,
     loop_locked,
+    loop_avg_clear,
     loop_avg_ready,
     synth_freq
 );
@@ -55,6 +56,7 @@ module dt_tr_loop (
   input wire loop_track;
   input wire loop_track_rise;
   input wire loop_locked;
+  input wire loop_avg_clear;
   output wire loop_avg_ready;
   output reg [WORD_W-1:0] synth_freq;
 
@@ -222,6 +224,9 @@ module dt_tr_loop (
       avg_q       <= {TR_I_W{1'b0}};
       avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
       avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
+    end else if (loop_avg_clear) begin
+      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
+      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
     end else if (loop_step) begin
       if (int_hi || int_lo) begin
         avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
@@ -234,7 +239,13 @@ module dt_tr_loop (
     end
   end
 
-  assign loop_avg_ready = (avg_cnt_q >= TR_AVG_READY[TR_AVG_CNT_W-1:0]);
+  // The words in flight at a change of gear carry the acquisition
+  // integrator, which the delay model does not sum, so tracking starts only
+  // with the integrator within 2^14 word units of its average.
+  localparam integer NEAR_LSB = TR_I_FRAC + TR_AVG_NEAR_BIT;
+  wire avg_near = (&avg_diff[TR_I_W:NEAR_LSB]) || !(|avg_diff[TR_I_W:NEAR_LSB]);
+
+  assign loop_avg_ready = (avg_cnt_q >= TR_AVG_READY[TR_AVG_CNT_W-1:0]) && avg_near;
 
   // ==========================================================================
   // Loop word and synthesizer word

@@ -284,7 +284,7 @@ the 24-bit word range.
    holds.
 4. At the clock after that, if ``ctl_tr_loop_en`` is 1 at that clock and the
    block of that ``s`` was not weak (section 4.5.6), the update below is
-   made. Otherwise ``p``, ``I``, ``A`` and ``N`` hold. The enable is not
+   made. Otherwise ``p``, ``I`` and the window registers below hold. The enable is not
    sampled at the clock of step 3, so an update whose ``s`` arrived one
    clock before the loop was enabled is applied.
 5. Every clock ``w = sat24((I >>> 16) + p)``, and ``p_w = p``.
@@ -302,27 +302,41 @@ clamps to ±``RAIL`` * 2^16, with ``RAIL`` taken at the same clock.
 ``B`` is ``A`` when ``G`` rose at the end of the previous clock and ``I``
 otherwise, so the tracking gear starts from the average of the integrator
 rather than from its last value. The update clamps when the sum lies
-outside the rail. The average ``A`` (16 fractional bits, as ``I``) and its
-count ``N`` (12 bits) then change as follows, with ``I`` and ``A`` taken
-before the update and ``b(N)`` the number of bits needed for ``N`` (0 for
-``N = 0``, 12 for ``N`` of 2048 or more):
+outside the rail.
 
-* if the update clamps, ``N = 0`` and ``A`` holds;
-* otherwise, if ``tr_lock`` is 1 at that clock, ``A = A + ((I - A) >>> b(N))``
-  and ``N = min(N + 1, 4095)``;
-* otherwise ``A`` and ``N`` hold.
+The average is formed over windows of 2048 updates in lock. The window
+registers are the sum ``S`` (51 bits) and count ``N`` (11 bits) of the open
+window, the count ``K`` (0 to 2) of windows completed, the mean ``M`` of the
+last window, the average ``A`` and the agreement flag ``E``. ``M`` and ``A``
+have 16 fractional bits, as ``I``. With ``I`` and ``M`` taken before the
+update, they change as follows:
 
-``N`` is also set to 0, and ``A`` holds, at the end of a clock in which
-``dd`` falls (``dd`` of section 4.5.9 is 0 and was 1 in the previous clock)
-or ``G`` falls by rule 3 of section 4.5.9. This takes precedence over an
-update in the same clock. ``A`` is therefore close to the mean of the
-integrator over the last ``N`` updates in lock, up to 4096 of them, and
-``N`` counts the updates in lock since the integrator last touched its
-rail, the sequencer last left DD or the tracking gear last ended. The first
-update in lock after that loads ``A`` with ``I``, so an average taken
-before a change of the clock offset is never loaded into the tracking gear.
+* if the update clamps, ``S``, ``N`` and ``K`` are set to 0;
+* otherwise, if ``tr_lock`` is 1 at that clock and ``N`` is below 2047,
+  ``S = S + I`` and ``N = N + 1``;
+* otherwise, if ``tr_lock`` is 1, the window completes.
+  ``M = (S + I) >>> 11``, ``A = (S + I + 2^11 * M) >>> 12``, ``E`` is 1 when
+  ``-2^41 <= S + I - 2^11 * M < 2^41`` and 0 otherwise, ``K = min(K + 1, 2)``,
+  and ``S`` and ``N`` are set to 0;
+* otherwise the window registers hold.
 
-While ``ctl_tr_loop_en`` is 0, ``I``, ``p``, ``A`` and ``N`` are 0,
+``S``, ``N`` and ``K`` are also set to 0, and ``M``, ``A`` and ``E`` hold, at
+the end of a clock in which ``dd`` falls (``dd`` of section 4.5.9 is 0 and
+was 1 in the previous clock) or ``G`` falls by rule 3 of section 4.5.9. This
+takes precedence over an update in the same clock.
+
+``A`` is therefore the mean of the integrator over the last two windows,
+and ``E`` is 1 when their means agree within 2^14 word units (3.8 ppm).
+With ``K`` at 2 both windows lie after the last clamp, the last fall of
+``dd`` and the last end of the tracking gear. The pull-in after a reset or
+a change of the clock offset moves the integrator within one window, so the
+means of that window and the next disagree and the tracking gear waits for
+a further window. A running average would instead keep a tail of the
+pull-in, which left the tracking gear to start 2 to 7 ppm off in the
+records of ``test_rms_phase_error_requirement_channel`` and
+``test_pull_in_at_range_edge`` at ``P = 16``.
+
+While ``ctl_tr_loop_en`` is 0, ``I``, ``p`` and every window register are 0,
 ``synth_freq`` takes ``ctl_synth_base`` every clock and ``p_sent`` is 0, so
 the line fills with zeros. The reset values of ``TR_CFG`` give
 ``KP + 2 = 6`` and ``KI + 5 = 13`` at ``L = 16``.
@@ -355,15 +369,17 @@ smoothed phase of ``(offset - RAIL) * (2^(KP + 2) + min(L + D, 64)) * 2^-PTW``
 units of 2^-18 symbol (offset and rail in word units) and keeps its lock.
 At ``P = 16`` and the reset gains with ``L = 4``, a 100 ppm offset and a
 rail of 80 ppm this is about 34/1024 symbol. Such a loop clamps the
-integrator on most updates, so ``N`` never reaches the count that lets the
+integrator on most updates, so ``K`` never reaches the count that lets the
 tracking gear start (section 4.5.9), and the loop stays in the acquisition
 gear. The tracking gains would need about 17/1024 symbol for every ppm
 beyond the rail. A rail only a little above the offset delays the tracking
 gear as well, because the acquisition integrator wanders by tens of ppm on
 a 15 ps DGD channel and every clamp restarts the count. ``RAIL`` should
-therefore be at least the largest expected clock offset plus 60 ppm
-(257,698). The reset value of TR_RAIL leaves the word range as the only
-limit. When the rail is raised or the offset returns inside it,
+therefore be at least the largest expected clock offset plus 60 ppm, that
+is 160 ppm (687,195) for the ±100 ppm range, and even then the integrator
+can touch it on the noisiest channels. The reset value of TR_RAIL leaves
+the word range as the only limit and is the setting to use unless the
+synthesizer needs a tighter one. When the rail is raised or the offset returns inside it,
 the integrator moves on from the rail at once, because it was clamped and
 not wound up.
 
@@ -381,37 +397,41 @@ symbol). The rules below are applied in order.
    clock, ``G`` and ``R`` are set to 0.
 2. Otherwise, at a clock at which a new ``s`` from a block that was not weak
    is present (step 3 of section 4.5.8), with ``G`` at 0: ``G`` is set to 1
-   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1, ``N`` is 4095 and
-   ``-2^30 <= I - A < 2^30``, or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is
-   1. ``R`` stays 0.
+   when ``near`` is 1 and either ``ctl_tr_loop_en`` is 1, ``K`` is 2, ``E``
+   is 1, ``-2^30 <= I - A < 2^30`` and ``-2^12 <= s + (pend >>> PTW) < 2^12``,
+   or ``ctl_tr_loop_en`` is 0 and ``tr_lock`` is 1. ``R`` stays 0.
 3. Otherwise, at such a clock with ``G`` at 1: ``R`` is set to 0 when
    ``far`` is 0. When ``far`` is 1 and ``R`` is below 255, ``R`` counts up by
    one. When ``far`` is 1 and ``R`` is 255, ``G`` and ``R`` are set to 0.
 4. At any other clock ``G`` and ``R`` hold.
 
-``ctl_tr_loop_en``, ``N``, ``I``, ``A`` and ``tr_lock`` are taken at the
-clock of the new ``s``, which is before the loop update of that ``s``. The
-tracking gear therefore starts only after 4095 updates in lock with the
-integrator off its rail, which also means only after ``tr_lock`` has been 1
+``ctl_tr_loop_en``, ``K``, ``E``, ``I``, ``A``, ``pend`` and ``tr_lock`` are
+taken at the clock of the new ``s``, which is before the loop update of that
+``s``, so ``s + (pend >>> PTW)`` is the ``ep`` that step 3 of section 4.5.8
+forms at that clock, before its saturation. The tracking gear therefore
+starts only after 4096 updates in lock with the integrator off its rail, which also means only after ``tr_lock`` has been 1
 since the last reset, and only at a smoothed phase within 1/16 symbol, so
 the change of gear starts near the settled point. It ends when the smoothed
 phase has stayed beyond 1/8 symbol for 256 new values in a row. Single
 values beyond the limit do not end it, because with 15 ps of DGD the noise
 that the acquisition gear leaves on ``s`` can pass the limit at the change
-of gear. The end restarts the count ``N``, so the tracking gear starts again
-by rule 2 only after 4095 more updates in lock and with the phase back
+of gear. The end restarts the windows, so the tracking gear starts again
+by rule 2 only after 4096 more updates in lock and with the phase back
 within 1/16 symbol. A weak block changes neither ``G`` nor ``R``.
 
-The bound on ``I - A`` is 2^14 word units (3.8 ppm). It keeps the change of
-gear away from the moments at which the acquisition integrator has wandered
-far from its average. The words already sent when the gear changes carry
-that integrator, and the delay model of step 2 of section 4.5.8 sums only
-their proportional parts. At ``P = 16`` and ``L = 4`` the 44 clocks of words
+The bounds on ``I - A`` (2^14 word units, 3.8 ppm) and on the predicted
+phase (1/64 symbol) keep the change of gear away from the moments at which
+the acquisition integrator has wandered far from its average or the
+proportional parts in flight are large. The words already sent when the
+gear changes carry that integrator and those proportional parts. The delay
+model of step 2 of section 4.5.8 sums only the proportional parts, which
+the tracking gains then pull back at their own slow rate, and the
+integrator part it does not see at all. At ``P = 16`` and ``L = 4`` the 44 clocks of words
 in flight move the phase by about 0.7/1024 symbol for every ppm of ``I - A``,
 so an acquisition integrator 50 ppm from its average would leave the
-tracking gear to pull back about 35/1024 symbol at its own slow rate. The
-acquisition integrator crosses its average many times in 4095 updates, so
-the bound delays the change of gear by a fraction of that count.
+tracking gear to pull back about 35/1024 symbol. The acquisition
+integrator and the predicted phase cross zero error many times in a window,
+so the bounds delay the change of gear by a fraction of a window.
 
 Rule 1 also ends the gear when the loop is enabled. With the loop disabled
 the gear can rise on ``tr_lock`` alone while ``I`` is 0, and the tracking
@@ -445,8 +465,9 @@ is met only in the tracking gear.
 
 Note that the integrator of the acquisition gear wanders by tens of ppm on
 a 15 ps DGD channel. The average ``A`` that the tracking gear starts from
-is taken over 4095 updates or more, which narrows that error to a few ppm
-and dilutes the pull-in, or the move off the rail, that opened the average.
+is taken over 4096 updates whose two halves agree, which narrows that error
+to about a ppm and leaves out the pull-in, or the move off the rail, that
+opened the windows.
 The tracking gains remove the rest over a few thousand clocks, and in that
 time the applied phase lags the sampling phase by about 4/1024 symbol per
 ppm of the remaining error. A large step of the clock offset in the
@@ -484,14 +505,14 @@ lock window      0       count, reference and flags of section 4.5.6
 ``R``            0       far run count
 previous inputs  0       ``dd`` and ``ctl_tr_loop_en`` of the previous clock
 ``p``, ``I``     0       loop proportional part and integrator
-``A``, ``N``     0       integrator average and its count
+window           0       ``S``, ``N``, ``K``, ``M``, ``A`` and ``E``
 line, ``pend``   0       delay model of section 4.5.8
 ``ep``, ``w``    0       predicted error and loop word
 ================ ======= ===================================================
 
 The history of the previous word (8 samples per polarization) also resets
 to 0. The seam samples belong to the sample pipeline and are not reset.
-After a reset the loop runs in the acquisition gear, because ``N`` counts
-only updates made with ``tr_lock`` at 1, and the tracking gear needs 4095 of
-them even when ``ctl_eq_mode`` stays 3 throughout. In the receiver dt_tr
+After a reset the loop runs in the acquisition gear, because the windows
+count only updates made with ``tr_lock`` at 1, and the tracking gear needs
+4096 of them even when ``ctl_eq_mode`` stays 3 throughout. In the receiver dt_tr
 shares the datapath reset with dt_mimo and dt_eqa (section 4.7.9).

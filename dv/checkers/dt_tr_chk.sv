@@ -198,7 +198,7 @@ module dt_tr_chk (
 
   always_ff @(posedge clk) begin
     smooth_expect <= smooth_update(dt_tr.meas_q, dt_tr.smooth_q, dt_tr.track_q);
-    smooth_check <= dt_tr.meas_valid_q && dt_tr.primed_q;
+    smooth_check <= dt_tr.meas_valid_q && !dt_tr.meas_weak_q && dt_tr.primed_q;
     phase_expect <= clamp_phase($signed(dt_tr.smooth_round) >>> TR_S_FRAC);
     target_expect <= clamp_phase(
         {{(TR_S_W - DT_TPHASE_W) {dt_tr.target_next[DT_TPHASE_W]}}, dt_tr.target_next}
@@ -208,6 +208,10 @@ module dt_tr_chk (
 
   a_smooth_update :
   assert property (@(posedge clk) disable iff (!rst_n) smooth_check |-> dt_tr.smooth_q == smooth_expect);
+
+  a_smooth_holds_on_weak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_tr.meas_valid_q && dt_tr.meas_weak_q |=> $stable(dt_tr.smooth_q));
 
   a_smooth_reach :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,7 +237,7 @@ module dt_tr_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) far_run <= '0;
-    else if (!dt_tr.track_allowed) far_run <= '0;
+    else if (!dt_tr.track_allowed || dt_tr.loop_en_rise) far_run <= '0;
     else if (gear_update) begin
       if (dt_tr.track_q && smooth_far) far_run <= far_run == 9'd256 ? far_run : far_run + 1'b1;
       else far_run <= '0;
@@ -245,12 +249,26 @@ module dt_tr_chk (
 
   a_gear_falls_only_far :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(dt_tr.track_q) && $past(dt_tr.track_allowed) |-> far_run == 9'd256);
+      $fell(dt_tr.track_q) && $past(dt_tr.track_allowed && !dt_tr.loop_en_rise) |-> far_run == 9'd256);
+
+  a_gear_clears_on_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_tr.loop_en_rise |=> !dt_tr.track_q);
+
+  logic signed [TR_I_W:0] int_from_avg;
+  logic int_near_avg;
+  logic ep_near_zero;
+
+  assign int_from_avg = (TR_I_W+1)'($signed(dt_tr.u_loop.int_q)) - (TR_I_W+1)'($signed(dt_tr.u_loop.avg_q));
+  assign int_near_avg = int_from_avg < (TR_I_W+1)'(64'sd1 <<< (TR_I_FRAC + TR_AVG_NEAR_BIT)) &&
+      int_from_avg >= -(TR_I_W+1)'(64'sd1 <<< (TR_I_FRAC + TR_AVG_NEAR_BIT));
+  assign ep_near_zero = $signed(dt_tr.u_loop.ep_sum) < (TR_EP_W+1)'(1 << TR_TRACK_EP_BIT) &&
+      $signed(dt_tr.u_loop.ep_sum) >= -(TR_EP_W+1)'(1 << TR_TRACK_EP_BIT);
 
   a_gear_rises_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(dt_tr.track_q) |-> $past(dt_tr.track_allowed && gear_update && smooth_near &&
-      (dt_tr.ctl_tr_loop_en ? dt_tr.u_loop.avg_cnt_q >= TR_AVG_CNT_W'(TR_AVG_READY) : tr_lock)));
+      (dt_tr.ctl_tr_loop_en ? dt_tr.u_loop.win_done_q == 2'd2 && dt_tr.u_loop.win_agree_q &&
+                              int_near_avg && ep_near_zero : tr_lock)));
 
   a_gear_rise_marked :
   assert property (@(posedge clk) disable iff (!rst_n) dt_tr.track_rise_q == $rose(dt_tr.track_q));
@@ -260,39 +278,39 @@ module dt_tr_chk (
       dt_tr.track_allowed && dt_tr.smooth_valid_q && dt_tr.smooth_weak_q
       |=> $stable(dt_tr.track_q) && $stable(dt_tr.far_cnt_q));
 
-  // ---- Integrator average --------------------------------------------------------------
-  function automatic logic [TR_AVG_SHIFT_W-1:0] bit_count(input logic [TR_AVG_CNT_W-1:0] count);
-    for (int i = TR_AVG_CNT_W - 1; i >= 0; i--) if (count[i]) return TR_AVG_SHIFT_W'(i + 1);
-    return '0;
-  endfunction
+  // ---- Integrator means ----------------------------------------------------------------
+  localparam int WIN_SUM_W = TR_I_W + TR_AVG_WIN_W;
 
-  logic signed [TR_I_W+1:0] avg_expect;
-  logic avg_check;
+  logic signed [WIN_SUM_W+1:0] win_total_expect;
+  logic signed [WIN_SUM_W+1:0] pair_expect;
+  logic win_check;
 
   always_ff @(posedge clk) begin
-    avg_expect <= (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)) +
-        (((TR_I_W+2)'($signed(dt_tr.u_loop.int_q)) - (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)))
-         >>> bit_count(dt_tr.u_loop.avg_cnt_q));
-    avg_check <= dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && dt_tr.tr_lock &&
-        !(dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo);
+    win_total_expect <= (WIN_SUM_W+2)'($signed(dt_tr.u_loop.win_sum_q)) + (WIN_SUM_W+2)'($signed(dt_tr.u_loop.int_q));
+    pair_expect <= (WIN_SUM_W+2)'($signed(dt_tr.u_loop.win_sum_q)) + (WIN_SUM_W+2)'($signed(dt_tr.u_loop.int_q)) +
+        ((WIN_SUM_W+2)'($signed(dt_tr.u_loop.mean_q)) <<< TR_AVG_WIN_W);
+    win_check <= dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && dt_tr.tr_lock &&
+        !dt_tr.u_loop.loop_avg_clear && !(dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo) &&
+        &dt_tr.u_loop.win_cnt_q;
   end
 
-  a_avg_shift :
+  a_window_means :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_tr.u_loop.avg_shift_q == bit_count(dt_tr.u_loop.avg_cnt_q));
+      win_check |-> (WIN_SUM_W+2)'($signed(dt_tr.u_loop.mean_q)) == (win_total_expect >>> TR_AVG_WIN_W) &&
+                    (WIN_SUM_W+2)'($signed(dt_tr.u_loop.avg_q)) == (pair_expect >>> (TR_AVG_WIN_W + 1)));
 
-  a_avg_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      avg_check |-> (TR_I_W+2)'($signed(dt_tr.u_loop.avg_q)) == avg_expect);
-
-  a_avg_clamp_restarts :
+  a_window_clamp_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && (dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo)
-      |=> dt_tr.u_loop.avg_cnt_q == '0);
+      |=> dt_tr.u_loop.win_done_q == 2'd0 && dt_tr.u_loop.win_cnt_q == '0);
 
-  a_avg_loop_off :
+  a_window_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !dt_tr.ctl_tr_loop_en |=> dt_tr.u_loop.avg_cnt_q == '0 && dt_tr.u_loop.avg_q == '0);
+      dt_tr.u_loop.loop_avg_clear |=> dt_tr.u_loop.win_done_q == 2'd0 && dt_tr.u_loop.win_cnt_q == '0);
+
+  a_window_loop_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dt_tr.ctl_tr_loop_en |=> dt_tr.u_loop.win_done_q == 2'd0 && dt_tr.u_loop.avg_q == '0);
 
   a_gear_shifts :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -61,8 +61,10 @@ localparam integer TR_TRACK_NEAR   = 1 << 14;
 localparam integer TR_TRACK_LIMIT  = 1 << 15;
 localparam integer TR_TRACK_HOLD_W = 8;
 
-// ---- Integrator average ------------------------------------------------------------
-localparam integer TR_AVG_CNT_W    = 12;
-localparam integer TR_AVG_SHIFT_W  = 4;
-localparam integer TR_AVG_READY    = 4095;
+// ---- Integrator means ---------------------------------------------------------------
+// Windows of 2^TR_AVG_WIN_W updates. Tracking needs two window means that
+// agree, and the integrator, within 2^TR_AVG_NEAR_BIT word units, and a
+// predicted phase within 2^TR_TRACK_EP_BIT units of 2^-18 symbol.
+localparam integer TR_AVG_WIN_W    = 11;
 localparam integer TR_AVG_NEAR_BIT = 14;
+localparam integer TR_TRACK_EP_BIT = 12;

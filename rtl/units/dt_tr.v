@@ -251,7 +251,7 @@ module dt_tr (
   reg [TR_TRACK_HOLD_W-1:0] far_cnt_q;
   reg dd_q;
   reg loop_en_q;
-  wire avg_ready;
+  wire loop_ready;
 
   wire track_allowed = (ctl_eq_mode == DT_EQ_MODE_DD);
   wire dd_fall = dd_q && !track_allowed;
@@ -265,7 +265,7 @@ module dt_tr (
   wire smooth_far_neg = smooth_q[TR_S_W-1] && !(&smooth_q[TR_S_W-2:LIMIT_BIT]);
   wire smooth_far = smooth_far_pos || smooth_far_neg;
   wire far_full = &far_cnt_q;
-  wire track_ready = ctl_tr_loop_en ? avg_ready : tr_lock;
+  wire track_ready = ctl_tr_loop_en ? loop_ready : tr_lock;
   wire track_rise = !gear_clear && gear_update && !track_q && smooth_near && track_ready;
   wire track_fall = !gear_clear && gear_update && track_q && smooth_far && far_full;
 
@@ -529,7 +529,7 @@ module dt_tr (
       .loop_track_rise (track_rise_q),
       .loop_locked     (tr_lock),
       .loop_avg_clear  (dd_fall || track_fall),
-      .loop_avg_ready  (avg_ready),
+      .loop_track_ready(loop_ready),
       .synth_freq      (synth_freq)
   );
 

@@ -17,7 +17,7 @@ module dt_tr_loop (
     loop_track_rise,
     loop_locked,
     loop_avg_clear,
-    loop_avg_ready,
+    loop_track_ready,
     synth_freq
 );
   parameter integer P = 64;
@@ -57,7 +57,7 @@ module dt_tr_loop (
   input wire loop_track_rise;
   input wire loop_locked;
   input wire loop_avg_clear;
-  output wire loop_avg_ready;
+  output wire loop_track_ready;
   output reg [WORD_W-1:0] synth_freq;
 
   // ==========================================================================
@@ -190,62 +190,82 @@ module dt_tr_loop (
   end
 
   // ==========================================================================
-  // Integrator average
+  // Integrator means
   // ==========================================================================
-  // A running mean over the updates in lock since the last clamp, whose
-  // shift grows with the count up to 2^12 updates. The shift is kept
-  // beside the count so the priority encoder stays off the average path.
-  reg [TR_AVG_CNT_W-1:0] avg_cnt_q;
-  reg [TR_AVG_SHIFT_W-1:0] avg_shift_q;
+  // The integrator is summed over windows of 2^TR_AVG_WIN_W updates in lock.
+  // The average is the mean of the last two windows, and it is trusted only
+  // when their means agree, so neither the pull-in nor a change of clock
+  // offset inside the average reaches the tracking gear.
+  localparam integer WIN_W = TR_AVG_WIN_W;
+  localparam integer WIN_SUM_W = TR_I_W + WIN_W;
+  localparam integer AGREE_LSB = TR_I_FRAC + TR_AVG_NEAR_BIT + WIN_W;
 
+  reg [WIN_SUM_W-1:0] win_sum_q;
+  reg [WIN_W-1:0] win_cnt_q;
+  reg [1:0] win_done_q;
+  reg [TR_I_W-1:0] mean_q;
+  reg win_agree_q;
+
+  wire win_last = &win_cnt_q;
+  wire signed [WIN_SUM_W-1:0] int_wide = $signed({{WIN_W{int_q[TR_I_W-1]}}, int_q});
+  wire signed [WIN_SUM_W-1:0] mean_wide = $signed({mean_q, {WIN_W{1'b0}}});
+  wire signed [WIN_SUM_W-1:0] win_total = $signed(win_sum_q) + int_wide;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [TR_I_W:0] avg_diff = $signed({int_q[TR_I_W-1], int_q}) - $signed({avg_q[TR_I_W-1], avg_q});
-  wire signed [TR_I_W:0] avg_step = avg_diff >>> avg_shift_q;
-  wire signed [TR_I_W:0] avg_sum = $signed({avg_q[TR_I_W-1], avg_q}) + avg_step;
+  wire signed [WIN_SUM_W:0] pair_total = $signed({win_total[WIN_SUM_W-1], win_total}) +
+      $signed({mean_wide[WIN_SUM_W-1], mean_wide});
+  wire signed [WIN_SUM_W:0] pair_diff = $signed({win_total[WIN_SUM_W-1], win_total}) -
+      $signed({mean_wide[WIN_SUM_W-1], mean_wide});
   /* verilator lint_on UNUSEDSIGNAL */
-  wire avg_cnt_full = &avg_cnt_q;
-  wire [TR_AVG_CNT_W-1:0] avg_cnt_next = avg_cnt_full ? avg_cnt_q : avg_cnt_q + 1'b1;
-
-  reg [TR_AVG_SHIFT_W-1:0] avg_shift_next;
-  integer bit_index;
-  always @(*) begin
-    avg_shift_next = {TR_AVG_SHIFT_W{1'b0}};
-    for (bit_index = 0; bit_index < TR_AVG_CNT_W; bit_index = bit_index + 1) begin
-      if (avg_cnt_next[bit_index]) avg_shift_next = bit_index[TR_AVG_SHIFT_W-1:0] + 1'b1;
-    end
-  end
+  wire pair_agree = (&pair_diff[WIN_SUM_W:AGREE_LSB]) || !(|pair_diff[WIN_SUM_W:AGREE_LSB]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      win_sum_q   <= {WIN_SUM_W{1'b0}};
+      win_cnt_q   <= {WIN_W{1'b0}};
+      win_done_q  <= 2'd0;
+      mean_q      <= {TR_I_W{1'b0}};
       avg_q       <= {TR_I_W{1'b0}};
-      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
-      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
+      win_agree_q <= 1'b0;
     end else if (!ctl_tr_loop_en) begin
+      win_sum_q   <= {WIN_SUM_W{1'b0}};
+      win_cnt_q   <= {WIN_W{1'b0}};
+      win_done_q  <= 2'd0;
+      mean_q      <= {TR_I_W{1'b0}};
       avg_q       <= {TR_I_W{1'b0}};
-      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
-      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
-    end else if (loop_avg_clear) begin
-      avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
-      avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
-    end else if (loop_step) begin
-      if (int_hi || int_lo) begin
-        avg_cnt_q   <= {TR_AVG_CNT_W{1'b0}};
-        avg_shift_q <= {TR_AVG_SHIFT_W{1'b0}};
-      end else if (loop_locked) begin
-        avg_q       <= avg_sum[TR_I_W-1:0];
-        avg_cnt_q   <= avg_cnt_next;
-        avg_shift_q <= avg_shift_next;
+      win_agree_q <= 1'b0;
+    end else if (loop_avg_clear || (loop_step && (int_hi || int_lo))) begin
+      win_sum_q  <= {WIN_SUM_W{1'b0}};
+      win_cnt_q  <= {WIN_W{1'b0}};
+      win_done_q <= 2'd0;
+    end else if (loop_step && loop_locked) begin
+      if (win_last) begin
+        win_sum_q   <= {WIN_SUM_W{1'b0}};
+        win_cnt_q   <= {WIN_W{1'b0}};
+        win_done_q  <= win_done_q[1] ? win_done_q : win_done_q + 1'b1;
+        mean_q      <= win_total[WIN_SUM_W-1:WIN_W];
+        avg_q       <= pair_total[WIN_SUM_W:WIN_W+1];
+        win_agree_q <= pair_agree;
+      end else begin
+        win_sum_q <= win_total;
+        win_cnt_q <= win_cnt_q + 1'b1;
       end
     end
   end
 
+  // ---- Conditions for the tracking gear -------------------------------------------
   // The words in flight at a change of gear carry the acquisition
-  // integrator, which the delay model does not sum, so tracking starts only
-  // with the integrator within 2^14 word units of its average.
+  // integrator and proportional part. The delay model sums only the
+  // proportional parts, so the integrator must be near its average, and the
+  // predicted phase, which includes those parts, near zero.
   localparam integer NEAR_LSB = TR_I_FRAC + TR_AVG_NEAR_BIT;
-  wire avg_near = (&avg_diff[TR_I_W:NEAR_LSB]) || !(|avg_diff[TR_I_W:NEAR_LSB]);
 
-  assign loop_avg_ready = (avg_cnt_q >= TR_AVG_READY[TR_AVG_CNT_W-1:0]) && avg_near;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TR_I_W:0] avg_diff = $signed({int_q[TR_I_W-1], int_q}) - $signed({avg_q[TR_I_W-1], avg_q});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire avg_near = (&avg_diff[TR_I_W:NEAR_LSB]) || !(|avg_diff[TR_I_W:NEAR_LSB]);
+  wire ep_near = (&ep_sum[TR_EP_W:TR_TRACK_EP_BIT]) || !(|ep_sum[TR_EP_W:TR_TRACK_EP_BIT]);
+
+  assign loop_track_ready = win_done_q[1] && win_agree_q && avg_near && ep_near;
 
   // ==========================================================================
   // Loop word and synthesizer word

@@ -453,9 +453,10 @@ fault were DD entry with the integrator on its rail (now blocked), a reset
 of dt_tr alone (the acquisition gear holds for at least 64 + 1024 updates),
 weak blocks holding the loop, the tone factor of 0.356 at 15 ps, the rail
 example of 34.08/1024, the delay table and the bound on ``s``. Findings 30
-to 33 of section 5 are the earlier review of the same gears. The findings
-below are not fixed in this design, apart from the full-average start,
-which narrows finding 38, and each is in the README's known issues.
+to 33 of section 5 are the earlier review of the same gears. Findings 37,
+39 and 41 are fixed in the specification and the RTL, finding 42 in the
+specification alone, and the fix column gives the reason for each of the
+others.
 
 .. list-table::
    :header-rows: 1
@@ -474,10 +475,13 @@ which narrows finding 38, and each is in the README's known issues.
        2,000 clocks after the offset moved from +80 to +20 ppm gives 111/1024
        RMS and an ``s`` of 490/1024.
      - high
-     - None yet. Proposed: clear ``N`` and ``A`` when ``G`` falls or DD
-       ends, and enter the tracking gear only with ``|I - A|`` below about
-       4 ppm.
-     - none
+     - Fixed, with row 44. The windows of the average restart when ``dd``
+       falls and when ``G`` falls by rule 3, and the tracking gear starts
+       only when two window means agree and ``I`` is within 3.8 ppm of
+       their mean (Design Specification, sections 4.5.8 and 4.5.9).
+     - ``test_top_timing.py::test_timestamp_two_reacquisitions`` leaves DD
+       and enters it again at one clock offset. No test steps the offset
+       while tracking or between two locks.
    * - 38
      - The stated 10.8/1024 RMS leaves out the detector's wrap and the loop.
        With both, the model gives 14 to 17/1024 in steady tracking, and 14
@@ -497,16 +501,20 @@ which narrows finding 38, and each is in the README's known issues.
        although it holds the loop and the gear, so 1,000 faded blocks in DD
        walk the applied phase by about 37/1024 RMS.
      - medium
-     - None yet. Proposed: hold ``s`` on a weak block.
-     - none
+     - Fixed. A weak block leaves ``s`` as it is (Design Specification,
+       section 4.5.4).
+     - Model comparison of the tr stage in ``test_top_small.py``, whose
+       records begin with weak blocks before the signal.
    * - 40
      - The target phase ``g`` has no bound. At ``g = +1024`` about half of
        the words in lock clamp, and at ±512 the margin to the clamp is 512
        less the phase. No channel within the requirements was shown to
        reach it.
      - low
-     - None yet. Proposed: limit ``|g|`` to 512, or steer the loop toward
-       ``g``.
+     - None. A limit in dt_tr alone would acknowledge a move that it did
+       not make, and steering the loop toward ``g`` would undo the move.
+       The margin and the bias of 896/1024 symbol below which ``|g|`` stays
+       at 512 are stated in the Design Specification, section 4.5.7.
      - none
    * - 41
      - With the loop off, the gear can rise on ``tr_lock`` alone with an
@@ -514,22 +522,108 @@ which narrows finding 38, and each is in the README's known issues.
        gains from ``I = 0`` and lets the phase lag by about 330/1024 at
        +80 ppm before the gear falls back.
      - low
-     - None yet. Proposed: clear ``G`` and ``R`` when
-       ``ctl_tr_loop_en`` rises.
-     - none
+     - Fixed. Rule 1 of the Design Specification, section 4.5.9, clears
+       ``G`` and ``R`` in the clock in which ``ctl_tr_loop_en`` rises.
+     - none at the top level, where the sequencer enables the loop before
+       DD
    * - 42
      - The tracking gear needs a long run of unclamped updates, so a rail
        close to the clock offset delays it: at +80 ppm a rail of 100 ppm
        first reached tracking after 14,453 to 30,194 clocks in the model,
        and 120 ppm after about 3,000.
      - low
-     - None yet. Proposed: state a minimum rail of about the offset plus
-       60 ppm.
+     - Fixed in the text. The Design Specification, section 4.5.8, asks
+       for a rail of at least the largest clock offset plus 60 ppm, and the
+       reset value of TR_RAIL is the whole word range.
      - none
    * - 43
      - No update of ``u`` happens during a loss of signal if dt_cdc forms
        no block from a gap, so ``tr_lock`` can stay 1 through the gap.
      - low
-     - None. The sequencer leaves its locked states on the loss of signal
-       itself, so the stale ``tr_lock`` is not acted on.
+     - None. dt_cdc forms no block from a gap of ``adc_valid``, and
+       ``fe_los`` is high through such a gap, so the sequencer leaves its
+       locked states before the held ``tr_lock`` can matter. A loss of
+       light with words still arriving fails the lock window on weak blocks
+       (Design Specification, section 4.5.6).
      - ``test_top_los.py`` (loss of signal in lock)
+
+8 Second review of the reworked timing gears
+============================================
+
+A second review read the revised dt_tr section (Design Specification,
+section 4.5) after the fixes of section 7, without sections 4.1.6, 4.4,
+4.6.5 and 4.7.9. The reviewer worked the cases on a behavioural model of
+the section at ``P = 16`` with white phase noise of 245/1024 symbol per
+block, as in section 7, and the figures in the failing cases are that
+model's. It confirmed the fixes of findings 39 and 41, found 37 fixed only
+in part and 40 and 42 not fixed, and raised the findings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 44
+     - A stale average still reaches the tracking gear. The count restarts
+       when DD ends, but it runs again outside DD, and a bound of 3.8 ppm on
+       ``I - A`` lies inside the 22 ppm wander of the acquisition
+       integrator. DD left at 15,000, the offset moved from +80 to +20 ppm
+       at 16,000 and DD back at 17,000 started tracking with ``A`` 19.5 to
+       22.9 ppm high, and gave 36 to 50/1024 RMS.
+     - high
+     - Fixed differently. ``A`` is now the mean of two windows of 2048
+       updates, and the gear starts only when their means agree within
+       3.8 ppm, so a window that holds a pull-in or an offset change keeps
+       it out. The proposed clear of the count when DD starts was not taken,
+       because it would hold the acquisition gear past frame lock on the
+       requirements' channel.
+     - ``test_top_timing.py::test_rms_phase_error_requirement_channel`` and
+       ``test_pull_in_at_range_edge`` (start of the gear). No test moves the
+       offset between two locks.
+   * - 45
+     - The minimum rail was misstated (257,698 is the 60 ppm margin alone,
+       and 160 ppm is 687,195 for the ±100 ppm range), and at 160 ppm the
+       integrator still clamped 99 to 214 times in 27,000 clocks. With a
+       rail of 100 to 120 ppm at a 100 ppm offset the tracking gear never
+       started.
+     - medium
+     - Text corrected in the Design Specification, section 4.5.8, which now
+       recommends the reset value of TR_RAIL. A count that restarts only on
+       a run of clamps in one direction was not built.
+     - ``test_top_timing.py::test_loop_at_rail_recovers`` (rail below the
+       offset)
+   * - 46
+     - The target phase ``g`` is still unbounded (finding 40). Two moves in
+       one direction give ``g = 1024``, about half of the words clamp and
+       ``tr_lock`` stays 0 until a reset of dt_tr.
+     - medium
+     - None. A bound needs dt_eqa to hold back the request, or a flag to
+       dt_ctl, and the ports were kept. No channel within the requirements
+       was shown to ask for a second move.
+     - none
+   * - 47
+     - The timestamp bound has about two standard deviations of margin in
+       steady tracking (3.3% of instants outside ±32/1024), and the first
+       4,096 clocks after the change of gear give 11 to 28/1024 RMS.
+     - medium
+     - None in dt_tr. The settling time after the change of gear and a
+       timestamp error budget are not stated.
+     - ``test_top_timing.py::test_timestamp_two_reacquisitions``
+   * - 48
+     - ``synth_freq`` resets to 0 and not to ``ctl_synth_base``, so a reset
+       of dt_tr alone sends the synthesizer word 0 for the reset.
+     - low
+     - None. A register cannot reset to a signal, and in the receiver dt_tr
+       shares the datapath reset, after which the sequencer acquires again.
+     - none
+   * - 49
+     - A run of weak blocks holds ``p`` with the last proportional part, up
+       to about 50 ppm in the acquisition gear, for as long as the tone is
+       lost.
+     - low
+     - None yet. Proposed: send ``I`` alone while blocks are weak.
+     - none

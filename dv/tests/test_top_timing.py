@@ -471,9 +471,13 @@ STAMP_CD_CI = ("m2400", "p2450")
 
 STAMP_ISSUE = ("timestamp errors +3.53, +3.41, +3.09, +2.41/64 symbol at -2,400 ps/nm and "
                "-2.09, -1.70, -0.11, +1.06/64 at +2,450 ps/nm, against +-2/64 with 15 ps DGD "
-               "and +80 ppm with the loop on, with the reworked gears, timing lock held and "
-               "a marker latency of 73 clocks; the other CD values of this channel were not "
-               "run")
+               "and +80 ppm with the loop on, timing lock held and a marker latency of 73 "
+               "clocks; in 1/1024 symbol the first stamp at -2,400 ps/nm is +56.5 = timing "
+               "+11.8, centroid +37.0 (the tap centroid settling after lock), group delay "
+               "+0.8 and rounding, and at +2,450 ps/nm -33.4 = timing -34.2 (the loop after "
+               "the change of gear), centroid -1.0, group delay -0.2 and rounding; later "
+               "stamps add 10 to 15/1024 from the superframe average while the loop moves "
+               "the sampling phase; the other CD values of this channel were not run")
 
 
 @pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)
@@ -1056,8 +1060,11 @@ FADE_COUNT   = 24
 FADE_WAIT    = 2048                      # clocks after lock
 FADE_SPAN    = 40                        # clocks around a burst, pipeline included
 
-FADE_ISSUE = ("pending: the figure of the run on the design in which a weak block still "
-              "updates the smoothed phase")
+FADE_ISSUE = ("a loss of light at the signal's power makes 1 weak block in 24 bursts of 6 "
+              "clocks, because the CORDIC output of the noise blocks is 651 to 8,287 against "
+              "the limit of 256 (median 65,560 with signal), so the noise still moves the "
+              "smoothed phase, by 2.88/1024 symbol RMS across a burst against 2.11 across a "
+              "quiet stretch")
 
 
 def walk_across(cycles, errors, points, span):

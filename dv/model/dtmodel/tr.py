@@ -158,9 +158,11 @@ LOCK_WINDOW   = 64
 LOCK_ENTER    = 64
 LOCK_HOLD     = 256
 NEAR_LIMIT    = 1 << 14
-TRACK_COUNT   = 4095
-AVERAGE_MAX   = 4095
-AVERAGE_BOUND = 1 << 30
+WINDOW_UPDATES = 2048
+WINDOW_SHIFT   = 11
+AVERAGE_BOUND  = 1 << 30
+AGREE_BOUND    = 1 << 41
+ENTRY_BOUND    = 1 << 12
 
 
 def loop_delay(P):
@@ -247,6 +249,7 @@ class LoopWalk:
         line = [0] * LINE_LENGTH
         history = []
         pend = ep = p = integrator = average = count = 0
+        window_sum = windows_done = window_mean = agree = 0
         word = p_word = synth = p_sent = 0
         s_value = 0
         gear_before = 0
@@ -322,9 +325,10 @@ class LoopWalk:
                 if dd and not weak:
                     if gear == 0:
                         near = -NEAR_LIMIT <= s_value < NEAR_LIMIT
-                        settled = -AVERAGE_BOUND <= integrator - average < AVERAGE_BOUND
-                        start_tracking = (enable and count >= TRACK_COUNT and settled) or (
-                            not enable and lock)
+                        settled = (windows_done == 2 and agree
+                                   and -AVERAGE_BOUND <= integrator - average < AVERAGE_BOUND
+                                   and -ENTRY_BOUND <= s_value + (pend >> ptw) < ENTRY_BOUND)
+                        start_tracking = (enable and settled) or (not enable and lock)
                         if near and start_tracking:
                             next_gear = 1
                         next_run = 0
@@ -377,8 +381,11 @@ class LoopWalk:
                 next_pend = sum(old_line[:min(old_latency + self.delay, LINE_LENGTH)])
                 next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if new is not None else ep
                 next_p, next_integrator, next_average, next_count = p, integrator, average, count
+                next_sum, next_done, next_mean, next_agree = (window_sum, windows_done,
+                                                              window_mean, agree)
                 if not enable:
                     next_p = next_integrator = next_average = next_count = 0
+                    next_sum = next_done = next_mean = next_agree = 0
                 elif clock - 1 in block_at and not weak_before:
                     n = -ep
                     next_p = int(sat((n << ptw) >> (kp + 2 + 4 * gear), WORD_WIDTH))
@@ -388,14 +395,22 @@ class LoopWalk:
                     total = begin + ((n << (ptw + 16)) >> (ki + 5 + 8 * gear))
                     next_integrator = max(-rail, min(rail, total))
                     if total != next_integrator:
-                        next_count = 0
+                        next_sum = next_count = next_done = 0
+                    elif lock and count < WINDOW_UPDATES - 1:
+                        next_sum, next_count = window_sum + integrator, count + 1
                     elif lock:
-                        next_average = average + ((integrator - average) >> count.bit_length())
-                        next_count = min(count + 1, AVERAGE_MAX)
+                        closed = window_sum + integrator
+                        next_mean = closed >> WINDOW_SHIFT
+                        next_average = (closed + (window_mean << WINDOW_SHIFT)) >> (WINDOW_SHIFT + 1)
+                        spread = closed - (window_mean << WINDOW_SHIFT)
+                        next_agree = int(-AGREE_BOUND <= spread < AGREE_BOUND)
+                        next_done = min(windows_done + 1, 2)
+                        next_sum = next_count = 0
 
-                # Restart of the average when DD or the tracking gear ends
+                # Restart of the windows when DD or the tracking gear ends
                 if enable and ((dd_before and not dd) or gear_fall):
-                    next_average, next_count = average, 0
+                    next_sum = next_count = next_done = 0
+                    next_average, next_mean, next_agree = average, window_mean, agree
                 next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
                 next_p_word = p
                 if enable:
@@ -406,6 +421,8 @@ class LoopWalk:
                     next_p_sent = 0
                 line, pend, ep, p, integrator = next_line, next_pend, next_ep, next_p, next_integrator
                 average, count = next_average, next_count
+                window_sum, windows_done, window_mean, agree = (next_sum, next_done, next_mean,
+                                                                next_agree)
                 word, p_word, synth, p_sent = next_word, next_p_word, next_synth, next_p_sent
 
             weak_before = new[1] if new is not None else False

@@ -409,19 +409,21 @@ def test_timing_gears_with_loop_off():
 
 
 def test_timing_gear_waits_for_average_with_loop_on():
-    """With the loop on the gear rises only after 4095 updates in lock, and a
-    weak block leaves the loop and the gear as they are."""
+    """With the loop on the gear rises only after two windows of 2048 updates
+    in lock whose means agree, and a weak block leaves the loop, the windows
+    and the gear as they are."""
     values = [0] * 4200
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
                       10 + 2 * 4200, weak={4100})
     clock = lambda block: 10 + 2 * block
     # Lock from two clocks after block 63, so the update of block 63 does not
-    # count, and the weak block 4100 does not count either, so N reaches 4095
-    # with the update of block 4159
-    assert walk.average_count[clock(4100) + 2] == walk.average_count[clock(4100) + 1] == 4036
-    assert walk.average_count[clock(4159) + 1] == 4094
-    assert walk.average_count[clock(4159) + 2] == 4095
-    assert walk.gear[clock(4160)] == 0 and walk.gear[clock(4160) + 1] == 1
+    # count. The first window ends with the update of block 2111, and the
+    # second, without the weak block 4100, with that of block 4160
+    assert walk.average_count[clock(2111) + 1] == 2047
+    assert walk.average_count[clock(2111) + 2] == 0
+    assert walk.average_count[clock(4100) + 2] == walk.average_count[clock(4100) + 1] == 1988
+    assert walk.average_count[clock(4160) + 2] == 0
+    assert walk.gear[clock(4161)] == 0 and walk.gear[clock(4161) + 1] == 1
 
 
 def test_timing_gear_held_off_at_the_rail():
@@ -439,10 +441,10 @@ def test_timing_gear_held_off_at_the_rail():
 def test_timing_loop_tracking_gear_shifts():
     """In gear 1 the proportional shift grows by 4 and the integral by 8, and
     the first tracking update starts from the integrator average."""
-    values = [0] * 4159 + [1000]
+    values = [0] * 4160 + [1000]
     walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
-                      10 + 2 * 4160 + 10)
-    update = 10 + 2 * 4159 + 1
+                      10 + 2 * 4161 + 10)
+    update = 10 + 2 * 4160 + 1
     assert walk.gear[update] == 1
     p = (-1000 << 10) >> 10
     word = (((-1000 << 26) >> 21) >> 16) + p

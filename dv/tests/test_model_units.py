@@ -451,6 +451,39 @@ def test_timing_loop_tracking_gear_shifts():
     assert walk.synth[update + 3] == word
 
 
+def test_timing_weak_block_holds_smoothed_phase():
+    """A weak block leaves s as it is but still counts as an update of u."""
+    blocks = [(10 + 2 * i, (5000 if i == 20 else 0), i == 20) for i in range(40)]
+    config = lambda name, cycle: _settings(ctl_eq_mode=1)[name]
+    walk = tr.LoopWalk(16, blocks, [], (), config, 100)
+    smoothed = dict(walk.smoothed_at)
+    assert smoothed[10 + 2 * 20] == smoothed[10 + 2 * 19] == 0
+    assert len(walk.updates) == 40
+
+
+def test_timing_loop_enable_ends_tracking_gear():
+    """With the loop off the gear rises on tr_lock alone, and the clock after
+    the loop is enabled in DD it is back in the acquisition gear."""
+    enable_at = 10 + 2 * 100
+    config = lambda name, cycle: _settings(ctl_tr_loop_en=int(cycle >= enable_at))[name]
+    walk = _gear_walk([0] * 120, config, 10 + 2 * 120)
+    assert walk.gear[enable_at] == 1 and walk.gear[enable_at + 1] == 0
+
+
+def test_timing_gear_fall_restarts_windows():
+    """An end of the tracking gear by far values restarts the window count,
+    so the gear waits for two more windows before it starts again."""
+    far = 1 << 15
+    values = [0] * 4161 + [far] * 256 + [0] * 200
+    walk = _gear_walk(values, lambda name, cycle: _settings(ctl_tr_loop_en=1)[name],
+                      10 + 2 * len(values))
+    clock = lambda block: 10 + 2 * block
+    fall = clock(4161 + 255) + 1
+    assert walk.gear[fall - 1] == 1 and walk.gear[fall] == 0
+    assert walk.average_count[fall] == 0
+    assert walk.gear[fall:].max() == 0
+
+
 class _Level:
     def __init__(self, value):
         self.value = value

@@ -1792,6 +1792,59 @@ The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
 above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 
+8.4 Split of the timestamp error
+--------------------------------
+
+``test_timestamp_across_cd`` splits the error of every stamp, in 1/1024
+symbol, into the terms of the timestamp formula of the Design
+Specification, section 4.8.7, each taken against the emulator's truth over
+the superframe that the stamp averages. The timing term is the mean of
+``tr_phase`` less the sampling phase rebuilt from the ADC model, and the
+centroid term is minus the mean ``eqa_centroid`` that the formula reads.
+The group-delay term is ``g`` less the carrier's true delay through the CD
+bank. The averaging term is the mean true sampling phase over the
+superframe less the true phase of the training word, which the average of
+the formula turns into an error when the loop moves the sampling phase
+within a superframe. What is left is the rounding of the stamp to 1/64
+symbol, at most 8/1024. The split of the two CI cases on the design before
+the fixes of the Design Review, section 7, is given in the following
+table, one line per stamp in time order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - case
+     - stamp
+     - timing
+     - centroid
+     - group delay
+     - averaging
+     - rounding
+   * - ``[m2400]``
+     - +56.5, +54.3, +49.3, +38.3
+     - +11.8, +9.2, +17.0, +18.6
+     - +37.0, +28.3, +19.1, +10.5
+     - +0.8, -0.2, +0.8, -0.2
+     - 0.0, +14.6, +12.8, +9.4
+     - +7.0, +2.4, -0.4, +0.1
+   * - ``[p2450]``
+     - -33.4, -27.3, -1.8, +16.8
+     - -34.2, -17.2, +0.3, +8.8
+     - -1.0, +4.2, +6.1, +5.9
+     - -0.2, -0.2, -0.2, -0.2
+     - 0.0, -10.7, -1.6, +2.8
+     - +2.0, -3.4, -6.5, -0.6
+
+The group-delay term is exact to within one unit. At -2,400 ps/nm most of
+the error is the centroid term, because the tap-energy centroid sits at
+-37/1024 symbol at the first stamp after lock and settles toward zero by
+about 9/1024 per superframe, while the applied phase is only 12/1024 off,
+so the centroid is not the delay of the equalizer while its taps settle.
+At +2,450 ps/nm the first stamps carry the loop's own error after the
+change of gear (-34.2 and -17.2/1024). The first stamp after lock uses the
+training word's own phase and carries no averaging term.
+
 9 Synthesis and timing
 ======================
 

@@ -929,12 +929,12 @@ REENTRY = {"step40": (0.0,  80.0,       40.0,      30000, 2701),
            "dgd15":  (15.0, 80.0,       95.0,      36000, 2705)}
 
 
-REENTRY_ISSUE = ("pending: the figure of the run on the design without the fix of the "
-                 "stale integrator average")
+REENTRY_ISSUE = {}
 
 
-@pytest.mark.xfail(reason=REENTRY_ISSUE, strict=False)
-@pytest.mark.parametrize("case", list(REENTRY))
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=[pytest.mark.xfail(reason=REENTRY_ISSUE[case], strict=False)]
+                 if case in REENTRY_ISSUE else []) for case in REENTRY])
 def test_tracking_reentry_after_offset_step(tb_build, run_dir, case):
     """A step of the clock offset in the tracking gear: every new start of
     the tracking gear after it is from an integrator within 5 ppm of the new
@@ -997,11 +997,6 @@ ENABLE_WAIT = 1024
 ENABLE_END = 32000
 FAR_PHASE = 128.0                        # 1/8 symbol, the far limit of the gears
 
-ENABLE_ISSUE = ("pending: the figure of the run on the design in which the tracking gear "
-                "survives an enable of the loop")
-
-
-@pytest.mark.xfail(reason=ENABLE_ISSUE, strict=False)
 def test_loop_enabled_in_tracking_gear(tb_build, run_dir):
     """Lock with the loop open and SYNTH_BASE cancelling +80 ppm, so the gear
     rises on tr_lock alone. Then close the loop and hand it the whole offset:
@@ -1063,8 +1058,9 @@ FADE_SPAN    = 40                        # clocks around a burst, pipeline inclu
 FADE_ISSUE = ("a loss of light at the signal's power makes 1 weak block in 24 bursts of 6 "
               "clocks, because the CORDIC output of the noise blocks is 651 to 8,287 against "
               "the limit of 256 (median 65,560 with signal), so the noise still moves the "
-              "smoothed phase, by 2.88/1024 symbol RMS across a burst against 2.11 across a "
-              "quiet stretch")
+              "smoothed phase, by 2.82/1024 symbol RMS across a burst against 2.10 across a "
+              "quiet stretch (RMS 4.32/1024 over the bursts, lock held, every stage but cde "
+              "matching the model)")
 
 
 def walk_across(cycles, errors, points, span):

@@ -1623,8 +1623,9 @@ made before this revision of the plan.
        and 15.1/1024
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 3.79/1024 symbol (limit 20.5), mean -1.48, worst 9.8
-       with the reworked gears, every stage matching the model (7.71, -0.27
+     - RMS phase error 3.40/1024 symbol (limit 20.5), mean -1.00, worst 8.3
+       with the revised gears, every stage matching the model, and 3.79,
+       -1.48 and 9.8 with the reworked gears, every stage matching the model (7.71, -0.27
        and 23.6 with the earlier tracking gear, 17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_rms_phase_error_requirement_channel``
@@ -1637,14 +1638,16 @@ made before this revision of the plan.
        lock lost (STATUS 0x00200025)
      - fail (expected)
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
-     - with the reworked gears, phase at the rail +34.1 and -34.1/1024
-       symbol (34.1 given by section 4.5.8), word after the step 8,928 and
-       4,086 from the new offset (limit 4,295), phase after -13.6 and +8.5
-       (limit 8), every tr and mimo word matching the model. The tracking
-       gear rises about 1,100 clocks after the step and starts from an
-       integrator average taken while the integrator was still leaving the
-       rail. With the earlier gear 1,724 and 755, phase after 0.0 and 0.3
-     - fail
+     - with the revised gears, phase at the rail +34.1 and -34.1/1024 symbol,
+       word after the step 1,727 and 761 from the new offset, phase after
+       0.0 and 0.3, settled 2,275 and 2,357 clocks after the step, every
+       stage matching the model (34.1 given by section 4.5.8). With the
+       reworked gears the word was 8,928 and 4,086 off (limit 4,295) and the
+       phase after -13.6 and +8.5 (limit 8), because the tracking gear rose
+       about 1,100 clocks after the step from an integrator average taken
+       while the integrator was still leaving the rail. With the earlier
+       gear 1,724 and 755, phase after 0.0 and 0.3
+     - pass
    * - ``test_recentering_each_way_in_lock``
      - one request each way (direction 0 at cycle 31,147, 1 at 49,128) with
        the seam path, no bit error over 3,370,072 bits, marker latency 73
@@ -1678,6 +1681,45 @@ made before this revision of the plan.
        eleven locks, marker latency 73 clocks in every lock, 88 s of
        simulation for 109,600 clocks
      - fail (expected)
+   * - ``test_tracking_reentry_after_offset_step[step40]``
+     - with the revised gears the tracking gear ends once at 16,709 and
+       starts again at 22,897 from 0.14 ppm below the new offset, RMS phase
+       error 4.27/1024 symbol from 24,000 (mean -0.13, worst 11.3) and
+       28.18/1024 over the whole run after the step, word 40.07 ppm. Before
+       the fix the gear ended 11 times and started from stale averages 35.6
+       down to 11.1 ppm off, RMS 48.97/1024 from 24,000
+     - pass
+   * - ``test_tracking_reentry_after_offset_step[dgd15]``
+     - the gear ends once at 17,326 and starts again at 23,557 from 0.29 ppm
+       off, RMS 9.33/1024 from 24,000 (worst 24.3) and 28.31/1024 over the
+       20,000 clocks after the step, word 94.93 ppm. Before the fix the gear
+       ended 4 times and started 13.6 to 8.7 ppm off, RMS 16.83 and 30.05
+     - pass
+   * - ``test_loop_enabled_in_tracking_gear``
+     - rule 1 ends the gear 3 clocks after the enable at 8,849, peak phase
+       error 63.8/1024 symbol, RMS 4.56/1024 over the last four
+       superframes, word 79.94 ppm, lock held. Before the fix the phase
+       lagged 259.8/1024 and timing lock was lost
+     - pass
+   * - ``test_weak_blocks_hold_phase``
+     - 1 weak block in 24 bursts of lost light, because the CORDIC output of
+       the noise blocks is 651 to 8,287 against the limit of 256, so the
+       phase moves 2.82/1024 symbol RMS across a burst against 2.10 across a
+       quiet stretch, RMS 4.32/1024, lock held, every stage but cde matching
+       the model
+     - fail (expected)
+   * - ``test_gap_without_blocks``
+     - 13 blocks from the pipeline after ``adc_valid`` falls and none after,
+       ``tr_lock`` 1 through the gap, CAUSE LOS, TIMING of the next attempt
+       left at 9,241 on the window judged at 9,212 from blocks after the
+       gap, relock
+     - pass
+   * - ``test_rde_entry_check_p4[qam16]``, ``[qpsk]``
+     - CMA exit at 4,358 clocks for TIMEOUT4 4,096, to RDE at a power of
+       12,259 against ``R2`` 16,170 (1.001 of the mean) and to FAIL at
+       16,008 against 16,562 (1.276), every change of ``eqa_out_power``
+       equal to the model
+     - pass
    * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
      - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
        CD_SCAN 2,076, CD_LOAD 56, CMA 4,096, FRAME_SRCH 1,246, COARSE 530,
@@ -1774,6 +1816,16 @@ within about 25/1024 symbol of zero outside the ramps, because the loop
 steers the ADC clock onto the tone, so the timestamp carries the lag of the
 taps. The steps of the timestamp across the two moves were 1.1 and
 0.1/64 symbol.
+
+The rows of the re-entry, loop-enable, weak-block, gap and RDE entry tests
+and the first figures of ``test_rms_phase_error_loop_80ppm`` were measured
+one test at a time with the ``pytest`` command of ``make test`` on the
+design with the revised gears, that is the fixes of the Design Review,
+section 7, and the start of the tracking gear from two agreeing windows
+(Design Specification, sections 4.5.8 and 4.5.9), with the model following
+the same text. Their figures marked before the fix come from the design
+before those changes, whose records the earlier model matches word for
+word.
 
 The marker latency of ``test_timestamp_frequency_offset[p2p5]`` (``make
 test``) is 72 clocks against 73 at ``[zero]`` on the design with the

@@ -1655,9 +1655,16 @@ made before this revision of the plan.
        +8.25/64 symbol either side of the moves and up to 31.2/64 while the
        taps settle, every stage matches the model
      - fail (expected)
-   * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors +3.53, +3.41, +3.09, +2.41 and -2.09, -1.70, -0.11,
-       +1.06/64 symbol with the reworked gears, timing lock held, latency 73
+   * - ``test_timestamp_across_cd[p2450]``
+     - errors -0.09, +0.81, +1.12 and +1.47/64 symbol with the revised gears,
+       latency 73 clocks
+     - pass
+   * - ``test_timestamp_across_cd[m2400]``
+     - errors -3.39, +6.72, +0.12 and -0.41/64 symbol with the revised gears,
+       because the tracking gear starts 1,054 clocks after frame lock and
+       the first two stamps fall in the acquisition gear (section 8.4).
+       Errors +3.53, +3.41, +3.09, +2.41 and, at ``[p2450]``, -2.09, -1.70,
+       -0.11, +1.06/64 symbol with the reworked gears, timing lock held, latency 73
        clocks. With the earlier tracking gear -4.73 and +6.06/64, then timing
        lock lost (STATUS 0x00200065), and +0.25, -3.92, -1.97, +5.38/64
      - fail (expected)
@@ -1896,6 +1903,39 @@ so the centroid is not the delay of the equalizer while its taps settle.
 At +2,450 ps/nm the first stamps carry the loop's own error after the
 change of gear (-34.2 and -17.2/1024). The first stamp after lock uses the
 training word's own phase and carries no averaging term.
+
+The same split on the revised gears is given in the following table. At
++2,450 ps/nm every stamp is within 1.5/64 symbol. At -2,400 ps/nm the
+tracking gear starts at 8,879, after the first two stamps, and the
+acquisition gear moves the sampling phase by about 114/1024 symbol within
+the superframe of the second stamp, which the average of the formula turns
+into an error of 6.72/64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - case
+     - stamp
+     - timing
+     - centroid
+     - group delay
+     - averaging
+     - rounding
+   * - ``[m2400]``
+     - -54.3, +107.4, +2.2, -6.4
+     - -70.4, -22.5, +4.7, -9.6
+     - +11.0, +16.9, +10.7, +12.0
+     - +0.8, -0.2, +0.8, -0.2
+     - 0.0, +113.8, -18.7, -11.7
+     - +4.3, -0.7, +4.8, +3.1
+   * - ``[p2450]``
+     - -1.6, +12.9, +17.8, +23.5
+     - -12.3, +1.9, +13.0, +17.5
+     - +7.0, +6.2, +1.9, -1.2
+     - -0.2, -0.2, -0.2, -0.2
+     - 0.0, +0.2, +3.2, +3.7
+     - +4.0, +4.9, -0.1, +3.7
 
 9 Synthesis and timing
 ======================

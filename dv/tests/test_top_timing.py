@@ -466,23 +466,30 @@ STAMP_CD = {"m2400": (-2400.0, 2201),
             "p0300": (300.0,   2203),
             "p1300": (1300.0,  2204),
             "p2450": (2450.0,  2205)}
-STAMP_CD_CI = ("m2400", "p2450")
+
+STAMP_ISSUE = ("timestamp errors -3.39, +6.72, +0.12, -0.41/64 symbol at -2,400 ps/nm "
+               "against +-2/64 with 15 ps DGD and +80 ppm with the loop on, timing lock "
+               "held and a marker latency of 73 clocks, because the tracking gear starts "
+               "at 8,879, 1,054 clocks after frame lock, so the first two stamps fall in the "
+               "acquisition gear; in 1/1024 symbol the second stamp is +107.4 = timing "
+               "-22.5, centroid +16.9, group delay -0.2, averaging +113.8 (the loop moves "
+               "the sampling phase within the superframe that the stamp averages) and "
+               "rounding; before the revised gears the stamps were +3.53, +3.41, +3.09 and "
+               "+2.41/64, mostly the tap centroid settling after lock (+37.0/1024 at the "
+               "first stamp)")
+STAMP_SWEEP_ISSUE = "not run on the revised gears; " + STAMP_ISSUE
 
 
-STAMP_ISSUE = ("timestamp errors +3.53, +3.41, +3.09, +2.41/64 symbol at -2,400 ps/nm and "
-               "-2.09, -1.70, -0.11, +1.06/64 at +2,450 ps/nm, against +-2/64 with 15 ps DGD "
-               "and +80 ppm with the loop on, timing lock held and a marker latency of 73 "
-               "clocks; in 1/1024 symbol the first stamp at -2,400 ps/nm is +56.5 = timing "
-               "+11.8, centroid +37.0 (the tap centroid settling after lock), group delay "
-               "+0.8 and rounding, and at +2,450 ps/nm -33.4 = timing -34.2 (the loop after "
-               "the change of gear), centroid -1.0, group delay -0.2 and rounding; later "
-               "stamps add 10 to 15/1024 from the superframe average while the loop moves "
-               "the sampling phase; the other CD values of this channel were not run")
+def stamp_marks(case):
+    if case == "p2450":
+        return []
+    if case == "m2400":
+        return [pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)]
+    return [pytest.mark.sweep, pytest.mark.xfail(reason=STAMP_SWEEP_ISSUE, strict=False)]
 
 
-@pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)
-@pytest.mark.parametrize("case", [pytest.param(case, marks=[] if case in STAMP_CD_CI
-                                               else [pytest.mark.sweep]) for case in STAMP_CD])
+@pytest.mark.parametrize("case", [pytest.param(case, marks=stamp_marks(case))
+                                  for case in STAMP_CD])
 def test_timestamp_across_cd(tb_build, run_dir, case):
     """Training timestamps within 2/64 symbol of the true arrival with 15 ps DGD
     and +80 ppm with the loop on, and one marker latency in the run."""

@@ -1617,8 +1617,10 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -432,924 for -429,497 (std 2,763), RMS phase error
-       4.38/1024 symbol with the reworked gears. With the earlier gear
+     - with the revised gears ``[plus100]`` word mean -429,979 for -429,497
+       (std 1,145), RMS phase error 3.45/1024 symbol, every stage matching
+       the model. Word mean -432,924 (std 2,763), RMS 4.38/1024 with the
+       reworked gears. With the earlier gear
        -432,533 (std 3,508) and +432,351 for +429,497 (std 68,252), RMS 6.63
        and 15.1/1024
      - pass
@@ -1629,8 +1631,9 @@ made before this revision of the plan.
        and 23.6 with the earlier tracking gear, 17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_rms_phase_error_requirement_channel``
-     - RMS phase error 29.73/1024 symbol (limit 20.5), mean -19.24, worst
-       65.9 over 2,581 words in DD with the reworked gears, lock held, every
+     - RMS phase error 22.53/1024 symbol (limit 20.5), mean -16.26, worst
+       53.6 over 2,581 words in DD with the revised gears, lock held. RMS
+       29.73/1024, mean -19.24, worst 65.9 with the reworked gears, lock held, every
        stage matching the model. The error is a swing to -54/1024 over some
        3,000 clocks after the change of gear, with a standard deviation of 3
        to 10/1024 within every 256 clocks. With

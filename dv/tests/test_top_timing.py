@@ -337,10 +337,11 @@ def dd_end(rec_dir, first):
     return None if start >= 0 and values[start] == 3 else first
 
 
-RMS_CHANNEL_ISSUE = ("RMS phase error 29.73/1024 symbol (mean -19.24, worst 65.9) over 2,581 "
-                     "words in DD against 1/50 symbol (20.48/1024) with the reworked gears of "
-                     "the timing loop; 70.07/1024 and a loss of timing lock 2,504 clocks after "
-                     "frame lock with the earlier tracking gear")
+RMS_CHANNEL_ISSUE = ("RMS phase error 22.53/1024 symbol (mean -16.26, worst 53.6) over 2,581 "
+                     "words in DD against 1/50 symbol (20.48/1024) with the revised gears of "
+                     "the timing loop; 29.73/1024 with the reworked gears before them, and "
+                     "70.07/1024 and a loss of timing lock 2,504 clocks after frame lock with "
+                     "the earlier tracking gear")
 
 
 @pytest.mark.xfail(reason=RMS_CHANNEL_ISSUE, strict=False)

@@ -1468,11 +1468,15 @@ the carrier through the CD bank. A timestamp error is the marker's
 timestamp less the true arrival of the superframe's training on the time
 base. The model of dt_tr walks the smoothing, the lock windows, the gear
 and the loop together clock by clock, because the gear reads the lock and
-the loop's average count, and the tr stage compares ``tr_lock`` and, at every
+the loop's windows, and the tr stage compares ``tr_lock`` and, at every
 acknowledged recentering, the move direction and the seam samples, which the
 recorder writes with the acknowledge. A CD scan result may be off by 200 ps/nm, the product's coarse step,
 which the Design Specification, section 4.4.9, gives as a residual that the
 equalizer takes up.
+
+The recorder also writes ``eqa_out_power`` at every change, and the RDE
+entry test forms it from the recorded dt_mimo words and decides every CMA
+exit from it as the sequencer does.
 
 The ADC model takes clock-offset steps, a second field that replaces the
 first after a loss of signal (a protection switch) or at a fixed cycle, and
@@ -1632,7 +1636,9 @@ made before this revision of the plan.
      - pass
    * - ``test_rms_phase_error_requirement_channel``
      - RMS phase error 22.53/1024 symbol (limit 20.5), mean -16.26, worst
-       53.6 over 2,581 words in DD with the revised gears, lock held. RMS
+       53.6 over 2,581 words in DD with the revised gears, lock held, every
+       stage but cde matching the model in a replay of the record after the
+       failed check. RMS
        29.73/1024, mean -19.24, worst 65.9 with the reworked gears, lock held, every
        stage matching the model. The error is a swing to -54/1024 over some
        3,000 clocks after the change of gear, with a standard deviation of 3
@@ -1672,7 +1678,8 @@ made before this revision of the plan.
        lock lost (STATUS 0x00200065), and +0.25, -3.92, -1.97, +5.38/64
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[zero]``
-     - worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
+     - ``[zero]`` +0.91, -0.28 and +0.62/64 symbol with the revised gears.
+       Worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
        the earlier tracking gear), marker latency 73 clocks
      - pass
    * - ``test_timestamp_frequency_offset[p2p5]``
@@ -1731,7 +1738,8 @@ made before this revision of the plan.
        equal to the model
      - pass
    * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
-     - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
+     - ``[cd_m6800]`` again 10,273 clocks with the revised gears, every
+       stage but cde matching the model. 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
        CD_SCAN 2,076, CD_LOAD 56, CMA 4,096, FRAME_SRCH 1,246, COARSE 530,
        PLL 512, DD 512, FRAME_LOCK 1,008 in the first), scans -1,495 for
        -1,700 and 1,100 for 1,100

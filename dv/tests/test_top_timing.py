@@ -937,12 +937,7 @@ REENTRY = {"step40": (0.0,  80.0,       40.0,      30000, 2701),
            "dgd15":  (15.0, 80.0,       95.0,      36000, 2705)}
 
 
-REENTRY_ISSUE = {}
-
-
-@pytest.mark.parametrize("case", [
-    pytest.param(case, marks=[pytest.mark.xfail(reason=REENTRY_ISSUE[case], strict=False)]
-                 if case in REENTRY_ISSUE else []) for case in REENTRY])
+@pytest.mark.parametrize("case", list(REENTRY))
 def test_tracking_reentry_after_offset_step(tb_build, run_dir, case):
     """A step of the clock offset in the tracking gear: every new start of
     the tracking gear after it is from an integrator within 5 ppm of the new

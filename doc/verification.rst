@@ -1683,12 +1683,15 @@ made before this revision of the plan.
        the earlier tracking gear), marker latency 73 clocks
      - pass
    * - ``test_timestamp_frequency_offset[p2p5]``
-     - stamps +0.88, +0.97 and +1.31/64 symbol with the reworked gears
+     - stamps -0.41, +0.38 and +0.34/64 symbol with the revised gears, and
+       +0.88, +0.97 and +1.31/64 symbol with the reworked gears
        (-0.20, +2.03 and +1.09 with the earlier tracking gear), marker
        latency 72 clocks
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - with the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
+     - with the revised gears errors mean -1.39, std 2.05, worst -5.55/64
+       symbol at the first stamp of the second lock, latency 73 clocks in
+       all three locks. With the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
        symbol over 7 stamps (-2.39 and -1.78 in the third lock), marker
        latency 73 clocks in all three locks. With the earlier gear mean
        -0.19, std 0.96, worst 1.73

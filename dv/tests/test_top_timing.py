@@ -635,10 +635,12 @@ def check_reacquisitions(run_dir, periods, count):
     assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
 
 
-REACQ_ISSUE = ("worst timestamp error -2.39/64 symbol against +-2/64 (lock 2: -2.39, -1.78; "
-               "mean -0.73, standard deviation 0.98 over 7 stamps, latency 73 in every lock) "
-               "with the reworked gears of the timing loop; it passed with the earlier tracking "
-               "gear at 1.73/64; the model comparison of this record was not run")
+REACQ_ISSUE = ("worst timestamp error -5.55/64 symbol against +-2/64 (lock 0: -0.38, -1.17, "
+               "-2.23; lock 1: -5.55, +1.75; lock 2: -0.72, -1.41; mean -1.39, standard "
+               "deviation 2.05 over 7 stamps, latency 73 in every lock) with the revised gears "
+               "of the timing loop; -2.39/64 with the reworked gears before them, and a pass "
+               "at 1.73/64 with the earlier tracking gear; the model comparison of this record "
+               "was not run")
 
 
 @pytest.mark.xfail(reason=REACQ_ISSUE, strict=False)

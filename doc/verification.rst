@@ -1626,11 +1626,15 @@ the carrier through the CD bank. A timestamp error is the marker's
 timestamp less the true arrival of the superframe's training on the time
 base. The model of dt_tr walks the smoothing, the lock windows, the gear
 and the loop together clock by clock, because the gear reads the lock and
-the loop's average count, and the tr stage compares ``tr_lock`` and, at every
+the loop's windows, and the tr stage compares ``tr_lock`` and, at every
 acknowledged recentering, the move direction and the seam samples, which the
 recorder writes with the acknowledge. A CD scan result may be off by 200 ps/nm, the product's coarse step,
 which the Design Specification, section 4.4.9, gives as a residual that the
 equalizer takes up.
+
+The recorder also writes ``eqa_out_power`` at every change, and the RDE
+entry test forms it from the recorded dt_mimo words and decides every CMA
+exit from it as the sequencer does.
 
 The ADC model takes clock-offset steps, a second field that replaces the
 first after a loss of signal (a protection switch) or at a fixed cycle, and
@@ -1679,6 +1683,29 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_timestamp_frequency_offset``
      - -2.5, 0, +1.5 and +2.5 GHz at 2,000 ps/nm
      - every timestamp within 2/64 symbol
+   * - ``test_tracking_reentry_after_offset_step``
+     - a step of the clock offset in the tracking gear, +80 to +40 ppm
+       without DGD and +80 to +95 ppm with 15 ps DGD, loop on
+     - every new start of the tracking gear within 5 ppm of the new offset,
+       RMS phase error from 8,000 clocks after the step at most 1/50 symbol,
+       word within 1 ppm, no loss of lock, stages match
+   * - ``test_loop_enabled_in_tracking_gear``
+     - lock with the loop open, SYNTH_BASE cancelling +80 ppm and the
+       sampling phase on the symbol grid, then the loop closed and
+       SYNTH_BASE cleared in lock
+     - tracking gear up at the enable, phase error within 1/8 symbol, RMS
+       over the last four superframes at most 1/50 symbol, word within
+       1 ppm, no loss of lock, stages match
+   * - ``test_weak_blocks_hold_phase``
+     - 24 losses of light of 6 clocks, 128 clocks apart, in the tracking
+       gear at +80 ppm
+     - phase move across a burst at most twice that across a quiet stretch
+       (RMS over the bursts), RMS phase error at most 1/50 symbol, no loss
+       of lock, stages match
+   * - ``test_gap_without_blocks``
+     - 400 clocks of ``adc_valid`` low in lock
+     - CAUSE LOS, TIMING of the next attempt ends on a lock window judged
+       from blocks after the gap, relock, stages match
    * - ``test_timestamp_two_reacquisitions``, ``..._ten_...`` (sweep)
      - losses of light and datapath resets in turn, +80 ppm, 15 ps DGD
      - timestamps within 2/64 symbol and one marker latency over all locks
@@ -1701,6 +1728,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_unmodulated_input_declares_no_frame``
      - a constant point, and a dotting pattern with a clock tone
      - no state past FRAME_SRCH, no quadrant, FSYNC_STAT.FOUND clear
+   * - ``test_rde_entry_check_p4`` (``P = 4``)
+     - DP-16QAM at Es/N0 16 dB, and a DP-QPSK field with MOD16 set
+     - ``eqa_out_power`` equals the model at every change, every CMA exit
+       with MOD16 set goes to RDE or FAIL as the power band of the Design
+       Specification, section 4.12.3, gives, stages up to dt_eqa match
    * - ``test_sequencer_timeouts``
      - each failing timeout in turn, then changed dwell timeouts
      - STATUS.FAIL_STATE names the state, one retry, dwells as programmed
@@ -1747,19 +1779,25 @@ made before this revision of the plan.
      - figure
      - result
    * - ``test_pull_in_at_range_edge[plus100]``, ``[minus100]``
-     - word mean -432,924 for -429,497 (std 2,763), RMS phase error
-       4.38/1024 symbol with the reworked gears. With the earlier gear
+     - with the revised gears ``[plus100]`` word mean -429,979 for -429,497
+       (std 1,145), RMS phase error 3.45/1024 symbol, every stage matching
+       the model. Word mean -432,924 (std 2,763), RMS 4.38/1024 with the
+       reworked gears. With the earlier gear
        -432,533 (std 3,508) and +432,351 for +429,497 (std 68,252), RMS 6.63
        and 15.1/1024
      - pass
    * - ``test_rms_phase_error_loop_80ppm``
-     - RMS phase error 3.79/1024 symbol (limit 20.5), mean -1.48, worst 9.8
-       with the reworked gears, every stage matching the model (7.71, -0.27
+     - RMS phase error 3.40/1024 symbol (limit 20.5), mean -1.00, worst 8.3
+       with the revised gears, every stage matching the model, and 3.79,
+       -1.48 and 9.8 with the reworked gears, every stage matching the model (7.71, -0.27
        and 23.6 with the earlier tracking gear, 17.0, -0.5 and 68.9 before it)
      - pass
    * - ``test_rms_phase_error_requirement_channel``
-     - RMS phase error 29.73/1024 symbol (limit 20.5), mean -19.24, worst
-       65.9 over 2,581 words in DD with the reworked gears, lock held, every
+     - RMS phase error 22.53/1024 symbol (limit 20.5), mean -16.26, worst
+       53.6 over 2,581 words in DD with the revised gears, lock held, every
+       stage but cde matching the model in a replay of the record after the
+       failed check. RMS
+       29.73/1024, mean -19.24, worst 65.9 with the reworked gears, lock held, every
        stage matching the model. The error is a swing to -54/1024 over some
        3,000 clocks after the change of gear, with a standard deviation of 3
        to 10/1024 within every 256 clocks. With
@@ -1767,14 +1805,16 @@ made before this revision of the plan.
        lock lost (STATUS 0x00200025)
      - fail (expected)
    * - ``test_loop_at_rail_recovers[plus100]``, ``[minus100]``
-     - with the reworked gears, phase at the rail +34.1 and -34.1/1024
-       symbol (34.1 given by section 4.5.8), word after the step 8,928 and
-       4,086 from the new offset (limit 4,295), phase after -13.6 and +8.5
-       (limit 8), every tr and mimo word matching the model. The tracking
-       gear rises about 1,100 clocks after the step and starts from an
-       integrator average taken while the integrator was still leaving the
-       rail. With the earlier gear 1,724 and 755, phase after 0.0 and 0.3
-     - fail
+     - with the revised gears, phase at the rail +34.1 and -34.1/1024 symbol,
+       word after the step 1,727 and 761 from the new offset, phase after
+       0.0 and 0.3, settled 2,275 and 2,357 clocks after the step, every
+       stage matching the model (34.1 given by section 4.5.8). With the
+       reworked gears the word was 8,928 and 4,086 off (limit 4,295) and the
+       phase after -13.6 and +8.5 (limit 8), because the tracking gear rose
+       about 1,100 clocks after the step from an integrator average taken
+       while the integrator was still leaving the rail. With the earlier
+       gear 1,724 and 755, phase after 0.0 and 0.3
+     - pass
    * - ``test_recentering_each_way_in_lock``
      - one request each way (direction 0 at cycle 31,147, 1 at 49,128) with
        the seam path, no bit error over 3,370,072 bits, marker latency 73
@@ -1782,23 +1822,34 @@ made before this revision of the plan.
        +8.25/64 symbol either side of the moves and up to 31.2/64 while the
        taps settle, every stage matches the model
      - fail (expected)
-   * - ``test_timestamp_across_cd[m2400]``, ``[p2450]``
-     - errors +3.53, +3.41, +3.09, +2.41 and -2.09, -1.70, -0.11,
-       +1.06/64 symbol with the reworked gears, timing lock held, latency 73
+   * - ``test_timestamp_across_cd[p2450]``
+     - errors -0.09, +0.81, +1.12 and +1.47/64 symbol with the revised gears,
+       latency 73 clocks
+     - pass
+   * - ``test_timestamp_across_cd[m2400]``
+     - errors -3.39, +6.72, +0.12 and -0.41/64 symbol with the revised gears,
+       because the tracking gear starts 1,054 clocks after frame lock and
+       the first two stamps fall in the acquisition gear (section 8.4).
+       Errors +3.53, +3.41, +3.09, +2.41 and, at ``[p2450]``, -2.09, -1.70,
+       -0.11, +1.06/64 symbol with the reworked gears, timing lock held, latency 73
        clocks. With the earlier tracking gear -4.73 and +6.06/64, then timing
        lock lost (STATUS 0x00200065), and +0.25, -3.92, -1.97, +5.38/64
      - fail (expected)
    * - ``test_timestamp_frequency_offset[m2p5]``, ``[zero]``
-     - worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
+     - ``[zero]`` +0.91, -0.28 and +0.62/64 symbol with the revised gears.
+       Worst errors 1.25 (before the tracking gear) and 0.78/64 symbol (with
        the earlier tracking gear), marker latency 73 clocks
      - pass
    * - ``test_timestamp_frequency_offset[p2p5]``
-     - stamps +0.88, +0.97 and +1.31/64 symbol with the reworked gears
+     - stamps -0.41, +0.38 and +0.34/64 symbol with the revised gears, and
+       +0.88, +0.97 and +1.31/64 symbol with the reworked gears
        (-0.20, +2.03 and +1.09 with the earlier tracking gear), marker
        latency 72 clocks
      - pass
    * - ``test_timestamp_two_reacquisitions``
-     - with the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
+     - with the revised gears errors mean -1.39, std 2.05, worst -5.55/64
+       symbol at the first stamp of the second lock, latency 73 clocks in
+       all three locks. With the reworked gears errors mean -0.73, std 0.98, worst -2.39/64
        symbol over 7 stamps (-2.39 and -1.78 in the third lock), marker
        latency 73 clocks in all three locks. With the earlier gear mean
        -0.19, std 0.96, worst 1.73
@@ -1808,8 +1859,48 @@ made before this revision of the plan.
        eleven locks, marker latency 73 clocks in every lock, 88 s of
        simulation for 109,600 clocks
      - fail (expected)
+   * - ``test_tracking_reentry_after_offset_step[step40]``
+     - with the revised gears the tracking gear ends once at 16,709 and
+       starts again at 22,897 from 0.14 ppm below the new offset, RMS phase
+       error 4.27/1024 symbol from 24,000 (mean -0.13, worst 11.3) and
+       28.18/1024 over the whole run after the step, word 40.07 ppm. Before
+       the fix the gear ended 11 times and started from stale averages 35.6
+       down to 11.1 ppm off, RMS 48.97/1024 from 24,000
+     - pass
+   * - ``test_tracking_reentry_after_offset_step[dgd15]``
+     - the gear ends once at 17,326 and starts again at 23,557 from 0.29 ppm
+       off, RMS 9.33/1024 from 24,000 (worst 24.3) and 28.31/1024 over the
+       20,000 clocks after the step, word 94.93 ppm. Before the fix the gear
+       ended 4 times and started 13.6 to 8.7 ppm off, RMS 16.83 and 30.05
+     - pass
+   * - ``test_loop_enabled_in_tracking_gear``
+     - rule 1 ends the gear 3 clocks after the enable at 8,849, peak phase
+       error 63.8/1024 symbol, RMS 4.56/1024 over the last four
+       superframes, word 79.94 ppm, lock held. Before the fix the phase
+       lagged 259.8/1024 and timing lock was lost
+     - pass
+   * - ``test_weak_blocks_hold_phase``
+     - 1 weak block in 24 bursts of lost light, because the CORDIC output of
+       the noise blocks is 651 to 8,287 against the limit of 256, so the
+       phase moves 2.82/1024 symbol RMS across a burst against 2.10 across a
+       quiet stretch, RMS 4.32/1024, lock held, every stage but cde matching
+       the model
+     - fail (expected)
+   * - ``test_gap_without_blocks``
+     - 13 blocks from the pipeline after ``adc_valid`` falls and none after,
+       ``tr_lock`` 1 through the gap, CAUSE LOS, TIMING of the next attempt
+       left at 9,241 on the window judged at 9,212 from blocks after the
+       gap, relock
+     - pass
+   * - ``test_rde_entry_check_p4[qam16]``, ``[qpsk]``
+     - CMA exit at 4,358 clocks for TIMEOUT4 4,096, to RDE at a power of
+       12,259 against ``R2`` 16,170 (1.001 of the mean) and to FAIL at
+       16,008 against 16,562 (1.276), every change of ``eqa_out_power``
+       equal to the model
+     - pass
    * - ``test_acquisition_sequence_p16[cd_m6800]``, ``[cd_p4400]``
-     - 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
+     - ``[cd_m6800]`` again 10,273 clocks with the revised gears, every
+       stage but cde matching the model. 10,273 and 10,270 clocks from signal to the first LLR (FLUSH 220,
        CD_SCAN 2,076, CD_LOAD 56, CMA 4,096, FRAME_SRCH 1,246, COARSE 530,
        PLL 512, DD 512, FRAME_LOCK 1,008 in the first), scans -1,495 for
        -1,700 and 1,100 for 1,100
@@ -1905,6 +1996,16 @@ steers the ADC clock onto the tone, so the timestamp carries the lag of the
 taps. The steps of the timestamp across the two moves were 1.1 and
 0.1/64 symbol.
 
+The rows of the re-entry, loop-enable, weak-block, gap and RDE entry tests
+and the first figures of ``test_rms_phase_error_loop_80ppm`` were measured
+one test at a time with the ``pytest`` command of ``make test`` on the
+design with the revised gears, that is the fixes of the Design Review,
+section 7, and the start of the tracking gear from two agreeing windows
+(Design Specification, sections 4.5.8 and 4.5.9), with the model following
+the same text. Their figures marked before the fix come from the design
+before those changes, whose records the earlier model matches word for
+word.
+
 The marker latency of ``test_timestamp_frequency_offset[p2p5]`` (``make
 test``) is 72 clocks against 73 at ``[zero]`` on the design with the
 earlier tracking gear, and again 72 with the reworked gears, although every stage from dt_fsync to the
@@ -1921,6 +2022,92 @@ in its word.
 The P = 64 acquisition figure of ``make acq`` has not been measured. The
 other parameter cases (``minus100``, the CD and offset cases not named
 above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
+
+8.4 Split of the timestamp error
+--------------------------------
+
+``test_timestamp_across_cd`` splits the error of every stamp, in 1/1024
+symbol, into the terms of the timestamp formula of the Design
+Specification, section 4.8.7, each taken against the emulator's truth over
+the superframe that the stamp averages. The timing term is the mean of
+``tr_phase`` less the sampling phase rebuilt from the ADC model, and the
+centroid term is minus the mean ``eqa_centroid`` that the formula reads.
+The group-delay term is ``g`` less the carrier's true delay through the CD
+bank. The averaging term is the mean true sampling phase over the
+superframe less the true phase of the training word, which the average of
+the formula turns into an error when the loop moves the sampling phase
+within a superframe. What is left is the rounding of the stamp to 1/64
+symbol, at most 8/1024. The split of the two CI cases on the design before
+the fixes of the Design Review, section 7, is given in the following
+table, one line per stamp in time order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - case
+     - stamp
+     - timing
+     - centroid
+     - group delay
+     - averaging
+     - rounding
+   * - ``[m2400]``
+     - +56.5, +54.3, +49.3, +38.3
+     - +11.8, +9.2, +17.0, +18.6
+     - +37.0, +28.3, +19.1, +10.5
+     - +0.8, -0.2, +0.8, -0.2
+     - 0.0, +14.6, +12.8, +9.4
+     - +7.0, +2.4, -0.4, +0.1
+   * - ``[p2450]``
+     - -33.4, -27.3, -1.8, +16.8
+     - -34.2, -17.2, +0.3, +8.8
+     - -1.0, +4.2, +6.1, +5.9
+     - -0.2, -0.2, -0.2, -0.2
+     - 0.0, -10.7, -1.6, +2.8
+     - +2.0, -3.4, -6.5, -0.6
+
+The group-delay term is exact to within one unit. At -2,400 ps/nm most of
+the error is the centroid term, because the tap-energy centroid sits at
+-37/1024 symbol at the first stamp after lock and settles toward zero by
+about 9/1024 per superframe, while the applied phase is only 12/1024 off,
+so the centroid is not the delay of the equalizer while its taps settle.
+At +2,450 ps/nm the first stamps carry the loop's own error after the
+change of gear (-34.2 and -17.2/1024). The first stamp after lock uses the
+training word's own phase and carries no averaging term.
+
+The same split on the revised gears is given in the following table. At
++2,450 ps/nm every stamp is within 1.5/64 symbol. At -2,400 ps/nm the
+tracking gear starts at 8,879, after the first two stamps, and the
+acquisition gear moves the sampling phase by about 114/1024 symbol within
+the superframe of the second stamp, which the average of the formula turns
+into an error of 6.72/64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - case
+     - stamp
+     - timing
+     - centroid
+     - group delay
+     - averaging
+     - rounding
+   * - ``[m2400]``
+     - -54.3, +107.4, +2.2, -6.4
+     - -70.4, -22.5, +4.7, -9.6
+     - +11.0, +16.9, +10.7, +12.0
+     - +0.8, -0.2, +0.8, -0.2
+     - 0.0, +113.8, -18.7, -11.7
+     - +4.3, -0.7, +4.8, +3.1
+   * - ``[p2450]``
+     - -1.6, +12.9, +17.8, +23.5
+     - -12.3, +1.9, +13.0, +17.5
+     - +7.0, +6.2, +1.9, -1.2
+     - -0.2, -0.2, -0.2, -0.2
+     - 0.0, +0.2, +3.2, +3.7
+     - +4.0, +4.9, -0.1, +3.7
 
 9 Synthesis and timing
 ======================

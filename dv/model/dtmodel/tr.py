@@ -158,8 +158,11 @@ LOCK_WINDOW   = 64
 LOCK_ENTER    = 64
 LOCK_HOLD     = 256
 NEAR_LIMIT    = 1 << 14
-TRACK_COUNT   = 4095
-AVERAGE_MAX   = 4095
+WINDOW_UPDATES = 2048
+WINDOW_SHIFT   = 11
+AVERAGE_BOUND  = 1 << 30
+AGREE_BOUND    = 1 << 41
+ENTRY_BOUND    = 1 << 12
 
 
 def loop_delay(P):
@@ -197,10 +200,19 @@ class LoopWalk:
         self.gear = np.zeros(last_cycle + 2, dtype=np.int8)
         self.lock = np.zeros(last_cycle + 2, dtype=np.int8)
         self.average_count = np.zeros(last_cycle + 2, dtype=np.int64)
+        self.integrator = np.zeros(last_cycle + 2, dtype=np.int64)
         self.synth = np.zeros(last_cycle + 1, dtype=np.int64)
         self.clamps = []
+        self.windows = []
+        self.starts = []
+        self.weak_clocks = [clock for clock, _, weak in blocks if weak]
         self._walk(blocks, np.asarray(words, dtype=np.int64),
                    sorted((int(c), int(d)) for c, d in shifts), last_cycle, start)
+
+    def gear_changes(self):
+        """(clock, G) at every change after reset, G 0 at reset."""
+        steps = np.nonzero(np.diff(self.gear.astype(np.int64)))[0] + 1
+        return [(int(c), int(self.gear[c])) for c in steps]
 
     def lock_changes(self):
         """(clock, tr_lock) at every change after reset, tr_lock 0 at reset."""
@@ -237,16 +249,19 @@ class LoopWalk:
         line = [0] * LINE_LENGTH
         history = []
         pend = ep = p = integrator = average = count = 0
+        window_sum = windows_done = window_mean = agree = 0
         word = p_word = synth = p_sent = 0
         s_value = 0
         gear_before = 0
         weak_before = False
+        dd_before = enable_before = 0
 
         for clock in range(last_cycle + 1):
             self.synth[clock] = synth
             self.gear[clock] = gear
             self.lock[clock] = lock
             self.average_count[clock] = count
+            self.integrator[clock] = integrator
             active = clock + 1 >= start
             dd = int(config("ctl_eq_mode", clock)) == MODE_DD
             enable = int(config("ctl_tr_loop_en", clock))
@@ -291,6 +306,7 @@ class LoopWalk:
                 next_lock = int(next_clean and next_weak_count < WEAK_WINDOW_LIMIT
                                 and abs(u_pending - next_reference) <= tolerance)
                 next_window = 0
+                self.windows.append((clock + 1, next_lock))
             if clamp:
                 next_lock = 0
 
@@ -298,15 +314,21 @@ class LoopWalk:
             new = block_at.get(clock)
             next_pending = None
             next_gear, next_run = gear, run_count
+            gear_fall = False
             if new is not None:
-                s_value = smoothed if self.smoothing else new[0]
+                if self.smoothing:
+                    s_value = smoothed if smoothed is not None else 0
+                else:
+                    s_value = new[0]
                 weak = new[1]
                 next_pending = (int(sat((s_value + 128) >> 8, 16)), weak)
                 if dd and not weak:
                     if gear == 0:
                         near = -NEAR_LIMIT <= s_value < NEAR_LIMIT
-                        start_tracking = (enable and count >= TRACK_COUNT) or (
-                            not enable and lock)
+                        settled = (windows_done == 2 and agree
+                                   and -AVERAGE_BOUND <= integrator - average < AVERAGE_BOUND
+                                   and -ENTRY_BOUND <= s_value + (pend >> ptw) < ENTRY_BOUND)
+                        start_tracking = (enable and settled) or (not enable and lock)
                         if near and start_tracking:
                             next_gear = 1
                         next_run = 0
@@ -318,22 +340,26 @@ class LoopWalk:
                             next_run = run_count + 1
                         else:
                             next_gear, next_run = 0, 0
-            if not dd:
+                            gear_fall = True
+            if not dd or (enable and not enable_before):
                 next_gear, next_run = 0, 0
 
             # Smoothing of a block whose s is present at the next clock
             following = block_at.get(clock + 1) if self.smoothing else None
             if following is not None:
-                value = following[0]
-                if smoothed is None:
+                value, weak_following = following
+                if weak_following:
+                    pass
+                elif smoothed is None:
                     smoothed = value
                 else:
                     shift = 4 + 4 * gear
                     error = int(_signed(value - smoothed, 18))
                     smoothed = (smoothed + ((error + (1 << (shift - 1))) >> shift)
                                 - symbol_wrap(smoothed))
-                self.smoothed_at.append((clock + 1, smoothed))
-                self.updates.append((clock + 2, int(sat((smoothed + 128) >> 8, 16))))
+                held = smoothed if smoothed is not None else 0
+                self.smoothed_at.append((clock + 1, held))
+                self.updates.append((clock + 2, int(sat((held + 128) >> 8, 16))))
             if new is not None:
                 u = int(sat((s_value + 128) >> 8, 16))
 
@@ -355,19 +381,36 @@ class LoopWalk:
                 next_pend = sum(old_line[:min(old_latency + self.delay, LINE_LENGTH)])
                 next_ep = int(sat(s_value + (pend >> ptw), WORD_WIDTH)) if new is not None else ep
                 next_p, next_integrator, next_average, next_count = p, integrator, average, count
+                next_sum, next_done, next_mean, next_agree = (window_sum, windows_done,
+                                                              window_mean, agree)
                 if not enable:
                     next_p = next_integrator = next_average = next_count = 0
+                    next_sum = next_done = next_mean = next_agree = 0
                 elif clock - 1 in block_at and not weak_before:
                     n = -ep
                     next_p = int(sat((n << ptw) >> (kp + 2 + 4 * gear), WORD_WIDTH))
                     begin = average if (gear and not gear_before) else integrator
+                    if gear and not gear_before:
+                        self.starts.append((clock, average, integrator))
                     total = begin + ((n << (ptw + 16)) >> (ki + 5 + 8 * gear))
                     next_integrator = max(-rail, min(rail, total))
                     if total != next_integrator:
-                        next_count = 0
+                        next_sum = next_count = next_done = 0
+                    elif lock and count < WINDOW_UPDATES - 1:
+                        next_sum, next_count = window_sum + integrator, count + 1
                     elif lock:
-                        next_average = average + ((integrator - average) >> count.bit_length())
-                        next_count = min(count + 1, AVERAGE_MAX)
+                        closed = window_sum + integrator
+                        next_mean = closed >> WINDOW_SHIFT
+                        next_average = (closed + (window_mean << WINDOW_SHIFT)) >> (WINDOW_SHIFT + 1)
+                        spread = closed - (window_mean << WINDOW_SHIFT)
+                        next_agree = int(-AGREE_BOUND <= spread < AGREE_BOUND)
+                        next_done = min(windows_done + 1, 2)
+                        next_sum = next_count = 0
+
+                # Restart of the windows when DD or the tracking gear ends
+                if enable and ((dd_before and not dd) or gear_fall):
+                    next_sum = next_count = next_done = 0
+                    next_average, next_mean, next_agree = average, window_mean, agree
                 next_word = int(sat((integrator >> 16) + p, WORD_WIDTH))
                 next_p_word = p
                 if enable:
@@ -378,10 +421,13 @@ class LoopWalk:
                     next_p_sent = 0
                 line, pend, ep, p, integrator = next_line, next_pend, next_ep, next_p, next_integrator
                 average, count = next_average, next_count
+                window_sum, windows_done, window_mean, agree = (next_sum, next_done, next_mean,
+                                                                next_agree)
                 word, p_word, synth, p_sent = next_word, next_p_word, next_synth, next_p_sent
 
             weak_before = new[1] if new is not None else False
             gear_before = gear
+            dd_before, enable_before = dd, enable
             lock, window_count, reference, clean = next_lock, next_window, next_reference, next_clean
             weak_count = next_weak_count
             pending = next_pending
@@ -389,6 +435,7 @@ class LoopWalk:
         self.gear[last_cycle + 1] = gear
         self.lock[last_cycle + 1] = lock
         self.average_count[last_cycle + 1] = count
+        self.integrator[last_cycle + 1] = integrator
 
 
 def synth_words(P, smoothed_at, last_cycle, config, start=0):

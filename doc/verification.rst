@@ -15,7 +15,7 @@ concurrent SVA, and SymbiYosys proves at ``P = 4`` the properties that
 simulation reaches least easily.
 
 Three sign-off measurements sit on top of the tests. Line and branch coverage
-shows what the top-level tests exercise, the cover points show that the
+shows what the top-level and unit tests exercise, the cover points show that the
 events of the plan occur, and planted faults (mutants) show whether the tests
 notice a wrong line.
 
@@ -46,10 +46,11 @@ first three and ``mutants-ci`` form the per-landing CI.
      - any result other than PASS, including an undecided proof or one that
        does not elaborate
    * - ``coverage``
-     - the top-level tests on a coverage build at ``P = 16``, then the
-       coverage report
-     - no passing run or no coverage data (a figure below target is
-       printed, not failed)
+     - the ``P = 4`` top-level tests, the unit tests and a list of
+       ``P = 16`` top-level tests on coverage builds, then the coverage
+       report (section 4)
+     - a total below 90%, a missed cover point, a failed or skipped test,
+       a listed test with no outcome, or missing or unparsed coverage data
    * - ``mutants``
      - every row of the mutant table, each on a copy (section 6)
      - a survivor that is neither waived nor proved equivalent, a time-out,
@@ -81,7 +82,8 @@ first three and ``mutants-ci`` form the per-landing CI.
 The cover points of this plan are events that the requirements or the
 design review call out. ``make coverage`` reads them from the records of
 every passing top-level run (``events.rec``, ``axis.rec`` and ``cfg.rec``).
-They are listed in the following table with the last measured result.
+They are listed in the following table with the result of the run of
+section 4.3, in which 30 top-level runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -92,46 +94,47 @@ They are listed in the following table with the last measured result.
      - result
    * - ``bank_swap``
      - CD bank swap requested and acknowledged
-     - not measured
+     - hit (27 runs)
    * - ``scan_found``
      - CD scan ends with a result
-     - not measured
+     - hit (``test_cd_scan_p4``, ``test_sequencer_timeouts``)
    * - ``scan_failed``
      - CD scan reports a flat metric
-     - not measured
+     - hit (``test_cd_scan_flat_p4``)
    * - ``coarse_offset``
      - coarse frequency estimate done
-     - not measured
+     - hit (23 runs)
    * - ``timestamp``
      - training timestamp reported
-     - not measured
+     - hit (23 runs)
    * - ``initial_quadrant``
      - initial quadrant handed to dt_cpr
-     - not measured
+     - hit (23 runs)
    * - ``recenter``
      - tap recentering requested and acknowledged
-     - not measured
+     - missed. It occurs only in ``test_recentering_each_way_in_lock``,
+       an expected failure whose runs are left out.
    * - ``pilot_error``
      - pilot decision error reported
-     - not measured
+     - hit (23 runs)
    * - ``marker_beat``
      - beat with the start-of-superframe marker
-     - not measured
+     - hit (21 runs)
    * - ``last_beat``
      - beat with tlast
-     - not measured
+     - hit (21 runs)
    * - ``abort_beat``
      - closing beat with the abort bit
-     - not measured
+     - hit (9 runs)
    * - ``dropped_beat``
      - beat offered with tready low
-     - not measured
+     - hit (``test_tready_low_single_and_bursts``)
    * - ``dp_reset``
      - datapath soft reset asserted
-     - not measured
+     - hit (4 runs)
    * - ``mod16``
      - 16QAM mode selected
-     - not measured
+     - hit (both cases of ``test_rde_entry_power_p4``)
 
 4 Line and branch coverage
 ==========================
@@ -139,43 +142,341 @@ They are listed in the following table with the last measured result.
 4.1 Method
 ----------
 
-The coverage build is the top-level testbench of ``dv/tb/tbrun.py`` built
-with Verilator ``--coverage-line``, which counts every statement block and
-every arm of each ``if`` and ``case``. ``tbrun.py`` takes no extra Verilator
-flags, so ``dv/coverage/line_coverage.py`` is loaded as a pytest plugin that
-adds the flag, moves the build to ``build/coverage`` and keeps each run's
-coverage file. Every unit checker of ``dv/checkers`` is bound in this build
-as in the plain testbench build, so their concurrent assertions run at the
-top level.
+Coverage is measured on Verilator builds with ``--coverage-line``, which
+places a counter on every procedural statement block and on each arm of an
+``if``, a ``case`` and a conditional operator. Continuous assignments carry
+no counter, except for the arms of a conditional operator, and toggle
+coverage is not built. ``dv/coverage/line_coverage.py`` is loaded as a pytest
+plugin. It adds the flag to every Verilator build of the session, the
+top-level testbench of ``dv/tb/tbrun.py`` and the unit harnesses alike,
+compiles the C++ at ``-O0``, keeps the builds under ``build/coverage``, and
+gives every simulation its own coverage file. The wall-clock limit of a
+top-level run is raised four times, because the counters and ``-O0`` slow
+the run down, and the cycle watchdog is left as it is.
 
-Two pytest shards run the top-level tests at ``P = 16`` (the ``P = 64``
-test is left out to keep the target near half an hour). Only runs of tests
-that pass are merged, with ``verilator_coverage --write``. The report counts
-a point as hit when any instance of it is hit, and prints the line and
-branch figures per unit against the target of 90%. Annotated sources are
-written to ``build/coverage/annotated``.
+The ``P = 16`` coverage build compiles in 13.5 minutes at ``-O0``. The
+earlier attempts at ``-O2`` and ``-O1`` did not finish in 80 minutes, so
+every coverage build is compiled without optimization.
+
+``make coverage`` runs the following tests in one pytest session, outside
+the release sweep:
+
+* every test of the four ``P = 4`` top-level files (``test_top_small``,
+  ``test_top_small_frame``, ``test_top_small_monitor`` and
+  ``test_top_reset_values``), on the short superframe of 256 symbols;
+* every test of the four unit test files (``test_cdc_unit``,
+  ``test_cpr_unit``, ``test_ctl_dgd_unit`` and ``test_eq_unit``) at the sizes
+  those files run outside the sweep, which are ``P`` = 4, 8 and 16 for
+  dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for dt_cpr, and 4 and 8 for
+  dt_mimo and dt_eqa;
+* the ``P = 16`` top-level tests of ``COVERAGE_P16`` in the Makefile, listed
+  with the results in section 4.3.
+
+Only runs of tests that pass are merged, with ``verilator_coverage
+--write``, into ``build/coverage/merged.dat``, and the figures are read from
+that file. A point counts as hit when any instance of it in any build is
+hit, so a module instantiated at several sizes is counted once. The line
+figure counts Verilator's line points (statement blocks and case arms), and
+the branch figure counts the arms of every ``if``, conditional operator and
+``case``. Points exist only for code that a build elaborates, so code of a
+generate branch that no build elaborates at the sizes run is not counted.
+The report prints each unit and the total against the target of 90%, the
+cover points of section 3, and the uncovered points in
+``build/coverage/missed.txt``. Annotated sources are written to
+``build/coverage/annotated``.
+
+The target fails when the line or branch total is below 90%, when a cover
+point is missed, when a test fails or is skipped, when a test of the list
+gives no outcome, and when coverage data is missing or cannot be parsed.
+An expected failure is reported and its data left out. Coverage does not run
+in CI, because its run time (section 4.3) does not fit the CI budget.
 
 4.2 Exclusions
 --------------
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one file or line
-range per row with its reason. The only exclusions are the six generated
-constant tables (``dt_cde_ramp_rom``, ``dt_cpr_phasor``, ``dt_fe_taps``,
-``dt_foe_sincos_rom``, ``dt_tr_atan_rom`` and ``dt_tr_weight_rom``). An entry
-of such a table is reached only when a test drives its address, and it holds
-a constant rather than logic. The report prints the excluded point count of
-each unit.
+range per row with its reason. They fall into three groups, given in the
+following table. No line is excluded only because no test reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - excluded
+     - reason
+   * - the six generated table modules ``dt_cde_ramp_rom``,
+       ``dt_cpr_phasor``, ``dt_fe_taps``, ``dt_foe_sincos_rom``,
+       ``dt_tr_atan_rom`` and ``dt_tr_weight_rom``
+     - An entry is reached only when a test drives its address, and it
+       holds a constant rather than logic.
+   * - the generated function tables ``dt_cdc_twiddle.vh`` and
+       ``dt_cpr_test.vh``
+     - They are called only to set localparams, so they are evaluated at
+       elaboration and never run in simulation.
+   * - the constant functions ``bitrev`` (dt_cdc), ``depth_of``
+       (dt_cde_tree), ``atan_step`` (dt_cdg_cordic), ``diff_table``
+       (dt_foe_coarse), ``train_table`` (dt_fsync_quad), ``cpr_pilot_seq``
+       (``dt_cpr.vh``) and the three training functions of ``dt_fsync.vh``
+     - As above. Verilator places counters in their bodies, which never
+       count.
 
 4.3 Results
 -----------
 
-No figure has been measured yet. The first coverage build, at ``-O2``, was
-stopped after 88 minutes on a shared machine, when gcc had spent over 25 CPU
-minutes on each of its three largest generated files. A second build, at
-``-O1`` throughout, was stopped after 32 minutes with its largest run-once
-file still compiling after 24 CPU minutes. The committed build compiles the
-run-once code at ``-O0``, and it has not been run yet. The 90% target is
-therefore unmet until ``make coverage`` reports a figure.
+The figures were measured with the three groups of section 4.1 run as
+separate pytest sessions of the coverage plugin into one data folder,
+followed by the report step of ``make coverage``. ``make coverage``
+itself has not been run end to end. The build and run times, on a machine
+shared with other builds, are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - step
+     - minutes
+   * - coverage build of the ``P = 4`` testbench
+     - 3.5
+   * - coverage build of the ``P = 16`` testbench
+     - 13.5
+   * - ``P = 4`` top-level tests (14 tests)
+     - 12.4
+   * - unit tests, with their coverage builds (61 tests)
+     - 34.8
+   * - ``P = 16`` top-level tests (14 tests)
+     - 50.6
+   * - ``P = 16`` timing tests (3 tests)
+     - 25.6
+
+Every test of the list passed except ``test_recentering_each_way_in_lock``,
+an expected failure (section 8), whose data is left out. The ``P = 16``
+tests of the list are the following: ``test_tready_low_single_and_bursts``,
+``test_sequencer_timeouts``, ``test_snapshot_capture_and_read``, the two
+cases of ``test_loss_of_signal_at_word_60``,
+``test_training_miss_loses_lock``, ``test_slip_limit_loses_lock``, the two
+tests of ``test_top_reset``, ``test_registers_reset_access_and_errors``,
+``test_timing_timeout_with_loop_open``, the two cases of
+``test_dp_reset_closes_open_superframe``, ``test_qpsk_cd_fixed_p16``, the
+two cases of ``test_loop_at_rail_recovers`` and
+``test_recentering_each_way_in_lock``. No other ``P = 16`` top-level test
+and no ``P = 64`` test was run under coverage.
+
+The figures of ``make coverage`` are given per unit in the following table.
+A unit holds its modules and its include files, and the excluded column
+counts the points of section 4.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 12 18 12 14
+
+   * - unit
+     - lines hit
+     - lines
+     - branches hit
+     - branches
+     - excluded
+   * - dt_cdc
+     - 18 / 18
+     - 100.0%
+     - 32 / 34
+     - 94.1%
+     - 262
+   * - dt_cde
+     - 27 / 27
+     - 100.0%
+     - 64 / 66
+     - 97.0%
+     - 260
+   * - dt_cdg
+     - 22 / 22
+     - 100.0%
+     - 15 / 16
+     - 93.8%
+     - 15
+   * - ``rtl/common``
+     - 3 / 3
+     - 100.0%
+     - 10 / 10
+     - 100.0%
+     - 0
+   * - dt_cpr
+     - 146 / 146
+     - 100.0%
+     - 128 / 132
+     - 97.0%
+     - 69
+   * - dt_ctl
+     - 184 / 192
+     - 95.8%
+     - 270 / 284
+     - 95.1%
+     - 0
+   * - dt_dmap
+     - 92 / 95
+     - 96.8%
+     - 109 / 113
+     - 96.5%
+     - 0
+   * - dt_eqa
+     - 126 / 128
+     - 98.4%
+     - 138 / 140
+     - 98.6%
+     - 0
+   * - dt_fe
+     - 46 / 55
+     - 83.6%
+     - 49 / 50
+     - 98.0%
+     - 66
+   * - dt_foe
+     - 42 / 42
+     - 100.0%
+     - 61 / 62
+     - 98.4%
+     - 260
+   * - dt_fsync
+     - 48 / 48
+     - 100.0%
+     - 119 / 123
+     - 96.7%
+     - 20
+   * - dt_mimo
+     - 22 / 22
+     - 100.0%
+     - 6 / 6
+     - 100.0%
+     - 0
+   * - dt_tr
+     - 67 / 68
+     - 98.5%
+     - 108 / 120
+     - 90.0%
+     - 532
+   * - total
+     - 843 / 866
+     - 97.3%
+     - 1109 / 1156
+     - 95.9%
+     - 1484
+
+The line total is 97.3% and the branch total 95.9%, both above the target
+of 90%. The lines of dt_fe (83.6%) are below it, because its nine uncovered
+points are the rail clamps of its loops and one skew shift (section 4.4).
+Most excluded points are entries of the generated tables. Thirteen of the
+fourteen cover points are hit (section 3). ``recenter`` is missed, so
+``make coverage`` fails.
+
+4.4 Uncovered code
+------------------
+
+Each of the 67 uncovered points was read. None depends on a size or mode
+that was not run, so none is excluded. They are grouped in the
+following table, with whether a test at the sizes run could reach them. A
+case arm is one point here, although it counts in both figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 44 34
+
+   * - unit
+     - points
+     - code
+     - reachable at the sizes run
+   * - cdc, cde, cdg
+     - 4
+     - Overflow arms of the bin saturation (dt_cdc), the CD value (dt_cde)
+       and the coefficient rounding (dt_cdg).
+     - Only with a value at the limit, which no test applies. Whether the
+       limit can be reached from an 8-bit input was not analysed.
+   * - cde
+     - 1
+     - A clock without a dt_cdc edge block during a scan round.
+     - Yes, with an ADC gap during the scan, which no test makes.
+   * - cpr
+     - 4
+     - Saturation of the slip count, negation of the most negative symbol,
+       and the overflow arms of two error roundings.
+     - Only with counts or values at their limits, which no test applies.
+   * - ctl
+     - 7
+     - DGD monitor over range, CD monitor at the most negative value,
+       frequency monitor clamps, the SNR clamp and the saturation of the
+       slip count register.
+     - Only with channel figures beyond the monitor ranges or over 65,535
+       slips.
+   * - ctl
+     - 1
+     - SNR conversion in 16QAM mode.
+     - Yes, by the 16QAM tests at ``P = 16`` (carrier file), which were not
+       run under coverage.
+   * - ctl
+     - 2
+     - Release of the datapath hold during the drain, and the retry counter
+       at its maximum.
+     - Yes, by a register sequence, and by 255 failed attempts.
+   * - ctl
+     - 7
+     - Sequencer: the carrier state timing out, the timer held at expiry,
+       the saturation of the miss and slip runs and the slip window end.
+     - The carrier timeout yes (the ``P = 64`` acquisition run shows one).
+       The run saturation needs 256 misses or slips in one window, and the
+       window end a locked run longer than the window that the tests set.
+       The held timer was not analysed.
+   * - ctl
+     - 4
+     - Snapshot of the dt_mimo source, and a snapshot armed for loss of
+       lock.
+     - Yes, by register settings that no test uses.
+   * - dmap
+     - 7
+     - Saturation of the pilot bit-error counts, and the amplitude and
+       variance clamps of the noise estimate.
+     - Only with over 65,535 pilot errors in a window or levels at the
+       limits.
+   * - eqa
+     - 3
+     - Tap rounding at the most negative hint and on overflow, and the
+       block average of six.
+     - The rounding arms only with taps at their limits. The average of
+       six by an EQ setting that no test selects.
+   * - fe
+     - 9
+     - Skew shift of three whole samples, and the rail clamps of the DC,
+       gain, IQ phase and cross-term loops.
+     - Yes, with a skew of three samples or impairments that drive a loop
+       to its rail, which no test applies.
+   * - foe
+     - 1
+     - Coarse word update with the PLL disabled.
+     - Yes, by a register setting that no test uses.
+   * - fsync
+     - 4
+     - A scan clock without a search result, negation of the most negative
+       symbol, and the frequency term of a conjugated input.
+     - The first with an ADC gap during the scan, the last by the IQ swap
+       tests at ``P = 16``, which were not run under coverage. The
+       negation only at the input limit.
+   * - tr
+     - 5
+     - Recentering request and the target move of dt_tr.
+     - Yes, by ``test_recentering_each_way_in_lock``, an expected failure
+       whose data is left out.
+   * - tr
+     - 3
+     - A clock without a loop step or gear update while the loop runs.
+     - Yes, with a weak or missing detector block in lock, which no run
+       produced.
+   * - tr
+     - 5
+     - Saturation of the phase-error sum and of the smoothed phase, and a
+       clamp of the applied phase outside a lock check.
+     - Only with values at their limits, which no test applies.
+
+Taken together, the remaining points are reachable at ``P = 4`` or 16 by
+stimulus or settings that no test run applies, or lie on saturation arms
+whose reachability was not analysed.
+
 
 5 Formal proofs
 ===============

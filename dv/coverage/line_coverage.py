@@ -2,7 +2,6 @@
 # line_coverage.py : coverage build of the testbench and its report
 # ============================================================================
 import collections
-import glob
 import json
 import os
 import re
@@ -292,7 +291,7 @@ def report(expected_files):
         if not any(test.startswith(prefix) for test in outcomes):
             errors.append("no outcome of any test in %s" % path)
     for test, outcome in sorted(outcomes.items()):
-        if outcome in ("failed", "error"):
+        if outcome in ("failed", "error", "skipped"):
             errors.append("%s %s, its data is left out" % (test, outcome))
         elif outcome != "passed":
             print("coverage: %s %s, its data is left out" % (test, outcome))

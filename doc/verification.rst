@@ -408,8 +408,7 @@ case arm is one point here, although it counts in both figures.
    * - ctl
      - 1
      - SNR conversion in 16QAM mode.
-     - Yes, by the 16QAM tests at ``P = 16`` (carrier file), which were not
-       run under coverage.
+     - Yes, in a locked 16QAM run. No run under coverage locked in 16QAM.
    * - ctl
      - 2
      - Release of the datapath hold during the drain, and the retry counter
@@ -454,9 +453,9 @@ case arm is one point here, although it counts in both figures.
      - 4
      - A scan clock without a search result, negation of the most negative
        symbol, and the frequency term of a conjugated input.
-     - The first with an ADC gap during the scan, the last by the IQ swap
-       tests at ``P = 16``, which were not run under coverage. The
-       negation only at the input limit.
+     - The first with an ADC gap during the scan, the last with an
+       IQ-swapped input, neither of which a test run under coverage
+       applies. The negation only at the input limit.
    * - tr
      - 5
      - Recentering request and the target move of dt_tr.

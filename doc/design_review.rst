@@ -477,8 +477,8 @@ others.
      - high
      - Fixed, with row 44. The windows of the average restart when ``dd``
        falls and when ``G`` falls by rule 3, and the tracking gear starts
-       only when two window means agree and ``I`` is within 3.8 ppm of
-       their mean (Design Specification, sections 4.5.8 and 4.5.9).
+       only when two window means agree within 7.6 ppm and ``I`` is within
+       3.8 ppm of their mean (Design Specification, sections 4.5.8 and 4.5.9).
      - ``test_top_timing.py::test_timestamp_two_reacquisitions`` leaves DD
        and enters it again at one clock offset. No test steps the offset
        while tracking or between two locks.
@@ -577,7 +577,7 @@ in part and 40 and 42 not fixed, and raised the findings below.
      - high
      - Fixed differently. ``A`` is now the mean of two windows of 2048
        updates, and the gear starts only when their means agree within
-       3.8 ppm, so a window that holds a pull-in or an offset change keeps
+       7.6 ppm, so a window that holds a pull-in or an offset change keeps
        it out. The proposed clear of the count when DD starts was not taken,
        because it would hold the acquisition gear past frame lock on the
        requirements' channel.

@@ -316,7 +316,7 @@ update, they change as follows:
   ``S = S + I`` and ``N = N + 1``;
 * otherwise, if ``tr_lock`` is 1, the window completes.
   ``M = (S + I) >>> 11``, ``A = (S + I + 2^11 * M) >>> 12``, ``E`` is 1 when
-  ``-2^41 <= S + I - 2^11 * M < 2^41`` and 0 otherwise, ``K = min(K + 1, 2)``,
+  ``-2^42 <= S + I - 2^11 * M < 2^42`` and 0 otherwise, ``K = min(K + 1, 2)``,
   and ``S`` and ``N`` are set to 0;
 * otherwise the window registers hold.
 
@@ -326,7 +326,12 @@ was 1 in the previous clock) or ``G`` falls by rule 3 of section 4.5.9. This
 takes precedence over an update in the same clock.
 
 ``A`` is therefore the mean of the integrator over the last two windows,
-and ``E`` is 1 when their means agree within 2^14 word units (3.8 ppm).
+and ``E`` is 1 when their means agree within 2^15 word units (7.6 ppm).
+Consecutive window means of the acquisition gear differed by 1.5 to 5.6 ppm
+on the 15 ps DGD channels of ``test_rms_phase_error_requirement_channel``
+and ``test_timestamp_two_reacquisitions`` at ``P = 16``, so a tighter bound
+would hold the gear back for several windows, while a pull-in or a change
+of offset moves them by tens of ppm.
 With ``K`` at 2 both windows lie after the last clamp, the last fall of
 ``dd`` and the last end of the tracking gear. The pull-in after a reset or
 a change of the clock offset moves the integrator within one window, so the
@@ -466,7 +471,7 @@ is met only in the tracking gear.
 Note that the integrator of the acquisition gear wanders by tens of ppm on
 a 15 ps DGD channel. The average ``A`` that the tracking gear starts from
 is taken over 4096 updates whose two halves agree, which narrows that error
-to about a ppm and leaves out the pull-in, or the move off the rail, that
+to a ppm or two and leaves out the pull-in, or the move off the rail, that
 opened the windows.
 The tracking gains remove the rest over a few thousand clocks, and in that
 time the applied phase lags the sampling phase by about 4/1024 symbol per

@@ -283,11 +283,17 @@ module dt_tr_chk (
 
   logic signed [WIN_SUM_W+1:0] win_total_expect;
   logic signed [WIN_SUM_W+1:0] pair_expect;
+  logic signed [WIN_SUM_W+1:0] spread_expect;
   logic win_check;
+
+  localparam logic signed [WIN_SUM_W+1:0] AGREE_LIMIT =
+      (WIN_SUM_W+2)'(1) <<< (TR_I_FRAC + TR_AVG_AGREE_BIT + TR_AVG_WIN_W);
 
   always_ff @(posedge clk) begin
     win_total_expect <= (WIN_SUM_W+2)'($signed(dt_tr.u_loop.win_sum_q)) + (WIN_SUM_W+2)'($signed(dt_tr.u_loop.int_q));
     pair_expect <= (WIN_SUM_W+2)'($signed(dt_tr.u_loop.win_sum_q)) + (WIN_SUM_W+2)'($signed(dt_tr.u_loop.int_q)) +
+        ((WIN_SUM_W+2)'($signed(dt_tr.u_loop.mean_q)) <<< TR_AVG_WIN_W);
+    spread_expect <= (WIN_SUM_W+2)'($signed(dt_tr.u_loop.win_sum_q)) + (WIN_SUM_W+2)'($signed(dt_tr.u_loop.int_q)) -
         ((WIN_SUM_W+2)'($signed(dt_tr.u_loop.mean_q)) <<< TR_AVG_WIN_W);
     win_check <= dt_tr.ctl_tr_loop_en && dt_tr.u_loop.loop_step && dt_tr.tr_lock &&
         !dt_tr.u_loop.loop_avg_clear && !(dt_tr.u_loop.int_hi || dt_tr.u_loop.int_lo) &&
@@ -297,7 +303,8 @@ module dt_tr_chk (
   a_window_means :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_check |-> (WIN_SUM_W+2)'($signed(dt_tr.u_loop.mean_q)) == (win_total_expect >>> TR_AVG_WIN_W) &&
-                    (WIN_SUM_W+2)'($signed(dt_tr.u_loop.avg_q)) == (pair_expect >>> (TR_AVG_WIN_W + 1)));
+                    (WIN_SUM_W+2)'($signed(dt_tr.u_loop.avg_q)) == (pair_expect >>> (TR_AVG_WIN_W + 1)) &&
+                    dt_tr.u_loop.win_agree_q == (spread_expect < AGREE_LIMIT && spread_expect >= -AGREE_LIMIT));
 
   a_window_clamp_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)

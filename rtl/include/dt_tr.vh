@@ -63,8 +63,10 @@ localparam integer TR_TRACK_HOLD_W = 8;
 
 // ---- Integrator means ---------------------------------------------------------------
 // Windows of 2^TR_AVG_WIN_W updates. Tracking needs two window means that
-// agree, and the integrator, within 2^TR_AVG_NEAR_BIT word units, and a
-// predicted phase within 2^TR_TRACK_EP_BIT units of 2^-18 symbol.
-localparam integer TR_AVG_WIN_W    = 11;
-localparam integer TR_AVG_NEAR_BIT = 14;
-localparam integer TR_TRACK_EP_BIT = 12;
+// agree within 2^TR_AVG_AGREE_BIT word units, the integrator within
+// 2^TR_AVG_NEAR_BIT of their mean, and a predicted phase within
+// 2^TR_TRACK_EP_BIT units of 2^-18 symbol.
+localparam integer TR_AVG_WIN_W     = 11;
+localparam integer TR_AVG_AGREE_BIT = 15;
+localparam integer TR_AVG_NEAR_BIT  = 14;
+localparam integer TR_TRACK_EP_BIT  = 12;

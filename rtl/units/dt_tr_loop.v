@@ -198,7 +198,7 @@ module dt_tr_loop (
   // offset inside the average reaches the tracking gear.
   localparam integer WIN_W = TR_AVG_WIN_W;
   localparam integer WIN_SUM_W = TR_I_W + WIN_W;
-  localparam integer AGREE_LSB = TR_I_FRAC + TR_AVG_NEAR_BIT + WIN_W;
+  localparam integer AGREE_LSB = TR_I_FRAC + TR_AVG_AGREE_BIT + WIN_W;
 
   reg [WIN_SUM_W-1:0] win_sum_q;
   reg [WIN_W-1:0] win_cnt_q;

@@ -501,8 +501,10 @@ others.
        although it holds the loop and the gear, so 1,000 faded blocks in DD
        walk the applied phase by about 37/1024 RMS.
      - medium
-     - Fixed. A weak block leaves ``s`` as it is (Design Specification,
-       section 4.5.4).
+     - Fixed for weak blocks. A weak block leaves ``s`` as it is (Design
+       Specification, section 4.5.4). Blocks of noise alone, as in a loss of
+       light, are not weak at the limit of 256 and still move ``s``. A limit
+       relative to the usual tone was not built.
      - Model comparison of the tr stage in ``test_top_small.py``, whose
        records begin with weak blocks before the signal.
    * - 40
@@ -542,9 +544,8 @@ others.
      - low
      - None. dt_cdc forms no block from a gap of ``adc_valid``, and
        ``fe_los`` is high through such a gap, so the sequencer leaves its
-       locked states before the held ``tr_lock`` can matter. A loss of
-       light with words still arriving fails the lock window on weak blocks
-       (Design Specification, section 4.5.6).
+       locked states before the held ``tr_lock`` can matter (Design
+       Specification, section 4.5.6).
      - ``test_top_los.py`` (loss of signal in lock)
 
 8 Second review of the reworked timing gears

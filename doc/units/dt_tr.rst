@@ -213,9 +213,12 @@ dt_cdc forms a block only from valid words, so a gap in ``adc_valid`` makes
 no update, and ``tr_lock``, ``s``, the loop and the gear hold through it.
 ``fe_los`` is high from the clock after ``adc_valid`` falls until a full
 power window after the gap (section 4.1.6), and the sequencer leaves its
-locked states on it, so the held ``tr_lock`` is never acted on. A loss of
-optical power with words still arriving makes weak blocks, and the window
-open at that time fails.
+locked states on it, so the held ``tr_lock`` is never acted on.
+
+Note that blocks formed from noise alone, as in a loss of light with words
+still arriving, are not weak at the limit of 256. Their CORDIC ``x`` was
+651 or more in the records of ``test_weak_blocks_hold_phase`` at ``P = 16``,
+so they update ``s`` and count in the lock window like any other block.
 
 4.5.7 Recentering
 ~~~~~~~~~~~~~~~~~

@@ -490,10 +490,12 @@ others.
        the words in flight swing the phase while the tracking gains pull it
        back slowly.
      - medium
-     - Partly. The tracking gear now starts only from an average over 4095
-       updates. The testbench still measures 29.73/1024 on the
-       requirements' channel, from a swing of about 55/1024 over 3,000
-       clocks after the change of gear.
+     - Partly. The tracking gear now starts from the mean of two agreeing
+       windows of 2048 updates and only with the predicted phase within
+       1/64 symbol (rows 37 and 44). The testbench measures 22.53/1024 on
+       the requirements' channel, against 29.73/1024 with the running
+       average, from a swing of about 30/1024 that follows the change of
+       gear by 1,000 clocks while the integrator is within 0.5 ppm.
      - ``test_top_timing.py::test_rms_phase_error_requirement_channel``
        (expected failure)
    * - 39

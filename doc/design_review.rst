@@ -477,8 +477,8 @@ others.
      - high
      - Fixed, with row 44. The windows of the average restart when ``dd``
        falls and when ``G`` falls by rule 3, and the tracking gear starts
-       only when two window means agree and ``I`` is within 3.8 ppm of
-       their mean (Design Specification, sections 4.5.8 and 4.5.9).
+       only when two window means agree within 7.6 ppm and ``I`` is within
+       3.8 ppm of their mean (Design Specification, sections 4.5.8 and 4.5.9).
      - ``test_top_timing.py::test_timestamp_two_reacquisitions`` leaves DD
        and enters it again at one clock offset. No test steps the offset
        while tracking or between two locks.
@@ -490,10 +490,12 @@ others.
        the words in flight swing the phase while the tracking gains pull it
        back slowly.
      - medium
-     - Partly. The tracking gear now starts only from an average over 4095
-       updates. The testbench still measures 29.73/1024 on the
-       requirements' channel, from a swing of about 55/1024 over 3,000
-       clocks after the change of gear.
+     - Partly. The tracking gear now starts from the mean of two agreeing
+       windows of 2048 updates and only with the predicted phase within
+       1/64 symbol (rows 37 and 44). The testbench measures 22.53/1024 on
+       the requirements' channel, against 29.73/1024 with the running
+       average, from a swing of about 30/1024 that follows the change of
+       gear by 1,000 clocks while the integrator is within 0.5 ppm.
      - ``test_top_timing.py::test_rms_phase_error_requirement_channel``
        (expected failure)
    * - 39
@@ -501,8 +503,10 @@ others.
        although it holds the loop and the gear, so 1,000 faded blocks in DD
        walk the applied phase by about 37/1024 RMS.
      - medium
-     - Fixed. A weak block leaves ``s`` as it is (Design Specification,
-       section 4.5.4).
+     - Fixed for weak blocks. A weak block leaves ``s`` as it is (Design
+       Specification, section 4.5.4). Blocks of noise alone, as in a loss of
+       light, are not weak at the limit of 256 and still move ``s``. A limit
+       relative to the usual tone was not built.
      - Model comparison of the tr stage in ``test_top_small.py``, whose
        records begin with weak blocks before the signal.
    * - 40
@@ -542,9 +546,8 @@ others.
      - low
      - None. dt_cdc forms no block from a gap of ``adc_valid``, and
        ``fe_los`` is high through such a gap, so the sequencer leaves its
-       locked states before the held ``tr_lock`` can matter. A loss of
-       light with words still arriving fails the lock window on weak blocks
-       (Design Specification, section 4.5.6).
+       locked states before the held ``tr_lock`` can matter (Design
+       Specification, section 4.5.6).
      - ``test_top_los.py`` (loss of signal in lock)
 
 8 Second review of the reworked timing gears
@@ -577,7 +580,7 @@ in part and 40 and 42 not fixed, and raised the findings below.
      - high
      - Fixed differently. ``A`` is now the mean of two windows of 2048
        updates, and the gear starts only when their means agree within
-       3.8 ppm, so a window that holds a pull-in or an offset change keeps
+       7.6 ppm, so a window that holds a pull-in or an offset change keeps
        it out. The proposed clear of the count when DD starts was not taken,
        because it would hold the acquisition gear past frame lock on the
        requirements' channel.

@@ -2243,11 +2243,12 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
        other runs shared the machine. The unit was then timed without
        ``dt_eqa_grad`` (the row above).
    * - ``dt_eqa_grad:4``
-     - Not run again after the split into taps. An earlier run finished
-       synthesis with 671,157 cells, but its timing run was stopped in
-       buffering after nine minutes. Every path of the module lies inside
-       one ``dt_eqa_tap``, which is timed alone at ``P = 4`` and
-       ``P = 64``, except the fanout of the inputs to the 60 taps.
+     - Synthesis of the 60 taps finished with 677,548 cells in 13 minutes.
+       The timing run, started with a 30-minute limit
+       (``SYN_TIMEOUT=1800``), was still buffering when it timed out. Every
+       path of the module lies inside one ``dt_eqa_tap``, which is timed
+       alone at ``P = 4`` and ``P = 64``, except the fanout of the inputs to
+       the 60 taps.
    * - ``dt_cdc_rot:64:SIZE=256``
      - Synthesis finished with 467,382 cells in two runs. Both timing
        runs were stopped in buffering, after eight and nine minutes, to
@@ -2352,8 +2353,8 @@ README's known issues, each with its figure.
        alone takes over 30 minutes to synthesize at ``P = 4``.
    * - ``dt_eqa_grad`` is timed one tap at a time, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
-     - The 60 taps together map to about 680,000 cells at ``P = 4``, and
-       their buffering did not finish in an earlier run. Timing the whole
+     - The 60 taps together map to 677,548 cells at ``P = 4``, and their
+       buffering did not finish in 30 minutes. Timing the whole
        unit ran out of memory on the shared machine, so it was timed
        without the gradient.
    * - The FFTs of ``dt_cdc`` have no timing figure at 256 points, and

@@ -434,3 +434,120 @@ def test_float_search_finds_the_phase():
     decided = slice_grid(turned * np.sqrt(10), True)
     wrong = np.count_nonzero(decided != slice_grid(sent[16:-16] * np.sqrt(10), True))
     assert wrong == 0, "%d symbol errors after the search" % wrong
+
+
+def rrc_pulse(beta, span):
+    """Root-raised-cosine taps at two samples per symbol, unit energy."""
+    time = np.arange(-2 * span, 2 * span + 1) / 2.0
+    taps = np.empty(time.size)
+    for index, t in enumerate(time):
+        if t == 0:
+            taps[index] = 1 - beta + 4 * beta / np.pi
+        elif abs(abs(4 * beta * t) - 1) < 1e-9:
+            taps[index] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                               + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+        else:
+            taps[index] = (np.sin(np.pi * t * (1 - beta))
+                           + 4 * beta * t * np.cos(np.pi * t * (1 + beta))) \
+                / (np.pi * t * (1 - (4 * beta * t) ** 2))
+    return taps / np.sqrt(np.sum(taps ** 2))
+
+
+def dd_loop(tr_x, tr_y, h_int, level, mu=6):
+    """Closed loop of the dt_mimo and dt_eqa models in DD mode on a stream
+    without carrier phase, so that the decision error is dt_cpr's at test
+    phase 0 with the NCO at rest. Returns the internal taps after each word."""
+    from dtmodel.cpr import decision_error
+    from dtmodel.mimo import Mimo
+    words = tr_x.shape[0]
+    mimo = Mimo(P)
+    model = eqa.Eqa(P)
+    model.h_int = h_int.copy()
+    taps = eqa.bus_from_internal(model.h_int)
+    pending, history = [], []
+    phasors = np.full(P, 511 + 0j)
+    zero = np.zeros((2, P), dtype=np.int64)
+    for word in range(words):
+        while pending and pending[0][0] <= word:
+            taps = pending.pop(0)[1]
+        out = mimo.step(tr_x[word:word + 1], tr_y[word:word + 1], taps)
+        errors = []
+        for pol in range(2):
+            real, imag = decision_error(out[pol][0].real, out[pol][0].imag, level, True)
+            errors.append(real + 1j * imag)
+        turned, _ = eqa.dd_errors(np.array(errors), zero, phasors, 0, 0, 255)
+        grad, energy = model.gradients(tr_x[word:word + 1], tr_y[word:word + 1],
+                                       turned[0][None], turned[1][None])
+        if model.block(grad[0], energy[0], eqa.MODE_DD, lambda: (0, mu)):
+            pending.append((word + model.loop_words, eqa.bus_from_internal(model.h_int)))
+        history.append(model.h_int.copy())
+    return history
+
+
+def test_dd_leak_sheds_out_of_band_taps():
+    """The DD leak of the dt_eqa section removes 2^-16 of every tap per
+    symbol. At Es/N0 22 dB the decision error hardly restores the directions
+    of a T/2 filter outside the signal band, so tap energy left there by the
+    blind modes must fall at least at the leak's own rate. Starting from the
+    least-squares filter with out-of-band energy of 35% of its error power,
+    the out-of-band part must fall below 0.4 of its start within 3,000 words,
+    where the leak alone gives exp(-2 * 3000 * 16 / 65536) = 0.23."""
+    from dtmodel.mimo import HISTORY, N_TAP
+    rng = np.random.default_rng(11)
+    words, level, esn0_db = 3000, 35, 22.0
+    count = words * P + 64
+    sent = (rng.choice([-3, -1, 1, 3], (2, count))
+            + 1j * rng.choice([-3, -1, 1, 3], (2, count))) / np.sqrt(10)
+    upsampled = np.zeros((2, 2 * count), dtype=complex)
+    upsampled[:, ::2] = sent
+    pulse = rrc_pulse(0.2, 8)
+    field = np.stack([np.convolve(upsampled[pol], pulse, mode="same") for pol in range(2)])
+    turn = np.array([[np.cos(0.4), -np.sin(0.4)], [np.sin(0.4), np.cos(0.4)]])
+    field = turn @ field
+    sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
+    field += sigma * (rng.standard_normal(field.shape) + 1j * rng.standard_normal(field.shape))
+    field *= 164.6 / np.sqrt(np.mean(np.abs(field) ** 2))
+    samples = np.clip(np.rint(field.real), -512, 511) + 1j * np.clip(np.rint(field.imag), -512, 511)
+    tr_x = samples[0, :words * 2 * P].reshape(words, 2 * P)
+    tr_y = samples[1, :words * 2 * P].reshape(words, 2 * P)
+
+    # Filter rows as dt_mimo forms them, and the least-squares filter
+    symbols = words * P
+    index = HISTORY + 2 * np.arange(symbols)[:, None] + 1 - np.arange(N_TAP)[None, :]
+    rows = np.concatenate([np.concatenate([np.zeros(HISTORY), samples[pol, :2 * symbols]])[index]
+                           for pol in range(2)], axis=1)
+    correlation = rows.conj().T @ rows / symbols
+    eigen, vectors = np.linalg.eigh(correlation)
+    outside = eigen < 0.25 * np.mean(eigen)
+    assert 8 <= np.count_nonzero(outside) <= 16
+    best = None
+    for delay in range(-4, 5):
+        target = np.roll(sent, delay, axis=1)[:, :symbols] * np.sqrt(10) * level * 0.9
+        fit = [np.linalg.lstsq(rows[1000:], target[pol, 1000:], rcond=None) for pol in range(2)]
+        error = sum(float(item[1][0]) for item in fit)
+        if best is None or error < best[0]:
+            best = (error, [item[0] for item in fit], error / (2 * (symbols - 1000)))
+    _, solution, mse = best
+
+    def outside_energy(row_taps):
+        projection = vectors.conj().T @ row_taps
+        return float(np.sum(eigen[outside] * np.abs(projection[outside]) ** 2))
+
+    start = []
+    for pol in range(2):
+        junk = vectors[:, outside] @ (rng.standard_normal(np.count_nonzero(outside))
+                                      + 1j * rng.standard_normal(np.count_nonzero(outside)))
+        junk *= np.sqrt(0.35 * mse / outside_energy(junk))
+        start.append(solution[pol] + junk)
+    filters = np.array([start[0][:N_TAP], start[0][N_TAP:], start[1][:N_TAP], start[1][N_TAP:]])
+    h_int = np.rint(filters.real * 2 ** 20) + 1j * np.rint(filters.imag * 2 ** 20)
+
+    history = dd_loop(tr_x, tr_y, h_int, level)
+    ratios = []
+    for pol in range(2):
+        first = outside_energy(np.concatenate([h_int[2 * pol], h_int[2 * pol + 1]]) / 2 ** 20)
+        last = outside_energy(np.concatenate([history[-1][2 * pol],
+                                              history[-1][2 * pol + 1]]) / 2 ** 20)
+        ratios.append(last / first)
+    print("out-of-band tap energy after %d words: %.3f, %.3f of the start" % (words, *ratios))
+    assert max(ratios) <= 0.4

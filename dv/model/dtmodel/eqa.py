@@ -13,6 +13,7 @@ BUS_WIDTH  = 12
 ERR_WIDTH  = 10
 SPIKE      = 1 << 20
 RECIP      = [65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192]
+LEAK_BASE  = 16
 
 # Offsets from the clock a word is on mimo_x
 R2_AT      = 1
@@ -215,6 +216,7 @@ class Eqa:
         self.visible_at = self.select_at + VISIBLE_AT - SELECT_AT
         self.loop_words = self.select_at + LOOP_WORDS - SELECT_AT
         self.log2p = int(np.log2(P))
+        self.leak = LEAK_BASE - self.log2p
         self.history = np.zeros((2, HISTORY), dtype=complex)
         self.h_int = spike_taps()
         self.err_power = 0
@@ -272,10 +274,17 @@ class Eqa:
         if self.avg_count < self.avg_blocks:
             return False
         mu = self.avg_mu
+        h_real = self.h_int.real.astype(np.int64)
+        h_imag = self.h_int.imag.astype(np.int64)
         step_real = self.avg_sum.real.astype(np.int64) >> mu
         step_imag = self.avg_sum.imag.astype(np.int64) >> mu
-        self.h_int = (sat(self.h_int.real.astype(np.int64) + step_real, HINT_WIDTH)
-                      + 1j * sat(self.h_int.imag.astype(np.int64) + step_imag, HINT_WIDTH))
+
+        # DD leak toward zero, truncated
+        if self.avg_mode == MODE_DD:
+            step_real = step_real - (h_real >> self.leak)
+            step_imag = step_imag - (h_imag >> self.leak)
+        self.h_int = (sat(h_real + step_real, HINT_WIDTH)
+                      + 1j * sat(h_imag + step_imag, HINT_WIDTH))
         self.err_power = min(65535, (self.avg_energy * RECIP[self.avg_blocks - 1])
                              >> (17 + self.log2p))
         self._reset_average()

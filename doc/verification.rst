@@ -1397,28 +1397,116 @@ from ``L = 35`` costs no more than the pilot estimate, against 2.45 dB for
 the fixed ``d = 42``. The dt_cpr share of the record
 split (0.25 dB) is within 0.05 dB of its float window.
 
-The equalizer adaptation loses 0.46 dB at the target. The genie SNR at
-dt_foe rises only from 11.8 to 12.1 dB over the superframes after lock, so
-the loss is mostly not a transient of DD entry. At Es/N0 22 dB
-(the 16QAM slip case, seed 2502) the least-squares bound is 21.3 dB and the
-recorded taps reach 19.4 dB, a loss of 1.9 dB. A loss that grows with the
-SNR in this way is a floor near 23 to 24 dB of SNR relative to the signal,
-and not the misadjustment of the LMS step, which scales with the noise. A
-float DD-LMS of dt_eqa's structure (15 taps at ``T/2``, the gradient of each
-16-symbol block applied 23 blocks later, the step of the dt_eqa section on
-unit-power samples, the fixed decision grid) loses 0.07 dB at DD_MU 6 on
-the float field without linewidth, 0.11 dB at 5 and 0.06 dB at 7. Behind
-the float search on the field with the linewidth it reaches a BER of
-2.27e-2 against 2.22e-2 for the filter held at its start, so adaptation
-through the search adds about 0.05 dB. The specified step therefore does
-not cost the penalty. In the record each decision error meets its own
-symbol (``|mimo + e|`` lies within 2 LSB of a 16QAM ring for 96% of the
-symbols, against 8% with the error of the word before or after), and the
-taps sit at the equilibrium of
-that error (its normalized correlation with every filter input is below
-0.03). The floor is therefore the equilibrium of the decision-directed
-error in the design, which the float DD-LMS does not show. Its cause has
-not been found.
+The equalizer adaptation loses 0.46 dB at the target, and 1.9 dB at Es/N0
+22 dB (the 16QAM slip case, seed 2502, least-squares bound 21.3 dB against
+19.4 dB for the recorded taps). A float DD-LMS of dt_eqa's structure (15
+taps at ``T/2``, the gradient of each 16-symbol block applied 23 blocks
+later, the step of the dt_eqa section on unit-power samples, the fixed
+decision grid) started from the least-squares filter loses only 0.06 to
+0.11 dB at DD_MU 5 to 7 on the float field, and 0.05 dB behind the float
+search. The loss is therefore neither the step nor the search.
+
+It was traced with a closed-loop model on the record of
+``test_qam16_penalty_split[short]`` made on the design before the DD leak
+(locked at cycle 11,633, BER 3.08e-2, 0.91 dB, adaptation row 0.44 dB).
+The loop runs the dt_mimo and dt_eqa models with dt_cpr's search and
+decision error on its own output, the recorded NCO phasors and dt_fsync
+flags, from the model's internal taps at cycle 10,700 to the end of the
+record. With the arithmetic of the specification it reproduces every
+recorded dt_mimo word from there on (2,952 words). The changes measured on
+the same input are given in the following table. The SNR is data-aided with
+the genie phase on the second half of the payload of superframes 24 to 26,
+X and Y. The BER is that of the slicer after the fixed search, with the
+quadrant taken from the sent symbols, over the whole three superframes, and
+the gain is the signal gain against ``L``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 12 12 12
+
+   * - change to the DD path
+     - SNR, dB
+     - BER
+     - penalty, dB
+     - gain
+   * - none, as built before the leak
+     - 12.20, 12.10
+     - 3.05e-2
+     - 0.90
+     - 0.94
+   * - every fixed-point step exact (filter output, NCO turn, ``y'``, both
+       error turns, tap update, tap bus)
+     - 12.20, 12.10
+     - 3.10e-2
+     - 0.93
+     - 0.94
+   * - start from the least-squares filter of the second half
+     - 12.59, 12.52
+     - 2.40e-2
+     - 0.36
+     - 0.94
+   * - DD_MU 4 instead of 6
+     - 12.30, 12.21
+     - 2.86e-2
+     - 0.75
+     - 0.94
+   * - DD_MU 5 instead of 6
+     - 12.37, 12.29
+     - 2.80e-2
+     - 0.70
+     - 0.94
+   * - DD_MU 7 instead of 6
+     - 12.01, 11.91
+     - 3.39e-2
+     - 1.09
+     - 0.94
+   * - leak of ``h_int >>> 12`` per update in DD (the dt_eqa section)
+     - 12.47, 12.38
+     - 2.72e-2
+     - 0.64
+     - 0.92
+   * - leak of ``h_int >>> 11`` per update
+     - 12.54, 12.44
+     - 2.81e-2
+     - 0.70
+     - 0.89
+   * - leak of ``h_int >>> 12`` from the least-squares start
+     - 12.59, 12.50
+     - 2.49e-2
+     - 0.44
+     - 0.92
+
+No width, rounding or truncation of the DD path makes the loss, and from the
+least-squares start the loop holds its SNR, so the taps have no noise floor
+at the DD equilibrium. The loss is the tap error that CMA and RDE leave in
+the directions of the ``T/2`` filter outside the signal band. Projected on
+the eigenvectors of the input correlation of the record, the excess error
+of the recorded taps over the least-squares filter is 34% of the
+least-squares error at cycle 10,700, 27% at lock and 16% at the end of the
+record (13,699), and 26%, 19% and 9% of it lie in the 12 eigenvalues at
+0.05 to 0.085 of the mean, against about 2 for the in-band ones. The
+decision error restores those directions 25 to 40 times more slowly than
+the in-band ones, with a time constant of about 3,000 words at DD_MU 6
+(2,800 from the decay of the out-of-band part), and more slowly still at a
+higher SNR, which is why the loss grew with the SNR and why a smaller step
+made it worse. A larger step within the register's range shortens it but
+does not remove it, and DD_MU 4 or 5 breaks the loop-delay rule of the
+dt_eqa section at ``P = 64``, so the step register is not the remedy.
+
+The dt_eqa section now leaks every internal tap by ``2^-16`` per symbol in
+DD mode. From the least-squares start the leak holds the SNR (12.59 and
+12.50 against 12.59 and 12.52 dB). It lowers the signal gain from 0.94 to
+0.92 of ``L``, inside dt_cpr's lock range of 0.88 to 1.05, with 1.3% rough
+words and a peak lock score of 16 in the loop. A leak of ``h_int >>> 11``
+is not taken, because it lowers the gain to 0.89 with 3.0% rough words and
+a peak score of 82. On the record of the 16QAM slip case (Es/N0 22 dB, loop
+from cycle 8,700, superframes 22 to 26) the leak raises the SNR from 18.04
+and 18.11 dB to 19.00 and 19.08 dB, against 19.17 and 19.23 dB from the
+least-squares start.
+``test_model_carrier.py::test_dd_leak_sheds_out_of_band_taps`` checks the
+leak in the model on a synthetic channel at 22 dB. The out-of-band tap
+energy falls to 0.14 of its start in 3,000 words, against 0.57 without the
+leak and the limit 0.4 that the leak's own rate sets.
 
 A run of the same seed over nine superframes
 (``test_qam16_penalty_split[long]``, whose emulator draws differ from the
@@ -1440,9 +1528,14 @@ The split tables come from ``make penalty``. The SNR per superframe, the
 scores of the recorded runs and the noise excursions of the slip case were
 taken by hand with the model's own functions (``chain_losses``,
 ``equalizer_bound``, ``dd_errors``, ``Cpr.run``, ``ideal_front_end``) on the
-records of those tests, outside any make target.
+records of those tests, outside any make target. The closed-loop table and
+the eigenvalue split come from ``float_model.dd_closed_loop`` and
+``float_model.tap_error_split``, run by hand on the record named above
+(``python -m dtmodel.float_model --dd-loop RUN_DIR``), also outside any make
+target.
 
-Of the 0.90 dB, 0.46 dB is therefore the tap noise floor of dt_eqa, 0.25
+Of the 0.90 dB, 0.46 dB is therefore the out-of-band tap error that DD
+inherits from the blind modes, 0.25
 dB the 33-symbol search of dt_cpr, and 0.14 dB lies ahead of dt_mimo. The
 front end, CD filter, interpolator, filter and NCO arithmetic together cost
 0.02 dB, and the LLRs nothing measurable.

@@ -280,7 +280,7 @@ class Eqa:
         step_imag = self.avg_sum.imag.astype(np.int64) >> mu
 
         # DD leak toward zero, truncated
-        if self.avg_mode == MODE_DD:
+        if self.avg_mode == MODE_DD and self.leak is not None:
             step_real = step_real - (h_real >> self.leak)
             step_imag = step_imag - (h_imag >> self.leak)
         self.h_int = (sat(h_real + step_real, HINT_WIDTH)

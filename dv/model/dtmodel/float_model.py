@@ -13,6 +13,7 @@ from . import fe as fe_fixed
 from . import foe as foe_fixed
 from . import mimo as mimo_fixed
 from . import tr as tr_fixed
+from .fixed import sat as fixed_sat
 from .frame import gray_demap, gray_map, slice_grid, unit_power_scale
 from .pack import unpack_cpx
 
@@ -912,6 +913,334 @@ def field_split(case, symbols, work):
     return result
 
 
+# ---- Closed decision-directed loop on a record -----------------------------------
+class LoopRecord:
+    """Streams of a testbench record that the DD loop of dt_mimo, dt_cpr and
+    dt_eqa needs, and the sent symbol of every dt_foe lane after first_cycle."""
+
+    def __init__(self, rec_dir, field_dir, P, first_cycle):
+        from .check import Context, FIRST_WORD, _cpx, _hex_ints
+        from .params import Params
+        self.P = P
+        self.rec_dir = rec_dir
+        params = Params(P, 8192, 64, 32)
+        self.ctx = Context(rec_dir, params).window(FIRST_WORD, 1 << 62)
+        tr, mimo = self.ctx.stream("tr"), self.ctx.stream("mimo")
+        self.tr_cycles = tr.cycles
+        self.tr = [_cpx(tr, field, 10, 2 * P) for field in ("tr_x", "tr_y")]
+        self.mimo_cycles = mimo.cycles
+        self.mimo = [_cpx(mimo, field, 10, P) for field in ("mimo_x", "mimo_y")]
+        self.taps = self.ctx.stream("taps")
+        fsync = self.ctx.stream("fsync")
+        self.fsync = {int(c): i for i, c in enumerate(fsync.cycles)}
+        self.swap = _hex_ints(fsync.fields["fsync_swap"])
+        self.conj = _hex_ints(fsync.fields["fsync_conj"])
+        foe = self.ctx.stream("foe")
+        self.foe = {int(c): i for i, c in enumerate(foe.cycles)}
+        real, imag = unpack_cpx(foe.fields["foe_phasor"], 10, P)
+        self.phasor = real + 1j * imag
+        self.foe_out = [_cpx(foe, field, 10, P) for field in ("foe_x", "foe_y")]
+
+        # Superframe count from first_cycle, as chain_losses takes it
+        keep = foe.cycles >= first_cycle
+        tags = np.array([int(tag, 16) for tag in foe.fields["foe_tag"]], dtype=np.int64)
+        number, frame, valid = symbol_positions(tags[keep], P, (params.DT_WIDX_W,
+                                                                params.DT_LANE_W), 8192)
+        chain = chain_losses(rec_dir, field_dir, P, first_cycle)
+        reference = ChainReference(field_dir)
+        kinds = np.zeros(8192, dtype=bool)
+        positions = np.arange(8192)
+        kinds[(positions >= 64) & (positions % 32 != 0)] = True
+        self.sent, self.superframe = [], []
+        for pol in range(2):
+            sent = np.full((len(foe), P), np.nan + 0j)
+            sent[keep] = reference.lookup(pol, (chain["cpr_first"][pol] + frame) * 8192 + number)
+            self.sent.append(sent)
+            superframe = np.full((len(foe), P), -1)
+            superframe[keep] = chain["cpr_first"][pol] + frame
+            self.superframe.append(superframe)
+        self.payload = np.zeros((len(foe), P), dtype=bool)
+        self.payload[keep] = valid[:, None] & kinds[number]
+
+    def foe_index(self, mimo_index):
+        return np.array([self.foe[int(c) + 3] for c in self.mimo_cycles[mimo_index]])
+
+
+def _filter_word(mimo, words, taps, exact):
+    from .mimo import HISTORY, N_TAP
+    streams = [np.concatenate([mimo.history[pol], words[pol].reshape(-1)]) for pol in range(2)]
+    index = HISTORY + 2 * np.arange(mimo.P)[:, None] + 1 - np.arange(N_TAP)[None, :]
+    out = []
+    for row in range(2):
+        total = sum(streams[pol][index] @ taps[2 * row + pol] for pol in range(2)) / 1024
+        if not exact:
+            total = (fixed_sat(np.floor(total.real + 0.5), 10)
+                     + 1j * fixed_sat(np.floor(total.imag + 0.5), 10))
+        out.append(total)
+    for pol in range(2):
+        mimo.history[pol] = streams[pol][-HISTORY:]
+    return out
+
+
+def dd_closed_loop(record, start_cycle, exact=False, start="recorded", mu=None, leak=None):
+    """dt_mimo output of a DD loop run on the record's dt_tr stream from the
+    word at start_cycle on dt_mimo's output.
+
+    The loop holds the dt_mimo and dt_eqa models and dt_cpr's search and
+    decision error, with the recorded NCO phasors and dt_fsync flags. With
+    exact false and start "recorded" it reproduces the recorded words.
+    exact replaces every rounding of the DD path by exact arithmetic,
+    start "least_squares" starts from the data-aided filter of the record's
+    second half, mu overrides DD_MU, and leak overrides the DD leak shift
+    (0 for none, the design before the leak). Returns the dt_foe words (2, words, P) and the count of
+    words that differ from the record.
+    """
+    import copy
+    from . import eqa as eqa_fixed
+    from .check import _dd_inputs, _pulse_cycles, _taps_at
+    from .mimo import HISTORY, Mimo
+    P = record.P
+    cfg = record.ctx.config
+    first = int(np.searchsorted(record.mimo_cycles, start_cycle))
+    words = len(record.mimo_cycles) - first - 4
+    cycles = record.mimo_cycles
+    model = eqa_fixed.Eqa(P)
+    if leak is not None:
+        model.leak = leak or None
+    model.run(record.tr[0][:first], record.tr[1][:first], record.mimo[0][:first],
+              record.mimo[1][:first], cycles[:first], cfg, _pulse_cycles(record.ctx, "ctl_eq_init"),
+              end=int(cycles[first - 1]) + model.visible_at + 1,
+              acks=record.ctx.events.cycles("tr_shift_ack"), dd=_dd_inputs(record.ctx))
+    if start == "least_squares":
+        model.h_int = least_squares_taps(record, first, words)
+    if np.any(np.diff(cycles[first:first + words]) != 1):
+        raise ValueError("the loop needs words without gaps")
+    mimo = Mimo(P)
+    for pol in range(2):
+        mimo.history[pol] = record.tr[pol][:first].reshape(-1)[-HISTORY:]
+    cpr = cpr_fixed.Cpr(P)
+    table = cpr_fixed.phasor_table()
+    recorded_taps = _taps_at(record.taps, record.tr_cycles[first:first + model.loop_words] + 1)
+    h_exact = model.h_int / 2.0 ** 20
+    foe_out = np.zeros((2, words + 1, P), dtype=complex)
+    previous = record.foe_index(np.array([first - 1]))[0]
+    foe_out[:, 0] = [record.foe_out[pol][previous] for pol in range(2)]
+    pending, taps, differ = [], None, 0
+
+    def bus():
+        return h_exact * 1024 if exact else eqa_fixed.bus_from_internal(model.h_int)
+
+    for k in range(words + 1):
+        if k < words:
+            word = first + k
+            while pending and pending[0][0] <= k:
+                taps = pending.pop(0)[1]
+            use = recorded_taps[k] if k < model.loop_words and start == "recorded" else None
+            if use is None:
+                taps = bus() if taps is None else taps
+                use = taps
+            out = _filter_word(mimo, [record.tr[0][word:word + 1], record.tr[1][word:word + 1]],
+                               use, exact)
+            differ += int(any(np.any(out[pol] != record.mimo[pol][word]) for pol in range(2)))
+            flags = record.fsync[int(cycles[word]) + 1]
+            pair = out[::-1] if record.swap[flags] else out
+            if record.conj[flags]:
+                pair = [np.conj(value) for value in pair]
+            phasor = record.phasor[record.foe[int(cycles[word]) + 3]]
+            for pol in range(2):
+                foe_out[pol, k + 1] = (pair[pol] * phasor / 512 if exact else
+                                       foe_fixed.rotate(pair[pol], phasor.real.astype(np.int64),
+                                                        phasor.imag.astype(np.int64)))
+        if k == 0:
+            continue
+
+        # Decision error of the word before, whose window needs this word
+        word = first + k - 1
+        cycle = int(cycles[word])
+        level = int(cfg("ctl_eq_dd_level", cycle + 3))
+        errors, phases = [], []
+        for pol in range(2):
+            block = foe_out[pol, k - 1:k + 2]
+            rounded = np.floor(block.real + 0.5) + 1j * np.floor(block.imag + 0.5)
+            ones = np.ones(block.shape[0], dtype=bool)
+            tp, y_real, y_imag = cpr.estimates(rounded, ones, ones,
+                                               np.full(block.shape[0], level))
+            if exact:
+                turned = block[1] * np.exp(-2j * np.pi * tp[1] / 128) * 511 / 512
+                y_real, y_imag = turned.real, turned.imag
+                magnitude_real, magnitude_imag = np.abs(y_real), np.abs(y_imag)
+                near_real = np.where(magnitude_real >= 2 * level, 3 * level, level)
+                near_imag = np.where(magnitude_imag >= 2 * level, 3 * level, level)
+                errors.append(y_real - np.copysign(near_real, y_real)
+                              + 1j * (y_imag - np.copysign(near_imag, y_imag)))
+            else:
+                e_real, e_imag = cpr_fixed.decision_error(y_real[1], y_imag[1], level, True)
+                errors.append(e_real + 1j * e_imag)
+            phases.append(tp[1])
+        flags = record.fsync[cycle + 1]
+        swap, conj = int(record.swap[flags]), int(record.conj[flags])
+        phasor = record.phasor[record.foe[cycle + 3]]
+        if exact:
+            rows = []
+            for row in range(2):
+                source = row ^ swap
+                turn = np.exp(2j * np.pi * phases[source] / 128) * np.conj(phasor) / 512 * 511 / 512
+                value = -errors[source] * turn
+                rows.append(np.conj(value) if conj else value)
+        else:
+            rows, _ = eqa_fixed.dd_errors(np.array(errors), np.array(phases), phasor, swap, conj,
+                                          int(cfg("ctl_eq_dd_limit", cycle + model.select_at)))
+        grad, energy = model.gradients(record.tr[0][word:word + 1], record.tr[1][word:word + 1],
+                                       rows[0][None], rows[1][None])
+        if int(cfg("ctl_eq_mode", cycle + model.select_at)) != eqa_fixed.MODE_DD:
+            continue
+        step = mu if mu is not None else int(cfg("ctl_eq_dd_mu", cycle + model.average_at))
+        if exact:
+            leaked = h_exact / 2.0 ** model.leak if model.leak else 0
+            h_exact = h_exact + grad[0] / 2.0 ** (20 + step) - leaked
+            pending.append((k - 1 + model.loop_words, h_exact * 1024))
+            continue
+        model.block(grad[0], energy[0], eqa_fixed.MODE_DD, lambda: (0, step))
+        pending.append((k - 1 + model.loop_words, eqa_fixed.bus_from_internal(model.h_int)))
+    return foe_out[:, 1:], differ
+
+
+def least_squares_taps(record, first, words, gain=0.935):
+    """Internal taps of the data-aided filter fitted on the second half of the
+    loop's words, at the given fraction of the decision level."""
+    rows, targets = _loop_rows(record, first + words // 2, first + words)
+    level = int(record.ctx.config("ctl_eq_dd_level", int(record.mimo_cycles[first])))
+    taps = np.zeros((4, 15), dtype=complex)
+    for pol in range(2):
+        fit = ~np.isnan(targets[pol])
+        weights = np.linalg.lstsq(rows[fit], targets[pol][fit] * np.sqrt(10) * level * gain,
+                                  rcond=None)[0]
+        taps[2 * pol], taps[2 * pol + 1] = weights[:15], weights[15:]
+    return np.rint(taps.real * 2 ** 20) + 1j * np.rint(taps.imag * 2 ** 20)
+
+
+def _loop_rows(record, low, high):
+    """dt_mimo's input rows of words low..high-1 and the sent symbols turned
+    by the phase of the recorded stream at dt_mimo's output, payload only."""
+    P = record.P
+    words = np.arange(low, high)
+    base = 2 * P * words[:, None] + 2 * np.arange(P)[None, :] + 1
+    index = base[..., None] - np.arange(15)
+    rows = np.concatenate([record.tr[pol].reshape(-1)[index] for pol in range(2)], axis=2)
+    foe = record.foe_index(words)
+    targets = []
+    for pol in range(2):
+        sent = record.sent[pol][foe]
+        usable = ~np.isnan(sent)
+        product = np.where(usable, record.foe_out[pol][foe] * np.conj(np.where(usable, sent, 0)), 0)
+        phase = np.angle(moving_mean(product.reshape(-1), 129)).reshape(sent.shape) \
+            - np.angle(record.phasor[foe])
+        target = sent * np.exp(1j * phase)
+        target[~(usable & record.payload[foe])] = np.nan
+        targets.append(target.reshape(-1))
+    return rows.reshape(-1, 30), targets
+
+
+def loop_measures(record, start_cycle, foe_out, superframes):
+    """SNR with the genie phase on the second half, BER after the fixed
+    search with the quadrant from the sent symbols, signal gain against L,
+    and the rough words and peak lock score of dt_cpr's rule."""
+    P = record.P
+    first = int(np.searchsorted(record.mimo_cycles, start_cycle))
+    words = foe_out.shape[1]
+    foe = record.foe_index(np.arange(first, first + words))
+    level = int(record.ctx.config("ctl_eq_dd_level", int(start_cycle)))
+    cpr = cpr_fixed.Cpr(P)
+    ones = np.ones(words, dtype=bool)
+    result = {"snr_db": [], "gain": []}
+    errors = bits = 0
+    phases = []
+    for pol in range(2):
+        values = foe_out[pol]
+        sent = record.sent[pol][foe].reshape(-1)
+        mask = (~np.isnan(sent) & record.payload[foe].reshape(-1)
+                & np.isin(record.superframe[pol][foe].reshape(-1), list(superframes)))
+        product = np.where(np.isnan(sent), 0, values.reshape(-1) * np.conj(np.nan_to_num(sent)))
+        genie = values.reshape(-1) * np.exp(-1j * np.angle(moving_mean(product, 129)))
+        second = np.nonzero(mask)[0]
+        second = second[second.size // 2:]
+        snr, gain = effective_snr(genie[second], sent[second])
+        result["snr_db"].append(snr)
+        result["gain"].append(abs(gain) / (np.sqrt(10) * level))
+        rounded = np.floor(values.real + 0.5) + 1j * np.floor(values.imag + 0.5)
+        tp, y_real, y_imag = cpr.estimates(rounded, ones, ones, np.full(words, level))
+        turns = cpr.unwrap(tp, ones, np.zeros(words, dtype=np.int64)) % 4
+        y_real, y_imag = cpr_fixed.quarter_turns(y_real, y_imag, turns)
+        chosen = np.nonzero(mask)[0]
+        turned = pilot_quadrant((y_real + 1j * y_imag).reshape(-1)[chosen], sent[chosen])
+        _, gain = effective_snr(turned, sent[chosen])
+        wrong, total = slicer_ber(turned, sent[chosen], gain, True)
+        errors += wrong
+        bits += total
+        phases.append(tp)
+    result["ber"] = errors / bits
+    steps = [np.abs(cpr.wrapped_steps(tp, ones, np.zeros(words, dtype=np.int64))) for tp in phases]
+    need = max(1, 3 * P // 16)
+    rough = (np.sum(steps[0] >= 8, axis=1) >= need) | (np.sum(steps[1] >= 8, axis=1) >= need)
+    result["rough"] = float(rough.mean())
+    track = cpr.lock_track(phases, ones, np.zeros(words, dtype=np.int64), ones, ones)
+    result["peak_score"] = max(score for _, score, _ in track[len(track) // 8:])
+    return result
+
+
+def tap_error_split(record, cycles, low, high):
+    """Excess error of the recorded taps over the least-squares filter of
+    words low..high-1, as a fraction of the least-squares error, per output
+    and per eigenvalue of the input correlation (eigenvalues over their mean,
+    ascending)."""
+    from .check import _taps_at
+    rows, targets = _loop_rows(record, low, high)
+    correlation = rows.conj().T @ rows / rows.shape[0]
+    eigen, vectors = np.linalg.eigh(correlation)
+    split = {}
+    for cycle in cycles:
+        taps = _taps_at(record.taps, np.array([cycle]))[0] / 1024.0
+        for pol in range(2):
+            filt = np.concatenate([taps[2 * pol], taps[2 * pol + 1]])
+            fit = ~np.isnan(targets[pol])
+            out = rows[fit] @ filt
+            scale = np.vdot(targets[pol][fit], out) / np.vdot(targets[pol][fit], targets[pol][fit])
+            weights = np.linalg.lstsq(rows[fit], scale * targets[pol][fit], rcond=None)[0]
+            floor = np.mean(np.abs(rows[fit] @ weights - scale * targets[pol][fit]) ** 2)
+            projection = vectors.conj().T @ (filt - weights)
+            split[(cycle, pol)] = eigen * np.abs(projection) ** 2 / floor
+    return eigen / np.mean(eigen), split
+
+
+
+def dd_loop_table(run_dir, P, start_cycle, superframes):
+    import os
+    with open(os.path.join(run_dir, "results.txt")) as handle:
+        locked = next(int(line.split()[0]) for line in handle if line.split()[1:] == ["mark",
+                                                                                    "locked"])
+    record = LoopRecord(os.path.join(run_dir, "rec"), os.path.join(run_dir, "field"), P, locked)
+    variants = [("as built, no leak", dict(leak=0)), ("exact DD path, no leak", dict(exact=True, leak=0)),
+                ("least-squares start, no leak", dict(start="least_squares", leak=0)),
+                ("DD_MU 4, no leak", dict(mu=4, leak=0)), ("DD_MU 5, no leak", dict(mu=5, leak=0)),
+                ("DD_MU 7, no leak", dict(mu=7, leak=0)), ("specified leak", dict()),
+                ("leak 11", dict(leak=11)),
+                ("least-squares start, specified leak", dict(start="least_squares"))]
+    for name, options in variants:
+        foe_out, differ = dd_closed_loop(record, start_cycle, **options)
+        found = loop_measures(record, start_cycle, foe_out, superframes)
+        print("%-38s SNR %.2f %.2f dB  BER %.3e  gain %.3f %.3f L  rough %.4f  peak score %d  "
+              "words differing from the record %d"
+              % (name, *found["snr_db"], found["ber"], *found["gain"], found["rough"],
+                 found["peak_score"], differ))
+    first = int(np.searchsorted(record.mimo_cycles, start_cycle))
+    words = len(record.mimo_cycles) - first - 4
+    eigen, split = tap_error_split(record, (start_cycle, locked, record.mimo_cycles[-1]),
+                                   first + words // 2, first + words)
+    print("eigenvalues over their mean: %s" % np.round(eigen, 3))
+    for (cycle, pol), values in split.items():
+        print("taps at %d, output %d: excess %.3f of the LS error, %.3f below 0.2 of the mean"
+              % (cycle, pol, values.sum(), values[eigen < 0.2].sum()))
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.float_model")
     parser.add_argument("--P", type=int, default=16)
@@ -923,10 +1252,18 @@ def main(argv=None):
                         help="float receiver on an emulator field of a penalty case")
     parser.add_argument("--symbols", type=int, default=1 << 18)
     parser.add_argument("--work", default="build/float_split")
+    parser.add_argument("--dd-loop", metavar="RUN_DIR",
+                        help="DD loop variants on the record of a 16QAM testbench run")
+    parser.add_argument("--start-cycle", type=int, default=10700)
+    parser.add_argument("--superframes", default="24,25,26")
     args = parser.parse_args(argv)
     if args.field_split:
         for name, value in field_split(args.field_split, args.symbols, args.work).items():
             print("%-28s %s" % (name, value))
+        return 0
+    if args.dd_loop:
+        dd_loop_table(args.dd_loop, args.P, args.start_cycle,
+                      {int(v) for v in args.superframes.split(",")})
         return 0
     if args.rec:
         print("stage  recorded output vs float twin")

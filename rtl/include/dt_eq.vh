@@ -44,6 +44,8 @@ localparam integer DT_EQA_NPART    = DT_NFILT * DT_NTAP * 2;
 localparam integer DT_EQA_HINT_W   = 22;
 localparam integer DT_EQA_HINT_FRAC = 20;
 localparam integer DT_EQA_BUS_SHIFT = DT_EQA_HINT_FRAC - DT_TAP_FRAC;
+// DD leak of 2^-16 per symbol, applied once per update of P symbols
+localparam integer DT_EQA_LEAK     = 16 - DT_LANE_W;
 
 // ---- Error power ---------------------------------------------------------------
 localparam integer DT_EQA_ESQ_W    = 2 * DT_EQA_ERR_W;

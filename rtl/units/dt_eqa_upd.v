@@ -149,6 +149,8 @@ module dt_eqa_upd (
       wire signed [ DT_EQA_ACC_W-1:0] grad_ext;
       wire signed [        SUM_W-1:0] step_ext;
       wire signed [        SUM_W-1:0] h_ext;
+      wire signed [DT_EQA_HINT_W-1:0] leak;
+      wire signed [        SUM_W-1:0] leak_ext;
       wire signed [ DT_EQA_ACC_W-1:0] acc;
       wire signed [DT_EQA_HINT_W-1:0] h_int;
       wire signed [ DT_EQA_ACC_W-1:0] step;
@@ -176,11 +178,13 @@ module dt_eqa_upd (
         end
       end
 
-      // Stepped update with saturation
+      // Stepped update with DD leak and saturation
       assign step = acc >>> mu_n;
       assign step_ext = {{(SUM_W - DT_EQA_ACC_W) {step[DT_EQA_ACC_W-1]}}, step};
       assign h_ext = {{(SUM_W - DT_EQA_HINT_W) {h_int[DT_EQA_HINT_W-1]}}, h_int};
-      assign sum = step_ext + h_ext;
+      assign leak = (mode_n == MODE_DD) ? (h_int >>> DT_EQA_LEAK) : {DT_EQA_HINT_W{1'b0}};
+      assign leak_ext = {{(SUM_W - DT_EQA_HINT_W) {leak[DT_EQA_HINT_W-1]}}, leak};
+      assign sum = step_ext + h_ext - leak_ext;
       assign h_next = sat_hint(sum);
 
       always @(posedge clk or negedge rst_n) begin

@@ -256,8 +256,10 @@ rounds half up, and holds ``24 + log2(P)`` bits (30 at ``P = 64``).
 
 .. code-block:: none
 
-   S      = 2^(mu-1) + sum of the N block gradients
-   h_int <- sat22(h_int + (S >>> mu))
+   S           = 2^(mu-1) + sum of the N block gradients
+   h_int      <- sat22(h_int + (S >>> mu))                              M = 1 or 2
+   h_int      <- sat22(h_int + (S >>> mu) - (h_int >>> DT_EQA_LEAK))    M = 3
+   DT_EQA_LEAK = 16 - log2(P)
 
 The internal tap ``h_int`` is s22.20 per part, so 1.0 is ``2^20``. With the
 symbols and samples near 128 LSB (unit power), the step on the normalized
@@ -265,6 +267,36 @@ gradient summed over a block is ``2^-(mu + 6)`` per block sum. The step is
 not divided by ``N``, so the effective step on the mean gradient is ``N``
 times larger, and ``mu`` should be raised by about ``log2(N)`` when ``N``
 grows. Every filter, tap and part updates at the same clock.
+
+In DD mode each update also leaks ``2^-DT_EQA_LEAK`` of every internal tap,
+which is ``2^-16`` per symbol at every ``P``. ``DT_EQA_LEAK`` is 14 at
+``P = 4``, 13 at ``P = 8``, 12 at ``P = 16`` and 10 at ``P = 64``. A T/2
+filter has directions outside the signal band in which only noise drives the
+taps, and the decision error restores them 25 to 40 times more slowly than
+the in-band directions. Without the leak, the tap error that CMA and RDE
+leave there would cost SNR for many superframes after DD entry. The leak
+holds the output about 2.5% lower than DD alone, at 0.875 instead of 0.898
+of ``L`` in signal gain, as measured in the closed-loop model of dt_mimo and
+dt_eqa on the DP-16QAM record of seed 2101 at Es/N0 12.71 dB.
+
+The leak term is an arithmetic shift by a constant, truncated and not
+rounded, of the same ``h_int`` register that the update reads. A negative
+tap therefore leaks by at least one LSB, and a positive tap below
+``2^DT_EQA_LEAK`` does not leak. The following rules decide when it applies.
+
+* The mode of the equation is the mode ``M`` that the blocks of the average
+  carried from their S1 clocks, not ``ctl_eq_mode`` in the update clock. A
+  DD average that completes after a switch out of DD still leaks, and a CMA
+  or RDE average that completes after a switch into DD does not.
+* The leak is taken once per update, whatever ``N`` is, so with
+  ``ctl_eq_dd_avg`` above 0 it is ``2^-16 / N`` per symbol.
+* It applies to all 120 parts of the four filters in the same clock.
+* It is part of the update and is never applied alone. Blocks that do not
+  adapt leak nothing. An update discarded by an initialization, a singular
+  reinitialization or a recentering move in its S8 clock (sections 4.7.8 to
+  4.7.10) leaks nothing either, and the taps loaded in that clock (the
+  spike, the orthogonal Y pair with the X row held, or the moved taps) are
+  taken as they are, without a leak.
 
 The tap bus follows the internal taps one clock later, in every clock and
 not only after an update, as
@@ -375,7 +407,7 @@ t+17    S4     ``e * conj(s)`` with the sample RAM read data    one multiply wit
 t+18    S5     block sums in groups of up to 8 symbols          carry-save tree, one add
 t+19    S6     block sum, total ``G``                           carry-save tree, one add
 t+20    S7     average, ``S`` and ``A``, ``N`` and ``mu``       one add
-t+21    S8     ``h_int`` update, ``A * RECIP``                  shift, one add, saturation
+t+21    S8     ``h_int`` update and DD leak, ``A * RECIP``      shifts, 3-input add, saturation
 t+22    S9     tap bus rounding, ``eqa_err_power``              one add, saturation
 t+23           updated taps on ``eqa_taps``                     in dt_mimo's multiply
 ======= ====== ================================================ =================================

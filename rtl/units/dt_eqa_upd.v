@@ -149,6 +149,7 @@ module dt_eqa_upd (
       wire signed [ DT_EQA_ACC_W-1:0] grad_ext;
       wire signed [        SUM_W-1:0] step_ext;
       wire signed [        SUM_W-1:0] h_ext;
+      wire signed [DT_EQA_HINT_W-1:0] shifted;
       wire signed [DT_EQA_HINT_W-1:0] leak;
       wire signed [        SUM_W-1:0] leak_ext;
       wire signed [ DT_EQA_ACC_W-1:0] acc;
@@ -182,7 +183,10 @@ module dt_eqa_upd (
       assign step = acc >>> mu_n;
       assign step_ext = {{(SUM_W - DT_EQA_ACC_W) {step[DT_EQA_ACC_W-1]}}, step};
       assign h_ext = {{(SUM_W - DT_EQA_HINT_W) {h_int[DT_EQA_HINT_W-1]}}, h_int};
-      assign leak = (mode_n == MODE_DD) ? (h_int >>> DT_EQA_LEAK) : {DT_EQA_HINT_W{1'b0}};
+      // Shifted apart from the mode select, which is unsigned and would
+      // turn the arithmetic shift into a logical one
+      assign shifted = h_int >>> DT_EQA_LEAK;
+      assign leak = shifted & {DT_EQA_HINT_W{mode_n == MODE_DD}};
       assign leak_ext = {{(SUM_W - DT_EQA_HINT_W) {leak[DT_EQA_HINT_W-1]}}, leak};
       assign sum = step_ext + h_ext - leak_ext;
       assign h_next = sat_hint(sum);

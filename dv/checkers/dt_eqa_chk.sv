@@ -12,6 +12,7 @@ module dt_eqa_chk #(
     parameter int ACC_W      = 30,
     parameter int HINT_W     = 22,
     parameter int BUS_SHIFT  = 10,
+    parameter int LEAK       = 10,
     parameter int TAP_W      = 12,
     parameter int CENT_W     = 16,
     parameter int CENT_MAX   = 3584,
@@ -30,6 +31,7 @@ module dt_eqa_chk #(
     input logic                    upd_apply,
     input logic                    upd_bus,
     input logic [3:0]              mu_n,
+    input logic [1:0]              mode_n,
     input logic [NPART*ACC_W-1:0]  acc_all,
     input logic [NPART*HINT_W-1:0] h_all,
     input logic [NPART*TAP_W-1:0]  eqa_taps,
@@ -97,16 +99,18 @@ module dt_eqa_chk #(
       upd_bus |-> $past(tr_valid, LOOP - 1) && $past(s1_adapt, SEL_TO_BUS));
 
   // ==========================================================================
-  // Saturating tap update and bus rounding
+  // Saturating tap update with DD leak, and bus rounding
   // ==========================================================================
   function automatic logic [NPART*HINT_W-1:0] expect_h(input logic [NPART*ACC_W-1:0] acc,
                                                        input logic [NPART*HINT_W-1:0] h,
-                                                       input logic [3:0] mu);
+                                                       input logic [3:0] mu,
+                                                       input logic [1:0] mode);
     logic [NPART*HINT_W-1:0] out;
     longint value;
     for (int k = 0; k < NPART; k++) begin
       value = (longint'($signed(acc[k*ACC_W+:ACC_W])) >>> mu) +
           longint'($signed(h[k*HINT_W+:HINT_W]));
+      if (mode == 2'd3) value = value - (longint'($signed(h[k*HINT_W+:HINT_W])) >>> LEAK);
       if (value > HINT_MAX) value = HINT_MAX;
       if (value < HINT_MIN) value = HINT_MIN;
       out[k*HINT_W+:HINT_W] = value[HINT_W-1:0];
@@ -129,7 +133,7 @@ module dt_eqa_chk #(
   logic [NPART*HINT_W-1:0] h_expected;
   logic [ NPART*TAP_W-1:0] bus_expected;
 
-  assign h_expected   = expect_h(acc_all, h_all, mu_n);
+  assign h_expected   = expect_h(acc_all, h_all, mu_n, mode_n);
   assign bus_expected = expect_bus(h_all);
 
   a_update_no_wrap :
@@ -240,6 +244,7 @@ bind dt_eqa dt_eqa_chk #(
     .ACC_W      (DT_EQA_ACC_W),
     .HINT_W     (DT_EQA_HINT_W),
     .BUS_SHIFT  (DT_EQA_BUS_SHIFT),
+    .LEAK       (DT_EQA_LEAK),
     .TAP_W      (DT_TAP_W),
     .CENT_W     (DT_CENT_W),
     .SMP_DLY    (SRAM_DLY + 1),
@@ -257,6 +262,7 @@ bind dt_eqa dt_eqa_chk #(
     .upd_apply    (upd_apply),
     .upd_bus      (upd_bus),
     .mu_n         (u_upd.mu_n),
+    .mode_n       (u_upd.mode_n),
     .acc_all      (u_upd.acc_all),
     .h_all        (u_upd.h_all),
     .eqa_taps     (eqa_taps),

@@ -876,7 +876,9 @@ def test_dd_loop_latency(avg, width):
         dec_err[k + select] = rng.integers(-60, 60, (2, width)) + 1j * rng.integers(-60, 60, (2, width))
     swap = np.zeros(count, dtype=int)
     conj = np.zeros(count, dtype=int)
-    eq_valid = np.ones(count, dtype=int)
+    # Only the impulse blocks adapt, because every DD update leaks the spike
+    eq_valid = np.zeros(count, dtype=int)
+    eq_valid[impulse + select:impulse + avg + 1 + select] = 1
     rows, fields = [], []
     for k in range(count):
         busy = impulse <= k <= impulse + avg
@@ -898,6 +900,101 @@ def test_dd_loop_latency(avg, width):
     print("DD loop latency at P = %d with %d-block average: %d clocks" % (width, avg + 1, latency))
     assert latency == model_loop(width)
     assert latency <= LOOP_MAX
+
+
+def test_dd_leak(harness):
+    """Random internal taps are loaded at reset release, and the samples and
+    decision errors are zero, so every gradient is zero and only the DD leak
+    can move the taps. CMA, then DD with a hold, words without cpr_eq_valid
+    and a stretch of two-block averages, then RDE. Each update of a DD
+    average must take h >>> 13 off every internal tap at P = 8, and no other
+    update may change a tap. The bus taps are checked clock for clock against
+    that rule, written here, and against the model."""
+    rng = np.random.default_rng(131)
+    count = 700
+    leak = 16 - int(np.log2(P))
+    zero = np.zeros(2 * P, dtype=complex)
+    select = eqa_model.Eqa(P).select_at + LAT_MIMO
+    average = eqa_model.Eqa(P).average_at + LAT_MIMO
+    loop = model_loop(P)
+    start = rng.integers(-(1 << 21), 1 << 21, (2, NFILT, NTAP))
+    start[:, 0, 0] = [-(1 << 21), (1 << 21) - 1]
+    start[:, 1, 1] = [-1, 1]
+    start[:, 2, 2] = [-(1 << leak), (1 << leak) - 1]
+    taps_start = start[0] + 1j * start[1]
+
+    def mode_at(k):
+        if k < 100:
+            return 1
+        if k < 600:
+            return 0 if 300 <= k < 320 else 3
+        return 2
+
+    dec_err = np.zeros((count, 2, P), dtype=complex)
+    test_phase = np.zeros((count, 2, P), dtype=int)
+    phasors = np.full((count, P), 511 + 0j)
+    swap = np.zeros(count, dtype=int)
+    conj = np.zeros(count, dtype=int)
+    eq_valid = (rng.random(count) > 0.1).astype(int)
+    rows, fields = [], []
+    for k in range(count):
+        rows.append((1, 0, mode_at(k), 5, 0, 16384, zero, zero))
+        fields.append({"rde_mu": 5, "rde_avg": 0, "dd_mu": 6, "dd_avg": 1 if 400 <= k < 480 else 0})
+    extra = dd_extra(dec_err, test_phase, phasors, swap, conj, eq_valid, fields)
+    records = run(harness, "dd_leak", rows, load=(0, taps_start), extra=extra)
+    assert all(int(r[7]) == 0 and int(r[8]) == 0 for r in records), \
+        "a singular firing or a recentering request disturbed the leak"
+
+    # Updates from the rule: one per DD average, visible loop clocks after its last block
+    visible = []
+    open_blocks = 0
+    open_size = 0
+    for k in range(count - select):
+        s1 = k + select
+        if mode_at(s1) != 3 or not eq_valid[s1]:
+            open_blocks = 0
+            continue
+        if open_blocks == 0:
+            open_size = fields[k + average]["dd_avg"] + 1
+        open_blocks += 1
+        if open_blocks == open_size:
+            visible.append(k + loop)
+            open_blocks = 0
+    h_real, h_imag = start[0].astype(np.int64), start[1].astype(np.int64)
+    expected = []
+    updates = 0
+    for k in range(count):
+        while updates < len(visible) and visible[updates] <= k:
+            h_real = h_real - (h_real >> leak)
+            h_imag = h_imag - (h_imag >> leak)
+            updates += 1
+        bus_real = np.clip((h_real + 512) >> 10, -2048, 2047)
+        bus_imag = np.clip((h_imag + 512) >> 10, -2048, 2047)
+        expected.append(bus_real + 1j * bus_imag)
+    taps = tap_rows(records)
+    bad = [k for k in range(1, count) if not np.array_equal(taps[k], expected[k])]
+    assert not bad, "eqa_taps differ from the leak rule at clocks %s" % bad[:8]
+
+    model = eqa_model.Eqa(P)
+    model.h_int = taps_start.copy()
+    out_valid, mimo_x, mimo_y, _, _, _ = decode(records)
+    out_cycles = np.flatnonzero(out_valid)
+    inputs = dd_inputs(dec_err, test_phase, phasors, swap, conj, eq_valid)
+    timeline, _ = model.run(
+        np.zeros((len(out_cycles), 2 * P), dtype=complex),
+        np.zeros((len(out_cycles), 2 * P), dtype=complex),
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows, extra), end=count, dd=inputs)
+    expected_taps = [None] * count
+    for begin, value in timeline:
+        for k in range(begin, count):
+            expected_taps[k] = value
+    bad = [k for k in range(1, count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    changes = sum(1 for k in range(1, count) if not np.array_equal(taps[k], taps[k - 1]))
+    print("DD leak: %d updates, %d bus changes, largest tap %d to %d" % (
+        len(visible), changes, np.max(np.abs(taps[1].real)), np.max(np.abs(taps[-1].real))))
+    assert len(visible) > 300 and changes > 50, "too few leak updates to be a test"
 
 
 # ============================================================================

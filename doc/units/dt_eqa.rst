@@ -627,7 +627,8 @@ The loop latency is measured at the ports of the unit harness by the unit
 tests ``test_loop_latency`` (CMA and RDE) and ``test_dd_loop_latency`` (DD)
 of ``test_eq_unit.py``. A single nonzero word is sent into an otherwise zero
 stream, and in DD mode its decision error is placed on ``cpr_dec_err`` at
-its S1 clock, as dt_cpr delivers it. The latency is counted from the last
+its S1 clock, as dt_cpr delivers it, with ``cpr_eq_valid`` high in that
+clock only, so that no other block leaks the taps. The latency is counted from the last
 word of the average that contains it to the first change of ``eqa_taps``,
 and the expected value comes from the model. ``make test`` runs ``P = 8``,
 and ``make sweep`` adds ``P = 16`` and the product size ``P = 64``, each in a
@@ -647,6 +648,12 @@ P      mode      target    measured limit
 64     RDE       sweep     23       24
 64     DD        sweep     23       24
 ====== ========= ========= ======== ========
+
+The DD leak is checked by ``test_dd_leak`` of ``test_eq_unit.py`` in ``make
+test``. Random internal taps are loaded at reset release and the gradients
+are zero, so that only the leak moves the taps through a run of CMA, DD and
+RDE, and the bus taps must follow the leak rule of section 4.7.5 and the model
+in every clock.
 
 The RDE amplitude is measured by two unit tests of ``test_eq_unit.py`` in
 ``make test``. ``test_rde_stable_gain`` applies the model's RDE error to

@@ -1021,6 +1021,17 @@ The end-to-end case and ``swapped_inputs_dd[qam16_xy]`` were run again on
 branch commit ``527cb9b``, which adds the sized rounding constant of the
 dt_dmap start level, with the same figures and every stage matching.
 
+With the DD leak of the dt_eqa section (branch commit ``f6855ab``, design
+and model with the leak), ``qam16_cd_scan_end_to_end[short]`` locks at
+cycle 11,633 and measures a BER of 2.78e-2, a penalty of 0.69 dB against
+0.8 dB, with every stage matching the model, so it passes.
+``cycle_slips_corrected_at_pilot[qam16]`` corrects every jump at its pilot
+(CPR_SLIPS 8, 124 symbol errors in the windows) and leaves no error outside
+them after the start-value superframes, so it passes too.
+``qpsk_dgd_pdl_sop_dd[short]`` measures 1.41e-3 (0.29 dB) on the same
+design. The nine-superframe run of the 16QAM case has not been made with the
+leak.
+
 In DP-16QAM the lock score of the dt_cpr section depends on how close the
 signal sits to the search grid. An equalizer that minimizes the error
 leaves the signal at ``SNR / (1 + SNR)`` of the decision level, 0.95 at

@@ -217,20 +217,11 @@ def reinitializations(rec_dir):
 # DP-16QAM end to end
 # ============================================================================
 
-# Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("frame lock at cycle 12,657, but BER 3.05e-2 against the closed-form 2.00e-2 "
-             "over three superframes, a penalty of 0.90 dB against 0.8 dB (seed 2101). The "
-             "taps lose 0.46 dB to the least-squares bound and dt_cpr's search 0.25 dB, and "
-             "the LLR signs follow dt_cpr's slicer. The long run lost carrier lock at cycle "
-             "13,336 on the design before the dt_dmap start values")
-
-
 # The requirement measures the penalty over 131,072 symbols after lock, which
 # takes 9 superframes of both polarizations. CI runs 3.
 LENGTHS = [pytest.param(3, id="short"), pytest.param(9, id="long", marks=pytest.mark.sweep)]
 
 
-@pytest.mark.xfail(reason=QAM_ISSUE, strict=False)
 @pytest.mark.parametrize("frames_after", LENGTHS)
 def test_qam16_cd_scan_end_to_end(tb_build, run_dir, frames_after):
     """DP-16QAM with the CD found by the scan, +1.5 GHz and 200 kHz linewidth.
@@ -387,16 +378,8 @@ def slip_windows(layout, start_symbol, first_frame):
     return jumps, windows
 
 
-SLIP_ISSUE = {True: "every jump is corrected at its pilot (CPR_SLIPS 8), but 3 isolated "
-                    "symbol errors of Y lie outside the jump windows (superframes 24 and 25, "
-                    "seed 2502), from the tap noise floor in DD, 19.4 dB at Es/N0 22 dB"}
-
-
 @pytest.mark.parametrize("mod16", [
-    pytest.param(mod16, id="qam16" if mod16 else "qpsk",
-                 marks=[pytest.mark.xfail(reason=SLIP_ISSUE[mod16], strict=False)]
-                 if mod16 else [])
-    for mod16 in (False, True)])
+    pytest.param(mod16, id="qam16" if mod16 else "qpsk") for mod16 in (False, True)])
 def test_cycle_slips_corrected_at_pilot(tb_build, run_dir, mod16):
     """Quarter-turn phase jumps, one just before a training: every error of a
     superframe scaled by a pilot estimate must lie between a jump and the

@@ -2007,6 +2007,30 @@ which are described below the table.
      - 1,123.5
      - 0
      - 64.8
+   * - ``dt_cpr`` without ``dt_cpr_bps``
+     - 4
+     - 101,206
+     - 156.9
+     - 0
+     - 35.3
+   * - ``dt_cpr_bps`` without ``dt_cpr_bps_phase`` and ``dt_cpr_bps_min``
+     - 4
+     - 115,447
+     - 64.2
+     - 0
+     - 35.3
+   * - ``dt_cpr_bps_min``
+     - 4
+     - 4,909
+     - 355.9
+     - 0
+     - 271.1
+   * - ``dt_cpr_bps_phase``
+     - 4
+     - 10,154
+     - 406.1
+     - 0
+     - 141.9
    * - ``dt_cpr_pilot``
      - 64
      - 449
@@ -2201,51 +2225,63 @@ of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
 with 10.7 ps of slack against the 500 ps input delay. The other modules in
 the table meet setup and hold.
 
-``dt_cpr`` is timed in parts. The front end keeps a copy of every
-instance, so the unit at ``P = 4`` synthesizes its two blind phase searches
-one after the other. One search (``dt_cpr_bps:4``) has 462,370 cells and
-took 24 minutes in Yosys, of which about 12 went to generic synthesis and 7
-to the ``opt -purge`` after it, and then 9 minutes in buffering. The whole
-unit did not finish in 40 minutes. It is therefore run with both searches
-as black boxes (``dt_cpr:4:dt_cpr_bps``), and the search is timed in its own
-run, where its output meets the 500 ps output delay in place of the mode
-select of ``dt_cpr``. The window sums and the 32-way minimum of the search
-grow with ``P`` but are per lane, so ``P = 4`` times every stage of it. It
-was not run at a larger size, because the run at ``P = 4`` already needs
-3.2 GB and grows with the lanes.
+``dt_cpr`` is timed in parts. The front end gives every instance its own
+module, so the unit at ``P = 4`` synthesizes its two blind phase searches
+one after the other. One search as a whole, run at ``P = 4`` with the
+5 GB limit, stopped in ``opt_expr`` after technology mapping with an
+uncaught exception.
+The unit is therefore run with both searches as black boxes
+(``dt_cpr:4:dt_cpr_bps``). The search is split at its registers into three
+modules: ``dt_cpr_bps_grid`` forms the grid errors of one lane from the
+input register to the error register, ``dt_cpr_bps_phase`` forms the
+squares and window sums of one test phase over all lanes into the sum
+register, and ``dt_cpr_bps_min`` selects the smallest sum of one lane
+without a register. The run ``dt_cpr_bps:4:dt_cpr_bps_phase,dt_cpr_bps_min``
+times the input register, the grid errors and the history, and the other
+two modules are timed alone. There the 500 ps input delay stands for the
+error and sum registers that drive them, and the 500 ps output delay of
+``dt_cpr_bps_min`` for the mode select of ``dt_cpr``, so every path of the
+search lies in one of the three runs. The ``dt_cpr`` and ``dt_cpr_bps``
+rows of the table were measured with ``SYN_MEM_KB=5000000
+SYN_TIMEOUT=4800 syn/run.sh`` and the entries given, which is the flow of
+``make synth`` with a 5 GB limit and a 4,800 s time limit in place of
+2,700 s. Every window sum and minimum is formed per lane, so ``P = 4``
+times every stage of the search.
 
-The first runs of ``dt_cpr`` failed in two places. ``dt_cpr:4:dt_cpr_bps``
-(100,324 cells) failed by 1,202.3 ps (total -9,415.3 ps, hold slack
-35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
+The first run of ``dt_cpr:4:dt_cpr_bps`` (100,324 cells) failed by
+1,202.3 ps (total -9,415.3 ps, hold slack 35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
 products, the joint metrics and their maximum, the relation from ``R`` and
 the update of ``R`` ran in one clock. That run used a local copy of
 ``syn/synth.tcl`` with the same black-box handling, before the option was
 merged. The turn with the largest joint metric is now formed for each of
 the four relations a clock ahead, in the clock that selects the pilot
 lanes, and the decision clock only picks one (Design Specification, section
-4.10.11). ``dt_cpr_bps:4`` failed by 377.9 ps (total -181,023.3 ps, hold
-slack 103.9 ps) in its first stage, from the input symbols through the
-test-phase products and the grid error into the error register, because
-the grid error took two magnitudes and a compare in series. It now forms
-the four candidate errors and the level compares side by side and keeps
-the signed error. Neither change alters a result or a latency, and every
-register-to-register path of that search run met timing with at least
-395.4 ps. The table gives ``dt_cpr_slip`` alone after the change. Alone at
+4.10.11). The table gives ``dt_cpr_slip`` alone after the change. Alone at
 ``P = 4`` and before it, with the 500 ps input delay in place of its slot
 registers, it failed by 1,669.3 ps (1,963 cells, total -15,575.1 ps). Its worst
 path at both sizes is the new first stage from its inputs. In ``dt_cpr``
 these come from registers through the lane select, a 4-way select at
 ``P = 4`` and a 64-way select at ``P = 64``, in place of the 500 ps input
-delay. ``dt_cpr:4:dt_cpr_bps`` has not been run again after the change of
-``dt_cpr_slip``. ``dt_cpr_bps:4`` was run again after its own change and
-reached the 45-minute limit of ``syn/run.sh`` in ABC, on a machine that
-was running other jobs, so that change has no figure. A run of the first
-stage alone, with the rest of the search cut away and outside ``make
-synth``, still failed by nearly as much. Most of that stage is the
-carry-save tree of the test-phase products behind the 500 ps input delay,
-so the path stays open. Registering the products would close it at the
-cost of one clock on the estimate, which the equalizer loop (Design
-Specification, section 4.7.6) can take only once (24 of 24 clocks).
+delay. After the change, the worst path of ``dt_cpr:4:dt_cpr_bps`` runs
+from the pilot lane registers through the lane select into the joint turn
+of ``dt_cpr_slip``, with 156.9 ps of slack.
+
+The first run of the whole search ``dt_cpr_bps:4`` failed by 377.9 ps (total -181,023.3 ps,
+hold slack 103.9 ps) in its first stage, from the input symbols through the
+test-phase products and the grid error into the error register, and a run
+of that stage alone outside ``make synth`` still failed by 357.7 ps. Most
+of that stage is the carry-save tree of the products, which started from
+the 500 ps input delay. The search now registers the coarse symbols and
+the grid levels at its input and takes its minimum in one clock instead of
+two, by two rounds of all-pair compares (Design Specification, section
+4.10.11), so neither the latency nor a result changes. The first stage then
+starts from a register and meets timing with 64.2 ps in the run without
+``dt_cpr_bps_phase`` and ``dt_cpr_bps_min``, and that stage is the worst
+path of the run. In the first run of
+``dt_cpr_bps_phase:4`` the window sums missed by 5.7 ps (15,780 cells)
+behind the input delay, with the squares formed by multiplier trees. They
+are now read from a table of the 64 part values, which gives the figure in
+the table.
 
 The longest paths that meet timing are the metric stage of
 the frame search (``mean`` to the metric register, 40 logic levels) and the
@@ -2276,12 +2312,11 @@ README's known issues, each with its figure.
      - ``make test`` alone takes about 30 minutes with six pytest jobs, most
        of it in the top-level tests at ``P = 16``, and the 23 mutant rows
        run beside it.
-   * - The first stage of the blind phase search of ``dt_cpr`` misses
-       400 MHz by 357.7 ps at ``P = 4`` (section 9.4), and the search is not
-       timed above ``P = 4``.
-     - Registering the products fixes it but adds a clock to the equalizer
-       loop, which has none to spare at ``P = 8`` and below. One search
-       alone takes over 30 minutes to synthesize at ``P = 4``.
+   * - The blind phase search of ``dt_cpr`` is timed in parts and not as a
+       whole (section 9.4).
+     - One search as a whole passes the 5 GB limit of one synthesis run at
+       ``P = 4``. The parts put the 500 ps port delays in place of the
+       registers between them.
    * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
      - The gradient is expected to pass the 7 GB limit at ``P = 64``, and

@@ -2031,6 +2031,12 @@ which are described below the table.
      - 406.1
      - 0
      - 141.9
+   * - ``dt_cpr_bps_phase``
+     - 64
+     - 63,700
+     - 325.6
+     - 0
+     - 141.9
    * - ``dt_cpr_pilot``
      - 64
      - 449
@@ -2246,7 +2252,11 @@ rows of the table were measured with ``SYN_MEM_KB=5000000
 SYN_TIMEOUT=4800 syn/run.sh`` and the entries given, which is the flow of
 ``make synth`` with a 5 GB limit and a 4,800 s time limit in place of
 2,700 s. Every window sum and minimum is formed per lane, so ``P = 4``
-times every stage of the search.
+times every stage of the search, and ``dt_cpr_bps_phase`` was also run at
+``P = 64``. ``dt_cpr_bps_min`` has the same logic at every size and gave
+the same figures at ``P = 64``. The rest of the search was not run at
+``P = 64``, where its grid levels and input valid reach 64 lanes in place
+of four.
 
 The first run of ``dt_cpr:4:dt_cpr_bps`` (100,324 cells) failed by
 1,202.3 ps (total -9,415.3 ps, hold slack 35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
@@ -2313,9 +2323,10 @@ README's known issues, each with its figure.
        of it in the top-level tests at ``P = 16``, and the 23 mutant rows
        run beside it.
    * - The blind phase search of ``dt_cpr`` is timed in parts and not as a
-       whole (section 9.4).
-     - One search as a whole passes the 5 GB limit of one synthesis run at
-       ``P = 4``. The parts put the 500 ps port delays in place of the
+       whole, and its input register, grid errors and history only at
+       ``P = 4`` (section 9.4).
+     - One search as a whole stopped at the 5 GB limit of one synthesis run
+       at ``P = 4``. The parts put the 500 ps port delays in place of the
        registers between them.
    * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).

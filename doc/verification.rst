@@ -3130,14 +3130,13 @@ README's known issues, each with its figure.
 
    * - issue
      - reason
-   * - Line and branch coverage and the cover points are not measured.
-     - The coverage build did not finish in the time available (section 4.3).
-   * - Three mutant rows (M07, M13 and M24) survive their tests and are
-       neither waived nor proved equivalent (section 6.4), so ``make
-       mutants`` fails. CI runs the 23 rows that tests kill (section 6.5).
-     - M07 needs an ADC gap just before the last word of a scan phase, which
-       no test makes. The miter proofs of M13 and M24 did not finish, because
-       of the multipliers of ``dt_foe`` and ``dt_fsync``.
+   * - ``make coverage`` fails on one cover point (``recenter``), and the
+       lines of ``dt_fe`` are at 83.6% (section 4).
+     - The only test that makes a recentering is an expected failure, so
+       its data is left out. The missed ``dt_fe`` lines are the rail clamps
+       of its loops and a skew of three whole samples, which no test
+       applies. ``make coverage`` was not run end to end, and its figures
+       come from its three sessions merged by its report step.
    * - ``.ci/run`` takes more than the aim of 30 minutes (section 6.5).
      - ``make test`` alone takes about 30 minutes with six pytest jobs, most
        of it in the top-level tests at ``P = 16``, and the 23 mutant rows

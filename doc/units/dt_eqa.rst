@@ -275,9 +275,10 @@ filter has directions outside the signal band in which only noise drives the
 taps, and the decision error restores them 25 to 40 times more slowly than
 the in-band directions. Without the leak, the tap error that CMA and RDE
 leave there would cost SNR for many superframes after DD entry. The leak
-holds the output about 2.5% lower than DD alone, at 0.875 instead of 0.898
-of ``L`` in signal gain, as measured in the closed-loop model of dt_mimo and
-dt_eqa on the DP-16QAM record of seed 2101 at Es/N0 12.71 dB.
+holds the payload about 2.5% lower than DD alone, at 0.917 instead of 0.94
+of ``L`` in signal gain. This was measured with the closed-loop DD model
+(``python -m dtmodel.float_model --dd-loop``) on the DP-16QAM record of
+seed 2101 at Es/N0 12.71 dB.
 
 The leak term is an arithmetic shift by a constant, truncated and not
 rounded, of the same ``h_int`` register that the update reads. A negative

@@ -218,20 +218,21 @@ def reinitializations(rec_dir):
 # ============================================================================
 
 # Figures of the last runs on the merged design (P = 16)
-QAM_ISSUE = ("frame lock at cycle 12,657, but BER 3.05e-2 against the closed-form 2.00e-2 "
-             "over three superframes, a penalty of 0.90 dB against 0.8 dB (seed 2101). The "
-             "taps lose 0.46 dB to the least-squares bound and dt_cpr's search 0.25 dB, and "
-             "the LLR signs follow dt_cpr's slicer. The long run lost carrier lock at cycle "
-             "13,336 on the design before the dt_dmap start values")
+QAM_LONG_ISSUE = ("not run with the DD tap leak, with which the short run gives BER 2.78e-2 "
+                  "and 0.69 dB (seed 2101). The long run lost carrier lock at cycle 13,336 "
+                  "on the design before the dt_dmap start values")
 
 
 # The requirement measures the penalty over 131,072 symbols after lock, which
 # takes 9 superframes of both polarizations. CI runs 3.
 LENGTHS = [pytest.param(3, id="short"), pytest.param(9, id="long", marks=pytest.mark.sweep)]
+QAM_LENGTHS = [pytest.param(3, id="short"),
+               pytest.param(9, id="long", marks=[pytest.mark.sweep,
+                                                 pytest.mark.xfail(reason=QAM_LONG_ISSUE,
+                                                                   strict=False)])]
 
 
-@pytest.mark.xfail(reason=QAM_ISSUE, strict=False)
-@pytest.mark.parametrize("frames_after", LENGTHS)
+@pytest.mark.parametrize("frames_after", QAM_LENGTHS)
 def test_qam16_cd_scan_end_to_end(tb_build, run_dir, frames_after):
     """DP-16QAM with the CD found by the scan, +1.5 GHz and 200 kHz linewidth.
 

@@ -2235,9 +2235,10 @@ the table meet setup and hold.
 module, so the unit at ``P = 4`` synthesizes its two blind phase searches
 one after the other. One search as a whole, run at ``P = 4`` with the
 5 GB limit and the squares still formed by multiplier trees, stopped in
-``opt_expr`` after technology mapping with an uncaught exception. A run of
-the present search as a whole passed that step but did not finish in the
-time available.
+``opt_expr`` after technology mapping with an uncaught exception. The
+present search as a whole (``dt_cpr_bps:4``) then synthesized within the
+limit, with 452,571 cells and a Yosys peak of 2.7 GB, but its timing run did
+not finish in the time available, so it has no slack figure.
 The unit is therefore run with both searches as black boxes
 (``dt_cpr:4:dt_cpr_bps``). The search is split at its registers into three
 modules: ``dt_cpr_bps_grid`` forms the grid errors of one lane from the
@@ -2327,10 +2328,9 @@ README's known issues, each with its figure.
    * - The blind phase search of ``dt_cpr`` is timed in parts and not as a
        whole, and its input register, grid errors and history only at
        ``P = 4`` (section 9.4).
-     - One search as a whole stopped at the 5 GB limit of one synthesis run
-       at ``P = 4`` before its squares were taken from a table, and the run
-       after that change did not finish in the time available. The parts
-       put the 500 ps port delays in place of the registers between them.
+     - The timing run of the whole search at ``P = 4`` (452,571 cells) did
+       not finish in the time available. The parts put the 500 ps port
+       delays in place of the registers between them.
    * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
      - The gradient is expected to pass the 7 GB limit at ``P = 64``, and

@@ -2013,6 +2013,12 @@ which are described below the table.
      - 156.9
      - 0
      - 35.3
+   * - ``dt_cpr_bps``
+     - 4
+     - 452,571
+     - 45.1
+     - 0
+     - 35.3
    * - ``dt_cpr_bps`` without ``dt_cpr_bps_phase`` and ``dt_cpr_bps_min``
      - 4
      - 115,447
@@ -2236,9 +2242,10 @@ module, so the unit at ``P = 4`` synthesizes its two blind phase searches
 one after the other. One search as a whole, run at ``P = 4`` with the
 5 GB limit and the squares still formed by multiplier trees, stopped in
 ``opt_expr`` after technology mapping with an uncaught exception. The
-present search as a whole (``dt_cpr_bps:4``) then synthesized within the
-limit, with 452,571 cells and a Yosys peak of 2.7 GB, but its timing run did
-not finish in the time available, so it has no slack figure.
+present search as a whole (``dt_cpr_bps:4``, its row in the table) fits in
+the limit with a Yosys peak of 2.7 GB and took 2,031 s. Its worst path is
+the first stage, from the coarse symbol register through the products and
+grid error into the error register.
 The unit is therefore run with both searches as black boxes
 (``dt_cpr:4:dt_cpr_bps``). The search is split at its registers into three
 modules: ``dt_cpr_bps_grid`` forms the grid errors of one lane from the
@@ -2325,12 +2332,10 @@ README's known issues, each with its figure.
      - ``make test`` alone takes about 30 minutes with six pytest jobs, most
        of it in the top-level tests at ``P = 16``, and the 23 mutant rows
        run beside it.
-   * - The blind phase search of ``dt_cpr`` is timed in parts and not as a
-       whole, and its input register, grid errors and history only at
-       ``P = 4`` (section 9.4).
-     - The timing run of the whole search at ``P = 4`` (452,571 cells) did
-       not finish in the time available. The parts put the 500 ps port
-       delays in place of the registers between them.
+   * - The input register, grid errors and history of the blind phase
+       search of ``dt_cpr`` are timed only at ``P = 4`` (section 9.4).
+     - The search as a whole takes 34 minutes at ``P = 4``, and its parts
+       that grow with the lanes were run at ``P = 64`` instead.
    * - ``dt_eqa_grad`` is not timed at either size, and ``dt_eqa`` whole
        at ``P = 4`` has no timing figure (section 9.4).
      - The gradient is expected to pass the 7 GB limit at ``P = 64``, and

@@ -2245,9 +2245,9 @@ one after the other. One search as a whole, run at ``P = 4`` with the
 present search as a whole (``dt_cpr_bps:4``, its row in the table) fits in
 the limit with a Yosys peak of 2.7 GB and took 2,031 s. Its worst path is
 the first stage, from the coarse symbol register through the products and
-grid error into the error register.
-The unit is therefore run with both searches as black boxes
-(``dt_cpr:4:dt_cpr_bps``). The search is split at its registers into three
+grid error into the error register. The unit is run with both searches
+as black boxes (``dt_cpr:4:dt_cpr_bps``), because two searches would take
+twice as long. The search is also split at its registers into three
 modules: ``dt_cpr_bps_grid`` forms the grid errors of one lane from the
 input register to the error register, ``dt_cpr_bps_phase`` forms the
 squares and window sums of one test phase over all lanes into the sum

@@ -194,14 +194,7 @@ def check_acquisition(result, report, info, config, sizes, limit):
                                                                       measured.bits)
 
 
-ACQ_BER_ISSUE = ("BER 1.27e-4 against 1e-4 with DD adapting in lock: 8 errors over 62,992 "
-                 "bits, all in the first two superframes after LOCKED; the model "
-                 "comparison after the BER check is not reached")
-
-
-@pytest.mark.parametrize("name", [
-    pytest.param(name, marks=[pytest.mark.xfail(reason=ACQ_BER_ISSUE, strict=False)]
-                 if name == "cd_p4400" else []) for name in CI_SEEDS])
+@pytest.mark.parametrize("name", CI_SEEDS)
 def test_acquisition_sequence_p16(tb_build, run_dir, name):
     """CD unknown: the sequence runs in order to the first LLR at P = 16 within
     the sequencer's own bound, and the clocks of each state are reported."""

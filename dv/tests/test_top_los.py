@@ -207,13 +207,6 @@ def test_slip_limit_loses_lock(tb_build, run_dir):
     assert figures["cpr_slips"] >= 1, "CPR_SLIPS %d" % figures["cpr_slips"]
 
 
-SING_ISSUE = ("no singular firing: after a switch in lock to 20 dB PDL behind a 45 degree "
-              "rotation the squared normalized correlation of the rows peaked at 0.36 within "
-              "5,120 clocks (0.65 with 12 dB), below the detector's 3/4, and lock held "
-              "(design before the tracking gear)")
-
-
-@pytest.mark.xfail(reason=SING_ISSUE, strict=False)
 def test_singularity_in_lock_loses_lock(tb_build, run_dir):
     """The channel switches in lock to 20 dB PDL behind a 45 degree rotation,
     so X dominates both inputs and decision-directed adaptation pulls both

@@ -255,15 +255,9 @@ LOOP_ISSUE = ("the tr stage mismatches synth_freq from the first loop update "
               "(clock of ctl_tr_loop_en in the Design Specification, section 4.5.8, step 4)")
 
 
-PULL_IN_ISSUE = ("synth_freq mean 434,620 against 429,497 (1.19 ppm off, limit 1 ppm) after "
-                 "pull-in at -100 ppm, RMS phase error 7.22/1024 symbol, with the reworked gears "
-                 "of the timing loop; it passed with the earlier tracking gear at 0.71 ppm; the "
-                 "model comparison after the word check is not reached")
-
-
 @pytest.mark.parametrize("case", [
     "plus100",
-    pytest.param("minus100", marks=[pytest.mark.xfail(reason=PULL_IN_ISSUE, strict=False)]),
+    "minus100",
 ])
 def test_pull_in_at_range_edge(tb_build, run_dir, case):
     """The loop pulls in from a sampling phase of 3/8 symbol at +100 and -100 ppm,
@@ -468,24 +462,15 @@ STAMP_CD = {"m2400": (-2400.0, 2201),
             "p1300": (1300.0,  2204),
             "p2450": (2450.0,  2205)}
 
-STAMP_ISSUE = ("timestamp errors -3.39, +6.72, +0.12, -0.41/64 symbol at -2,400 ps/nm "
-               "against +-2/64 with 15 ps DGD and +80 ppm with the loop on, timing lock "
-               "held and a marker latency of 73 clocks, because the tracking gear starts "
-               "at 8,879, 1,054 clocks after frame lock, so the first two stamps fall in the "
-               "acquisition gear; in 1/1024 symbol the second stamp is +107.4 = timing "
-               "-22.5, centroid +16.9, group delay -0.2, averaging +113.8 (the loop moves "
-               "the sampling phase within the superframe that the stamp averages) and "
-               "rounding; before the revised gears the stamps were +3.53, +3.41, +3.09 and "
-               "+2.41/64, mostly the tap centroid settling after lock (+37.0/1024 at the "
-               "first stamp)")
-STAMP_SWEEP_ISSUE = "not run on the revised gears; " + STAMP_ISSUE
+STAMP_SWEEP_ISSUE = ("not run on the revised gears; the -2,400 ps/nm case gave -3.39, +6.72, "
+                     "+0.12 and -0.41/64 symbol on an intermediate revision of the gears, whose "
+                     "tracking gear started 1,054 clocks after frame lock, and +3.53/64 worst "
+                     "before them, mostly the tap centroid settling after lock")
 
 
 def stamp_marks(case):
-    if case == "p2450":
+    if case in ("p2450", "m2400"):
         return []
-    if case == "m2400":
-        return [pytest.mark.xfail(reason=STAMP_ISSUE, strict=False)]
     return [pytest.mark.sweep, pytest.mark.xfail(reason=STAMP_SWEEP_ISSUE, strict=False)]
 
 
@@ -635,12 +620,11 @@ def check_reacquisitions(run_dir, periods, count):
     assert len(latencies) == 1, "marker latency differs between locks: %s" % latencies
 
 
-REACQ_ISSUE = ("worst timestamp error -5.55/64 symbol against +-2/64 (lock 0: -0.38, -1.17, "
-               "-2.23; lock 1: -5.55, +1.75; lock 2: -0.72, -1.41; mean -1.39, standard "
-               "deviation 2.05 over 7 stamps, latency 73 in every lock) with the revised gears "
-               "of the timing loop; -2.39/64 with the reworked gears before them, and a pass "
-               "at 1.73/64 with the earlier tracking gear; the model comparison of this record "
-               "was not run")
+REACQ_ISSUE = ("worst timestamp error -2.23/64 symbol against +-2/64 (latency 73 in every "
+               "lock) with the final gear rules, in a run on the timing branch before the "
+               "merge; -5.55/64 with the 3.8 ppm window agreement of an earlier revision, "
+               "-2.39/64 with the reworked gears before them, and a pass at 1.73/64 with the "
+               "earlier tracking gear")
 
 
 @pytest.mark.xfail(reason=REACQ_ISSUE, strict=False)

@@ -95,22 +95,22 @@ six of its eight seeds on an earlier design, and `make sweep` has not run.
 | RMS interpolation phase error, fixed phase | 20.48/1024 symbol | 16.5 and 18.4/1024 symbol | `test_top_channel.py::test_sampling_phase_removed` |
 | RMS interpolation phase error, loop on, +80 ppm | 20.48/1024 symbol | 3.40/1024 symbol (a) | `test_top_timing.py::test_rms_phase_error_loop_80ppm` |
 | RMS interpolation phase error on the requirements' channel (2,000 ps/nm, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 20.48/1024 symbol | (failing) 22.53/1024 symbol, lock held (a) | `test_top_timing.py::test_rms_phase_error_requirement_channel` |
-| Timing pull-in at +100 and -100 ppm | ±100 ppm, word within 1 ppm | locked both ways; word 0.11 ppm from the offset at +100 ppm and 0.24 ppm at -100 ppm (a) | `test_top_timing.py::test_pull_in_at_range_edge` |
+| Timing pull-in at +100 and -100 ppm | ±100 ppm, word within 1 ppm | locked both ways; word 0.11 ppm from the offset at +100 ppm and 0.24 ppm at -100 ppm (a), both cases passing in the CI run | `test_top_timing.py::test_pull_in_at_range_edge` |
 | Training timestamp error, CD only | ±2/64 symbol | -1 to +1/64 symbol (p) | `test_top_e2e.py`, `test_top_impairments.py` |
 | Training timestamp error, 0 and +2.5 GHz | ±2/64 symbol | worst 0.91 and 0.41/64 (a) | `test_top_timing.py::test_timestamp_frequency_offset` |
 | Training timestamp error, 15 ps DGD, +80 ppm, loop on, two re-acquisitions | ±2/64 symbol | (failing) worst 2.23/64 (a) | `test_top_timing.py::test_timestamp_two_reacquisitions` |
-| Training timestamp error, 15 ps DGD, +80 ppm, loop on, across CD | ±2/64 symbol | worst 1.47/64 at +2,450 ps/nm and (failing) +6.72/64 at -2,400 ps/nm, timing lock held (a) | `test_top_timing.py::test_timestamp_across_cd` |
+| Training timestamp error, 15 ps DGD, +80 ppm, loop on, across CD | ±2/64 symbol | worst 1.47/64 at +2,450 ps/nm (a); the -2,400 ps/nm case passed in the CI run (its figures were not read), timing lock held | `test_top_timing.py::test_timestamp_across_cd` |
 | Training timestamp error, ten re-acquisitions | ±2/64 symbol | (failing) worst 4.80/64, standard deviation 1.92/64 (p) | `test_top_timing.py::test_timestamp_ten_reacquisitions` (sweep) |
 | ADC word to marker latency, three start lanes, re-acquisitions and recentering | one constant | 73 clocks | `test_top_review.py::test_marker_latency_across_start_lanes`, `test_top_timing.py` |
 | Tap recentering in lock, each way | no bit error, one constant latency | no bit error over 3,370,072 bits, latency 73 clocks; (failing) timestamps up to 8.25/64 next to the moves | `test_top_timing.py::test_recentering_each_way_in_lock` |
 | False slip corrections, DP-QPSK | none | 0 over 6,622 pilot decisions (p) | `test_top_review.py::test_no_false_slip_corrections` |
-| Acquisition from signal to first LLR, CD unknown, two seeds | 24,000 clocks at P = 64 | 10,273 clocks at P = 16 on cd_m6800 (a), 10,270 on cd_p4400 (p) | `test_top_acq.py::test_acquisition_sequence_p16` |
+| Acquisition from signal to first LLR, CD unknown, two seeds | 24,000 clocks at P = 64 | 10,273 clocks at P = 16 on cd_m6800 (a), 10,270 on cd_p4400 (p); both pass in the CI run, cd_p4400 for the first time | `test_top_acq.py::test_acquisition_sequence_p16` |
 | Acquisition from signal to first LLR at `P = 64`, CD unknown, six of the eight named seeds, on the design before the revised gears, the DD tap leak and the search register of dt_cpr | 24,000 clocks | 8,129, 7,978, 7,987, 7,994 and 8,184 clocks (cd_m9600, cd_m3400, cd_m0600, cd_p1800, cd_p4400), and (failing) 23,416 clocks after one retry on cd_m6800 | `make acq` |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 23 clocks at P = 16 and 64, 24 at P = 8 | `test_eq_unit.py::test_loop_latency` |
 | Line and branch coverage | 90% | 97.3% of lines (843 of 866) and 95.9% of branches (1,109 of 1,156); 13 of 14 cover points (a) | `make coverage` |
 | Timing gear restart after a clock-offset step, 15 ps DGD, +80 to +95 ppm | 20.48/1024 symbol | average 0.29 ppm off at the restart, 9.33/1024 symbol RMS after it settles (a) | `test_top_timing.py::test_tracking_reentry_after_offset_step` |
 | Mutant rows | 30 killed or proved, at most 2 waived | 24 killed by tests in CI, 4 proved by SymbiYosys miters and 2 by eqy, none waived | `make mutants`, `make mutants-ci` |
-| CI run time (`.ci/run`, 8 cores) | 30 minutes | 33 minutes (276 passed, 13 expected failures, 1 unexpected pass of a test whose mark was then removed, 23 mutant rows killed) | `.ci/run` |
+| CI run time (`.ci/run`, 8 cores, clean clone, empty HOME) | 30 minutes | 37 minutes: `make test` 35 minutes (297 passed, 7 expected failures, 4 unexpected passes of tests whose marks were then removed), nine proofs passed, 24 mutant rows killed | `.ci/run` |
 
 `make formal` proves at `P = 4` that no block is filtered with a mixed
 coefficient bank (PDR, unbounded), that the parallel unwrap equals a
@@ -173,23 +173,19 @@ The Verification Plan, section 9, gives every run and what did not run.
 Failing tests, kept in the suite as expected failures:
 
 - `test_top_timing.py::test_rms_phase_error_requirement_channel`: 22.53/1024 symbol RMS against 20.48/1024 on the requirements' channel with the loop on (29.73 before the revised gears). The tracking gear now starts within 0.5 ppm of the offset, but a swing of about 30/1024 still comes about 1,000 clocks after the change of gear. It is probably the clock tone's bias moving with the SOP rotation, which has not been shown.
-- `test_top_timing.py::test_timestamp_two_reacquisitions`: worst -2.23/64 symbol against ±2/64 on the final gear rules (-2.39 before them). With the 3.8 ppm window agreement of an intermediate revision it was -5.55/64 because one lock never reached the tracking gear, and the test's reason still quotes that run.
-- `test_top_timing.py::test_timestamp_across_cd[m2400]`: -3.39, +6.72, +0.12, -0.41/64 symbol with 15 ps DGD, +80 ppm and the loop on (+3.53/64 worst before the revised gears). The tracking gear now starts 1,054 clocks after frame lock, so the first stamps fall in the acquisition gear, which moves the sampling phase by about 114/1024 within one superframe, and the formula's superframe average turns that into error. Before the revision the error was mostly the formula's centroid term: the tap-energy centroid is -37/1024 at the first stamp after DD entry and settles by about 9/1024 per superframe, so it is not the equalizer's delay while the taps settle. The +2,450 ps/nm case now passes at 1.47/64.
+- `test_top_timing.py::test_timestamp_two_reacquisitions`: worst -2.23/64 symbol against ±2/64 on the final gear rules (-2.39 before them). With the 3.8 ppm window agreement of an intermediate revision it was -5.55/64 because one lock never reached the tracking gear. The -2.23/64 comes from a run on the timing branch before the merge, and the figure of the CI run was not read.
 - `test_top_timing.py::test_weak_blocks_hold_phase`: a loss of light at the signal's power makes 1 weak block in 24 bursts, because the CORDIC output of blocks of noise alone (651 to 8,287) lies above the limit of 256, so noise still moves the smoothed phase (2.82/1024 RMS across a burst against 2.10 across a quiet stretch). A limit relative to the signal's tone is not built.
-- `test_top_timing.py::test_pull_in_at_range_edge[minus100]`: the word now settles 0.24 ppm from the offset (1.19 ppm before), but the case keeps its expected-failure mark and its old reason from before the revised gears. It was not read again in the final run.
 - `test_top_timing.py::test_timestamp_ten_reacquisitions` (sweep): worst 4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5 GB to write, so it runs outside CI, and it was not run on this design.
 - `test_top_timing.py::test_recentering_each_way_in_lock`: the moves themselves cost no bit error and change the stamp by at most 1.1/64, but the timestamps next to them reach -5.33 and +8.25/64, because the tap centroid follows a change of the channel's delay about 5,000 clocks behind the timing loop and the moves fall inside that lag. It was not run on the revised gears or with the DD tap leak.
 - `test_top_channel.py::test_cd_found_by_scan`: the scan is 13 to 16% low at `P = 16` (-1,140 for -1,365 ps/nm), and the model agrees. The window smooths the roll-off band, which biases the estimate toward zero by about 100 ps/nm at `P = 16`, and candidates of different rounds are compared on different blocks, which scatters it by ±200 ps/nm at `P = 64` in model runs.
 - `test_top_acq.py::test_protection_switch_to_new_cd`: after the switch the scan gives -1,650 for -1,900 ps/nm (250 against the 200 ps/nm the dt_cde section allows). The receiver relocks with no bit error and a marker latency of 73 clocks.
-- `test_top_acq.py::test_acquisition_sequence_p16[cd_p4400]`: BER 1.27e-4 against 1e-4 in the first two superframes after lock, on the design before the DD tap leak. It was not read again.
-- `test_top_los.py::test_singularity_in_lock_loses_lock`: DD adaptation never collapses the two rows with 12 or 20 dB PDL (row correlation 0.36 and 0.65 against the 3/4 threshold), so the SING loss-of-lock cause has no working top-level test. A singularity firing in DD is tested in the unit harness only.
 
 Missed targets and checks not met:
 
 - `make acq` ran six of its eight seeds at `P = 64` on the design before the revised gears, the DD tap leak and the search register of dt_cpr. On cd_m6800 the first attempt timed out in the carrier state (8,194 clocks) and the retry locked, so the first LLR came at 23,416 clocks, inside 24,000 but with a retry, which fails the test's state-order check. A run of the last two seeds was stopped by the kernel for memory while other builds ran, so seeds seven and eight have no figure. The ten re-acquisitions and the corner cases at `P = 64` (`make sweep`), the DP-16QAM penalty over 131,072 symbols (the nine-superframe case, which has not run with the DD tap leak) and any `P = 64` figure of the DD tap leak have not been measured.
 - `make coverage` fails on one cover point (`recenter`), because the only test that makes a recentering is an expected failure, and the lines of dt_fe are at 83.6% (rail clamps of its loops and a skew of three whole samples, which no test applies). The figures come from its three sessions merged by its report step, and `make coverage` has not run end to end (about 2.3 hours). About 35 uncovered points are saturation or overflow arms whose reachability was not analysed.
 - Synthesis: dt_eqa_grad whole at `P = 4` (677,548 cells) did not finish its timing in 30 minutes, so the gradient is timed one tap at a time without the fanout of its inputs to the 60 taps, and dt_eqa whole at `P = 4` has no figure. The FFTs of dt_cdc have no timing at 256 points (the first twiddle stage alone, 467,382 cells, did not finish buffering), and the bank multiply is not timed as one path with the bank at 256 bins. dt_eqa_upd at `P = 64` was timed on a revision of the DD tap leak whose shift was logical, not arithmetic, and not again after the fix. No unit is synthesized whole at `P = 64`. RAM paths are timed only for the dt_eqa delay lines at `P = 4`, against a typical-corner register-file model. The rows marked (p) were not rerun on this design, and a full `make synth` over the whole list has never run in one go (it would stop at the time limit on dt_eqa_grad).
-- `.ci/run` takes CI_TIME against an aim of 30 minutes.
+- `.ci/run` took 37 minutes on a clean clone against an aim of 30 minutes. `make test` alone took 35 minutes with six pytest jobs, most of it in the top-level tests at `P = 16`, and `make formal` and the 24 mutant rows ran beside it.
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4`, against 24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places later), and it can only be closed with a window that reaches fewer symbols ahead at small sizes, or a shorter equalizer pipeline (Design Specification, section 4.10.11).
 
 Other weaknesses:
@@ -198,6 +194,7 @@ Other weaknesses:
 - The DD tap leak of dt_eqa (Design Specification, section 4.7.5) speeds the decay of the out-of-band tap error that CMA and RDE leave, but does not stop them leaving it, and at Es/N0 22 dB about 0.2 dB stays below a least-squares start. It lowers the 16QAM signal gain to 0.92 of the decision level, inside dt_cpr's lock range of 0.88 to 1.05 but with less margin. It was built after a model study and was not reviewed by a reviewer outside the work. Of the DD top-level tests only the 16QAM end-to-end, the slip, the swap, the DGD/PDL/SOP and the fixed-CD QPSK cases were read with it, and the 16QAM stage split of `make penalty` has not been rerun.
 - The recentering edit of dt_mimo is exact only for a move of one whole sample. A clamped word, or two requests before one word, is not corrected, and dt_eqa never makes the second. The gradient history of dt_eqa is not edited at a move, so at `P = 4` the acknowledged word and the next adapt with 13 and 5 samples one position off. The edit is never exercised at `P = 4`, because no `P = 4` run makes a recentering.
 - The RDE entry check of the sequencer (Design Review, row 34) is modelled and compared in `test_top_acq.py::test_rde_entry_check_p4` only, not in every record's sequencer stage, because the CMA timeout is not recorded. Its effect on acquisition time was not measured.
+- Four tests that were expected failures passed in the CI run of this design and lost their marks: `test_timestamp_across_cd[m2400]`, `test_pull_in_at_range_edge[minus100]`, `test_acquisition_sequence_p16[cd_p4400]` and `test_top_los.py::test_singularity_in_lock_loses_lock` (a singularity now fires in DD with 20 dB PDL, and which change made it fire was not examined). Their figures in that run were not read.
 - The marker latency of `test_timestamp_frequency_offset[p2p5]` was 72 clocks where other locks give 73 on the previous gears. The arrival there sits 0.1 sample after an ADC word boundary, and the carrier's delay through the CD bank moves the compensated training start into the previous word, so the count in clocks drops by one while no stage's latency changes.
 - The 16QAM start values of dt_dmap are set for the 16QAM operating point, so at Es/N0 22 dB their level threshold lies below the signal and the first two superframes after a lock carry a few level-bit errors. Their three-clock pipeline is exercised only by the model's unit tests.
 - The summed clock tone fades as cos(π·DGD/T) and vanishes at 19.5 ps of DGD, and PDL biases it. A tone formed from the determinant of the 2x2 tone matrix does not fade, but it gives the phase modulo half a symbol. The dt_tr section states it, and it is not built.

@@ -630,3 +630,72 @@ in part and 40 and 42 not fixed, and raised the findings below.
      - low
      - None yet. Proposed: send ``I`` alone while blocks are weak.
      - none
+
+9 Review of the DD tap leak
+===========================
+
+A fresh review read the requirements and sections 4.7.5 and 4.7.6 of the
+dt_eqa section with the DD tap leak, after its RTL had been built and its
+top-level tests run, so its findings are not fixed in this design. The
+reviewer worked the cases on the fixed point of a leaky LMS update and an
+independent 16QAM bit-error calculation with decisions at 0 and ±2L, not
+on the model or the RTL. It found no fault in the truncation of negative
+taps, the saturation, the averaging, the rules for recentering,
+reinitialization and mode switches, the SOP tracking at 500 krad/s or DGD.
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 50
+     - The stated signal gain with the leak (0.917 of ``L``) does not follow
+       from the stated DD time constant. At ``mu`` 6 the leak scales the
+       taps by 0.941, which gives about 0.885 of ``L``. If decisions are
+       taken at fixed multiples of ``L``, that gain alone costs 0.65 to
+       0.78 dB of the 0.8 dB DP-16QAM budget.
+     - high
+     - None yet. The penalty measured with the leak at ``P = 16`` is
+       0.69 dB, but the gain and the penalty at ``P = 64``, ``mu`` 6 and
+       one block per average are not measured. Proposed: tie the leak to
+       the step, or scale the decision level by the known bias.
+     - ``test_top_carrier.py::test_qam16_cd_scan_end_to_end`` at ``P = 16``
+       only
+   * - 51
+     - The benefit is transient and the cost permanent. The out-of-band
+       error decays in 102,000 to 164,000 symbols without the leak and 41,000
+       to 47,000 with it, while the in-band shrink lasts as long as DD runs.
+       The requirements' window of 131,072 symbols after lock lies inside
+       the transient.
+     - medium
+     - None yet. Proposed: leak only for a bounded count of DD symbols after
+       DD entry, and measure the penalty after ten out-of-band time
+       constants as well.
+     - none
+   * - 52
+     - The leak shrinks each direction in inverse proportion to its power,
+       so under PDL the weak polarization loses the most gain (0.81 to 0.885
+       of ``L`` at 6 dB, 0.70 to 0.83 at 10 dB).
+     - medium
+     - None yet. Proposed: run the PDL case in DD and check the gain and
+       BER of each output.
+     - none
+   * - 53
+     - ``test_dd_leak`` drives zero gradients, so it cannot tell the order of
+       the step, the leak and the saturation apart near a rail.
+     - low
+     - None yet. Proposed: add a nonzero step near both rails.
+     - none
+   * - 54
+     - The revised ``test_dd_loop_latency`` holds ``cpr_eq_valid`` for one
+       clock only, so with more than one block per average no DD update
+       happens and the case is not tested.
+     - low
+     - None yet. Proposed: hold ``cpr_eq_valid`` for the blocks of one
+       average.
+     - none

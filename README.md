@@ -191,7 +191,7 @@ Missed targets and checks not met:
 Other weaknesses:
 
 - The second review of the timing gears (Design Review, section 8) found six faults. The stale average (row 44) is fixed by starting the tracking gear only when two 2048-update window means agree within 7.6 ppm, not by the proposed clear on the rise of DD, and this window rule has not been reviewed again. The minimum rail text is corrected. Not fixed: a rail near the offset can still delay or block the tracking gear (row 45); the target phase has no bound, so two recentering moves the same way would clamp about half of the words (rows 40 and 46); no timestamp error budget or settling time after the change of gear is stated (row 47); `synth_freq` resets to 0, not to `ctl_synth_base` (row 48); and a run of weak blocks holds the last proportional part of up to about 50 ppm (row 49).
-- The DD tap leak of dt_eqa (Design Specification, section 4.7.5) speeds the decay of the out-of-band tap error that CMA and RDE leave, but does not stop them leaving it, and at Es/N0 22 dB about 0.2 dB stays below a least-squares start. It lowers the 16QAM signal gain to 0.92 of the decision level, inside dt_cpr's lock range of 0.88 to 1.05 but with less margin. It was built after a model study and was not reviewed by a reviewer outside the work. Of the DD top-level tests only the 16QAM end-to-end, the slip, the swap, the DGD/PDL/SOP and the fixed-CD QPSK cases were read with it, and the 16QAM stage split of `make penalty` has not been rerun.
+- The DD tap leak of dt_eqa (Design Specification, section 4.7.5) speeds the decay of the out-of-band tap error that CMA and RDE leave, but does not stop them leaving it, and at Es/N0 22 dB about 0.2 dB stays below a least-squares start. It lowers the 16QAM signal gain to 0.92 of the decision level, inside dt_cpr's lock range of 0.88 to 1.05 but with less margin. A fresh review after its RTL (Design Review, section 9) found that its stated gain does not follow from the DD time constant, so at `P = 64`, `mu` 6 and one block per average the gain may be about 0.885 of the decision level and cost most of the 16QAM budget (high, not measured), that its benefit is transient while its gain loss is permanent, and that under PDL the weak polarization loses the most gain. None of these is fixed. Of the DD top-level tests only the 16QAM end-to-end, the slip, the swap, the DGD/PDL/SOP and the fixed-CD QPSK cases were read with it, and the 16QAM stage split of `make penalty` has not been rerun.
 - The recentering edit of dt_mimo is exact only for a move of one whole sample. A clamped word, or two requests before one word, is not corrected, and dt_eqa never makes the second. The gradient history of dt_eqa is not edited at a move, so at `P = 4` the acknowledged word and the next adapt with 13 and 5 samples one position off. The edit is never exercised at `P = 4`, because no `P = 4` run makes a recentering.
 - The RDE entry check of the sequencer (Design Review, row 34) is modelled and compared in `test_top_acq.py::test_rde_entry_check_p4` only, not in every record's sequencer stage, because the CMA timeout is not recorded. Its effect on acquisition time was not measured.
 - Four tests that were expected failures passed in the CI run of this design and lost their marks: `test_timestamp_across_cd[m2400]`, `test_pull_in_at_range_edge[minus100]`, `test_acquisition_sequence_p16[cd_p4400]` and `test_top_los.py::test_singularity_in_lock_loses_lock` (a singularity now fires in DD with 20 dB PDL, and which change made it fire was not examined). Their figures in that run were not read.

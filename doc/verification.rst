@@ -3145,11 +3145,12 @@ README's known issues, each with its figure.
        of its loops and a skew of three whole samples, which no test
        applies. ``make coverage`` was not run end to end, and its figures
        come from its three sessions merged by its report step.
-   * - ``.ci/run`` takes more than the aim of 30 minutes (section 6.5). On
-       a clean clone with an empty HOME it took 37 minutes.
-     - ``make test`` alone took 35 minutes with six pytest jobs, most of it
-       in the top-level tests at ``P = 16``, and ``make formal`` and the 24
-       mutant rows ran beside it.
+   * - ``.ci/run`` is close to the aim of 30 minutes (section 6.5). On a
+       clean clone with an empty HOME it took 37 minutes and then 29.6
+       minutes on the same code.
+     - ``make test`` alone took 28 to 35 minutes with six pytest jobs, most
+       of it in the top-level tests at ``P = 16``, and ``make formal`` and
+       the 24 mutant rows ran beside it.
    * - The input register, grid errors and history of the blind phase
        search of ``dt_cpr`` are timed only at ``P = 4`` (section 9.4).
      - The search as a whole takes 34 minutes at ``P = 4``, and its parts

@@ -795,13 +795,14 @@ pi`` symbols. The two-term arcsine reads 0.17% low at 0.5 symbol of DGD and
 
 **Schedule.** The engine starts in a clock ``s`` in which it is idle and
 ``det_start`` is high, and latches the tap bus of that clock. The sums take
-one tap position per clock in clocks ``s + 1`` to ``s + 15``. The delay is
-on the engine's output from clock ``s + 36`` and the DGD from ``s + 82``,
-each with a done pulse in that clock. A start while the engine is busy is
-ignored, and an abort returns it to idle without a result. Every stage is
-one multiply of at most 16 by 16 bits, one add, or one step of the CORDIC,
-the division or the square root, which take one bit or iteration per
-clock.
+one tap position per clock in clocks ``s`` to ``s + 14``, tap 0 from the
+bus itself and the others from the latched set. The delay is on the
+engine's output from clock ``s + 36`` and the DGD from ``s + 82``, each with
+a done pulse in that clock, and the engine is idle again from the clock of
+the done pulse. A start while the engine is busy is ignored, and an abort
+returns it to idle without a result. Every stage is one multiply of at most
+16 by 16 bits, one add, or one step of the CORDIC, the division or the
+square root, which take one bit or iteration per clock.
 
 **The delay on the bus.** dt_eqa starts its engine on dt_fsync's training
 word, in a clock with ``fsync_valid``, the tag's valid bit, a tag word

@@ -1328,8 +1328,6 @@ def test_delay_held_after_singular_reload(harness):
         bad[:6], delay[bad[:6]], expected[bad[:6]])
 
 
-@pytest.mark.xfail(strict=True, reason="eqa_delay takes a training's result one clock later "
-                   "than the dt_eqa section states (Verification Plan, known issues)")
 def test_delay_arrival_after_training(harness):
     """The delay of a training reaches D_now 37 clocks after the training
     word's clock and eqa_delay 17 clocks after that. One training on held

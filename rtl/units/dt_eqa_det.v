@@ -30,7 +30,7 @@ module dt_eqa_det (
   localparam integer Z_W = DT_EQD_Z_W;
   localparam integer LIMIT_I = N_W - 2;
   localparam [5:0] LIMIT = LIMIT_I[5:0];
-  localparam integer STEP_FORM = DT_NTAP + 1;
+  localparam integer STEP_FORM = DT_NTAP;
   localparam integer STEP_SCALE = STEP_FORM + 1;
   localparam integer STEP_NORM = STEP_SCALE + 1;
   localparam integer STEP_PROD = STEP_NORM + 1;
@@ -106,9 +106,13 @@ module dt_eqa_det (
   reg signed [SUM_W-1:0] sum_a[0:NPART-1];
   reg signed [SUM_W-1:0] sum_b[0:NPART-1];
 
-  wire [ 3:0] tap_at = step_q[3:0] - 4'd1;
+  // Tap 0 is summed from the bus in the start clock itself, which keeps the
+  // delay at s + 36 and the DGD at s + 82 with one operation per stage
+  wire first = (step_q == 7'd0) && det_start;
+  wire [DT_TAPS_BUS_W-1:0] tap_bus = (step_q == 7'd0) ? det_taps : taps_q;
+  wire [ 3:0] tap_at = step_q[3:0];
   wire [31:0] tap_index = {28'd0, tap_at};
-  wire mac = (step >= 1) && (step <= DT_NTAP);
+  wire mac = first || ((step >= 1) && (step < DT_NTAP));
   wire signed [DT_EQD_TW_W-1:0] tw_cos = twiddle_cos(tap_at);
   wire signed [DT_EQD_TW_W-1:0] tw_sin = twiddle_sin(tap_at);
 
@@ -121,14 +125,14 @@ module dt_eqa_det (
       wire signed [SUM_W-1:0] prod_c;
       wire signed [SUM_W-1:0] prod_s;
 
-      assign tap = taps_q[((FILT*DT_NTAP+tap_index)*2+PART)*DT_TAP_W+:DT_TAP_W];
+      assign tap = tap_bus[((FILT*DT_NTAP+tap_index)*2+PART)*DT_TAP_W+:DT_TAP_W];
       assign prod_c = tap * tw_cos;
       assign prod_s = tap * tw_sin;
 
       always @(posedge clk) begin
         if (mac) begin
-          sum_a[gp] <= ((step_q == 7'd1) ? {SUM_W{1'b0}} : sum_a[gp]) + prod_c;
-          sum_b[gp] <= ((step_q == 7'd1) ? {SUM_W{1'b0}} : sum_b[gp]) + prod_s;
+          sum_a[gp] <= (first ? {SUM_W{1'b0}} : sum_a[gp]) + prod_c;
+          sum_b[gp] <= (first ? {SUM_W{1'b0}} : sum_b[gp]) + prod_s;
         end
       end
     end

@@ -82,7 +82,8 @@ module dt_eqa_det_tb;
       taps  = ~sets[n];
       clocks_delay = 0;
       clocks_dgd = 0;
-      for (int k = 1; k < 200 && !(done_dgd && clocks_delay > 0); k++) begin
+      // The set is changed in clock s + 1, so the first sample is of s + 2
+      for (int k = 2; k < 200 && !(done_dgd && clocks_delay > 0); k++) begin
         @(posedge clk);
         #1;
         if (done_delay && clocks_delay == 0) clocks_delay = k;

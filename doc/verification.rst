@@ -3373,12 +3373,15 @@ reload was -294/1024 symbol. Four trainings in the hold, from 2 to 2,032
 clocks after the firing, met reloaded taps whose engine delay is 0, and
 ``eqa_delay`` kept -294. The training 60 clocks after the hold brought 0.
 The expected values come from the integer engine reference of the dt_eqa
-section. The same harness showed that ``eqa_delay`` takes a training's
+section. The same harness showed that ``eqa_delay`` took a training's
 result 55 clocks after the training word, one clock later than the 37 + 17
-clocks that the dt_eqa section states.
-``test_eq_unit.py::test_delay_arrival_after_training`` holds the stated
-clock and is kept as an expected failure (section 12), and the hold test
-leaves one clock on either side of each arrival unchecked.
+clocks that the dt_eqa section states, because the engine registered its
+slope stage into its output. The engine now sums tap 0 straight from the
+bus in its start clock (Design Specification, section 4.7.11), and
+``test_eq_unit.py::test_delay_arrival_after_training`` (``make test``)
+passes with the delay on ``eqa_delay`` 54 clocks after the training word.
+The hold test still leaves one clock on either side of each arrival
+unchecked.
 
 8.7 Results on the determinant clock tone
 -----------------------------------------
@@ -4920,7 +4923,16 @@ The open items are given in the following table.
    * - ``test_training_miss_loses_lock`` fails under coverage (seed 4701).
        The run locks at clock 7,563 and does not lose lock on the turned
        training before the cycle watchdog at clock 17,732.
-     - Not analysed.
+     - The stimulus makes no miss under the frame-lock rules of the
+       Design Specification. Training symbol 0 is a pilot lane of dt_cpr
+       (section 4.10.8), so a quarter turn 8 symbols before it is
+       corrected from that symbol on. The search of dt_fsync works on
+       symbol differences inside the training (section 4.8.4), so its
+       check in FOUND passes, and the quadrant check of section 4.8.6 sees
+       an upright training. dt_ctl then has no miss to count. A stimulus
+       that moves the training, as in
+       ``test_training_misses_drop_frame_p4``, has not been written for
+       this test.
    * - ``test_recentering_toward_dgd`` is an expected failure. It runs in
        ``make test-full`` only, because its ``P = 16`` run of about 41,000
        clocks takes well over a minute. Its run
@@ -5019,15 +5031,9 @@ The open items are given in the following table.
        as a loss of lock. The clock after the write follows the APB timing
        of the dt_ctl section and agrees with the abort beat measured in
        section 8.6.
-   * - ``eqa_delay`` takes a training's result one clock later than the
-       dt_eqa section states (``test_eq_unit.py::test_delay_arrival_after_training``,
-       expected failure).
-     - Measured at 55 clocks after the training word against 37 + 17. The
-       delay model of ``dv/model`` follows the section, so a top-level
-       timestamp can differ from the model when a superframe's average
-       meets the changed clock. Which stage adds the clock was not
-       examined, and the clear of the reload hold by ``ctl_eq_init`` has no
-       test.
+   * - The clear of the equalizer delay's reload hold by ``ctl_eq_init``
+       has no test.
+     - The hold test of section 8.6 covers the load and the count only.
    * - The refined CD of ``dt_cde`` misses its aim of one refine step
        (``test_cde_unit.py::test_cde_accuracy``, expected failure, run by
        ``make test``). At ``P = 16`` the eleven errors on this design lie
@@ -5078,8 +5084,13 @@ The open items are given in the following table.
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.
      - NOISE_VAR and PILOT_ERR equal the recorded pilots on every read,
-       so the excess is the monitor's own estimate. It was not examined
-       further.
+       and SNR equals the Interface Specification's formula on them, so
+       the excess is the spread of one superframe's estimate. NOISE_VAR
+       is taken against the known pilots, not against decisions, and its
+       bias is +0.015 dB. The sampling spread over 254 pilots and the
+       logarithm's error of up to 0.26 dB give 0.37 dB RMS, and about 9%
+       of reads lie more than 0.5 dB above the channel. The test's margin
+       is therefore not met by design, and the test is kept as it is.
    * - ``make sweep`` has run only 13 of its 26 release cases
        (section 10.4).
      - The product build completed late in the round, after the other
@@ -5123,11 +5134,6 @@ The open items are given in the following table.
 
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
-
-* ``test_eq_unit.py::test_delay_arrival_after_training``: ``eqa_delay``
-  takes a training's delay 55 clocks after the training word, one clock
-  later than the 37 + 17 clocks of the dt_eqa section, which the delay model
-  in ``dv/model`` follows. Which stage adds the clock was not examined.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
@@ -5175,7 +5181,11 @@ failures, each with its figure.
 
 * ``test_top_los.py::test_training_miss_loses_lock`` (seed 4701): the run
   locks at clock 7,563 and does not lose lock on the turned training before
-  the cycle watchdog at clock 17,732 (section 4.3).
+  the cycle watchdog at clock 17,732 (section 4.3). The quarter turn 8
+  symbols before the training is corrected by dt_cpr at training symbol 0,
+  which is a pilot lane, so the training passes both checks of dt_fsync
+  and no miss is counted. The receiver follows the Design Specification
+  here, and the stimulus must move or corrupt the training instead.
 
 * ``test_top_timing.py::test_timestamp_ten_reacquisitions`` (sweep): worst
   4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5
@@ -5230,7 +5240,12 @@ failures, each with its figure.
   reads 9.50 dB (9.504) at an Es/N0 of 9.0 dB, 0.004 dB past the test's
   margin of 0.5 dB above the channel. NOISE_VAR and PILOT_ERR equal the
   recorded pilots, and DGD reads 250 to 264/1024 symbol for a 262/1024
-  channel.
+  channel. A simulation of the estimate and of the SNR field over 200,000
+  superframes of 254 QPSK pilots at 9.0 dB, with the arithmetic of the
+  dt_dmap section and the Interface Specification, gives a bias of
+  +0.010 dB and a spread of 0.37 dB RMS, and 9.3% of reads above +0.5 dB.
+  It was run outside any make target. The margin does not allow for that
+  spread, and the estimator has no bias to remove.
 
 * ``test_top_timing.py::test_recentering_toward_dgd``: an expected failure,
   run by ``make test-full`` only (section 4.3).

@@ -183,9 +183,10 @@ def quarter_turn(symbol):
     return ((symbol, np.pi / 2),)
 
 
-@pytest.mark.xfail(reason="in the coverage run (seed 4701) the receiver locked at clock 7,563 "
-                   "and did not lose lock on the turned training before the cycle watchdog at "
-                   "clock 17,732", strict=False)
+@pytest.mark.xfail(reason="the receiver locks at clock 7,563 and does not lose lock before the "
+                   "cycle watchdog at clock 17,732, because training symbol 0 is a pilot lane "
+                   "of dt_cpr, which corrects the quarter turn from that symbol on, so the "
+                   "training is not turned when dt_fsync checks it", strict=False)
 def test_training_miss_loses_lock(tb_build, run_dir):
     """A quarter turn eight symbols before a training turns the training in
     lock. With MISS_LIMIT 1 and the slip count off, the miss alone loses lock."""

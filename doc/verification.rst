@@ -5086,11 +5086,13 @@ The open items are given in the following table.
      - NOISE_VAR and PILOT_ERR equal the recorded pilots on every read,
        and SNR equals the Interface Specification's formula on them, so
        the excess is the spread of one superframe's estimate. NOISE_VAR
-       is taken against the known pilots, not against decisions, and its
-       bias is +0.015 dB. The sampling spread over 254 pilots and the
+       is taken against the known pilots, not against decisions, so the
+       estimate has no folding bias, and its bias with an exact logarithm
+       is +0.015 dB. The sampling spread over 254 pilots and the
        logarithm's error of up to 0.26 dB give 0.37 dB RMS, and about 9%
-       of reads lie more than 0.5 dB above the channel. The test's margin
-       is therefore not met by design, and the test is kept as it is.
+       of reads lie more than 0.5 dB above the channel (section 12.2).
+       The margin cannot hold on every read, and the test is kept as it
+       is.
    * - ``make sweep`` has run only 13 of its 26 release cases
        (section 10.4).
      - The product build completed late in the round, after the other
@@ -5245,7 +5247,7 @@ failures, each with its figure.
   dt_dmap section and the Interface Specification, gives a bias of
   +0.010 dB and a spread of 0.37 dB RMS, and 9.3% of reads above +0.5 dB.
   It was run outside any make target. The margin does not allow for that
-  spread, and the estimator has no bias to remove.
+  spread, and the estimator has no bias of note to remove.
 
 * ``test_top_timing.py::test_recentering_toward_dgd``: an expected failure,
   run by ``make test-full`` only (section 4.3).

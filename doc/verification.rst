@@ -3681,10 +3681,12 @@ testbench build.
      - pass
      - about 2 min
    * - ``test_coarse_offset_edge_locks[qam16_m2p50]``
-     - penalty 0.54 dB, FOE_FREQ 281 kHz from the offset, fsync stage
-       differs from the model in one stamp bit
-     - fail (expected)
-     - 134 s
+     - penalty 0.54 dB, FOE_FREQ 281 kHz from the offset, every stage
+       matching the model. The fsync stage differed in one stamp bit
+       (cycle 10,864) while the delay engine gave its result one clock
+       late (section 8.6).
+     - pass
+     - 134 s before the fix
    * - ``test_qam16_start_values_at_high_esn0``
      - one level bit in the second start-value superframe
      - fail (expected)
@@ -5010,12 +5012,6 @@ The open items are given in the following table.
        about 110 ps/nm at ``P = 16`` by the dt_cde section, which
        ``test_cde_accuracy`` shows on dt_cde alone. The test stops at the
        scan check, so its model comparison is not reached.
-   * - ``test_coarse_offset_edge_locks[qam16_m2p50]`` locks at -2.5 GHz
-       with FOE_FREQ 281 kHz from the offset and a penalty of 0.54 dB, but
-       the fsync stage differs from the model in one training timestamp
-       (cycle 10,864, word 1, ``fsync_ts`` 11,063,328 against 11,063,329).
-     - The difference is one least significant bit of the stamp, and its
-       source in dt_fsync or the model was not traced.
    * - ``test_qam16_start_values_at_high_esn0`` fails on one level bit in
        the second superframe sent with the start values at 22 dB (none in
        the first, no sign bit, BER 7.9e-6 over 125,984 bits), every stage
@@ -5212,12 +5208,6 @@ failures, each with its figure.
   on this design as errors of -306 to +205 ps/nm (RMS 174) at ``P = 16``,
   and an earlier run as -90 to +80 ps/nm (RMS 57) at ``P = 64``. The scan
   takes 2,078 clocks at ``P = 16``, as the test's formula gives.
-
-* ``test_top_acq.py::test_coarse_offset_edge_locks[qam16_m2p50]``: DP-16QAM
-  at -2.5 GHz locks with FOE_FREQ 281 kHz from the offset and a penalty of
-  0.54 dB, but the fsync stage differs from the model in one training
-  timestamp by one least significant bit (cycle 10,864, word 1, 11,063,328
-  against 11,063,329). The source was not traced.
 
 * ``test_top_carrier.py::test_qam16_start_values_at_high_esn0``: one level
   bit fails in the second of the two superframes sent with the start values

@@ -347,11 +347,7 @@ QAM_DD_LEVEL = 35
 EQ_DD_CFG_RESET = 0xFF5B0607
 
 
-EDGE_ISSUES = {
-    "qam16_m2p50": "locks with FOE_FREQ 281 kHz from the offset and a penalty of 0.54 dB, but "
-                   "the fsync stage differs from the model at cycle 10,864, word 1 "
-                   "(fsync_ts 11,063,328 against 11,063,329)",
-}
+EDGE_ISSUES = {}
 
 
 @pytest.mark.parametrize("case", [

@@ -173,7 +173,6 @@ detail, the figures and the reasons.
 - Timing: the timestamp reaches -2.92/64 symbol at 15 ps DGD and 6 dB PDL, and up to 8.25/64 next to recentering moves (section 12.2).
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
-- Equalizer: the fsync stage of one DP-16QAM record differed from the model by one LSB of a timestamp while `eqa_delay` came one clock late, and the record has not been rerun since that fix (section 12.2).
 - Equalizer: the timestamp's equalizer term misses the group delay of residual CD at the carrier (Design Review, row 65), and DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py` (sections 12.2 and 12.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.37 dB RMS) does not allow for (section 12.2).

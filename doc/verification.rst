@@ -5084,8 +5084,8 @@ The open items are given in the following table.
        the excess is the spread of one superframe's estimate. NOISE_VAR
        is taken against the known pilots, not against decisions, so the
        estimate has no folding bias, and its bias with an exact logarithm
-       is +0.015 dB. The sampling spread over 254 pilots and the
-       logarithm's error of up to 0.26 dB give 0.37 dB RMS, and about 9%
+       is +0.017 dB. The sampling spread over 254 pilots and the
+       logarithm's error of up to 0.26 dB give 0.33 dB RMS, and about 7%
        of reads lie more than 0.5 dB above the channel (section 12.2).
        The margin cannot hold on every read, and the test is kept as it
        is.
@@ -5182,8 +5182,13 @@ failures, each with its figure.
   the cycle watchdog at clock 17,732 (section 4.3). The quarter turn 8
   symbols before the training is corrected by dt_cpr at training symbol 0,
   which is a pilot lane, so the training passes both checks of dt_fsync
-  and no miss is counted. The receiver follows the Design Specification
-  here, and the stimulus must move or corrupt the training instead.
+  and no miss is counted. A run of the same stimulus and seed that reads
+  the registers every 106 clocks (outside any make target) shows CPR_SLIPS
+  stepping from 0 to 2 between clocks 16,187 and 16,293, one correction
+  per polarization at the turn (clock 16,196), while FSYNC_STAT stays
+  0x33 (MISS 0) and lock is held up to the watchdog. The receiver follows
+  the Design Specification here, and the stimulus must move or corrupt the
+  training instead.
 
 * ``test_top_timing.py::test_timestamp_ten_reacquisitions`` (sweep): worst
   4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5
@@ -5232,11 +5237,14 @@ failures, each with its figure.
   reads 9.50 dB (9.504) at an Es/N0 of 9.0 dB, 0.004 dB past the test's
   margin of 0.5 dB above the channel. NOISE_VAR and PILOT_ERR equal the
   recorded pilots, and DGD reads 250 to 264/1024 symbol for a 262/1024
-  channel. A simulation of the estimate and of the SNR field over 200,000
-  superframes of 254 QPSK pilots at 9.0 dB, with the arithmetic of the
-  dt_dmap section and the Interface Specification, gives a bias of
-  +0.010 dB and a spread of 0.37 dB RMS, and 9.3% of reads above +0.5 dB.
-  It was run outside any make target. The margin does not allow for that
+  channel. The recorded pilots of that read give 9.458 dB with an exact
+  logarithm, so the logarithm adds 0.041 dB and the rounding of ``a``
+  0.004 dB, and the rest is the noise of those 254 pilots. A simulation of
+  the estimate and of the SNR field over 150,000 superframes of 254 QPSK
+  pilots at 9.0 dB and the recorded amplitude of 80, with the arithmetic
+  of the dt_dmap section and the Interface Specification, gives a bias of
+  +0.015 dB, a spread of 0.33 dB RMS and 7.2% of reads above +0.5 dB. It
+  was run outside any make target. The margin does not allow for that
   spread, and the estimator has no bias of note to remove.
 
 * ``test_top_timing.py::test_recentering_toward_dgd``: an expected failure,

@@ -85,8 +85,8 @@ def pilot_monitors(symbols, frame):
 
 @pytest.mark.xfail(reason="SNR reads 9.43 and 9.50 dB on the last read at an Es/N0 of 9.0 dB, "
                    "0.004 dB above the 0.5 dB margin, with NOISE_VAR and PILOT_ERR equal to "
-                   "the recorded pilots. One superframe's estimate spreads by 0.37 dB RMS "
-                   "around the channel, so a read passes the margin in about 9% of cases",
+                   "the recorded pilots. One superframe's estimate spreads by 0.33 dB RMS "
+                   "around the channel, so a read passes the margin in about 7% of cases",
                    strict=False)
 def test_pilot_monitors_and_channel_figures(tb_build, run_dir):
     """NOISE_VAR, SNR and PILOT_ERR against the pilots of the recorded dt_cpr

@@ -175,7 +175,7 @@ detail, the figures and the reasons.
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Equalizer: the timestamp's equalizer term misses the group delay of residual CD at the carrier (Design Review, row 65), and DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py` (sections 12.2 and 12.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
-- Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.37 dB RMS) does not allow for (section 12.2).
+- Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
 - Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64` (section 12.3).
 - Coverage: `make coverage` ran end to end but fails, with dt_tr at 87.6% of branches and failing tests left out (section 12.3).

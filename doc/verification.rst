@@ -3380,8 +3380,11 @@ slope stage into its output. The engine now sums tap 0 straight from the
 bus in its start clock (Design Specification, section 4.7.11), and
 ``test_eq_unit.py::test_delay_arrival_after_training`` (``make test``)
 passes with the delay on ``eqa_delay`` 54 clocks after the training word.
-The hold test still leaves one clock on either side of each arrival
-unchecked.
+The engine harness of ``test_ctl_dgd_unit.py::test_engine_matches_reference``
+had counted from the clock after the start, so it passed the late results
+as 36 and 82 clocks. It now counts from the start clock, and the engine
+meets 36 and 82. The hold test still leaves one clock on either side of
+each arrival unchecked.
 
 8.7 Results on the determinant clock tone
 -----------------------------------------

@@ -171,19 +171,24 @@ mutants-ci:
 # Yosys, then OpenROAD buffering and timing at the slow corner, one module at
 # a time. Units too large for one run are given at a reduced size, and their
 # lane-wide trees at the product size on their own. The suffix :ram maps the
-# one-read one-write RAMs to register file macros, a NAME=VALUE suffix sets a
-# parameter, and a suffix of module names leaves those modules out as black
-# boxes.
-SYN_MODULES := dt_cdg:64 dt_ctl:4 dt_ctl_dgd:64 dt_ctl_mon:64 \
-               dt_fe:4 dt_fe_loop:64 dt_fe_los:64 dt_cdc:4 dt_cdc_bank:64 \
-               dt_cdc_rot:64:SIZE=256 dt_mimo:4 \
-               dt_eqa:4:ram:dt_eqa_grad dt_eqa_grad:4 dt_eqa_tap:4 \
-               dt_eqa_upd:64 dt_eqa_tap:64 dt_eqa_energy:64 dt_eqa_cent:64 dt_eqa_sing:64 \
+# one-read one-write RAMs to register file macros, :unbuffered skips the
+# buffering before timing, a NAME=VALUE suffix sets a parameter, and a suffix
+# of module names leaves those modules out as black boxes. The determinant,
+# transform and equalizer rows come first, the small ones ahead of the large.
+SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
+               dt_cdc_bfly:64:SPAN=128 \
+               dt_cdc_bfly:64:SPAN=64:IN_W=17:ROT=1:ROT_SIZE=256:ROT_LO=128:ROT_HI=192 \
+               dt_cdc_bfly:64:SPAN=128:IN_W=17:ROT=2:ROT_SIZE=256:ROT_LO=64:ROT_HI=128 \
+               dt_cdc_bmul_path:64 dt_cdc_bank:64 dt_eqa_upd:64 \
+               dt_cdc_rot:64:SIZE=256:unbuffered dt_cdc_rot:64:SIZE=256:CONJ=1:unbuffered \
+               dt_eqa_grad:4:unbuffered dt_eqa:4:ram:unbuffered dt_tr:4 dt_cdc:4 \
+               dt_fe:4 dt_mimo:4 \
+               dt_eqa:4:ram:dt_eqa_grad dt_eqa_tap:4 dt_eqa_tap:64 dt_eqa_energy:64 \
+               dt_eqa_cent:64 dt_eqa_sing:64 \
+               dt_cdg:64 dt_ctl:4 dt_ctl_dgd:64 dt_ctl_mon:64 dt_fe_loop:64 dt_fe_los:64 \
                dt_cpr:4:dt_cpr_bps dt_cpr_bps:4 dt_cpr_slip:64 dt_cpr_pilot:64 \
-               dt_cpr_unwrap:64 \
-               dt_tr:4 dt_tr_loop:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 \
-               dt_cde_tree:64 dt_foe:4 dt_foe_lanes:64 \
-               dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
+               dt_cpr_unwrap:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_cde_tree:64 \
+               dt_foe:4 dt_foe_lanes:64 dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
 
 synth:
 	rm -f build/syn/summary.tsv

@@ -2,7 +2,7 @@
 # ============================================================================
 # run.sh : synthesize and time modules at given sizes
 # ============================================================================
-# Usage: syn/run.sh MODULE:P[:ram][:NAME=VALUE...][:BLACKBOX[,BLACKBOX...]] ...
+# Usage: syn/run.sh MODULE:P[:ram][:unbuffered][:NAME=VALUE...][:BLACKBOX[,BLACKBOX...]] ...
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=build/syn
@@ -32,13 +32,18 @@ for job in "$@"; do
   SYN_RAM=
   SYN_BLACKBOX=
   SYN_PARAMS=
-  # The register file macro stands in for the one-read one-write RAMs, a
-  # NAME=VALUE option overrides a parameter of the module, and any other
-  # option names submodules to leave out as black boxes
+  SYN_UNBUFFERED=
+  # The register file macro stands in for the one-read one-write RAMs,
+  # unbuffered times the netlist as Yosys leaves it, a NAME=VALUE option
+  # overrides a parameter of the module, and any other option names
+  # submodules to leave out as black boxes
   for part in ${option//:/ }; do
     if [ "$part" = ram ]; then
       name=${name}_ram
       SYN_RAM=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
+    elif [ "$part" = unbuffered ]; then
+      name=${name}_unbuf
+      SYN_UNBUFFERED=1
     elif [[ $part == *=* ]]; then
       name=${name}_${part//=/}
       SYN_PARAMS="$SYN_PARAMS $part"
@@ -47,7 +52,7 @@ for job in "$@"; do
       SYN_BLACKBOX="$SYN_BLACKBOX ${part//,/ }"
     fi
   done
-  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX SYN_PARAMS
+  export SYN_TOP=$top SYN_P=$lanes SYN_OUT=$out/$name.v SYN_RAM SYN_BLACKBOX SYN_PARAMS SYN_UNBUFFERED
   label=$top${option:+:$option}
   start=$(date +%s)
   (ulimit -v "$limit_kb"; nice timeout "$timeout" yosys -q -l "$out/$name.log" -c syn/synth.tcl) >/dev/null 2>&1

@@ -22,8 +22,12 @@ set sta_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports -quiet {rst_n dp_rst_n}]
 
 # High-fanout nets are buffered as the flow does, because the netlist from
-# Yosys leaves every enable and select unbuffered.
-repair_design -pre_placement
+# Yosys leaves every enable and select unbuffered. Unbuffered jobs skip this
+# step, because it did not finish in 30 minutes on modules of over 450,000
+# cells. Their unbuffered high-fanout nets then carry their whole load.
+if {![info exists ::env(SYN_UNBUFFERED)] || $::env(SYN_UNBUFFERED) eq ""} {
+  repair_design -pre_placement
+}
 
 set report [file rootname $::env(SYN_OUT)].timing
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -56,7 +56,8 @@ if {[info exists ::env(SYN_PARAMS)]} {
     append param_args " -G $param"
   }
 }
-yosys read_slang -f $file_list --top $top {*}$param_args \
+# Timing harnesses in syn/ wrap product modules and are read beside them
+yosys read_slang -f $file_list {*}[glob -nocomplain syn/*_path.v] --top $top {*}$param_args \
   --keep-hierarchy {*}$black_box_args
 yosys hierarchy -check -top $top
 

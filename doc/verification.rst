@@ -1086,6 +1086,11 @@ The line of M16 moved unchanged from ``dt_cpr.v`` to ``dt_cpr_perr.v`` when
 text and names the line's new file and number, and a comment line in the
 table gives the line it was drawn at.
 
+In the same way the line of M22 moved unchanged from ``dt_dmap_noise.v`` to
+``dt_dmap_scale.v`` when the noise estimate was split from the pilot sums,
+and the function of M26 (``bit_errors``) stayed in ``dt_dmap_noise.v`` at a
+new line number. Neither row has been run again since the split.
+
 6.2 Running
 -----------
 
@@ -1478,7 +1483,7 @@ load average of about 13.
      - 109
      - ``mutants-ci``
    * - M22
-     - ``dt_dmap_noise``
+     - ``dt_dmap_scale``
      - data
      - ``test_top_small_monitor.py::test_noise_var_against_pilots_p4``
      - killed

@@ -6,7 +6,7 @@ depth 40
 smtbmc
 
 [script]
-read_slang -DFORMAL -I. dt_dmap.v dt_dmap_noise.v dt_dmap_out.v dt_dmap_marker_prop.sv --top dt_dmap_marker_prop
+read_slang -DFORMAL -I. dt_dmap.v dt_dmap_noise.v dt_dmap_scale.v dt_dmap_out.v dt_dmap_marker_prop.sv --top dt_dmap_marker_prop
 prep -flatten -top dt_dmap_marker_prop
 async2sync
 
@@ -16,5 +16,6 @@ rtl/include/dt_cpr.vh
 rtl/include/dt_dmap.vh
 rtl/units/dt_dmap.v
 rtl/units/dt_dmap_noise.v
+rtl/units/dt_dmap_scale.v
 rtl/units/dt_dmap_out.v
 formal/dt_dmap_marker_prop.sv

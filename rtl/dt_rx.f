@@ -34,6 +34,7 @@ rtl/units/dt_ctl_dgd.v
 rtl/units/dt_ctl_snap.v
 rtl/units/dt_dmap.v
 rtl/units/dt_dmap_noise.v
+rtl/units/dt_dmap_scale.v
 rtl/units/dt_dmap_out.v
 rtl/units/dt_eqa.v
 rtl/units/dt_eqa_cent.v

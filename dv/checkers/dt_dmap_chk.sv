@@ -149,7 +149,7 @@ endmodule
 // ============================================================================
 // One noise estimate at a time
 // ============================================================================
-module dt_dmap_noise_chk (
+module dt_dmap_scale_chk (
     input wire clk,
     input wire rst_n,
     input wire start_estimate,
@@ -181,7 +181,7 @@ bind dt_dmap dt_dmap_chk #(
     .dmap_drop_evt  (dmap_drop_evt)
 );
 
-bind dt_dmap_noise dt_dmap_noise_chk u_dt_dmap_noise_chk (
+bind dt_dmap_scale dt_dmap_scale_chk u_dt_dmap_scale_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .start_estimate(start_estimate),

@@ -175,12 +175,18 @@ mutants-ci:
 # buffering before timing, a NAME=VALUE suffix sets a parameter, and a suffix
 # of module names leaves those modules out as black boxes. The determinant,
 # transform and equalizer rows come first, the small ones ahead of the large.
+# The twiddle stages at 256 points run a quarter at a time through
+# syn/dt_cdc_rot_path.v, which syn/rot_path_equiv.sh checks against
+# dt_cdc_rot.
 SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_cdc_bfly:64:SPAN=128 \
                dt_cdc_bfly:64:SPAN=64:IN_W=17:ROT=1:ROT_SIZE=256:ROT_LO=128:ROT_HI=192 \
                dt_cdc_bfly:64:SPAN=128:IN_W=17:ROT=2:ROT_SIZE=256:ROT_LO=64:ROT_HI=128 \
                dt_cdc_bmul_path:64 dt_cdc_bank:64 dt_eqa_upd:64 \
-               dt_cdc_rot:64:SIZE=256:unbuffered dt_cdc_rot:64:SIZE=256:CONJ=1:unbuffered \
+               dt_cdc_rot_path:64:FIRST=0 dt_cdc_rot_path:64:FIRST=64 \
+               dt_cdc_rot_path:64:FIRST=128 dt_cdc_rot_path:64:FIRST=192 \
+               dt_cdc_rot_path:64:CONJ=1:FIRST=0 dt_cdc_rot_path:64:CONJ=1:FIRST=64 \
+               dt_cdc_rot_path:64:CONJ=1:FIRST=128 dt_cdc_rot_path:64:CONJ=1:FIRST=192 \
                dt_eqa_grad:4:unbuffered dt_eqa:4:ram:unbuffered dt_tr:4 dt_cdc:4 \
                dt_fe:4 dt_mimo:4 \
                dt_eqa:4:ram:dt_eqa_grad dt_eqa_tap:4 dt_eqa_tap:64 dt_eqa_energy:64 \

@@ -3800,6 +3800,23 @@ not placed. Resets are not buffered before placement, so paths from the
 reset ports are false paths and recovery and removal are not checked. Only
 data pins are timed.
 
+A job with the suffix ``:unbuffered`` skips the buffering and times the
+netlist as Yosys leaves it. It is used only where the buffering did not
+finish in 30 minutes, on modules of more than 450,000 cells. Every net is
+then driven by its one mapped cell with the whole load of its fanout, and
+slew and capacitance violations stay in the netlist, so such a figure is an
+estimate and not a sign-off figure (section 12.1).
+
+Files in ``syn/`` whose names end in ``_path.v`` are timing harnesses. They
+are read beside the sources and never simulated. ``dt_cdc_rot_path`` holds
+the twiddle multiply of a range of points of one stage, copied from the
+``g_pos`` body of ``dt_cdc_rot.v``. ``dt_cdc_bmul_path``
+instantiates ``dt_cdc_bank`` and repeats the bank multiply of one bin of
+``dt_cdc`` for both polarizations, so that the path from a bank register
+through the bank select and the multiply into the product register is
+timed at 256 bins. Its multiply is a copy of the ``g_bin`` body of
+``dt_cdc.v``. Both copies must be changed with their sources.
+
 9.2 RAM macros
 --------------
 
@@ -3910,6 +3927,11 @@ logic that grows.
      - block error energy over the 128 error samples
    * - ``dt_tr_loop``
      - loop filter, whose phase step scales with ``P``
+   * - ``dt_tr_det``
+     - coherence window of 16 blocks, the window CORDIC and the threshold
+       product, which exist only at ``P`` of 16 and above
+   * - ``dt_cde_tree`` with ``IN_W=33`` and ``OUT_W=39``
+     - sum of one tone matrix part over the 48 edge bins (``dt_tr_tone``)
    * - ``dt_foe_coarse``
      - training correlation sum over the 128 symbols of a word
    * - ``dt_foe_lanes``
@@ -3919,8 +3941,15 @@ logic that grows.
    * - ``dt_cdc_bank``
      - coefficient write decode over 128 bin pairs and bank select across
        the 256 bins
-   * - ``dt_cdc_rot`` with ``SIZE=256``
-     - twiddle multiply of the first group of the 256-point forward FFT
+   * - ``dt_cdc_rot_path``, 64 points at a time
+     - twiddle multiply of the 256-point forward FFT (first group) and,
+       with ``CONJ=1``, of the IFFT (last group)
+   * - ``dt_cdc_bfly`` with ``SPAN`` of 128 and 64
+     - one butterfly level over the 256 points, plain (``IN_W=16``) and
+       with the lower input turned by -j or +j (``IN_W=17``)
+   * - ``dt_cdc_bmul_path``
+     - bank registers, bank select and the multiply of one bin for both
+       polarizations
    * - ``dt_dmap_noise``
      - noise and pilot error sums over the pilots of a word
    * - ``dt_ctl_dgd``, ``dt_ctl_mon``
@@ -3946,48 +3975,81 @@ stopped. Its correlation and metric stages are per lane, so the run of
 ``dt_fsync`` at ``P = 4`` times them, and its heap is timed alone at
 ``P = 64``.
 
-The FFT of ``dt_cdc`` is built from butterfly levels and twiddle stages.
-A butterfly level adds and subtracts two points a fixed span apart, which
-is the same logic at every size. A twiddle stage multiplies each point by a
-constant, and the constants of the first group at 256 points include those
-of every later group, so that stage alone is run at 256 points. Its
-timing has not finished (section 9.4). The twiddle stages of the later
-groups and of the IFFT, and the FFT as a whole, were not run at
-``P = 64``. The bank multiply is one complex multiply per bin, the same at
-every size and timed in ``dt_cdc`` at ``P = 4``. What grows with the bins is
-the bank's write decode and the select in front of the multiply, which
-``dt_cdc_bank`` times at 256 bins with its coefficient outputs against the
-500 ps output delay. The path from the bank through the multiply is not
-timed as one path at 256 bins.
+The FFT and IFFT of ``dt_cdc`` are built from butterfly levels and twiddle
+stages. A butterfly level adds and subtracts two points a fixed span apart.
+Its logic per pair depends only on the input width and on the turn of the
+lower input, so the three kinds of level are run at 256 points with the
+spans of the first group. The span changes only the wiring. A twiddle stage
+multiplies each point by a constant and rounds and saturates the product
+into a register. The constants of the 256-point group include those of
+every smaller group of the same direction, at the same input width, so one
+forward and one inverse stage at 256 points hold every twiddle multiply of
+both transforms. A whole stage of 256 points (467,382 cells) did not
+finish its buffering in 30 minutes in an earlier run, and in this round its
+synthesis was stopped by the kernel for memory at 3.1 GB on the shared
+machine. Every point of a stage uses only its own input and output, so the
+stage is run a quarter at a time through ``syn/dt_cdc_rot_path.v``, whose
+``FIRST`` and ``COUNT`` select the points (section 9.1). Four runs per
+direction cover all 256 points and every path of the stage.
+``syn/rot_path_equiv.sh`` proves the harness equivalent to ``dt_cdc_rot``
+with Yosys (``equiv_simple`` and ``equiv_induct``) over all 16 points of
+the 16-point stage at ``P = 4``, in both directions. It was not run at
+256 points. The timing of a stage runs from its input ports, after the
+500 ps input delay, where the transform has the butterfly registers.
+
+The bank multiply is one complex multiply per bin and polarization, the
+same at every size, and every pair of bins in the bank keeps its own copy
+of the bank select. ``dt_cdc_bmul_path`` times the path from the bank
+registers through that select and one bin's multiply into the product
+register at 256 bins. The 255 other bins leave through output ports, so
+their select and the write decode are timed as in ``dt_cdc_bank``. The
+multiply of the other bins is the same logic on other wires.
+
+In ``dt_tr`` the tone products (four per element of each edge bin) and the
+four-tap filters of the interpolator are the same for every bin and every
+sample, and ``dt_tr`` at ``P = 4`` times them with 3 edge bins and 9
+outputs per polarization. At ``P = 64`` there are 48 bins and 129 outputs.
+From the counts at ``P = 4`` (81,971 cells for the tone with its 12 bin
+elements and 67,333 for each interpolator) that would be about 1.3 million
+cells for the tone and 0.97 million for each interpolator, so neither was
+run at ``P = 64``. The fanout of the weight register (four 14-bit weights)
+to the 258 filter parts and of the integer select to the 132 window
+positions of each polarization is therefore not timed at the product size,
+against 18 parts and 12 positions at ``P = 4``. The tone's sums over the 48 bins are timed by the
+``dt_cde_tree`` row at the tone's widths. At ``P = 4`` the coherence test
+is off, and synthesis removes its threshold product and the window CORDIC,
+whose result only the test reads. ``dt_tr_det`` times them at ``P = 64``.
 
 9.4 Results
 -----------
 
 The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
-slacks after buffering at the slow corner. The rows at ``P = 4`` of
-``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come from the previous design with
-the same flow and were not run again on this one. ``dt_cde``, ``dt_ctl``
-and ``dt_tr`` at ``P = 4`` and ``dt_eqa_upd`` at ``P = 64`` were run again
-on this design,
-one job at a time with ``SYN_MEM_KB=4500000``, while the machine was shared.
-``dt_cde`` gave the same figures as before on the design without its block
-store, ``dt_ctl`` gained 996 cells and kept its worst path and slack, and
-``dt_eqa_upd`` now carries the DD tap leak with its arithmetic shift.
-``dt_tr`` grew from 191,365 to 205,921
-cells with the revised gears of the summed clock tone, and its worst path,
-from the input ``ctl_tr_ki`` into a register of the loop filter (43 cells),
-has 247.3 ps where the previous design had 438.3 ps. That run predates the
-determinant clock tone, which has not been synthesized.
-``dt_cde`` with its block store and bias table, ``dt_foe`` after the fine
-loop change and ``dt_dmap_noise`` after the pilot level change were run
-again with the same flow. The
-row of ``dt_eqa`` was run before ``dt_eqa_tap`` and ``dt_eqa_energy`` were
-split out of it, which moved no register and changed no logic.
-The lower memory limit and the naming of
-the flip-flops change neither the logic nor the timing of a netlist. Every
-module listed here meets setup and hold. ``dt_cpr`` is timed in parts,
-which are described below the table.
+slacks after buffering at the slow corner. Every module listed meets setup
+and hold.
+
+The rows of ``dt_tr`` at ``P = 4``, ``dt_tr_det``, the tone tree
+(``dt_cde_tree`` at the tone's widths) and the two butterfly levels were
+run on this design with ``SYN_MEM_KB=3000000 syn/run.sh`` (2,500,000 for
+the butterfly levels) and the jobs of ``SYN_MODULES``, beside layout runs
+and testbench builds of other work, at load averages of 15 to 36. The
+sources of ``dt_tr`` and ``dt_cdc`` are those of commit ``6d8a792``. The
+rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come from the
+previous design with the same flow and were not run again on this one
+(section 12.1). ``dt_cde`` and ``dt_ctl`` at ``P = 4`` and ``dt_eqa_upd``
+at ``P = 64`` were run again on an earlier revision of this design, one job
+at a time with ``SYN_MEM_KB=4500000``. ``dt_cde`` gave the same figures as
+before on the design without its block store, ``dt_ctl`` gained 996 cells
+and kept its worst path and slack, and ``dt_eqa_upd`` then carried the DD
+tap leak with its arithmetic shift. ``dt_cde`` with its block store and
+bias table, ``dt_foe`` after the fine loop change and ``dt_dmap_noise``
+after the pilot level change were run again with the same flow, the last
+before it was split into ``dt_dmap_noise`` and ``dt_dmap_scale``, which
+moved no register and changed no logic. The row of ``dt_eqa`` was run
+before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
+moved no register and changed no logic either. The lower memory limits and
+the naming of the flip-flops change neither the logic nor the timing of a
+netlist. ``dt_cpr`` is timed in parts, which are described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -4005,6 +4067,18 @@ which are described below the table.
      - 391.4
      - 0
      - 42.4
+   * - ``dt_cdc_bfly``, plain (``SPAN=128``, ``IN_W=16``)
+     - 64
+     - 45,065
+     - 1,212.9
+     - 0
+     - 59.8
+   * - ``dt_cdc_bfly``, lower input turned by -j (``SPAN=64``, ``IN_W=17``)
+     - 64
+     - 49,659
+     - 1,167.0
+     - 0
+     - 60.0
    * - ``dt_cdc_bank``
      - 64
      - 55,234
@@ -4023,6 +4097,12 @@ which are described below the table.
      - 627.5
      - 0
      - 88.6
+   * - ``dt_cde_tree`` at the tone's widths (``IN_W=33``, ``OUT_W=39``)
+     - 64
+     - 9,567
+     - 653.2
+     - 0
+     - 88.2
    * - ``dt_cdg``
      - 64
      - 14,711
@@ -4229,8 +4309,14 @@ which are described below the table.
      - 37.9
    * - ``dt_tr``
      - 4
-     - 205,921
-     - 247.3
+     - 263,400
+     - 381.0
+     - 0
+     - 35.3
+   * - ``dt_tr_det``
+     - 64
+     - 41,948
+     - 636.8
      - 0
      - 35.3
    * - ``dt_tr_loop``
@@ -4265,6 +4351,18 @@ registers. After the splits, ``dt_foe`` at ``P = 4`` keeps its slack and
 stage. Run again on this design, ``dt_dmap`` at ``P = 4`` moves from 958.4
 to 940.2 ps, with its worst path in the noise squares of ``dt_dmap_noise``.
 
+The determinant ``dt_tr`` at ``P = 4`` has 263,400 cells, against 205,921
+for the summed-tone design. Its worst path runs from the input
+``ctl_synth_base`` through the loop filter's output sum to the output
+``synth_freq`` (43 cells, 381.0 ps), between the 500 ps input and output
+delays, because the synthesizer word leaves without a register. Its worst
+register-to-register path lies in the loop filter (``pend_sum`` to
+``prop_q``, 896.4 ps). ``dt_tr_det`` at ``P = 64`` has 636.8 ps from the
+input ``det_matrix`` into the product registers and 1,202.0 ps between
+registers, so the determinant design needed no RTL change for timing. The
+butterfly levels at 256 points have at least 1,167.0 ps, on paths from
+their input ports after the 500 ps input delay.
+
 The following runs of ``SYN_MODULES`` have no figure in the table.
 
 .. list-table::
@@ -4274,22 +4372,41 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
    * - run
      - outcome
    * - ``dt_eqa:4:ram`` (whole)
-     - Synthesis finished with 1,186,147 cells and 13 macros, but the
-       kernel stopped the timing run for lack of memory at 4.6 GB, while
-       other runs shared the machine. The unit was then timed without
-       ``dt_eqa_grad`` (the row above).
+     - In an earlier run synthesis finished with 1,186,147 cells and 13
+       macros, but the kernel stopped the timing run for lack of memory at
+       4.6 GB, while other runs shared the machine. The unit was then timed
+       without ``dt_eqa_grad`` (the row above). The unbuffered job
+       ``dt_eqa:4:ram:unbuffered`` was not run in this round.
    * - ``dt_eqa_grad:4``
-     - Synthesis of the 60 taps finished with 677,548 cells in 13 minutes.
-       The timing run, started with a 30-minute limit
-       (``SYN_TIMEOUT=1800``), was still buffering when it timed out. Every
-       path of the module lies inside one ``dt_eqa_tap``, which is timed
-       alone at ``P = 4`` and ``P = 64``, except the fanout of the inputs to
-       the 60 taps.
-   * - ``dt_cdc_rot:64:SIZE=256``
-     - Synthesis finished with 467,382 cells in two runs. Both timing
-       runs were stopped in buffering, after eight and nine minutes, to
-       free the machine for other runs, while its load was above 20 on
-       eight cores. The stage has no slack figure at 256 points.
+     - In an earlier run synthesis of the 60 taps finished with 677,548
+       cells in 13 minutes, and the timing run, started with a 30-minute
+       limit (``SYN_TIMEOUT=1800``), was still buffering when it timed out.
+       The unbuffered job ``dt_eqa_grad:4:unbuffered`` was started in this
+       round and stopped in generic synthesis after 8 minutes, to leave the
+       memory to the twiddle quarters, while the machine had no free memory.
+       Every path of the module lies inside one ``dt_eqa_tap``, which is
+       timed alone at ``P = 4`` and ``P = 64``, except the fanout of the
+       inputs to the 60 taps.
+   * - ``dt_cdc_rot:64:SIZE=256:unbuffered``
+     - The kernel stopped its synthesis for lack of memory at 3.1 GB, when
+       the shared machine ran out of memory. Earlier, synthesis of the
+       stage finished with 467,382 cells in two runs, and both timing runs
+       were stopped in buffering. The stage is now run a quarter at a time
+       (``dt_cdc_rot_path``).
+   * - ``dt_cdc_rot_path`` (eight quarters)
+     - The first forward quarter (``FIRST=192``) was still in synthesis
+       after 40 minutes at 19:00 UTC, at load averages above 30, and the
+       other seven quarters had not started. No quarter has a figure.
+   * - ``dt_cdc_bfly`` with +j (``SPAN=128``, ``IN_W=17``, ``ROT=2``),
+       ``dt_cdc_bmul_path``, ``dt_cdc_bank``
+     - The +j level was in its timing run at 19:00 UTC, and the two others
+       had not started in this round. The +j level is the -j level with
+       the signs of the turned input swapped. The bank row above comes
+       from an earlier run.
+   * - ``dt_cdc:4``, ``dt_fe:4``, ``dt_mimo:4``, ``dt_eqa_upd:64``
+     - Not run again in this round, because the machine had no free memory
+       for a second large run. Their rows above come from the earlier runs
+       described before the table.
 
 With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
 on four paths of about 54 logic levels. These were the flat-test products
@@ -4969,13 +5086,31 @@ The open items are given in the following table.
      - The 60 taps together map to 677,548 cells at ``P = 4``, and their
        buffering did not finish in 30 minutes. Timing the whole
        unit ran out of memory on the shared machine, so it was timed
-       without the gradient.
-   * - The FFTs of ``dt_cdc`` have no timing figure at 256 points, and
-       the bank multiply is not timed as one path with the bank at
-       256 bins (sections 9.3 and 9.4).
-     - The first twiddle stage of the forward FFT alone has 467,382 cells,
-       and its buffering did not finish in the time available. The other
-       stages and the bank multiply were not run at ``P = 64``.
+       without the gradient. The unbuffered jobs for both are in
+       ``make synth`` but have produced no figure yet.
+   * - The twiddle stages of the FFT and IFFT of ``dt_cdc`` have no timing
+       figure at 256 points, the +j butterfly level was not timed, and
+       the bank multiply has no figure as one path with the bank at 256
+       bins (sections 9.3 and 9.4).
+     - A whole stage did not fit in memory, so the stages are run a
+       quarter at a time, and the quarters, the +j level and
+       ``dt_cdc_bmul_path`` did not finish in the time available. The
+       plain and -j butterfly levels meet timing at 256 points.
+   * - The rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come
+       from the previous design, and ``make synth`` over its whole list
+       has not finished in one go, so it has no wall-clock time (section
+       9.4).
+     - The machine had no free memory for a second large run in this
+       round. ``make synth`` was started in the background at the end of
+       the round and was still running.
+   * - The tone products and the interpolator of ``dt_tr`` are timed only
+       at ``P = 4``, so the fanout of the interpolator's weights and
+       integer select to 129 outputs per polarization is not timed
+       (section 9.3).
+     - At ``P = 64`` the tone would have about 1.3 million cells and each
+       interpolator about 0.97 million, more than one run can map. The
+       tone's sums over the 48 bins and the coherence test are timed at
+       ``P = 64``.
    * - No unit is synthesized whole at ``P = 64``.
      - ``dt_fe`` at ``P = 64`` passed a 10 GB limit in technology mapping,
        and the frame search alone did not finish at ``P = 64``
@@ -5272,20 +5407,20 @@ The targets and sign-off checks below are not met.
   (an expected failure) fail (Verification Plan, sections 4.3 and 12). The
   uncovered saturation arms have not been classified one by one.
 
-* Synthesis: dt_eqa_grad whole at ``P = 4`` (677,548 cells) did not finish
-  its timing in 30 minutes in an earlier run and was not run again, so the
-  gradient is timed one tap at a time without the fanout of its inputs to
-  the 60 taps, and dt_eqa whole at ``P = 4`` has no figure. The FFTs of
-  dt_cdc have no timing at 256 points (the first twiddle stage alone,
-  467,382 cells, did not finish buffering in an earlier run), and the bank
-  multiply is not timed as one path with the bank at 256 bins. These runs
-  were queued but not started, because the shared machine ran out of memory
-  repeatedly and the layout went first. No unit is synthesized whole at ``P
-  = 64``. RAM paths are timed only for the dt_eqa delay lines at ``P = 4``,
-  against a typical-corner register-file model. Of the rows marked (p),
-  dt_cde, dt_ctl and dt_tr were rerun on this design and dt_cdc, dt_fe and
-  dt_mimo were not, and a full ``make synth`` over the whole list has never
-  run in one go (it would stop at the time limit on dt_eqa_grad).
+* Synthesis: not every path at ``P = 64`` has a 400 MHz figure. The
+  determinant dt_tr meets timing at ``P = 4`` (263,400 cells, 381.0 ps) and
+  its determinant and coherence test at ``P = 64`` (636.8 ps), but its
+  interpolator and tone products are timed only at ``P = 4``. The twiddle
+  stages of the dt_cdc FFTs at 256 points, now run a quarter at a time, and
+  the bank multiply as one path with the bank did not finish in this round,
+  and of the butterfly levels at 256 points the plain and -j levels meet
+  timing. dt_eqa_grad and dt_eqa whole at ``P = 4`` have no figure (the
+  whole twiddle stage and the unbuffered gradient stopped for lack of
+  memory on the shared machine). No unit is synthesized whole at ``P =
+  64``. RAM paths are timed only for the dt_eqa delay lines at ``P = 4``,
+  against a typical-corner register-file model. The rows of dt_cdc, dt_fe
+  and dt_mimo at ``P = 4`` come from the previous design, and ``make
+  synth`` over its whole list has not finished in one go.
 
 * Layout: only dt_cpr_slip is routed. The detailed routing of dt_foe_lanes
   did not finish: one run was stopped by the kernel for memory and the
@@ -5330,9 +5465,20 @@ The weaknesses below were found by analysis or review and are not fixed.
 * The smoothing update of dt_tr is a 17-bit subtract and a 25-bit add in one
   clock (Design Review, row 62), and the decision to take a held recentering
   request and the coherence comparison are also more than one
-  carry-propagate add deep. The determinant dt_tr has not been synthesized,
-  so none of these is timed. The dt_tr row of section 9.4 is of the
-  summed-tone design.
+  carry-propagate add deep. The determinant dt_tr meets timing at ``P = 4``
+  with 381.0 ps and its determinant and coherence test at ``P = 64`` with
+  636.8 ps (section 9.4), but its interpolator and tone products are not
+  timed at ``P = 64`` (section 12.1).
+
+* The timing harnesses ``syn/dt_cdc_rot_path.v`` and
+  ``syn/dt_cdc_bmul_path.v`` repeat logic of ``dt_cdc_rot`` and ``dt_cdc``.
+  A change of either source that is not copied leaves the harness timing
+  the old logic. ``syn/rot_path_equiv.sh`` checks the twiddle harness at
+  ``P = 4`` only, and nothing checks the bank multiply harness.
+
+* The unbuffered jobs of ``make synth`` time nets of high fanout with their
+  whole load on one cell and leave slew violations in place, and none of
+  them has produced a figure yet (section 9.1).
 
 * The DD tap leak of dt_eqa now takes off only the taps' response beyond the
   signal band (Design Specification, section 4.7.5), which answers the

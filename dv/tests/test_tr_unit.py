@@ -255,19 +255,22 @@ def test_weak_blocks_hold_integrator(tmp_path):
 
 
 def test_integrator_rails_and_word_clamp(tmp_path):
-    """The integrator stops at the lower rail, then at the upper rail, and
-    with the reset rail, the fastest integral gain and a slow proportional
-    gain the integrator reaches the top of the word, so the loop word
-    clamps."""
+    """The integrator stops at the lower rail, then at the upper rail. With
+    the reset rail, the fastest integral gain and a slow proportional gain
+    it reaches the top of the word, so the loop word clamps, and with the
+    fastest proportional gain and a base word near the top the proportional
+    part and synth_freq clamp as well."""
     rail = 50000
-    stim = Stimulus(2100, seed=12)
+    stim = Stimulus(2800, seed=12)
     stim.loop_en[:] = 1
     stim.base[:1400] = 1 << 20
+    stim.base[2100:] = WORD_MAX - (1 << 12)
     stim.rail[:1400] = rail
     stim.phase[:700] = 20000
     stim.phase[700:] = -20000
-    stim.kp[1400:] = 15
-    stim.ki[1400:] = 0
+    stim.kp[1400:2100] = 15
+    stim.ki[1400:2100] = 0
+    stim.kp[2100:] = 0
     stim.loop_en[1395:1400] = 0
     want, got = check_against_model(stim, tmp_path, "rails")
 
@@ -275,7 +278,8 @@ def test_integrator_rails_and_word_clamp(tmp_path):
     assert integrator[:700].min() == -rail << 16, "lower rail not reached"
     assert integrator[700:1395].max() == rail << 16, "upper rail not reached"
     assert integrator[1400:2100].max() == RAIL_RESET << 16, "reset rail not reached"
-    assert got["synth"][1400:].max() == WORD_MAX, "loop word never at the top of its range"
+    assert got["synth"][1400:2100].max() == WORD_MAX, "loop word never at the top of its range"
+    assert got["synth"][2100:].max() == WORD_MAX, "synth_freq never at the top of its range"
 
 
 def test_centre_follows_target_and_holds_request(tmp_path):

@@ -9,6 +9,8 @@ import shutil
 import subprocess
 import sys
 
+import pytest
+
 ROOT = os.path.normpath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tb"))
 
@@ -17,6 +19,8 @@ import tbrun  # noqa: E402
 COVERAGE_DIR = os.path.join(ROOT, "build", "coverage")
 DATA_DIR = os.path.join(COVERAGE_DIR, "data")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.tsv")
+PLAN = os.path.join(ROOT, "doc", "verification.rst")
+KNOWN_ISSUES_TITLE = "12 Known issues"
 TARGET = 90.0
 
 # Test plan cover points, read from the records of each passing run
@@ -49,8 +53,20 @@ UNIT_BUILD_DIR = os.path.join(COVERAGE_DIR, "unit")
 
 _counter = collections.Counter()
 _outcomes = {}
+_problems = collections.defaultdict(list)
 _last_stem = [None]
 _subprocess_run = subprocess.run
+
+# The coverage counters and -O0 make every build and run several times
+# slower, so each wall-clock limit that a test sets is raised. The cycle
+# watchdogs are left as they are.
+TIMEOUT_FACTOR = 4
+
+
+def _longer(kwargs):
+    if kwargs.get("timeout"):
+        kwargs["timeout"] = TIMEOUT_FACTOR * kwargs["timeout"]
+    return kwargs
 
 
 def _events(rec_dir, name):
@@ -125,8 +141,12 @@ def _coverage_simulation(command, args, kwargs):
     stem = os.path.join(DATA_DIR, "%s-%d-%d" % (test, os.getpid(), _counter[test]))
     _last_stem[0] = stem
     _write_run(stem, test, False, [])
-    result = _subprocess_run(list(command) + ["+verilator+coverage+file+" + stem + ".dat"],
-                             *args, **kwargs)
+    try:
+        result = _subprocess_run(list(command) + ["+verilator+coverage+file+" + stem + ".dat"],
+                                 *args, **_longer(kwargs))
+    except subprocess.TimeoutExpired:
+        _problems[test].append("wall-clock time-out of a run")
+        raise
     _write_run(stem, test, result.returncode == 0, [])
     return result
 
@@ -135,25 +155,31 @@ def _run(command, *args, **kwargs):
     if isinstance(command, (list, tuple)) and command:
         program = str(command[0])
         if os.path.basename(program) == "verilator":
-            return _subprocess_run(_coverage_build(command), *args, **kwargs)
+            try:
+                result = _subprocess_run(_coverage_build(command), *args, **_longer(kwargs))
+            except subprocess.TimeoutExpired:
+                _problems[_current_test()].append("wall-clock time-out of a build")
+                raise
+            if result.returncode != 0:
+                _problems[_current_test()].append("build error")
+            return result
         if os.path.abspath(program).startswith(COVERAGE_DIR + os.sep):
             return _coverage_simulation(command, args, kwargs)
     return _subprocess_run(command, *args, **kwargs)
 
 
-# The coverage counters and -O0 make a run several times slower, so the
-# wall-clock limit of a run is raised. The cycle watchdog is left as it is.
-TIMEOUT_FACTOR = 4
-
-
+# tbrun turns a time-out into a failed result, which is noted here so that
+# an expected failure cannot hide it.
 def _tbrun_with_points(run):
     def wrapper(binary, workdir, *args, **kwargs):
-        kwargs["timeout"] = TIMEOUT_FACTOR * kwargs.get("timeout", 900)
+        kwargs.setdefault("timeout", 900)
         _last_stem[0] = None
         result = run(binary, workdir, *args, **kwargs)
         stem = _last_stem[0]
         if stem is None:
             raise RuntimeError("coverage: tbrun ran %s outside the coverage build" % binary)
+        if "wall-clock time-out" in result.output:
+            _problems[_current_test()].append("wall-clock time-out of a run")
         points = cover_points(result.rec_dir) if result.rec_dir else []
         _write_run(stem, _current_test(), result.passed(), points)
         return result
@@ -185,12 +211,34 @@ def _write_outcomes():
         json.dump(_outcomes, handle, indent=1)
 
 
+# An expected failure counts as one only when it ends on its own check, an
+# assertion, with every build and run of the test complete. Anything else
+# under the marker is recorded as an error.
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    report = outcome.get_result()
+    if call.excinfo is not None:
+        report.coverage_exception = call.excinfo.typename
+    report.coverage_problems = list(_problems.get(test_key(item.nodeid), []))
+
+
+def _outcome_of(report):
+    if not (hasattr(report, "wasxfail") and report.skipped):
+        return report.outcome
+    exception = getattr(report, "coverage_exception", None)
+    problems = getattr(report, "coverage_problems", [])
+    if exception != "AssertionError" or problems:
+        return "xfail-error: ended on %s" % ", ".join(problems or [exception or "no exception"])
+    return "xfailed"
+
+
 # Outcomes are written after every test, so that an interrupted run still
 # reports the tests it finished.
 def pytest_runtest_logreport(report):
     test = test_key(report.nodeid)
     if report.when == "call" or report.outcome != "passed":
-        outcome = "xfailed" if hasattr(report, "wasxfail") and report.skipped else report.outcome
+        outcome = _outcome_of(report)
         if _outcomes.get(test) in (None, "passed"):
             _outcomes[test] = outcome
             _write_outcomes()
@@ -261,6 +309,17 @@ def unit_of(path):
     return match.group(1) if match else name
 
 
+def known_issues_text():
+    """Section 12 of the Verification Plan, where every expected failure
+    must be listed."""
+    with open(PLAN) as handle:
+        text = handle.read()
+    start = text.find("\n" + KNOWN_ISSUES_TITLE + "\n")
+    if start < 0:
+        raise ValueError("%s has no section %r" % (PLAN, KNOWN_ISSUES_TITLE))
+    return text[start:]
+
+
 def read_outcomes():
     outcomes = {}
     for name in sorted(os.listdir(DATA_DIR)) if os.path.isdir(DATA_DIR) else []:
@@ -290,11 +349,16 @@ def report(expected_files):
         prefix = test_key(os.path.basename(path))
         if not any(test.startswith(prefix) for test in outcomes):
             errors.append("no outcome of any test in %s" % path)
+    known = known_issues_text()
     for test, outcome in sorted(outcomes.items()):
-        if outcome in ("failed", "error", "skipped"):
-            errors.append("%s %s, its data is left out" % (test, outcome))
+        if outcome == "xfailed":
+            name = test.split("::")[-1].split("[")[0]
+            if name not in known:
+                errors.append("%s is an expected failure not listed in section 12 of the "
+                              "Verification Plan" % test)
+            print("coverage: %s failed as expected, its data is left out" % test)
         elif outcome != "passed":
-            print("coverage: %s %s, its data is left out" % (test, outcome))
+            errors.append("%s %s, its data is left out" % (test, outcome))
 
     data, covered, hit_by = [], set(), collections.defaultdict(list)
     seen_elsewhere = collections.defaultdict(set)

@@ -127,8 +127,9 @@ COVERAGE_P4   := dv/tests/test_top_small.py dv/tests/test_top_small_frame.py \
                  dv/tests/test_top_small_monitor.py dv/tests/test_top_reset_values.py \
                  dv/tests/test_top_small_fe.py
 COVERAGE_UNIT := dv/tests/test_cdc_unit.py dv/tests/test_cpr_unit.py \
-                 dv/tests/test_ctl_dgd_unit.py dv/tests/test_eq_unit.py \
-                 dv/tests/test_tr_unit.py
+                 dv/tests/test_ctl_dgd_unit.py dv/tests/test_ctl_unit.py \
+                 dv/tests/test_eq_unit.py dv/tests/test_tr_unit.py \
+                 dv/tests/test_cde_unit.py::test_cde_scans_against_model
 COVERAGE_P16  := dv/tests/test_top_backpressure.py \
                  dv/tests/test_top_acq.py::test_sequencer_timeouts \
                  dv/tests/test_top_monitor.py::test_snapshot_capture_and_read \

@@ -329,3 +329,29 @@ def test_residual_beyond_interpolator_range(tmp_path):
     assert all(walk.lock[c + 1] == 0 for c in walk.clamps)
     assert want.rho.min() == -RHO_MAX and want.rho.max() == RHO_MAX
     assert any(c + 1 in walk.clamps for c in walk.clamps), "no clamp outside a phase update"
+
+
+# The bound checker holds s within half a symbol, plus one step, of the
+# loop centre on every clock, but a loop disable returns the centre to 0 at
+# once, and the smoothing takes the half symbol off only at the next block.
+CENTRE_RESET_ISSUE = ("a_smooth_reach of dt_tr_chk fires in the clock after the loop is "
+                      "disabled with s 134,981 units from the new centre of 0, one block "
+                      "before the smoothing takes half a symbol off (Verification Plan, "
+                      "section 12)")
+
+
+@pytest.mark.xfail(reason=CENTRE_RESET_ISSUE, strict=False)
+def test_loop_disable_with_centre_moved(tmp_path):
+    """With the centre moved toward a target one sample away and s near
+    half a symbol above it, the loop is disabled. The centre returns to 0
+    at once and the next block takes half a symbol off s."""
+    stim = Stimulus(3000, seed=15)
+    stim.loop_en[:2500] = 1
+    stim.request(200, 1)
+    stim.phase[1500:2100] = np.arange(600) * 225
+    stim.phase[2100:] = 135000
+    want, got = check_against_model(stim, tmp_path, "disable")
+
+    walk = want.walk
+    assert walk.centre[2500] > 30 and walk.centre[2501] == 0
+    assert walk.wraps and walk.wraps[0] > 2500, "half symbol taken off at %s" % walk.wraps

@@ -64,8 +64,10 @@ is run before each landing beside ``.ci/run``.
      - the ``P = 4`` top-level tests, the unit tests and a list of
        ``P = 16`` top-level tests on coverage builds, then the coverage
        report (section 4)
-     - a unit or total below 90%, a missed cover point, a failed or skipped test,
-       a listed test with no outcome, or missing or unparsed coverage data
+     - a unit or total below 90%, a missed cover point, a failed, skipped or
+       erroring test, an expected failure that does not end on its own
+       check or is not listed in section 12, a listed test with no outcome,
+       or missing or unparsed coverage data
    * - ``mutants``
      - every row of the mutant table, each on a copy (section 6)
      - a survivor that is neither waived nor proved equivalent, a time-out,
@@ -180,9 +182,9 @@ coverage is not built. ``dv/coverage/line_coverage.py`` is loaded as a pytest
 plugin. It adds the flag to every Verilator build of the session, the
 top-level testbench of ``dv/tb/tbrun.py`` and the unit harnesses alike,
 compiles the C++ at ``-O0``, keeps the builds under ``build/coverage``, and
-gives every simulation its own coverage file. The wall-clock limit of a
-top-level run is raised four times, because the counters and ``-O0`` slow
-the run down, and the cycle watchdog is left as it is.
+gives every simulation its own coverage file. Every wall-clock limit that
+a test sets on a build or a run is raised four times, because the counters
+and ``-O0`` slow both down, and the cycle watchdogs are left as they are.
 
 The ``P = 16`` coverage build compiles in 13.5 minutes at ``-O0``. The
 earlier attempts at ``-O2`` and ``-O1`` did not finish in 80 minutes, so
@@ -200,11 +202,11 @@ waits for it.
   ``test_top_small_frame``, ``test_top_small_monitor``,
   ``test_top_reset_values`` and ``test_top_small_fe``), on the short
   superframe of 256 symbols;
-* every test of the four unit test files (``test_cdc_unit``,
-  ``test_cpr_unit``, ``test_ctl_dgd_unit`` and ``test_eq_unit``) at the sizes
-  those files run outside the sweep, which are ``P`` = 4, 8 and 16 for
-  dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for dt_cpr, and 4 and 8 for
-  dt_mimo and dt_eqa;
+* every test of the five unit test files (``test_cdc_unit``,
+  ``test_cpr_unit``, ``test_ctl_dgd_unit``, ``test_eq_unit`` and
+  ``test_tr_unit``) at the sizes those files run outside the sweep, which
+  are ``P`` = 4, 8 and 16 for dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for
+  dt_cpr, 4 and 8 for dt_mimo and dt_eqa, and 4 for dt_tr;
 * the ``P = 16`` top-level tests of ``COVERAGE_P16`` in the Makefile, listed
   with the results in section 4.3.
 
@@ -222,11 +224,24 @@ cover points of section 3, and the uncovered points in
 ``build/coverage/annotated``.
 
 The target fails when the line or branch figure of any unit or of the
-total is below 90%, when a cover point is missed, when a test fails or is skipped, when a test of the list
-gives no outcome, and when coverage data is missing or cannot be parsed.
-An expected failure is reported and its data left out. Coverage does not run
-in CI, because its run time of about two hours on three workers
-(section 4.3) does not fit the CI budget.
+total is below 90%, when a cover point is missed, when a test fails, errors
+or is skipped, when a test of the list gives no outcome, and when coverage
+data is missing or cannot be parsed. Coverage does not run in CI, because
+its run time of about two hours on three workers (section 4.3) does not fit
+the CI budget.
+
+An expected failure is a test marked ``xfail`` for a known issue of
+section 12. It counts as such only when it runs to its own check and fails
+there, with an assertion, after every build and run of the test completed.
+It then does not fail the target, as in ``make test``, and the report names
+it. Its coverage data is left out, because a failing run's checks did not
+all hold, so the points it reaches are not shown to behave correctly. The
+target fails when an expected failure ends on anything else (a build error,
+a wall-clock time-out of a build or a run, a crash or an exception other
+than an assertion), because then the test did not reach the check whose
+failure is listed. It also fails when the test's name is not found in
+section 12. An expected failure that passes is counted as passed and its
+data is kept.
 
 4.2 Exclusions
 --------------

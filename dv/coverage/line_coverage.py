@@ -230,7 +230,7 @@ def _outcome_of(report):
     problems = getattr(report, "coverage_problems", [])
     if exception != "AssertionError" or problems:
         return "xfail-error: ended on %s" % ", ".join(problems or [exception or "no exception"])
-    return "xfailed"
+    return "xfailed " + report.nodeid.split("::")[-1].split("[")[0]
 
 
 # Outcomes are written after every test, so that an interrupted run still
@@ -351,8 +351,8 @@ def report(expected_files):
             errors.append("no outcome of any test in %s" % path)
     known = known_issues_text()
     for test, outcome in sorted(outcomes.items()):
-        if outcome == "xfailed":
-            name = test.split("::")[-1].split("[")[0]
+        if outcome.startswith("xfailed "):
+            name = outcome.split(" ", 1)[1]
             if name not in known:
                 errors.append("%s is an expected failure not listed in section 12 of the "
                               "Verification Plan" % test)

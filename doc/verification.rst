@@ -5461,3 +5461,27 @@ The weaknesses below were found by analysis or review and are not fixed.
   checked against the model only.
 
 * The model does not follow a hard reset after cycle 0 of a record.
+
+* The bound assertion ``a_smooth_reach`` of ``dt_tr_chk`` holds ``s``
+  within half a symbol plus one step of ``256 c`` on every clock. A loop
+  disable returns the centre ``c`` to 0 at once, while the smoothing takes
+  half a symbol off ``s`` only at the next block, so the assertion fails
+  for one clock when the centre was more than about 9 away from 0 and
+  ``s`` near the edge of its half symbol
+  (``test_tr_unit.py::test_loop_disable_with_centre_moved``). In a closed
+  loop ``s`` sits near ``256 c``, so any top-level run that disables the
+  loop without a datapath reset after the centre has moved past about 520
+  would stop on it. The assertion, not the design, is at fault. It is not
+  changed here.
+
+* The dt_tr unit tests run at ``P = 4``, where the coherence threshold is
+  0, so the comparison against a nonzero threshold is reached only by the
+  ``P = 16`` top-level runs. The harness also keeps the loop open, because
+  ``synth_freq`` does not move its input, so the tests check every output
+  against the model but not the settling of a closed loop.
+
+* The saturation of ``u`` (``dt_tr.v``) and of the predicted error ``ep``
+  (``dt_tr_loop.v``) can be reached only with the loop centre above about
+  24,000 (section 4.4), that is after more than 1.5 million loop updates
+  and at least 47 recentering moves the same way. No proof shows them
+  unreachable and no test reaches them.

@@ -4913,28 +4913,34 @@ The open items are given in the following table.
        (Design Specification, section 4.5.3), and the other three runs
        pass in ``make test``. The carrier failure of seed 116 was not
        analysed.
-   * - ``test_estimate_and_decision_error[64]`` of ``test_cpr_unit`` fails
-       under coverage.
-     - Its ``P = 64`` coverage build at ``-O0`` did not finish within the
-       30 minute build limit of the test on the loaded machine. The test
-       was not run on the plain build here.
+   * - ``test_estimate_and_decision_error[64]`` of ``test_cpr_unit``
+       failed in the earlier coverage run only.
+     - Its ``P = 64`` coverage build did not finish within the 30 minute
+       build limit of the test on the loaded machine. On the plain build it
+       passes (19 s, run here). The coverage plugin now raises every build
+       and run limit four times (section 4.1).
    * - ``test_weak_blocks_hold_phase`` fails under coverage (seed 2703):
        76 blocks in the dark are strong, the first at clock 10,172, where
        none is expected from ``N`` blocks after the loss of light.
      - The coherence threshold of dt_tr was lowered from 7/16 to 4/16 at
        ``P = 16`` in the last revision of the unit, which lets more noise
        blocks pass the test. Whether that is the whole cause was not
-       checked. The test is in ``make test`` and was not run on the plain
-       build here. Its dt_tr points stay uncovered (section 4.4).
+       checked. It fails in the same way in ``make test`` (the CI run of
+       commit ``8d53825``) and is an expected failure. The dt_tr points it
+       aimed at are now reached by the dt_tr unit tests (section 4.4).
    * - ``test_loop_at_rail_recovers[minus100]`` fails under coverage
        (seed 2502). At -100 ppm the phase is held at 191/1024 symbol against
        the 56 predicted (within 12), after the step to -60 ppm it settles at
        356 against 8 at most, and IRQ_STATUS is 0x0a with lock lost. The
-       ``plus100`` case passes.
+       ``plus100`` case passes. On the plain build it fails at the same
+       check, with lock lost and IRQ_STATUS 0x0a (run here). It is an
+       expected failure.
      - Not analysed.
    * - ``test_training_miss_loses_lock`` fails under coverage (seed 4701).
        The run locks at clock 7,563 and does not lose lock on the turned
-       training before the cycle watchdog at clock 17,732.
+       training before the cycle watchdog at clock 17,732. The plain build
+       stops at the watchdog at the same clock (run here). It is an
+       expected failure.
      - Not analysed.
    * - ``test_recentering_toward_dgd`` is an expected failure. It runs in
        ``make test-full`` only, because its ``P = 16`` run of about 41,000
@@ -4942,7 +4948,8 @@ The open items are given in the following table.
        locks at clock 7,655, recenters once at 10,644 (acknowledged at
        10,651), before the DGD blend starts at 24,512, and makes no request
        while the DGD is held, with the centroid down to -385 at most. No
-       bit error in 1,921,256 bits, and the marker latency is 73.
+       bit error in 1,921,256 bits, and the marker latency is 73. The
+       plain build makes the same one request at 10,644 (run here).
      - The stimulus was taken from ``test_recentering_each_way_in_lock``,
        whose figures were measured on the earlier dt_tr. Every stage of
        the record but dt_cde matches the model, the move included, so the

@@ -5260,9 +5260,10 @@ failures, each with its figure.
 * ``test_tr_unit.py::test_loop_disable_with_centre_moved``: the bound
   assertion ``a_smooth_reach`` of ``dt_tr_chk`` fails in the clock after the
   loop is disabled, with ``s`` 134,981 units (2^-18 symbol) from the new
-  centre of 0 against a reach of 133,376. The centre had moved to 36 toward
-  a target one sample away, and ``s`` sat half a symbol less 9,216 units
-  above it. The disable returns the centre to 0 at once, as the dt_tr
+  centre of 0 against a reach of 133,376. The centre had moved to 36
+  (9,216 units) toward a target one sample away, with ``s`` 125,765 units
+  above it, inside its half symbol. The disable returns the centre to 0 at
+  once, as the dt_tr
   section requires, and the next block takes half a symbol off ``s``, so
   the design follows the specification and the assertion assumes a centre
   that moves one step at a time (section 12.4). The run stops at the

@@ -64,8 +64,10 @@ is run before each landing beside ``.ci/run``.
      - the ``P = 4`` top-level tests, the unit tests and a list of
        ``P = 16`` top-level tests on coverage builds, then the coverage
        report (section 4)
-     - a unit or total below 90%, a missed cover point, a failed or skipped test,
-       a listed test with no outcome, or missing or unparsed coverage data
+     - a unit or total below 90%, a missed cover point, a failed, skipped or
+       erroring test, an expected failure that does not end on its own
+       check or is not listed in section 12, a listed test with no outcome,
+       or missing or unparsed coverage data
    * - ``mutants``
      - every row of the mutant table, each on a copy (section 6)
      - a survivor that is neither waived nor proved equivalent, a time-out,
@@ -180,9 +182,9 @@ coverage is not built. ``dv/coverage/line_coverage.py`` is loaded as a pytest
 plugin. It adds the flag to every Verilator build of the session, the
 top-level testbench of ``dv/tb/tbrun.py`` and the unit harnesses alike,
 compiles the C++ at ``-O0``, keeps the builds under ``build/coverage``, and
-gives every simulation its own coverage file. The wall-clock limit of a
-top-level run is raised four times, because the counters and ``-O0`` slow
-the run down, and the cycle watchdog is left as it is.
+gives every simulation its own coverage file. Every wall-clock limit that
+a test sets on a build or a run is raised four times, because the counters
+and ``-O0`` slow both down, and the cycle watchdogs are left as they are.
 
 The ``P = 16`` coverage build compiles in 13.5 minutes at ``-O0``. The
 earlier attempts at ``-O2`` and ``-O1`` did not finish in 80 minutes, so
@@ -200,11 +202,11 @@ waits for it.
   ``test_top_small_frame``, ``test_top_small_monitor``,
   ``test_top_reset_values`` and ``test_top_small_fe``), on the short
   superframe of 256 symbols;
-* every test of the four unit test files (``test_cdc_unit``,
-  ``test_cpr_unit``, ``test_ctl_dgd_unit`` and ``test_eq_unit``) at the sizes
-  those files run outside the sweep, which are ``P`` = 4, 8 and 16 for
-  dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for dt_cpr, and 4 and 8 for
-  dt_mimo and dt_eqa;
+* every test of the five unit test files (``test_cdc_unit``,
+  ``test_cpr_unit``, ``test_ctl_dgd_unit``, ``test_eq_unit`` and
+  ``test_tr_unit``) at the sizes those files run outside the sweep, which
+  are ``P`` = 4, 8 and 16 for dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for
+  dt_cpr, 4 and 8 for dt_mimo and dt_eqa, and 4 for dt_tr;
 * the ``P = 16`` top-level tests of ``COVERAGE_P16`` in the Makefile, listed
   with the results in section 4.3.
 
@@ -222,11 +224,24 @@ cover points of section 3, and the uncovered points in
 ``build/coverage/annotated``.
 
 The target fails when the line or branch figure of any unit or of the
-total is below 90%, when a cover point is missed, when a test fails or is skipped, when a test of the list
-gives no outcome, and when coverage data is missing or cannot be parsed.
-An expected failure is reported and its data left out. Coverage does not run
-in CI, because its run time of about two hours on three workers
-(section 4.3) does not fit the CI budget.
+total is below 90%, when a cover point is missed, when a test fails, errors
+or is skipped, when a test of the list gives no outcome, and when coverage
+data is missing or cannot be parsed. Coverage does not run in CI, because
+its run time of about two hours on three workers (section 4.3) does not fit
+the CI budget.
+
+An expected failure is a test marked ``xfail`` for a known issue of
+section 12. It counts as such only when it runs to its own check and fails
+there, with an assertion, after every build and run of the test completed.
+It then does not fail the target, as in ``make test``, and the report names
+it. Its coverage data is left out, because a failing run's checks did not
+all hold, so the points it reaches are not shown to behave correctly. The
+target fails when an expected failure ends on anything else (a build error,
+a wall-clock time-out of a build or a run, a crash or an exception other
+than an assertion), because then the test did not reach the check whose
+failure is listed. It also fails when the test's name is not found in
+section 12. An expected failure that passes is counted as passed and its
+data is kept.
 
 4.2 Exclusions
 --------------
@@ -5028,28 +5043,33 @@ The open items are given in the following table.
        (Design Specification, section 4.5.3), and the other three runs
        pass in ``make test``. The carrier failure of seed 116 was not
        analysed.
-   * - ``test_estimate_and_decision_error[64]`` of ``test_cpr_unit`` fails
-       under coverage.
-     - Its ``P = 64`` coverage build at ``-O0`` did not finish within the
-       30 minute build limit of the test on the loaded machine. The test
-       was not run on the plain build here.
+   * - ``test_estimate_and_decision_error[64]`` of ``test_cpr_unit``
+       failed in the earlier coverage run only.
+     - Its ``P = 64`` coverage build did not finish within the 30 minute
+       build limit of the test on the loaded machine. On the plain build it
+       passes (19 s, run here). The coverage plugin now raises every build
+       and run limit four times (section 4.1).
    * - ``test_weak_blocks_hold_phase`` fails under coverage (seed 2703):
        76 blocks in the dark are strong, the first at clock 10,172, where
        none is expected from ``N`` blocks after the loss of light.
      - The coherence threshold of dt_tr was lowered from 7/16 to 4/16 at
        ``P = 16`` in the last revision of the unit, which lets more noise
        blocks pass the test. Whether that is the whole cause was not
-       checked. The test is in ``make test`` and was not run on the plain
-       build here. Its dt_tr points stay uncovered (section 4.4).
+       checked. It fails in the same way in ``make test`` (the CI run of
+       commit ``8d53825``) and is an expected failure. The dt_tr points it
+       aimed at are now reached by the dt_tr unit tests (section 4.4).
    * - ``test_loop_at_rail_recovers[minus100]`` fails under coverage
        (seed 2502). At -100 ppm the phase is held at 191/1024 symbol against
        the 56 predicted (within 12), after the step to -60 ppm it settles at
        356 against 8 at most, and IRQ_STATUS is 0x0a with lock lost. The
-       ``plus100`` case passes.
+       ``plus100`` case passes. On the plain build it fails at the same
+       check, with lock lost and IRQ_STATUS 0x0a (run here). It is an
+       expected failure.
      - Not analysed.
    * - ``test_training_miss_loses_lock`` fails under coverage (seed 4701).
        The run locks at clock 7,563 and does not lose lock on the turned
-       training before the cycle watchdog at clock 17,732.
+       training before the cycle watchdog at clock 17,732. The plain build
+       stops at the watchdog at the same clock. It is an expected failure.
      - The stimulus makes no miss under the frame-lock rules of the
        Design Specification. Training symbol 0 is a pilot lane of dt_cpr
        (section 4.10.8), so a quarter turn 8 symbols before it is
@@ -5066,7 +5086,8 @@ The open items are given in the following table.
        locks at clock 7,655, recenters once at 10,644 (acknowledged at
        10,651), before the DGD blend starts at 24,512, and makes no request
        while the DGD is held, with the centroid down to -385 at most. No
-       bit error in 1,921,256 bits, and the marker latency is 73.
+       bit error in 1,921,256 bits, and the marker latency is 73. The
+       plain build makes the same one request at 10,644 (run here).
      - The stimulus was taken from ``test_recentering_each_way_in_lock``,
        whose figures were measured on the earlier dt_tr. Every stage of
        the record but dt_cde matches the model, the move included, so the
@@ -5393,6 +5414,18 @@ failures, each with its figure.
 * ``test_top_timing.py::test_recentering_toward_dgd``: an expected failure,
   run by ``make test-full`` only (section 4.3).
 
+* ``test_tr_unit.py::test_loop_disable_with_centre_moved``: the bound
+  assertion ``a_smooth_reach`` of ``dt_tr_chk`` fails in the clock after the
+  loop is disabled, with ``s`` 134,981 units (2^-18 symbol) from the new
+  centre of 0 against a reach of 133,376. The centre had moved to 36
+  (9,216 units) toward a target one sample away, with ``s`` 125,765 units
+  above it, inside its half symbol. The disable returns the centre to 0 at
+  once, as the dt_tr
+  section requires, and the next block takes half a symbol off ``s``, so
+  the design follows the specification and the assertion assumes a centre
+  that moves one step at a time (section 12.4). The run stops at the
+  assertion, so its outputs are not compared with the model.
+
 
 12.3 Missed targets and checks
 ------------------------------
@@ -5604,3 +5637,27 @@ The weaknesses below were found by analysis or review and are not fixed.
   checked against the model only.
 
 * The model does not follow a hard reset after cycle 0 of a record.
+
+* The bound assertion ``a_smooth_reach`` of ``dt_tr_chk`` holds ``s``
+  within half a symbol plus one step of ``256 c`` on every clock. A loop
+  disable returns the centre ``c`` to 0 at once, while the smoothing takes
+  half a symbol off ``s`` only at the next block, so the assertion fails
+  for one clock when the centre was more than about 9 away from 0 and
+  ``s`` near the edge of its half symbol
+  (``test_tr_unit.py::test_loop_disable_with_centre_moved``). In a closed
+  loop ``s`` sits near ``256 c``, so any top-level run that disables the
+  loop without a datapath reset after the centre has moved past about 520
+  would stop on it. The assertion, not the design, is at fault. It is not
+  changed here.
+
+* The dt_tr unit tests run at ``P = 4``, where the coherence threshold is
+  0, so the comparison against a nonzero threshold is reached only by the
+  ``P = 16`` top-level runs. The harness also keeps the loop open, because
+  ``synth_freq`` does not move its input, so the tests check every output
+  against the model but not the settling of a closed loop.
+
+* The saturation of ``u`` (``dt_tr.v``) and of the predicted error ``ep``
+  (``dt_tr_loop.v``) can be reached only with the loop centre above about
+  24,000 (section 4.4), that is after more than 1.5 million loop updates
+  and at least 47 recentering moves the same way. No proof shows them
+  unreachable and no test reaches them.

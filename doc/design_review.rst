@@ -865,8 +865,8 @@ adaptive run. It found the leak rate, the kernel, the widths, the one update
 of age, the loop budget, the engine's arithmetic and ranges, the handling
 of recentering moves and initializations sound, with the leak costing 0.1%
 of gain and 0.002 to 0.011 dB in its MMSE model. The findings are listed in
-the following table. The row marked open is listed in the README's known
-issues.
+the following table. Row 65, whose fix is specified but not built, is
+listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -885,11 +885,24 @@ issues.
        symbol per ps/nm at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64
        above about 102 and 61 ps/nm of residual CD.
      - high (medium if dt_cde leaves less than about 50 ps/nm)
-     - Open. Proposed: take ``W`` at ``f_c ± 1/8`` with the carrier from
-       dt_foe, or add ``W(0)`` and scale the curvature ``z+ + z- - 2 z0`` by
-       the carrier frequency in dt_fsync, beside the group-delay term.
-     - none; ``test_engine_against_channel`` has no case with residual CD
-       and an offset
+     - Specified, awaiting review, not yet in the RTL or the model. The
+       engine also sums ``W(0)``, with a scaling of its own, and takes a
+       third determinant and CORDIC beside the other two, so the delay
+       ``E`` and the schedule do not change. It reports the curvature ``b
+       = z+ + z- - 2 z0`` (16 bits, 1/65536 turn) at the delay's done
+       pulse, and dt_eqa holds it on a new output ``eqa_curv``. dt_fsync
+       adds ``q = (b * (Fo >>> 9) + 2^15) >>> 16`` beside the group-delay
+       term, with the carrier word ``Fo`` of that term taken at the
+       training word (Design Specification, sections 4.7.11 and 4.8.7).
+       Taking ``W`` at ``f_c ± 1/8`` was not chosen because it needs
+       twiddles that follow the carrier. For the stamps of
+       ``test_timestamp_across_cd[p05000]`` (300 ps/nm residual at
+       +0.9 GHz) the term is 57/1024, which is 3.56/64 of the measured
+       -4.41/64 to -4.66/64 symbol.
+     - ``test_model_ts_curvature.py`` checks the specified arithmetic
+       against the phase of ``det W`` on fitted noise-free taps;
+       ``test_engine_against_channel`` has no case with residual CD and an
+       offset, and nothing runs the term on adapted taps yet
    * - 66
      - A singular reload makes the Y row the time reverse of the X row, so
        its delay is the negative of the X row's. A training soon after the

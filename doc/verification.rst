@@ -5043,8 +5043,9 @@ The open items are given in the following table.
        acquisition plan at four candidates per round.
    * - The equalizer delay of the timestamp misses the group delay at the
        carrier under residual CD (Design Review, row 65).
-     - Row 65 is open, and the engine's channel test has no case with
-       residual CD and an offset.
+     - The fix of row 65 is specified and awaits review, but neither the RTL
+       nor the model has it, and the engine's channel test has no case
+       with residual CD and an offset.
    * - The out-of-band DD leak and the determinant delay have top-level
        figures only from runs compared with a model of the earlier leak and
        of the centroid (sections 7.4 and 8).
@@ -5358,7 +5359,9 @@ The weaknesses below were found by analysis or review and are not fixed.
   so it misses the group delay that the equalizer removes at the carrier
   when it compensates residual CD: about 0.020/64 symbol per ps/nm of
   residual CD at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64 above about
-  100 and 60 ps/nm (Design Review, section 11, row 65). It is not fixed.
+  100 and 60 ps/nm (Design Review, section 11, row 65). A fix is specified
+  (Design Specification, sections 4.7.11 and 4.8.7) and awaits review, and
+  neither the RTL nor the model has it.
 
 * After a singular reinitialization the Y row's delay starts as the negative
   of the X row's. dt_eqa now takes no training into the delay for 16,384

@@ -64,6 +64,7 @@ eqa_shift_req    out   1                 recentering request, one clock
 eqa_shift_dir    out   1                 request direction, section 4.7.9
 eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
+eqa_curv         out   16                curvature of det W, 1/65536 turn, section 4.7.11
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
 eqa_out_power    out   16                mean output power, symbol LSB squared
@@ -726,6 +727,18 @@ phase slope of ``det W(f)`` is the mean arrival of the two principal states,
 whatever their powers and the SOP. The centroid still drives recentering
 (section 4.7.9).
 
+The timestamp needs the delay at the carrier, and the slope taken around
+the local oscillator is that delay only while the phase of ``det W(f)`` is
+linear. Residual CD, the part of the fiber's dispersion that the CD bank
+leaves and the taps absorb, adds a phase that is even in ``f``. The slope
+between ``+f`` and ``-f`` does not see it, although the taps move a signal
+at carrier ``f_c`` earlier by ``lambda^2 * R * f_c / c`` for a residual
+``R``. The engine therefore also evaluates ``W(0)`` and reports the
+curvature ``b`` of the determinant's phase over the three frequencies. For
+a phase that is quadratic in ``f``, as residual CD, first-order PMD and PDL
+give, the delay of the taps at ``f_c`` (cycles per symbol) is ``E - b *
+f_c / 2`` in 1/1024 symbol. dt_fsync applies the carrier (section 4.8.7).
+
 The delay is computed by a sequential engine (``dt_eqa_det``) once per
 superframe, on the taps of the training word. The same engine, built with
 its DGD stage, serves the DGD monitor (section 4.12.5). The slope is taken
@@ -750,14 +763,30 @@ integers, filters ``f`` = xx, xy, yx, yy, taps ``m`` = 0 to 14, ``k = m -
    z+   = angle(d+),   z- = angle(d-)                               CORDIC below
    a    = z+ - z- mod 2^16, as a signed value                       1/65536 turn
    E    = -((a + 16) >>> 5)                                         1/1024 symbol
+   S_f  = 1024 * sum_m h_f[m]                                       W(0), s26
+   e0   = max(0, L0 - 14)                                           L0 below
+   w_f  = S_f >>> e0                                                each part, s16
+   d0   = w_xx w_yy - w_xy w_yx                                     complex, s33
+   z0   = angle(d0)                                                 CORDIC below
+   b    = z+ + z- - 2 z0 mod 2^16, as a signed value                1/65536 turn
 
-``L`` is the smallest ``b`` for which every part of every ``U_f`` and ``V_f``
-lies in ``[-2^b, 2^b)``, so the scaled parts lie in ``[-2^14, 2^14)``. The
+``L`` is the smallest ``n`` for which every part of every ``U_f`` and ``V_f``
+lies in ``[-2^n, 2^n)``, so the scaled parts lie in ``[-2^14, 2^14)``. The
 table values are c = 1024, 946, 724, 392, 0, -392, -724, -946 and s = 0,
 392, 724, 946, 1024, 946, 724, 392 for ``|k|`` = 0 to 7, with ``s`` odd in
 ``k``. ``E`` is in ``[-1024, 1024]`` and has the sign of the centroid, so a
 spike one sample above the center tap in both ``xx`` and ``yy`` gives
 ``E = 512``.
+
+``L0`` is found as ``L`` but over the parts of the four ``S_f`` alone, so
+``W(0)`` does not change the scaling of ``U`` and ``V``, and ``E`` is the
+same as without it. The tap sums ``sum_m h_f[m]`` fit in 16 bits and can be
+kept unscaled, with the factor 1024 folded into the shift. A recentering
+move or a common delay adds a phase linear in ``f``, and a constant phase
+or an exchange of the rows cancels, so neither changes ``b``. Residual CD
+of ``R`` ps/nm gives ``b = 2048 * lambda^2 * R * Rs^2 / c``, 10.756 per
+ps/nm at 1550 nm and 25.6 GBd, and ``b`` wraps beyond about ±3,040 ps/nm,
+far outside the residual that dt_cde leaves.
 
 The angle of a complex value ``(x, y)`` of 33 bits is taken by a vectoring
 CORDIC in 35 bits. If ``x < 0`` the value is negated and ``z`` starts at
@@ -801,7 +830,13 @@ each with a done pulse in that clock. A start while the engine is busy is
 ignored, and an abort returns it to idle without a result. Every stage is
 one multiply of at most 16 by 16 bits, one add, or one step of the CORDIC,
 the division or the square root, which take one bit or iteration per
-clock.
+clock. The sums of ``W(0)`` are taken in the same clocks as ``A`` and ``B``,
+and the scaling, the determinant and the CORDIC of ``d0`` run beside those
+of ``d+`` and ``d-`` in a third CORDIC. ``b`` is on the engine's output
+with the delay from clock ``s + 36``, with the same done pulse, so the
+schedule does not change. The last stage adds ``z+``, ``z-`` and ``-2 z0``
+in 16 bits. ``W(0)`` belongs to the delay path, and the engine built with
+its DGD stage for dt_ctl has none.
 
 **The delay on the bus.** dt_eqa starts its engine on dt_fsync's training
 word, in a clock with ``fsync_valid``, the tag's valid bit, a tag word
@@ -819,10 +854,10 @@ without a move (section 4.7.9), at the end of every clock ``k``:
 
 .. code-block:: none
 
-   reset or ctl_eq_init:     D_now <- 0,  S_mv <- 0
+   reset or ctl_eq_init:     D_now <- 0,  S_mv <- 0,  C_now <- 0
    engine starts at k:       S_mv  <- step(k)
    otherwise:                S_mv  <- S_mv + step(k)
-   delay ready at k:         D_now <- E + S_mv + step(k)
+   delay ready at k:         D_now <- E + S_mv + step(k),  C_now <- b
    otherwise:                D_now <- D_now + step(k)
 
 ``D_now`` and ``S_mv`` are 16-bit two's complement values and wrap modulo
@@ -839,12 +874,23 @@ clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a
 superframe (section 4.8.7) takes its first 40 words from the training
 before the one that opened it and the rest from the one that opened it.
 
+``C_now`` is a 16-bit register that holds ``b`` of the last result. A move
+does not step it, and a singular reinitialization leaves it until the
+first training after the reload hold, as ``D_now``. ``eqa_curv`` at clock
+``k`` is ``C_now`` at clock ``k``, without the 17-clock line of
+``eqa_delay``, because dt_fsync reads it only at a training word. At that
+clock it holds the result of the training one superframe earlier, which is
+ready 38 clocks after that training reached dt_fsync, so trainings must be
+at least 38 clocks apart (128 at ``P = 64``).
+
 The engine was checked against the channel in ``make test``
 (``test_ctl_dgd_unit.py::test_engine_against_channel``) on taps converged by
 the floating-point equalizer model (CMA, then DD with the out-of-band leak,
 DP-QPSK at Es/N0 10 dB, ``P = 64``) through the emulator's PMD and PDL
 model. The true delay is the mean arrival of the two principal states. The
 results are given in the following table, in 1/64 symbol for the delays.
+The test predates ``W(0)`` and has no case with residual CD, so ``b`` has
+not been run on adapted taps.
 
 ========= ======== ========== ================ =================== ============
 DGD       PDL      delay      engine delay     centroid error      DGD read,

@@ -37,6 +37,7 @@ mimo_valid         in    1               input word valid
 mimo_x, mimo_y     in    DT_SYM_BUS_W    equalizer output symbols
 tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
 eqa_delay          in    DT_CENT_W       equalizer delay, 1/1024 symbol
+eqa_curv           in    16              curvature of det W, 1/65536 turn
 ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
 foe_nco_freq       in    DT_NCO_W        NCO frequency word
 ctl_symtime        in    DT_TIME_W       time base, symbols
@@ -303,6 +304,7 @@ term         value
 ``d(t)``     ``tr_phase`` at ``t - DT_LAT_MIMO`` minus ``eqa_delay`` at
              ``t + 14``, signed, for the word presented at clock ``t``
 ``g``        group-delay term below, signed
+``q``        equalizer curvature term below, signed
 ============ =================================================================
 
 The timing phase is taken ``DT_LAT_MIMO`` clocks early because that is when
@@ -322,12 +324,12 @@ the previous timestamp since reset. ``S`` is the sum of ``d(t)`` for every
 clock ``t1 < t <= t0``, valid words or not. When a previous timestamp exists
 and ``t0 - t1 = N``, the sum is
 
-``corr = N*(K0 + 1024*Lf + g) + S``
+``corr = N*(K0 + 1024*Lf + g + q) + S``
 
 Otherwise, for the first timestamp after reset and whenever the trainings
 were not ``N`` clocks apart, the training word's own value is used:
 
-``corr = N*(K0 + 1024*Lf + g + d(t0))``
+``corr = N*(K0 + 1024*Lf + g + q + d(t0))``
 
 In both cases
 
@@ -366,6 +368,58 @@ rate ``Rs = 25.6 GBd``, the term in 1/1024 symbol is
 with ``352454 = round(2^40 * 3.2055510e-7)``. ``ctl_cd_applied``, ``F`` and
 ``conj`` are taken at ``t0``. At 8,000 ps/nm and an offset of +1.5 GHz
 (``F = 983040``) the term is 2,521, which is 2.46 symbols.
+
+**Equalizer curvature.** ``g`` covers the applied dispersion only. The taps
+absorb the residual dispersion ``R`` and move a signal at the carrier
+earlier by ``lambda^2*R*f_c/c``, which ``eqa_delay`` does not contain
+because it is taken around the local oscillator (section 4.7.11). The term
+``q`` adds it back from the curvature ``b`` on ``eqa_curv`` and the same
+carrier word ``Fo``, both taken at ``t0``. It is ``b*f_c/2`` in 1/1024
+symbol with ``f_c = Fo/2^24``, computed as
+
+``Fh = Fo >>> 9`` (16 bits)
+
+``m3 = eqa_curv * Fh`` (32 bits, exact)
+
+``q = (m3 + 2^15) >>> 16``
+
+``Fo`` lies in ``[-2^23, 2^23]``, so ``Fh`` lies in ``[-2^14, 2^14]`` and
+``|q|`` is at most 8,192. Dropping the 9 low bits of ``Fo`` moves ``q`` by
+less than 0.5. The taps work before the conjugation is undone, as the CD
+bank does, so they see the carrier at ``Fo``. An exchange of X and Y does
+not change ``b``. ``q`` is formed beside ``g`` with one 16 by 16 bit
+multiply and one rounding add in separate clocks, and ``fsync_ts_valid``
+stays at ``t0 + 17``. At the first timestamp after lock ``eqa_curv`` still
+holds the value from before lock, 0 after reset or ``ctl_eq_init``, as
+``eqa_delay`` does.
+
+The term is worked in the following table for four channels, on 15-tap
+least-squares fits to the inverse channel over the signal band without
+noise, scaled to a largest part of 1024 and rounded. The reference is half
+the phase slope of ``det W(f)`` of the same taps at ``f_c``, taken in
+floating point in 1/1024 symbol, and ``E`` is 0 in every case. The column ``-q/16`` is the error of the
+timestamp without the term, in 1/64 symbol (``make test``,
+``test_model_ts_curvature.py``).
+
+=================================== ======== ====== ====== ======== ========== ========
+channel                             F        Fh     b      q        reference  -q/16
+                                                                    delay
+=================================== ======== ====== ====== ======== ========== ========
++300 ps/nm, +0.9 GHz                589824   1152   3240   57       -57.0      -3.56
+-300 ps/nm, -2.5 GHz                -1638400 -3200  -3230  158      -157.6     -9.88
+0 ps/nm, +1.5 GHz, 15 ps, 3 dB      983040   1920   -2     0        +0.4       0
++300 ps/nm, -2.5 GHz, 15 ps, 3 dB   -1638400 -3200  3226   -158     +158.3     +9.88
+=================================== ======== ====== ====== ======== ========== ========
+
+The delay of the taps at the carrier, ``E - q``, is within 0.03/64 symbol
+of the reference in every case. In the first case the angles are
+``z+ = 1623``, ``z- = 1627`` and ``z0 = 5``, so ``a = -4``, ``E = 0`` and
+``b = 1623 + 1627 - 10 = 3240``, and ``m3 = 3,732,480`` gives ``q =
+(3,732,480 + 32,768) >>> 16 = 57``. With DGD and PDL alone the determinant
+has no curvature, and the residual ``b = -2`` of the third case rounds to
+``q = 0``. The noise that adapted taps put on ``b`` has not been measured.
+If the three angles carry equal and independent noise, ``q`` at 2.5 GHz has
+about 2.7 times the standard deviation of ``E``.
 
 4.8.8 Latency and reset
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -785,7 +785,7 @@ kept unscaled, with the factor 1024 folded into the shift. A recentering
 move or a common delay adds a phase linear in ``f``, and a constant phase
 or an exchange of the rows cancels, so neither changes ``b``. Residual CD
 of ``R`` ps/nm gives ``b = 2048 * lambda^2 * R * Rs^2 / c``, 10.756 per
-ps/nm at 1550 nm and 25.6 GBd, and ``b`` wraps beyond about ±3,040 ps/nm,
+ps/nm at 1550 nm and 25.6 GBd, and ``b`` wraps beyond ±3,046 ps/nm,
 far outside the residual that dt_cde leaves.
 
 The angle of a complex value ``(x, y)`` of 33 bits is taken by a vectoring

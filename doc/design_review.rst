@@ -868,6 +868,15 @@ of gain and 0.002 to 0.011 dB in its MMSE model. The findings are listed in
 the following table. Row 65, whose fix is specified but not built, is
 listed in the README's known issues.
 
+The fix of row 65 was then reviewed by one fresh reviewer, which read the
+requirements and the changed sections of the Design Specification (3.5,
+4.7.1, 4.7.11, 4.8.2 and 4.8.7) only, without the RTL or the model. It
+worked NumPy cases of the specified arithmetic and made no build or
+simulation. It recomputed the units, constants, table rows and worked
+example exactly, and found the widths, rounding, wrap, schedule and the
+timing of the new stages sound. Its findings are rows 71 to 73 of the
+table.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -885,12 +894,12 @@ listed in the README's known issues.
        symbol per ps/nm at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64
        above about 102 and 61 ps/nm of residual CD.
      - high (medium if dt_cde leaves less than about 50 ps/nm)
-     - Specified, awaiting review, not yet in the RTL or the model. The
-       engine also sums ``W(0)``, with a scaling of its own, and takes a
+     - Specified and reviewed (rows 71 to 73), not yet in the RTL or the
+       model. The engine also sums ``W(0)``, with a scaling of its own, and takes a
        third determinant and CORDIC beside the other two, so the delay
        ``E`` and the schedule do not change. It reports the curvature ``b
        = z+ + z- - 2 z0`` (16 bits, 1/65536 turn) at the delay's done
-       pulse, and dt_eqa holds it on a new output ``eqa_curv``. dt_fsync
+       pulse, and dt_eqa filters it onto a new output ``eqa_curv``. dt_fsync
        adds ``q = (b * (Fo >>> 9) + 2^15) >>> 16`` beside the group-delay
        term, with the carrier word ``Fo`` of that term taken at the
        training word (Design Specification, sections 4.7.11 and 4.8.7).
@@ -946,3 +955,52 @@ listed in the README's known issues.
        the leak of every tap is an adaptive figure with noise, and the
        review's MMSE model gives 0.971 of the no-leak gain (0.913).
      - text
+   * - 71
+     - One training's ``b`` is too noisy for the stamp, because its noise
+       does not depend on the residual CD and ``q`` scales it by ``f_c/2``.
+       With white tap noise that gives the engine's 23/1024 at zero DGD,
+       one training's ``q`` has a standard deviation of 9.0, 14.9 and
+       24.3/1024 symbol at 0.9, 1.5 and 2.5 GHz, and rounding plus three
+       standard deviations at zero residual CD grows from 1.91/64 to
+       2.70/64, 3.62/64 and 5.28/64 symbol, against 1.5/64. The absolute
+       level is inferred, the ratio to the delay's own noise is not. Note
+       that the delay's part alone gives 1.91/64.
+     - high
+     - dt_eqa filters ``b`` and publishes the filtered value. The state
+       has 5 fraction bits, the first result after a clear loads it, and
+       the gain grows from 1 to 1/32 with the count of results, within a
+       factor of two of a running mean. The time constant is 32 trainings,
+       which brings one training's ``q`` noise to 0.126 of its value
+       (Design Specification, section 4.7.11).
+     - none yet; ``test_engine_against_channel`` needs cases with
+       residual CD and an offset on adapted taps, to measure the noise of
+       ``b`` and of the delay in the same run
+   * - 72
+     - The first timestamp after lock could carry ``q = 0`` (0 after reset
+       or ``ctl_eq_init`` when no training had reached the engine), 9.88/64
+       symbol off at -300 ps/nm and -2.5 GHz, or a stale ``q`` from a CD
+       before a protection switch, 19.75/64 off for +300 then -300 ps/nm
+       at -2.5 GHz.
+     - medium
+     - dt_eqa gives ``eqa_curv`` a valid bit, ``eqa_curv_valid``, cleared
+       by reset and ``ctl_eq_init`` and set with the first filtered result.
+       A training with the bit low is not a timestamp and does not become
+       the previous timestamp (Design Specification, section 4.8.7). In
+       the acquisition the engine runs on the trainings before lock, so no
+       timestamp is lost. A singular firing leaves the bit and the filter
+       alone, because the residual CD is unchanged and the reload hold
+       keeps the new Y row out of the engine.
+     - ``test_eq_unit.py`` and the dt_fsync timestamp checks once the RTL
+       and the model have the bit; no test yet
+   * - 73
+     - Two cases were not worked. A change of ``ctl_cd_applied`` in lock
+       would pair ``g`` at the new CD with ``b`` of older taps, 3.3/64 for
+       a 100 ps/nm step at 2.5 GHz. ``b`` of taps that collapse before a
+       singular firing is noise, as the delay of those taps is.
+     - low
+     - ``ctl_cd_applied`` changes only in CD_LOAD, after the
+       ``ctl_eq_init`` of FLUSH, so the filter restarts with every new
+       applied CD. The collapse is not handled. One such ``b`` moves the
+       filtered value by 1/32 of its error, at most 1,024/65,536 turn,
+       which is 3.1/64 symbol at 2.5 GHz, and decays over 32 trainings.
+     - text; the collapse is listed in the Verification Plan, section 12.4

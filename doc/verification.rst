@@ -5043,9 +5043,11 @@ The open items are given in the following table.
        acquisition plan at four candidates per round.
    * - The equalizer delay of the timestamp misses the group delay at the
        carrier under residual CD (Design Review, row 65).
-     - The fix of row 65 is specified and awaits review, but neither the RTL
+     - The fix of row 65 and of rows 71 and 72 (the filter and the valid
+       bit of the curvature) is specified and reviewed, but neither the RTL
        nor the model has it, and the engine's channel test has no case
-       with residual CD and an offset.
+       with residual CD and an offset, so the noise of ``b`` on adapted
+       taps is not measured.
    * - The out-of-band DD leak and the determinant delay have top-level
        figures only from runs compared with a model of the earlier leak and
        of the centroid (sections 7.4 and 8).
@@ -5360,8 +5362,14 @@ The weaknesses below were found by analysis or review and are not fixed.
   when it compensates residual CD: about 0.020/64 symbol per ps/nm of
   residual CD at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64 above about
   100 and 60 ps/nm (Design Review, section 11, row 65). A fix is specified
-  (Design Specification, sections 4.7.11 and 4.8.7) and awaits review, and
+  and reviewed (Design Specification, sections 4.7.11 and 4.8.7), and
   neither the RTL nor the model has it.
+
+* The filtered curvature of the equalizer takes the ``b`` of taps that are
+  collapsing before a singular firing, as the delay takes their ``E``. One
+  such ``b`` can move the curvature term by up to 3.1/64 symbol at 2.5 GHz,
+  decaying over 32 trainings (Design Review, section 11, row 73). It is not
+  handled.
 
 * After a singular reinitialization the Y row's delay starts as the negative
   of the X row's. dt_eqa now takes no training into the delay for 16,384

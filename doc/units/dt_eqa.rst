@@ -64,7 +64,8 @@ eqa_shift_req    out   1                 recentering request, one clock
 eqa_shift_dir    out   1                 request direction, section 4.7.9
 eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
-eqa_curv         out   16                curvature of det W, 1/65536 turn, section 4.7.11
+eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
+eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
 eqa_out_power    out   16                mean output power, symbol LSB squared
@@ -854,10 +855,10 @@ without a move (section 4.7.9), at the end of every clock ``k``:
 
 .. code-block:: none
 
-   reset or ctl_eq_init:     D_now <- 0,  S_mv <- 0,  C_now <- 0
+   reset or ctl_eq_init:     D_now <- 0,  S_mv <- 0
    engine starts at k:       S_mv  <- step(k)
    otherwise:                S_mv  <- S_mv + step(k)
-   delay ready at k:         D_now <- E + S_mv + step(k),  C_now <- b
+   delay ready at k:         D_now <- E + S_mv + step(k)
    otherwise:                D_now <- D_now + step(k)
 
 ``D_now`` and ``S_mv`` are 16-bit two's complement values and wrap modulo
@@ -874,14 +875,50 @@ clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a
 superframe (section 4.8.7) takes its first 40 words from the training
 before the one that opened it and the rest from the one that opened it.
 
-``C_now`` is a 16-bit register that holds ``b`` of the last result. A move
-does not step it, and a singular reinitialization leaves it until the
-first training after the reload hold, as ``D_now``. ``eqa_curv`` at clock
-``k`` is ``C_now`` at clock ``k``, without the 17-clock line of
-``eqa_delay``, because dt_fsync reads it only at a training word. At that
-clock it holds the result of the training one superframe earlier, which is
-ready 38 clocks after that training reached dt_fsync, so trainings must be
-at least 38 clocks apart (128 at ``P = 64``).
+**The curvature on the bus.** One training's ``b`` is too noisy for the
+timestamp, because dt_fsync scales it by half the carrier frequency while
+the noise of ``b`` does not depend on the residual CD. The residual CD is
+static in lock, so the unit filters ``b`` over the trainings and publishes
+the filtered value. The filter state ``C_acc`` is a 21-bit two's complement
+value in 1/(32*65536) turn, and ``n`` counts the results taken since the
+filter was cleared, saturating at 31. With the result of the engine ready at
+clock ``k``, at the end of the clocks given:
+
+.. code-block:: none
+
+   reset or ctl_eq_init:  C_acc <- 0,  n <- 0,  eqa_curv <- 0,  eqa_curv_valid <- 0
+   delay ready at k:      C_dif <- 32*b - C_acc                        s21, mod 2^21
+                          C_sh  <- min(floor(log2(n + 1)), 5)
+   k + 1:                 C_acc <- C_acc + (C_dif >>> C_sh)             s21, mod 2^21
+                          n     <- min(n + 1, 31)
+   k + 2:                 eqa_curv <- (C_acc + 16) >>> 5                s16, mod 2^16
+                          eqa_curv_valid <- 1
+
+The first result after a clear has ``C_sh = 0`` and loads ``32*b``
+directly. The shift then grows as the count passes 1, 3, 7, 15 and 31, so
+the gain stays within a factor of two of ``1/(n + 1)`` and the start
+approximates a running mean. From the 32nd result on, the filter is a
+first-order average with a gain of 1/32, whose time constant is 32
+trainings (10.2 us at 25.6 GBd), and the standard deviation of
+``eqa_curv`` is 0.126 of that of one training's ``b``. All three steps work
+modulo their widths, so a ``b`` that wraps at ±32,768 is followed through
+the wrap. A ``ctl_eq_init`` or a reset in clock ``k``, ``k + 1`` or ``k +
+2`` takes precedence and cancels the steps still pending. ``eqa_curv``
+changes 3 clocks after the delay's done pulse, and dt_fsync reads it only
+at a training word, where it holds the results up to that of the training
+one superframe earlier. The result is ready 38 clocks after that training
+reached dt_fsync and ``eqa_curv`` 41 clocks after it, so trainings must be
+at least 41 clocks apart (128 at ``P = 64``).
+
+A move does not change ``b`` (a phase linear in ``f``) and does not step
+the filter. A singular firing neither clears the filter nor ``eqa_curv_valid``.
+The residual CD does not change at a firing, and the reload hold keeps the
+reloaded Y row out of the engine, so ``eqa_curv`` holds the estimate from
+before the firing. The CD bank changes ``ctl_cd_applied`` only in CD_LOAD,
+which follows the ``ctl_eq_init`` of FLUSH (section 4.12.3), so a new applied
+CD always restarts the filter. ``eqa_curv_valid`` stays high until reset or
+``ctl_eq_init``, and dt_fsync takes no timestamp while it is low (section
+4.8.7).
 
 The engine was checked against the channel in ``make test``
 (``test_ctl_dgd_unit.py::test_engine_against_channel``) on taps converged by

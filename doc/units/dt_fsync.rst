@@ -37,7 +37,8 @@ mimo_valid         in    1               input word valid
 mimo_x, mimo_y     in    DT_SYM_BUS_W    equalizer output symbols
 tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
 eqa_delay          in    DT_CENT_W       equalizer delay, 1/1024 symbol
-eqa_curv           in    16              curvature of det W, 1/65536 turn
+eqa_curv           in    16              filtered curvature of det W, 1/65536 turn
+eqa_curv_valid     in    1               ``eqa_curv`` holds a result
 ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
 foe_nco_freq       in    DT_NCO_W        NCO frequency word
 ctl_symtime        in    DT_TIME_W       time base, symbols
@@ -288,7 +289,7 @@ that was sent.
 ~~~~~~~~~~~~~~~
 
 A timestamp is taken for every word that enters the in-line stage with
-``lock`` at 1 and a tag word index of 0. It is the arrival of training
+``lock`` at 1, a tag word index of 0 and ``eqa_curv_valid`` high. It is the arrival of training
 symbol 0 on the receive sample grid of section 3.4, as an unsigned count of
 1/64 symbol that wraps at 48 bits.
 
@@ -389,9 +390,23 @@ less than 0.5. The taps work before the conjugation is undone, as the CD
 bank does, so they see the carrier at ``Fo``. An exchange of X and Y does
 not change ``b``. ``q`` is formed beside ``g`` with one 16 by 16 bit
 multiply and one rounding add in separate clocks, and ``fsync_ts_valid``
-stays at ``t0 + 17``. At the first timestamp after lock ``eqa_curv`` still
-holds the value from before lock, 0 after reset or ``ctl_eq_init``, as
-``eqa_delay`` does.
+stays at ``t0 + 17``.
+
+A training word with ``eqa_curv_valid`` low at ``t0`` is not a timestamp.
+It leaves ``fsync_ts`` and ``fsync_ts_valid`` alone and does not become
+``t1``. At least one training is withheld after reset or ``ctl_eq_init``,
+so the first timestamp after either has no timestamp ``N`` clocks before it
+and uses the training word's own value, whose equalizer delay already comes
+from a result of the engine. Without the bit that timestamp could carry ``q = 0``
+or the curvature of a CD applied before the initialization. dt_eqa starts
+its engine on every tagged training, and ``lock`` rises only after the
+first tagged training has passed dt_cpr, so the engine has run at least
+once before the first training in lock and the bit is high there. The bit
+therefore costs no timestamp in an acquisition, unless a singular firing
+after ``ctl_eq_init`` held every training out of the engine. In that case
+the timestamps start at the first training after the first result. The
+filter of ``eqa_curv`` starts from one training's ``b``, so the noise of
+``q`` falls over the first 32 trainings after an initialization.
 
 The term is worked in the following table for four channels, on 15-tap
 least-squares fits to the inverse channel over the signal band without
@@ -418,8 +433,10 @@ of the reference in every case. In the first case the angles are
 (3,732,480 + 32,768) >>> 16 = 57``. With DGD and PDL alone the determinant
 has no curvature, and the residual ``b = -2`` of the third case rounds to
 ``q = 0``. The noise that adapted taps put on ``b`` has not been measured.
-If the three angles carry equal and independent noise, ``q`` at 2.5 GHz has
-about 2.7 times the standard deviation of ``E``.
+If the three angles carry equal and independent noise, one training's ``q``
+at 2.5 GHz has about 2.7 times the standard deviation of one training's
+``E``, and the filter of ``eqa_curv`` (section 4.7.11) brings this to about
+0.34 times once it has taken 32 results.
 
 4.8.8 Latency and reset
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -174,7 +174,7 @@ detail, the figures and the reasons.
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Equalizer: `eqa_delay` takes a training's result one clock later than the dt_eqa section, and the fsync stage of one DP-16QAM record differs from the model by one LSB of a timestamp (section 12.2).
-- Equalizer: the timestamp's equalizer term misses the group delay of residual CD at the carrier (Design Review, row 65, fix specified but not built), and DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py` (sections 12.2 and 12.4).
+- Equalizer: the timestamp's equalizer term misses the group delay of residual CD at the carrier (Design Review, row 65, fix specified and reviewed but not built), and DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py` (sections 12.2 and 12.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin (section 12.2).
 - Loss of lock: a turned training does not make the receiver lose lock in `test_training_miss_loses_lock` (section 12.2).

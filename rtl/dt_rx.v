@@ -122,6 +122,8 @@ module dt_rx (
   wire                       eqa_shift_dir;
   wire [      DT_CENT_W-1:0] eqa_centroid;
   wire [      DT_CENT_W-1:0] eqa_delay;
+  wire [               15:0] eqa_curv;
+  wire                       eqa_curv_valid;
   wire                       eqa_singular;
   wire [     DT_CNT16_W-1:0] eqa_err_power;
   wire [     DT_CNT16_W-1:0] eqa_out_power;
@@ -424,6 +426,8 @@ module dt_rx (
       .eqa_shift_dir (eqa_shift_dir),
       .eqa_centroid  (eqa_centroid),
       .eqa_delay     (eqa_delay),
+      .eqa_curv      (eqa_curv),
+      .eqa_curv_valid(eqa_curv_valid),
       .eqa_singular  (eqa_singular),
       .eqa_err_power (eqa_err_power),
       .eqa_out_power (eqa_out_power)
@@ -445,6 +449,8 @@ module dt_rx (
       .mimo_y          (mimo_y),
       .tr_phase        (tr_phase),
       .eqa_delay       (eqa_delay),
+      .eqa_curv        (eqa_curv),
+      .eqa_curv_valid  (eqa_curv_valid),
       .ctl_cd_applied  (ctl_cd_applied),
       .foe_nco_freq    (foe_nco_freq),
       .ctl_symtime     (ctl_symtime),

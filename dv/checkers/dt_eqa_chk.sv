@@ -41,7 +41,9 @@ module dt_eqa_chk #(
     input logic                    shift_apply,
     input logic                    eqa_shift_req,
     input logic                    eqa_shift_dir,
-    input logic                    tr_shift_ack
+    input logic                    tr_shift_ack,
+    input logic                    det_done,
+    input logic                    eqa_curv_valid
 );
 
   localparam longint HINT_MAX = (64'sd1 <<< (HINT_W - 1)) - 1;
@@ -250,6 +252,17 @@ module dt_eqa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       shift_apply == (tr_shift_ack && pending && !ctl_eq_init));
 
+  // ==========================================================================
+  // Curvature valid bit
+  // ==========================================================================
+  a_curv_valid_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(eqa_curv_valid) |-> $past(det_done, 3));
+
+  a_curv_valid_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(eqa_curv_valid) |-> $past(ctl_eq_init));
+
 endmodule
 
 bind dt_eqa dt_eqa_chk #(
@@ -291,5 +304,7 @@ bind dt_eqa dt_eqa_chk #(
     .shift_apply  (u_ctr.shift_apply),
     .eqa_shift_req(eqa_shift_req),
     .eqa_shift_dir(eqa_shift_dir),
-    .tr_shift_ack (tr_shift_ack)
+    .tr_shift_ack (tr_shift_ack),
+    .det_done     (det_done),
+    .eqa_curv_valid(eqa_curv_valid)
 );

@@ -22,6 +22,8 @@ module dt_fsync_chk #(
     input logic                 fsync_conj,
     input logic                 fsync_quad_valid,
     input logic                 fsync_ts_valid,
+    input logic                 ts_take,
+    input logic                 eqa_curv_valid,
     input logic                 fsync_found,
     input logic                 fsync_lock,
     input logic [          7:0] fsync_miss_count
@@ -152,6 +154,15 @@ module dt_fsync_chk #(
   a_ts_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_ts_valid |=> !fsync_ts_valid);
 
+  // A stamp follows every training taken with the curvature valid, and no other
+  a_ts_needs_curv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_ts_valid |-> $past(ts_take && eqa_curv_valid, 17));
+
+  a_ts_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ts_take && eqa_curv_valid |-> ##17 fsync_ts_valid);
+
 endmodule
 
 bind dt_fsync dt_fsync_chk #(
@@ -175,6 +186,8 @@ bind dt_fsync dt_fsync_chk #(
     .fsync_conj      (fsync_conj),
     .fsync_quad_valid(fsync_quad_valid),
     .fsync_ts_valid  (fsync_ts_valid),
+    .ts_take         (ts_take),
+    .eqa_curv_valid  (eqa_curv_valid),
     .fsync_found     (fsync_found),
     .fsync_lock      (fsync_lock),
     .fsync_miss_count(fsync_miss_count)

@@ -115,7 +115,7 @@ def test_engine_matches_reference(tmp_path):
 
     rows = run_engine(tmp_path, sets)
     for index, (filters, row) in enumerate(zip(sets, rows)):
-        delay, dgd, clocks_delay, clocks_dgd, busy_delay, busy_dgd = row
+        delay, dgd, clocks_delay, clocks_dgd, busy_delay, busy_dgd = row[:6]
         expected = eqfloat.engine_reference(filters)
         assert (delay, dgd) == expected, "set %d: engine %s, reference %s" % (
             index, (delay, dgd), expected)

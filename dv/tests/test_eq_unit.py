@@ -207,7 +207,7 @@ def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra
         if not line.strip():
             continue
         fields = line.split()
-        assert len(fields) == 12, "unparsed output line: %r" % line
+        assert len(fields) == 14, "unparsed output line: %r" % line
         records.append(fields)
     assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
         len(records), len(rows))

@@ -41,10 +41,11 @@ module dt_ctl_dgd (
   // ==========================================================================
   wire                   det_done;
   wire [DT_CNT16_W-1:0]  det_dgd;
-  // The engine's delay output and busy flag are used by dt_eqa only
+  // The engine's delay, curvature and busy flag are used by dt_eqa only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   det_busy;
   wire [ DT_CENT_W-1:0]  det_delay;
+  wire [          15:0]  det_curv;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dt_eqa_det #(
@@ -62,6 +63,7 @@ module dt_ctl_dgd (
       .det_busy (det_busy),
       .det_done (det_done),
       .det_delay(det_delay),
+      .det_curv (det_curv),
       .det_dgd  (det_dgd)
   );
 

@@ -34,6 +34,8 @@ module dt_eqa (
     eqa_shift_dir,
     eqa_centroid,
     eqa_delay,
+    eqa_curv,
+    eqa_curv_valid,
     eqa_singular,
     eqa_err_power,
     eqa_out_power
@@ -80,6 +82,8 @@ module dt_eqa (
   output wire eqa_shift_dir;
   output wire [DT_CENT_W-1:0] eqa_centroid;
   output wire [DT_CENT_W-1:0] eqa_delay;
+  output reg [DT_EQD_Z_W-1:0] eqa_curv;
+  output reg eqa_curv_valid;
   output wire eqa_singular;
   output wire [DT_CNT16_W-1:0] eqa_err_power;
   output reg [DT_CNT16_W-1:0] eqa_out_power;
@@ -534,6 +538,7 @@ module dt_eqa (
   wire                 det_busy;
   wire                 det_done;
   wire [DT_CENT_W-1:0] det_delay;
+  wire [DT_EQD_Z_W-1:0] det_curv;
   // The DGD half of the engine is built in dt_ctl only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DT_CNT16_W-1:0] det_dgd;
@@ -580,6 +585,7 @@ module dt_eqa (
       .det_busy (det_busy),
       .det_done (det_done),
       .det_delay(det_delay),
+      .det_curv (det_curv),
       .det_dgd  (det_dgd)
   );
 
@@ -610,5 +616,71 @@ module dt_eqa (
   end
 
   assign eqa_delay = delay_line[DT_EQA_DLY_LAG-1];
+
+  // ==========================================================================
+  // Curvature filter
+  // ==========================================================================
+  // The state carries 5 fraction bits below the 1/65536 turn of b. Every
+  // step wraps, so a curvature near the half turn is followed through it.
+  localparam integer CURV_W = DT_EQD_Z_W + 5;
+
+  reg signed [CURV_W-1:0] curv_acc;
+  reg signed [CURV_W-1:0] curv_diff;
+  reg        [       2:0] curv_shift;
+  reg        [       4:0] curv_count;
+  reg                     curv_add;
+  reg                     curv_round;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      curv_acc       <= {CURV_W{1'b0}};
+      curv_diff      <= {CURV_W{1'b0}};
+      curv_shift     <= 3'd0;
+      curv_count     <= 5'd0;
+      curv_add       <= 1'b0;
+      curv_round     <= 1'b0;
+      eqa_curv       <= {DT_EQD_Z_W{1'b0}};
+      eqa_curv_valid <= 1'b0;
+    end else if (ctl_eq_init) begin
+      curv_acc       <= {CURV_W{1'b0}};
+      curv_count     <= 5'd0;
+      curv_add       <= 1'b0;
+      curv_round     <= 1'b0;
+      eqa_curv       <= {DT_EQD_Z_W{1'b0}};
+      eqa_curv_valid <= 1'b0;
+    end else begin
+      curv_add   <= det_done;
+      curv_round <= curv_add;
+
+      if (det_done) begin
+        curv_diff  <= {det_curv, 5'd0} - curv_acc;
+        curv_shift <= curv_gain_shift(curv_count);
+      end
+
+      if (curv_add) begin
+        curv_acc <= curv_acc + (curv_diff >>> curv_shift);
+        if (curv_count != 5'd31) curv_count <= curv_count + 1'b1;
+      end
+
+      if (curv_round) begin
+        eqa_curv       <= curv_acc[CURV_W-1:5] + {{(DT_EQD_Z_W - 1) {1'b0}}, curv_acc[4]};
+        eqa_curv_valid <= 1'b1;
+      end
+    end
+  end
+
+  // floor(log2(n + 1)), at most 5: the gain follows 1/(n + 1) within a
+  // factor of two until it settles at 1/32
+  function [2:0] curv_gain_shift;
+    input [4:0] count;
+    begin
+      if (count == 5'd0) curv_gain_shift = 3'd0;
+      else if (count < 5'd3) curv_gain_shift = 3'd1;
+      else if (count < 5'd7) curv_gain_shift = 3'd2;
+      else if (count < 5'd15) curv_gain_shift = 3'd3;
+      else if (count < 5'd31) curv_gain_shift = 3'd4;
+      else curv_gain_shift = 3'd5;
+    end
+  endfunction
 
 endmodule

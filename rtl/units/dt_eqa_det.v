@@ -1,5 +1,5 @@
 // ============================================================================
-// dt_eqa_det.v : tap delay and DGD from det W(f)
+// dt_eqa_det.v : tap delay, curvature and DGD from det W(f)
 // ============================================================================
 module dt_eqa_det (
     clk,
@@ -10,6 +10,7 @@ module dt_eqa_det (
     det_busy,
     det_done,
     det_delay,
+    det_curv,
     det_dgd
 );
   parameter integer P = 64;
@@ -28,6 +29,8 @@ module dt_eqa_det (
   localparam integer DET_W = DT_EQD_DET_W;
   localparam integer CORDIC_W = DET_W + 2;
   localparam integer Z_W = DT_EQD_Z_W;
+  localparam integer ZERO_W = DT_TAP_W + 4;
+  localparam integer ZWIDE_W = ZERO_W + 10;
   localparam integer LIMIT_I = N_W - 2;
   localparam [5:0] LIMIT = LIMIT_I[5:0];
   localparam integer STEP_FORM = DT_NTAP + 1;
@@ -69,6 +72,7 @@ module dt_eqa_det (
   output wire det_busy;
   output reg det_done;
   output reg [DT_CENT_W-1:0] det_delay;
+  output reg [DT_EQD_Z_W-1:0] det_curv;
   output reg [DT_CNT16_W-1:0] det_dgd;
 
   // ==========================================================================
@@ -131,6 +135,7 @@ module dt_eqa_det (
           sum_b[gp] <= ((step_q == 7'd1) ? {SUM_W{1'b0}} : sum_b[gp]) + prod_s;
         end
       end
+
     end
   endgenerate
 
@@ -187,6 +192,77 @@ module dt_eqa_det (
       reg signed [PROD_W-1:0] prod_q[0:15];
       reg signed [ DET_W-1:0] det_q [0:3];
 
+      // ---- W(0): plain tap sums, scaled on their own -----------------------------
+      // 15 taps of 12 bits fit 16 bits, and the factor 1024 is a wiring shift
+      reg signed [ ZERO_W-1:0] sum_zero [0:NPART-1];
+      reg        [        4:0] scale0_q;
+      reg signed [    N_W-1:0] w0_q     [0:NPART-1];
+      reg signed [ PROD_W-1:0] prod0_q  [0:7];
+      reg signed [  DET_W-1:0] det0_q   [0:1];
+      wire signed [ZWIDE_W-1:0] zero_wide[0:NPART-1];
+
+      always @(posedge clk) begin : zero_sums
+        integer k;
+        reg signed [DT_TAP_W-1:0] tap;
+        if (mac) begin
+          for (k = 0; k < NPART; k = k + 1) begin
+            tap = taps_q[(((k/2)*DT_NTAP+tap_index)*2+(k%2))*DT_TAP_W+:DT_TAP_W];
+            sum_zero[k] <= ((step_q == 7'd1) ? {ZERO_W{1'b0}} : sum_zero[k]) +
+                           {{(ZERO_W - DT_TAP_W) {tap[DT_TAP_W-1]}}, tap};
+          end
+        end
+      end
+
+      genvar gz;
+      for (gz = 0; gz < NPART; gz = gz + 1) begin : g_zero_wide
+        assign zero_wide[gz] = {sum_zero[gz], 10'd0};
+      end
+
+      always @(posedge clk) begin : zero_scale
+        integer k;
+        reg [ZWIDE_W-1:0] ones;
+        ones = {ZWIDE_W{1'b0}};
+        for (k = 0; k < NPART; k = k + 1) begin
+          ones = ones | (zero_wide[k] ^ {ZWIDE_W{zero_wide[k][ZWIDE_W-1]}});
+        end
+        if (step == STEP_SCALE) scale0_q <= excess(bit_length({{(64 - ZWIDE_W) {1'b0}}, ones}), LIMIT);
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      always @(posedge clk) begin : zero_norm
+        integer k;
+        reg signed [ZWIDE_W-1:0] shifted;
+        if (step == STEP_NORM) begin
+          for (k = 0; k < NPART; k = k + 1) begin
+            shifted = zero_wide[k] >>> scale0_q;
+            w0_q[k] <= shifted[N_W-1:0];
+          end
+        end
+      end
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin : zero_products
+        if (step == STEP_PROD) begin
+          prod0_q[0] <= w0_q[0] * w0_q[6];
+          prod0_q[1] <= w0_q[1] * w0_q[7];
+          prod0_q[2] <= w0_q[0] * w0_q[7];
+          prod0_q[3] <= w0_q[1] * w0_q[6];
+          prod0_q[4] <= w0_q[2] * w0_q[4];
+          prod0_q[5] <= w0_q[3] * w0_q[5];
+          prod0_q[6] <= w0_q[2] * w0_q[5];
+          prod0_q[7] <= w0_q[3] * w0_q[4];
+        end
+      end
+
+      always @(posedge clk) begin : zero_det
+        if (step == STEP_SUM) begin
+          det0_q[0] <= widen_det(prod0_q[0]) - widen_det(prod0_q[1])
+                     - widen_det(prod0_q[4]) + widen_det(prod0_q[5]);
+          det0_q[1] <= widen_det(prod0_q[2]) + widen_det(prod0_q[3])
+                     - widen_det(prod0_q[6]) - widen_det(prod0_q[7]);
+        end
+      end
+
       always @(posedge clk) begin : det_products
         integer side;
         integer base;
@@ -220,10 +296,13 @@ module dt_eqa_det (
 
       wire [     Z_W-1:0] angle_plus;
       wire [     Z_W-1:0] angle_minus;
-      // Magnitudes are not needed for the delay
+      // Magnitudes are not needed for the delay, and the top bit of z0
+      // drops out of 2 z0 modulo the turn
       /* verilator lint_off UNUSEDSIGNAL */
+      wire [     Z_W-1:0] angle_zero;
       wire [CORDIC_W-1:0] mag_plus;
       wire [CORDIC_W-1:0] mag_minus;
+      wire [CORDIC_W-1:0] mag_zero;
       /* verilator lint_on UNUSEDSIGNAL */
 
       dt_eqa_det_cordic #(
@@ -256,6 +335,21 @@ module dt_eqa_det (
           .cordic_mag (mag_minus)
       );
 
+      dt_eqa_det_cordic #(
+          .IN_W  (DET_W),
+          .Z_W   (Z_W),
+          .ITER  (DT_EQD_ITER)
+      ) u_cordic_zero (
+          .clk        (clk),
+          .cordic_init(step == STEP_D_INIT),
+          .cordic_run (step > STEP_D_INIT && step <= STEP_D_LAST),
+          .cordic_iter(step_q - D_FIRST),
+          .cordic_x   (det0_q[0]),
+          .cordic_y   (det0_q[1]),
+          .cordic_z   (angle_zero),
+          .cordic_mag (mag_zero)
+      );
+
       // Half the slope of the determinant's phase over 2f = 1/4 of the symbol
       // rate, in 1/1024 symbol: E = -(a + 16) >>> 5 for a in 1/65536 turn
       wire [Z_W-1:0] slope = angle_plus - angle_minus;
@@ -267,15 +361,20 @@ module dt_eqa_det (
       wire signed [DT_CENT_W-1:0] quarter = {{(DT_CENT_W - Z_W + 4) {rounded[Z_W]}},
                                              rounded[Z_W:5]};
 
+      // Curvature z+ + z- - 2 z0, wrapping in 16 bits
+      wire [Z_W-1:0] curvature = angle_plus + angle_minus - {angle_zero[Z_W-2:0], 1'b0};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           det_done  <= 1'b0;
           det_delay <= {DT_CENT_W{1'b0}};
+          det_curv  <= {Z_W{1'b0}};
           det_dgd   <= {DT_CNT16_W{1'b0}};
         end else begin
           det_done <= (step == STEP_D_DONE) & ~det_abort;
           if (step == STEP_D_DONE && !det_abort) begin
             det_delay <= -quarter;
+            det_curv  <= curvature;
           end
         end
       end
@@ -504,6 +603,7 @@ module dt_eqa_det (
         if (!rst_n) begin
           det_done  <= 1'b0;
           det_delay <= {DT_CENT_W{1'b0}};
+          det_curv  <= {Z_W{1'b0}};
           det_dgd   <= {DT_CNT16_W{1'b0}};
         end else begin
           det_done <= (step == STEP_G_DONE) & ~det_abort;

@@ -9,6 +9,8 @@ module dt_fsync (
     mimo_y,
     tr_phase,
     eqa_delay,
+    eqa_curv,
+    eqa_curv_valid,
     ctl_cd_applied,
     foe_nco_freq,
     ctl_symtime,
@@ -46,6 +48,8 @@ module dt_fsync (
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
   input wire [DT_TPHASE_W-1:0] tr_phase;
   input wire [DT_CENT_W-1:0] eqa_delay;
+  input wire [15:0] eqa_curv;
+  input wire eqa_curv_valid;
   input wire [DT_CD_W-1:0] ctl_cd_applied;
   input wire [DT_NCO_W-1:0] foe_nco_freq;
   input wire [DT_TIME_W-1:0] ctl_symtime;
@@ -361,7 +365,9 @@ module dt_fsync (
       .ts_conj       (conj),
       .ctl_symtime   (ctl_symtime),
       .tr_phase      (tr_phase),
-      .eqa_delay  (eqa_delay),
+      .eqa_delay     (eqa_delay),
+      .eqa_curv      (eqa_curv),
+      .eqa_curv_valid(eqa_curv_valid),
       .ctl_cd_applied(ctl_cd_applied),
       .foe_nco_freq  (foe_nco_freq),
       .fsync_ts      (fsync_ts),

@@ -10,6 +10,8 @@ module dt_fsync_ts (
     ctl_symtime,
     tr_phase,
     eqa_delay,
+    eqa_curv,
+    eqa_curv_valid,
     ctl_cd_applied,
     foe_nco_freq,
     fsync_ts,
@@ -29,6 +31,8 @@ module dt_fsync_ts (
   input wire [DT_TIME_W-1:0] ctl_symtime;
   input wire [DT_TPHASE_W-1:0] tr_phase;
   input wire [DT_CENT_W-1:0] eqa_delay;
+  input wire [15:0] eqa_curv;
+  input wire eqa_curv_valid;
   input wire [DT_CD_W-1:0] ctl_cd_applied;
   input wire [DT_NCO_W-1:0] foe_nco_freq;
   output reg [DT_TS_W-1:0] fsync_ts;
@@ -57,6 +61,8 @@ module dt_fsync_ts (
   localparam [CNT_W-1:0] WORD_FULL = N_WORD[CNT_W-1:0];
   localparam signed [K_W-1:0] GD_K = DT_FS_GD_K[K_W-1:0];
   localparam signed [M2_W-1:0] GD_HALF = 1 << (DT_FS_GD_SHIFT2 - 1);
+  localparam integer FH_W = FO_W - 9;
+  localparam integer M3_W = 16 + FH_W;
 
   // ==========================================================================
   // Timing phase of the word leaving dt_tr
@@ -80,8 +86,13 @@ module dt_fsync_ts (
   reg signed  [DT_TPHASE_W-1:0] cap_phase;
   reg signed  [    DT_CD_W-1:0] cap_cd;
   reg signed  [       FO_W-1:0] cap_freq;
+  reg signed  [             15:0] cap_curv;
 
   wire signed [       FO_W-1:0] freq_ext = {foe_nco_freq[DT_NCO_W-1], foe_nco_freq};
+
+  // A training is a timestamp only once the curvature holds a result, so
+  // a withheld one neither closes the average nor shows on the output
+  wire take = ts_take & eqa_curv_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,14 +102,16 @@ module dt_fsync_ts (
       cap_phase <= {DT_TPHASE_W{1'b0}};
       cap_cd    <= {DT_CD_W{1'b0}};
       cap_freq  <= {FO_W{1'b0}};
+      cap_curv  <= 16'sd0;
     end else begin
-      pend <= {pend[PIPE-2:0], ts_take};
-      if (ts_take) begin
+      pend <= {pend[PIPE-2:0], take};
+      if (take) begin
         cap_time  <= ctl_symtime;
         cap_lane  <= ts_lane;
         cap_phase <= phase_line[(DT_LAT_MIMO-1)*DT_TPHASE_W+:DT_TPHASE_W];
         cap_cd    <= ctl_cd_applied;
         cap_freq  <= ts_conj ? -freq_ext : freq_ext;
+        cap_curv  <= eqa_curv;
       end
     end
   end
@@ -148,6 +161,29 @@ module dt_fsync_ts (
   end
 
   // ==========================================================================
+  // Equalizer curvature at the carrier
+  // ==========================================================================
+  // q = (b * (Fo >>> 9) + 2^15) >>> 16 is at most 8192 in magnitude, so the
+  // low 9 bits of Fo and the top bits of the rounded product are dropped.
+  reg signed [M3_W-1:0] curv_m3;
+  reg signed [  CW-1:0] curv_term;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FO_W-1:0] freq_half = cap_freq >>> 9;
+  wire signed [M3_W-1:0] curv_round = (curv_m3 + (1 << 15)) >>> 16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [FH_W-1:0] freq_high = freq_half[FH_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      curv_m3   <= {M3_W{1'b0}};
+      curv_term <= {CW{1'b0}};
+    end else begin
+      curv_m3   <= cap_curv * freq_high;
+      curv_term <= {{(CW - 16) {curv_round[15]}}, curv_round[15:0]};
+    end
+  end
+
+  // ==========================================================================
   // Group delay at the carrier
   // ==========================================================================
   // The low bits of m1 and the high bits of the rounded term are dropped on
@@ -159,6 +195,7 @@ module dt_fsync_ts (
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [M2_W-1:0] gd_m2;
   reg signed [CW-1:0] gd_term;
+  reg signed [CW-1:0] carrier_term;
   reg signed [CW-1:0] part;
   reg signed [SW-1:0] corr;
 
@@ -169,19 +206,22 @@ module dt_fsync_ts (
   wire signed [SW-1:0] timing_scaled = avg_full_q ? {{(SW - SUM_W) {avg_sum_q[SUM_W-1]}}, avg_sum_q}
                                                   : {{(SW - D_W - AVG_SHIFT) {inst_q[D_W-1]}}, inst_q, {AVG_SHIFT{1'b0}}};
 
+  // g and q are summed in a clock of their own, ahead of the constant and lane
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gd_m1   <= {M1_W{1'b0}};
-      gd_m2   <= {M2_W{1'b0}};
-      gd_term <= {CW{1'b0}};
-      part    <= {CW{1'b0}};
-      corr    <= {SW{1'b0}};
+      gd_m1        <= {M1_W{1'b0}};
+      gd_m2        <= {M2_W{1'b0}};
+      gd_term      <= {CW{1'b0}};
+      carrier_term <= {CW{1'b0}};
+      part         <= {CW{1'b0}};
+      corr         <= {SW{1'b0}};
     end else begin
-      gd_m1   <= cap_cd * cap_freq;
-      gd_m2   <= gd_m1_high * GD_K;
-      gd_term <= gd_round[CW-1:0];
-      part    <= BASE + lane_term + gd_term;
-      corr    <= part_scaled + timing_scaled;
+      gd_m1        <= cap_cd * cap_freq;
+      gd_m2        <= gd_m1_high * GD_K;
+      gd_term      <= gd_round[CW-1:0];
+      carrier_term <= gd_term + curv_term;
+      part         <= BASE + lane_term + carrier_term;
+      corr         <= part_scaled + timing_scaled;
     end
   end
 

@@ -14,6 +14,8 @@ module dt_eqa_det_tb;
   logic              busy_delay;
   logic              busy_dgd;
   logic [      15:0] delay;
+  logic [      15:0] curv;
+  logic [      15:0] unused_curv;
   logic [      15:0] dgd;
   logic [      15:0] unused_delay;
   logic [      15:0] unused_dgd;
@@ -40,6 +42,7 @@ module dt_eqa_det_tb;
       .det_busy (busy_delay),
       .det_done (done_delay),
       .det_delay(delay),
+      .det_curv (curv),
       .det_dgd  (unused_dgd)
   );
 
@@ -58,6 +61,7 @@ module dt_eqa_det_tb;
       .det_busy (busy_dgd),
       .det_done (done_dgd),
       .det_delay(unused_delay),
+      .det_curv (unused_curv),
       .det_dgd  (dgd)
   );
 
@@ -88,8 +92,8 @@ module dt_eqa_det_tb;
         if (done_delay && clocks_delay == 0) clocks_delay = k;
         if (done_dgd && clocks_dgd == 0) clocks_dgd = k;
       end
-      $fwrite(fd, "%0d %0d %0d %0d %0d %0d\n", $signed(delay), dgd, clocks_delay, clocks_dgd,
-              busy_delay, busy_dgd);
+      $fwrite(fd, "%0d %0d %0d %0d %0d %0d %0d\n", $signed(delay), dgd, clocks_delay, clocks_dgd,
+              busy_delay, busy_dgd, $signed(curv));
     end
     $fclose(fd);
     $finish;

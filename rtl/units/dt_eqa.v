@@ -630,6 +630,7 @@ module dt_eqa (
   reg        [       4:0] curv_count;
   reg                     curv_add;
   reg                     curv_round;
+  wire       [       2:0] curv_gain = curv_gain_shift(curv_count);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,7 +655,7 @@ module dt_eqa (
 
       if (det_done) begin
         curv_diff  <= {det_curv, 5'd0} - curv_acc;
-        curv_shift <= curv_gain_shift(curv_count);
+        curv_shift <= curv_gain;
       end
 
       if (curv_add) begin

@@ -172,3 +172,16 @@ def test_term_rounding_and_conjugation():
         exact = curvature * freq_word / 2**25
         assert abs(curvature_term(curvature, freq_word) - exact) <= 1.0
         assert abs(curvature_term(curvature, freq_word, conj=True) + exact) <= 1.0
+
+
+@pytest.mark.parametrize("name", sorted(CASES))
+def test_model_engine_matches(name):
+    """The bit-accurate model's engine gives the same E and b as the
+    arithmetic above on the fitted taps."""
+    import os
+    import sys
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
+    from dtmodel import eqdet
+    residual, carrier_hz, dgd_ps, pdl_db = CASES[name]
+    taps = fitted_taps(residual, carrier_hz / SYMBOL_RATE, dgd_ps, pdl_db)
+    assert eqdet.delay_and_curvature(taps) == engine(taps)

@@ -583,6 +583,127 @@ def test_delay_timeline_moves_and_training():
     assert reset.d_now(ready + 5) == 0
 
 
+def _quadratic_taps(curve, slope=0.0):
+    """Integer taps of a common filter with phase curve*f^2 + slope*f over
+    the band, the same in xx and yy and zero across."""
+    freq = np.linspace(-0.5, 0.5, 257)
+    index = np.arange(15) - 7
+    basis = np.exp(-1j * np.pi * np.outer(freq, index))
+    target = np.exp(-1j * (curve * freq**2 + slope * freq))
+    row = np.linalg.lstsq(basis, target, rcond=None)[0]
+    row *= 1000 / np.abs(np.concatenate([row.real, row.imag])).max()
+    row = np.round(row.real) + 1j * np.round(row.imag)
+    taps = np.zeros((4, 15), dtype=complex)
+    taps[0] = taps[3] = row
+    return taps
+
+
+def test_engine_curvature_of_quadratic_phase():
+    """b is the curvature of the determinant's phase over -1/8, 0 and +1/8
+    (section 4.7.11): a phase c*f^2 in each of xx and yy gives a determinant
+    phase of 2c*f^2 and b = -2 * 2c/64 turns, whatever a linear phase adds.
+    A spike has none, within the CORDIC's few LSB."""
+    from dtmodel import eqdet
+    spike = np.zeros((4, 15), dtype=complex)
+    spike[0, 8] = spike[3, 8] = 1000
+    assert abs(eqdet.curvature(spike)) <= 4
+    index = np.arange(15) - 7
+
+    def det_phase(taps, freq):
+        w = [np.sum(row * np.exp(-1j * np.pi * freq * index)) for row in taps]
+        return np.angle(w[0] * w[3] - w[1] * w[2])
+
+    for curve in (-6.0, -2.0, 2.0, 6.0):
+        for slope in (0.0, 1.5):
+            taps = _quadratic_taps(curve, slope)
+            # float curvature of the same integer taps, and the channel's own
+            turns = (det_phase(taps, 0.125) + det_phase(taps, -0.125)
+                     - 2 * det_phase(taps, 0.0)) / (2 * np.pi)
+            exact = (turns + 0.5) % 1.0 - 0.5
+            ideal = -2 * 2 * curve / 64 / (2 * np.pi)
+            b = eqdet.curvature(taps)
+            assert abs(b - 65536 * exact) <= 8, (curve, slope, b, 65536 * exact)
+            assert abs(exact - ideal) <= 0.1 * abs(ideal), (curve, slope, exact, ideal)
+    # the delay is the slope's and the curvature does not move it
+    assert eqdet.delay(_quadratic_taps(4.0)) == eqdet.delay(_quadratic_taps(0.0))
+
+
+def test_curvature_filter_start_and_gain():
+    """The first result loads directly, the shift grows as the count passes
+    1, 3, 7, 15 and 31, and a constant b is then held exactly (section
+    4.7.11)."""
+    from dtmodel import eqdet
+    state = eqdet.CurvatureFilter()
+    assert (state.value, state.valid) == (0, 0)
+    assert state.take(1000) == 1000 and state.valid == 1
+    assert state.take(2000) == 1500
+    for _ in range(400):
+        state.take(300)
+    # the floor of the shifted step leaves the state up to 31 LSB under 32 b
+    assert 299 <= state.value <= 300 and state.count == 31
+    # gain of 1/32 in steady state
+    before = state.acc
+    state.take(300 + 64)
+    assert state.acc - before == (32 * 364 - before) >> 5
+    # a b that wraps is followed through the wrap
+    state.clear()
+    state.take(32767)
+    assert state.take(-32768) in (32767, -32768)
+
+
+def test_curvature_timeline_shows_and_cancels():
+    """eqa_curv shows a result 3 clocks after the delay is ready, and a
+    ctl_eq_init within those clocks cancels it and clears the bit."""
+    from dtmodel import eqdet
+    taps = _quadratic_taps(4.0)
+    b = eqdet.curvature(taps)
+    ready = 100 + eqdet.DELAY_READY
+    timeline = eqdet.DelayTimeline([0], [taps], starts=[100, 400], moves=[], inits=[],
+                                   first=0)
+    assert timeline.curv(ready + 2) == (0, 0)
+    assert timeline.curv(ready + 3) == (b, 1)
+    cancelled = eqdet.DelayTimeline([0], [taps], starts=[100], moves=[],
+                                    inits=[ready + 2], first=0)
+    assert cancelled.curv(ready + 3) == (0, 0) and cancelled.curv(ready + 100) == (0, 0)
+    later = eqdet.DelayTimeline([0], [taps], starts=[100, 400], moves=[], inits=[300],
+                                first=0)
+    assert later.curv(ready + 3) == (b, 1) and later.curv(301) == (0, 0)
+    assert later.curv(400 + eqdet.DELAY_READY + 3) == (b, 1)
+
+
+def test_timestamp_curvature_term_and_valid_bit():
+    """A training with eqa_curv_valid low is no stamp and does not open the
+    average, and q = (curv * (Fo >>> 9) + 2^15) >>> 16 joins the fixed part
+    (section 4.8.7)."""
+    from dtmodel import fsync as fsync_model
+    params = Params(16)
+    sync = fsync_model.Fsync(16, params.FRAME_LEN, params.TRAIN_LEN, params.PILOT_GAP)
+    words = sync.fp.words
+    cycles = np.arange(0, 4 * words)
+    index = cycles % words
+    found = np.ones(cycles.size, dtype=bool)
+    lane = np.zeros(cycles.size, dtype=np.int64)
+    conj = np.zeros(cycles.size, dtype=np.int64)
+
+    def run(curv, valid_from, freq):
+        def terms(cycle):
+            return (16 * cycle, 0, 0, 0, freq, curv, int(cycle >= valid_from))
+        terms.k0 = 0
+        return sync.timestamps(cycles, found, lane, index, conj, lambda cycle: True, terms)
+
+    plain = run(0, 0, 1 << 20)
+    held = run(0, words, 1 << 20)
+    assert len(held) == len(plain) - 1 and held == plain[1:]
+    bent = run(3240, 0, 589824)
+    flat = run(0, 0, 589824)
+    q = (3240 * (589824 >> 9) + (1 << 15)) >> 16
+    assert q == 57
+    shift = 4 + int(np.log2(words))
+    for (cycle_a, a), (cycle_b, b) in zip(bent, flat):
+        assert cycle_a == cycle_b
+        assert a - b == ((words * q + 8 * words) >> shift) - ((8 * words) >> shift)
+
+
 class _Level:
     def __init__(self, value):
         self.value = value

@@ -462,7 +462,8 @@ def stamp_split(run, config):
     when the sampling phase moves. The rest is then the stamp's rounding to
     1/64 symbol (at most 8/1024) and any constant error of the formula."""
     from dtmodel.check import Context, _eqa_delay, _foe_frequency
-    from dtmodel.fsync import CENT_DELAY, GROUP_DELAY_SCALE, TS_DELAY, centroid_at
+    from dtmodel.fsync import (CENT_DELAY, CURV_CARRIER_SHIFT, GROUP_DELAY_SCALE, TS_DELAY,
+                               centroid_at)
     from dtmodel.mimo import unpack_taps
     from dtmodel.record import read_stream
     sizes = run.sizes
@@ -498,11 +499,14 @@ def stamp_split(run, config):
         conj = int(conj_at.get(t0 + params.DT_LAT_FSYNC, "0"), 16)
         word = -frequency(t0) if conj else frequency(t0)
         g = ((((applied * word) >> 14) * GROUP_DELAY_SCALE) + (1 << 25)) >> 26
+        curv = equalizer_delay.curv(int(t0))[0]
+        q = (curv * (word >> CURV_CARRIER_SHIFT) + (1 << 15)) >> 16
         total = 16.0 * (frame.stamp - 64.0 * (run.truth[index] / 2.0 + offset))
         item = {"cycle": int(t0), "total": total, "timing": timing, "centroid": centroid,
                 "group_delay": g - true_delay, "averaging": averaging, "g": int(g),
-                "true_delay": true_delay}
-        item["rest"] = total - timing - centroid - item["group_delay"] - averaging
+                "curvature": int(q), "true_delay": true_delay}
+        item["rest"] = (total - timing - centroid - item["group_delay"] - item["curvature"]
+                        - averaging)
         split.append(item)
         previous = t0
     return split

@@ -590,9 +590,10 @@ def check_fsync(ctx, report):
         position = int(np.searchsorted(tr.cycles, cycle - p.DT_LAT_MIMO, side="right")) - 1
         phi = int(phases[position]) if position >= 0 else 0
         cent = equalizer_delay(cycle + fsync_model.CENT_DELAY)
+        curv, curv_valid = equalizer_delay.curv(cycle)
         return (int(ctx.config("ctl_symtime", cycle)), phi, cent,
                 signed_int(int(ctx.config("ctl_cd_applied", cycle)), p.DT_CD_W),
-                frequency(cycle))
+                frequency(cycle), curv, curv_valid)
     terms.k0 = fsync_model.k0_constant(p)
     stamps = model.timestamps(mimo.cycles, found, lane, tag_index, conj, lock_at, terms)
     recorded = ctx.events.of("fsync_ts_valid")

@@ -22,6 +22,13 @@ MOVE_STEP   = 512
 DGD_BLOCK   = 128
 DGD_SHOWN   = 83
 
+# ---- Curvature filter --------------------------------------------------------------
+CURV_FRAC   = 5
+CURV_ACC_W  = 21
+CURV_W      = 16
+CURV_COUNT  = 31
+CURV_SHOWN  = 3
+
 # Filters in bus order
 XX, XY, YX, YY = 0, 1, 2, 3
 
@@ -91,19 +98,68 @@ def cordic(x, y):
     return z % 65536, x
 
 
-def delay(taps):
-    """E, the equalizer delay in 1/1024 symbol, of one bus tap set (4, 15)."""
+def _signed(value, width):
+    value %= 1 << width
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def centre_sums(taps):
+    """S_f = 1024 times the tap sum of each filter, W(0), as (real, imag)."""
+    taps = np.asarray(taps)
+    return [(1024 * sum(int(h.real) for h in taps[f]), 1024 * sum(int(h.imag) for h in taps[f]))
+            for f in range(4)]
+
+
+def _angles(taps):
     upper, lower = responses(taps)
     scaled = _scaled(upper + lower)
     u, v = scaled[:4], scaled[4:]
+    w = _scaled(centre_sums(taps))
     d_plus = _sub(_mul(u[XX], u[YY]), _mul(u[XY], u[YX]))
     d_minus = _sub(_mul(v[XX], v[YY]), _mul(v[XY], v[YX]))
-    z_plus, _ = cordic(*d_plus)
-    z_minus, _ = cordic(*d_minus)
-    a = (z_plus - z_minus) % 65536
-    if a >= 32768:
-        a -= 65536
-    return -((a + 16) >> 5)
+    d_zero = _sub(_mul(w[XX], w[YY]), _mul(w[XY], w[YX]))
+    return cordic(*d_plus)[0], cordic(*d_minus)[0], cordic(*d_zero)[0]
+
+
+def delay_and_curvature(taps):
+    """E in 1/1024 symbol and b in 1/65536 turn of one bus tap set (4, 15)."""
+    z_plus, z_minus, z_zero = _angles(taps)
+    a = _signed(z_plus - z_minus, 16)
+    b = _signed(z_plus + z_minus - 2 * z_zero, 16)
+    return -((a + 16) >> 5), b
+
+
+def delay(taps):
+    """E, the equalizer delay in 1/1024 symbol, of one bus tap set (4, 15)."""
+    return delay_and_curvature(taps)[0]
+
+
+def curvature(taps):
+    """b, the curvature of the phase of det W over -1/8, 0 and +1/8, in
+    1/65536 turn."""
+    return delay_and_curvature(taps)[1]
+
+
+class CurvatureFilter:
+    """C_acc, its count and eqa_curv of section 4.7.11, one result at a time."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.acc = 0
+        self.count = 0
+        self.value = 0
+        self.valid = 0
+
+    def take(self, b):
+        difference = _signed((b << CURV_FRAC) - self.acc, CURV_ACC_W)
+        shift = min((self.count + 1).bit_length() - 1, CURV_FRAC)
+        self.acc = _signed(self.acc + (difference >> shift), CURV_ACC_W)
+        self.count = min(self.count + 1, CURV_COUNT)
+        self.value = _signed((self.acc + (1 << (CURV_FRAC - 1))) >> CURV_FRAC, CURV_W)
+        self.valid = 1
+        return self.value
 
 
 def dgd(taps):
@@ -158,7 +214,8 @@ class DelayTimeline:
                         | {clock + DELAY_READY for clock in start_set})
         d_now = s_mv = 0
         ready_at = None
-        result = 0
+        result = bend = 0
+        completed = []
         changes = [(first, 0)]
         self.results = []
         for clock in events:
@@ -174,14 +231,46 @@ class DelayTimeline:
             d_next = result + s_mv + step if ready else d_now + step
             if ready:
                 ready_at = None
+                completed.append((clock, bend))
             if starting:
-                result = delay(self.bus_at(clock))
+                result, bend = delay_and_curvature(self.bus_at(clock))
                 ready_at = clock + DELAY_READY
                 self.results.append((clock, result))
             s_mv, d_now = s_next, d_next
             changes.append((clock + 1, d_now))
         self.cycles = np.array([clock for clock, _ in changes], dtype=np.int64)
         self.values = [value for _, value in changes]
+        self.completed = completed
+        self._curvature_timeline(completed, sorted(init_set), first)
+
+    def _curvature_timeline(self, completed, inits, first):
+        """eqa_curv and eqa_curv_valid by clock. A result ready at clock k
+        shows from k + 3 unless a ctl_eq_init in clocks k to k + 2 cancels it,
+        and a ctl_eq_init clears both from the next clock."""
+        events = [(clock, 0, None) for clock in inits]
+        events += [(clock, 1, b) for clock, b in completed]
+        events.sort()
+        init_clocks = np.asarray(inits, dtype=np.int64)
+        state = CurvatureFilter()
+        changes = [(first, 0, 0)]
+        for clock, kind, b in events:
+            if kind == 0:
+                state.clear()
+                changes.append((clock + 1, 0, 0))
+                continue
+            position = int(np.searchsorted(init_clocks, clock, side="left"))
+            if position < len(init_clocks) and init_clocks[position] <= clock + CURV_SHOWN - 1:
+                continue
+            state.take(b)
+            changes.append((clock + CURV_SHOWN, state.value, state.valid))
+        changes.sort(key=lambda item: item[0])
+        self.curv_cycles = np.array([clock for clock, _, _ in changes], dtype=np.int64)
+        self.curv_values = [(value, valid) for _, value, valid in changes]
+
+    def curv(self, clock):
+        """(eqa_curv, eqa_curv_valid) at a clock."""
+        position = int(np.searchsorted(self.curv_cycles, clock, side="right")) - 1
+        return self.curv_values[position] if position >= 0 else (0, 0)
 
     def bus_at(self, clock):
         position = int(np.searchsorted(self.taps_cycles, clock, side="right")) - 1

@@ -16,6 +16,7 @@ TS_WIDTH          = 48
 TS_DELAY          = 17
 CENT_DELAY        = 14
 CENT_PIPE         = 17
+CURV_CARRIER_SHIFT = 9
 QUAD_DELAY        = 6
 
 
@@ -243,7 +244,8 @@ class Fsync:
 
     # ---- Timestamp ------------------------------------------------------------------------
     def timestamps(self, cycles, found, lane, tag_index, conj, lock_at, terms):
-        """terms: callable per clock returning (T, phi, cent, cd_applied, F).
+        """terms: callable per clock returning (T, phi, cent, cd_applied, F,
+        curv, curv_valid).
 
         The timing term is the mean of phi - cent over the clocks since the
         previous stamp when that stamp came exactly one superframe earlier,
@@ -258,16 +260,19 @@ class Fsync:
             cycle = int(cycle)
             if not (found[row] and tag_index[row] == 0 and lock_at(cycle)):
                 continue
-            symtime, phi, cent, cd_applied, freq = terms(cycle)
+            symtime, phi, cent, cd_applied, freq, curv, curv_valid = terms(cycle)
+            if not curv_valid:
+                continue
             fo = -freq if conj[row] else freq
             m1 = cd_applied * fo
             m2 = (m1 >> 14) * GROUP_DELAY_SCALE
             g = (m2 + (1 << 25)) >> 26
-            fixed = k0 + 1024 * int(lane[row]) + g
+            q = (curv * (fo >> CURV_CARRIER_SHIFT) + (1 << 15)) >> 16
+            fixed = k0 + 1024 * int(lane[row]) + g + q
             if previous is not None and cycle - previous == words:
                 total = 0
                 for clock in range(previous + 1, cycle + 1):
-                    _, phi_t, cent_t, _, _ = terms(clock)
+                    phi_t, cent_t = terms(clock)[1:3]
                     total += phi_t - cent_t
                 corr = words * fixed + total
             else:

@@ -225,7 +225,7 @@ class DelayTimeline:
                 ready_at = None
                 changes.append((clock + 1, 0))
                 continue
-            starting = clock in start_set and ready_at is None
+            starting = clock in start_set and ready_at in (None, clock)
             ready = ready_at == clock
             s_next = step if starting else s_mv + step
             d_next = result + s_mv + step if ready else d_now + step

@@ -64,6 +64,8 @@ eqa_shift_req    out   1                 recentering request, one clock
 eqa_shift_dir    out   1                 request direction, section 4.7.9
 eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
+eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
+eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
 eqa_out_power    out   16                mean output power, symbol LSB squared
@@ -726,6 +728,18 @@ phase slope of ``det W(f)`` is the mean arrival of the two principal states,
 whatever their powers and the SOP. The centroid still drives recentering
 (section 4.7.9).
 
+The timestamp needs the delay at the carrier, and the slope taken around
+the local oscillator is that delay only while the phase of ``det W(f)`` is
+linear. Residual CD, the part of the fiber's dispersion that the CD bank
+leaves and the taps absorb, adds a phase that is even in ``f``. The slope
+between ``+f`` and ``-f`` does not see it, although the taps move a signal
+at carrier ``f_c`` earlier by ``lambda^2 * R * f_c / c`` for a residual
+``R``. The engine therefore also evaluates ``W(0)`` and reports the
+curvature ``b`` of the determinant's phase over the three frequencies. For
+a phase that is quadratic in ``f``, as residual CD, first-order PMD and PDL
+give, the delay of the taps at ``f_c`` (cycles per symbol) is ``E - b *
+f_c / 2`` in 1/1024 symbol. dt_fsync applies the carrier (section 4.8.7).
+
 The delay is computed by a sequential engine (``dt_eqa_det``) once per
 superframe, on the taps of the training word. The same engine, built with
 its DGD stage, serves the DGD monitor (section 4.12.5). The slope is taken
@@ -750,14 +764,30 @@ integers, filters ``f`` = xx, xy, yx, yy, taps ``m`` = 0 to 14, ``k = m -
    z+   = angle(d+),   z- = angle(d-)                               CORDIC below
    a    = z+ - z- mod 2^16, as a signed value                       1/65536 turn
    E    = -((a + 16) >>> 5)                                         1/1024 symbol
+   S_f  = 1024 * sum_m h_f[m]                                       W(0), s26
+   e0   = max(0, L0 - 14)                                           L0 below
+   w_f  = S_f >>> e0                                                each part, s16
+   d0   = w_xx w_yy - w_xy w_yx                                     complex, s33
+   z0   = angle(d0)                                                 CORDIC below
+   b    = z+ + z- - 2 z0 mod 2^16, as a signed value                1/65536 turn
 
-``L`` is the smallest ``b`` for which every part of every ``U_f`` and ``V_f``
-lies in ``[-2^b, 2^b)``, so the scaled parts lie in ``[-2^14, 2^14)``. The
+``L`` is the smallest ``n`` for which every part of every ``U_f`` and ``V_f``
+lies in ``[-2^n, 2^n)``, so the scaled parts lie in ``[-2^14, 2^14)``. The
 table values are c = 1024, 946, 724, 392, 0, -392, -724, -946 and s = 0,
 392, 724, 946, 1024, 946, 724, 392 for ``|k|`` = 0 to 7, with ``s`` odd in
 ``k``. ``E`` is in ``[-1024, 1024]`` and has the sign of the centroid, so a
 spike one sample above the center tap in both ``xx`` and ``yy`` gives
 ``E = 512``.
+
+``L0`` is found as ``L`` but over the parts of the four ``S_f`` alone, so
+``W(0)`` does not change the scaling of ``U`` and ``V``, and ``E`` is the
+same as without it. The tap sums ``sum_m h_f[m]`` fit in 16 bits and can be
+kept unscaled, with the factor 1024 folded into the shift. A recentering
+move or a common delay adds a phase linear in ``f``, and a constant phase
+or an exchange of the rows cancels, so neither changes ``b``. Residual CD
+of ``R`` ps/nm gives ``b = 2048 * lambda^2 * R * Rs^2 / c``, 10.756 per
+ps/nm at 1550 nm and 25.6 GBd, and ``b`` wraps beyond ±3,046 ps/nm,
+far outside the residual that dt_cde leaves.
 
 The angle of a complex value ``(x, y)`` of 33 bits is taken by a vectoring
 CORDIC in 35 bits. If ``x < 0`` the value is negated and ``z`` starts at
@@ -802,7 +832,13 @@ a done pulse in that clock, and the engine is idle again from the clock of
 the done pulse. A start while the engine is busy is ignored, and an abort
 returns it to idle without a result. Every stage is one multiply of at most
 16 by 16 bits, one add, or one step of the CORDIC, the division or the
-square root, which take one bit or iteration per clock.
+square root, which take one bit or iteration per clock. The sums of ``W(0)`` are taken in the same clocks as ``A`` and ``B``,
+and the scaling, the determinant and the CORDIC of ``d0`` run beside those
+of ``d+`` and ``d-`` in a third CORDIC. ``b`` is on the engine's output
+with the delay from clock ``s + 36``, with the same done pulse, so the
+schedule does not change. The last stage adds ``z+``, ``z-`` and ``-2 z0``
+in 16 bits. ``W(0)`` belongs to the delay path, and the engine built with
+its DGD stage for dt_ctl has none.
 
 **The delay on the bus.** dt_eqa starts its engine on dt_fsync's training
 word, in a clock with ``fsync_valid``, the tag's valid bit, a tag word
@@ -840,12 +876,59 @@ clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a
 superframe (section 4.8.7) takes its first 40 words from the training
 before the one that opened it and the rest from the one that opened it.
 
+**The curvature on the bus.** One training's ``b`` is too noisy for the
+timestamp, because dt_fsync scales it by half the carrier frequency while
+the noise of ``b`` does not depend on the residual CD. The residual CD is
+static in lock, so the unit filters ``b`` over the trainings and publishes
+the filtered value. The filter state ``C_acc`` is a 21-bit two's complement
+value in 1/(32*65536) turn, and ``n`` counts the results taken since the
+filter was cleared, saturating at 31. With the result of the engine ready at
+clock ``k``, at the end of the clocks given:
+
+.. code-block:: none
+
+   reset or ctl_eq_init:  C_acc <- 0,  n <- 0,  eqa_curv <- 0,  eqa_curv_valid <- 0
+   delay ready at k:      C_dif <- 32*b - C_acc                        s21, mod 2^21
+                          C_sh  <- min(floor(log2(n + 1)), 5)
+   k + 1:                 C_acc <- C_acc + (C_dif >>> C_sh)             s21, mod 2^21
+                          n     <- min(n + 1, 31)
+   k + 2:                 eqa_curv <- (C_acc + 16) >>> 5                s16, mod 2^16
+                          eqa_curv_valid <- 1
+
+The first result after a clear has ``C_sh = 0`` and loads ``32*b``
+directly. The shift then grows as the count passes 1, 3, 7, 15 and 31, so
+the gain stays within a factor of two of ``1/(n + 1)`` and the start
+approximates a running mean. From the 32nd result on, the filter is a
+first-order average with a gain of 1/32, whose time constant is 32
+trainings (10.2 us at 25.6 GBd), and the standard deviation of
+``eqa_curv`` is 0.126 of that of one training's ``b``. All three steps work
+modulo their widths, so a ``b`` that wraps at ±32,768 is followed through
+the wrap. A ``ctl_eq_init`` or a reset in clock ``k``, ``k + 1`` or ``k +
+2`` takes precedence and cancels the steps still pending. ``eqa_curv``
+changes 3 clocks after the delay's done pulse, and dt_fsync reads it only
+at a training word, where it holds the results up to that of the training
+one superframe earlier. The result is ready 38 clocks after that training
+reached dt_fsync and ``eqa_curv`` 41 clocks after it, so trainings must be
+at least 41 clocks apart (128 at ``P = 64``).
+
+A move does not change ``b`` (a phase linear in ``f``) and does not step
+the filter. A singular firing neither clears the filter nor ``eqa_curv_valid``.
+The residual CD does not change at a firing, and the reload hold keeps the
+reloaded Y row out of the engine, so ``eqa_curv`` holds the estimate from
+before the firing. The CD bank changes ``ctl_cd_applied`` only in CD_LOAD,
+which follows the ``ctl_eq_init`` of FLUSH (section 4.12.3), so a new applied
+CD always restarts the filter. ``eqa_curv_valid`` stays high until reset or
+``ctl_eq_init``, and dt_fsync takes no timestamp while it is low (section
+4.8.7).
+
 The engine was checked against the channel in ``make test``
 (``test_ctl_dgd_unit.py::test_engine_against_channel``) on taps converged by
 the floating-point equalizer model (CMA, then DD with the out-of-band leak,
 DP-QPSK at Es/N0 10 dB, ``P = 64``) through the emulator's PMD and PDL
 model. The true delay is the mean arrival of the two principal states. The
 results are given in the following table, in 1/64 symbol for the delays.
+The test predates ``W(0)`` and has no case with residual CD, so ``b`` has
+not been run on adapted taps.
 
 ========= ======== ========== ================ =================== ============
 DGD       PDL      delay      engine delay     centroid error      DGD read,

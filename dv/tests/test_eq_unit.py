@@ -1261,20 +1261,16 @@ def test_singularity_dd(harness):
 # Clocks from a training word to its delay on eqa_delay, and the reload
 # hold, from the dt_eqa section (section 4.7.11)
 DELAY_LAT = 37 + 17
+CURV_LAT = 37 + 3
 RELOAD_HOLD = 16384 // P
 
 
-def test_delay_held_after_singular_reload(harness):
-    """Nearly parallel rows are loaded at reset release and held in mode 0
-    while a training starts the delay engine, so eqa_delay takes the
-    engine's delay of those taps. CMA then fires the detector. Trainings
-    during the reload hold must start nothing, so eqa_delay keeps the
-    figure from before the reload (there are no moves), although the
-    reloaded taps have a different delay. The first training after the
-    hold must bring the delay of its own taps. Expected delays come from
-    the integer engine reference of the specification."""
-    from dtmodel import eqfloat
-
+def reload_scenario(harness):
+    """Nearly parallel rows loaded at reset release and held in mode 0
+    while a training starts the delay engine, then CMA fires the detector.
+    Trainings are placed before the firing, inside the reload hold and
+    after it. Returns the records, the firing clock, the training clocks
+    and the row count."""
     rng = np.random.default_rng(73)
     hold_until = 120
     count = hold_until + RELOAD_HOLD + 260
@@ -1300,11 +1296,24 @@ def test_delay_held_after_singular_reload(harness):
     assert after + DELAY_LAT + 20 < count
     records = run(harness, "reload_hold", rows, load=(0, loaded),
                   trains=[before] + inside + [after])
-    taps = tap_rows(records)
-    delay = np.array([signed(int(r[11], 16), 16) for r in records])
     singular = [k - 1 for k, r in enumerate(records) if int(r[7])]
     assert singular[:1] == [fire], "the trainings moved the firing"
     assert fire > before + DELAY_LAT, "the detector fired before the first delay"
+    return records, fire, before, inside, after, count
+
+
+def test_delay_held_after_singular_reload(harness):
+    """Trainings during the reload hold after a singular firing must start
+    nothing, so eqa_delay keeps the figure from before the reload (there
+    are no moves), although the reloaded taps have a different delay. The
+    first training after the hold must bring the delay of its own taps.
+    Expected delays come from the integer engine reference of the
+    specification."""
+    from dtmodel import eqfloat
+
+    records, fire, before, inside, after, count = reload_scenario(harness)
+    taps = tap_rows(records)
+    delay = np.array([signed(int(r[11], 16), 16) for r in records])
 
     held = eqfloat.engine_reference(taps[before])[0]
     inside_refs = [eqfloat.engine_reference(taps[k])[0] for k in inside]
@@ -1326,6 +1335,43 @@ def test_delay_held_after_singular_reload(harness):
     bad = np.flatnonzero((delay != expected) & checked)
     assert bad.size == 0, "eqa_delay differs at clocks %s: %s for %s" % (
         bad[:6], delay[bad[:6]], expected[bad[:6]])
+
+
+def test_curvature_filter_across_singular_reload(harness):
+    """eqa_curv and eqa_curv_valid over the reload scenario. The first
+    result loads the filter, a singular firing neither clears it nor its
+    valid bit, the trainings inside the reload hold add nothing, and the
+    first result after the hold enters with a gain of 1/2. Expected values
+    come from the model's engine curvature and filter."""
+    from dtmodel import eqdet
+
+    records, fire, before, inside, after, count = reload_scenario(harness)
+    taps = tap_rows(records)
+    curv = np.array([signed(int(r[12], 16), 16) for r in records])
+    valid = np.array([int(r[13]) for r in records])
+
+    bend_before = eqdet.curvature(taps[before])
+    bend_after = eqdet.curvature(taps[after])
+    state = eqdet.CurvatureFilter()
+    first = state.take(bend_before)
+    second = state.take(bend_after)
+    print("b %d before the firing at clock %d and %d after the hold, eqa_curv %d then %d"
+          % (bend_before, fire, bend_after, first, second))
+    assert first != second, "the two results do not tell the filter steps apart"
+
+    # One clock on either side of each stated arrival is left out, as for
+    # the delay above
+    expected = np.zeros(count, dtype=int)
+    expected_valid = np.zeros(count, dtype=int)
+    expected[before + CURV_LAT:] = first
+    expected_valid[before + CURV_LAT:] = 1
+    expected[after + CURV_LAT:] = second
+    checked = np.ones(count, dtype=bool)
+    for clock in (before + CURV_LAT, after + CURV_LAT):
+        checked[clock - 1:clock + 2] = False
+    bad = np.flatnonzero(((curv != expected) | (valid != expected_valid)) & checked)
+    assert bad.size == 0, "eqa_curv, valid differ at clocks %s: %s, %s for %s, %s" % (
+        bad[:6], curv[bad[:6]], valid[bad[:6]], expected[bad[:6]], expected_valid[bad[:6]])
 
 
 def test_delay_arrival_after_training(harness):

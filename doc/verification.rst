@@ -281,14 +281,192 @@ following table. No line is excluded only because no test reaches it.
 4.3 Results
 -----------
 
-The figures below come from one session of ``make coverage`` on three
-workers, on the design at commit ``b690f19``, whose RTL this branch does
-not change. The tests and the Makefile were those of commit ``1eb0859``.
-The pytest session ran every listed test in 1 hour 56 minutes, and the
-target's report step then gave the figures below and failed. The shared
-machine had no free memory for most of the run, and every simulation ran
-several times slower than on an idle machine. ``make coverage`` has not
-passed on this design.
+``make coverage`` has not passed on this design, and no complete run of it
+has figures on the present tests. A run of the whole target on three
+workers was started at 17:21 UTC on commit ``aaeec3d``, whose RTL is that
+of ``6d8a792``, with the dt_tr unit tests, the dt_ctl unit tests, the
+dt_cde scans, the raised limits and the rule for expected failures of
+section 4.1. The shared machine had no free memory for most of that time,
+and by 18:28 UTC its ``P = 16`` coverage build had not started. The run was
+then interrupted, because it could not end before the ``P = 64`` product
+build came back onto the machine, and its report step ran on the data of
+the tests that had finished. It took 1 hour 7 minutes 35 seconds in all.
+
+Of the tests that finished, 70 passed, 3 were expected failures that ended
+on their own checks (``test_qpsk_timing_loop_p4``,
+``test_eq_unit.py::test_delay_arrival_after_training`` and
+``test_tr_unit.py::test_loop_disable_with_centre_moved``, all listed in
+section 12) and 1 failed. The failure is
+``test_cpr_unit.py::test_estimate_and_decision_error[64]``, whose ``P = 64``
+coverage build was ended after 52 minutes by a SIGTERM to its compiler,
+well inside its raised limit of 2 hours. Where the signal came from is not
+known, and the kernel log shows no memory kill of that build. The ``P =
+16`` tests, four of the five ``P = 4`` files and most of ``test_cpr_unit``
+did not run, so the report failed on them as tests without an outcome and
+on five missed cover points.
+
+The report of that run gives the following figures per unit. They are
+partial for every unit that the tests left out reach, and they are not the
+target's result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 12 18 12 14
+
+   * - unit
+     - lines hit
+     - lines
+     - branches hit
+     - branches
+     - excluded
+   * - dt_cdc
+     - 18 / 18
+     - 100.0%
+     - 32 / 34
+     - 94.1%
+     - 262
+   * - dt_cde
+     - 31 / 31
+     - 100.0%
+     - 76 / 79
+     - 96.2%
+     - 2829
+   * - dt_cdg
+     - 22 / 22
+     - 100.0%
+     - 14 / 14
+     - 100.0%
+     - 17
+   * - ``rtl/common``
+     - 3 / 3
+     - 100.0%
+     - 10 / 10
+     - 100.0%
+     - 0
+   * - dt_cpr
+     - 150 / 154
+     - 97.4%
+     - 130 / 142
+     - 91.5%
+     - 69
+   * - dt_ctl
+     - 164 / 174
+     - 94.3%
+     - 242 / 266
+     - 91.0%
+     - 0
+   * - dt_dmap
+     - 94 / 99
+     - 94.9%
+     - 115 / 121
+     - 95.0%
+     - 0
+   * - dt_eqa
+     - 231 / 233
+     - 99.1%
+     - 284 / 286
+     - 99.3%
+     - 0
+   * - dt_fe
+     - 43 / 55
+     - 78.2%
+     - 46 / 50
+     - 92.0%
+     - 66
+   * - dt_foe
+     - 45 / 45
+     - 100.0%
+     - 71 / 72
+     - 98.6%
+     - 260
+   * - dt_fsync
+     - 45 / 48
+     - 93.8%
+     - 113 / 123
+     - 91.9%
+     - 20
+   * - dt_mimo
+     - 21 / 22
+     - 95.5%
+     - 6 / 6
+     - 100.0%
+     - 0
+   * - dt_tr
+     - 61 / 61
+     - 100.0%
+     - 119 / 123
+     - 96.7%
+     - 532
+   * - total
+     - 928 / 965
+     - 96.2%
+     - 1258 / 1326
+     - 94.9%
+     - 4055
+
+dt_tr is at 119 of 123 branches (96.7%) with every line hit, reached by
+``test_tr_unit`` and ``test_top_small`` alone, so the ``P = 16`` tests can
+only add to it. dt_fe is at 78.2% of lines there because
+``test_top_small_fe`` did not run. In the partial session below, which
+ran it, dt_fe has 55 of 55 lines and 49 of 50 branches.
+
+Two pytest sessions of the coverage plugin ran before it, and their data
+was merged by ``python3 dv/coverage/line_coverage.py report`` (the report
+step of ``make coverage``). The first ran the five ``P = 4`` files on two
+workers in 35 minutes 31 seconds, with 14 passed and
+``test_qpsk_timing_loop_p4`` an expected failure. The second ran
+``test_tr_unit.py``, whose four tests passed (the loop-disable test was
+added later). Together they give dt_tr 61 of 61 lines and 119 of 123
+branches, as above, and dt_fe 55 of 55 lines (100.0%) and 49 of 50 branches
+(98.0%). The four dt_tr points left are saturations (section 4.4).
+
+The 14 tests that failed in the earlier run are given in the following
+table with their result on the plain build and under coverage in the runs
+above. Only ``test_estimate_and_decision_error[64]`` fails under coverage
+and passes on the plain build, and both of its failures under coverage
+were of its build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - test
+     - plain build
+     - under coverage now
+   * - ``test_qpsk_random_state_p4``, ``test_qpsk_coarse_offset_p4``,
+       ``test_training_misses_drop_frame_p4``,
+       ``test_timing_loop_enable_word_p4``,
+       ``test_reset_values_after_each_reset_p4``
+     - pass (the CI run of commit ``8d53825``)
+     - pass, after the dt_tr changes that turned the coherence test off at
+       ``P = 4`` and held ``synth_freq`` at 0 in reset
+   * - ``test_qpsk_timing_loop_p4``
+     - expected failure (the CI run of commit ``8d53825``)
+     - expected failure, listed in section 12.1
+   * - ``test_pilot_errors`` at ``P`` = 8, 16 and 64
+     - pass (the CI run of commit ``8d53825``), after the test was
+       corrected
+     - not reached
+   * - ``test_estimate_and_decision_error[64]``
+     - pass (19 s, run here)
+     - fail, its build ended by a SIGTERM (above). It failed earlier on its
+       30 minute build limit.
+   * - ``test_training_miss_loses_lock``,
+       ``test_loop_at_rail_recovers[minus100]``,
+       ``test_recentering_toward_dgd``
+     - fail at the same checks (run here), expected failures
+     - not reached
+   * - ``test_weak_blocks_hold_phase``
+     - expected failure (the CI run of commit ``8d53825``)
+     - not reached
+
+The rest of this section gives the last complete run. Its figures come
+from one session of ``make coverage`` on three workers, on the design at
+commit ``b690f19``. The tests and the Makefile were those of commit
+``1eb0859``. The pytest session ran every listed test in 1 hour 56
+minutes, and the target's report step then gave the figures below and
+failed. The shared machine had no free memory for most of the run, and
+every simulation ran several times slower than on an idle machine.
 
 Because the session was not expected to reach its last tests in time,
 ``test_recentering_toward_dgd`` and ``test_weak_blocks_hold_phase`` were
@@ -445,68 +623,158 @@ branches of dt_tr and on the 14 failed tests. The generated bias table ``dt_cde_
 4.4 Uncovered code
 ------------------
 
-The run of section 4.3 leaves 73 points uncovered, listed in
-``build/coverage/missed.txt``. The 16 points of dt_tr, the one unit below
-the target, were read in the RTL and are grouped in the following table. A
-case arm is one point here, although it counts in both figures.
+The interrupted run of section 4.3 leaves 98 points uncovered, listed in
+``build/coverage/missed.txt``, but it ran too few tests for that list to
+stand for the target. This section therefore reads the points that the
+earlier complete run missed. A case arm is one point here, although it
+counts in both figures.
+
+The points of dt_tr that the earlier run missed are now reached by the
+unit tests of ``test_tr_unit.py``. They drive dt_tr alone at ``P = 4``
+with band-edge blocks that carry a chosen phase, or none for a dark block,
+and compare every output in every clock with the model. The tests and the
+code they reach are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 50 40
+   :widths: 45 55
 
-   * - points
-     - code
-     - reachable at the sizes run
-   * - 4
-     - Loop update of dt_tr_loop with a weak block or a held integrator
-       (the integrator kept, the proportional part zeroed and the centre
-       not stepped), and a clock without a loop update while the loop is
-       enabled.
-     - Yes. ``test_weak_blocks_hold_phase`` aims at them but fails
-       (section 12), and ``test_gap_without_blocks`` makes the clock
-       without an update but is not in the coverage list.
-   * - 1
-     - The integrator at its lower rail.
-     - Yes, by ``test_loop_at_rail_recovers[minus100]``, which fails
-       (section 12). The upper rail is hit by the ``plus100`` case.
-   * - 2
-     - Two arms of the loop centre stepping toward a moved target.
-     - Yes, with a recentering in lock followed by 64 integrator steps
-       with the loop enabled. No passing run under coverage made them, and
-       why the runs that recenter do not was not checked.
-   * - 1
-     - Interpolator select of two whole samples early.
-     - Only with a residual phase near its lower limit, which no passing
-       run reached.
-   * - 3
-     - The upper clamp of the residual phase, and the lock flags that a
-       clamp clears outside a lock check.
-     - Only with a residual at the interpolator's range, which no passing
-       run reached.
-   * - 5
-     - Saturation of the predicted error (three arms), of the smoothed
-       phase and of the loop word.
-     - Only with values at their limits. The proof ``dt_tr_sat`` shows
-       that they clamp rather than wrap, not whether they are reached, and
-       their reachability was not analysed.
+   * - test
+     - code reached
+   * - ``test_weak_blocks_hold_integrator``
+     - A loop update with a weak block (integrator and centre kept,
+       proportional part 0), a lock window of 16 or more weak blocks
+       holding the integrator through the next window, a window of 48
+       weak blocks dropping the lock, and a clock without a block while the
+       loop is enabled.
+   * - ``test_integrator_rails_and_word_clamp``
+     - The integrator at its lower and upper rails, and the clamps of the
+       proportional part, the loop word and ``synth_freq``.
+   * - ``test_centre_follows_target_and_holds_request``
+     - A request held until the centre is within 768 of the new target, the
+       centre stepping toward the target up and then down, and the
+       interpolator select of two whole samples early.
+   * - ``test_residual_beyond_interpolator_range``
+     - The upper and lower clamps of the residual phase, and a clamp
+       clearing ``tr_lock`` in clocks with and without a phase update.
 
-dt_tr needs three more branches to meet the target. A passing weak-block
-test would add four of them and the ``minus100`` rail case one.
+Every saturation or overflow arm that the earlier run left uncovered is
+classed in the following table. An arm is hit by a test, proved unreachable
+by a saturation proof of section 5, or left uncovered with its reason.
+Where the reason is a bound, the bound was found by reading the RTL and is
+not proved.
 
-The table below reads the 67 uncovered points of the earlier run. Since
-then, the nine points of ``dt_fe`` are hit by ``test_top_small_fe``, and
-the overflow arms of the ``dt_cdg`` coefficient rounding and of the
-``dt_cde`` CD value are excluded because their saturation proofs show them
-unreachable (sections 4.2 and 5.1). The saturation proofs of section 5 show
-that the remaining saturation arms of ``dt_cde``, ``dt_cpr``, ``dt_dmap``,
-``dt_eqa`` and ``dt_tr`` clamp rather than wrap when they are reached, but
-not whether they can be reached, and those arms have not been classified
-again on the current design.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 8 52
 
-Each of the 67 uncovered points was read. None depends on a size or mode
-that was not run, so none is excluded. They are grouped in the
-following table, with whether a test at the sizes run could reach them. A
-case arm is one point here, although it counts in both figures.
+   * - unit
+     - arm
+     - points
+     - class and reason
+   * - dt_cdc
+     - Band-edge bin saturation, both parts (``dt_cdc.v``)
+     - 2
+     - Left. Reached only by a raw bin beyond 16 bits. Whether an 8-bit input after the gain of dt_fe can reach it was not analysed. ``dt_cdc_sat`` shows that it clamps rather than wraps.
+   * - dt_cdg
+     - Coefficient rounding overflow
+     - 1
+     - Proved unreachable by ``dt_cdg_sat`` and excluded (section 4.2).
+   * - dt_cde
+     - CD value overflow
+     - 1
+     - Proved unreachable by ``dt_cde_sat`` and excluded (section 4.2).
+   * - dt_cde
+     - Scan length clamped to the block store
+     - 1
+     - Left. ``test_cde_scans_against_model[blocks_above_store]`` asks for 7 and 15 blocks against a store of 6 and passes, but did not take the arm in the run of section 4.3. Why was not examined.
+   * - dt_cpr
+     - Decision error overflow (``dt_cpr.v``)
+     - 1
+     - Left, unreachable. A symbol part of at most 512 less the nearest level, below 256 (or three times it for an outer 16QAM level), stays within ±511.
+   * - dt_cpr
+     - Pilot error overflow (``dt_cpr_perr.v``)
+     - 1
+     - Left. Reached only when both parts of a pilot symbol lie within one step of -512, which no test applies.
+   * - dt_cpr
+     - Slip count saturation (``dt_cpr_confirm.v``)
+     - 1
+     - Left. Needs 65,535 slip corrections.
+   * - dt_cpr
+     - Negation of a part at -512 in the quarter turn (``dt_cpr_confirm.v``)
+     - 1
+     - Left. Needs a symbol part at -512 at a turned pilot, which no test applies.
+   * - dt_ctl
+     - CD monitor at the most negative applied CD
+     - 2
+     - Left. Needs an applied CD of -32,768 ps/nm with a conjugated input, outside the CD range of the design.
+   * - dt_ctl
+     - Frequency monitor clamps
+     - 2
+     - Left. Needs an offset beyond the range of the monitor word in kHz. Whether the NCO word can reach it was not analysed.
+   * - dt_ctl
+     - SNR below 0 dB
+     - 1
+     - Left. Needs a noise estimate above the signal, or a 16QAM SNR below the mode's offset, which no passing run makes.
+   * - dt_ctl
+     - SNR above 65,535
+     - 1
+     - Left, unreachable. The 13-bit log difference scaled by 771/256 is at most 24,672.
+   * - dt_ctl
+     - Slip register saturation
+     - 1
+     - Left. Needs 65,535 slips between two reads.
+   * - dt_ctl
+     - Saturation of the miss run and the slip run of the sequencer
+     - 3
+     - Left. Needs 256 missed trainings or slips in one lock window with the limit set to 0.
+   * - dt_dmap
+     - Pilot bit-error count saturation
+     - 4
+     - Left, unreachable. The counts restart every superframe, which holds at most 4 bits of each of 8,192 symbols per polarization, 32,768 in all.
+   * - dt_dmap
+     - 16QAM start level clamp
+     - 1
+     - Left. Needs a running pilot level above 1,023 after rounding, far above the grid of dt_eqa. Not analysed further.
+   * - dt_dmap
+     - Amplitude of a negative pilot mean
+     - 1
+     - Left. Needs pilots whose mean falls below zero, as with a carrier half a turn off, which no passing run makes.
+   * - dt_dmap
+     - Variance clamps, below the floor and above 16 bits
+     - 2
+     - Left. Needs pilots almost free of noise or far noisier than the operating range. Not analysed further.
+   * - dt_fsync
+     - Negation of a part at -512 for a conjugated input
+     - 2
+     - Left. Needs an IQ-swapped input with a symbol part at -512, which no test applies.
+   * - dt_tr
+     - Upper clamp of the residual phase
+     - 1
+     - Hit by ``test_residual_beyond_interpolator_range``.
+   * - dt_tr
+     - Integrator at its rails
+     - 2
+     - Hit by ``test_integrator_rails_and_word_clamp``.
+   * - dt_tr
+     - Loop word saturation
+     - 1
+     - Hit by ``test_integrator_rails_and_word_clamp``.
+   * - dt_tr
+     - Saturation of ``u`` (``dt_tr.v``)
+     - 1
+     - Left. ``s`` stays within half a symbol and one step of ``256 c``, so ``u`` reaches its range only with the centre at 32,247 or more, after over two million loop updates.
+   * - dt_tr
+     - Saturation of the predicted error ``ep`` (``dt_tr_loop.v``)
+     - 3
+     - Left. While the loop runs ``s - 256 c`` stays within half a symbol and one step, and the pending sum within 2^21 at ``P = 64``. Only a loop disable with the centre above about 24,000 can reach the range, after over 1.5 million loop updates.
+
+The other uncovered points were read on the run before the earlier one
+(67 points) and are grouped in the following table, with whether a test at
+the sizes run could reach them. None depends on a size or mode that was
+not run, so none is excluded. The saturation arms named in its rows are
+classed in the table above, and the dt_fe points have since been hit by
+``test_top_small_fe``.
 
 .. list-table::
    :header-rows: 1
@@ -516,21 +784,10 @@ case arm is one point here, although it counts in both figures.
      - points
      - code
      - reachable at the sizes run
-   * - cdc, cde, cdg
-     - 4
-     - Overflow arms of the bin saturation (dt_cdc), the CD value (dt_cde)
-       and the coefficient rounding (dt_cdg).
-     - Only with a value at the limit, which no test applies. Whether the
-       limit can be reached from an 8-bit input was not analysed.
    * - cde
      - 1
      - A clock without a dt_cdc edge block during a scan round.
      - Yes, with an ADC gap during the scan, which no test makes.
-   * - cpr
-     - 4
-     - Saturation of the slip count, negation of the most negative symbol,
-       and the overflow arms of two error roundings.
-     - Only with counts or values at their limits, which no test applies.
    * - ctl
      - 7
      - DGD monitor over range, CD monitor at the most negative value,
@@ -560,12 +817,6 @@ case arm is one point here, although it counts in both figures.
      - Snapshot of the dt_mimo source, and a snapshot armed for loss of
        lock.
      - Yes, by register settings that no test uses.
-   * - dmap
-     - 7
-     - Saturation of the pilot bit-error counts, and the amplitude and
-       variance clamps of the noise estimate.
-     - Only with over 65,535 pilot errors in a window or levels at the
-       limits.
    * - eqa
      - 3
      - Tap rounding at the most negative hint and on overflow, and the
@@ -589,25 +840,10 @@ case arm is one point here, although it counts in both figures.
      - The first with an ADC gap during the scan, the last with an
        IQ-swapped input, neither of which a test run under coverage
        applies. The negation only at the input limit.
-   * - tr
-     - 5
-     - Recentering request and the target move of dt_tr.
-     - Yes, by ``test_recentering_each_way_in_lock``, an expected failure
-       whose data is left out.
-   * - tr
-     - 3
-     - A clock without a loop step or gear update while the loop runs.
-     - Yes, with a weak or missing detector block in lock, which no run
-       produced.
-   * - tr
-     - 5
-     - Saturation of the phase-error sum and of the smoothed phase, and a
-       clamp of the applied phase outside a lock check.
-     - Only with values at their limits, which no test applies.
 
 Taken together, the remaining points are reachable at ``P = 4`` or 16 by
-stimulus or settings that no test run applies, or lie on saturation arms
-whose reachability was not analysed.
+stimulus or settings that no test run applies, or lie on the saturation
+arms classed above.
 
 
 5 Formal proofs
@@ -4897,12 +5133,13 @@ The open items are given in the following table.
 
    * - issue
      - reason
-   * - ``make coverage`` fails on this design (section 4.3). The branches
-       of dt_tr are at 87.6% (106 of 121), and 14 tests fail.
-     - Six ``P = 4`` top-level tests fail for the two reasons of the next
-       two rows, and the other failures are listed below. The data of a
-       failed test is left out, and the dt_tr points that the failed
-       timing tests aim at stay uncovered (section 4.4).
+   * - ``make coverage`` has not passed on this design (section 4.3). Its
+       run on the present tests was interrupted after 1 hour 7 minutes,
+       before any ``P = 16`` test, with one failed test.
+     - The shared machine had no free memory, and the run could not end
+       before the ``P = 64`` product build. The ``P = 64`` coverage build of
+       ``test_cpr_unit`` was ended by a SIGTERM of unknown origin. dt_tr is
+       at 96.7% of branches on the tests that ran.
    * - At ``P = 4`` ``test_qpsk_timing_loop_p4`` (seed 116) fails its
        acquisition in the pilot PLL state (FAIL_STATE 9, STATUS 0x000904ea
        at clock 24,009) with timing and equalizer lock held. It is marked
@@ -4954,10 +5191,15 @@ The open items are given in the following table.
        whose figures were measured on the earlier dt_tr. Every stage of
        the record but dt_cde matches the model, the move included, so the
        test fails only on where the move falls.
-   * - The uncovered saturation and overflow arms are not each hit, proved
-       unreachable or excluded (section 4.4).
-     - Two are excluded on a proof (section 4.2). The others were not
-       classified one by one on the current design in the time available.
+   * - Of the 37 saturation and overflow arms that the earlier run left
+       uncovered, 4 are hit by the dt_tr unit tests and 2 are excluded on
+       a proof. The other 31 are left uncovered (section 4.4). Six of them
+       are unreachable by a bound read from the RTL but not proved, and
+       the four saturations of dt_tr are reachable only after over 1.5
+       million loop updates.
+     - A proof with the range check of ``dt_sat_prop`` was not written for
+       those bounds. The others need a value at an input limit, a count
+       past 255 or 65,535, or a setting that no test applies.
    * - The saturation proofs hold at ``P = 4`` only, the tap update proof of
        ``dt_eqa_upd`` covers eight of its 120 parts, and the out-of-band leak of
        ``dt_eqa_upd`` and the round accumulators of ``dt_cde`` have no
@@ -5288,18 +5530,16 @@ The targets and sign-off checks below are not met.
   do not lock and the rail cases miss their word and phase after the
   return. The other 13 cases have not run.
 
-* ``make coverage`` has not passed on this design. Its one run, on three
-  workers, took 1 hour 56 minutes on the loaded machine and ran end to end.
-  Its report hits all 14 cover points, but dt_tr is at 87.6% of branches
-  (106 of 121), and 14 tests failed and were left out: four ``P = 4`` tests
-  lose timing lock soon after frame lock, two ``P = 4`` tests see
-  ``synth_freq`` at SYNTH_BASE during the datapath reset, against the
-  Interface Specification (section 3), the ``P = 64`` coverage build of
-  dt_cpr exceeded its 30 minute limit, and ``test_weak_blocks_hold_phase``,
-  ``test_training_miss_loses_lock``, the ``minus100`` case of
-  ``test_loop_at_rail_recovers`` and the new ``test_recentering_toward_dgd``
-  (an expected failure) fail (Verification Plan, sections 4.3 and 12). The
-  uncovered saturation arms have not been classified one by one.
+* ``make coverage`` has not passed on this design. Its last complete run,
+  on commit ``b690f19``, had dt_tr at 87.6% of branches and 14 failed
+  tests. The six ``P = 4`` failures among them now pass under coverage after
+  the dt_tr changes, the four ``P = 16`` ones also fail on the plain build
+  and are expected failures, and the ``P = 64`` build of ``test_cpr_unit``
+  failed under coverage only (section 4.3). The run on the present tests,
+  with the dt_tr unit tests that bring dt_tr to 96.7% of branches, was
+  interrupted after 1 hour 7 minutes before any ``P = 16`` test, so no
+  unit's figure on the whole list exists. Of 37 uncovered saturation arms,
+  31 are left uncovered with a reason (section 4.4).
 
 * Synthesis: dt_eqa_grad whole at ``P = 4`` (677,548 cells) did not finish
   its timing in 30 minutes in an earlier run and was not run again, so the

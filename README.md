@@ -117,7 +117,7 @@ not the targets' measurement.
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 24 clocks at `P = 8` | `make test` (`test_eq_unit.py::test_loop_latency`, `test_dd_loop_latency`) |
 | Equalizer delay for the timestamp on converged taps, 0 to 30 ps DGD, up to 6 dB PDL | ±2/64 symbol for the stamp | within 0.60/64 of the principal states' mean arrival (tap-energy centroid up to 4.85/64 off) | `make test` (`test_ctl_dgd_unit.py::test_engine_against_channel`) |
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
-| Line and branch coverage, every unit, on commit `b690f19` | 90% | 97.8% of lines and 95.8% of branches in total, every cover point hit; (failing) dt_tr at 87.6% of branches, 14 tests failed and were left out | `make coverage` |
+| Line and branch coverage, every unit, on commit `aaeec3d` | 90% | (failing) no figure on the whole list: the run was interrupted after 1 hour 7 minutes before any `P = 16` test, with the `P = 64` build of `test_cpr_unit` ended by a SIGTERM; on the tests that ran, dt_tr 100% of lines and 96.7% of branches (the last complete run, on `b690f19`, had dt_tr at 87.6% of branches and 14 failed tests) | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
 | CI run time on a clean clone, 8 cores | 30 minutes | 28.5 minutes with `make test` at 271 passed, 22 expected failures and 3 unexpected passes; 107 minutes of CPU time, so at least 54 minutes on two cores (estimated, not measured) | `.ci/run` |
 
@@ -179,7 +179,7 @@ detail, the figures and the reasons.
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin (section 12.2).
 - Loss of lock: a turned training does not make the receiver lose lock in `test_training_miss_loses_lock` (section 12.2).
 - Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64` (section 12.3).
-- Coverage: `make coverage` ran end to end but fails, with dt_tr at 87.6% of branches and failing tests left out (section 12.3).
+- Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: the 256-point FFTs, the whole gradient of dt_eqa and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).

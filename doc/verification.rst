@@ -231,17 +231,17 @@ its run time of about two hours on three workers (section 4.3) does not fit
 the CI budget.
 
 An expected failure is a test marked ``xfail`` for a known issue of
-section 12. It counts as such only when it runs to its own check and fails
-there, with an assertion, after every build and run of the test completed.
-It then does not fail the target, as in ``make test``, and the report names
+section 12. It counts as such only when it fails on an assertion, with no
+build error and no wall-clock time-out of a build or a run in the test. It
+then does not fail the target, as in ``make test``, and the report names
 it. Its coverage data is left out, because a failing run's checks did not
 all hold, so the points it reaches are not shown to behave correctly. The
-target fails when an expected failure ends on anything else (a build error,
-a wall-clock time-out of a build or a run, a crash or an exception other
-than an assertion), because then the test did not reach the check whose
-failure is listed. It also fails when the test's name is not found in
-section 12. An expected failure that passes is counted as passed and its
-data is kept.
+target fails when an expected failure ends on a build error, a time-out or
+an exception other than an assertion, because then the test did not reach
+the check whose failure is listed. It also fails when the test's name is
+not found in section 12. An expected failure that passes is counted as
+passed and its data is kept, and a strict one that passes fails the
+target, as in ``make test``.
 
 4.2 Exclusions
 --------------
@@ -5721,6 +5721,11 @@ The weaknesses below were found by analysis or review and are not fixed.
   loop without a datapath reset after the centre has moved past about 520
   would stop on it. The assertion, not the design, is at fault. It is not
   changed here.
+
+* The coverage plugin tells an expected failure from a broken run by the
+  exception, by build errors and by wall-clock time-outs. A simulation
+  that crashes is not recognized as such, so a test that turns the crash
+  into a failed assertion is taken as its expected failure.
 
 * The dt_tr unit tests run at ``P = 4``, where the coherence threshold is
   0, so the comparison against a nonzero threshold is reached only by the

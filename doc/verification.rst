@@ -687,7 +687,7 @@ not proved.
    * - dt_cde
      - Scan length clamped to the block store
      - 1
-     - Left. ``test_cde_scans_against_model[blocks_above_store]`` asks for 7 and 15 blocks against a store of 6 and passes, but did not take the arm in the run of section 4.3. Why was not examined.
+     - Left. ``test_cde_scans_against_model[blocks_above_store]`` asks for 7 and 15 blocks against a store of 6 and passes, but its data is not merged (section 12.1).
    * - dt_cpr
      - Decision error overflow (``dt_cpr.v``)
      - 1
@@ -5140,6 +5140,15 @@ The open items are given in the following table.
        before the ``P = 64`` product build. The ``P = 64`` coverage build of
        ``test_cpr_unit`` was ended by a SIGTERM of unknown origin. dt_tr is
        at 96.7% of branches on the tests that ran.
+   * - Under coverage the data of ``test_cde_unit.py`` is not merged, and
+       the report does not notice it.
+     - ``build()`` of that file takes its folder as a default argument, so
+       the plugin's move of ``BUILD`` does not reach it. Its harness is
+       built with the coverage flag in ``build/cde_unit``, outside
+       ``build/coverage``, and its runs write ``coverage.dat`` in the
+       working folder instead of a file of their own. The report checks
+       only the runs that the plugin recognized. Found in the run of
+       section 4.3, after the file was added to the list.
    * - At ``P = 4`` ``test_qpsk_timing_loop_p4`` (seed 116) fails its
        acquisition in the pilot PLL state (FAIL_STATE 9, STATUS 0x000904ea
        at clock 24,009) with timing and equalizer lock held. It is marked

@@ -202,11 +202,13 @@ waits for it.
   ``test_top_small_frame``, ``test_top_small_monitor``,
   ``test_top_reset_values`` and ``test_top_small_fe``), on the short
   superframe of 256 symbols;
-* every test of the five unit test files (``test_cdc_unit``,
-  ``test_cpr_unit``, ``test_ctl_dgd_unit``, ``test_eq_unit`` and
-  ``test_tr_unit``) at the sizes those files run outside the sweep, which
-  are ``P`` = 4, 8 and 16 for dt_cdc, 8 and 64 for dt_cdg, 8, 16 and 64 for
-  dt_cpr, 4 and 8 for dt_mimo and dt_eqa, and 4 for dt_tr;
+* every test of the six unit test files (``test_cdc_unit``,
+  ``test_cpr_unit``, ``test_ctl_dgd_unit``, ``test_ctl_unit``,
+  ``test_eq_unit`` and ``test_tr_unit``) at the sizes those files run
+  outside the sweep, which are ``P`` = 4, 8 and 16 for dt_cdc, 8 and 64
+  for dt_cdg, 8, 16 and 64 for dt_cpr, 4 and 8 for dt_mimo and dt_eqa, and
+  4 for dt_ctl and dt_tr, and the scans of ``test_cde_unit`` at ``P = 4``
+  (whose data is not merged, section 12.1);
 * the ``P = 16`` top-level tests of ``COVERAGE_P16`` in the Makefile, listed
   with the results in section 4.3.
 

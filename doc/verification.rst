@@ -4856,13 +4856,28 @@ first pass and a peak of 3.9 GB, while other builds filled the shared
 machine. The second run, started again from the global routing, left
 3,978 violations after its first pass of 27 minutes and had 3,132 left at
 40% of the second pass. It was stopped there after 45 minutes at a peak of
-5.4 GB, because it could not finish in the time available, so ``dt_foe_lanes`` has no post-route figures
-and its routed netlist no reset check. The reset check passed on its
+5.4 GB, because it could not finish in the time available.
+
+The sources of ``dt_foe_lanes`` (its RTL, the parameter include and
+``syn/``) are unchanged on this design, so two more detailed routings were
+started from the same global routing, with the later steps of ``make pnr``
+behind them. Neither finished its first pass. The third run reached 20% of
+it and was stopped after 30 minutes at 3.5 GB, because other builds had
+filled the shared machine and all its jobs were stalled on memory 85% of
+the time by the kernel's pressure figures. The fourth was started when
+8.7 GB were available and reached 20% of its first pass, and after 18 minutes
+the kernel stopped it for lack of memory at a peak of 3.6 GB. The machine
+then stayed below 2 GB free, so no further run was started.
+``dt_foe_lanes`` therefore has no post-route figures and
+its routed netlist no reset check. The reset check passed on its
 synthesized netlist (``1_2_yosys.v``), with every lane phase known at the
-release of reset. ``dt_cdg``, ``dt_tr_loop`` and
-``dt_ctl_snap`` were not started, because the layouts run one at a time and
-the first of them did not finish. The floorplan of ``dt_ctl_snap`` for its
-20,562 pins has not been tried.
+release of reset.
+
+``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` were not started, because
+the layouts run one at a time and the first of them did not finish. The
+cell count of ``dt_tr_loop`` is of the earlier RTL, before ``synth_freq``
+was held at 0 during the datapath reset, and it was not synthesized again.
+The floorplan of ``dt_ctl_snap`` for its 20,562 pins has not been tried.
 
 12 Known issues
 ===============
@@ -5093,9 +5108,10 @@ The open items are given in the following table.
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
        routes on this machine. Of the five modules chosen instead,
-       ``dt_foe_lanes`` is globally routed. One detailed routing was
-       stopped by the kernel for memory, and the second did not finish in
-       the time available and was stopped in its second pass.
+       ``dt_foe_lanes`` is globally routed. Of its four detailed
+       routings, two were stopped by the kernel for memory, one was
+       stopped while the shared machine was stalled for memory, and one
+       did not finish in the time available.
        ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` are synthesized only,
        and the floorplan of ``dt_ctl_snap`` for its 20,562 pins has not
        been tried.
@@ -5282,10 +5298,11 @@ The targets and sign-off checks below are not met.
   dt_mimo were not, and a full ``make synth`` over the whole list has never
   run in one go (it would stop at the time limit on dt_eqa_grad).
 
-* Layout: only dt_cpr_slip is routed. The detailed routing of dt_foe_lanes
-  did not finish: one run was stopped by the kernel for memory and the
-  second was stopped in its second pass with 3,132 violations left, when it
-  could not finish in the time available. dt_ctl_snap (the macro case),
+* Layout: only dt_cpr_slip is routed. None of the four detailed routings
+  of dt_foe_lanes finished (section 11.3). Two were stopped by the kernel
+  for memory, one while the shared machine was stalled for memory, and one
+  in its second pass with 3,132 violations left, when it could not finish
+  in the time available. dt_ctl_snap (the macro case),
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
 

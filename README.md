@@ -159,9 +159,11 @@ Its routed netlist leaves reset in Icarus with every control output known.
 The first layout, without a hold margin, missed hold at WC by 1.9 ps on one
 input port, so the flow now pads hold by 20 ps. dt_foe_lanes (14,899 cells
 after synthesis) is placed and globally routed with 627.7 ps of setup slack
-at WC before detailed routing, which did not finish in the time available.
-dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266, 16,531 and
-33,605 cells) and have not been laid out.
+at WC before detailed routing. None of its four detailed routings finished,
+because the shared machine ran out of memory in three of them and time in
+the other. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
+16,531 and 33,605 cells, dt_tr_loop before its last RTL change) and have
+not been laid out.
 
 ## Known issues
 

@@ -2966,9 +2966,8 @@ the compensated training start into the ADC word before the arrival, so
 the count in clocks drops by one. The test reports where each arrival lies
 in its word.
 
-The P = 64 acquisition figure of ``make acq`` has not been measured
-(section 10.4). The
-other parameter cases (``minus100``, the CD and offset cases not named
+The P = 64 acquisition figures of ``make acq`` are given in section 10.4.
+The other parameter cases (``minus100``, the CD and offset cases not named
 above, ``m2p50``, ``p2p45``, ``m2p45``) were not run.
 
 8.4 Split of the timestamp error
@@ -4473,8 +4472,11 @@ The figures below are peak resident memory measured with
 ``P = 64`` acquisition run of ``make acq`` (61,923 clocks, about four
 million symbols). Before the blocks, the emulator was run on one eighth and
 one quarter of that record only, because the whole record did not fit
-beside the other work on the machine. The replay row is for a ``P = 16``
-run, because no ``P = 64`` record exists.
+beside the other work on the machine. The last two rows are replays of every
+stage of ``P = 64`` records of ``make sweep``, run by hand
+(``python3 -m dtmodel.check`` with ``--P 64``), which took 38.5 s and
+1 minute 55 seconds. The
+simulation and the ADC model of a ``P = 64`` run have no figure yet.
 
 .. list-table::
    :header-rows: 1
@@ -4492,14 +4494,29 @@ run, because no ``P = 64`` record exists.
    * - model replay of a ``P = 16`` run of 27,000 clocks
      - 0.86 GB
      - 0.34 GB
+   * - model replay of the ``P = 64`` record of ``test_timestamp_dgd_pdl``
+       (9,479 clocks)
+     -
+     - 0.51 GB
+   * - model replay of the ``P = 64`` record of
+       ``test_requirement_channel[qam16]`` (25,435 clocks)
+     -
+     - 0.96 GB
 
 10.4 Results
 ------------
 
+A product build of commit ``6d8a792`` was started for ``make acq`` and
+``make sweep``. Its Verilator frontend was stopped by the kernel for memory
+after it had written the C++, and the orphaned compile of the model was
+still running about two hours after the start, with the machine's memory
+taken up by other jobs. No run has been made on it, so the figures of this
+section are those of commit ``b690f19``. That commit's ``P = 64`` datapath
+differs from ``6d8a792`` only in the synthesizer word during a datapath
+reset, which is 0 in ``6d8a792`` and SYNTH_BASE in ``b690f19``.
+
 The product build of commit ``b690f19`` completed on the shared machine.
-That commit's ``P = 64`` datapath differs from the release only in the
-synthesizer word during a datapath reset, which is 0 in the release and
-SYNTH_BASE there. Its Verilator frontend peaks at about 3.5 GB, and its
+Its Verilator frontend peaks at about 3.5 GB, and its
 two ``-O2`` compilation units pass 3 GB each. The kernel stopped the
 frontend for memory while the units were compiling beside six other jobs,
 and the orphaned compile then finished and linked the binary, whose
@@ -4564,8 +4581,8 @@ Every seed reached its first LLR within 8,261 clocks, against 24,000. In
 cd_m0600 and cd_p7200 the receiver left lock with CAUSE SLIP within one
 superframe of the first LLR (STATUS 0x02004842, an abort beat after 144
 and 176 beats) and retried, and no marker followed before the end of the
-run, so the two seeds fail the test's check of no retry. The slips were
-not examined.
+run, so the two seeds fail the test's check of no retry. Their records are
+read in the table at the end of this section.
 
 Seven release cases then ran on the same build, three side by side, in
 7 minutes 17 seconds (``pytest -m sweep`` on
@@ -4649,7 +4666,63 @@ Six more release cases then ran on the same build, two side by side, in
 The stamps of ``p05000`` are offset by a near constant -4.5/64 symbol with
 a scan 300 ps/nm short of the channel, which points at the residual CD
 that the equalizer takes up and the equalizer delay misses (Design
-Review, row 65). The other misses were not examined.
+Review, row 65).
+
+The records of the failing ``b690f19`` runs were read afterwards: the
+sequencer's STATUS trace, the events and ``ctl_*`` nets, and the mean
+power of each dt_mimo output per 1,024 clocks (per 512 clocks for
+``test_timestamp_dgd_pdl``). Every failure that loses
+lock does so with CAUSE SLIP 864 to 896 clocks after DD entry, and in
+each of them the dt_mimo output power climbs from about 14,600 in CMA to
+17,500 or more within those clocks. In the runs that hold lock
+(``test_requirement_channel[qpsk]``, ``test_timestamp_across_cd[p05000]``)
+it stays between 15,100 and 15,830 in DD. The timing loop is off in the
+``make acq`` runs, so the loop is not the cause there. The
+``test_timestamp_dgd_pdl`` record was replayed through the model
+(``python3 -m dtmodel.check`` with ``--P 64``), and all 12 stages match it,
+so there the RTL follows the model and the loss comes from the specified
+algorithm or its settings. The records of
+``test_acquisition_time_p64[cd_m0600]`` and
+``test_requirement_channel[qam16]`` were replayed the same way, and every
+stage matches the model in both (dt_dmap is not exercised in the second,
+which gives no beat). The findings are given in the following table, with
+clocks counted from the start of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - case
+     - where it fails
+   * - ``test_acquisition_time_p64[cd_m0600]``
+     - DD from clock 7,866, LOCKED at 8,577, lock lost with CAUSE SLIP and
+       the abort beat at 8,732. dt_mimo power 14,980 in the last 1,024
+       clocks of CMA and carrier, 18,050 from 8,192. Every stage matches
+       the model.
+   * - ``test_acquisition_time_p64[cd_p7200]``
+     - DD from 8,083, LOCKED at 8,793, lost with CAUSE SLIP at 8,979.
+       dt_mimo power 14,770, then 17,510.
+   * - ``test_timestamp_across_cd[zero]``
+     - DD from 8,023, lost with CAUSE SLIP at 8,887 before LOCKED.
+       dt_mimo power 14,950, then 18,470 and 24,460 (X output).
+   * - ``test_timestamp_dgd_pdl``
+     - one singular reload in CMA at 4,722 (the two outputs correlate at
+       0.97 before it and 0.02 after it), DD from 8,119, LOCKED at 8,695,
+       lost with CAUSE SLIP at 9,008. dt_mimo power 14,780, then 19,710
+       and 27,270. Every stage matches the model.
+   * - ``test_requirement_channel[qam16]``
+     - RDE from 6,646, CARRIER from 9,402 to its timeout at 17,594
+       (FAIL_STATE CARRIER), then a second scan and CMA, and no lock by
+       24,011. dt_mimo power varies between 7,700 and 10,300 in RDE and
+       CARRIER. Every stage matches the model.
+   * - ``test_pdl_singularity``
+     - singular reloads at 2,762 and 7,137 in CMA, FRAME_SRCH from 18,934
+       for 2,494 clocks, PLL from 21,574 and still not left at the poll
+       limit of 24,011. dt_mimo power 280,000 to 370,000 per output from
+       3,072 on, against about 14,600 in the other DP-QPSK runs.
+
+The rail cases and the timestamp misses at -10,000 and +10,000 ps/nm were
+not read.
 
 The cases that did not run are listed in the following table with the
 make target that runs them.
@@ -4672,8 +4745,8 @@ make target that runs them.
      - ``make sweep``
      - not run
 
-No release case has run at ``P = 64``, so a fault in its own code at that
-size can still show on its first run.
+The 13 cases that have not run at ``P = 64`` can still show a fault of
+their own code at that size on their first run.
 
 11 Layout
 =========
@@ -5080,15 +5153,18 @@ The open items are given in the following table.
      - NOISE_VAR and PILOT_ERR equal the recorded pilots on every read,
        so the excess is the monitor's own estimate. It was not examined
        further.
-   * - ``make sweep`` has run only 13 of its 26 release cases
+   * - ``make sweep`` has run only 13 of its 26 release cases, and
+       ``make acq`` and ``make sweep`` have not run on commit ``6d8a792``
        (section 10.4).
-     - The product build completed late in the round, after the other
-       builds had left the machine.
+     - The product build of ``b690f19`` completed late in the round. The
+       build of ``6d8a792`` lost its frontend to the kernel for memory and
+       its compile had not finished about two hours after the start.
    * - A ``P = 64`` run's own memory is measured only in parts
        (section 10.3).
      - The emulator was measured on the whole acquisition record and the
-       model replay on a ``P = 16`` record. The simulation, the ADC model
-       and the replay of a ``P = 64`` record have no figure.
+       model replay on a ``P = 64`` record. The simulation and the ADC
+       model have no figure, because no run could be made on the
+       ``6d8a792`` build.
    * - Only ``dt_cpr_slip`` is laid out (section 11.3), and the whole
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
@@ -5252,7 +5328,12 @@ The targets and sign-off checks below are not met.
   0 ps/nm. Of six corner cases the negative-CD scan against an IQ-swapped
   input and the protection switch pass, while the PDL cases lose lock or
   do not lock and the rail cases miss their word and phase after the
-  return. The other 13 cases have not run.
+  return. The other 13 cases have not run. Every loss of lock among these
+  runs comes with CAUSE SLIP 864 to 896 clocks after DD entry, while the
+  dt_mimo output power rises from about 14,600 to 17,500 or more, and the
+  three records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed and
+  the DP-16QAM channel case) match the model in every stage (section 10.4). These figures are of commit ``b690f19``,
+  because no run has been made on the ``6d8a792`` build.
 
 * ``make coverage`` has not passed on this design. Its one run, on three
   workers, took 1 hour 56 minutes on the loaded machine and ran end to end.

@@ -178,7 +178,7 @@ detail, the figures and the reasons.
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin (section 12.2).
 - Loss of lock: a turned training does not make the receiver lose lock in `test_training_miss_loses_lock` (section 12.2).
-- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64` (section 12.3).
+- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64`. Every loss of lock there comes with a rise of the dt_mimo output power in DD, and neither target has run on the build of `6d8a792` (section 12.3).
 - Coverage: `make coverage` ran end to end but fails, with dt_tr at 87.6% of branches and failing tests left out (section 12.3).
 - Synthesis: the 256-point FFTs, the whole gradient of dt_eqa and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).

@@ -4682,10 +4682,10 @@ it stays between 15,100 and 15,830 in DD. The timing loop is off in the
 (``python3 -m dtmodel.check`` with ``--P 64``), and all 12 stages match it,
 so there the RTL follows the model and the loss comes from the specified
 algorithm or its settings. The records of
-``test_acquisition_time_p64[cd_m0600]`` and
-``test_requirement_channel[qam16]`` were replayed the same way, and every
-stage matches the model in both (dt_dmap is not exercised in the second,
-which gives no beat). The findings are given in the following table, with
+``test_acquisition_time_p64[cd_m0600]``, ``test_requirement_channel[qam16]``
+and ``test_pdl_singularity`` were replayed the same way, and every stage
+matches the model in each (dt_dmap is not exercised in the last two, which
+give no beat). The findings are given in the following table, with
 clocks counted from the start of each run.
 
 .. list-table::
@@ -4719,7 +4719,10 @@ clocks counted from the start of each run.
      - singular reloads at 2,762 and 7,137 in CMA, FRAME_SRCH from 18,934
        for 2,494 clocks, PLL from 21,574 and still not left at the poll
        limit of 24,011. dt_mimo power 280,000 to 370,000 per output from
-       3,072 on, against about 14,600 in the other DP-QPSK runs.
+       3,072 on, against about 14,600 in the other DP-QPSK runs. dt_eqa
+       asks for 17 recentering moves, alternately one way and the other
+       about every 265 clocks, eight from 2,697 to 4,551 and the rest from
+       20,603 on. Every stage matches the model (dt_dmap gives no beat).
 
 The rail cases and the timestamp misses at -10,000 and +10,000 ps/nm were
 not read.
@@ -5331,8 +5334,9 @@ The targets and sign-off checks below are not met.
   return. The other 13 cases have not run. Every loss of lock among these
   runs comes with CAUSE SLIP 864 to 896 clocks after DD entry, while the
   dt_mimo output power rises from about 14,600 to 17,500 or more, and the
-  three records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed and
-  the DP-16QAM channel case) match the model in every stage (section 10.4). These figures are of commit ``b690f19``,
+  four records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed, the
+  DP-16QAM channel case and ``test_pdl_singularity``) match the model in
+  every stage (section 10.4). These figures are of commit ``b690f19``,
   because no run has been made on the ``6d8a792`` build.
 
 * ``make coverage`` has not passed on this design. Its one run, on three

@@ -4720,9 +4720,10 @@ clocks counted from the start of each run.
        for 2,494 clocks, PLL from 21,574 and still not left at the poll
        limit of 24,011. dt_mimo power 280,000 to 370,000 per output from
        3,072 on, against about 14,600 in the other DP-QPSK runs. dt_eqa
-       asks for 17 recentering moves, alternately one way and the other
-       about every 265 clocks, eight from 2,697 to 4,551 and the rest from
-       20,603 on. Every stage matches the model (dt_dmap gives no beat).
+       asks for 17 recentering moves about every 265 clocks, mostly
+       alternating in direction, eight from 2,697 to 4,551 and nine from
+       20,860 on. dt_tr acknowledges each within 7 clocks, except the
+       request of 4,551, which it holds until 20,603. Every stage matches the model (dt_dmap gives no beat).
 
 The rail cases and the timestamp misses at -10,000 and +10,000 ps/nm were
 not read.

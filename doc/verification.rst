@@ -4682,8 +4682,9 @@ it stays between 15,100 and 15,830 in DD. The timing loop is off in the
 (``python3 -m dtmodel.check`` with ``--P 64``), and all 12 stages match it,
 so there the RTL follows the model and the loss comes from the specified
 algorithm or its settings. The records of
-``test_acquisition_time_p64[cd_m0600]``, ``test_requirement_channel[qam16]``
-and ``test_pdl_singularity`` were replayed the same way, and every stage
+``test_acquisition_time_p64[cd_m0600]``, ``test_timestamp_across_cd[zero]``,
+``test_requirement_channel[qam16]`` and ``test_pdl_singularity`` were
+replayed the same way, and every stage
 matches the model in each (dt_dmap is not exercised in the last two, which
 give no beat). The findings are given in the following table, with
 clocks counted from the start of each run.
@@ -4704,7 +4705,8 @@ clocks counted from the start of each run.
        dt_mimo power 14,770, then 17,510.
    * - ``test_timestamp_across_cd[zero]``
      - DD from 8,023, lost with CAUSE SLIP at 8,887 before LOCKED.
-       dt_mimo power 14,950, then 18,470 and 24,460 (X output).
+       dt_mimo power 14,950, then 18,470 and 24,460 (X output). Every
+       stage matches the model.
    * - ``test_timestamp_dgd_pdl``
      - one singular reload in CMA at 4,722 (the two outputs correlate at
        0.97 before it and 0.02 after it), DD from 8,119, LOCKED at 8,695,
@@ -5335,9 +5337,9 @@ The targets and sign-off checks below are not met.
   return. The other 13 cases have not run. Every loss of lock among these
   runs comes with CAUSE SLIP 864 to 896 clocks after DD entry, while the
   dt_mimo output power rises from about 14,600 to 17,500 or more, and the
-  four records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed, the
-  DP-16QAM channel case and ``test_pdl_singularity``) match the model in
-  every stage (section 10.4). These figures are of commit ``b690f19``,
+  five records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed,
+  the zero-CD stamp case, the DP-16QAM channel case and
+  ``test_pdl_singularity``) match the model in every stage (section 10.4). These figures are of commit ``b690f19``,
   because no run has been made on the ``6d8a792`` build.
 
 * ``make coverage`` has not passed on this design. Its one run, on three

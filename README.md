@@ -182,7 +182,7 @@ detail, the figures and the reasons.
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
-- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64` (section 12.3).
+- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64`. Every loss of lock there comes with a rise of the dt_mimo output power in DD, and neither target has run on the build of `6d8a792` (section 12.3).
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: the 256-point twiddle stages, the bank multiply as one path, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).

@@ -4025,14 +4025,17 @@ whose result only the test reads. ``dt_tr_det`` times them at ``P = 64``.
 
 The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
 listed in the following table, with the cell count after synthesis and the
-slacks after buffering at the slow corner. Every module listed meets setup
-and hold.
+slacks after buffering at the slow corner.
 
 The rows of ``dt_tr`` at ``P = 4``, ``dt_tr_det``, the tone tree
-(``dt_cde_tree`` at the tone's widths) and the two butterfly levels were
-run on this design with ``SYN_MEM_KB=3000000 syn/run.sh`` (2,500,000 for
-the butterfly levels) and the jobs of ``SYN_MODULES``, beside layout runs
-and testbench builds of other work, at load averages of 15 to 36. The
+(``dt_cde_tree`` at the tone's widths), the three butterfly levels,
+``dt_cdc_bmul_path``, ``dt_cdc_bank`` and the first forward quarter of the
+twiddle stage were run on this design with ``SYN_MEM_KB=3000000
+syn/run.sh`` (2,500,000 for the butterfly levels, the harness and the bank)
+and the jobs of ``SYN_MODULES``, beside layout runs and testbench builds of
+other work, at load averages of 15 to 36. ``dt_cdc_bank`` gave the same
+figures as in its earlier run. Every module listed meets setup and hold
+except the twiddle quarter, whose miss is described below the table. The
 sources of ``dt_tr`` and ``dt_cdc`` are those of commit ``6d8a792``. The
 rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come from the
 previous design with the same flow and were not run again on this one
@@ -4079,6 +4082,24 @@ netlist. ``dt_cpr`` is timed in parts, which are described below the table.
      - 1,167.0
      - 0
      - 60.0
+   * - ``dt_cdc_bfly``, lower input turned by +j (``SPAN=128``, ``IN_W=17``)
+     - 64
+     - 49,590
+     - 1,153.9
+     - 0
+     - 60.0
+   * - ``dt_cdc_bmul_path``
+     - 64
+     - 65,621
+     - 432.0
+     - 0
+     - 72.7
+   * - ``dt_cdc_rot_path``, forward, points 192 to 255 (``FIRST=192``)
+     - 64
+     - 153,929
+     - -41.1
+     - -1,790.9
+     - 65.4
    * - ``dt_cdc_bank``
      - 64
      - 55,234
@@ -4360,8 +4381,22 @@ register-to-register path lies in the loop filter (``pend_sum`` to
 ``prop_q``, 896.4 ps). ``dt_tr_det`` at ``P = 64`` has 636.8 ps from the
 input ``det_matrix`` into the product registers and 1,202.0 ps between
 registers, so the determinant design needed no RTL change for timing. The
-butterfly levels at 256 points have at least 1,167.0 ps, on paths from
+butterfly levels at 256 points have at least 1,153.9 ps, on paths from
 their input ports after the 500 ps input delay.
+
+The forward twiddle quarter of points 192 to 255 misses timing by 41.1 ps
+(total -1,790.9 ps). Its worst path runs from the input ``rot_in`` after
+the 500 ps input delay through the constant multiply, rounding and
+saturation into the output register (43 cells, with the input net at a
+fanout of 20 and a slew of 110 ps). The harness has no register at its
+input, so no register-to-register path of the stage is timed. In the
+transform the same inputs come from the registers of the butterfly level
+before it, in place of the input delay, and the path was not timed that
+way. The miss is listed in section 12.3. In ``dt_cdc_bmul_path`` the worst
+path runs from the spectrum input after the input delay through the
+multiply into the product register (432.0 ps). A register of the bank
+through the bank select and the multiply into the product register has
+684.0 ps.
 
 The following runs of ``SYN_MODULES`` have no figure in the table.
 
@@ -4393,16 +4428,10 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
        stage finished with 467,382 cells in two runs, and both timing runs
        were stopped in buffering. The stage is now run a quarter at a time
        (``dt_cdc_rot_path``).
-   * - ``dt_cdc_rot_path`` (eight quarters)
-     - The first forward quarter (``FIRST=192``) was still in synthesis
-       after 40 minutes at 19:00 UTC, at load averages above 30, and the
-       other seven quarters had not started. No quarter has a figure.
-   * - ``dt_cdc_bfly`` with +j (``SPAN=128``, ``IN_W=17``, ``ROT=2``),
-       ``dt_cdc_bmul_path``, ``dt_cdc_bank``
-     - The +j level was in its timing run at 19:00 UTC, and the two others
-       had not started in this round. The +j level is the -j level with
-       the signs of the turned input swapped. The bank row above comes
-       from an earlier run.
+   * - ``dt_cdc_rot_path``, the seven other quarters
+     - The inverse quarter of points 192 to 255 was stopped in synthesis
+       to leave the machine to ``make synth``, and the six others had not
+       started. They run in ``make synth``.
    * - ``dt_cdc:4``, ``dt_fe:4``, ``dt_mimo:4``, ``dt_eqa_upd:64``
      - Not run again in this round, because the machine had no free memory
        for a second large run. Their rows above come from the earlier runs
@@ -5088,14 +5117,13 @@ The open items are given in the following table.
        unit ran out of memory on the shared machine, so it was timed
        without the gradient. The unbuffered jobs for both are in
        ``make synth`` but have produced no figure yet.
-   * - The twiddle stages of the FFT and IFFT of ``dt_cdc`` have no timing
-       figure at 256 points, the +j butterfly level was not timed, and
-       the bank multiply has no figure as one path with the bank at 256
-       bins (sections 9.3 and 9.4).
+   * - Of the twiddle stages of the FFT and IFFT of ``dt_cdc`` at 256
+       points only the forward quarter of points 192 to 255 is timed, from
+       its input ports (sections 9.3 and 9.4).
      - A whole stage did not fit in memory, so the stages are run a
-       quarter at a time, and the quarters, the +j level and
-       ``dt_cdc_bmul_path`` did not finish in the time available. The
-       plain and -j butterfly levels meet timing at 256 points.
+       quarter at a time, and the seven other quarters did not run in the
+       time available. The butterfly levels and the bank multiply with the
+       bank meet timing at 256 points.
    * - The rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come
        from the previous design, and ``make synth`` over its whole list
        has not finished in one go, so it has no wall-clock time (section
@@ -5411,10 +5439,12 @@ The targets and sign-off checks below are not met.
   determinant dt_tr meets timing at ``P = 4`` (263,400 cells, 381.0 ps) and
   its determinant and coherence test at ``P = 64`` (636.8 ps), but its
   interpolator and tone products are timed only at ``P = 4``. The twiddle
-  stages of the dt_cdc FFTs at 256 points, now run a quarter at a time, and
-  the bank multiply as one path with the bank did not finish in this round,
-  and of the butterfly levels at 256 points the plain and -j levels meet
-  timing. dt_eqa_grad and dt_eqa whole at ``P = 4`` have no figure (the
+  stages of the dt_cdc FFTs at 256 points are run a quarter at a time, and
+  the one quarter run (``dt_cdc_rot_path:64:FIRST=192`` of ``make synth``,
+  forward, points 192 to 255) misses 400 MHz by 41.1 ps from its input
+  ports after the 500 ps input delay. The seven other quarters did not run.
+  The butterfly levels and the bank multiply as one path with the bank
+  meet timing at 256 points. dt_eqa_grad and dt_eqa whole at ``P = 4`` have no figure (the
   whole twiddle stage and the unbuffered gradient stopped for lack of
   memory on the shared machine). No unit is synthesized whole at ``P =
   64``. RAM paths are timed only for the dt_eqa delay lines at ``P = 4``,

@@ -127,13 +127,15 @@ not the targets' measurement.
 slow ASAP7 corner and 400 MHz before placement. The Verification Plan,
 section 9.4, gives every run with its cell count and slack. The determinant
 dt_tr at `P = 4` has 381.0 ps of slack (263,400 cells) and its determinant
-stage dt_tr_det at `P = 64` 636.8 ps, and the plain and -j butterfly levels
-of the dt_cdc transforms at 256 points have 1,212.9 and 1,167.0 ps, all
-measured with `syn/run.sh` and the jobs of `make synth`. The twiddle stages
-at 256 points are timed a quarter at a time through a harness in `syn/`,
-and those runs, the bank multiply harness, the whole gradient of dt_eqa and
-the rows of dt_cdc, dt_fe and dt_mimo on this design did not finish in the
-time available. `make synth` over its whole list has not finished in one
+stage dt_tr_det at `P = 64` 636.8 ps. The butterfly levels of the dt_cdc
+transforms at 256 points have at least 1,153.9 ps, and the bank multiply
+with the bank at 256 bins 432.0 ps. The twiddle stages at 256 points are
+timed a quarter at a time through a harness in `syn/`, and the one quarter
+run (forward, points 192 to 255) misses by 41.1 ps from its input ports.
+All of these were measured with `syn/run.sh` and the jobs of `make synth`.
+The seven other quarters, the whole gradient of dt_eqa and the rows of
+dt_cdc, dt_fe and dt_mimo on this design did not run in the time
+available, and `make synth` over its whole list has not finished in one
 go.
 
 ## Layout
@@ -183,7 +185,7 @@ detail, the figures and the reasons.
 - Loss of lock: a turned training does not make the receiver lose lock in `test_training_miss_loses_lock` (section 12.2).
 - Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64` (section 12.3).
 - Coverage: `make coverage` ran end to end but fails, with dt_tr at 87.6% of branches and failing tests left out (section 12.3).
-- Synthesis: the 256-point twiddle stages, the bank multiply as one path, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
+- Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - CI: the two-core time of `.ci/run` is estimated from CPU time, not measured, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -4431,7 +4431,8 @@ The following runs of ``SYN_MODULES`` have no figure in the table.
    * - ``dt_cdc_rot_path``, the seven other quarters
      - The inverse quarter of points 192 to 255 was stopped in synthesis
        to leave the machine to ``make synth``, and the six others had not
-       started. They run in ``make synth``.
+       started. They are rows of ``make synth``, which was started at
+       18:38 UTC and has no result yet.
    * - ``dt_cdc:4``, ``dt_fe:4``, ``dt_mimo:4``, ``dt_eqa_upd:64``
      - Not run again in this round, because the machine had no free memory
        for a second large run. Their rows above come from the earlier runs
@@ -5129,8 +5130,9 @@ The open items are given in the following table.
        has not finished in one go, so it has no wall-clock time (section
        9.4).
      - The machine had no free memory for a second large run in this
-       round. ``make synth`` was started in the background at the end of
-       the round and was still running.
+       round. ``make synth`` was started in the background at 18:38 UTC on
+       commit ``d8a3f48``, after the runs by hand had been stopped, and was
+       still running at 19:00 UTC on its first rows.
    * - The tone products and the interpolator of ``dt_tr`` are timed only
        at ``P = 4``, so the fanout of the interpolator's weights and
        integer select to 129 outputs per polarization is not timed

@@ -5132,7 +5132,7 @@ The open items are given in the following table.
      - The machine had no free memory for a second large run in this
        round. ``make synth`` was started in the background at 18:38 UTC on
        commit ``d8a3f48``, after the runs by hand had been stopped, and was
-       still running at 19:00 UTC on its first rows.
+       still running on its first rows when this section was written.
    * - The tone products and the interpolator of ``dt_tr`` are timed only
        at ``P = 4``, so the fanout of the interpolator's weights and
        integer select to 129 outputs per polarization is not timed

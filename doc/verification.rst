@@ -5129,7 +5129,19 @@ clocks counted from the start of each run.
      - RDE from 6,646, CARRIER from 9,402 to its timeout at 17,594
        (FAIL_STATE CARRIER), then a second scan and CMA, and no lock by
        24,011. dt_mimo power varies between 7,700 and 10,300 in RDE and
-       CARRIER. Every stage matches the model.
+       CARRIER. Every stage matches the model. By clock 3,644 of CMA both
+       outputs carry the same transmitted polarization one symbol apart
+       (output correlation 0.93, then 0.99 from 5,600 on). The tap rows
+       correlate at only 0.00 to 0.02 at lag zero (0.87 to 0.92 two taps
+       apart), so the singularity test of section 4.7.8 of the Design
+       Specification, which compares the rows at lag zero against 3/4,
+       never fires. The coarse offset is then taken from one good and one
+       misaligned training (1.106 GHz for 1.5), and the pilot loop settles
+       0.80 GHz low, one turn between pilots, where its estimates agree.
+       A test of the outputs' correlation at lags of -1, 0 and +1 symbol
+       fires in the three collapsed records of this section and in none of
+       the other nine when evaluated on the records, but it has not run in
+       a simulation and is not part of this design.
    * - ``test_pdl_singularity``
      - singular reloads at 2,762 and 7,137 in CMA, FRAME_SRCH from 18,934
        for 2,494 clocks, PLL from 21,574 and still not left at the poll
@@ -5618,8 +5630,24 @@ The open items are given in the following table.
        ``test_dgd_monitor_against_channel[dgd0]`` holds lock and reads 54,
        46, 33 and 16/1024 symbol without DGD, the first above the floor of
        51.
-     - Why the Y output is lost before the slips was not traced. The runs
-       that lose lock end before the test's model comparison.
+     - The Y output is not lost but runs a whole symbol behind or ahead
+       of X. In the ``dgd10`` record it correlates with the sent Y symbols
+       at 88.7 one symbol off and at most 8.1 at other lags, while X gives
+       111.5 at lag 0, and the gains above were measured at lag 0. During
+       CMA the two rows' tap-energy centroids part (6.2 and 7.85 taps)
+       while their mean stays on the centre tap, so no recentering is
+       asked for. This fits dt_tr settling at the wrong one of its two
+       sampling phases, where the starting spike lies between two symbols
+       and each row takes a different neighbour. Y's pilots are then
+       decided against the wrong symbols, and dt_cpr corrects a slip at
+       nearly every pilot. Every stage of the old record matches the
+       model, so the loss comes from the specified algorithm. The taps
+       cannot tell the offset from one symbol of DGD along the axes, so
+       it has to be found on the data. A correction that compares each
+       polarization's training one symbol early and late and moves the
+       late row by two taps held lock in all four cases (0 to 2 slip
+       corrections, penalties 0.28 to 0.60 dB), but it has not been
+       reviewed or modelled and is not part of this design.
    * - ``test_top_monitor.py::test_pilot_monitors_and_channel_figures``
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.

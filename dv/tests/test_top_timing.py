@@ -596,6 +596,83 @@ def test_timestamp_frequency_offset(tb_build, run_dir, case):
         summary["worst"])
 
 
+# ---- Residual CD taken up by the taps ------------------------------------------------
+
+# The bank is set some hundreds of ps/nm away from the channel, so the taps
+# hold the rest and the stamp needs the curvature term at the carrier. The
+# clock offset is left at zero to keep the loop's own averaging error of the
+# across-CD cases out of the figure.
+#                      channel  CD_SET  offset Hz  seed
+STAMP_RESIDUAL = {"p300_p1p5": (1500.0, 1200,   1.5e9,    2311),
+                  "m300_m2p0": (1500.0, 1800,   -2.0e9,   2312)}
+RESIDUAL_FRAMES = 6
+CURVATURE_PER_PS_NM = 10.756             # b per ps/nm of residual CD
+DD_MODE = 3
+
+
+@pytest.mark.parametrize("case", list(STAMP_RESIDUAL))
+def test_timestamp_residual_cd(tb_build, run_dir, case):
+    """DP-QPSK in DD lock with the CD set by register away from the channel's
+    and the carrier off the LO: every stamp after lock within 2/64 symbol of
+    the arrival at the transmit carrier, one marker latency, and every stage
+    matching the model, the curvature term of the stamp included."""
+    cd_ps_nm, cd_set, offset, seed = STAMP_RESIDUAL[case]
+    residual = cd_ps_nm - cd_set
+    assert abs(cd_ps_nm) <= CD_RANGE and abs(cd_set) <= CD_RANGE
+
+    # The case must be one that a stamp without the term would miss
+    missed = carrier_shift_samples(residual, offset) * 32.0
+    assert abs(missed) > TIMESTAMP_LIMIT, "residual delay %.2f/64 symbol" % missed
+
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
+                               linewidth_hz=100e3)
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=cd_set, ppm=0.0, phase=2.5,
+                     frames_after=RESIDUAL_FRAMES)
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    split = stamp_split(run, config)
+    left_dd = dd_end(run.rec_dir, run.locked)
+    applied = signed(run.registers.get("CD_APPLIED", 0), 16)
+    save_report(run_dir, {"errors": errors, "summary": summary, "latencies": latencies,
+                          "residual_ps_nm": residual, "residual_delay_64th": missed,
+                          "cd_applied": applied, "dd_left": left_dd, "ber": run.measured.ber,
+                          "split": split})
+    print("%s: residual %+d ps/nm at %+.1f GHz (%.2f/64 symbol without the term), CD_APPLIED "
+          "%d, timestamp error %s/64 symbol, mean %.2f, std %.2f, worst %.2f, marker latency "
+          "%s, DD left at %s" % (
+              case, residual, offset / 1e9, missed, applied,
+              ["%.2f" % error for error in errors], summary.get("mean", 0),
+              summary.get("std", 0), summary.get("worst", 0), latencies, left_dd))
+    for item in split:
+        print("  stamp at %(cycle)d in 1/1024 symbol: total %(total).1f = timing %(timing).1f "
+              "+ centroid %(centroid).1f + group delay %(group_delay).1f (g %(g)d, true "
+              "%(true_delay).1f) + curvature %(curvature)d + averaging %(averaging).1f "
+              "+ rest %(rest).1f" % item)
+    print("  eqa_curv %s at the stamps, %.0f for the residual" % (
+        curvatures(run, [item["cycle"] for item in split]), CURVATURE_PER_PS_NM * residual))
+
+    run.require(frames=RESIDUAL_FRAMES - 1)
+    assert applied == cd_set, "CD_APPLIED %d for CD_SET %d" % (applied, cd_set)
+    assert left_dd is None, "ctl_eq_mode was not %d throughout lock (left at %s)" % (
+        DD_MODE, left_dd)
+    assert run.registers["STATUS"] & TR_LOCK_BIT, "STATUS %08x without TR_LOCK" % (
+        run.registers["STATUS"])
+    assert summary["count"] >= RESIDUAL_FRAMES - 1, "only %d stamps" % summary["count"]
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol" % (
+        summary["worst"])
+    assert len(latencies) == 1, "marker latency varies: %s" % latencies
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+def curvatures(run, cycles):
+    """eqa_curv of the model replayed on the record, at the given clocks."""
+    from dtmodel.check import Context, _eqa_delay
+    whole = Context(run.rec_dir, Params(*run.sizes.args()))
+    timeline = _eqa_delay(whole.window(*whole.epochs()[0]))
+    return [int(timeline.curv(cycle)[0]) for cycle in cycles]
+
+
 # ============================================================================
 # Timestamps and marker latency across re-acquisitions
 # ============================================================================

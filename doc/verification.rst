@@ -2607,6 +2607,13 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_timestamp_frequency_offset``
      - -2.5, 0, +1.5 and +2.5 GHz at 2,000 ps/nm
      - every timestamp within 2/64 symbol
+   * - ``test_timestamp_residual_cd``
+     - CD_SET 300 ps/nm away from a 1,500 ps/nm channel, at 1,200 with
+       +1.5 GHz and at 1,800 with -2.0 GHz, DP-QPSK at Es/N0 12 dB, no
+       clock offset, loop on, six superframes after lock
+     - DD throughout, every timestamp after lock within 2/64 symbol of the
+       arrival at the transmit carrier, one marker latency, stages other
+       than dt_cde match
    * - ``test_offset_step_in_lock``
      - a step of the clock offset in lock, +80 to +40 ppm without DGD and
        +80 to +95 ppm with 15 ps DGD, loop on
@@ -5144,6 +5151,30 @@ failures, each with its figure.
 * ``test_top_timing_pmd.py::test_timing_lock_across_dgd[dgd15]`` and
   ``[dgd20]``: timing lock lost with CAUSE TR soon after lock at the
   coherence threshold of 7/16 (section 8.7). They have not run at 4/16.
+
+* ``test_top_timing.py::test_timestamp_residual_cd``: with the curvature
+  term of the Design Specification, section 4.8.7, the stamps are -1.09,
+  +2.25, -2.45, -0.94, +2.22 and -0.50/64 symbol at +300 ps/nm of residual
+  CD and +1.5 GHz (mean -0.09, standard deviation 1.75) and +0.88, -0.52,
+  +2.53, -4.75, +2.75 and -8.00/64 at -300 ps/nm and -2.0 GHz (mean -1.18,
+  standard deviation 3.94), against ±2/64. The same seeds on the design
+  without the term gave means of -5.42 and -8.69/64 (worst 7.45 and
+  15.00/64), where the residual CD moves the arrival at the carrier by
+  5.91 and 7.88/64. In the split of section 8.4 the group delay and
+  curvature terms together lie between -8.7 and -2.7/1024 symbol and
+  between -14.8 and +4.2/1024, and the rest within 8/1024. The
+  spread comes from the sum of the timing, centroid and averaging terms,
+  -29.6 to +45.8/1024 and -113.8 to +56.6/1024 with the loop on and no
+  clock offset. ``eqa_curv`` replayed by
+  the model at the stamps was 2,949 to 3,144 and -2,854 to -3,330 against
+  3,227 for 300 ps/nm. Both runs had DD throughout, a marker latency of 73
+  clocks and six stamps. In a replay of the records after the failed check
+  every stage but cde matched the model, seven stamps compared in each
+  case. Without the term the fsync stage differed at each of the five
+  stamps that the check lists (it lists at most five), by 5 to 6/64 at
+  +1.5 GHz and 7 to 8/64 at -2.0 GHz, with the design below the model. The
+  figures were measured at ``P = 16`` with ``pytest -n 2`` on the two cases,
+  and the test runs in ``make test``.
 
 * ``test_top_timing_pmd.py::test_timestamp_dgd_pdl[pdl6]``: stamps up to
   -2.92/64 symbol against ±2/64 at 15 ps DGD and 6 dB PDL, every stage

@@ -894,8 +894,7 @@ table.
        symbol per ps/nm at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64
        above about 102 and 61 ps/nm of residual CD.
      - high (medium if dt_cde leaves less than about 50 ps/nm)
-     - Specified and reviewed (rows 71 to 73), not yet in the RTL or the
-       model. The engine also sums ``W(0)``, with a scaling of its own, and takes a
+     - Specified, reviewed (rows 71 to 73) and built. The engine also sums ``W(0)``, with a scaling of its own, and takes a
        third determinant and CORDIC beside the other two, so the delay
        ``E`` and the schedule do not change. It reports the curvature ``b
        = z+ + z- - 2 z0`` (16 bits, 1/65536 turn) at the delay's done
@@ -909,9 +908,12 @@ table.
        +0.9 GHz) the term is 57/1024, which is 3.56/64 of the measured
        -4.41/64 to -4.66/64 symbol.
      - ``test_model_ts_curvature.py`` checks the specified arithmetic
-       against the phase of ``det W`` on fitted noise-free taps;
-       ``test_engine_against_channel`` has no case with residual CD and an
-       offset, and nothing runs the term on adapted taps yet
+       against the phase of ``det W`` on fitted noise-free taps, and
+       ``test_top_timing.py::test_timestamp_residual_cd`` runs the term on
+       adapted taps at ``P = 16`` (mean stamp error -0.09 and -1.18/64
+       against -5.42 and -8.69/64 without it, every stage matching the
+       model). That test still fails on the spread of the stamps
+       (Verification Plan, section 12.2), so the row has no passing test
    * - 66
      - A singular reload makes the Y row the time reverse of the X row, so
        its delay is the negative of the X row's. A training soon after the

@@ -5606,10 +5606,19 @@ The open items are given in the following table.
    * - The equalizer delay of the timestamp misses the group delay at the
        carrier under residual CD (Design Review, row 65).
      - The fix of row 65 and of rows 71 and 72 (the filter and the valid
-       bit of the curvature) is specified and reviewed, but neither the RTL
-       nor the model has it, and the engine's channel test has no case
-       with residual CD and an offset, so the noise of ``b`` on adapted
-       taps is not measured.
+       bit of the curvature) is built, modelled and run at ``P = 16`` in
+       ``test_timestamp_residual_cd``, which still fails on the spread of
+       the stamps (section 12.2). The engine's channel test has no case
+       with residual CD and an offset. On adapted taps the model's
+       ``eqa_curv`` read 2,949 to 3,144 and -2,854 to -3,330 at the stamps
+       of that test, against 3,227 for 300 ps/nm. In the floating-point
+       equalizer of ``dv/model`` at ``P = 64`` (Es/N0 10 dB, 48 trainings
+       after 64 superframes of DD, run by hand) one training's ``b`` has a
+       standard deviation of about 410 and the filtered value about 37, so
+       the term's spread at 2.5 GHz is about 1.9/1024 symbol. There ``b``
+       read 4,673 for 300 ps/nm (4,236 at 20 dB), because the phase of
+       ``det W`` of those taps is steeper than the channel's within a
+       quarter of the band, and that cause was not found.
    * - The out-of-band DD leak and the determinant delay have top-level
        figures only from runs compared with a model of the earlier leak and
        of the centroid (sections 7.4 and 8).
@@ -6010,9 +6019,9 @@ The weaknesses below were found by analysis or review and are not fixed.
   so it misses the group delay that the equalizer removes at the carrier
   when it compensates residual CD: about 0.020/64 symbol per ps/nm of
   residual CD at +1.5 GHz and 0.033/64 at +2.5 GHz, past ±2/64 above about
-  100 and 60 ps/nm (Design Review, section 11, row 65). A fix is specified
-  and reviewed (Design Specification, sections 4.7.11 and 4.8.7), and
-  neither the RTL nor the model has it.
+  100 and 60 ps/nm (Design Review, section 11, row 65). The curvature
+  term of the Design Specification, sections 4.7.11 and 4.8.7, adds it
+  back, and is measured only at ``P = 16`` (section 12.2).
 
 * The filtered curvature of the equalizer takes the ``b`` of taps that are
   collapsing before a singular firing, as the delay takes their ``E``. One

@@ -5959,6 +5959,14 @@ The targets and sign-off checks below are not met.
 
 The weaknesses below were found by analysis or review and are not fixed.
 
+* Three RTL files are just over the house limit of about 600 lines of
+  logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,
+  ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 604 (lines that are
+  neither blank nor comment). The top's hierarchy is named by the testbench
+  and the bound checkers, and ``dt_ctl_regs.v`` has no natural seam, so
+  they were left whole. The ``W(0)`` path of ``dt_eqa_det.v`` could move to
+  a module of its own.
+
 * The determinant clock tone of dt_tr replaced the summed tone and its two
   gears (Design Review, section 10, which closes rows 44 to 49 of section
   8). At ``P = 16`` the determinant of one block is noisy (118.7/1024 symbol

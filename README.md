@@ -117,7 +117,7 @@ not the targets' measurement.
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 24 clocks at `P = 8` | `make test` (`test_eq_unit.py::test_loop_latency`, `test_dd_loop_latency`) |
 | Equalizer delay for the timestamp on converged taps, 0 to 30 ps DGD, up to 6 dB PDL | ±2/64 symbol for the stamp | within 0.60/64 of the principal states' mean arrival (tap-energy centroid up to 4.85/64 off) | `make test` (`test_ctl_dgd_unit.py::test_engine_against_channel`) |
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
-| Line and branch coverage, every unit, on commit `aaeec3d` | 90% | (failing) no figure on the whole list: the run was interrupted after 1 hour 7 minutes before any `P = 16` test, with the `P = 64` build of `test_cpr_unit` ended by a SIGTERM; on the tests that ran, dt_tr 100% of lines and 96.7% of branches (the last complete run, on `b690f19`, had dt_tr at 87.6% of branches and 14 failed tests) | `make coverage` |
+| Line and branch coverage, every unit | 90% | (failing) no figure on the whole list: the run on commit `aaeec3d` was stopped for memory after 1 hour 7 minutes, before any `P = 16` test and with the `P = 64` coverage build of `test_cpr_unit` unfinished; on the tests that ran, dt_tr (whose RTL has not changed since) had 100% of lines and 96.7% of branches | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
 | CI run time on a clean clone, 8 cores | 30 minutes | 28.5 minutes with `make test` at 271 passed, 22 expected failures and 3 unexpected passes; 107 minutes of CPU time, so at least 54 minutes on two cores (estimated, not measured) | `.ci/run` |
 
@@ -180,7 +180,9 @@ detail, the figures and the reasons.
 - Timing: the timestamp reaches -2.92/64 symbol at 15 ps DGD and 6 dB PDL, and up to 8.25/64 next to recentering moves (section 12.2).
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
-- Equalizer: the timestamp's curvature term for residual CD at the carrier (Design Review, rows 65 and 71 to 73) is new and has run only in its own tests, and DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py` (sections 12.2 and 12.4).
+- Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
+- Equalizer: DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settles a whole symbol off the other, which the taps cannot show (sections 12.1 and 12.2).
+- Equalizer: on the requirements' DP-16QAM channel at `P = 64` both outputs collapse onto one polarization one symbol apart, which the singularity test on the tap rows at lag zero does not see (section 10.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).

@@ -5503,14 +5503,15 @@ The open items are given in the following table.
        proof (section 5).
      - Its induction step over the rotation, the errors and the quadrant
        turn together is slow on the shared machine.
-   * - The run time of ``.ci/run`` on two cores has not been measured.
-       On eight cores, on a clean clone with an empty HOME, it took 28.5
-       minutes and 107 minutes of CPU time, so at least 54 minutes on two
-       cores.
-     - A run pinned to two cores takes over an hour, which did not fit the
-       round after the product build. Every top-level test waits for the
-       ``P = 16`` testbench build, whose compile shares the two job slots of
-       ``make -j2 ci``, so the estimate is close to the real figure.
+   * - ``.ci/run`` is timed on two cores only on this design. On a clean
+       clone with an empty HOME, pinned to two cores with ``taskset`` and
+       ``DT_TB_BUILD_JOBS=2``, it passed in 56 minutes 42 seconds with
+       106 minutes of CPU time (``make test`` 52 minutes 39 seconds, 290
+       passed, 22 expected failures, 3 unexpected passes, 17 proofs).
+     - Other jobs ran on the other six cores and shared the memory during
+       the run, so the figure is an upper bound for an idle two-core
+       machine. The eight-core time was not measured on this design; the
+       previous design took 28.5 minutes there.
    * - The input register, grid errors and history of the blind phase
        search of ``dt_cpr`` are timed only at ``P = 4`` (section 9.4).
      - The search as a whole takes 34 minutes at ``P = 4``, and its parts
@@ -5944,8 +5945,8 @@ The targets and sign-off checks below are not met.
   at ``P = 16`` (section 8.9), but the mutant rows were last run on an
   earlier design.
 
-* The run time of ``.ci/run`` on two cores is estimated from its CPU time
-  on eight cores, 107 minutes, and not measured (section 12.1).
+* The run time of ``.ci/run`` on eight cores was not measured on this
+  design (section 12.1).
 
 * The equalizer loop is 24 clocks at ``P = 8`` and 26 at ``P = 4``, against
   24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places

@@ -108,7 +108,7 @@ not the targets' measurement.
 | RMS interpolation phase error, fixed phase of 0.3 sample | 20.48/1024 symbol | 18.67/1024 | `make test` (`test_top_channel.py::test_sampling_phase_removed[phase_0p3]`) |
 | RMS interpolation phase error, loop on, +80 ppm, 2,580 words after lock | 20.48/1024 symbol | 18.10/1024 (mean -2.69, worst 48.3) | `make test` (`test_top_timing.py::test_rms_phase_error_loop_80ppm`) |
 | RMS interpolation phase error on the requirements' channel with its CD scaled to 2,000 ps/nm, from the first LLR over 139,536 symbols | 20.48/1024 symbol | (failing) 33.30/1024, lock held | `make test-full` (`test_top_timing.py::test_rms_phase_error_requirement_channel`) |
-| Training timestamp error, +1.5 GHz, CD 1,500 ps/nm | ±2/64 symbol | worst 0.91/64 | `make test` (`test_top_timing.py::test_timestamp_frequency_offset[p1p5]`) |
+| Training timestamp error, +1.5 GHz, CD 1,500 ps/nm | ±2/64 symbol | worst 1.39/64 | `make test` (`test_top_timing.py::test_timestamp_frequency_offset[p1p5]`) |
 | Training timestamp error, CD 1,500 ps/nm set | ±2/64 symbol | -1.00, 0.00 and +2.00/64 | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | ADC word to marker latency, three start lanes | one constant | 73 clocks | `make test` (`test_top_review.py::test_marker_latency_across_start_lanes`) |
 | Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 7,987 to 8,261 clocks; (failing) cd_m0600 and cd_p7200 leave lock on slips within one superframe and retry | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
@@ -119,7 +119,7 @@ not the targets' measurement.
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
 | Line and branch coverage, every unit | 90% | (failing) no figure on the whole list: the run on commit `aaeec3d` was stopped for memory after 1 hour 7 minutes, before any `P = 16` test and with the `P = 64` coverage build of `test_cpr_unit` unfinished; on the tests that ran, dt_tr (whose RTL has not changed since) had 100% of lines and 96.7% of branches | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
-| CI run time on a clean clone, 8 cores | 30 minutes | 28.5 minutes with `make test` at 271 passed, 22 expected failures and 3 unexpected passes; 107 minutes of CPU time, so at least 54 minutes on two cores (estimated, not measured) | `.ci/run` |
+| CI run time on a clean clone with an empty HOME, pinned to two cores | 100 minutes on two cores, 30 on eight | 56.7 minutes (106 minutes of CPU time) with `make test` at 290 passed, 22 expected failures and 3 unexpected passes, while other jobs shared the machine; not measured on eight cores on this design | `.ci/run` |
 
 ## Synthesis
 
@@ -191,4 +191,4 @@ detail, the figures and the reasons.
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
-- CI: the two-core time of `.ci/run` is estimated from CPU time, not measured, and `make regress` with its mutant rows has not run on this design (section 12.3).
+- CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -4866,9 +4866,13 @@ it and was stopped after 30 minutes at 3.5 GB, because other builds had
 filled the shared machine and all its jobs were stalled on memory 85% of
 the time by the kernel's pressure figures. The fourth was started when
 8.7 GB were available and reached 20% of its first pass, and after 18 minutes
-the kernel stopped it for lack of memory at a peak of 3.6 GB. The machine
-then stayed below 2 GB free, so no further run was started.
-``dt_foe_lanes`` therefore has no post-route figures and
+the kernel stopped it for lack of memory at a peak of 3.6 GB.
+
+A fifth run was started from the same global routing once 6.4 GB were
+available again. It left the same 3,978 violations after its first pass
+of 18 minutes, 419 after the second pass of 21 minutes and 282 after the
+third of 12 minutes, at a peak of 5.4 GB. It was still routing when this
+section was written, so ``dt_foe_lanes`` has no post-route figures and
 its routed netlist no reset check. The reset check passed on its
 synthesized netlist (``1_2_yosys.v``), with every lane phase known at the
 release of reset.
@@ -5108,10 +5112,11 @@ The open items are given in the following table.
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
        routes on this machine. Of the five modules chosen instead,
-       ``dt_foe_lanes`` is globally routed. Of its four detailed
-       routings, two were stopped by the kernel for memory, one was
-       stopped while the shared machine was stalled for memory, and one
-       did not finish in the time available.
+       ``dt_foe_lanes`` is globally routed. Of its detailed routings,
+       two were stopped by the kernel for memory, one was stopped while
+       the shared machine was stalled for memory, one did not finish in
+       the time available, and the fifth was still running, with 282
+       violations left after its third pass.
        ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` are synthesized only,
        and the floorplan of ``dt_ctl_snap`` for its 20,562 pins has not
        been tried.
@@ -5298,11 +5303,12 @@ The targets and sign-off checks below are not met.
   dt_mimo were not, and a full ``make synth`` over the whole list has never
   run in one go (it would stop at the time limit on dt_eqa_grad).
 
-* Layout: only dt_cpr_slip is routed. None of the four detailed routings
-  of dt_foe_lanes finished (section 11.3). Two were stopped by the kernel
-  for memory, one while the shared machine was stalled for memory, and one
-  in its second pass with 3,132 violations left, when it could not finish
-  in the time available. dt_ctl_snap (the macro case),
+* Layout: only dt_cpr_slip is routed. The detailed routing of
+  dt_foe_lanes has not finished (section 11.3). Two runs were stopped by
+  the kernel for memory, one while the shared machine was stalled for
+  memory, and one in its second pass with 3,132 violations left, when it
+  could not finish in the time available. A fifth run was still routing,
+  with 282 violations left after its third pass. dt_ctl_snap (the macro case),
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
 

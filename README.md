@@ -159,9 +159,10 @@ Its routed netlist leaves reset in Icarus with every control output known.
 The first layout, without a hold margin, missed hold at WC by 1.9 ps on one
 input port, so the flow now pads hold by 20 ps. dt_foe_lanes (14,899 cells
 after synthesis) is placed and globally routed with 627.7 ps of setup slack
-at WC before detailed routing. None of its four detailed routings finished,
+at WC before detailed routing. Four detailed routings did not finish,
 because the shared machine ran out of memory in three of them and time in
-the other. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
+the other. A fifth was still routing when this was written, with 282
+violations left after its third pass. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
 16,531 and 33,605 cells, dt_tr_loop before its last RTL change) and have
 not been laid out.
 

@@ -4799,6 +4799,14 @@ the flow's estimate at WC with its default switching activity.
      - 24.7, 0
      - 3.35
      - 0, 0
+   * - ``dt_foe_lanes``
+     - 16,447
+     - 2,139, 43%
+     - 632.2, 0
+     - 41.9, 0
+     - 71.1, 0
+     - 3.87
+     - 0, 0
 
 ``dt_cpr_slip`` synthesized to 6,371 cells in the flow. Its worst setup
 path runs from the input ``slip_sym_y`` through the joint turn into
@@ -4832,7 +4840,7 @@ to the cell counts in the following table, which include the four macros of
      - layout
    * - ``dt_foe_lanes``
      - 14,899
-     - placed and globally routed, detailed routing not finished
+     - routed (table above)
    * - ``dt_cdg``
      - 15,266
      - not started
@@ -4870,12 +4878,11 @@ the kernel stopped it for lack of memory at a peak of 3.6 GB.
 
 A fifth run was started from the same global routing once 6.4 GB were
 available again. It left the same 3,978 violations after its first pass
-of 18 minutes, 419 after the second pass of 21 minutes and 282 after the
-third of 12 minutes, at a peak of 5.4 GB. It was still routing when this
-section was written, so ``dt_foe_lanes`` has no post-route figures and
-its routed netlist no reset check. The reset check passed on its
-synthesized netlist (``1_2_yosys.v``), with every lane phase known at the
-release of reset.
+of 18 minutes, 419 after the second and none after the seventh, in
+1 hour 7 minutes at a peak of 5.5 GB, and gave the figures in the table.
+Its setup slack at BC is 1,386.7 ps. The reset check passed on the routed
+netlist, with every lane phase known at the release of reset, and on the
+synthesized netlist (``1_2_yosys.v``).
 
 ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` were not started, because
 the layouts run one at a time and the first of them did not finish. The
@@ -5108,15 +5115,12 @@ The open items are given in the following table.
      - The emulator was measured on the whole acquisition record and the
        model replay on a ``P = 16`` record. The simulation, the ADC model
        and the replay of a ``P = 64`` record have no figure.
-   * - Only ``dt_cpr_slip`` is laid out (section 11.3), and the whole
+   * - Only ``dt_cpr_slip`` and ``dt_foe_lanes`` are laid out (section 11.3), and the whole
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
        routes on this machine. Of the five modules chosen instead,
-       ``dt_foe_lanes`` is globally routed. Of its detailed routings,
-       two were stopped by the kernel for memory, one was stopped while
-       the shared machine was stalled for memory, one did not finish in
-       the time available, and the fifth was still running, with 282
-       violations left after its third pass.
+       ``dt_foe_lanes`` is routed as well, in its fifth detailed
+       routing, after the other four were stopped for memory or time.
        ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` are synthesized only,
        and the floorplan of ``dt_ctl_snap`` for its 20,562 pins has not
        been tried.
@@ -5303,12 +5307,8 @@ The targets and sign-off checks below are not met.
   dt_mimo were not, and a full ``make synth`` over the whole list has never
   run in one go (it would stop at the time limit on dt_eqa_grad).
 
-* Layout: only dt_cpr_slip is routed. The detailed routing of
-  dt_foe_lanes has not finished (section 11.3). Two runs were stopped by
-  the kernel for memory, one while the shared machine was stalled for
-  memory, and one in its second pass with 3,132 violations left, when it
-  could not finish in the time available. A fifth run was still routing,
-  with 282 violations left after its third pass. dt_ctl_snap (the macro case),
+* Layout: only dt_cpr_slip and dt_foe_lanes are routed (section 11.3).
+  dt_ctl_snap (the macro case),
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
 

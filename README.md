@@ -147,22 +147,22 @@ while this machine routes about 30,000 cells an hour and needs 18 GB for
 snapshot of dt_ctl_snap on four fakeram macros as the one macro case
 (Verification Plan, section 11).
 
-The following table gives the post-route figures of the one module routed
-so far, from `make pnr MODULE=dt_cpr_slip`. Power is the flow's estimate at
+The following table gives the post-route figures of the modules routed
+so far, from `make pnr MODULE=name`. Power is the flow's estimate at
 WC with its default switching activity.
 
 | module | P | cells | area | setup WNS / TNS at WC | hold WNS / TNS at BC | hold at WC, setup at BC | power at WC | DRC, antenna |
 |---|---|---|---|---|---|---|---|---|
 | dt_cpr_slip | 64 | 6,356 | 760 um² (41%) | 117.7 ps / 0 | 32.4 ps / 0 | 24.7 ps, 1,140.0 ps | 3.35 mW | 0, 0 |
+| dt_foe_lanes | 64 | 16,447 | 2,139 um² (43%) | 632.2 ps / 0 | 41.9 ps / 0 | 71.1 ps, 1,386.7 ps | 3.87 mW | 0, 0 |
 
-Its routed netlist leaves reset in Icarus with every control output known.
+The routed netlist of dt_cpr_slip leaves reset in Icarus with every control
+output known.
 The first layout, without a hold margin, missed hold at WC by 1.9 ps on one
-input port, so the flow now pads hold by 20 ps. dt_foe_lanes (14,899 cells
-after synthesis) is placed and globally routed with 627.7 ps of setup slack
-at WC before detailed routing. Four detailed routings did not finish,
-because the shared machine ran out of memory in three of them and time in
-the other. A fifth was still routing when this was written, with 282
-violations left after its third pass. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
+input port, so the flow now pads hold by 20 ps. dt_foe_lanes was routed in
+the fifth of its detailed routings, the others being stopped for the shared
+machine's memory or for time, and its routed netlist also passes the reset
+check. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
 16,531 and 33,605 cells, dt_tr_loop before its last RTL change) and have
 not been laid out.
 

@@ -5310,6 +5310,14 @@ the flow's estimate at WC with its default switching activity.
      - 24.7, 0
      - 3.35
      - 0, 0
+   * - ``dt_foe_lanes``
+     - 16,447
+     - 2,139, 43%
+     - 632.2, 0
+     - 41.9, 0
+     - 71.1, 0
+     - 3.87
+     - 0, 0
 
 ``dt_cpr_slip`` synthesized to 6,371 cells in the flow. Its worst setup
 path runs from the input ``slip_sym_y`` through the joint turn into
@@ -5343,7 +5351,7 @@ to the cell counts in the following table, which include the four macros of
      - layout
    * - ``dt_foe_lanes``
      - 14,899
-     - placed and globally routed, detailed routing not finished
+     - routed (table above)
    * - ``dt_cdg``
      - 15,266
      - not started
@@ -5377,12 +5385,15 @@ it and was stopped after 30 minutes at 3.5 GB, because other builds had
 filled the shared machine and all its jobs were stalled on memory 85% of
 the time by the kernel's pressure figures. The fourth was started when
 8.7 GB were available and reached 20% of its first pass, and after 18 minutes
-the kernel stopped it for lack of memory at a peak of 3.6 GB. The machine
-then stayed below 2 GB free, so no further run was started.
-``dt_foe_lanes`` therefore has no post-route figures and
-its routed netlist no reset check. The reset check passed on its
-synthesized netlist (``1_2_yosys.v``), with every lane phase known at the
-release of reset.
+the kernel stopped it for lack of memory at a peak of 3.6 GB.
+
+A fifth run was started from the same global routing once 6.4 GB were
+available again. It left the same 3,978 violations after its first pass
+of 18 minutes, 419 after the second and none after the seventh, in
+1 hour 7 minutes at a peak of 5.5 GB, and gave the figures in the table.
+Its setup slack at BC is 1,386.7 ps. The reset check passed on the routed
+netlist, with every lane phase known at the release of reset, and on the
+synthesized netlist (``1_2_yosys.v``).
 
 ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` were not started, because
 the layouts run one at a time and the first of them did not finish. The
@@ -5690,14 +5701,12 @@ The open items are given in the following table.
        model replay on a ``P = 64`` record. The simulation and the ADC
        model have no figure, because no run could be made on the
        ``6d8a792`` build.
-   * - Only ``dt_cpr_slip`` is laid out (section 11.3), and the whole
+   * - Only ``dt_cpr_slip`` and ``dt_foe_lanes`` are laid out (section 11.3), and the whole
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
        routes on this machine. Of the five modules chosen instead,
-       ``dt_foe_lanes`` is globally routed. Of its four detailed
-       routings, two were stopped by the kernel for memory, one was
-       stopped while the shared machine was stalled for memory, and one
-       did not finish in the time available.
+       ``dt_foe_lanes`` is routed as well, in its fifth detailed
+       routing, after the other four were stopped for memory or time.
        ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` are synthesized only,
        and the floorplan of ``dt_ctl_snap`` for its 20,562 pins has not
        been tried.
@@ -5932,11 +5941,8 @@ The targets and sign-off checks below are not met.
   and dt_mimo at ``P = 4`` come from the previous design, and ``make
   synth`` over its whole list has not finished in one go.
 
-* Layout: only dt_cpr_slip is routed. None of the four detailed routings
-  of dt_foe_lanes finished (section 11.3). Two were stopped by the kernel
-  for memory, one while the shared machine was stalled for memory, and one
-  in its second pass with 3,132 violations left, when it could not finish
-  in the time available. dt_ctl_snap (the macro case),
+* Layout: only dt_cpr_slip and dt_foe_lanes are routed (section 11.3).
+  dt_ctl_snap (the macro case),
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
 

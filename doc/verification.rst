@@ -4926,24 +4926,16 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 10.4 Results
 ------------
 
-A product build of commit ``6d8a792`` was started for ``make acq`` and
-``make sweep``. Its Verilator frontend was stopped by the kernel for memory
-after it had written the C++, and the orphaned compile of the model was
-still running about two hours after the start, with the machine's memory
-taken up by other jobs. No run has been made on it, so the figures of this
-section are those of commit ``b690f19``. That commit's ``P = 64`` datapath
-differs from ``6d8a792`` only in the synthesizer word during a datapath
-reset, which is 0 in ``6d8a792`` and SYNTH_BASE in ``b690f19``.
+The product build of commit ``25341c9``, whose RTL, testbench and
+checkers are those of this release, took 41 minutes 40 seconds with three
+compile jobs on the shared machine. ``make acq`` and the 26 release cases of
+``dv/tests/test_top_release.py`` (``make sweep``) then ran on it, three runs
+side by side, in 31 minutes. An earlier build of ``6d8a792`` lost its
+frontend to the kernel for memory and was stopped before any run.
 
-The product build of commit ``b690f19`` completed on the shared machine.
-Its Verilator frontend peaks at about 3.5 GB, and its
-two ``-O2`` compilation units pass 3 GB each. The kernel stopped the
-frontend for memory while the units were compiling beside six other jobs,
-and the orphaned compile then finished and linked the binary, whose
-source digest was checked against the tree before it was used.
-
-``make acq`` ran the eight named seeds on that build, three side by side,
-in about 12 minutes. The figures are given in the following table, in
+``make acq`` ran the eight named seeds on the build of ``25341c9``, two
+side by side, in 8 minutes 51 seconds, and gave the same clocks, retries
+and dwells as on the earlier build of ``b690f19``. The figures are given in the following table, in
 clocks from signal present to the first LLR, with the sequencer's
 dwell in CD_SCAN, TIMING, CMA, FRAME_SRCH and DD.
 
@@ -5004,91 +4996,88 @@ and 176 beats) and retried, and no marker followed before the end of the
 run, so the two seeds fail the test's check of no retry. Their records are
 read in the table at the end of this section.
 
-Seven release cases then ran on the same build, three side by side, in
-7 minutes 17 seconds (``pytest -m sweep`` on
-``test_top_release.py::test_requirement_channel`` and
-``test_timestamp_across_cd``). Their figures are given in the following
-table. The timestamp cases carry 15 ps of DGD and +80 ppm with the loop
-on. The marker latency was 69 clocks in every case that gave stamps.
+The release cases ran in three chains: the DP-QPSK requirements' channel
+alone, four long cases in a row, and the other 21 on two workers. Their
+figures are given in the following table. 14 of the 26 pass. The marker
+latency was one value in every case that gave stamps, 69 clocks in all
+but ``m10000_p2p50``, where it was 70.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 30 50 20
 
    * - case
      - figures
      - result
    * - ``test_requirement_channel[qpsk]``
-     - penalty 0.24 dB (BER 1.32e-3 over 141,732 symbols at an Es/N0 of
-       9.80 dB), RMS interpolation phase error 40.83/1024 symbol over
-       1,299 words in DD, scans 8,200, 8,000 and 7,880 ps/nm for 8,000,
-       lock at clock 11,721 after one retry
-     - fails on the phase error (limit 20.48/1024); the penalty meets
-       0.5 dB
+     - penalty 0.24 dB (BER 1.32e-3 over 141,732 symbols), RMS phase error
+       40.83/1024 symbol over 1,299 words in DD, scans 8,200, 8,000 and
+       7,880 ps/nm, lock at clock 11,721
+     - fails on the phase error
    * - ``test_requirement_channel[qam16]``
-     - no lock by clock 24,011, acquisition failed in the CARRIER state
-       (STATUS 0x000a04e6), scans 7,920 and 8,020 ps/nm
+     - no lock by clock 24,011 (STATUS 0x000a0465), scans 7,920 and
+       8,020 ps/nm
      - fails
-   * - ``test_timestamp_across_cd[m10000]``
-     - stamps -2.88, -1.67, -1.11 and +0.47/64 symbol, scan -10,100 ps/nm
-     - fails (limit ±2/64)
-   * - ``test_timestamp_across_cd[m05000]``
-     - stamps -0.20, +0.78, +0.22 and -1.75/64 symbol, scan -5,000 ps/nm
-     - passes
+   * - ``test_timestamp_across_cd`` at -10,000, -5,000, +5,000 and
+       +10,000 ps/nm
+     - worst 1.88, 1.22, 0.66 and 1.66/64 symbol (means -0.30, 0.52,
+       -0.47 and -0.46), scans -10,100, -5,000, 4,700 and 10,000 ps/nm
+     - pass
    * - ``test_timestamp_across_cd[zero]``
-     - lock at clock 8,633, then lost with CAUSE SLIP before a complete
-       superframe (STATUS 0x02004802), scan 240 ps/nm
+     - lock at 8,633, lost with CAUSE SLIP before a complete superframe
+       (STATUS 0x02004802), scan 240 ps/nm
      - fails
-   * - ``test_timestamp_across_cd[p05000]``
-     - stamps -4.41, -4.42, -4.41 and -4.66/64 symbol, scan 4,700 ps/nm
-     - fails
-   * - ``test_timestamp_across_cd[p10000]``
-     - stamps -2.78, -3.66, -2.73 and -1.67/64 symbol, scans 9,800 to
-       10,000 ps/nm
-     - fails
-
-Six more release cases then ran on the same build, two side by side, in
-10 minutes 34 seconds. Their figures are given in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 45 25
-
-   * - case
-     - figures
-     - result
-   * - ``test_negative_cd_scan_iq_swap``
-     - scan -8,400 ps/nm for +8,400 seen conjugated, CONJ 1, BER 1.06e-5
-     - passes
-   * - ``test_protection_switch_to_new_cd``
-     - loss at clock 8,431, abort beat at 8,460, scans 5,580 then
-       -7,580 ps/nm, relock in 8,058 clocks, marker latency 69 clocks
-       before and after, one bit error before the switch and none after
-     - passes
+   * - ``test_timestamp_cd_and_offset_edge`` at +10,000 ps/nm with
+       +2.5 and -2.5 GHz, and -10,000 ps/nm with +2.5 GHz
+     - worst 1.25, 1.59 and 0.84/64 symbol
+     - pass
+   * - ``test_timestamp_cd_and_offset_edge[m10000_m2p50]``
+     - stamps 1.28, 2.28, -0.81 and 0.22/64 symbol, scan -9,940 ps/nm
+     - fails (2.28 against 2)
    * - ``test_timestamp_dgd_pdl``
-     - lock at clock 8,695, then lost with CAUSE SLIP after one superframe
-       (STATUS 0x02004802, BER 0.28), one stamp at -30.66/64 symbol
+     - one stamp of -29.66/64 symbol, then lock lost with CAUSE SLIP,
+       scan 5,920 ps/nm
      - fails
+   * - ``test_timestamp_ten_reacquisitions``
+     - 35 markers, 24 complete superframes and 10 abort beats over the
+       run; after three of the losses no marker came within the wait
+       (clocks 27,411, 36,757 and 45,588)
+     - fails
+   * - ``test_coarse_offset_edge``, DP-QPSK at +2.5, -2.5, +2.45 and
+       -2.45 GHz
+     - FOE_FREQ within 630 of the offset's word, BER 3.2e-5 to 5.3e-5
+     - pass
+   * - ``test_coarse_offset_edge[qam16_m2p50]``
+     - FOE_FREQ -1,638,226 for -1,638,400, BER 2.86e-4
+     - passes
+   * - ``test_coarse_offset_edge`` DP-16QAM at +2.5, +2.45 and -2.45 GHz
+     - no lock (STATUS 0x000704e6), and lock lost with CAUSE SLIP after
+       one and two superframes (BER 0.27 and 0.26)
+     - fail
    * - ``test_pdl_singularity``
-     - no lock by clock 24,011 (STATUS 0x000008ea)
+     - one Y reload at 2,763, no lock by 24,011 (STATUS 0x000008ea)
      - fails
-   * - ``test_loop_at_rail[plus100]``
-     - lock held over 131 superframes (BER 5.8e-6), but the word after the
-       return inside the rail is 11,480 units from the offset's against
-       4,295 (1 ppm)
-     - fails
-   * - ``test_loop_at_rail[minus100]``
-     - lock held over 124 superframes (BER 9.0e-6), but the phase after
-       the return inside the rail is 385.6/1024 symbol from the prediction
-       against 12
-     - fails
+   * - ``test_negative_cd_scan_iq_swap``
+     - scan -8,400 ps/nm, CONJ 1, BER 1.06e-5
+     - passes
+   * - ``test_loop_at_rail[plus100]`` and ``[minus100]``
+     - lock held over 131 and 124 superframes; after the step to ±60 ppm
+       the word misses by 11,480 against 4,295 (+100) and the phase by 386
+       against 12/1024 (-100)
+     - fail
+   * - ``test_protection_switch_to_new_cd``
+     - relock in 8,058 clocks at -7,580 ps/nm, latency 69 before and after
+     - passes
 
-The stamps of ``p05000`` are offset by a near constant -4.5/64 symbol with
-a scan 300 ps/nm short of the channel, which points at the residual CD
-that the equalizer takes up and the equalizer delay misses (Design
-Review, row 65).
+The curvature term of the timestamp (Design Review, row 65) brought the
+stamps of ``p05000`` from a steady -4.41 to -4.66/64 symbol on the earlier
+build to -0.41 to -0.66/64, and those at -10,000 and +10,000 ps/nm within
+the limit. The stamp of ``test_timestamp_dgd_pdl`` near half a symbol fits
+an output that has settled a symbol off the other (section 12.1), which
+moves the equalizer delay by half a symbol.
 
-The records of the failing ``b690f19`` runs were read afterwards: the
+The records of the failing runs of the earlier ``b690f19`` build, whose
+failures recur unchanged above, were read afterwards: the
 sequencer's STATUS trace, the events and ``ctl_*`` nets, and the mean
 power of each dt_mimo output per 1,024 clocks (per 512 clocks for
 ``test_timestamp_dgd_pdl``). Every failure that loses
@@ -5159,32 +5148,8 @@ clocks counted from the start of each run.
        20,860 on. dt_tr acknowledges each within 7 clocks, except the
        request of 4,551, which it holds until 20,603. Every stage matches the model (dt_dmap gives no beat).
 
-The rail cases and the timestamp misses at -10,000 and +10,000 ps/nm were
-not read.
+The records of the rail cases were not read.
 
-The cases that did not run are listed in the following table with the
-make target that runs them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 20 35
-
-   * - case
-     - target
-     - status
-   * - the other 13 cases of ``test_top_release.py`` (section 10.2): the
-       coarse offset edge, the timestamps at the CD and offset edges and
-       the ten re-acquisitions
-     - ``make sweep``
-     - not run, for lack of time after the product build
-   * - the other tests marked sweep (the ``P = 16`` long runs and splits,
-       the ``P = 64`` unit tests of dt_cdc and dt_eqa, the ``P = 64``
-       end-to-end run)
-     - ``make sweep``
-     - not run
-
-The 13 cases that have not run at ``P = 64`` can still show a fault of
-their own code at that size on their first run.
 
 11 Layout
 =========
@@ -5689,18 +5654,12 @@ The open items are given in the following table.
        of reads lie more than 0.5 dB above the channel (section 12.2).
        The margin cannot hold on every read, and the test is kept as it
        is.
-   * - ``make sweep`` has run only 13 of its 26 release cases, and
-       ``make acq`` and ``make sweep`` have not run on commit ``6d8a792``
-       (section 10.4).
-     - The product build of ``b690f19`` completed late in the round. The
-       build of ``6d8a792`` lost its frontend to the kernel for memory and
-       its compile had not finished about two hours after the start.
    * - A ``P = 64`` run's own memory is measured only in parts
        (section 10.3).
      - The emulator was measured on the whole acquisition record and the
        model replay on a ``P = 64`` record. The simulation and the ADC
-       model have no figure, because no run could be made on the
-       ``6d8a792`` build.
+       model were not measured on the runs of the product build, which
+       were made in the last hour of the round.
    * - Only ``dt_cpr_slip`` and ``dt_foe_lanes`` are laid out (section 11.3), and the whole
        receiver is not laid out.
      - The receiver at ``P = 64`` is millions of cells, far past what
@@ -5897,21 +5856,24 @@ The targets and sign-off checks below are not met.
 * ``make acq`` fails on two of its eight seeds: all eight reach the first
   LLR within 8,261 clocks against 24,000, but cd_m0600 and cd_p7200 leave
   lock with CAUSE SLIP within one superframe and retry (section 10.4).
-  Of the release cases of ``make sweep`` 13 ran (section 10.4): the
-  DP-QPSK penalty on the requirements' channel is 0.24 dB, but its RMS
-  phase error is 40.83/1024 symbol, DP-16QAM does not lock on that channel,
-  and the timestamps across CD miss ±2/64 at -10,000, +5,000 and
-  +10,000 ps/nm (worst 2.88, 4.66 and 3.66/64) and lose lock on slips at
-  0 ps/nm. Of six corner cases the negative-CD scan against an IQ-swapped
-  input and the protection switch pass, while the PDL cases lose lock or
-  do not lock and the rail cases miss their word and phase after the
-  return. The other 13 cases have not run. Every loss of lock among these
-  runs comes with CAUSE SLIP 864 to 896 clocks after DD entry, while the
-  dt_mimo output power rises from about 14,600 to 17,500 or more, and the
-  five records replayed (``test_timestamp_dgd_pdl``, the cd_m0600 seed,
-  the zero-CD stamp case, the DP-16QAM channel case and
-  ``test_pdl_singularity``) match the model in every stage (section 10.4). These figures are of commit ``b690f19``,
-  because no run has been made on the ``6d8a792`` build.
+  ``make sweep`` ran all 26 release cases on the product build of this
+  release, and 12 fail (section 10.4). The DP-QPSK penalty on the
+  requirements' channel is 0.24 dB, but its RMS phase error is 40.83/1024
+  symbol against 20.48, and DP-16QAM does not lock on that channel. The
+  timestamps across CD pass at -10,000, -5,000, +5,000 and +10,000 ps/nm
+  (worst 1.88/64 symbol) and lose lock on slips at 0 ps/nm, and at the CD
+  and offset edges three of four pass and -10,000 ps/nm with -2.5 GHz
+  reaches 2.28/64. The stamps with 15 ps DGD and 3 dB PDL and the ten
+  re-acquisitions fail on lost lock and missing markers. At the coarse
+  estimator's edge DP-QPSK passes at all four offsets and DP-16QAM only at
+  -2.5 GHz. The PDL singularity case does not lock, and the rail cases miss
+  their word and phase after the return. The negative-CD scan against an
+  IQ-swapped input and the protection switch pass. The losses of lock read
+  on the earlier build come with CAUSE SLIP 864 to 896 clocks after DD
+  entry, while the dt_mimo output power rises from about 14,600 to 17,500
+  or more, and their records match the model in every stage (section
+  10.4). The causes found for the slips and the DP-16QAM collapse are
+  given in section 12.1.
 
 * ``make coverage`` has not passed on this design. Its last complete run,
   on commit ``b690f19``, had dt_tr at 87.6% of branches and 14 failed

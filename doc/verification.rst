@@ -5512,8 +5512,9 @@ The open items are given in the following table.
        9.4).
      - The machine had no free memory for a second large run in this
        round. ``make synth`` was started in the background at 18:38 UTC on
-       commit ``d8a3f48``, after the runs by hand had been stopped, and was
-       still running on its first rows when this section was written.
+       commit ``d8a3f48``, after the runs by hand had been stopped. It
+       ended on its first rows without a summary, and the cause was not
+       found (the kernel log shows no kill for memory after it started).
    * - The tone products and the interpolator of ``dt_tr`` are timed only
        at ``P = 4``, so the fanout of the interpolator's weights and
        integer select to 129 outputs per polarization is not timed

@@ -76,27 +76,32 @@ run on this design (Verification Plan, section 12.3).
 The figures below were measured on this design, with every stage matching
 the bit-accurate model word for word in each passing run. The targets are
 the requirements' figures, stated for the product at `P = 64`. The `P = 64`
-rows come from `make acq` and 13 release cases of `make sweep` on the
-product build of commit `b690f19`, the merged design before the last dt_tr
-change, which turns the coherence test off at `P` = 4 and 8 and holds
-`synth_freq` at 0 in reset and leaves the larger builds' datapath as it is
-(Verification Plan, section 10.4). The other rows are `P = 16` runs (the
-product frame of 8,192 symbols, DP-QPSK at an Es/N0 of about 10 dB per
-polarization, DD in lock, unless stated): those of `make test` from the CI
-run of commit `8d53825`, whose successors change only documents, and those of `make test-full` from the reruns of the
-Verification Plan, sections 8.8 and 8.9, on commit `b690f19`. At `P = 16`
-the CD range is a quarter of the product's, so those runs are regressions,
-not the targets' measurement.
+rows come from `make acq` and the 26 release cases of `make sweep` on the
+product build of commit `25341c9`, whose RTL, testbench and checkers are
+those of this release (Verification Plan, section 10.4). The other rows are
+`P = 16` runs (the product frame of 8,192 symbols, DP-QPSK at an Es/N0 of
+about 10 dB per polarization, DD in lock, unless stated): those of
+`make test` from the CI run of commit `70a2a96`, whose successors change
+only documents and add a test outside `make test`, and those of
+`make test-full` from the reruns of the Verification Plan, sections 8.8 and
+8.9, on an earlier commit, `b690f19`, whose datapath differs from this
+release in the timestamp path (the delay engine's clock and the curvature
+term) and, at `P` = 4 and 8, in dt_tr. At `P = 16` the CD range is a
+quarter of the product's, so those runs are regressions, not the targets'
+measurement.
 
 | quantity | target | measured | make target (test) |
 |---|---|---|---|
 | DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.24 dB (BER 1.32e-3 over 141,732 symbols) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
 | RMS interpolation phase error on the same run | 20.48/1024 symbol | (failing) 40.83/1024 over 1,299 words in DD | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
-| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | (failing) no lock, acquisition fails in the CARRIER state | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
-| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | (failing) worst 2.88, 1.75, lock lost on slips, 4.66 and 3.66/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
+| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | (failing) no lock by clock 24,011, both outputs collapsed onto one polarization | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
+| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst 1.88, 1.22, (failing) lock lost on slips at 0, 0.66 and 1.66/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
+| Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.25 and 1.59 at +10,000, 0.84 at -10,000 with +2.5 GHz; (failing) 2.28/64 at -10,000 with -2.5 GHz | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
+| Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) three relocks give no marker within the wait | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
+| Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four; (failing) DP-16QAM locks only at -2.5 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
 | Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,400 ps/nm, CONJ 1, BER 1.06e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
 | Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,058 clocks at -7,580 ps/nm, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
-| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | (failing) lock lost on slips after one superframe; no lock | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
+| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | (failing) one stamp of -29.66/64, then lock lost on slips; no lock | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
 | Clock offset at ±100 ppm with the loop at its rail, then back inside it, at `P = 64` | lock held, recovery | (failing) lock held, but the word at +100 ppm and the phase at -100 ppm miss their checks after the return | `make sweep` (`test_top_release.py::test_loop_at_rail`) |
 | DP-QPSK penalty at BER 1e-3, CD 1,500 ps/nm set, +0.8 GHz | 0.5 dB | 0.31 dB (BER 1.13e-3 over 94,488 bits) | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | DP-QPSK penalty, CD 700 ps/nm set by register | 0.5 dB | 0.12 dB (BER 9.10e-4) | `make test` (`test_top_channel.py::test_cd_set_by_register[p700]`) |
@@ -187,7 +192,7 @@ detail, the figures and the reasons.
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
-- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR; of `make sweep` 13 of 26 cases ran, and the RMS phase error, DP-16QAM lock, timestamps across CD, the PDL cases and the rail recovery miss at `P = 64`. Every loss of lock there comes with a rise of the dt_mimo output power in DD, and neither target has run on the build of `6d8a792` (section 12.3).
+- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR, and 12 of the 26 release cases of `make sweep` fail: the RMS phase error, DP-16QAM on the requirements' channel and at three of four offset edges, the stamps at 0 ps/nm, at -10,000 ps/nm with -2.5 GHz, behind PDL and over ten re-acquisitions, the PDL singularity and the rail recovery (section 12.3).
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).

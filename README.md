@@ -83,12 +83,9 @@ those of this release (Verification Plan, section 10.4). The other rows are
 about 10 dB per polarization, DD in lock, unless stated): those of
 `make test` from the CI run of commit `70a2a96`, whose successors change
 only documents and add a test outside `make test`, and those of
-`make test-full` from the reruns of the Verification Plan, sections 8.8 and
-8.9, on an earlier commit, `b690f19`, whose datapath differs from this
-release in the timestamp path (the delay engine's clock and the curvature
-term) and, at `P` = 4 and 8, in dt_tr. At `P = 16` the CD range is a
-quarter of the product's, so those runs are regressions, not the targets'
-measurement.
+`make test-full` from a rerun of those tests on the same commit. At
+`P = 16` the CD range is a quarter of the product's, so those runs are
+regressions, not the targets' measurement.
 
 | quantity | target | measured | make target (test) |
 |---|---|---|---|

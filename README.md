@@ -111,7 +111,7 @@ regressions, not the targets' measurement.
 | RMS interpolation phase error, loop on, +80 ppm, 2,580 words after lock | 20.48/1024 symbol | 18.10/1024 (mean -2.69, worst 48.3) | `make test` (`test_top_timing.py::test_rms_phase_error_loop_80ppm`) |
 | RMS interpolation phase error on the requirements' channel with its CD scaled to 2,000 ps/nm, from the first LLR over 139,536 symbols | 20.48/1024 symbol | (failing) 33.30/1024, lock held | `make test-full` (`test_top_timing.py::test_rms_phase_error_requirement_channel`) |
 | Training timestamp error, +1.5 GHz, CD 1,500 ps/nm | ±2/64 symbol | worst 1.39/64 | `make test` (`test_top_timing.py::test_timestamp_frequency_offset[p1p5]`) |
-| Training timestamp error with 300 ps/nm of residual CD (bank set off the channel), +1.5 GHz and -2.0 GHz | ±2/64 symbol | (failing) means -0.09 and -1.18/64, worst 2.45 and 8.00/64 (means -5.42 and -8.69/64 without the curvature term) | `make test-full` (`test_top_timing.py::test_timestamp_residual_cd`) |
+| Training timestamp error with 300 ps/nm of residual CD (bank set off the channel), +1.5 GHz and -2.0 GHz | ±2/64 symbol | (failing) means -0.09 and -1.18/64, worst 2.45 and 8.00/64 | `make test-full` (`test_top_timing.py::test_timestamp_residual_cd`) |
 | Training timestamp error, CD 1,500 ps/nm set | ±2/64 symbol | -1.00, 0.00 and +2.00/64 | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | ADC word to marker latency, three start lanes | one constant | 73 clocks | `make test` (`test_top_review.py::test_marker_latency_across_start_lanes`) |
 | Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 7,987 to 8,261 clocks; (failing) cd_m0600 and cd_p7200 leave lock on slips within one superframe and retry | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |

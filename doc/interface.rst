@@ -109,7 +109,8 @@ Registers are 32 bits wide at word-aligned byte addresses, and ``paddr[1:0]``
 is ignored. Register accesses complete with no wait state (``pready`` high in
 the access phase). A read of the snapshot window takes one wait state. Byte
 lanes whose ``pstrb`` bit is low are not written. Reads ignore ``pstrb``,
-and ``pprot`` is ignored.
+and ``pprot`` is ignored. A read returns the register's value in the clock
+in which it completes.
 
 ``pslverr`` is raised, and a write has no effect, for an address in 0x000 to
 0xFFF that the register map does not list, for any write to the snapshot
@@ -338,23 +339,22 @@ register.
 
 - RETRY_COUNT adds one for every attempt that ends in FAIL and for every
   loss of lock, and saturates at 0xFFFF. It clears when CTRL.RUN rises.
-- DROP_COUNT saturates at 0xFFFF. A beat offered while ``tready`` is low is
-  counted, and sets IRQ_STATUS.DROP, in the clock after it. A write clears
+- DROP_COUNT saturates at 0xFFFF. A beat offered while ``tready`` is low at
+  clock ``t`` is counted, and sets IRQ_STATUS.DROP, at the end of clock
+  ``t + 1``, so a read sees it from clock ``t + 2``. A write clears
   the count, and a drop counted in the same clock as the clearing write is
   counted after the clear, so the register reads 1.
 - CPR_SLIPS behaves the same way for slip corrections.
 - CD_SET is sampled when the sequencer enters CD_LOAD. A write during a bank
   fill does not change the fill in progress and is used at the next load.
 - CD_APPLIED changes only when the bank swap takes effect.
-- TS_LO and TS_HI hold the timestamp of the last training. A read of TS_LO
-  captures bits [47:32] into TS_HI, so a TS_LO then TS_HI read pair is
+- TS_LO holds bits [31:0] of the timestamp of the last training. TS_HI
+  returns bits [47:32] of the timestamp that TS_LO returned at its last
+  read, and 0 before the first, so a TS_LO then TS_HI read pair is
   consistent even if a new training arrives in between.
 - CD_SET is loaded for CD_FIXED at the transition from FLUSH to CD_LOAD.
   A write that completes in the last clock of FLUSH is not loaded and is used
   at the next load.
-- TS_LO and TS_HI load a new timestamp together in one clock, so a read in
-  that clock returns the whole previous stamp and a read after it the whole
-  new one.
 - A TIMEOUTn write takes effect in the next clock. The timer of the current
   state is compared with "greater than or equal", so a timeout lowered below
   the clocks already spent in its state ends the state within three clocks
@@ -437,8 +437,10 @@ Entry ``n`` is read at 0x1000 + 4n and holds ``{Y.Q, Y.I, X.Q, X.I}``, each
 the eight most significant bits of the 10-bit part. A write of SNAP_CTRL
 with START set (and its byte strobe set) and TAP at most 4 starts a capture
 with the TAP, LANE, DECIM and TRIG values of the same write, clears DONE,
-TRIGGERED and FIRST and sets BUSY. Any write of SNAP_CTRL during a capture
-is ignored, and a START with TAP above 4 starts nothing. A capture is
+TRIGGERED and FIRST and sets BUSY. A write while no capture runs stores TAP,
+LANE, DECIM and TRIG, whether or not it starts a capture. Any write of
+SNAP_CTRL during a capture is ignored, and a START with TAP above 4 starts
+nothing. A capture is
 suspended while the tap point's stream is not valid.
 
 With TRIG = 0 the capture writes entries 0 to 1,023 in order, and FIRST

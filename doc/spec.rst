@@ -18,6 +18,10 @@ polarization per clock. The product is ``P = 64``. Every unit also builds at
 overlap-save FFT of ``4P`` points. The ADC always runs at two samples per
 symbol, so the clock rate scales as ``64/P`` times 400 MHz and the CD range
 as ``P/64`` times ±10,000 ps/nm. The frame lengths are parameters as well.
+At ``P`` = 4 and 8 the clock tone has 3 and 6 bins per band edge and the
+timing recovery does not hold the sampling phase, so these builds serve
+bit-exact, protocol and formal checks. Lock, BER and timestamp figures are
+stated for the product.
 
 The following table lists the module parameters that every unit takes.
 

@@ -157,7 +157,9 @@ clock, so TIMEOUT1 = 0 fails every scan in its first clock, and a timeout
 of zero in a dwell state gives a dwell of one clock.
 
 The status flags that the sequencer keeps are CD_DONE, set when CD_LOAD
-ends, and EQ_LOCK, set when CMA ends. Both clear in IDLE and FLUSH.
+ends, and EQ_LOCK, set when CMA ends. CD_DONE reads 1 from the first clock
+of TIMING and EQ_LOCK from the first clock of RDE or FRAME_SRCH, and both
+read 0 from the second clock of IDLE or FLUSH.
 STATUS.CAR_LOCK is ``cpr_lock``, and the other lock flags of STATUS are the
 unit outputs of the same name.
 
@@ -274,7 +276,9 @@ The following choices complete the register map.
   taken.
 - CDE_RESULT loads ``cde_cd_value``, ``cde_fail`` and VALID = 1 at every
   ``cde_done``.
-- TS_LO and TS_HI load ``fsync_ts`` at every ``fsync_ts_valid``.
+- TS_LO loads ``fsync_ts[31:0]`` at every ``fsync_ts_valid``. A read of
+  TS_LO loads TS_HI with bits [47:32] of the timestamp it returns, and
+  TS_HI is 0 before the first such read.
 - DROP_COUNT is counted in dt_ctl from ``dmap_drop_evt``. A write clears it
   and pulses ``ctl_drop_clear`` for one clock. A drop event in the clock of
   the write leaves the count at 1.

@@ -91,7 +91,21 @@ ADC word that held training symbol 0 is one constant for every ``L``:
 This is 69 clocks at the product size and 77 clocks at ``P = 4`` with a
 superframe of 256, a training of 16 and a pilot gap of 8. It holds for a
 given CD and tap centroid, because the sample-grid delay assumes zero timing
-phase and the center tap. ``formal/dt_dmap_marker.sby`` proves at ``P = 4``
+phase and the center tap.
+
+Seen from the ports, training symbol 0 counts as held by the ADC word that
+holds receive-grid sample ``floor(s + delta)`` (section 3.4), where
+``s = TIMESTAMP/32`` is its arrival in samples and
+
+``delta = -(d + g + q) / 512`` samples
+
+with ``d``, ``g`` and ``q`` the timing, group-delay and curvature terms of
+the same timestamp in 1/1024 symbol (dt_fsync 4.8.7, ``d`` averaged over the
+superframe as the timestamp takes it). The timestamp adds these terms to the
+lane position on which the word count above is based, and ``delta`` takes
+them away again. A symbol that arrives less than ``delta`` before a word
+boundary therefore counts as held by the later word, and with a negative
+``delta`` a symbol just after a boundary counts as held by the earlier one. ``formal/dt_dmap_marker.sby`` proves at ``P = 4``
 that the marker leaves ``TRAIN_LEN/P + 3 + DT_LAT_DMAP + d(L)`` clocks after
 the word with index 0 enters, for every start lane.
 

@@ -22,7 +22,10 @@ every superframe's training arrival.
 ## Features
 
 The parallelism parameter `P` (symbols per polarization per clock) is 64 in
-the product, and every unit also builds at 4, 8, 16 and 32. The design is
+the product, and every unit also builds at 4, 8, 16 and 32. At `P` = 4 and 8
+the timing recovery does not hold the sampling phase, so these builds serve
+bit-exact, protocol and formal checks, and lock, BER and timestamp figures
+are stated for the product. The design is
 described in the Design Specification, the ports and registers in the
 Interface Specification, the review findings in the Design Review and the
 test plan in the Verification Plan, all in `doc/`.

@@ -147,7 +147,10 @@ two-stage synchronizer. It resets every unit, the register file, the
 sequencer and the time base. While it or its synchronizer is active,
 ``pready`` is low so no APB transfer completes, ``m_axis_tvalid`` is low,
 ADC words are discarded and ``synth_freq`` is 0. The first APB access
-completes in the first clock after the synchronized reset is released.
+completes in the first clock after the synchronized reset is released. The
+datapath reset is released on the same edge, so STATUS reads its reset value
+from the first clock in which ``pready`` is high. The first ADC word taken
+after a hard reset is that of the first clock in which ``pready`` is high.
 
 A hard reset meets the other interfaces as follows.
 

@@ -229,8 +229,9 @@ module dt_rx (
   );
 
   // The datapath soft reset is asserted from a register, so it is released
-  // through its own synchronizer like the hard reset.
-  assign dp_arst_n = rst_sync_n & ~ctl_dp_reset;
+  // through its own synchronizer. Both synchronizers take rst_n so that a
+  // hard reset releases the datapath on the same edge as the register file.
+  assign dp_arst_n = rst_n & ~ctl_dp_reset;
 
   dt_rst_sync u_dp_rst_sync (
       .clk       (clk),

@@ -2967,6 +2967,16 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_access_after_each_reset``
      - accesses right after the hard reset and the datapath reset
      - no wait state past the first clock, STATUS.DP_RESET follows the release
+   * - ``test_first_word_after_hard_reset_p4`` (``P = 4``)
+     - rst_n low for four clocks in mid-run, STATUS read in the clock of
+       the release
+     - STATUS 0x00000010 in the first clock with ``pready`` high, and the
+       first FE_POWER that of the 16 ADC words from that clock on
+   * - ``test_garbled_training_counts_one_miss_p4`` (``P = 4``)
+     - clean DP-QPSK with both loss-of-lock counts off, in lock one
+       training and later two in a row sent off the pilot grid as random
+       points
+     - FSYNC_STAT.MISS steps 0, 1, 3, and frame lock and LOCKED are held
    * - ``test_pilot_monitors_and_channel_figures``
      - Es/N0 9 dB, -1,700 ps/nm scanned, 10 ps DGD, +1.2 GHz
      - NOISE_VAR, SNR and PILOT_ERR equal the model on the recorded pilots,
@@ -5775,6 +5785,17 @@ failures, each with its figure.
   0x33 (MISS 0) and lock is held up to the watchdog. The receiver follows
   the Design Specification here, and the stimulus must move or corrupt the
   training instead.
+
+* ``test_top_reset_values.py::test_first_word_after_hard_reset_p4``: after
+  a hard reset of four clocks STATUS reads 0x00002010 (DP_RESET set) in the
+  first clock with ``pready`` high, and the first FE_POWER is that of the
+  16 ADC words from two clocks later, so the datapath leaves reset two
+  clocks after APB opens.
+
+* ``test_top_small_frame.py::test_garbled_training_counts_one_miss_p4``
+  (seed 122): FSYNC_STAT.MISS steps 0, 1, 5 against 0, 1, 3. The two
+  garbled trainings in a row add four, in two pairs 18 clocks apart, and
+  lock is held.
 
 * ``test_top_timing.py::test_timestamp_ten_reacquisitions`` (sweep): worst
   4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5

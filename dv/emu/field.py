@@ -9,7 +9,8 @@ import struct
 import numpy as np
 
 from . import channel
-from .transmitter import SYMBOL_RATE, FrameLayout, build_symbols, shape_spectrum
+from .transmitter import (SYMBOL_RATE, FrameLayout, build_symbols, garble_trainings,
+                          shape_spectrum)
 
 FIELD_MAGIC  = b"DTFIELD1"
 FIELD_HEADER = "<8siiqdd"
@@ -29,6 +30,7 @@ class ChannelConfig:
     linewidth_hz: float = 0.0
     freq_offset_hz: float = 0.0
     phase_jumps: tuple = ()
+    garbled_trainings: tuple = ()
     pattern: str = "frame"
 
 
@@ -89,6 +91,7 @@ BLOCK_GUARD   = 1 << 13
 # Stream numbers of the blocked record's own generators
 WIENER_STREAM = 1
 NOISE_STREAM  = 2
+GARBLE_STREAM = 3
 
 
 def generate(directory, config, n_symbols, seed, frame_len=8192, train_len=64,
@@ -97,6 +100,8 @@ def generate(directory, config, n_symbols, seed, frame_len=8192, train_len=64,
 
     The record starts at superframe symbol start_symbol. Each phase jump is a
     (symbol index in the record, radians) pair added to the oscillator phase.
+    A garbled training is named by its superframe number, the number that
+    arrivals.txt gives its arrival.
     """
     os.makedirs(directory, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -107,6 +112,9 @@ def generate(directory, config, n_symbols, seed, frame_len=8192, train_len=64,
     # ---- Transmit symbols ----------------------------------------------------
     n_frames = (start_symbol + n_symbols + frame_len - 1) // frame_len
     symbols, bits = build_symbols(layout, config.mod16, n_frames, rng)
+    if config.garbled_trainings:
+        garble_trainings(symbols, layout, config.mod16, config.garbled_trainings,
+                         np.random.default_rng((seed, GARBLE_STREAM)))
     symbols = symbols[:, start_symbol:start_symbol + n_symbols]
     symbols = transmit_pattern(symbols, config.pattern)
 

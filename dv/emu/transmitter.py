@@ -93,6 +93,20 @@ def build_symbols(layout, mod16, n_superframes, rng):
     return symbols, bits
 
 
+def garble_trainings(symbols, layout, mod16, frames, rng):
+    """Send the training symbols off the pilot grid of the given superframes
+    as random points of the training's own level. Symbols on the pilot grid
+    are kept."""
+    scale = 3.0 / np.sqrt(10.0) if mod16 else 1.0 / np.sqrt(2.0)
+    offsets = np.flatnonzero(layout.is_training & (np.arange(layout.frame_len)
+                                                   % layout.pilot_gap != 0))
+    for frame in frames:
+        for pol in range(2):
+            bits = rng.integers(0, 2, size=2 * offsets.size, dtype=np.uint8)
+            symbols[pol, frame * layout.frame_len + offsets] = scale * qpsk_points(bits)
+    return symbols
+
+
 def rrc_response(freq, symbol_rate=SYMBOL_RATE, roll_off=ROLL_OFF):
     """Root-raised-cosine amplitude, 1 in the passband."""
     edge_low = (1.0 - roll_off) * symbol_rate / 2.0

@@ -1,10 +1,16 @@
 # ============================================================================
 # test_top_reset_values.py : reset values after each reset at P = 4
 # ============================================================================
+import math
+import os
+
+import numpy as np
+import pytest
+
 import emu
 import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, ctrl, make_stimulus, read, read_axis,
-                     read_synth, write)
+                     read_synth, log, watch, write)
 from test_top_apb import REGISTERS, TIMEOUT_RESETS, timeout_address
 
 SIZES = Sizes(4, 256, 16, 8)
@@ -114,3 +120,86 @@ def test_reset_values_after_each_reset_p4(tb_build, run_dir):
                 if marks["dp_reset_held"] <= beat.cycle <= marks["dp_reset_cleared"]
                 or marks["before_hard_reset"] < beat.cycle <= release]
     assert not in_reset, "beats at %s while the datapath is in reset" % in_reset[:8]
+
+
+# ============================================================================
+# First access and first ADC word after a hard reset
+# ============================================================================
+
+STATUS_RESET  = 0x00000010
+RESET_CLOCKS  = 4
+POWER_WINDOW  = 16
+POWER_WATCH   = 64
+WINDOW_SEARCH = range(-6, 10)
+
+
+def adc_word_power(rec_dir, sizes):
+    """Sum of squares of every lane sample of each recorded ADC word, by cycle."""
+    power = {}
+    with open(os.path.join(rec_dir, "adc.rec")) as handle:
+        for line in handle:
+            cycle, data = line.split()
+            samples = np.frombuffer(bytes.fromhex(data), dtype=np.int8).astype(np.int64)
+            power[int(cycle)] = int(np.sum(samples * samples))
+    return power
+
+
+def window_power(power, first, sizes):
+    """FE_POWER of a window of 16 words starting at the given cycle, from the
+    power detector of the dt_fe section of the Design Specification."""
+    words = [power.get(cycle) for cycle in range(first, first + POWER_WINDOW)]
+    if None in words:
+        return None
+    shift = int(math.log2(2 * sizes.P)) + 4
+    return min(65535, sum(words) >> shift)
+
+
+@pytest.mark.xfail(reason="STATUS reads 0x00002010 in the first clock with pready high (clock "
+                   "206), and the first FE_POWER, 3,441, is that of the 16 words from clock "
+                   "208, two clocks late", strict=False)
+def test_first_word_after_hard_reset_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=CD_PS_NM)
+    n_clocks = 600
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=SEED + 10, phase=3.0,
+                                  latency=SYNTH_LATENCY)
+
+    # The read is issued in the clock of the release, so that pready holds it
+    # and it completes in the first clock in which pready is high.
+    script = ["wait 200", "hard_reset %d" % RESET_CLOCKS, log("STATUS"),
+              watch("FE_POWER", POWER_WATCH), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=SEED + 10,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # ---- First clock with pready high -----------------------------------------
+    release = result.entries("hard_reset_release")[0][0]
+    first_read = [fields for cycle, fields in result.entries("apb") if cycle >= release][0]
+    opened = [cycle for cycle, _ in result.entries("apb") if cycle >= release][0]
+    waits = int(first_read[-1])
+    status = result.logged("STATUS")[0][1]
+    print("rst_n released at %d, STATUS read %08x completed at %d after %d wait states" % (
+        release, status, opened, waits))
+    assert waits >= 1, "the first read was not held by pready (%s)" % first_read
+
+    # ---- First power window ------------------------------------------------------
+    traced = [(cycle, int(fields[1], 16)) for cycle, fields in result.entries("trace")]
+    values = [value for _, value in traced if value]
+    assert values, "FE_POWER stayed 0 for %d clocks after the release" % POWER_WATCH
+    power = adc_word_power(result.rec_dir, SIZES)
+    starts = [offset for offset in WINDOW_SEARCH
+              if window_power(power, opened + offset, SIZES) == values[0]]
+    expected = window_power(power, opened, SIZES)
+    print("first FE_POWER %d, expected %d for the window from clock %d, matched by the "
+          "windows from %s" % (values[0], expected, opened,
+                                ["%+d" % offset for offset in starts]))
+
+    failures = []
+    if status != STATUS_RESET:
+        failures.append("STATUS %08x in the first clock with pready high (%d), expected "
+                        "%08x" % (status, opened, STATUS_RESET))
+    if starts != [0]:
+        failures.append("first FE_POWER %d is that of the window from clock %s, expected %d "
+                        "from clock %d" % (values[0], [opened + offset for offset in starts],
+                                           expected, opened))
+    assert not failures, "\n".join(failures)

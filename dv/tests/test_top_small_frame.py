@@ -1,11 +1,13 @@
 # ============================================================================
-# test_top_small_frame.py : frame lock dropped by training misses at P = 4
+# test_top_small_frame.py : training misses and frame lock at P = 4
 # ============================================================================
+import pytest
+
 import emu
 import tbrun
 from dtmodel.check import check_stages
 from tbcheck import (REG, Sizes, acquisition_script, format_mismatches, log, make_stimulus,
-                     switch_stimulus, write)
+                     read_truth, switch_stimulus, watch, write)
 
 SIZES = Sizes(4, 256, 16, 8)
 
@@ -53,3 +55,83 @@ def test_training_misses_drop_frame_p4(tb_build, run_dir):
     mismatches = check_stages(result.rec_dir, *SIZES.args(), stages=["fe", "cdc", "tr",
                                                                       "mimo", "fsync"])
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+# ============================================================================
+# Training misses counted once per training
+# ============================================================================
+
+# Superframe numbers of the garbled trainings: one alone, then two in a row.
+# With start symbol 0 superframe n arrives at about clock 64 n, well after
+# the lock at this size.
+MISS_LOCK_LIMIT = 9000
+SINGLE_MISS     = 160
+DOUBLE_MISS     = (166, 167)
+WATCH_START     = 10000
+WATCH_CLOCKS    = 1300
+MISS_RUN        = WATCH_START + WATCH_CLOCKS + 200
+MISS_SEED       = 122
+MISS_SHIFT      = 8
+LOCK_BIT        = 1 << 1
+STATE_MASK      = (1 << REG["DT_STAT_STATE_W"]) - 1
+
+# MISS_LIMIT 0 and SLIP_LIMIT 0 turn both counts off, so lock ends only
+# by another cause
+LOL_COUNTS_OFF = 16 << REG["DT_LOL_WIN_LSB"]
+
+
+@pytest.mark.xfail(reason="FSYNC_STAT.MISS steps 0, 1, 5: the single garbled training adds one "
+                   "and the two in a row add four, at clocks 10,678, 10,696, 10,742 and "
+                   "10,760, with lock held", strict=False)
+def test_garbled_training_counts_one_miss_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=None, cd_ps_nm=200.0,
+                               garbled_trainings=(SINGLE_MISS,) + DOUBLE_MISS)
+    info, adc_config = make_stimulus(run_dir, SIZES, config, MISS_RUN + 200, seed=MISS_SEED,
+                                     phase=9.5, start_symbol=0, latency=SYNTH_LATENCY)
+    script = acquisition_script(config.cd_ps_nm, synth_latency=SYNTH_LATENCY,
+                                lock_limit=MISS_LOCK_LIMIT, eq_mu=EQ_MU,
+                                setup=[write("LOL_CFG", LOL_COUNTS_OFF)])
+    script += ["wait_until %d" % WATCH_START, watch("FSYNC_STAT", WATCH_CLOCKS),
+               log("STATUS"), log("IRQ_STATUS"), log("RETRY_COUNT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=MISS_SEED,
+                       max_cycles=MISS_RUN + 200)
+    assert result.passed(), result.summary()
+
+    # ---- FSYNC_STAT between the garbled trainings -------------------------------
+    locked = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"][0]
+    truth = read_truth(run_dir)
+    arrival = {frame: int(truth[frame] // (2 * SIZES.P)) for frame in truth}
+    traced = [(cycle, int(fields[1], 16)) for cycle, fields in result.entries("trace")]
+
+    def stat_at(cycle):
+        earlier = [value for when, value in traced if when <= cycle]
+        return earlier[-1] if earlier else None
+
+    bounds = {"before": arrival[SINGLE_MISS], "single": arrival[DOUBLE_MISS[0]],
+              "double": traced[-1][0]}
+    misses = {name: (stat_at(cycle) >> MISS_SHIFT) & 0xFF for name, cycle in bounds.items()
+              if stat_at(cycle) is not None}
+    lock_drops = [(cycle, value) for cycle, value in traced if not value & LOCK_BIT]
+    status = result.logged("STATUS")[0][1]
+    irq = result.logged("IRQ_STATUS")[0][1]
+    print("lock at %d, garbled trainings at clocks %s, FSYNC_STAT.MISS %s, changes %s, "
+          "STATUS %08x, IRQ_STATUS %08x" % (
+              locked, [arrival[frame] for frame in (SINGLE_MISS,) + DOUBLE_MISS], misses,
+              ["%d:%08x" % change for change in traced], status, irq))
+    assert traced[0][0] <= arrival[SINGLE_MISS], \
+        "lock at %d, not before the first garbled training at %d" % (locked,
+                                                                      arrival[SINGLE_MISS])
+
+    # ---- One miss per garbled training, lock held ---------------------------------
+    failures = []
+    expected = {"before": 0, "single": 1, "double": 3}
+    for name in ("before", "single", "double"):
+        if misses.get(name) != expected[name]:
+            failures.append("FSYNC_STAT.MISS %s at clock %d, expected %d" % (
+                misses.get(name), bounds[name], expected[name]))
+    if lock_drops:
+        failures.append("FSYNC_STAT.LOCK clear at %s" % lock_drops[:4])
+    if status & STATE_MASK != REG["DT_SEQ_LOCKED"] or irq & LOST_BIT:
+        failures.append("lock not held: STATUS %08x, IRQ_STATUS %08x" % (status, irq))
+    assert not failures, "\n".join(failures)

@@ -110,6 +110,12 @@ following table in the order they are applied.
 | oscillator | frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
 | AWGN | complex noise of density `N0` from Es/N0 per polarization, flat up to 25.6 GHz either side of the oscillator |
 
+The `garbled_trainings` setting names superframes, by the numbers that
+`arrivals.txt` gives them, whose training symbols off the pilot grid are
+sent as random points at the training's level from a generator of their
+own. The symbols on the pilot grid, the payload and every other draw are
+those of the same seed without it.
+
 The `pattern` setting replaces the superframes by an unmodulated stream:
 `constant` sends one QPSK point, and `dotting` turns it by a half turn per
 symbol on X and a quarter turn on Y, which keeps a clock tone while every

@@ -157,7 +157,12 @@ A hard reset meets the other interfaces as follows.
 - An APB transfer in progress when ``rst_n`` is asserted is held by
   ``pready`` and completes in the first clock after the release, against the
   reset register file. A write then takes effect and a read returns the
-  reset value.
+  reset value. This includes a transfer whose access phase is the clock in
+  which ``rst_n`` falls, because ``pready`` falls in that clock. A transfer
+  that completed at the edge before ``rst_n`` fell has completed normally,
+  and a write it made is then reset. Note that ``pready`` falls through the
+  clear of the reset synchronizer, a path that no timing run bounds
+  (Verification Plan, section 12.3).
 - A superframe open on the output gets no closing beat, because
   ``m_axis_tvalid`` is low from the assertion on. The sink must drop a
   superframe whose ``tlast`` it has not seen when the receiver is reset.
@@ -174,8 +179,10 @@ values, status registers read the datapath's reset values, STATUS.DP_RESET
 reads 1, the sequencer holds in IDLE, ``m_axis_tvalid`` is low, ADC words
 are discarded and ``synth_freq`` is 0. After release the sequencer starts
 from FLUSH if CTRL.RUN is set. RETRY_COUNT, STATUS.FAIL_STATE,
-STATUS.CAUSE, IRQ_STATUS and the snapshot are kept, and a capture goes on
-(suspended while its stream is not valid). The monitor registers read zero
+STATUS.CAUSE, IRQ_STATUS and the snapshot are kept, and a capture goes on.
+It takes no word while the reset is pending or asserted, so that no entry
+is sampled while the datapath reset clears the stream, and after the release
+it is suspended while its stream is not valid. The monitor registers read zero
 (section 4.9).
 
 The datapath reset is asserted between 4 and 16 clocks after the write that

@@ -5374,6 +5374,8 @@ synthesized netlist (``1_2_yosys.v``).
 the layouts run one at a time and the first of them did not finish. The
 cell count of ``dt_tr_loop`` is of the earlier RTL, before ``synth_freq``
 was held at 0 during the datapath reset, and it was not synthesized again.
+The cell count of ``dt_ctl_snap`` is likewise that of commit ``a7b5bd8``,
+before the capture was held during the datapath soft reset.
 The floorplan of ``dt_ctl_snap`` for its 20,562 pins has not been tried.
 
 12 Known issues
@@ -5929,6 +5931,21 @@ The targets and sign-off checks below are not met.
   dt_ctl_snap (the macro case),
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
+
+* Reset assertion paths are not timed. The synthesis timing turns
+  recovery and removal off and sets a false path from ``rst_n`` and
+  ``dp_rst_n``, and the layout timing keeps the clear arcs of the stock
+  flow disabled. Two sets of paths therefore have no bound: ``rst_n``
+  through the clear of the hard reset's synchronizer to ``pready``,
+  ``prdata``, ``m_axis_tvalid`` and ``synth_freq``, which the master and the
+  sink sample at the next edge, and ``ctl_dp_reset`` through the clear of
+  the datapath synchronizer and the ``dp_rst_n`` tree to the registers of
+  dt_ctl that read the datapath in the clock in which it is cleared
+  (STATUS and its lock flags through ``prdata``, the slip count and the
+  monitors). The snapshot capture no longer samples the datapath then
+  (Design Specification, section 4.12.4), and the other readers clear or
+  read again in the next clock, but the check that would bound both sets
+  is missing and no layout is planned for the modules involved.
 
 * ``make regress`` (``make test-full`` with the mutant rows of CI) has not
   run on this design. The expected failures of ``make test-full`` were rerun

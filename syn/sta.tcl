@@ -17,7 +17,8 @@ link_design $::env(SYN_TOP)
 read_sdc syn/dt_rx.sdc
 
 # Resets are not buffered before placement, so only data pins are timed
-# here. Recovery, removal and the reset paths wait for the layout.
+# here. The layout timing keeps the clear arcs disabled as well, so the
+# reset assertion paths are timed nowhere.
 set sta_recovery_removal_checks_enabled 0
 set_false_path -from [get_ports -quiet {rst_n dp_rst_n}]
 

@@ -5,6 +5,7 @@ module dt_ctl_snap (
     clk,
     rst_n,
     snap_start,
+    snap_hold,
     snap_tap,
     snap_lane,
     snap_decim,
@@ -45,6 +46,7 @@ module dt_ctl_snap (
   input wire clk;
   input wire rst_n;
   input wire snap_start;
+  input wire snap_hold;
   input wire [2:0] snap_tap;
   // Only the bits that index one word are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,15 +131,18 @@ module dt_ctl_snap (
     endcase
   end
 
+  // Held words are neither taken nor loaded
   always @(posedge clk) begin
-    entry_q <= pick;
+    if (!snap_hold) begin
+      entry_q <= pick;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_q <= 1'b0;
     end else begin
-      take_q <= pick_valid & busy_q;
+      take_q <= pick_valid & busy_q & ~snap_hold;
     end
   end
 

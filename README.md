@@ -171,8 +171,8 @@ input port, so the flow now pads hold by 20 ps. dt_foe_lanes was routed in
 the fifth of its detailed routings, the others being stopped for the shared
 machine's memory or for time, and its routed netlist also passes the reset
 check. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
-16,531 and 33,605 cells, dt_tr_loop before its last RTL change) and have
-not been laid out.
+16,531 and 33,605 cells, dt_tr_loop and dt_ctl_snap before their last RTL
+change) and have not been laid out.
 
 ## Known issues
 
@@ -194,5 +194,6 @@ detail, the figures and the reasons.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
+- Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -5,7 +5,9 @@ import numpy as np
 import pytest
 
 import emu
-from tbcheck import REG, Sizes, format_mismatches, save_report, write
+import tbrun
+from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
+                     frame_bits, log, measure_ber, poll, save_report, write)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
 from dtmodel.record import read_cfg
@@ -270,6 +272,104 @@ def test_timestamp_ten_reacquisitions(tb_build, run_dir):
 
 
 # ============================================================================
+# DP-16QAM on a clean channel
+# ============================================================================
+
+# No noise, CD 0 set, no offset or linewidth and a static carrier phase.
+# CPR_SLIPS is cleared at the third marker after lock and read ten
+# superframes later, the LLR signs of those ten (629,920 bits) are counted,
+# and lock must hold throughout. A floor f moves the
+# 2e-2 point of the 0.8 dB allowance by about 0.8 * log(2e-2 / (2e-2 - f))
+# / log(2e-2 / 1.28e-2) dB, so the bound of 7.2e-5, a hundredth of the
+# 0.72% that the allowance leaves, costs under 0.01 dB.
+CLEAN_SKIP    = 2
+CLEAN_FRAMES  = 10
+CLEAN_BER     = 7.2e-5
+CLEAN_PHASE   = 0.4                       # rad
+STATE_MASK    = (1 << REG["DT_STAT_STATE_W"]) - 1
+LOCK_LOST_BIT = 1 << REG["DT_IRQ_LOCK_LOST"]
+
+# Registers at reset but for CTRL and CD_SET, with the synthesizer latency of
+# TR_CFG's reset value in the ADC model, or the 16QAM settings of the sweep
+#                   sweep settings  seed
+QAM_CLEAN = {"reset": (False,         4911),
+             "sweep": (True,          4912)}
+
+
+def clean_qam_script(sweep):
+    if sweep:
+        return acquisition_script(0, mod16=True, synth_latency=4, lock_limit=timing.LOCK_LIMIT,
+                                  eq_mu=EQ_MU, tr_loop=True, setup=modulation_setup(True))
+    return [write("CD_SET", 0), write("CTRL", ctrl(mod16=True, cd_fixed=True, tr_loop=True)),
+            poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, timing.LOCK_LIMIT), "mark locked"]
+
+
+def bit_position_errors(frames, matched, info):
+    """Errors of each of the four bits of a 16QAM symbol over the given superframes."""
+    counts = np.zeros(4, dtype=np.int64)
+    for frame, (_, index, _) in zip(frames, matched):
+        received = frame_bits(frame, SIZES, True)
+        for pol in range(2):
+            wrong = received[pol] != info.bits[index, pol]
+            counts += wrong.reshape(-1, 4).sum(axis=0)
+    return counts
+
+
+@pytest.mark.parametrize("case", list(QAM_CLEAN))
+def test_qam16_clean_channel(tb_build, run_dir, case):
+    sweep, seed = QAM_CLEAN[case]
+    config = emu.ChannelConfig(mod16=True, esn0_db=None, cd_ps_nm=0.0,
+                               phase_jumps=((0, CLEAN_PHASE),))
+    frames_after = CLEAN_SKIP + CLEAN_FRAMES + 2
+    binary, info, adc_config, n_clocks, settings = timing.start_run(
+        tb_build, run_dir, config, seed, 0, phase=2.5, adc={"latency": 4 if sweep else 16},
+        frames_after=frames_after, sizes=SIZES)
+    limit = (frames_after + 2) * SIZES.n_word
+    script = clean_qam_script(sweep)
+    script += ["wait_sof %d %d" % (CLEAN_SKIP + 1, limit), write("CPR_SLIPS", 0),
+               "mark counted", "wait_sof %d %d" % (CLEAN_FRAMES + 1, limit),
+               log("CPR_SLIPS"), log("STATUS"), log("IRQ_STATUS"), log("RETRY_COUNT"),
+               log("FSYNC_STAT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    run = timing.finish_run(result, info, run_dir, settings, config, SIZES)
+
+    counted = [cycle for cycle, fields in result.entries("mark") if fields[0] == "counted"]
+    span = [frame for frame in run.frames if counted and frame.sof_cycle >= counted[0]]
+    span = span[:CLEAN_FRAMES]
+    measured = measure_ber(span, info, SIZES, True)
+    positions = bit_position_errors(span, measured.frames, info)
+    registers = {name: result.logged(name)[-1][1] if result.logged(name) else None
+                 for name in ("CPR_SLIPS", "STATUS", "IRQ_STATUS", "RETRY_COUNT", "FSYNC_STAT")}
+    report = {"case": case, "locked": run.locked, "frames": len(span), "errors": measured.errors,
+              "bits": measured.bits, "ber": measured.ber, "bit_positions": positions.tolist(),
+              "registers": registers}
+    save_report(run_dir, report)
+    print("%s: lock at %d, %d superframes counted, BER %.3e (%d of %d bits, by bit %s), "
+          "CPR_SLIPS %s, STATUS %s, IRQ_STATUS %s, RETRY_COUNT %s" % (
+              case, run.locked, len(span), measured.ber, measured.errors, measured.bits,
+              positions.tolist(), registers["CPR_SLIPS"],
+              "%08x" % registers["STATUS"] if registers["STATUS"] is not None else None,
+              "%08x" % registers["IRQ_STATUS"] if registers["IRQ_STATUS"] is not None else None,
+              registers["RETRY_COUNT"]))
+
+    failures = []
+    if not result.passed():
+        failures.append(result.summary())
+    if len(span) < CLEAN_FRAMES:
+        failures.append("%d complete superframes from the third after lock" % len(span))
+    if not measured.bits or measured.ber > CLEAN_BER:
+        failures.append("BER %.3e over %d bits, limit %.1e" % (measured.ber, measured.bits,
+                                                               CLEAN_BER))
+    if registers["CPR_SLIPS"] != 0:
+        failures.append("CPR_SLIPS %s" % registers["CPR_SLIPS"])
+    status, irq = registers["STATUS"], registers["IRQ_STATUS"]
+    if status is None or status & STATE_MASK != REG["DT_SEQ_LOCKED"] or irq & LOCK_LOST_BIT:
+        failures.append("lock not held: STATUS %08x, IRQ_STATUS %08x" % (status or 0, irq or 0))
+    assert not failures, "\n".join(failures)
+    require_model(run.rec_dir, skip=("cde",))
+
+
+# ============================================================================
 # Corner cases
 # ============================================================================
 
@@ -369,6 +469,26 @@ def test_loop_at_rail(tb_build, run_dir, case):
     print("%s: %s" % (case, {key: (round(value, 1) if isinstance(value, float) else value)
                              for key, value in figures.items()}))
     timing.check_rail(run, figures, skip=())
+
+
+# Stamps with the integrator at its 80 ppm rail, on a clean DP-QPSK channel
+# with CD 0 set, the synthesizer latency at its reset value and the CMA and
+# DD dwells shortened
+#                      ppm     seed
+RAIL_STAMPS = {"plus100":  (100.0,  4811),
+               "minus100": (-100.0, 4812)}
+RAIL_STAMP_FRAMES = 8
+RAIL_DWELLS = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
+
+
+@pytest.mark.parametrize("case", list(RAIL_STAMPS))
+def test_timestamp_at_rail(tb_build, run_dir, case):
+    ppm, seed = RAIL_STAMPS[case]
+    run, figures = timing.rail_stamp_run(tb_build, run_dir, ppm, seed, sizes=SIZES,
+                                         frames_after=RAIL_STAMP_FRAMES, eq_mu=EQ_MU,
+                                         latency=16,
+                                         setup=modulation_setup(False) + RAIL_DWELLS)
+    timing.check_rail_stamps(run, figures, frames=RAIL_STAMP_FRAMES)
 
 
 def test_protection_switch_to_new_cd(tb_build, run_dir):

@@ -906,6 +906,67 @@ def check_rail(run, figures, skip=("cde",)):
     assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
 
 
+# ---- Training timestamps at the rail ------------------------------------------
+
+# A clean DP-QPSK channel with CD 0 set, so that the stamp error is the
+# timing term alone
+#                 ppm     seed
+RAIL_STAMPS = {"plus100":  (100.0,  2521),
+               "minus100": (-100.0, 2522)}
+RAIL_STAMP_FRAMES = 6
+
+
+def rail_stamp_run(tb_build, run_dir, ppm, seed, sizes=SIZES, frames_after=RAIL_STAMP_FRAMES,
+                   eq_mu=6, latency=4, setup=()):
+    """Lock at ppm with the integrator rail at 80 ppm and compare every stamp
+    with the true arrival. The mean applied phase after lock shows that the
+    loop sits at its rail."""
+    config = emu.ChannelConfig(esn0_db=None, cd_ps_nm=0.0)
+    rail = int(round(RAIL_PPM * 1e-6 * 2 ** 32))
+    lines = [write("TR_CFG", 0x0084 | (latency << 8)), write("TR_RAIL", rail)]
+    run = locked_run(tb_build, run_dir, config, seed, cd_set=0, ppm=ppm, phase=2.0,
+                     frames_after=frames_after, setup=lines + list(setup), sizes=sizes,
+                     eq_mu=eq_mu, adc={"latency": latency})
+    errors, latencies = timestamp_figures(run)
+    summary = stamp_summary(errors)
+    cycles, applied = read_tr(run.rec_dir)
+    held = applied[cycles >= run.locked]
+    figures = {"rail": rail, "ppm": ppm, "errors": errors, "summary": summary,
+               "latencies": latencies, "ber": run.measured.ber,
+               "phase": float(held.mean()) if held.size else None,
+               "predicted_phase": rail_phase(ppm, RAIL_PPM, latency=latency, P=sizes.P)}
+    save_report(run_dir, figures)
+    print("%+.0f ppm, rail %d: timestamp error %s/64 symbol, worst %.2f, applied phase %s "
+          "(rail phase %.1f/1024), marker latency %s, BER %.2e" % (
+              ppm, rail, ["%.2f" % error for error in errors], summary.get("worst", 0),
+              "%.1f" % figures["phase"] if held.size else None, figures["predicted_phase"],
+              latencies, run.measured.ber))
+    return run, figures
+
+
+def check_rail_stamps(run, figures, frames=RAIL_STAMP_FRAMES, skip=("cde",)):
+    run.require(frames=frames)
+    assert abs(figures["phase"]) >= figures["predicted_phase"] / 2, \
+        "applied phase %.1f/1024 after lock, the loop is not at its rail" % figures["phase"]
+    assert figures["summary"]["worst"] <= TIMESTAMP_LIMIT, \
+        "worst timestamp error %.2f/64 symbol, errors %s" % (
+            figures["summary"]["worst"], ["%.2f" % error for error in figures["errors"]])
+    assert run.measured.errors == 0, "%d bit errors" % run.measured.errors
+    mismatches = model_mismatches(run.rec_dir, skip, run.sizes)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+
+
+@pytest.mark.parametrize("latency", [4, 16])
+@pytest.mark.parametrize("case", list(RAIL_STAMPS))
+def test_timestamp_at_rail(tb_build, run_dir, case, latency):
+    """At +-100 ppm with the integrator rail at 80 ppm the proportional path
+    holds a standing phase, and every stamp must still be within 2/64 symbol
+    of the channel's true arrival."""
+    ppm, seed = RAIL_STAMPS[case]
+    run, figures = rail_stamp_run(tb_build, run_dir, ppm, seed, latency=latency)
+    check_rail_stamps(run, figures)
+
+
 # ============================================================================
 # Recentering in lock
 # ============================================================================

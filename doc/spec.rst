@@ -180,6 +180,8 @@ eqa_delay, eqa_curv, eqa_curv_valid          dt_eqa    dt_fsync  delay and filte
 eqa_out_power                                dt_eqa    dt_ctl    mean output power over 2,048 symbols         4.7.5
 fsync_swap, fsync_conj                       dt_fsync  dt_eqa    with the fsync word, exchange and conjugate  4.7.3
 fsync_quad, fsync_quad_valid                 dt_fsync  dt_cpr    quadrant found in the training               4.10
+fsync_move, fsync_move_row, fsync_move_dir   dt_fsync  dt_eqa    one-clock request to move a filter row by    4.7.9
+                                                                 one symbol, the row and its direction
 foe_phasor                                   dt_foe    dt_eqa    with the foe word, NCO phasor per lane       4.7.3
 cpr_eq_valid, cpr_test_phase, cpr_dec_err    dt_cpr    dt_eqa    decision error and test phase per symbol     4.7.3
 cpr_pilot_valid, cpr_pilot_err               dt_cpr    dt_foe    pilot errors of the word                     4.10.9

@@ -122,6 +122,20 @@ scale of zero, so LLRs are never enabled for it. The superframe of the stamp
 is the first that is sent. Its scale comes from pilots that were corrected,
 except for those that left dt_cpr before the correction took effect.
 
+Before it sends the quadrant, dt_fsync checks in FRAME_LOCK that both
+polarizations carry the training where the frame puts it (dt_fsync,
+section 4.8.6). When one is a symbol off, dt_eqa moves that filter row by
+one symbol, and the check repeats at the next training. FRAME_LOCK then
+takes up to one superframe until the first training with ``ctl_quad_en``,
+one for each of at most two moves, one until the quadrant is sent and one
+until the stamp, which is less than five superframes. T7 must cover them
+(the reset value covers 16 superframes at ``P = 16`` and 64 at the product
+size).
+After two moves an attempt that still shows a polarization off lag 0 does
+not lock and fails at T7, with FRAME_LOCK as the failed state. No state or
+transition of the sequencer changes for this, so the bound below holds as
+it stands.
+
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
 with no failure, except CMA with a failed power test. The timeouts are

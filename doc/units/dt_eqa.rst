@@ -44,6 +44,9 @@ fsync_valid      in    1                 dt_fsync output word valid
 fsync_tag        in    DT_TAG_W          frame tag, marks the training word (section 4.7.11)
 fsync_swap       in    1                 X and Y exchanged in dt_fsync's output word
 fsync_conj       in    1                 dt_fsync's output word conjugated
+fsync_move       in    1                 row move request, one clock, section 4.7.9
+fsync_move_row   in    1                 row to move, 0 X, 1 Y
+fsync_move_dir   in    1                 1 taps down two positions, 0 up
 foe_phasor       in    DT_PHASOR_BUS_W   NCO phasor per lane of dt_foe's output word
 cpr_eq_valid     in    1                 ``cpr_test_phase`` and ``cpr_dec_err`` valid
 cpr_test_phase   in    DT_TPI_BUS_W      phase of each decision, section 4.7.3
@@ -240,8 +243,8 @@ tree over two clocks with one carry-propagate add per clock.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A block adapts if it is valid, its S1 clock is not in the window after an
-initialization, a singular reinitialization or a recentering move (sections
-4.7.8 to 4.7.10), and the mode ``M`` sampled in its S1 clock is 1 or 2, or
+initialization, a singular reinitialization, a recentering move or a row
+move (sections 4.7.8 to 4.7.10), and the mode ``M`` sampled in its S1 clock is 1 or 2, or
 is 3 with ``cpr_eq_valid`` high in that clock. The block carries ``M`` to
 the average stage. Words with ``mimo_valid`` low are not blocks and change
 nothing. A valid block that does not adapt discards any partial average, so
@@ -386,10 +389,11 @@ The following rules decide when the leak applies.
   with its own ``L``.
 * It is part of the update and is never applied alone. Blocks that do not
   adapt leak nothing. An update discarded by an initialization, a singular
-  reinitialization or a recentering move in its S8 clock (sections 4.7.8 to
-  4.7.10) leaks nothing either, and the taps loaded in that clock (the
-  spike, the orthogonal Y pair with the X row held, or the moved taps) are
-  taken as they are, without a leak.
+  reinitialization, a recentering move or a row move in its S8 clock
+  (sections 4.7.8 to 4.7.10) leaks nothing either, and the taps loaded in
+  that clock (the spike, the orthogonal Y pair with the X row held, the
+  moved taps, or the moved row with the other row held) are taken as they
+  are, without a leak.
 * The order is step, then leak, then one saturation of the sum, as the
   equation gives.
 
@@ -622,8 +626,8 @@ dt_fsync take up the new phase and frame relation at their pilots and
 trainings. The blocks in between were filtered with the collapsed Y row and
 do not adapt (section 4.7.10).
 
-4.7.9 Recentering
-~~~~~~~~~~~~~~~~~
+4.7.9 Recentering and row moves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the centroid leaves ±0.75 sample, dt_eqa asks dt_tr to move its
 sampling by one sample and moves every tap by one position at the clock
@@ -681,6 +685,56 @@ adapt. At ``P = 4`` its S1 clock is ``a + 17``, so it and the word after it
 adapt with 13 and 5 samples of that history one position off, which
 perturbs two updates slightly.
 
+**Row move.** CMA can converge the two rows onto neighbouring symbols, so
+that one output runs a whole symbol ahead of or behind the other. The taps
+cannot tell this from one symbol of DGD along the axes, and dt_fsync finds
+it on the training (section 4.8.6). It then asks for the row of that output
+to be moved by two taps, one symbol at the T/2 spacing, with a one-clock
+pulse on ``fsync_move`` and the row and direction on ``fsync_move_row``
+(0 for ``h_xx`` and ``h_xy``, 1 for ``h_yx`` and ``h_yy``) and
+``fsync_move_dir``.
+
+A request at clock ``k`` is applied at the end of ``k``, or at the end of
+``k + 1`` when a recentering move is applied at ``k``. A recentering move
+cannot follow in ``k + 1``, because its request is no longer pending. A
+``ctl_eq_init`` in the clock in which the request would be applied cancels
+it, and reset clears a request held for one clock. The move is applied to
+the internal taps of both filters of the row:
+
+.. code-block:: none
+
+   direction 1:  h'[m] = h[m + 2] for m < 13,  h'[13] = h'[14] = 0
+   direction 0:  h'[m] = h[m - 2] for m > 1,   h'[0] = h'[1] = 0
+
+Direction 1 makes the row's output one symbol earlier (output symbol ``n``
+becomes the former symbol ``n + 1``) and direction 0 one symbol later. The
+internal taps of the other row hold. ``eqa_taps`` in the clock after the
+move is the rounding of the moved internal taps for the moved row, as at a
+recentering move, and the rounding of the held internal taps for the other
+row. The two taps dropped at the end lie about three symbols from the
+centre of the row's energy, because a row that is one symbol off the other
+sits about one sample from the centre tap on the side that the move leaves
+(section 4.8.6).
+
+The move discards the partial average and the blocks in S1 to S8 as
+``ctl_eq_init`` does, and the blocks after it do not adapt for the window
+of section 4.7.10, because they were filtered with the row before the move.
+dt_tr's sampling does not change, so the gradient's sample history and
+dt_mimo's history are not edited, and the stream of the moved output skips
+or repeats one symbol at the move. The singularity detector does not fire in
+the clock of a row move. The move steps ``eqa_delay`` by -512 in direction 1
+and +512 in direction 0 (section 4.7.11) and does not change the
+curvature.
+
+A row move shifts the centroid by about 512 times the moved row's share of
+the tap energy, one sample for two rows of equal energy. The move loads the
+settle count of the recentering with 255, as a recentering move does, so
+that the next request is decided on the centroid of the moved taps. If that
+centroid lies beyond 384, an ordinary request follows, and dt_tr moves its
+sampling by one sample with every tap. dt_tr is not told of the row move
+itself. A request that was pending at the row move keeps its direction and
+is applied at its acknowledge, and a later request corrects any excess.
+
 4.7.10 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -694,11 +748,12 @@ before ``c`` still sets ``eqa_err_power`` in its S9 clock, although its taps
 are overwritten by the spike.
 
 The blocks whose S1 clock is ``c + 1`` to ``c + 7 + CPR_LAT_EQ`` (``c + 14``
-for ``P >= 16``) do not adapt after a pulse or a singular firing at clock
-``c``. They were filtered with the taps that the pulse or the firing
-replaced, and applying their gradients to the new taps would undo part of
+for ``P >= 16``) do not adapt after a pulse, a singular firing or a row move
+applied at clock ``c``. They were filtered with the taps that the pulse, the
+firing or the move replaced, and applying their gradients to the new taps would undo part of
 the new start. The first block filtered with the new taps is the word on
-``tr_x`` at ``c`` after a pulse and at ``c + 1`` after a firing, whose S1
+``tr_x`` at ``c`` after a pulse or a row move and at ``c + 1`` after a
+firing, whose S1
 clocks are ``c + 7 + CPR_LAT_EQ`` and one later. The window after a firing
 thus ends with the last block of the replaced Y row, and the window after a
 pulse ends one block later, which costs one block. Blocks that reach S1
@@ -850,9 +905,10 @@ of a Y row that is still converging out of the timestamp, because the
 reloaded row is the time reverse of the X row and its delay starts as the
 negative of the X row's. The unit
 keeps ``D_now``, the delay of the taps on ``eqa_taps`` in the same clock,
-and a move sum ``S_mv``. With ``step(k)`` = -512 for a recentering move
-applied at clock ``k`` in direction 1, +512 in direction 0 and 0 in a clock
-without a move (section 4.7.9), at the end of every clock ``k``:
+and a move sum ``S_mv``. With ``step(k)`` = -512 for a recentering move or a
+row move applied at clock ``k`` in direction 1, +512 for either in direction
+0 and 0 in a clock without a move (section 4.7.9), at the end of every clock
+``k``:
 
 .. code-block:: none
 
@@ -865,9 +921,12 @@ without a move (section 4.7.9), at the end of every clock ``k``:
 ``D_now`` and ``S_mv`` are 16-bit two's complement values and wrap modulo
 ``2^16``. ``eqa_delay`` at clock ``k`` is ``D_now`` at clock ``k - 17``, so it belongs
 to the same tap set as ``eqa_centroid`` at ``k``, and reset sets the delay
-line to 0. A move steps the delay in the same clock as the taps, so the
-difference between ``tr_phase`` and ``eqa_delay`` does not jump at a move,
-and a move during the engine's run is added to its result. A singular
+line to 0. A move steps the delay in the same clock as the taps, and a move
+during the engine's run is added to its result. At a recentering move
+``tr_phase`` steps with it, so their difference does not jump. A row move
+shifts one row by a whole symbol and the phase of ``det W(f)`` by one symbol
+of slope, half of which is the step of 512, and ``tr_phase`` does not step
+(section 4.8.7). A singular
 reinitialization changes the Y taps without a step, and the delay keeps its
 value until the first training after the reload hold. Between trainings ``eqa_delay`` holds the
 delay of the last training word's taps plus the moves since. The result of
@@ -911,8 +970,8 @@ one superframe earlier. The result is ready 38 clocks after that training
 reached dt_fsync and ``eqa_curv`` 41 clocks after it, so trainings must be
 at least 41 clocks apart (128 at ``P = 64``).
 
-A move does not change ``b`` (a phase linear in ``f``) and does not step
-the filter. A singular firing neither clears the filter nor ``eqa_curv_valid``.
+A recentering move or a row move does not change ``b`` (a phase linear in
+``f``) and does not step the filter. A singular firing neither clears the filter nor ``eqa_curv_valid``.
 The residual CD does not change at a firing, and the reload hold keeps the
 reloaded Y row out of the engine, so ``eqa_curv`` holds the estimate from
 before the firing. The CD bank changes ``ctl_cd_applied`` only in CD_LOAD,

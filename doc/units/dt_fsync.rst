@@ -10,10 +10,14 @@ each output polarization against both training sequences and their
 conjugates at every lane offset of every word. The training is found when
 the same offset and hypothesis match three times, one superframe apart. The
 matching hypothesis tells whether X and Y are exchanged and whether the
-input is conjugated, and the in-line stage undoes both. During acquisition
-the unit also compares the known training with dt_cpr's output once and
-sends dt_cpr the quarter turn of each polarization. In lock it timestamps
-every training arrival.
+input is conjugated, and the in-line stage undoes both. The unit also
+compares every training at dt_cpr's output with the known training, at the
+place where the frame puts it and one symbol to either side. During
+acquisition it sends dt_cpr the quarter turn of each polarization once both
+polarizations carry the training at that place, and it asks dt_eqa to move
+a filter row by one symbol when one polarization is a symbol off the other.
+In lock it timestamps every training arrival and counts the trainings that
+fail their checks.
 
 The in-line stage is one register (``DT_LAT_FSYNC = 1``). The search, the
 quadrant estimate and the timestamp run beside the stream and never delay
@@ -55,6 +59,9 @@ fsync_swap         out   1               X and Y exchanged in the output word
 fsync_conj         out   1               output word conjugated
 fsync_quad         out   4               quarter turns, X in [1:0], Y in [3:2]
 fsync_quad_valid   out   1               one clock, ``fsync_quad`` is new
+fsync_move         out   1               one clock, move a filter row of dt_eqa
+fsync_move_row     out   1               row to move, 0 X, 1 Y
+fsync_move_dir     out   1               1 one symbol earlier, 0 one symbol later
 fsync_ts           out   DT_TS_W         training arrival, 1/64 symbol
 fsync_ts_valid     out   1               one clock, ``fsync_ts`` is new
 fsync_found        out   1               training found
@@ -230,17 +237,18 @@ next word.
 **FOUND.** The tag is valid and ``swap`` and ``conj`` are the bits of
 ``hf``. The same check runs at every word with counter value ``cf``. A pass
 clears the run of misses. A fail adds one to the run, and the third
-consecutive fail clears ``found``, ``lock`` and the quadrant state and
-returns to SCAN. While ``lock`` is 1 every fail also adds one to
-``fsync_miss_count``.
+consecutive fail clears ``found``, ``lock``, the quadrant state and the
+move count of section 4.8.6 and returns to SCAN. While ``lock`` is 1 every
+fail also adds one to ``fsync_miss_count``.
 
 ``fsync_lock`` rises at the clock on which ``fsync_quad_valid`` pulses
 (section 4.8.6) and stays high while ``found`` is 1. ``fsync_miss_count``
 saturates at 255. It counts the training checks that fail in lock, which
-are misses of the search and quadrant mismatches (section 4.8.6).
+are misses of the search and failed checks at dt_cpr's output (section
+4.8.6).
 
 ``ctl_fsync_en`` low holds the state in SCAN with no window open and clears
-the candidate, ``found``, ``lock``, the quadrant state and
+the candidate, ``found``, ``lock``, the quadrant state, the move count and
 ``fsync_miss_count``. A window opens with the first candidate word after
 ``ctl_fsync_en`` rises.
 
@@ -250,40 +258,131 @@ word ``w`` was presented. A change of ``found``, ``swap``, ``conj`` or the
 candidate first affects the word presented one clock later. The first
 tagged word is therefore presented at ``t + 5 + log2(P)``.
 
-4.8.6 Quadrant
-~~~~~~~~~~~~~~
+4.8.6 Quadrant and lag
+~~~~~~~~~~~~~~~~~~~~~~
 
 While ``found`` is 1, every training at dt_cpr's output is compared with
-the known training. A training begins with a word on ``cpr_x`` and
-``cpr_y`` whose tag is valid with word index 0, and covers that word and the
-next ``D`` valid words. Lane ``i`` of the word with index ``k`` holds
-training symbol ``n = P*k + i - Lf`` when ``0 <= n <= TRAIN_LEN-1``, and the
-other lanes are ignored. For each polarization, with ``t[n] = a + j*b`` the
-known symbol of that polarization and ``I``, ``Q`` the received parts, the
-sums are
+the known training, at the place that the frame state gives and one symbol
+to either side. A training begins with a word on ``cpr_x`` and ``cpr_y``
+whose tag is valid with word index 0, and covers that word and the next
+``D`` valid words. Lane ``i`` of the word with index ``k`` holds the
+received symbol ``r[m]`` with ``m = P*k + i - Lf`` when
+``0 <= m <= TRAIN_LEN-1``, and the other lanes are ignored. For each
+polarization, with ``t[n] = a + j*b`` the known symbol of that polarization
+and ``I``, ``Q`` the parts of ``r[n+l]``, the sums at lag ``l`` (-1, 0 and
++1) are
 
-``S_I = sum of (a*I + b*Q)``, ``S_Q = sum of (a*Q - b*I)``
+``S_l = sum of r[n+l] * conj(t[n])`` over ``n = 1 .. TRAIN_LEN-2``
 
-which is ``sum of r[n] * conj(t[n])``, summed exactly. The received
-training is turned by ``q0`` quarter turns from the known one, with
-``q0 = quad(S_I - S_Q, S_I + S_Q)``, which picks the quarter turn nearest
-to ``arg(S)``. The value sent for the polarization is
-``q = (4 - q0) mod 4``, the number of quarter turns counter-clockwise by
-which the stream must be turned. Polarization X goes
-to ``fsync_quad[1:0]`` and Y to ``fsync_quad[3:2]``.
+``S_lI = sum of (a*I + b*Q)``, ``S_lQ = sum of (a*Q - b*I)``
 
-**Acquisition.** A training is marked for sending when ``ctl_quad_en`` is
-high at its first word and no quadrant has been sent since ``found`` rose.
-At the end of a marked training, ``fsync_quad`` is loaded and
-``fsync_quad_valid`` is high for one clock, and ``fsync_lock`` rises with
-it. The decision is made 5 clocks after the last word of the training was
-presented on ``cpr_x``, and ``fsync_quad_valid`` is high in the clock after
-that.
+and the amplitude sum over the whole training is
 
-**In lock.** The pilots own the quadrant, so later trainings only count.
-A training with a nonzero ``q`` on either polarization adds one to
-``fsync_miss_count`` and sends nothing. ``fsync_quad`` keeps the value
-that was sent.
+``A = sum of |I[m]| + |Q[m]|`` over ``m = 0 .. TRAIN_LEN-1``
+
+with ``|-512| = 512``. Every sum is exact. The three lags use received
+symbols 0 to ``TRAIN_LEN-1`` only, so no word beyond the training is
+needed. A polarization that carries training symbol ``n`` in the slot of
+symbol ``n + l`` gives its largest sum at lag ``l``, so lag +1 is one symbol
+late and lag -1 one symbol early.
+
+**Lag.** The training begins with runs of equal symbols, and a sum one
+symbol off the right lag keeps up to 0.56 of the right sum's magnitude at
+``TRAIN_LEN = 64`` and 0.73 at ``TRAIN_LEN = 16``. The lags are therefore
+compared with each other, and a threshold only rejects a training that
+matches at no lag. With the exact squares
+
+``M_l = S_lI^2 + S_lQ^2``
+
+the lag of the polarization is
+
+- ``L = 0`` when ``M_0 >= M_-1`` and ``M_0 >= M_+1``,
+- otherwise ``L = -1`` when ``M_-1 >= M_+1``,
+- otherwise ``L = +1``.
+
+The polarization matches at ``L`` when ``4 * M_L >= A^2``, which is
+``|S_L| >= A/2``. On a noise-free training at the right lag ``|S_L|`` is
+``(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A``, and on random symbols it is about
+``sqrt(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A`` (0.12 for the product and
+0.23 at ``TRAIN_LEN = 16``). A quarter turn that dt_cpr corrects in the
+middle of the training lowers the right sum to about 0.7 of ``A`` and
+leaves the match.
+
+**Quadrant.** The received training is turned by ``q0`` quarter turns from
+the known one, with ``q0 = quad(S_0I - S_0Q, S_0I + S_0Q)``, which picks the
+quarter turn nearest to ``arg(S_0)``. The value sent for the polarization
+is ``q = (4 - q0) mod 4``, the number of quarter turns counter-clockwise by
+which the stream must be turned. Polarization X goes to ``fsync_quad[1:0]``
+and Y to ``fsync_quad[3:2]``.
+
+**Acquisition.** A training is marked when ``ctl_quad_en`` is high at its
+first word and no quadrant has been sent since ``found`` rose. At the end
+of a marked training the unit acts on the two results as given in the
+following table. ``o`` is the output polarization (0 X, 1 Y) and ``swap``
+the flag of the frame state.
+
+============================================ ================================================
+result                                       action
+============================================ ================================================
+both match at ``L = 0``                      ``fsync_quad`` is loaded, ``fsync_quad_valid``
+                                             is high for one clock and ``fsync_lock`` rises
+                                             with it
+one matches at ``L = 0``, the other at       ``fsync_move`` is high for one clock with
+``L = +1`` or ``-1``, fewer than             ``fsync_move_row = o xor swap``, where ``o``
+``DT_FS_MOVE_MAX`` moves since ``found``     is the lagged output, and ``fsync_move_dir``
+rose                                         1 for ``L = +1`` and 0 for ``L = -1``, and the
+                                             move count adds one
+any other                                    none
+============================================ ================================================
+
+In the last two cases the next training is marked again, so the check
+repeats one superframe later. ``DT_FS_MOVE_MAX`` is 2. The move count
+clears whenever ``found`` is 0.
+
+dt_eqa moves the named row by two taps, which moves that output by one
+symbol (section 4.7.9). The output at lag 0 does not move, so the frame
+state, the tag and the timestamp keep referring to it, and the move reaches
+dt_mimo before the next training (section 4.8.8). The next check then finds
+both polarizations at lag 0 and sends the quadrant.
+
+The row that moves is always the lagged one, in the direction of its lag.
+The recentering loop holds the centroid of the four filters within 0.75
+sample of the centre tap, and two rows one symbol apart lie about one
+sample to either side of it. The lagged row is the one on the side of its
+lag, so the move takes it across the centre to the other row's side, and
+the two taps that it drops lie on the far side of its own energy. The pair
+then sits about one sample off centre, and an ordinary recentering brings
+it back. Moving the other row the opposite way would leave the pair as far
+off centre and would move the frame and the timestamp by one symbol.
+
+One move corrects the offset that CMA leaves. The second allows for a Y row
+that a singular reinitialization reloads at a new lag during FRAME_LOCK.
+After two moves a lagged training moves nothing, the frame does not lock,
+and the sequencer leaves FRAME_LOCK for FAIL at its timeout (section
+4.12.3). Further moves are not made because a lag that returns after a move
+points to a wrong decision, and each move would walk the row further off
+the taps.
+
+When both polarizations lie off lag 0, the frame state's own start is off.
+Its search check misses then, and no row is moved. A polarization that
+matches at no lag (no training, or both outputs on one polarization) sends
+nothing and moves nothing.
+
+**In lock.** The pilots own the quadrant, so later trainings are only
+checked. The check fails when either polarization does not match at
+``L = 0`` or has a nonzero ``q``. A failed check sends nothing and moves
+nothing, and it adds to ``fsync_miss_count`` as section 4.8.5 gives.
+``fsync_quad`` keeps the value that was sent.
+
+**Timing.** The sums of a training are complete 4 clocks after its last
+word was presented on ``cpr_x``. The squares are registered in the next
+clock, the ``M_l`` and ``A^2`` in the clock after, and the comparisons in
+the third, so the result is decided 7 clocks after the last word. The
+outputs of that result (``fsync_quad_valid``, ``fsync_move``, the rise of
+``fsync_lock`` and the miss count) change at the end of that clock and are
+first seen in the clock after it. ``S_lI`` and ``S_lQ`` are exact in
+``DT_FS_QSUM_W`` bits, ``A`` in ``DT_SYM_W + 2 + log2(TRAIN_LEN)`` bits and
+``M_l`` and ``A^2`` in ``2*DT_FS_QSUM_W`` bits.
 
 4.8.7 Timestamp
 ~~~~~~~~~~~~~~~
@@ -318,6 +417,16 @@ toward the weaker principal state. ``tr_phase`` is the phase that the
 interpolator applied, target included, so a recentering steps it by 512 on
 the same word at which the taps, and with them the equalizer delay, step by
 512. ``d`` therefore does not jump when the taps move.
+
+A row move of dt_eqa (section 4.8.6) steps ``eqa_delay`` by -512 or +512
+(section 4.7.11) with no step of ``tr_phase``, so ``d`` steps as well, and
+that step is the correction. Before the move the equalizer delay is the mean of two rows one
+symbol apart, half a symbol from the arrival at the polarization that the
+frame follows, and after it both rows have that arrival. Rows are moved only
+while ``lock`` is 0, when no timestamp is taken, so no superframe average
+contains a move. The first timestamp of a lock never has a timestamp ``N``
+clocks before it and takes the training word's own ``d``, whose equalizer
+delay is the engine's result on the training after the last move.
 
 The timing term is the average of ``d`` over the superframe that ends with
 the training word. Let ``N = FRAME_LEN / P`` and let ``t1`` be the clock of
@@ -449,13 +558,28 @@ event                            clock
 ================================ =============================================
 in-line output                   input clock + 1
 first tagged word after a match  ``t + 5 + log2(P)`` (section 4.8.5)
-``fsync_quad_valid``             6 clocks after the last training word on cpr
+search check of a training       ``t0 + D + 4 + log2(P)`` (section 4.8.5)
+``fsync_quad_valid``,            ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks after
+``fsync_move``                   the last training word on cpr (section 4.8.6)
 ``fsync_ts_valid``               ``t0 + 17`` (section 4.8.7)
 ================================ =============================================
 
+Here ``t0`` is the clock at which the training word is presented on
+``mimo_x``, and the last training word reaches ``cpr_x`` at ``t0 + D +
+DT_LAT_FSYNC + DT_LAT_FOE + DT_LAT_CPR``. dt_eqa applies a move at the end
+of the clock of ``fsync_move`` or of the clock after it (section 4.7.9), and
+the moved taps are on ``eqa_taps`` at ``t0 + D + 13 + DT_LAT_CPR`` at the
+latest. The next training meets the taps in dt_mimo's multiply at
+``t0 + NW - DT_LAT_MIMO + 1``. The unit therefore needs
+``NW >= D + DT_LAT_CPR + 16``, which also places the check at dt_cpr's
+output between the search check of its own training and that of the next
+(section 4.8.5). The product needs 31 clocks of its 128, and the smallest
+test frame (``P = 4``, 256 symbols, ``TRAIN_LEN = 16``) 37 of its 64.
+
 Reset clears the output registers, the word counter, the frame state, the
-quadrant state, the timestamp pipeline and the quadrant history of the
-search. The reset values of the outputs are given in the following table.
+quadrant state, the move count, the timestamp pipeline and the quadrant
+history of the search. The reset values of the outputs are given in the
+following table.
 
 ================== =======
 signal             reset
@@ -466,6 +590,9 @@ fsync_swap         0
 fsync_conj         0
 fsync_quad         0
 fsync_quad_valid   0
+fsync_move         0
+fsync_move_row     0
+fsync_move_dir     0
 fsync_ts           0
 fsync_ts_valid     0
 fsync_found        0

@@ -200,7 +200,10 @@ no interrupt.
 
 The miss count and the slip count are zero in the first clock of LOCKED and
 count from its second clock. The miss count adds every increase of
-``fsync_miss_count`` and saturates at 255. The slip count adds every
+``fsync_miss_count`` and saturates at 255. dt_fsync adds one for each
+training that fails in lock, whichever of its checks fail, a polarization
+found off lag 0 included (dt_fsync, section 4.8.5), so MISS_LIMIT counts
+trainings. The slip count adds every
 increase of ``cpr_slip_count`` and saturates at 255. Its window is
 ``2^SLIP_WIN`` clocks, the first starting in the second clock of LOCKED,
 and the increase seen in the last clock of a window is the first count of

@@ -66,7 +66,7 @@ fsync_ts           out   DT_TS_W         training arrival, 1/64 symbol
 fsync_ts_valid     out   1               one clock, ``fsync_ts`` is new
 fsync_found        out   1               training found
 fsync_lock         out   1               frame lock
-fsync_miss_count   out   8               failed training checks in lock
+fsync_miss_count   out   8               failed trainings in lock
 ================== ===== =============== ======================================
 
 Training symbols use the QPSK corner points in both modulations, so
@@ -238,14 +238,21 @@ next word.
 ``hf``. The same check runs at every word with counter value ``cf``. A pass
 clears the run of misses. A fail adds one to the run, and the third
 consecutive fail clears ``found``, ``lock``, the quadrant state and the
-move count of section 4.8.6 and returns to SCAN. While ``lock`` is 1 every
-fail also adds one to ``fsync_miss_count``.
+move count of section 4.8.6 and returns to SCAN.
 
 ``fsync_lock`` rises at the clock on which ``fsync_quad_valid`` pulses
-(section 4.8.6) and stays high while ``found`` is 1. ``fsync_miss_count``
-saturates at 255. It counts the training checks that fail in lock, which
-are misses of the search and failed checks at dt_cpr's output (section
-4.8.6).
+(section 4.8.6) and stays high while ``found`` is 1.
+
+``fsync_miss_count`` counts the trainings that fail in lock, each once, and
+saturates at 255. A training has two checks, the search check above and
+the check at dt_cpr's output (section 4.8.6), and it fails when either
+fails. A search check that fails while ``lock`` is 1 adds one at once. The
+check at dt_cpr's output adds one when it fails while ``lock`` is 1 and the
+search check of the same training passed. The frame state keeps the result
+of the last search check for this. The check at dt_cpr's output of a
+training is decided after the search check of that training and before the
+search check of the next (section 4.8.8), so the last search check is
+always the one of the same training.
 
 ``ctl_fsync_en`` low holds the state in SCAN with no window open and clears
 the candidate, ``found``, ``lock``, the quadrant state, the move count and

@@ -141,6 +141,7 @@ module dt_fsync (
   reg lock;
   reg quad_sent;
   reg quad_marked;
+  reg search_missed;
 
   wire quad_done;
   wire [3:0] quad_value;
@@ -165,6 +166,9 @@ module dt_fsync (
   wire check_miss = (state == ST_FOUND) & check_word & ~check_hit;
   wire drop = check_miss & (miss_run == DT_FS_MISS_MAX[1:0] - 2'd1);
 
+  // A training whose search check missed has been counted already
+  wire train_fail = check_miss | (quad_mismatch & ~search_missed);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state            <= ST_SCAN;
@@ -182,6 +186,7 @@ module dt_fsync (
       lock             <= 1'b0;
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
+      search_missed    <= 1'b0;
       fsync_quad       <= 4'd0;
       fsync_quad_valid <= 1'b0;
       fsync_miss_count <= 8'd0;
@@ -197,6 +202,7 @@ module dt_fsync (
       lock             <= 1'b0;
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
+      search_missed    <= 1'b0;
       fsync_quad_valid <= 1'b0;
       fsync_miss_count <= 8'd0;
     end else begin
@@ -238,6 +244,7 @@ module dt_fsync (
 
         default: begin
           if (check_word) begin
+            search_missed <= ~check_hit;
             if (check_hit) begin
               miss_run <= 2'd0;
             end else if (drop) begin
@@ -266,8 +273,8 @@ module dt_fsync (
         lock             <= 1'b1;
       end
 
-      // Failed training checks in lock
-      if (lock && (check_miss || quad_mismatch) && !miss_count_full) begin
+      // Failed trainings in lock, one count each
+      if (lock && train_fail && !miss_count_full) begin
         fsync_miss_count <= fsync_miss_count + 1'b1;
       end
     end

@@ -5786,17 +5786,6 @@ failures, each with its figure.
   the Design Specification here, and the stimulus must move or corrupt the
   training instead.
 
-* ``test_top_reset_values.py::test_first_word_after_hard_reset_p4``: after
-  a hard reset of four clocks STATUS reads 0x00002010 (DP_RESET set) in the
-  first clock with ``pready`` high, and the first FE_POWER is that of the
-  16 ADC words from two clocks later, so the datapath leaves reset two
-  clocks after APB opens.
-
-* ``test_top_small_frame.py::test_garbled_training_counts_one_miss_p4``
-  (seed 122): FSYNC_STAT.MISS steps 0, 1, 5 against 0, 1, 3. The two
-  garbled trainings in a row add four, in two pairs 18 clocks apart, and
-  lock is held.
-
 * ``test_top_timing.py::test_timestamp_ten_reacquisitions`` (sweep): worst
   4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5
   GB to write, so it runs outside CI, and it was not run on this design.

@@ -5,7 +5,6 @@ import math
 import os
 
 import numpy as np
-import pytest
 
 import emu
 import tbrun
@@ -154,9 +153,6 @@ def window_power(power, first, sizes):
     return min(65535, sum(words) >> shift)
 
 
-@pytest.mark.xfail(reason="STATUS reads 0x00002010 in the first clock with pready high (clock "
-                   "206), and the first FE_POWER, 3,441, is that of the 16 words from clock "
-                   "208, two clocks late", strict=False)
 def test_first_word_after_hard_reset_p4(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=CD_PS_NM)

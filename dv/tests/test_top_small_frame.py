@@ -1,7 +1,9 @@
 # ============================================================================
 # test_top_small_frame.py : training misses and frame lock at P = 4
 # ============================================================================
-import pytest
+import os
+
+import numpy as np
 
 import emu
 import tbrun
@@ -70,7 +72,7 @@ DOUBLE_MISS     = (166, 167)
 WATCH_START     = 10000
 WATCH_CLOCKS    = 1300
 MISS_RUN        = WATCH_START + WATCH_CLOCKS + 200
-MISS_SEED       = 122
+MISS_SEED       = 125
 MISS_SHIFT      = 8
 LOCK_BIT        = 1 << 1
 STATE_MASK      = (1 << REG["DT_STAT_STATE_W"]) - 1
@@ -79,10 +81,32 @@ STATE_MASK      = (1 << REG["DT_STAT_STATE_W"]) - 1
 # by another cause
 LOL_COUNTS_OFF = 16 << REG["DT_LOL_WIN_LSB"]
 
+# A garbled training must fail the quadrant check of the dt_fsync section of
+# the Design Specification whatever the search check gives. With QPSK points
+# the sum often lies exactly between two quarter turns, so the sum must point
+# at least 15 degrees inside a nonzero quarter turn on one polarization.
+QUADRANT_MARGIN = 15.0
 
-@pytest.mark.xfail(reason="FSYNC_STAT.MISS steps 0, 1, 5: the single garbled training adds one "
-                   "and the two in a row add four, at clocks 10,678, 10,696, 10,742 and "
-                   "10,760, with lock held", strict=False)
+
+def quadrant_verdicts(run_dir, frames):
+    """Angle of the training sum of each polarization of each given superframe
+    from the sent symbols, and whether it clearly fails the quadrant check."""
+    sent = np.load(os.path.join(run_dir, "field", "meta.npz"))["symbols"]
+    layout = emu.FrameLayout(*SIZES.args()[1:])
+    known = layout.known_symbols(False)[:, :SIZES.train_len]
+    verdicts = {}
+    for frame in frames:
+        start = frame * SIZES.frame_len
+        angles = [float(np.degrees(np.angle(np.sum(sent[pol, start:start + SIZES.train_len]
+                                                   * np.conj(known[pol])))))
+                  for pol in range(2)]
+        clear = [abs(angle) >= 45.0 + QUADRANT_MARGIN
+                 and abs((angle - 45.0) % 90.0 - 45.0) <= 45.0 - QUADRANT_MARGIN
+                 for angle in angles]
+        verdicts[frame] = (angles, any(clear))
+    return verdicts
+
+
 def test_garbled_training_counts_one_miss_p4(tb_build, run_dir):
     binary = tb_build(*SIZES.args())
     config = emu.ChannelConfig(esn0_db=None, cd_ps_nm=200.0,
@@ -119,6 +143,11 @@ def test_garbled_training_counts_one_miss_p4(tb_build, run_dir):
           "STATUS %08x, IRQ_STATUS %08x" % (
               locked, [arrival[frame] for frame in (SINGLE_MISS,) + DOUBLE_MISS], misses,
               ["%d:%08x" % change for change in traced], status, irq))
+    verdicts = quadrant_verdicts(run_dir, (SINGLE_MISS,) + DOUBLE_MISS)
+    print("training sums in degrees %s" % {frame: ["%.1f" % angle for angle in angles]
+                                          for frame, (angles, _) in verdicts.items()})
+    assert all(clear for _, clear in verdicts.values()), \
+        "a garbled training does not clearly fail the quadrant check: %s" % verdicts
     assert traced[0][0] <= arrival[SINGLE_MISS], \
         "lock at %d, not before the first garbled training at %d" % (locked,
                                                                       arrival[SINGLE_MISS])

@@ -2853,6 +2853,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
+   * - ``test_timestamp_at_rail``
+     - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, loop on,
+       synthesizer latency 4 and 16, six superframes after lock
+     - applied phase at least half the rail phase, every timestamp within
+       2/64 symbol, no bit error, stages match
    * - ``test_recentering_each_way_in_lock``
      - 30 ps DGD blended in and out over eight superframes each behind 6 dB
        PDL on the same axes, 45 degrees from the lanes, in lock
@@ -4884,6 +4889,16 @@ model, and the superframes that it names.
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - as ``test_loop_at_rail_recovers`` (section 8.2) with the phase of
        the ``P = 64`` loop
+   * - ``test_timestamp_at_rail``
+     - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, TR_CFG
+       at its synthesizer latency of 16, TIMEOUT4 2,048 and TIMEOUT11 256
+     - as the ``P = 16`` test of section 8.2, over eight superframes
+   * - ``test_qam16_clean_channel[reset]``, ``[sweep]``
+     - clean DP-16QAM, CD 0 set, no offset, a static carrier phase, every
+       register at reset but CTRL (RUN, MOD16, CD_FIXED, TR_LOOP) and
+       CD_SET 0, or the 16QAM settings of the other cases
+     - over ten superframes from the third after lock a BER of at most
+       7.2e-5 on the LLR signs, CPR_SLIPS zero and lock held, stages match
    * - ``test_protection_switch_to_new_cd``
      - loss of light in mid-superframe at +5,600 ps/nm, return at -7,600
      - as the ``P = 16`` test of section 8.2
@@ -5938,6 +5953,13 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* ``test_top_timing.py::test_timestamp_at_rail`` does not show the stamp
+  error at the rail that the ``P = 64`` case of the sweep is written for.
+  On the design before the stamp was mended the four ``P = 16`` cases
+  passed with every stamp within 1.06/64 symbol while the applied phase sat
+  at 56 to 60/1024, as the rail predicts. Only the ``P = 64`` case guards
+  the fault.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

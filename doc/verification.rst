@@ -5956,10 +5956,10 @@ The weaknesses below were found by analysis or review and are not fixed.
 
 * ``test_top_timing.py::test_timestamp_at_rail`` does not show the stamp
   error at the rail that the ``P = 64`` case of the sweep is written for.
-  On the design before the stamp was mended the four ``P = 16`` cases
-  passed with every stamp within 1.06/64 symbol while the applied phase sat
-  at 56 to 60/1024, as the rail predicts. Only the ``P = 64`` case guards
-  the fault.
+  On commit ``a7b5bd8``, whose ``P = 64`` stamps miss the limit at the
+  rail, the four ``P = 16`` cases passed with every stamp within 1.06/64
+  symbol while the applied phase sat at 56 to 60/1024, as the rail
+  predicts. Only the ``P = 64`` case guards that fault.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

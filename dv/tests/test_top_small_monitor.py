@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_small_monitor.py : pilot noise monitor at P = 4
+# test_top_small_monitor.py : pilot noise monitor and snapshot at P = 4
 # ============================================================================
 import numpy as np
 
@@ -9,7 +9,8 @@ from dtmodel.dmap import Dmap
 from dtmodel.pack import unpack_cpx
 from dtmodel.params import Params
 from dtmodel.record import read_stream
-from tbcheck import Sizes, acquisition_script, log, make_stimulus, read_axis, tag_fields
+from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, ctrl, log, make_stimulus, poll,
+                     read_axis, tag_fields, write)
 
 SIZES  = Sizes(4, 256, 16, 8)
 PARAMS = Params(*SIZES.args())
@@ -109,3 +110,72 @@ def test_noise_var_against_pilots_p4(tb_build, run_dir):
             problems.append("NOISE_VAR %s at %d, pilots give %s" % (shown, cycle, expected))
     assert measured >= 2, "%d reads of a measured estimate" % measured
     assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Snapshot across a datapath reset
+# ============================================================================
+
+SNAP_TAP_FE = REG["DT_SNAP_FE"]
+SNAP_LANE   = 5
+SNAP_DEPTH  = REG["DT_SNAP_DEPTH"]
+SNAP_BASE   = REG["DT_REG_SNAP_BASE"]
+SNAP_DONE   = 2
+SNAP_CTRL_START = 1
+DP_HOLD     = 40
+SNAP_SEED   = 123
+
+
+def fe_entries(rec_dir, lane):
+    """Snapshot entry of every recorded fe word, with its clock."""
+    stream = read_stream(rec_dir, "fe", PARAMS)
+    x_re, x_im = unpack_cpx(stream.fields["fe_x"], PART_W, 2 * SIZES.P)
+    y_re, y_im = unpack_cpx(stream.fields["fe_y"], PART_W, 2 * SIZES.P)
+    element = lane % (2 * SIZES.P)
+    entries = np.zeros(stream.cycles.size, dtype=np.int64)
+    for index, part in enumerate((x_re, x_im, y_re, y_im)):
+        entries |= ((np.asarray(part[:, element], dtype=np.int64) >> 2) & 0xFF) << (8 * index)
+    return np.asarray(stream.cycles), entries
+
+
+def test_snapshot_across_datapath_reset_p4(tb_build, run_dir):
+    binary = tb_build(*SIZES.args())
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=200.0)
+    n_clocks = 6 * SNAP_DEPTH
+    _, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed=SNAP_SEED, phase=3.0,
+                                  latency=SYNTH_LATENCY)
+    start = SNAP_CTRL_START | (SNAP_TAP_FE << 1) | (SNAP_LANE << 4)
+    script = ["wait 100", write("SNAP_CTRL", start), "mark started", "wait 300",
+              write("CTRL", ctrl(run=False, dp_reset=True)), "mark dp_reset_set",
+              "wait %d" % DP_HOLD, write("CTRL", 0), "mark dp_reset_cleared",
+              poll("SNAP_STATUS", SNAP_DONE, SNAP_DONE, 2 * SNAP_DEPTH), log("IRQ_STATUS")]
+    script += ["log %03x entry%d" % (SNAP_BASE + 4 * index, index)
+               for index in range(SNAP_DEPTH)]
+    script.append("end")
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=SNAP_SEED,
+                       max_cycles=n_clocks)
+    assert result.passed(), result.summary()
+
+    # ---- Capture window and datapath reset ----------------------------------------
+    writes = [cycle for cycle, fields in result.entries("apb")
+              if fields[0] == "w" and int(fields[1], 16) == REG["DT_REG_SNAP_CTRL"]]
+    first = writes[0] + 1
+    asserted = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_dp_reset") if value]
+    assert asserted, "the datapath reset was never asserted"
+    cycles, stream = fe_entries(result.rec_dir, SNAP_LANE)
+    keep = cycles >= first
+    expected, expected_cycles = stream[keep][:SNAP_DEPTH], cycles[keep][:SNAP_DEPTH]
+    entries = {}
+    for _, fields in result.entries("log"):
+        if fields[0].startswith("entry"):
+            entries[int(fields[0][5:])] = int(fields[1], 16)
+    stored = np.array([entries[index] for index in range(SNAP_DEPTH)], dtype=np.int64)
+    before = int(np.count_nonzero(expected_cycles < asserted[0]))
+    wrong = [(index, int(expected_cycles[index]), "%08x" % stored[index], "%08x" % expected[index])
+             for index in range(min(stored.size, expected.size))
+             if stored[index] != expected[index]]
+    print("capture from %d, datapath reset asserted at %d, %d entries before it, %d wrong, "
+          "first %s" % (first, asserted[0], before, len(wrong), wrong[:4]))
+    assert expected.size == SNAP_DEPTH, "the fe record ends before the capture"
+    assert not wrong, "%d entries differ from the fe words, first (entry, clock, stored, " \
+        "expected) %s" % (len(wrong), wrong[:4])

@@ -153,6 +153,31 @@ def test_field_files_and_arrivals(tmp_path):
         assert np.max(np.abs(symbols - known)) < 1e-3
 
 
+def test_garbled_training(tmp_path):
+    """Only the training symbols off the pilot grid of the named superframes
+    change, to QPSK points at the training's level, and the payload bits stay."""
+    layout = transmitter.FrameLayout(256, 16, 8)
+    plain = emu.ChannelConfig(cd_ps_nm=0.0)
+    garbled = emu.ChannelConfig(cd_ps_nm=0.0, garbled_trainings=(2, 3))
+    kept = emu.generate(str(tmp_path / "plain"), plain, 5 * 256, seed=6, frame_len=256,
+                        train_len=16, pilot_gap=8, start_symbol=0)
+    changed = emu.generate(str(tmp_path / "garbled"), garbled, 5 * 256, seed=6,
+                           frame_len=256, train_len=16, pilot_gap=8, start_symbol=0)
+    assert np.array_equal(kept.bits, changed.bits)
+    before = np.load(os.path.join(kept.directory, "meta.npz"))["symbols"]
+    after = np.load(os.path.join(changed.directory, "meta.npz"))["symbols"]
+
+    offsets = np.flatnonzero(layout.is_training & (np.arange(256) % 8 != 0))
+    allowed = np.zeros(before.shape[1], dtype=bool)
+    for frame in (2, 3):
+        allowed[frame * 256 + offsets] = True
+    differs = np.any(before != after, axis=0)
+    assert not np.any(differs & ~allowed)
+    assert np.count_nonzero(differs) > offsets.size
+    assert np.allclose(np.abs(after[:, allowed].real), np.sqrt(0.5), atol=1e-6)
+    assert np.allclose(np.abs(after[:, allowed].imag), np.sqrt(0.5), atol=1e-6)
+
+
 # ---- Blocked records -------------------------------------------------------------
 
 def small_blocks(monkeypatch):

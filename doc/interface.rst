@@ -180,9 +180,10 @@ reads 1, the sequencer holds in IDLE, ``m_axis_tvalid`` is low, ADC words
 are discarded and ``synth_freq`` is 0. After release the sequencer starts
 from FLUSH if CTRL.RUN is set. RETRY_COUNT, STATUS.FAIL_STATE,
 STATUS.CAUSE, IRQ_STATUS and the snapshot are kept, and a capture goes on.
-It takes no word while the reset is pending or asserted, so that no entry
-is sampled while the datapath reset clears the stream, and after the release
-it is suspended while its stream is not valid. The monitor registers read zero
+It takes no word from the clock in which the datapath reset is asserted
+until the reset is released, so that no entry is sampled while the reset
+clears the stream, and after the release it is suspended while its stream
+is not valid. The monitor registers read zero
 (section 4.9).
 
 The datapath reset is asserted between 4 and 16 clocks after the write that

@@ -272,13 +272,11 @@ The loss-of-lock counts are zero, because the sequencer is in IDLE.
 RETRY_COUNT, STATUS.FAIL_STATE, STATUS.CAUSE, the snapshot and the
 configuration registers keep their values.
 
-The snapshot takes no word while the handshake is waiting or holds
-``ctl_dp_reset``, that is from the second clock after the write that sets
-CTRL.DP_RESET to the first clock after the write that clears it (or cancels
-the wait). The datapath registers clear through their asynchronous reset in
-the clock in which ``ctl_dp_reset`` rises, and that path is not timed, so a
-capture register that sampled them then could store a partly cleared word
-in the memory that the soft reset keeps.
+The snapshot takes no word and loads no entry register in a clock with
+``ctl_dp_reset`` high. The datapath registers clear through their
+asynchronous reset in the clock in which ``ctl_dp_reset`` rises, a path
+that is not timed, so a capture register that sampled them then could store
+a partly cleared word in the memory that the soft reset keeps.
 
 4.12.5 Registers and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -365,8 +363,8 @@ ignored. The element taken is ``LANE mod 2P`` for the fe, cdc and tr
 streams and ``LANE mod P`` for the mimo and cpr streams. A START with a TAP value
 above 4 is ignored.
 
-Valid words presented on the tap stream in clocks with BUSY high, outside
-the hold of section 4.12.4, are numbered from 0. Word ``m`` is stored when
+Valid words presented on the tap stream in clocks with BUSY high and
+``ctl_dp_reset`` low (section 4.12.4) are numbered from 0. Word ``m`` is stored when
 ``m mod 2^DECIM = 0``, and the ``n``-th stored word goes to entry
 ``n mod 1024``. A word presented at clock
 ``t`` is written to the memory at the end of clock ``t + 1``. With TRIG = 0,

@@ -530,7 +530,6 @@ module dt_ctl (
 
   reg [1:0] dp_state_q;
   reg [3:0] drain_q;
-  wire      snap_hold;
 
   // The sequencer has dropped the LLR gate before the drain starts. The drain
   // lets dt_dmap send its abort beat, and its length is capped in case the
@@ -566,10 +565,6 @@ module dt_ctl (
 
   assign ctl_dp_reset = dp_state_q == DP_ASSERT;
 
-  // The snapshot stops taking words from the start of the drain, so that no
-  // capture register samples the datapath while its reset clears it.
-  assign snap_hold = dp_state_q != DP_IDLE;
-
   // ==========================================================================
   // Snapshot
   // ==========================================================================
@@ -582,7 +577,7 @@ module dt_ctl (
       .clk(clk),
       .rst_n(rst_n),
       .snap_start(reg_snap_start),
-      .snap_hold(snap_hold),
+      .snap_hold(ctl_dp_reset),
       .snap_tap(reg_snap_tap),
       .snap_lane(reg_snap_lane),
       .snap_decim(reg_snap_decim),

@@ -131,7 +131,9 @@ module dt_ctl_snap (
     endcase
   end
 
-  // Held words are neither taken nor loaded
+  // The hold comes from the register that asserts the datapath reset, so
+  // neither register samples the datapath while its clears are in flight,
+  // a path that is not timed.
   always @(posedge clk) begin
     if (!snap_hold) begin
       entry_q <= pick;

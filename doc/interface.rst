@@ -183,8 +183,7 @@ STATUS.CAUSE, IRQ_STATUS and the snapshot are kept, and a capture goes on.
 It takes no word from the clock in which the datapath reset is asserted
 until the reset is released, so that no entry is sampled while the reset
 clears the stream, and after the release it is suspended while its stream
-is not valid. The monitor registers read zero
-(section 4.9).
+is not valid. The monitor registers read zero (section 4.9).
 
 The datapath reset is asserted between 4 and 16 clocks after the write that
 sets CTRL.DP_RESET, once the abort beat has left. A write that clears the

@@ -16,5 +16,5 @@ lint_off -rule SYNCASYNCNET -file "rtl/common/dt_rst_sync.v" -match "*'dt_rx.u_r
 // its output as data (STATUS.DP_RESET, the sequencer and the monitors). It is
 // released on a clock edge. Its assertion by the soft reset reaches those
 // registers through the synchronizer's clear, a path that no timing run
-// checks, and a reader that sees it one clock late clears on the next clock.
+// checks, and a late sample there delays a clear or a status bit by a clock.
 lint_off -rule SYNCASYNCNET -file "rtl/common/dt_rst_sync.v" -match "*'dt_rx.u_dp_rst_sync.sync_q'*"

@@ -2853,6 +2853,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - lock held at the rail with the phase of the Design Specification,
        section 4.5.8, word within 1 ppm after the step, phase back to zero
+   * - ``test_timestamp_at_rail``
+     - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, loop on,
+       synthesizer latency 4 and 16, six superframes after lock
+     - applied phase at least half the rail phase, every timestamp within
+       2/64 symbol, no bit error, stages match
    * - ``test_recentering_each_way_in_lock``
      - 30 ps DGD blended in and out over eight superframes each behind 6 dB
        PDL on the same axes, 45 degrees from the lanes, in lock
@@ -2967,6 +2972,16 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_access_after_each_reset``
      - accesses right after the hard reset and the datapath reset
      - no wait state past the first clock, STATUS.DP_RESET follows the release
+   * - ``test_first_word_after_hard_reset_p4`` (``P = 4``)
+     - rst_n low for four clocks in mid-run, STATUS read in the clock of
+       the release
+     - STATUS 0x00000010 in the first clock with ``pready`` high, and the
+       first FE_POWER that of the 16 ADC words from that clock on
+   * - ``test_garbled_training_counts_one_miss_p4`` (``P = 4``)
+     - clean DP-QPSK with both loss-of-lock counts off, in lock one
+       training and later two in a row sent off the pilot grid as random
+       points
+     - FSYNC_STAT.MISS steps 0, 1, 3, and frame lock and LOCKED are held
    * - ``test_pilot_monitors_and_channel_figures``
      - Es/N0 9 dB, -1,700 ps/nm scanned, 10 ps DGD, +1.2 GHz
      - NOISE_VAR, SNR and PILOT_ERR equal the model on the recorded pilots,
@@ -4874,6 +4889,16 @@ model, and the superframes that it names.
      - +-100 ppm with TR_RAIL at 80 ppm, then a step to +-60 ppm
      - as ``test_loop_at_rail_recovers`` (section 8.2) with the phase of
        the ``P = 64`` loop
+   * - ``test_timestamp_at_rail``
+     - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, TR_CFG
+       at its synthesizer latency of 16, TIMEOUT4 2,048 and TIMEOUT11 256
+     - as the ``P = 16`` test of section 8.2, over eight superframes
+   * - ``test_qam16_clean_channel[reset]``, ``[sweep]``
+     - clean DP-16QAM, CD 0 set, no offset, a static carrier phase, every
+       register at reset but CTRL (RUN, MOD16, CD_FIXED, TR_LOOP) and
+       CD_SET 0, or the 16QAM settings of the other cases
+     - over ten superframes from the third after lock a BER of at most
+       7.2e-5 on the LLR signs, CPR_SLIPS zero and lock held, stages match
    * - ``test_protection_switch_to_new_cd``
      - loss of light in mid-superframe at +5,600 ps/nm, return at -7,600
      - as the ``P = 16`` test of section 8.2
@@ -5364,6 +5389,8 @@ synthesized netlist (``1_2_yosys.v``).
 the layouts run one at a time and the first of them did not finish. The
 cell count of ``dt_tr_loop`` is of the earlier RTL, before ``synth_freq``
 was held at 0 during the datapath reset, and it was not synthesized again.
+The cell count of ``dt_ctl_snap`` is likewise that of commit ``a7b5bd8``,
+before the capture was held during the datapath soft reset.
 The floorplan of ``dt_ctl_snap`` for its 20,562 pins has not been tried.
 
 12 Known issues
@@ -5909,6 +5936,21 @@ The targets and sign-off checks below are not met.
   dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
   no synthesized netlist has passed a top-level test (section 10).
 
+* Reset assertion paths are not timed. The synthesis timing turns
+  recovery and removal off and sets a false path from ``rst_n`` and
+  ``dp_rst_n``, and the layout timing keeps the clear arcs of the stock
+  flow disabled. Two sets of paths therefore have no bound: ``rst_n``
+  through the clear of the hard reset's synchronizer to ``pready``,
+  ``prdata``, ``m_axis_tvalid`` and ``synth_freq``, which the master and the
+  sink sample at the next edge, and ``ctl_dp_reset`` through the clear of
+  the datapath synchronizer and the ``dp_rst_n`` tree to the registers of
+  dt_ctl that read the datapath in the clock in which it is cleared
+  (STATUS and its lock flags through ``prdata``, the slip count and the
+  monitors). The snapshot capture no longer samples the datapath then
+  (Design Specification, section 4.12.4), and the other readers clear or
+  read again in the next clock, but the check that would bound both sets
+  is missing and no layout is planned for the modules involved.
+
 * ``make regress`` (``make test-full`` with the mutant rows of CI) has not
   run on this design. The expected failures of ``make test-full`` were rerun
   at ``P = 16`` (section 8.9), but the mutant rows were last run on an
@@ -5928,6 +5970,13 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* ``test_top_timing.py::test_timestamp_at_rail`` does not show the stamp
+  error at the rail that the ``P = 64`` case of the sweep is written for.
+  On commit ``a7b5bd8``, whose ``P = 64`` stamps miss the limit at the
+  rail, the four ``P = 16`` cases passed with every stamp within 1.06/64
+  symbol while the applied phase sat at 56 to 60/1024, as the rail
+  predicts. Only the ``P = 64`` case guards that fault.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

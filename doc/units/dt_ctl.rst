@@ -122,6 +122,20 @@ scale of zero, so LLRs are never enabled for it. The superframe of the stamp
 is the first that is sent. Its scale comes from pilots that were corrected,
 except for those that left dt_cpr before the correction took effect.
 
+Before it sends the quadrant, dt_fsync checks in FRAME_LOCK that both
+polarizations carry the training where the frame puts it (dt_fsync,
+section 4.8.6). When one is a symbol off, dt_eqa moves that filter row by
+one symbol, and the check repeats at the next training. FRAME_LOCK then
+takes up to one superframe until the first training with ``ctl_quad_en``,
+one for each of at most two moves, one until the quadrant is sent and one
+until the stamp, which is less than five superframes. T7 must cover them
+(the reset value covers 16 superframes at ``P = 16`` and 64 at the product
+size).
+After two moves an attempt that still shows a polarization off lag 0 does
+not lock and fails at T7, with FRAME_LOCK as the failed state. No state or
+transition of the sequencer changes for this, so the bound below holds as
+it stands.
+
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
 with no failure, except CMA with a failed power test. The timeouts are
@@ -188,7 +202,10 @@ no interrupt.
 
 The miss count and the slip count are zero in the first clock of LOCKED and
 count from its second clock. The miss count adds every increase of
-``fsync_miss_count`` and saturates at 255. The slip count adds every
+``fsync_miss_count`` and saturates at 255. dt_fsync adds one for each
+training that fails in lock, whichever of its checks fail, a polarization
+found off lag 0 included (dt_fsync, section 4.8.5), so MISS_LIMIT counts
+trainings. The slip count adds every
 increase of ``cpr_slip_count`` and saturates at 255. Its window is
 ``2^SLIP_WIN`` clocks, the first starting in the second clock of LOCKED,
 and the increase seen in the last clock of a window is the first count of
@@ -256,6 +273,12 @@ FREQ_OFFSET, DGD) is held at zero from the clock after ``dp_rst_n`` falls.
 The loss-of-lock counts are zero, because the sequencer is in IDLE.
 RETRY_COUNT, STATUS.FAIL_STATE, STATUS.CAUSE, the snapshot and the
 configuration registers keep their values.
+
+The snapshot takes no word and loads no entry register in a clock with
+``ctl_dp_reset`` high. The datapath registers clear through their
+asynchronous reset in the clock in which ``ctl_dp_reset`` rises, a path
+that is not timed, so a capture register that sampled them then could store
+a partly cleared word in the memory that the soft reset keeps.
 
 4.12.5 Registers and monitors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,9 +367,10 @@ ignored. The element taken is ``LANE mod 2P`` for the fe, cdc and tr
 streams and ``LANE mod P`` for the mimo and cpr streams. A START with a TAP value
 above 4 is ignored.
 
-Valid words presented on the tap stream in clocks with BUSY high are
-numbered from 0. Word ``m`` is stored when ``m mod 2^DECIM = 0``, and the
-``n``-th stored word goes to entry ``n mod 1024``. A word presented at clock
+Valid words presented on the tap stream in clocks with BUSY high and
+``ctl_dp_reset`` low (section 4.12.4) are numbered from 0. Word ``m`` is stored when
+``m mod 2^DECIM = 0``, and the ``n``-th stored word goes to entry
+``n mod 1024``. A word presented at clock
 ``t`` is written to the memory at the end of clock ``t + 1``. With TRIG = 0,
 after entry 1,023 is written, BUSY clears and DONE and IRQ_STATUS.SNAP_DONE
 are set in the same clock. With TRIG = 1, TRIGGERED is set in the clock

@@ -577,6 +577,7 @@ module dt_ctl (
       .clk(clk),
       .rst_n(rst_n),
       .snap_start(reg_snap_start),
+      .snap_hold(ctl_dp_reset),
       .snap_tap(reg_snap_tap),
       .snap_lane(reg_snap_lane),
       .snap_decim(reg_snap_decim),

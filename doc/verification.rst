@@ -2989,6 +2989,11 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_snapshot_capture_and_read``
      - a tr capture in lock, a read and a START during it
      - every entry equals the tr record, the read is refused
+   * - ``test_snapshot_across_datapath_reset_p4`` (``P = 4``)
+     - an fe capture that runs through a datapath reset of 40 clocks
+     - every entry equals the fe record with the words of the capture hold
+       (Design Specification, section 4.12.4) left out, the hold holds fe
+       words and the reset asserts within it
 
 8.3 Results
 -----------

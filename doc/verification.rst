@@ -2856,7 +2856,7 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_timestamp_at_rail``
      - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, loop on,
        synthesizer latency 4 and 16, six superframes after lock
-     - applied phase at least half the rail phase, every timestamp within
+     - smoothed phase at least half the rail phase, every timestamp within
        2/64 symbol, no bit error, stages match
    * - ``test_recentering_each_way_in_lock``
      - 30 ps DGD blended in and out over eight superframes each behind 6 dB

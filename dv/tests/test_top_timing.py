@@ -919,8 +919,9 @@ RAIL_STAMP_FRAMES = 6
 def rail_stamp_run(tb_build, run_dir, ppm, seed, sizes=SIZES, frames_after=RAIL_STAMP_FRAMES,
                    eq_mu=6, latency=4, setup=()):
     """Lock at ppm with the integrator rail at 80 ppm and compare every stamp
-    with the true arrival. The mean applied phase after lock shows that the
-    loop sits at its rail."""
+    with the true arrival. The mean smoothed phase after lock, the applied
+    phase with each recentering move added back, shows that the loop sits at
+    its rail."""
     config = emu.ChannelConfig(esn0_db=None, cd_ps_nm=0.0)
     rail = int(round(RAIL_PPM * 1e-6 * 2 ** 32))
     lines = [write("TR_CFG", 0x0084 | (latency << 8)), write("TR_RAIL", rail)]
@@ -929,14 +930,13 @@ def rail_stamp_run(tb_build, run_dir, ppm, seed, sizes=SIZES, frames_after=RAIL_
                      eq_mu=eq_mu, adc={"latency": latency})
     errors, latencies = timestamp_figures(run)
     summary = stamp_summary(errors)
-    cycles, applied = read_tr(run.rec_dir)
-    held = applied[cycles >= run.locked]
+    _, held, _ = phase_terms(run, config, run.locked)
     figures = {"rail": rail, "ppm": ppm, "errors": errors, "summary": summary,
                "latencies": latencies, "ber": run.measured.ber,
                "phase": float(held.mean()) if held.size else None,
                "predicted_phase": rail_phase(ppm, RAIL_PPM, latency=latency, P=sizes.P)}
     save_report(run_dir, figures)
-    print("%+.0f ppm, rail %d: timestamp error %s/64 symbol, worst %.2f, applied phase %s "
+    print("%+.0f ppm, rail %d: timestamp error %s/64 symbol, worst %.2f, smoothed phase %s "
           "(rail phase %.1f/1024), marker latency %s, BER %.2e" % (
               ppm, rail, ["%.2f" % error for error in errors], summary.get("worst", 0),
               "%.1f" % figures["phase"] if held.size else None, figures["predicted_phase"],
@@ -947,7 +947,7 @@ def rail_stamp_run(tb_build, run_dir, ppm, seed, sizes=SIZES, frames_after=RAIL_
 def check_rail_stamps(run, figures, frames=RAIL_STAMP_FRAMES, skip=("cde",)):
     run.require(frames=frames)
     assert abs(figures["phase"]) >= figures["predicted_phase"] / 2, \
-        "applied phase %.1f/1024 after lock, the loop is not at its rail" % figures["phase"]
+        "smoothed phase %.1f/1024 after lock, the loop is not at its rail" % figures["phase"]
     assert figures["summary"]["worst"] <= TIMESTAMP_LIMIT, \
         "worst timestamp error %.2f/64 symbol, errors %s" % (
             figures["summary"]["worst"], ["%.2f" % error for error in figures["errors"]])

@@ -157,18 +157,19 @@ def test_snapshot_across_datapath_reset_p4(tb_build, run_dir):
     assert result.passed(), result.summary()
 
     # ---- Capture window and datapath reset ----------------------------------------
-    # The capture holds from the second clock after the write that sets
-    # CTRL.DP_RESET to the first clock after the write that clears it, and
-    # the reset is asserted 4 to 16 clocks after the setting write.
+    # The capture takes no word in a clock with ctl_dp_reset high, and the
+    # reset is asserted 4 to 16 clocks after the write that sets CTRL.DP_RESET.
     writes = {}
     for cycle, fields in result.entries("apb"):
         if fields[0] == "w":
             writes.setdefault((int(fields[1], 16), int(fields[2], 16)), cycle)
     first = writes[(REG["DT_REG_SNAP_CTRL"], start)] + 1
     set_write = writes[(REG["DT_REG_CTRL"], ctrl(run=False, dp_reset=True))]
-    clear_write = writes[(REG["DT_REG_CTRL"], 0)]
-    hold = (set_write + 2, clear_write + 1)
-    asserted = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_dp_reset") if value]
+    changes = cfg_changes(result.rec_dir, "ctl_dp_reset")
+    rises = [cycle for cycle, value in changes if value]
+    falls = [cycle for cycle, value in changes if not value and rises and cycle > rises[0]]
+    assert rises and falls, "ctl_dp_reset changes %s" % changes
+    hold = (rises[0], falls[0] - 1)
     cycles, stream = fe_entries(result.rec_dir, SNAP_LANE)
     held = (cycles >= hold[0]) & (cycles <= hold[1])
     keep = (cycles >= first) & ~held
@@ -181,14 +182,16 @@ def test_snapshot_across_datapath_reset_p4(tb_build, run_dir):
     wrong = [(index, int(expected_cycles[index]), "%08x" % stored[index], "%08x" % expected[index])
              for index in range(min(stored.size, expected.size))
              if stored[index] != expected[index]]
-    print("capture from %d, DP_RESET written at %d and cleared at %d, hold %d to %d, reset "
-          "asserted at %s, fe words in the hold %s, %d wrong entries, first (entry, clock, "
-          "stored, expected) %s" % (first, set_write, clear_write, hold[0], hold[1],
-                                    asserted[:1], cycles[held].tolist(), len(wrong), wrong[:4]))
+    print("capture from %d, DP_RESET written at %d, ctl_dp_reset high from %d to %d, last fe "
+          "word before it at %d, fe words in it %s, %d wrong entries, first (entry, clock, "
+          "stored, expected) %s" % (first, set_write, hold[0], hold[1],
+                                    cycles[cycles < hold[0]][-1], cycles[held].tolist(),
+                                    len(wrong), wrong[:4]))
 
-    assert asserted and set_write + 4 <= asserted[0] <= set_write + 16, \
-        "datapath reset asserted at %s after the write at %d" % (asserted[:1], set_write)
-    assert cycles[held].size, "no fe word inside the hold, so the check cannot fail"
+    assert set_write + 4 <= hold[0] <= set_write + 16, \
+        "datapath reset asserted at %d after the write at %d" % (hold[0], set_write)
+    assert cycles[cycles < hold[0]][-1] == hold[0] - 1, \
+        "the fe stream was not valid in the clock before the reset, so the check cannot fail"
     assert expected.size == SNAP_DEPTH, "the fe record ends before the capture"
-    assert not wrong, "%d entries differ from the fe words outside the hold, first " \
+    assert not wrong, "%d entries differ from the fe words outside the reset, first " \
         "(entry, clock, stored, expected) %s" % (len(wrong), wrong[:4])

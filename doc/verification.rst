@@ -5808,6 +5808,13 @@ failures, each with its figure.
   the Design Specification here, and the stimulus must move or corrupt the
   training instead.
 
+* ``test_top_release.py::test_qam16_clean_channel[reset]`` (sweep, seed
+  4911): on commit ``a7b5bd8``, with every register at reset but CTRL and
+  CD_SET, the LLR signs gave a BER of 1.38e-2 over eight superframes from
+  the third after lock (4,504 errors on the level bits and 2,462 on the
+  sign bits), CPR_SLIPS read 51 and lock was lost with CAUSE SLIP before
+  the tenth superframe. It has not run on this design.
+
 * ``test_top_timing.py::test_timestamp_ten_reacquisitions`` (sweep): worst
   4.80/64 on an earlier design. Its emulator record takes 14 minutes and 5
   GB to write, so it runs outside CI, and it was not run on this design.
@@ -5976,12 +5983,28 @@ The targets and sign-off checks below are not met.
 
 The weaknesses below were found by analysis or review and are not fixed.
 
-* ``test_top_timing.py::test_timestamp_at_rail`` does not show the stamp
-  error at the rail that the ``P = 64`` case of the sweep is written for.
-  On commit ``a7b5bd8``, whose ``P = 64`` stamps miss the limit at the
-  rail, the four ``P = 16`` cases passed with every stamp within 1.06/64
-  symbol while the applied phase sat at 56 to 60/1024, as the rail
-  predicts. Only the ``P = 64`` case guards that fault.
+* Neither ``test_timestamp_at_rail`` case shows a stamp outside 2/64
+  symbol at the rail on commit ``a7b5bd8``. The four ``P = 16`` cases gave
+  every stamp within 1.06/64 with the smoothed phase at 56 to 60/1024, as
+  the rail predicts. At ``P = 64`` the sweep cases gave -0.44 to -0.41/64
+  at +100 ppm and +0.38 to +0.41/64 at -100 ppm over eight superframes
+  with the smoothed phase at 246/1024 (seeds 4811 and 4812), and runs of
+  32 and 64 superframes with other seeds, with EQ_CMA_R2 at its reset
+  value and every register but the rail, the two dwells, CD_SET and CTRL
+  at reset, stayed within 0.64/64 (outside any make target). The tests
+  check the requirement at the rail, but no stimulus that breaks it is
+  known to them.
+
+* ``test_snapshot_across_datapath_reset_p4`` also passes on commit
+  ``a7b5bd8``, which sampled the tap in the clock in which
+  ``ctl_dp_reset`` rises. In simulation the tap's valid is already low in
+  that clock, so the test can show a word lost or stored at the boundary
+  but not the untimed clear that the hold removes.
+
+* ``test_top_release.py::test_qam16_clean_channel[sweep]``, with the
+  DP-16QAM settings of the other release cases, passed on commit
+  ``a7b5bd8`` with no bit error over ten superframes and CPR_SLIPS 0, so
+  only ``[reset]`` shows the floor.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

@@ -5988,12 +5988,12 @@ The weaknesses below were found by analysis or review and are not fixed.
   every stamp within 1.06/64 with the smoothed phase at 56 to 60/1024, as
   the rail predicts. At ``P = 64`` the sweep cases gave -0.44 to -0.41/64
   at +100 ppm and +0.38 to +0.41/64 at -100 ppm over eight superframes
-  with the smoothed phase at 246/1024 (seeds 4811 and 4812), and runs of
-  32 and 64 superframes with other seeds, with EQ_CMA_R2 at its reset
-  value and every register but the rail, the two dwells, CD_SET and CTRL
-  at reset, stayed within 0.64/64 (outside any make target). The tests
-  check the requirement at the rail, but no stimulus that breaks it is
-  known to them.
+  with the smoothed phase at 246/1024 (seeds 4811 and 4812). Outside any
+  make target, the +100 ppm case over 64 superframes stayed within
+  0.64/64, and runs of 32 superframes at +-100 ppm (seed 4821) with every
+  register but TR_RAIL, TIMEOUT4, TIMEOUT11, CD_SET and CTRL at reset
+  stayed within 0.58/64. The tests check the requirement at the rail, but
+  no stimulus that breaks it is known to them.
 
 * ``test_snapshot_across_datapath_reset_p4`` also passes on commit
   ``a7b5bd8``, which sampled the tap in the clock in which

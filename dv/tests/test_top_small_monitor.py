@@ -157,25 +157,41 @@ def test_snapshot_across_datapath_reset_p4(tb_build, run_dir):
     assert result.passed(), result.summary()
 
     # ---- Capture window and datapath reset ----------------------------------------
-    writes = [cycle for cycle, fields in result.entries("apb")
-              if fields[0] == "w" and int(fields[1], 16) == REG["DT_REG_SNAP_CTRL"]]
-    first = writes[0] + 1
-    asserted = [cycle for cycle, value in cfg_changes(result.rec_dir, "ctl_dp_reset") if value]
-    assert asserted, "the datapath reset was never asserted"
+    # The capture takes no word in a clock with ctl_dp_reset high, and the
+    # reset is asserted 4 to 16 clocks after the write that sets CTRL.DP_RESET.
+    writes = {}
+    for cycle, fields in result.entries("apb"):
+        if fields[0] == "w":
+            writes.setdefault((int(fields[1], 16), int(fields[2], 16)), cycle)
+    first = writes[(REG["DT_REG_SNAP_CTRL"], start)] + 1
+    set_write = writes[(REG["DT_REG_CTRL"], ctrl(run=False, dp_reset=True))]
+    changes = cfg_changes(result.rec_dir, "ctl_dp_reset")
+    rises = [cycle for cycle, value in changes if value]
+    falls = [cycle for cycle, value in changes if not value and rises and cycle > rises[0]]
+    assert rises and falls, "ctl_dp_reset changes %s" % changes
+    hold = (rises[0], falls[0] - 1)
     cycles, stream = fe_entries(result.rec_dir, SNAP_LANE)
-    keep = cycles >= first
+    held = (cycles >= hold[0]) & (cycles <= hold[1])
+    keep = (cycles >= first) & ~held
     expected, expected_cycles = stream[keep][:SNAP_DEPTH], cycles[keep][:SNAP_DEPTH]
     entries = {}
     for _, fields in result.entries("log"):
         if fields[0].startswith("entry"):
             entries[int(fields[0][5:])] = int(fields[1], 16)
     stored = np.array([entries[index] for index in range(SNAP_DEPTH)], dtype=np.int64)
-    before = int(np.count_nonzero(expected_cycles < asserted[0]))
     wrong = [(index, int(expected_cycles[index]), "%08x" % stored[index], "%08x" % expected[index])
              for index in range(min(stored.size, expected.size))
              if stored[index] != expected[index]]
-    print("capture from %d, datapath reset asserted at %d, %d entries before it, %d wrong, "
-          "first %s" % (first, asserted[0], before, len(wrong), wrong[:4]))
+    print("capture from %d, DP_RESET written at %d, ctl_dp_reset high from %d to %d, last fe "
+          "word before it at %d, fe words in it %s, %d wrong entries, first (entry, clock, "
+          "stored, expected) %s" % (first, set_write, hold[0], hold[1],
+                                    cycles[cycles < hold[0]][-1], cycles[held].tolist(),
+                                    len(wrong), wrong[:4]))
+
+    assert set_write + 4 <= hold[0] <= set_write + 16, \
+        "datapath reset asserted at %d after the write at %d" % (hold[0], set_write)
+    assert cycles[cycles < hold[0]][-1] == hold[0] - 1, \
+        "the fe stream was not valid in the clock before the reset, so the check cannot fail"
     assert expected.size == SNAP_DEPTH, "the fe record ends before the capture"
-    assert not wrong, "%d entries differ from the fe words, first (entry, clock, stored, " \
-        "expected) %s" % (len(wrong), wrong[:4])
+    assert not wrong, "%d entries differ from the fe words outside the reset, first " \
+        "(entry, clock, stored, expected) %s" % (len(wrong), wrong[:4])

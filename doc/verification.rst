@@ -1999,8 +1999,8 @@ on as the sequencer sets it. Every stage of each run is replayed by the
 model, the CD scan stage only where the scan ran, including dt_cpr's
 decision-error stream and the 16QAM LLRs. The CMA radius and the DD level
 are written as the pairs that the dt_eqa section gives, EQ_CMA_R2 16,562
-with the QPSK level 91 (the reset value of EQ_DD_CFG.DD_LEVEL), and 16,170
-with the 16QAM level 35. The BER is held to the closed-form
+with the QPSK level 91 (which a DD_LEVEL of 0, its reset value, gives in
+DP-QPSK), and 16,170 with the 16QAM level 35. The BER is held to the closed-form
 curve at the run's Es/N0, and where the channel has PMD and PDL, to the
 linear MMSE reference of section 7.3.
 

@@ -287,6 +287,10 @@ The following choices complete the register map.
   write of 0 first.
 - RC and W1C side effects need no byte strobe. A W1C bit is cleared only
   if its byte strobe is set.
+- ``ctl_eq_dd_level`` is registered from EQ_DD_CFG.DD_LEVEL, or from
+  ``DT_CTL_LEVEL_QPSK`` (91) or ``DT_CTL_LEVEL_16QAM`` (35) by CTRL.MOD16
+  when that field is 0, so it follows either field one clock later. Reset
+  sets it to 91.
 - The other outputs follow their fields directly, as listed in the
   following table.
 
@@ -313,7 +317,6 @@ ctl_eq_rde_mu      EQ_DD_CFG[3:0]
 ctl_eq_rde_avg     EQ_DD_CFG[6:4]
 ctl_eq_dd_mu       EQ_DD_CFG[11:8]
 ctl_eq_dd_avg      EQ_DD_CFG[14:12]
-ctl_eq_dd_level    EQ_DD_CFG[23:16]
 ctl_eq_dd_limit    EQ_DD_CFG[31:24]
 ctl_foe_kp         FOE_CFG[3:0]
 ctl_foe_ki         FOE_CFG[7:4]

@@ -35,10 +35,11 @@ QPSK_PENALTY_DB  = 0.5
 CD_RANGE = 10000.0 * SIZES.P / 64
 
 # The CMA radius and the DD level are paired as the dt_eqa section asks,
-# 2 L^2 for QPSK and 13.2 L^2 for 16QAM. The reset value of EQ_DD_CFG holds
-# the QPSK level 91.
+# 2 L^2 for QPSK and 13.2 L^2 for 16QAM. The DD_LEVEL of 0 in the reset value
+# of EQ_DD_CFG gives the QPSK level 91 or the 16QAM level 35 by CTRL.MOD16,
+# and the 16QAM runs write 35 into the field as well.
 CMA_R2 = {False: 16562, True: 16170}
-EQ_DD_CFG_RESET = 0xFF5B0607
+EQ_DD_CFG_RESET = 0xFF000607
 DD_LEVEL_16QAM = 35
 
 LOGGED = ("STATUS", "CD_APPLIED", "CDE_RESULT", "EQ_STATUS", "FSYNC_STAT", "CPR_SLIPS",

@@ -30,12 +30,16 @@ localparam [31:0]  DT_RST_EQ_CFG      = 32'h0000_0007;
 localparam [31:0]  DT_RST_EQ_CMA_R2   = 32'h0000_4000;
 localparam [31:0]  DT_RST_FOE_CFG     = 32'h0000_0046;
 localparam [31:0]  DT_RST_TR_RAIL     = 32'h007F_FFFF;
-localparam [31:0]  DT_RST_EQ_DD_CFG   = 32'hFF5B_0607;
+localparam [31:0]  DT_RST_EQ_DD_CFG   = 32'hFF00_0607;
 localparam [383:0] DT_RST_TIMEOUTS    = {32'h0000_0200, 32'h0000_2000, 32'h0000_2000,
                                          32'h0000_0800, 32'h0000_2000, 32'h0000_2000,
                                          32'h0000_2000, 32'h0000_1000, 32'h0000_2000,
                                          32'h0000_0200, 32'h0000_1000, 32'h0000_00C8};
 localparam [31:0]  DT_RST_LOL_CFG     = 32'h0110_4010;
+
+// ---- Decision levels for EQ_DD_CFG.DD_LEVEL of 0 -----------------------------
+localparam [7:0]   DT_CTL_LEVEL_QPSK  = 8'd91;
+localparam [7:0]   DT_CTL_LEVEL_16QAM = 8'd35;
 
 // ---- Monitors ----------------------------------------------------------------
 localparam integer DT_CTL_AMP_W       = 10;

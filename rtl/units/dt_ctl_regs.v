@@ -324,6 +324,7 @@ module dt_ctl_regs (
   reg  [         7:0] foe_cfg_q;
   reg  [        22:0] tr_rail_q;
   reg  [        29:0] eq_dd_cfg_q;
+  reg  [         7:0] eq_dd_level_q;
   reg  [DT_CTL_NTIMEOUT*TW-1:0] timeouts_q;
   reg  [         7:0] miss_limit_q;
   reg  [         7:0] slip_limit_q;
@@ -434,6 +435,19 @@ module dt_ctl_regs (
     end
   end
 
+  // Decision level, the modulation's own for a DD_LEVEL of 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_dd_level_q <= DT_CTL_LEVEL_QPSK;
+    end else if (eq_dd_cfg_q[21:14] != 8'd0) begin
+      eq_dd_level_q <= eq_dd_cfg_q[21:14];
+    end else if (ctrl_q[DT_CTRL_MOD16]) begin
+      eq_dd_level_q <= DT_CTL_LEVEL_16QAM;
+    end else begin
+      eq_dd_level_q <= DT_CTL_LEVEL_QPSK;
+    end
+  end
+
   assign reg_run = ctrl_q[DT_CTRL_RUN];
   assign reg_dp_hold = ctrl_q[DT_CTRL_DP_RESET];
   assign reg_mode_change = mode_change_q;
@@ -475,7 +489,7 @@ module dt_ctl_regs (
   assign ctl_eq_rde_avg = eq_dd_cfg_q[6:4];
   assign ctl_eq_dd_mu = eq_dd_cfg_q[10:7];
   assign ctl_eq_dd_avg = eq_dd_cfg_q[13:11];
-  assign ctl_eq_dd_level = eq_dd_cfg_q[21:14];
+  assign ctl_eq_dd_level = eq_dd_level_q;
   assign ctl_eq_dd_limit = eq_dd_cfg_q[29:22];
   assign ctl_foe_kp = foe_cfg_q[3:0];
   assign ctl_foe_ki = foe_cfg_q[7:4];

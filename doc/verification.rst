@@ -5931,7 +5931,7 @@ The weaknesses below were found by analysis or review and are not fixed.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,
-  ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 604 (lines that are
+  ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 616 (lines that are
   neither blank nor comment). The top's hierarchy is named by the testbench
   and the bound checkers, and ``dt_ctl_regs.v`` has no natural seam, so
   they were left whole. The ``W(0)`` path of ``dt_eqa_det.v`` could move to

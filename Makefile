@@ -38,6 +38,7 @@ TEST_CI_P16 := dv/tests/test_top_e2e.py::test_qpsk_cd_fixed_p16 \
                dv/tests/test_top_acq.py::test_sequencer_timeouts \
                dv/tests/test_top_acq.py::test_access_after_each_reset \
                dv/tests/test_top_apb.py::test_registers_reset_access_and_errors \
+               dv/tests/test_top_apb.py::test_decision_level_follows_modulation \
                dv/tests/test_top_backpressure.py::test_tready_low_single_and_bursts \
                dv/tests/test_top_los.py::test_loss_of_signal_at_word_60[light_lost] \
                dv/tests/test_top_monitor.py::test_snapshot_capture_and_read \

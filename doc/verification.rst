@@ -2054,6 +2054,11 @@ The tests are listed in the following table with their limits.
        within 1 MHz of the offset at most 3,000 clocks after the fine loop
        starts, its error from lock on is below 1 MHz RMS, and every stage
        but the scan matches
+   * - ``test_top_apb.py::test_decision_level_follows_modulation``
+     - no signal, CTRL.MOD16 and EQ_DD_CFG.DD_LEVEL written in turn
+     - ``ctl_eq_dd_level`` is 91 from reset, 35 with MOD16 set and DD_LEVEL
+       0, and a written level in both modulations, each change two clocks
+       after its write completes (Interface Specification, section 4.11)
    * - ``test_qpsk_penalty_split``
      - the DP-QPSK case with CD only of section 7.2 (release sweep)
      - every float twin runs, the sliced dt_cpr output agrees with the LLR

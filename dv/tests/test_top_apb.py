@@ -4,7 +4,7 @@
 import pytest
 
 import tbrun
-from tbcheck import REG, Sizes, read, write
+from tbcheck import REG, Sizes, cfg_changes, read, write
 
 SIZES = Sizes(16)
 
@@ -147,3 +147,40 @@ def test_registers_reset_access_and_errors(tb_build, run_dir):
     result = tbrun.run(binary, run_dir, register_script() + ["end"], record=False,
                        max_cycles=20000)
     check_register_run(result)
+
+
+# ============================================================================
+# Decision level
+# ============================================================================
+
+LEVEL_QPSK  = 91
+LEVEL_16QAM = 35
+LEVEL_SET   = 40
+
+
+def test_decision_level_follows_modulation(tb_build, run_dir):
+    """A DD_LEVEL of 0 gives ctl_eq_dd_level the level of CTRL.MOD16, and a
+    written level holds in both modulations. Each change reaches the output
+    one clock after the field (interface section 4.11)."""
+    binary = tb_build(*SIZES.args())
+    mod16 = 1 << REG["DT_CTRL_MOD16"]
+    reset = [entry[2] for entry in REGISTERS if entry[0] == "EQ_DD_CFG"][0]
+    level_set = (reset & ~0xFF0000) | LEVEL_SET << 16
+    steps = [("CTRL", mod16, LEVEL_16QAM), ("EQ_DD_CFG", level_set, LEVEL_SET),
+             ("CTRL", 0, LEVEL_SET), ("EQ_DD_CFG", reset, LEVEL_QPSK),
+             ("CTRL", mod16, LEVEL_16QAM)]
+    script = []
+    for name, value, _ in steps:
+        script += [write(name, value), "wait 4"]
+    result = tbrun.run(binary, run_dir, script + ["end"], max_cycles=2000)
+    assert result.passed(), result.summary()
+
+    writes = [cycle for cycle, fields in result.entries("apb") if fields[0] == "w"]
+    expected = [(0, LEVEL_QPSK)]
+    for cycle, (_, _, level) in zip(writes, steps):
+        if level != expected[-1][1]:
+            expected.append((cycle + 2, level))
+    changes = cfg_changes(result.rec_dir, "ctl_eq_dd_level")
+    print("writes at %s, ctl_eq_dd_level changes %s" % (writes, changes))
+    assert changes == expected, "expected %s" % expected
+

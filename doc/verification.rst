@@ -1999,8 +1999,8 @@ on as the sequencer sets it. Every stage of each run is replayed by the
 model, the CD scan stage only where the scan ran, including dt_cpr's
 decision-error stream and the 16QAM LLRs. The CMA radius and the DD level
 are written as the pairs that the dt_eqa section gives, EQ_CMA_R2 16,562
-with the QPSK level 91 (the reset value of EQ_DD_CFG.DD_LEVEL), and 16,170
-with the 16QAM level 35. The BER is held to the closed-form
+with the QPSK level 91 (which a DD_LEVEL of 0, its reset value, gives in
+DP-QPSK), and 16,170 with the 16QAM level 35. The BER is held to the closed-form
 curve at the run's Es/N0, and where the channel has PMD and PDL, to the
 linear MMSE reference of section 7.3.
 
@@ -2054,6 +2054,11 @@ The tests are listed in the following table with their limits.
        within 1 MHz of the offset at most 3,000 clocks after the fine loop
        starts, its error from lock on is below 1 MHz RMS, and every stage
        but the scan matches
+   * - ``test_top_apb.py::test_decision_level_follows_modulation``
+     - no signal, CTRL.MOD16 and EQ_DD_CFG.DD_LEVEL written in turn
+     - ``ctl_eq_dd_level`` is 91 from reset, 35 with MOD16 set and DD_LEVEL
+       0, and a written level in both modulations, each change two clocks
+       after its write completes (Interface Specification, section 4.11)
    * - ``test_qpsk_penalty_split``
      - the DP-QPSK case with CD only of section 7.2 (release sweep)
      - every float twin runs, the sliced dt_cpr output agrees with the LLR
@@ -6008,7 +6013,7 @@ The weaknesses below were found by analysis or review and are not fixed.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,
-  ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 604 (lines that are
+  ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 616 (lines that are
   neither blank nor comment). The top's hierarchy is named by the testbench
   and the bound checkers, and ``dt_ctl_regs.v`` has no natural seam, so
   they were left whole. The ``W(0)`` path of ``dt_eqa_det.v`` could move to

@@ -6,14 +6,27 @@
 
 dt_cde estimates the chromatic dispersion of the link from the clock tone in
 the raw band-edge bins of dt_cdc. An upper bin and the lower bin exactly
-``Rs`` below it carry the same transmitted spectrum, so their product
-``X(u_j) * conj(X(l_j))`` is the clock tone. Dispersion rotates that product
-by a phase that is linear in ``j``, with a slope proportional to the
-dispersion. For a candidate dispersion ``D`` the unit removes the ramp that
-compensation with ``D`` would remove, sums the products coherently over
-``j`` and both polarizations, and takes the power of the sum. The powers of
-``2^B`` blocks are added, which makes the metric blind to the timing phase
-and to an unlocked clock. The candidate with the largest metric wins.
+``Rs`` below it carry the same transmitted spectrum, so the product of an
+upper bin of one polarization and the conjugate of a lower bin of either
+polarization holds the clock tone. The four products of a bin form the 2x2
+tone matrix. Dispersion rotates the whole matrix by a phase that is linear
+in the bin index ``j``, with a slope proportional to the dispersion. For a
+candidate dispersion ``D`` the unit removes the ramp that compensation with
+``D`` would remove, sums each of the four entries coherently over ``j`` and
+takes the sum of their powers, which is the squared Frobenius norm of the
+summed matrix. The powers of ``2^B`` blocks are added, which makes the
+metric blind to the timing phase and to an unlocked clock. The candidate
+with the largest metric wins.
+
+With the two transmitted polarizations uncorrelated and of equal power, the
+expected tone matrix is ``s * J(u) * J(l)^H``, where ``J`` is the Jones
+matrix of the link at the upper and lower frequency. Under first-order PMD
+``J(u) * J(l)^H`` is unitary for every ``j``, so its Frobenius norm does not
+depend on the DGD, the SOP or the principal states. The trace of the matrix,
+which is the sum over the two polarizations, would fade as
+``cos(pi * Rs * DGD)`` when the principal states split the power, to 0.36 at
+15 ps. Noise and the data pattern are incoherent over ``j`` in all four
+entries, so a signal of noise alone still gives a flat metric.
 
 A scan has two phases. The coarse phase covers 101 candidates from
 ``-10,000*P/64`` to ``+10,000*P/64`` ps/nm in steps of ``200*P/64`` ps/nm,
@@ -26,12 +39,12 @@ phase 6 rounds. A flat coarse metric ends the scan with a failure and no
 refine.
 
 Every candidate of a scan is measured on the same ``2^B`` blocks. The first
-round takes live blocks and writes their tone products into a block store,
-and every later round of both phases replays the store, one block per
-clock. Rounds therefore differ only in their candidates, and a block that
-carries a strong tone lifts every candidate alike. The refine peak is then
-mapped through a constant table that removes the bias of the metric toward
-zero dispersion (section 4.4.7).
+round takes live blocks and writes their raw band-edge bins into a block
+store, and every later round of both phases replays the store, one block per
+clock, through the same tone products. Rounds therefore differ only in their
+candidates, and a block that carries a strong tone lifts every candidate
+alike. The refine peak is then mapped through a constant table that removes
+the bias of the metric toward zero dispersion (section 4.4.7).
 
 The datapath is pipelined and takes one block per clock. No CD bank is
 filled for a candidate. At ``P`` = 4 and 8 each edge holds only 3 and 6
@@ -66,21 +79,23 @@ edge (bin ``P - M + j``), edge 1 the lower edge (bin ``3P - M + j``), with
 Each element is ``{Q, I}`` with both parts 16-bit two's complement. Below,
 ``U(p,j)`` is the upper and ``L(p,j)`` the lower element.
 
-4.4.3 Clock-tone products
-~~~~~~~~~~~~~~~~~~~~~~~~~
+4.4.3 Tone matrix
+~~~~~~~~~~~~~~~~~
 
-For every ``j`` the tone products of the two polarizations are formed
-exactly and added:
+For every ``j`` the four entries of the tone matrix are formed exactly, for
+``a`` and ``b`` in {0, 1} (0 X, 1 Y):
 
-``Z(p,j) = U(p,j) * conj(L(p,j))``, that is
+``Z(a,b,j) = U(a,j) * conj(L(b,j))``, that is
 ``Re Z = uI*lI + uQ*lQ`` and ``Im Z = uQ*lI - uI*lQ`` (33 bits signed)
 
-``S(j) = sat20((Z(0,j) + Z(1,j) + 2^5) >>> 6)``, real and imaginary part
+and each is rounded to a 20-bit entry:
+
+``W(a,b,j) = sat20((Z(a,b,j) + 2^5) >>> 6)``, real and imaginary part
 separately.
 
-``sat20`` clamps to [-2^19, 2^19 - 1]. With the bin scale of dt_cdc a typical
-``S`` is near 2^13, which leaves a factor of 8 in amplitude before it
-saturates. dt_tr uses the same ``S(j)`` on the compensated bins.
+``sat20`` clamps to [-2^19, 2^19 - 1]. A part of ``Z`` is at most
+``|U| * |L|``, so ``W`` saturates only when the product of the two bin
+magnitudes exceeds 2^25, for example with both bins above 5,792.
 
 4.4.4 Ramp phasors
 ~~~~~~~~~~~~~~~~~~
@@ -88,7 +103,8 @@ saturates. dt_tr uses the same ``S(j)`` on the compensated bins.
 A candidate is an integer ``n`` on the refine grid, with the dispersion
 ``D = n * 20*P/64`` ps/nm. The CD bank for ``D`` multiplies bin ``k`` by
 ``exp(+j*2*pi*K_P*D*f(k)^2)``, and ``f(u_j)^2 - f(l_j)^2 = 2P*(2j - 2M)``, so
-compensation with ``D`` rotates ``S(j)`` by ``n*(2j - 2M)*h`` turns with
+compensation with ``D`` rotates every entry ``W(a,b,j)`` by
+``n*(2j - 2M)*h`` turns with
 
 ``h = K_P * 2P * 20*P/64`` with ``K_P = lambda^2 * (fs/(4P))^2 * 1e-3 / (2*c)``
 
@@ -114,22 +130,28 @@ is ``rtl/units/dt_cde_ramp_rom.v``, written by
 ~~~~~~~~~~~~
 
 For every candidate ``n`` of a round and every block the following steps
-are exact up to the stated rounding.
+are exact up to the stated rounding. The same phasor ``c + i*s`` of
+``(n,j)`` rotates all four entries of bin ``j``.
 
-``T(n,j)`` is ``S(j)`` times the phasor ``c + i*s`` of ``(n,j)``, that is
-``Re T = Sr*c - Si*s`` and ``Im T = Sr*s + Si*c`` (32 bits signed)
+``T(a,b,n,j)`` is ``W(a,b,j)`` times the phasor, that is
+``Re T = Wr*c - Wi*s`` and ``Im T = Wr*s + Wi*c`` (32 bits signed)
 
-``A(n) = sum over j = 0 .. N-1 of T(n,j)`` (exact)
+``A(a,b,n) = sum over j = 0 .. N-1 of T(a,b,n,j)`` (exact, 38 bits signed)
 
-``A'(n) = (A(n) + 2^13) >>> 14``, each part, which always fits 24 bits signed
+``A'(a,b,n) = (A(a,b,n) + 2^13) >>> 14``, each part, which always fits
+24 bits signed
 
-``Q(n) = (Re A'^2 + Im A'^2 + 2^15) >> 16`` (32 bits unsigned, never above 2^31)
+``Q(n) = (sum over a, b of (Re A'^2 + Im A'^2) + 2^15) >> 16`` (33 bits
+unsigned)
 
 ``M(n) = sum of Q(n) over the 2^B blocks of the round`` (47 bits unsigned)
 
-The accumulator is 47 bits, which holds ``2^15`` blocks of the largest
-``Q``, so it cannot overflow. The sums ``A`` are exact, so the adder tree
-shape does not matter.
+Each part of ``T`` is below ``2^31`` in magnitude, so with ``N`` at most 48
+each part of ``A'`` is at most ``48 * 2^17`` in magnitude and needs no
+saturation. The eight squares and the rounding constant of ``Q`` sum to
+below ``2^49``, so ``Q`` is below ``2^33``. The accumulator is 47 bits, which
+holds ``2^14`` blocks of the largest ``Q``, so it cannot overflow. The sums
+``A`` are exact, so the adder tree shape does not matter.
 
 4.4.6 Scan
 ~~~~~~~~~~
@@ -156,9 +178,10 @@ to 5 replay the store in the same order at clocks ``t_c + 13 + TL`` to
 ``t_f = t_c + 12 + TL + 6 * 2^B``, where ``TL = ceil(ceil(log2 N) / 2)`` is
 the number of adder tree stages. Blocks presented after ``t_l`` are ignored,
 and a missing block (``cdc_edge_valid`` low) during round 0 delays the scan
-without other effect. The replayed blocks give exactly the ``S(j)`` of
-section 4.4.3 that they gave when live, so ``M(n)`` of every candidate of
-the scan is the sum of ``Q(n)`` over the same ``2^B`` blocks.
+without other effect. The store returns the raw bins exactly, so the
+replayed blocks give the ``W(a,b,j)`` of section 4.4.3 that they gave when
+live, and ``M(n)`` of every candidate of the scan is the sum of ``Q(n)``
+over the same ``2^B`` blocks.
 
 In each phase the peak is the candidate with the largest ``M``. A candidate
 replaces the running peak only if its metric is strictly larger, so a tie
@@ -185,14 +208,19 @@ where ``Tb`` is the constant table ``dt_cde_bias`` in
 ``rtl/include/dt_cde_bias.vh``, 511 entries of 10 bits for each size ``P``
 (4, 8, 16, 32 and 64), written by ``rtl/include/dt_cde_bias.py``. An entry is
 the true dispersion whose expected refine peak is ``|n_f|``. The generator
-forms the expected clock tone ``E[S(j)]`` of random unit symbols for every
-true ``n`` from 0 to 510 in floating point (root-raised-cosine pulses of
-roll-off 0.2, the link dispersion, the 4P-sample window of dt_cdc and the
-band-edge bins), takes the continuous peak of
-``|sum of E[S(j)] * exp(i*2*pi*theta(n,j))|^2`` averaged over carrier
-offsets of -1.25, 0 and +1.25 GHz, and inverts that curve by linear
-interpolation, rounded to the nearest integer. In both cases the reported
-value is
+forms the expected clock tone ``E[S(j)]`` of one polarization of random unit
+symbols for every true ``n`` from 0 to 510 in floating point
+(root-raised-cosine pulses of roll-off 0.2, the link dispersion, the
+4P-sample window of dt_cdc and the band-edge bins), takes the continuous
+peak of ``|sum of E[S(j)] * exp(i*2*pi*theta(n,j))|^2`` averaged over
+carrier offsets of -1.25, 0 and +1.25 GHz, and inverts that curve by linear
+interpolation, rounded to the nearest integer. The expected tone matrix is
+``E[S(j)]`` times a matrix that does not depend on ``j`` (the identity
+without PMD, a unitary matrix under first-order PMD), so the expected
+metric of section 4.4.5 has the same peak and the table serves it
+unchanged.
+
+In both cases the reported value is
 
 ``cde_cd_value = (5P * n + 8) >>> 4``
 
@@ -215,6 +243,26 @@ flat metric    ``t_c + 13 + TL``
 refine done    ``t_f + 13 + TL``
 ============== ==========================
 
+The stages of the metric pipeline are given in the following table for a
+block taken at clock ``t``, live or replayed. The phasors of the candidates
+come from their index register at ``t + 2`` and the table output register at
+``t + 3``, in step with ``W``.
+
+=================== ==============================================
+clock               step
+=================== ==============================================
+``t + 1``           input register (live) or store read data (replayed)
+``t + 2``           ``Z(a,b,j)``, 16 x 16 products and one add per part
+``t + 3``           ``W(a,b,j)``, rounded and saturated
+``t + 4``           ``T(a,b,n,j)``, 20 x 12 products and one add per part
+``t + 4 + TL``      ``A(a,b,n)``, two tree levels per stage
+``t + 5 + TL``      ``A'(a,b,n)``
+``t + 6 + TL``      the eight squares of each candidate
+``t + 7 + TL``      ``Q(n)``, a carry-save tree of the eight squares and
+                    the rounding constant, then one carry-propagate add
+``t + 8 + TL``      ``M(n)``
+=================== ==============================================
+
 The stages of the end of the refine are given in the following table, with
 ``t_f`` the clock of the last replayed block.
 
@@ -236,8 +284,17 @@ clocks from ``t0`` to ``cde_done``, that is 2,080 clocks at ``P = 64`` and
 ``B = 6``, within the 2,100-clock budget of the acquisition plan. Only the
 ``2^B`` live blocks of round 0 can be delayed by missing blocks. The
 checker asserts this bound whenever ``cdc_edge_valid`` stays high through
-round 0, and that the store is never written and read in the same clock, so
-that it maps to a one-port RAM of 64 words of ``40 * N`` bits.
+round 0.
+
+The block store is a one-port RAM wrapper (``dt_ram_1p``) of 64 words of
+``DT_EDGE_BUS_W = 128 * N`` bits, 6,144 bits at ``P = 64``. A live block of
+round 0 is written from the input register at the clock after it is
+presented, at the entry given by its index ``b``. A replayed block is read
+at the clock of its round slot, and the registered read data of the wrapper
+stand in the place of the input register at the next clock, so live and
+replayed blocks enter the tone products at the same stage. The idle clock
+``t_l + 1`` takes the write of the last live block, so the store is never
+written and read in the same clock, which the checker asserts.
 
 4.4.9 Accuracy
 ~~~~~~~~~~~~~~
@@ -247,13 +304,13 @@ Two effects move the refine peak away from the true dispersion.
 The first is the spread from the transmitted data. The clock tone of a block
 depends on the symbols in it, and near the peak the metric is flat. With
 every candidate measured on the same blocks the spread comes only from the
-2^B blocks themselves. In the floating-point model of the channel at an
-Es/N0 of 10 dB, 64 blocks leave a standard deviation of about 40 ps/nm (two
-refine steps) at ``P = 64`` and about 110 ps/nm at ``P = 16``, where each
-edge has a quarter of the bins, and the noise is not the main part of it:
-the spread is about the same at 30 dB. Only more blocks per scan would
-reduce it, which the store depth and the scan budget do not allow at
-``B = 6``.
+2^B blocks themselves, and the noise is not the main part of it. The data
+pattern adds incoherent power to all four entries of the tone matrix, and at
+``P = 16`` each edge has a quarter of the bins of ``P = 64``, so the spread
+is larger there. Only more blocks per scan would reduce it, which the store
+depth and the scan budget do not allow at ``B = 6``. First-order PMD does
+not move the expected peak, because it gives the same tone matrix for every
+``j``.
 
 The second is a bias toward zero dispersion, which the table of section
 4.4.7 removes. A bin of the block transform sees the spectrum through the

@@ -49,7 +49,10 @@ the bias of the metric toward zero dispersion (section 4.4.7).
 The datapath is pipelined and takes one block per clock. No CD bank is
 filled for a candidate. At ``P`` = 4 and 8 each edge holds only 3 and 6
 bins, and the metric is too flat to locate the dispersion reliably. These
-sizes serve for bit-exact and protocol checks.
+sizes serve for bit-exact and protocol checks. At ``P = 16`` each edge holds
+12 bins, and the peak metric of a clean signal is less than twice the
+mean of the coarse metrics, so a scan at that size passes the flat test
+only with ``R`` below its reset value of 32.
 
 4.4.2 Ports
 ~~~~~~~~~~~

@@ -346,6 +346,10 @@ register.
 - CD_SET is sampled when the sequencer enters CD_LOAD. A write during a bank
   fill does not change the fill in progress and is used at the next load.
 - CD_APPLIED changes only when the bank swap takes effect.
+- CD_SET, CD_APPLIED, CDE_RESULT.CD and CD_CHANNEL hold dispersion as
+  ``D = d(tau)/d(lambda)`` in ps/nm, positive for standard single-mode
+  fiber at 1550 nm. The bank for a value ``D`` undoes a fiber of dispersion
+  ``D`` (Design Specification, section 4.3.1).
 - TS_LO and TS_HI hold the timestamp of the last training. A read of TS_LO
   captures bits [47:32] into TS_HI, so a TS_LO then TS_HI read pair is
   consistent even if a new training arrives in between.
@@ -508,7 +512,7 @@ logarithm is low by at most 0.086 octave, so the field is within 0.26 dB of
 negation while CONJ is 1, because a conjugated input turns the dispersion of
 the fiber into its negative. The negation of -32768 is 32767. The field is
 registered, so it follows either input one clock later. With frame lock the
-field holds the dispersion of the fiber in the sign convention of CD_SET.
+field holds the dispersion of the fiber.
 
 **FREQ_OFFSET.** The clocks after the hard reset is released are split into
 blocks of 1,024. At the last clock of each block, with ``F`` the signed

@@ -105,21 +105,21 @@ magnitudes exceeds 2^25, for example with both bins above 5,792.
 
 A candidate is an integer ``n`` on the refine grid, with the dispersion
 ``D = n * 20*P/64`` ps/nm. The CD bank for ``D`` multiplies bin ``k`` by
-``exp(+j*2*pi*K_P*D*f(k)^2)``, and ``f(u_j)^2 - f(l_j)^2 = 2P*(2j - 2M)``, so
-compensation with ``D`` rotates every entry ``W(a,b,j)`` by
-``n*(2j - 2M)*h`` turns with
+``exp(-j*2*pi*K_P*D*f(k)^2)`` (section 4.3.1), and
+``f(u_j)^2 - f(l_j)^2 = 2P*(2j - 2M)``, so compensation with ``D`` rotates
+every entry ``W(a,b,j)`` by ``-n*(2j - 2M)*h`` turns with
 
 ``h = K_P * 2P * 20*P/64`` with ``K_P = lambda^2 * (fs/(4P))^2 * 1e-3 / (2*c)``
 
 where ``lambda = 1550 nm``, ``fs = 51.2 GS/s``, ``c = 299,792,458 m/s`` and
 the factor 1e-3 converts ps/nm to s/m. The product does not depend on ``P``
 and is ``h = 4.1031e-4`` turn. In 2^-24 turn it is the constant
-``H = round(h * 2^24) = 6884``. The ramp below uses ``2j - N`` in place of
-``2j - 2M``. The two differ only at ``P = 4`` (odd ``N``), by a phase common
+``H = round(h * 2^24) = 6884``. The ramp below uses ``N - 2j`` in place of
+``2M - 2j``. The two differ only at ``P = 4`` (odd ``N``), by a phase common
 to all ``j`` that the power removes. The phase and the table index of
 candidate ``n`` at bin ``j`` are
 
-``theta(n,j) = (n * (2j - N) * 6884) mod 2^24``
+``theta(n,j) = (n * (N - 2j) * 6884) mod 2^24``
 
 ``idx(n,j) = ((theta(n,j) + 2^15) >> 16) mod 256``
 
@@ -212,7 +212,7 @@ where ``Tb`` is the constant table ``dt_cde_bias`` in
 (4, 8, 16, 32 and 64), written by ``rtl/include/dt_cde_bias.py``. An entry is
 the true dispersion whose expected refine peak is ``|n_f|``. The generator
 forms the expected clock tone ``E[S(j)]`` of one polarization of random unit
-symbols for every true ``n`` from 0 to 510 in floating point
+symbols for a fiber of every true ``n`` from 0 to 510 in floating point
 (root-raised-cosine pulses of roll-off 0.2, the link dispersion, the
 4P-sample window of dt_cdc and the band-edge bins), takes the continuous
 peak of ``|sum of E[S(j)] * exp(i*2*pi*theta(n,j))|^2`` averaged over
@@ -221,7 +221,10 @@ interpolation, rounded to the nearest integer. The expected tone matrix is
 ``E[S(j)]`` times a matrix that does not depend on ``j`` (the identity
 without PMD, a unitary matrix under first-order PMD), so the expected
 metric of section 4.4.5 has the same peak and the table serves it
-unchanged.
+unchanged. The band-edge bins do not lie symmetrically about the two band
+edges, so the expected peak of a negative dispersion differs slightly from
+that of the positive one. The table is formed for positive dispersion, the
+sign of standard fiber, and serves both signs.
 
 In both cases the reported value is
 

@@ -8,12 +8,16 @@ dt_cdg turns a dispersion value into the ``N = 4P`` coefficients of a CD
 bank and writes them into dt_cdc's shadow bank, then asks for a swap. The
 coefficient of natural bin ``k`` is
 
-``H(k) = A exp(+j 2 pi phi(k))``, ``phi(k) = K_P D f(k)^2`` turns
+``H(k) = A exp(-j 2 pi phi(k))``, ``phi(k) = K_P D f(k)^2`` turns
 
 with ``f(k) = k`` for ``k < 2P`` and ``f(k) = k - 4P`` otherwise, ``D`` the
 dispersion in ps/nm and ``A = 1`` (1024 in the coefficient format of
-4.2.7). This is the exact inverse of a fiber with field transfer
-``exp(-j pi lambda^2 D f^2 / c)`` at ``lambda = 1550 nm``, sampled at
+4.2.7). ``D`` is ``d(tau)/d(lambda)``, positive for standard single-mode
+fiber at 1550 nm. With ``I + jQ`` carrying a carrier above the local
+oscillator at a positive frequency, a fiber of dispersion ``D`` has the
+field transfer ``exp(+j pi lambda^2 D f^2 / c)`` and the group delay
+``-lambda^2 D f / c``, so higher frequencies arrive first. ``H`` is the
+exact inverse of that fiber at ``lambda = 1550 nm``, sampled at
 ``fs = 51.2 GS/s`` with a bin spacing of ``fs / (4P)``:
 
 ``K_P = lambda^2 * 10^-3 * (fs / (4P))^2 / (2c)`` turns per ps/nm and bin^2
@@ -64,9 +68,11 @@ P      K_P            K
 64     1.60278e-07    176227
 ====== ============== ===============
 
-No other build of ``P`` is supported. At a load, ``D`` is the two's complement value of ``ctl_cd_value``. The
-fill gain is ``G = (K * D) mod 2^40``, an unsigned 40-bit number. For each
-lane with its ``f^2`` (unsigned, at most ``4P^2``) the phase is
+No other build of ``P`` is supported. At a load, ``D`` is the two's
+complement value of ``ctl_cd_value``. The fill gain is
+``G = (-K * D) mod 2^40``, an unsigned 40-bit number, which carries the
+negative sign of ``H``. For each lane with its ``f^2`` (unsigned, at most
+``4P^2``) the phase is
 
 ``phi40 = (G * f^2) mod 2^40``
 
@@ -151,7 +157,7 @@ write or request leaves dt_cdg until the first load.
 banks at ``P = 8`` and ``P = 64`` for dispersions of 0, ``+/-8000 P/64``,
 32767 and -32768 ps/nm. Every write is compared bit-exactly with the model
 class ``Cdg``, every coefficient is within 2 LSB of
-``1024 exp(+j 2 pi K_P D f^2)`` computed in floating point, and the write,
+``1024 exp(-j 2 pi K_P D f^2)`` computed in floating point, and the write,
 request, acknowledge and busy clocks are those of 4.3.5. A second case loads
 a new value in the middle of a fill and checks the restart, and a third
 resets the unit in the middle of a fill and loads in the first clock after

@@ -732,9 +732,8 @@ The timestamp needs the delay at the carrier, and the slope taken around
 the local oscillator is that delay only while the phase of ``det W(f)`` is
 linear. Residual CD, the part of the fiber's dispersion that the CD bank
 leaves and the taps absorb, adds a phase that is even in ``f``. The slope
-between ``+f`` and ``-f`` does not see it, although the taps move a signal
-at carrier ``f_c`` earlier by ``lambda^2 * R * f_c / c`` for a residual
-``R``. The engine therefore also evaluates ``W(0)`` and reports the
+between ``+f`` and ``-f`` does not see it, although the taps delay a signal
+at carrier ``f_c`` by ``lambda^2 * R * f_c / c`` for a residual ``R``. The engine therefore also evaluates ``W(0)`` and reports the
 curvature ``b`` of the determinant's phase over the three frequencies. For
 a phase that is quadratic in ``f``, as residual CD, first-order PMD and PDL
 give, the delay of the taps at ``f_c`` (cycles per symbol) is ``E - b *
@@ -785,7 +784,7 @@ same as without it. The tap sums ``sum_m h_f[m]`` fit in 16 bits and can be
 kept unscaled, with the factor 1024 folded into the shift. A recentering
 move or a common delay adds a phase linear in ``f``, and a constant phase
 or an exchange of the rows cancels, so neither changes ``b``. Residual CD
-of ``R`` ps/nm gives ``b = 2048 * lambda^2 * R * Rs^2 / c``, 10.756 per
+of ``R`` ps/nm gives ``b = -2048 * lambda^2 * R * Rs^2 / c``, -10.756 per
 ps/nm at 1550 nm and 25.6 GBd, and ``b`` wraps beyond ±3,046 ps/nm,
 far outside the residual that dt_cde leaves.
 

@@ -342,41 +342,41 @@ carried at 1/(1024*N) symbol. ``fsync_ts_valid`` is high for one clock at
 
 **Group delay.** For a fiber with accumulated dispersion ``CD``, the field
 transfer at baseband frequency ``f`` (relative to the local oscillator) is
-``exp(-j*pi*lambda^2*CD*f^2/c)``, whose group delay
-``-(1/(2*pi)) * d(phase)/df`` is ``+lambda^2*CD*f/c``. The CD bank applies
+``exp(+j*pi*lambda^2*CD*f^2/c)`` (section 4.3.1), whose group delay
+``-(1/(2*pi)) * d(phase)/df`` is ``-lambda^2*CD*f/c``. The CD bank applies
 the inverse for the applied dispersion ``Da``, with group delay
-``-lambda^2*Da*f/c``, which is zero at the local oscillator. A signal
-whose carrier lies at ``f_c`` is therefore moved earlier by
+``+lambda^2*Da*f/c``, which is zero at the local oscillator. A signal
+whose carrier lies at ``f_c`` is therefore delayed by
 ``lambda^2*Da*f_c/c`` in the compensated stream, and the arrival at the
-carrier is recovered by adding that amount back. ``f_c`` is the carrier as
+carrier is recovered by taking that amount off. ``f_c`` is the carrier as
 the CD bank sees it. dt_foe works after the conjugation is undone, so the
 bank sees the negated frequency of ``foe_nco_freq`` when ``conj`` is 1.
 
 With ``Da`` in ps/nm, ``F`` the NCO word of section 4.9 (turns per symbol
 times 2^24), ``lambda = 1550 nm``, ``c = 299,792,458 m/s`` and the symbol
 rate ``Rs = 25.6 GBd``, the term in 1/1024 symbol is
-``g = Da * F * 1e-3 * lambda^2/c * Rs^2 * 1024 / 2^24``, which is
-``Da * F * 3.20555e-7``. It is computed as
+``g = -Da * F * 1e-3 * lambda^2/c * Rs^2 * 1024 / 2^24``, which is
+``-Da * F * 3.20555e-7``. It is computed as
 
 ``Fo = conj ? -F : F`` (25 bits)
 
 ``m1 = ctl_cd_applied * Fo`` (41 bits, exact)
 
-``m2 = (m1 >>> 14) * 352454`` (47 bits, exact)
+``m2 = (m1 >>> 14) * (-352454)`` (47 bits, exact)
 
 ``g = (m2 + 2^25) >>> 26``
 
 with ``352454 = round(2^40 * 3.2055510e-7)``. ``ctl_cd_applied``, ``F`` and
 ``conj`` are taken at ``t0``. At 8,000 ps/nm and an offset of +1.5 GHz
-(``F = 983040``) the term is 2,521, which is 2.46 symbols.
+(``F = 983040``) the term is -2,521, which is -2.46 symbols.
 
 **Equalizer curvature.** ``g`` covers the applied dispersion only. The taps
-absorb the residual dispersion ``R`` and move a signal at the carrier
-earlier by ``lambda^2*R*f_c/c``, which ``eqa_delay`` does not contain
-because it is taken around the local oscillator (section 4.7.11). The term
-``q`` adds it back from the curvature ``b`` on ``eqa_curv`` and the same
-carrier word ``Fo``, both taken at ``t0``. It is ``b*f_c/2`` in 1/1024
-symbol with ``f_c = Fo/2^24``, computed as
+absorb the residual dispersion ``R`` and delay a signal at the carrier by
+``lambda^2*R*f_c/c``, which ``eqa_delay`` does not contain because it is
+taken around the local oscillator (section 4.7.11). The term ``q`` takes
+it off, from the curvature ``b`` on ``eqa_curv`` and the same carrier word
+``Fo``, both taken at ``t0``. It is ``b*f_c/2`` in 1/1024 symbol with
+``f_c = Fo/2^24``, computed as
 
 ``Fh = Fo >>> 9`` (16 bits)
 
@@ -420,10 +420,10 @@ timestamp without the term, in 1/64 symbol (``make test``,
 channel                             F        Fh     b      q        reference  -q/16
                                                                     delay
 =================================== ======== ====== ====== ======== ========== ========
-+300 ps/nm, +0.9 GHz                589824   1152   3240   57       -57.0      -3.56
--300 ps/nm, -2.5 GHz                -1638400 -3200  -3230  158      -157.6     -9.88
+-300 ps/nm, +0.9 GHz                589824   1152   3240   57       -57.0      -3.56
++300 ps/nm, -2.5 GHz                -1638400 -3200  -3230  158      -157.6     -9.88
 0 ps/nm, +1.5 GHz, 15 ps, 3 dB      983040   1920   -2     0        +0.4       0
-+300 ps/nm, -2.5 GHz, 15 ps, 3 dB   -1638400 -3200  3226   -158     +158.3     +9.88
+-300 ps/nm, -2.5 GHz, 15 ps, 3 dB   -1638400 -3200  3226   -158     +158.3     +9.88
 =================================== ======== ====== ====== ======== ========== ========
 
 The delay of the taps at the carrier, ``E - q``, is within 0.03/64 symbol

@@ -9,7 +9,7 @@ the expected clock tone E[S(j)] of iid unit symbols is formed in floating
 point: root-raised-cosine pulses (roll-off 0.2) at two samples per symbol,
 the link dispersion, a frequency offset, the rectangular 4P-sample window of
 dt_cdc and the band-edge bins of dt_cde. The continuous peak of
-|sum_j E[S(j)] exp(i 2 pi n (2j - N) h)|^2 over n is the expected refine peak.
+|sum_j E[S(j)] exp(i 2 pi n (N - 2j) h)|^2 over n is the expected refine peak.
 Peaks are averaged over the offsets in OFFSETS_HZ. The table maps a refine
 peak |n_f| to the n_t whose expected peak is n_f, by linear interpolation,
 rounded to the nearest integer. Negative peaks use the table with the sign
@@ -44,7 +44,7 @@ def pulse(P, cd, length):
     magnitude = np.where(edge <= low, 1.0, np.where(
         edge <= high, np.sqrt(0.5 * (1 + np.cos(np.pi / ROLL_OFF * (edge - low)))), 0.0))
     bins = np.fft.fftfreq(length) * 4 * P
-    return np.fft.ifft(magnitude * np.exp(-2j * np.pi * k_turns(P) * cd * bins ** 2))
+    return np.fft.ifft(magnitude * np.exp(2j * np.pi * k_turns(P) * cd * bins ** 2))
 
 
 def expected_tone(P, n_true, offset):
@@ -68,7 +68,7 @@ def expected_tone(P, n_true, offset):
 
 def metric(tone, n_values):
     nedge = tone.size
-    ramp = np.outer(n_values, 2 * np.arange(nedge) - nedge) * RAMP_H / 2.0 ** 24
+    ramp = np.outer(n_values, nedge - 2 * np.arange(nedge)) * RAMP_H / 2.0 ** 24
     return np.abs(np.exp(2j * np.pi * ramp) @ tone) ** 2
 
 

@@ -93,7 +93,7 @@ localparam integer DT_FS_QSUM_W    = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
 // dt_eqa reports the centroid of a word's taps this many clocks after the word
 // leaves dt_mimo.
 localparam integer DT_FS_CENT_DLY  = 14;
-localparam integer DT_FS_GD_K      = 352454;
+localparam integer DT_FS_GD_K      = -352454;
 localparam integer DT_FS_GD_SHIFT1 = 14;
 localparam integer DT_FS_GD_SHIFT2 = 26;
 localparam integer DT_FS_CORR_TS_W = 32;

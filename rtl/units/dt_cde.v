@@ -320,7 +320,8 @@ module dt_cde (
       wire [NEDGE*CDE_T_W-1:0] rot_im;
 
       for (j = 0; j < NEDGE; j = j + 1) begin : g_bin
-        localparam integer RAMP_K = (2 * j - NEDGE) * CDE_RAMP_H;
+        // Compensation with D turns the tone by -n * (2j - N) * H
+        localparam integer RAMP_K = (NEDGE - 2 * j) * CDE_RAMP_H;
         localparam [CDE_THETA_W-1:0] RAMP_K_MOD = RAMP_K[CDE_THETA_W-1:0];
 
         // ---- Ramp phase and table index --------------------------------------

@@ -19,13 +19,14 @@ module dt_cdg (
   parameter integer PILOT_GAP = 32;
   `include "dt_params.vh"
 
-  // ---- Phase constant round(K_P * 2^40) per build ----------------------------
-  localparam integer K_W = 27;
-  localparam [K_W-1:0] K_CD = (P == 4)  ? 27'd45114119 :
-                              (P == 8)  ? 27'd11278530 :
-                              (P == 16) ? 27'd2819632  :
-                              (P == 32) ? 27'd704908   :
-                                          27'd176227;
+  // ---- Phase constant -round(K_P * 2^40) per build ---------------------------
+  // Negative because the bank undoes a fiber of phase +K_P * D * f^2
+  localparam integer K_W = 28;
+  localparam signed [K_W-1:0] K_CD = (P == 4)  ? -28'sd45114119 :
+                                     (P == 8)  ? -28'sd11278530 :
+                                     (P == 16) ? -28'sd2819632  :
+                                     (P == 32) ? -28'sd704908   :
+                                                 -28'sd176227;
 
   // ---- Widths and pipeline ---------------------------------------------------
   localparam integer ADDR_W = DT_BANK_ADDR_W;
@@ -133,9 +134,9 @@ module dt_cdg (
   // ==========================================================================
   // Phase pipeline, two lanes
   // ==========================================================================
-  // Fill gain (K * D) mod 2^40
+  // Fill gain (-K * D) mod 2^40
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [K_W+DT_CD_W:0] gain_full = $signed({1'b0, K_CD}) * cd_q;
+  wire signed [K_W+DT_CD_W-1:0] gain_full = K_CD * cd_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [GAIN_W-1:0] gain_q;
 

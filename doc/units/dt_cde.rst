@@ -21,12 +21,19 @@ with the largest metric wins.
 With the two transmitted polarizations uncorrelated and of equal power, the
 expected tone matrix is ``s * J(u) * J(l)^H``, where ``J`` is the Jones
 matrix of the link at the upper and lower frequency. Under first-order PMD
-``J(u) * J(l)^H`` is unitary for every ``j``, so its Frobenius norm does not
-depend on the DGD, the SOP or the principal states. The trace of the matrix,
-which is the sum over the two polarizations, would fade as
+without PDL ``J(u) * J(l)^H`` is unitary for every ``j``, so its Frobenius
+norm does not depend on the DGD, the SOP or the principal states. The trace
+of the matrix, which is the sum over the two polarizations, would fade as
 ``cos(pi * Rs * DGD)`` when the principal states split the power, to 0.36 at
 15 ps. Noise and the data pattern are incoherent over ``j`` in all four
 entries, so a signal of noise alone still gives a flat metric.
+
+PDL ``T`` makes the matrix ``s * T * V * T^H`` with ``V`` unitary, and its
+norm then depends on where the principal states lie against the PDL axis.
+With 15 ps of DGD and the principal states at 45 degrees to that axis, the
+tone power is 0.83 times that of aligned states at 3 dB of PDL, 0.54 at
+6 dB and 0.30 at 10 dB. The invariance is therefore stated for first-order
+PMD without PDL.
 
 A scan has two phases. The coarse phase covers 101 candidates from
 ``-10,000*P/64`` to ``+10,000*P/64`` ps/nm in steps of ``200*P/64`` ps/nm,
@@ -97,8 +104,8 @@ and each is rounded to a 20-bit entry:
 separately.
 
 ``sat20`` clamps to [-2^19, 2^19 - 1]. A part of ``Z`` is at most
-``|U| * |L|``, so ``W`` saturates only when the product of the two bin
-magnitudes exceeds 2^25, for example with both bins above 5,792.
+``|U| * |L|``, so ``W`` saturates only when that product reaches
+``2^25 - 32``, for example with both bins above 5,792 in magnitude.
 
 4.4.4 Ramp phasors
 ~~~~~~~~~~~~~~~~~~
@@ -144,7 +151,7 @@ are exact up to the stated rounding. The same phasor ``c + i*s`` of
 ``A'(a,b,n) = (A(a,b,n) + 2^13) >>> 14``, each part, which always fits
 24 bits signed
 
-``Q(n) = (sum over a, b of (Re A'^2 + Im A'^2) + 2^15) >> 16`` (33 bits
+``Q(n) = (sum over a, b of (Re A'^2 + Im A'^2) + 2^7) >> 8`` (41 bits
 unsigned)
 
 ``M(n) = sum of Q(n) over the 2^B blocks of the round`` (47 bits unsigned)
@@ -152,9 +159,19 @@ unsigned)
 Each part of ``T`` is below ``2^31`` in magnitude, so with ``N`` at most 48
 each part of ``A'`` is at most ``48 * 2^17`` in magnitude and needs no
 saturation. The eight squares and the rounding constant of ``Q`` sum to
-below ``2^49``, so ``Q`` is below ``2^33``. The accumulator is 47 bits, which
-holds ``2^14`` blocks of the largest ``Q``, so it cannot overflow. The sums
-``A`` are exact, so the adder tree shape does not matter.
+below ``2^49``, so ``Q`` is below ``2^41``. The accumulator is 47 bits, which
+holds the ``2^6`` blocks of a round of the largest ``Q``, so it cannot
+overflow. The sums ``A`` are exact, so the adder tree shape does not
+matter.
+
+The scale of ``Q`` keeps the metric of noise alone many LSBs above zero
+down to low bin levels. For lanes of rms ``sigma`` at the input of dt_cdc
+the bins of a flat spectrum have an rms of ``32 * sigma * sqrt(2/(4P))``,
+about 2.8 ``sigma`` at ``P = 64``, and the band-edge bins of a signal are
+somewhat lower because of the roll-off. At the reset gain target of dt_fe
+(mean absolute value 96, ``sigma`` near 120) that is a few hundred LSBs.
+Noise alone of 32 LSB rms in the band-edge bins gives a mean ``M`` near
+200 at ``P = 64`` and ``B = 6``.
 
 4.4.6 Scan
 ~~~~~~~~~~
@@ -162,7 +179,10 @@ holds ``2^14`` blocks of the largest ``Q``, so it cannot overflow. The sums
 A scan starts at a clock ``t0`` with ``ctl_cde_start`` high. ``B`` and ``R``
 are sampled at ``t0`` and held for the scan. A value of ``ctl_cde_blocks``
 above 6 is taken as 6, the depth of the block store (64 blocks). A start
-during a scan abandons it and starts again.
+during a scan abandons it and starts again, so ``ctl_cde_start`` must be a
+one-clock pulse. Held high it restarts the scan at every clock. A scan whose
+round 0 never receives its blocks stays busy, and the sequencer's timeout of
+CD_SCAN (section 4.12) ends it.
 
 Coarse round ``r`` (0 to 25) evaluates candidate ``c`` (0 to 3) at
 ``n = (4r + c - 50) * 10``. Refine round ``r`` (0 to 5) evaluates
@@ -193,14 +213,23 @@ goes to the smaller ``n``.
 4.4.7 Flat test and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the coarse phase the metric is flat when
+After the coarse phase, with ``Ms`` the sum of ``M`` over the 101 coarse
+candidates, the metric is flat when ``R`` is not 0 and either
 
-``1616 * M(n_c) < R * (sum of M over the 101 coarse candidates)``
+``1616 * M(n_c) < R * Ms``
 
 which is the peak below ``R/16`` times the mean of the coarse metrics
-(1616 = 16 * 101). The compare is exact with no division. A flat metric
-ends the scan with ``cde_fail`` set and the coarse peak ``n = n_c`` in
-``cde_cd_value``, with no correction. ``R = 0`` never fails.
+(1616 = 16 * 101), or
+
+``Ms < 2^13``
+
+which holds for an input of zeros and for bins too weak to carry a tone
+through the rounding of section 4.4.5 (noise alone below about 26 LSB rms
+in the band-edge bins at ``P = 64``). ``R = 0`` never fails. The compares
+are exact with no division. ``Ms`` is below ``101 * 2^47`` and is held in
+54 bits, ``1616 * M(n_c)`` in 58 bits and ``R * Ms`` in 62 bits. A flat
+metric ends the scan with ``cde_fail`` set and the coarse peak ``n = n_c``
+in ``cde_cd_value``, with no correction.
 
 Otherwise the refine phase runs, and its peak ``n_f`` (from -510 to +510)
 is corrected to
@@ -217,7 +246,9 @@ symbols for a fiber of every true ``n`` from 0 to 510 in floating point
 4P-sample window of dt_cdc and the band-edge bins), takes the continuous
 peak of ``|sum of E[S(j)] * exp(i*2*pi*theta(n,j))|^2`` averaged over
 carrier offsets of -1.25, 0 and +1.25 GHz, and inverts that curve by linear
-interpolation, rounded to the nearest integer. The expected tone matrix is
+interpolation, rounded to the nearest integer. The expected peak of
+``n = 510`` lies below 510, and the entries above it continue with unit
+slope, ``Tb = 510 + |n_f| - peak(510)``. The expected tone matrix is
 ``E[S(j)]`` times a matrix that does not depend on ``j`` (the identity
 without PMD, a unitary matrix under first-order PMD), so the expected
 metric of section 4.4.5 has the same peak and the table serves it
@@ -258,15 +289,31 @@ come from their index register at ``t + 2`` and the table output register at
 clock               step
 =================== ==============================================
 ``t + 1``           input register (live) or store read data (replayed)
-``t + 2``           ``Z(a,b,j)``, 16 x 16 products and one add per part
+``t + 2``           ``Z(a,b,j)``, two 16 x 16 products per part in one
+                    carry-save tree and one carry-propagate add
 ``t + 3``           ``W(a,b,j)``, rounded and saturated
-``t + 4``           ``T(a,b,n,j)``, 20 x 12 products and one add per part
+``t + 4``           ``T(a,b,n,j)``, two 20 x 12 products per part in one
+                    carry-save tree and one carry-propagate add
 ``t + 4 + TL``      ``A(a,b,n)``, two tree levels per stage
 ``t + 5 + TL``      ``A'(a,b,n)``
 ``t + 6 + TL``      the eight squares of each candidate
 ``t + 7 + TL``      ``Q(n)``, a carry-save tree of the eight squares and
                     the rounding constant, then one carry-propagate add
 ``t + 8 + TL``      ``M(n)``
+=================== ==============================================
+
+The stages of the end of the coarse phase are given in the following
+table, with ``t_c`` the clock of the last replayed coarse block.
+
+=================== ==============================================
+clock               step
+=================== ==============================================
+``t_c + 8 + TL``    ``M(n)`` of the last coarse round
+``t_c + 9 + TL``    pairwise compare and pair sums of ``M``
+``t_c + 10 + TL``   round winner and round sum of ``M``
+``t_c + 11 + TL``   coarse peak ``n_c``, ``M(n_c)`` and ``Ms``
+``t_c + 12 + TL``   ``1616 * M(n_c)`` and ``R * Ms``
+``t_c + 13 + TL``   ``cde_done`` if flat, else the first refine block
 =================== ==============================================
 
 The stages of the end of the refine are given in the following table, with
@@ -327,10 +374,11 @@ over neighbouring frequencies weighted by that amplitude, which pulls the
 phase of every bin toward the middle of the band and flattens the ramp. The
 expected peak lies about 1.5 refine steps short of the true value at
 ``P = 64`` and about 24 refine steps (120 ps/nm) short at ``P = 16``, where
-the bins are four times wider. The bias is nearly the same over the range
-of carrier offsets, within about three refine steps at ``P = 16`` for small
-dispersion, because the tone moves with the carrier and the window kernel
-does not depend on where it lies.
+the bins are four times wider. At ``P = 64`` the expected peak moves by
+less than one refine step over carrier offsets of ±2.5 GHz. At ``P = 16`` it
+moves by up to about 15 refine steps (75 ps/nm) over ±2.5 GHz and about 7
+within ±1.25 GHz, which the table, averaged over -1.25, 0 and +1.25 GHz,
+leaves as an error of the ``P = 16`` scan.
 
 The scan finds the sign of the dispersion in every case, including the
 negated dispersion of a conjugated input (IQ swap). A residual of one

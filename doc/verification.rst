@@ -4091,7 +4091,7 @@ The RAM wrappers (``dt_ram_1p`` and ``dt_ram_1r1w``) hold a behavioral array
 and instantiate no macro, so synthesis maps none of them to the PDK's
 fakeram or fakeregfile macros. In the standard runs they are kept as black
 boxes and left out of the timed netlist, because OpenROAD needs a LEF master
-for every instance. The paths into and out of the four RAMs, listed in the
+for every instance. The paths into and out of the five RAMs, listed in the
 following table, are therefore not timed by those runs.
 
 .. list-table::
@@ -4106,6 +4106,10 @@ following table, are therefore not timed by those runs.
      - ``dt_ram_1p``
      - 1,024 x 32
      - ``dt_ctl`` (snapshot)
+   * - ``u_store``
+     - ``dt_ram_1p``
+     - 64 x 6,144
+     - ``dt_cde`` (block store)
    * - ``u_smp_ram``
      - ``dt_ram_1r1w``
      - 32 x 5,120

@@ -22,7 +22,7 @@ module dt_cde_chk (
   localparam integer NEDGE = DT_NEDGE;
   localparam integer TREE_LAT = ($clog2(NEDGE) + 1) / 2;
   localparam integer FLAG_LAT = 6 + TREE_LAT;
-  localparam integer WIDE_W = CDE_ZSUM_W + 1;
+  localparam integer WIDE_W = CDE_Z_W + 1;
   localparam integer S_MAX_INT = (1 << (CDE_S_W - 1)) - 1;
   localparam integer S_MIN_INT = -(1 << (CDE_S_W - 1));
   localparam logic signed [WIDE_W-1:0] S_MAX = WIDE_W'(S_MAX_INT);
@@ -118,33 +118,36 @@ module dt_cde_chk (
   // ==========================================================================
   // Arithmetic never wraps
   // ==========================================================================
+  function automatic logic [CDE_S_W-1:0] clamp(input logic [WIDE_W-1:0] sum);
+    logic signed [WIDE_W-1:0] shifted;
+    shifted = $signed(sum) >>> CDE_S_SHIFT;
+    if (shifted > S_MAX) return S_MAX[CDE_S_W-1:0];
+    if (shifted < S_MIN) return S_MIN[CDE_S_W-1:0];
+    return shifted[CDE_S_W-1:0];
+  endfunction
+
   genvar j;
+  genvar e;
   genvar c;
   generate
     for (j = 0; j < NEDGE; j = j + 1) begin : g_tone
-      function automatic logic [CDE_S_W-1:0] clamp(input logic [WIDE_W-1:0] sum);
-        logic signed [WIDE_W-1:0] shifted;
-        shifted = $signed(sum) >>> CDE_S_SHIFT;
-        if (shifted > S_MAX) return S_MAX[CDE_S_W-1:0];
-        if (shifted < S_MIN) return S_MIN[CDE_S_W-1:0];
-        return shifted[CDE_S_W-1:0];
-      endfunction
+      for (e = 0; e < CDE_NENT; e = e + 1) begin : g_ent
+        logic [CDE_S_W-1:0] expect_re;
+        logic [CDE_S_W-1:0] expect_im;
 
-      logic [CDE_S_W-1:0] expect_re;
-      logic [CDE_S_W-1:0] expect_im;
+        always_ff @(posedge clk) begin
+          expect_re <= clamp(dt_cde.u_tone.g_bin[j].g_ent[e].sum_re);
+          expect_im <= clamp(dt_cde.u_tone.g_bin[j].g_ent[e].sum_im);
+        end
 
-      always_ff @(posedge clk) begin
-        expect_re <= clamp(dt_cde.u_tone.g_bin[j].sum_re);
-        expect_im <= clamp(dt_cde.u_tone.g_bin[j].sum_im);
+        a_tone_sat_re :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            since_start > 3 |-> dt_cde.u_tone.g_bin[j].g_ent[e].w_re_q == expect_re);
+
+        a_tone_sat_im :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            since_start > 3 |-> dt_cde.u_tone.g_bin[j].g_ent[e].w_im_q == expect_im);
       end
-
-      a_tone_sat_re :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          since_start > 3 |-> dt_cde.u_tone.g_bin[j].s_re_q == expect_re);
-
-      a_tone_sat_im :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          since_start > 3 |-> dt_cde.u_tone.g_bin[j].s_im_q == expect_im);
     end
 
     for (c = 0; c < CDE_NCAND; c = c + 1) begin : g_cand
@@ -164,15 +167,22 @@ module dt_cde_chk (
 
       localparam integer A_MSB = CDE_A_W + CDE_A_SHIFT - 1;
 
-      a_round_no_wrap_re :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          dt_cde.flag_q[3+TREE_LAT][0]
-          |-> !(!dt_cde.g_cand[c].a_re[A_MSB] && dt_cde.g_cand[c].a_re_round[A_MSB]));
+      for (e = 0; e < CDE_NENT; e = e + 1) begin : g_ent
+        a_round_no_wrap_re :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            dt_cde.flag_q[3+TREE_LAT][0]
+            |-> !(!dt_cde.g_cand[c].g_ent[e].a_re[A_MSB] && dt_cde.g_cand[c].g_ent[e].a_re_round[A_MSB]));
 
-      a_round_no_wrap_im :
+        a_round_no_wrap_im :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            dt_cde.flag_q[3+TREE_LAT][0]
+            |-> !(!dt_cde.g_cand[c].g_ent[e].a_im[A_MSB] && dt_cde.g_cand[c].g_ent[e].a_im_round[A_MSB]));
+      end
+
+      // The power register drops the top bit of the sum of squares
+      a_power_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-          dt_cde.flag_q[3+TREE_LAT][0]
-          |-> !(!dt_cde.g_cand[c].a_im[A_MSB] && dt_cde.g_cand[c].a_im_round[A_MSB]));
+          dt_cde.flag_q[5+TREE_LAT][0] |-> !dt_cde.g_cand[c].q_round[CDE_PWR_W-1]);
     end
   endgenerate
 

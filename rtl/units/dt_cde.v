@@ -44,7 +44,6 @@ module dt_cde (
   localparam integer A_FULL_W = CDE_A_W + CDE_A_SHIFT;
   localparam integer PHASOR_W = 2 * CDE_RAMP_W;
   localparam integer S_CPX_W = 2 * CDE_S_W;
-  localparam integer STORE_W = NEDGE * S_CPX_W;
   localparam integer STORE_DEPTH = 1 << CDE_STORE_LOG2;
   localparam [3:0] BLOCKS_MAX = CDE_STORE_LOG2[3:0];
 
@@ -130,9 +129,15 @@ module dt_cde (
   reg refine_done_q;
   reg signed [CDE_N_W-1:0] corr_n_q;
 
+  reg [CDE_SUM_W-1:0] coarse_sum_q;
+
   wire coarse_done = phase_done_q && !phase_refine_q;
   wire refine_done = phase_done_q && phase_refine_q;
-  wire is_flat = {{(CDE_RHS_W - CDE_LHS_W) {1'b0}}, flat_lhs_q} < flat_rhs_q;
+
+  // An input of zeros or of bins too weak for the rounding is flat as well
+  wire peak_low = {{(CDE_RHS_W - CDE_LHS_W) {1'b0}}, flat_lhs_q} < flat_rhs_q;
+  wire sum_low = (coarse_sum_q[CDE_SUM_W-1:CDE_FLOOR_LOG2] == {(CDE_SUM_W - CDE_FLOOR_LOG2) {1'b0}});
+  wire is_flat = (ratio_q != 8'd0) && (peak_low || sum_low);
 
   // ---- Bias correction of the refine peak ----------------------------------------
   `include "dt_cde_bias.vh"
@@ -273,58 +278,69 @@ module dt_cde (
   end
 
   // ==========================================================================
-  // Clock-tone products
+  // Block store
   // ==========================================================================
-  wire [NEDGE*S_CPX_W-1:0] tone_sum;
+  // Live blocks are written from the input register, and a replayed block is
+  // read in its own slot so that the read data stand beside the input
+  // register. The idle clock after round 0 keeps the write of the last live
+  // block apart from the first read, so one port serves both.
+  wire [DT_EDGE_BUS_W-1:0] replay_bins;
+  wire [FLAG_W-1:0] flag_input = flag_q[0];
+  wire store_write = flag_input[F_VALID] && flag_input[F_LIVE];
+  wire store_read = replaying;
+  wire [CDE_STORE_LOG2-1:0] store_addr = store_write ? flag_input[F_ADDR+:CDE_STORE_LOG2]
+                                                     : block_cnt_q[CDE_STORE_LOG2-1:0];
+
+  dt_ram_1p #(
+      .WIDTH(DT_EDGE_BUS_W),
+      .DEPTH(STORE_DEPTH)
+  ) u_store (
+      .clk      (clk),
+      .ram_en   (store_write || store_read),
+      .ram_we   (store_write),
+      .ram_addr (store_addr),
+      .ram_wdata(edge_q),
+      .ram_rdata(replay_bins)
+  );
+
+  wire [DT_EDGE_BUS_W-1:0] block_bins = flag_input[F_LIVE] ? edge_q : replay_bins;
+
+  // ==========================================================================
+  // Tone matrix
+  // ==========================================================================
+  wire [CDE_NENT*NEDGE*S_CPX_W-1:0] tone_mat;
 
   dt_cde_tone #(
       .NEDGE(NEDGE),
       .BIN_W(DT_BIN_W)
   ) u_tone (
       .clk      (clk),
-      .tone_bins(edge_q),
-      .tone_sum (tone_sum)
+      .tone_bins(block_bins),
+      .tone_mat (tone_mat)
   );
-
-  // ==========================================================================
-  // Block store
-  // ==========================================================================
-  // Written at the tone output by live blocks and read one stage earlier by
-  // replayed ones. The two never fall on the same clock, so the store maps to
-  // a one-port RAM.
-  reg [STORE_W-1:0] store_q[0:STORE_DEPTH-1];
-  reg [STORE_W-1:0] replay_q;
-
-  wire [FLAG_W-1:0] flag_read = flag_q[1];
-  wire [FLAG_W-1:0] flag_tone = flag_q[2];
-  wire store_write = flag_tone[F_VALID] && flag_tone[F_LIVE];
-  wire store_read = flag_read[F_VALID] && !flag_read[F_LIVE];
-
-  always @(posedge clk) begin
-    if (store_write) store_q[flag_tone[F_ADDR+:CDE_STORE_LOG2]] <= tone_sum;
-    if (store_read) replay_q <= store_q[flag_read[F_ADDR+:CDE_STORE_LOG2]];
-  end
-
-  wire [STORE_W-1:0] block_sum = flag_tone[F_LIVE] ? tone_sum : replay_q;
 
   // ==========================================================================
   // Candidate metrics
   // ==========================================================================
   wire [CDE_Q_W-1:0] power_q[0:CDE_NCAND-1];
 
+  localparam integer SQ_W = 2 * CDE_A_W - 1;
+  localparam [A_FULL_W-1:0] A_HALF = 1 << (CDE_A_SHIFT - 1);
+  localparam [CDE_PWR_W-1:0] Q_HALF = 1 << (CDE_Q_SHIFT - 1);
+
   genvar c;
   genvar j;
+  genvar e;
   generate
     for (c = 0; c < CDE_NCAND; c = c + 1) begin : g_cand
-      wire [NEDGE*CDE_T_W-1:0] rot_re;
-      wire [NEDGE*CDE_T_W-1:0] rot_im;
+      wire [PHASOR_W-1:0] phasor_bins[0:NEDGE-1];
 
-      for (j = 0; j < NEDGE; j = j + 1) begin : g_bin
+      // ---- Ramp phasor per bin -------------------------------------------------
+      for (j = 0; j < NEDGE; j = j + 1) begin : g_ramp
         // Compensation with D turns the tone by -n * (2j - N) * H
         localparam integer RAMP_K = (NEDGE - 2 * j) * CDE_RAMP_H;
         localparam [CDE_THETA_W-1:0] RAMP_K_MOD = RAMP_K[CDE_THETA_W-1:0];
 
-        // ---- Ramp phase and table index --------------------------------------
         // Only the phase modulo one turn is needed, so the product is kept to
         // the phase width.
         wire [CDE_THETA_W-1:0] cand_ext = {
@@ -347,79 +363,97 @@ module dt_cde (
             .rom_data(phasor)
         );
 
-        // ---- Rotation ----------------------------------------------------------
-        wire signed [CDE_S_W-1:0] s_re = block_sum[j*S_CPX_W+:CDE_S_W];
-        wire signed [CDE_S_W-1:0] s_im = block_sum[j*S_CPX_W+CDE_S_W+:CDE_S_W];
-        wire signed [CDE_RAMP_W-1:0] ph_cos = phasor_q[CDE_RAMP_W-1:0];
-        wire signed [CDE_RAMP_W-1:0] ph_sin = phasor_q[PHASOR_W-1:CDE_RAMP_W];
-        wire signed [CDE_T_W-1:0] t_re = s_re * ph_cos - s_im * ph_sin;
-        wire signed [CDE_T_W-1:0] t_im = s_re * ph_sin + s_im * ph_cos;
-        reg [CDE_T_W-1:0] t_re_q;
-        reg [CDE_T_W-1:0] t_im_q;
+        assign phasor_bins[j] = phasor_q;
+      end
 
-        always @(posedge clk) begin
-          t_re_q <= t_re;
-          t_im_q <= t_im;
+      // ---- Four entries ramped by the same phasor ------------------------------
+      wire [SQ_W-1:0] sq_re[0:CDE_NENT-1];
+      wire [SQ_W-1:0] sq_im[0:CDE_NENT-1];
+
+      for (e = 0; e < CDE_NENT; e = e + 1) begin : g_ent
+        wire [NEDGE*CDE_T_W-1:0] rot_re;
+        wire [NEDGE*CDE_T_W-1:0] rot_im;
+
+        for (j = 0; j < NEDGE; j = j + 1) begin : g_bin
+          wire signed [CDE_S_W-1:0] w_re = tone_mat[(j*CDE_NENT+e)*S_CPX_W+:CDE_S_W];
+          wire signed [CDE_S_W-1:0] w_im = tone_mat[(j*CDE_NENT+e)*S_CPX_W+CDE_S_W+:CDE_S_W];
+          wire signed [CDE_RAMP_W-1:0] ph_cos = phasor_bins[j][CDE_RAMP_W-1:0];
+          wire signed [CDE_RAMP_W-1:0] ph_sin = phasor_bins[j][PHASOR_W-1:CDE_RAMP_W];
+          wire signed [CDE_T_W-1:0] t_re = w_re * ph_cos - w_im * ph_sin;
+          wire signed [CDE_T_W-1:0] t_im = w_re * ph_sin + w_im * ph_cos;
+          reg [CDE_T_W-1:0] t_re_q;
+          reg [CDE_T_W-1:0] t_im_q;
+
+          always @(posedge clk) begin
+            t_re_q <= t_re;
+            t_im_q <= t_im;
+          end
+
+          assign rot_re[j*CDE_T_W+:CDE_T_W] = t_re_q;
+          assign rot_im[j*CDE_T_W+:CDE_T_W] = t_im_q;
         end
 
-        assign rot_re[j*CDE_T_W+:CDE_T_W] = t_re_q;
-        assign rot_im[j*CDE_T_W+:CDE_T_W] = t_im_q;
+        // ---- Sum over bins -----------------------------------------------------
+        wire [A_FULL_W-1:0] a_re;
+        wire [A_FULL_W-1:0] a_im;
+
+        dt_cde_tree #(
+            .NIN  (NEDGE),
+            .IN_W (CDE_T_W),
+            .OUT_W(A_FULL_W)
+        ) u_tree_re (
+            .clk     (clk),
+            .tree_in (rot_re),
+            .tree_sum(a_re)
+        );
+
+        dt_cde_tree #(
+            .NIN  (NEDGE),
+            .IN_W (CDE_T_W),
+            .OUT_W(A_FULL_W)
+        ) u_tree_im (
+            .clk     (clk),
+            .tree_in (rot_im),
+            .tree_sum(a_im)
+        );
+
+        // ---- Round the sum and square ------------------------------------------
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [A_FULL_W-1:0] a_re_round = a_re + A_HALF;
+        wire [A_FULL_W-1:0] a_im_round = a_im + A_HALF;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg signed [CDE_A_W-1:0] a_rnd_re_q;
+        reg signed [CDE_A_W-1:0] a_rnd_im_q;
+        wire signed [SQ_W-1:0] square_re = a_rnd_re_q * a_rnd_re_q;
+        wire signed [SQ_W-1:0] square_im = a_rnd_im_q * a_rnd_im_q;
+        reg [SQ_W-1:0] sq_re_q;
+        reg [SQ_W-1:0] sq_im_q;
+
+        always @(posedge clk) begin
+          a_rnd_re_q <= a_re_round[A_FULL_W-1:CDE_A_SHIFT];
+          a_rnd_im_q <= a_im_round[A_FULL_W-1:CDE_A_SHIFT];
+          sq_re_q    <= square_re;
+          sq_im_q    <= square_im;
+        end
+
+        assign sq_re[e] = sq_re_q;
+        assign sq_im[e] = sq_im_q;
       end
 
-      // ---- Sum over bins -----------------------------------------------------
-      wire [A_FULL_W-1:0] a_re;
-      wire [A_FULL_W-1:0] a_im;
+      // ---- Power of the four sums ------------------------------------------------
+      // The eight squares stay below 2^49, so the top bit of the sum is zero
+      localparam [CDE_PWR_W-SQ_W-1:0] SQ_PAD = {(CDE_PWR_W - SQ_W) {1'b0}};
 
-      dt_cde_tree #(
-          .NIN  (NEDGE),
-          .IN_W (CDE_T_W),
-          .OUT_W(A_FULL_W)
-      ) u_tree_re (
-          .clk     (clk),
-          .tree_in (rot_re),
-          .tree_sum(a_re)
-      );
-
-      dt_cde_tree #(
-          .NIN  (NEDGE),
-          .IN_W (CDE_T_W),
-          .OUT_W(A_FULL_W)
-      ) u_tree_im (
-          .clk     (clk),
-          .tree_in (rot_im),
-          .tree_sum(a_im)
-      );
-
-      // ---- Round and saturate the sum --------------------------------------------
-      localparam [A_FULL_W-1:0] A_HALF = 1 << (CDE_A_SHIFT - 1);
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [A_FULL_W-1:0] a_re_round = a_re + A_HALF;
-      wire [A_FULL_W-1:0] a_im_round = a_im + A_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [CDE_A_W-1:0] a_rnd_re_q;
-      reg signed [CDE_A_W-1:0] a_rnd_im_q;
-
-      always @(posedge clk) begin
-        a_rnd_re_q <= a_re_round[A_FULL_W-1:CDE_A_SHIFT];
-        a_rnd_im_q <= a_im_round[A_FULL_W-1:CDE_A_SHIFT];
-      end
-
-      // ---- Power -----------------------------------------------------------------
-      localparam integer SQ_W = 2 * CDE_A_W - 1;
-      localparam [CDE_PWR_W-1:0] Q_HALF = 1 << (CDE_Q_SHIFT - 1);
-      wire signed [SQ_W-1:0] sq_re = a_rnd_re_q * a_rnd_re_q;
-      wire signed [SQ_W-1:0] sq_im = a_rnd_im_q * a_rnd_im_q;
-      reg [SQ_W-1:0] sq_re_q;
-      reg [SQ_W-1:0] sq_im_q;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CDE_PWR_W-1:0] q_round = {1'b0, sq_re_q} + {1'b0, sq_im_q} + Q_HALF;
+      wire [CDE_PWR_W-1:0] q_round = {SQ_PAD, sq_re[0]} + {SQ_PAD, sq_im[0]}
+                                   + {SQ_PAD, sq_re[1]} + {SQ_PAD, sq_im[1]}
+                                   + {SQ_PAD, sq_re[2]} + {SQ_PAD, sq_im[2]}
+                                   + {SQ_PAD, sq_re[3]} + {SQ_PAD, sq_im[3]} + Q_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       reg [CDE_Q_W-1:0] q_q;
 
       always @(posedge clk) begin
-        sq_re_q <= sq_re;
-        sq_im_q <= sq_im;
-        q_q <= q_round[CDE_PWR_W-1:CDE_Q_SHIFT];
+        q_q <= q_round[CDE_Q_SHIFT+CDE_Q_W-1:CDE_Q_SHIFT];
       end
 
       assign power_q[c] = q_q;
@@ -507,7 +541,6 @@ module dt_cde (
   wire signed [CDE_N_W-1:0] r2_n = r2_n0 + (r2_refine ? r2_c : r2_c * COARSE_STEP);
 
   reg [CDE_ACC_W-1:0] best_m_q;
-  reg [CDE_SUM_W-1:0] coarse_sum_q;
 
   always @(posedge clk) begin
     if (r2_valid_q) begin

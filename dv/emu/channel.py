@@ -10,9 +10,13 @@ WAVELENGTH  = 1550e-9
 
 
 def cd_response(freq, cd_ps_nm):
-    """Field transfer of the accumulated dispersion, f relative to the transmit carrier."""
+    """Field transfer of the accumulated dispersion, f relative to the transmit carrier.
+
+    The baseband is exp(+j 2 pi f t), so the group delay is -lambda^2 D f / c
+    and a positive D delays the lower frequencies.
+    """
     dispersion = cd_ps_nm * 1e-3
-    return np.exp(-1j * np.pi * WAVELENGTH ** 2 * dispersion * freq ** 2 / LIGHT_SPEED)
+    return np.exp(1j * np.pi * WAVELENGTH ** 2 * dispersion * freq ** 2 / LIGHT_SPEED)
 
 
 def rotation(angle):

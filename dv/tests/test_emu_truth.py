@@ -78,3 +78,42 @@ def test_truth_is_mean_of_principal_states(tmp_path, dgd_ps, pdl_db):
     # PDL is in the field, as the ratio of the response's singular values
     gains = np.linalg.svd(matrices[int(np.argmin(np.abs(centers)))], compute_uv=False)
     assert abs(20 * np.log10(gains[0] / gains[1]) - pdl_db) < 0.01, gains
+
+
+@pytest.mark.parametrize("cd_ps_nm", [-4000.0, 4000.0])
+def test_cd_delay_about_transmit_carrier(tmp_path, cd_ps_nm):
+    """With the carrier 1.5 GHz above the oscillator, the fitted response
+    about the transmit carrier has no group delay at the carrier and the
+    slope -lambda^2 D / c, so a positive dispersion delays the lower
+    frequencies. The arrivals are those of the transmit carrier."""
+    offset = 1.5e9
+    config = emu.ChannelConfig(cd_ps_nm=cd_ps_nm, freq_offset_hz=offset)
+    info = emu.generate(str(tmp_path), config, 4 * 1024, seed=37, frame_len=1024,
+                        train_len=64, pilot_gap=32, start_symbol=500,
+                        oversample=OVERSAMPLE)
+    symbols = np.load(str(tmp_path / "meta.npz"))["symbols"].astype(complex)
+    _, sample_rate, _, lanes = emu.read_field(info.field_path)
+    field = np.stack([lanes[:, 0] + 1j * lanes[:, 1], lanes[:, 2] + 1j * lanes[:, 3]])
+    freq = np.fft.fftfreq(field.shape[1], d=1.0 / sample_rate)
+
+    # Back to the transmit carrier before the fit
+    time = np.arange(field.shape[1]) / sample_rate
+    field = field * np.exp(-2j * np.pi * offset * time)
+    centers, matrices = channel_response(field, symbols, freq)
+    phase = np.unwrap(np.angle(np.linalg.det(matrices))) / 2.0
+    curvature, slope, _ = np.polyfit(centers, phase, 2)
+    carrier_delay = -slope / (2 * np.pi)
+    expected = -channel.WAVELENGTH ** 2 * cd_ps_nm * 1e-3 / channel.LIGHT_SPEED
+    delay_slope = -curvature / np.pi
+    print("CD %+.0f ps/nm: delay at the carrier %.4f ps, delay slope %.4e s/Hz (expected %.4e)"
+          % (cd_ps_nm, carrier_delay * 1e12, delay_slope, expected))
+
+    expected_arrivals = [(frame * 1024 - 500) * OVERSAMPLE for frame in info.arrival_frames]
+    assert np.allclose(info.arrivals, expected_arrivals)
+    assert abs(carrier_delay) < DELAY_LIMIT, carrier_delay
+    assert abs(delay_slope / expected - 1.0) < 0.01, delay_slope
+    below = -(phase[centers < 0][-1] - phase[centers < 0][0]) / (
+        2 * np.pi * (centers[centers < 0][-1] - centers[centers < 0][0]))
+    above = -(phase[centers > 0][-1] - phase[centers > 0][0]) / (
+        2 * np.pi * (centers[centers > 0][-1] - centers[centers > 0][0]))
+    assert np.sign(below - above) == np.sign(cd_ps_nm), (below, above)

@@ -150,12 +150,14 @@ def pdl_esn0(gram):
 # ============================================================================
 
 def carrier_shift_samples(cd_ps_nm, carrier_hz):
-    """Shift of the compensated stream, in ADC samples, for a carrier off the LO.
+    """Shift of the compensated stream toward earlier samples, in ADC samples,
+    for a carrier off the LO.
 
-    The CD bank has zero group delay at the local oscillator, so a signal at
-    carrier_hz leaves it earlier by lambda^2 * CD * f / c.
+    The CD bank has zero group delay at the local oscillator and
+    +lambda^2 * CD * f / c about it, so a signal at carrier_hz leaves it later
+    by lambda^2 * CD * f / c.
     """
-    seconds = WAVELENGTH ** 2 * cd_ps_nm * 1e-3 * carrier_hz / LIGHT_SPEED
+    seconds = -WAVELENGTH ** 2 * cd_ps_nm * 1e-3 * carrier_hz / LIGHT_SPEED
     return seconds * 2.0 * SYMBOL_RATE
 
 

@@ -67,16 +67,19 @@ def test_shaping_power_and_zero_isi():
 # ---- Channel -------------------------------------------------------------------
 
 def test_cd_group_delay():
-    """Group delay lambda^2 D f / c of the specification's transfer function."""
+    """Group delay -lambda^2 D f / c, so a fiber of positive D delays a pulse
+    below the carrier and advances one above it, and none at the carrier."""
     n_samples = 1 << 16
-    carrier = 5e9
     freq = np.fft.fftfreq(n_samples, d=1 / SAMPLE_RATE)
-    launch = pulse(n_samples, n_samples / 2, 400, carrier)
-    for cd in (1000.0, -2500.0):
-        out = through(launch, channel.cd_response(freq, cd))
-        delay = (centroid(out) - centroid(launch)) / SAMPLE_RATE
-        expected = channel.WAVELENGTH ** 2 * cd * 1e-3 * carrier / channel.LIGHT_SPEED
-        assert abs(delay - expected) < 0.5e-12
+    for carrier in (5e9, -5e9, 0.0):
+        launch = pulse(n_samples, n_samples / 2, 400, carrier)
+        for cd in (1000.0, -2500.0):
+            out = through(launch, channel.cd_response(freq, cd))
+            delay = (centroid(out) - centroid(launch)) / SAMPLE_RATE
+            expected = -channel.WAVELENGTH ** 2 * cd * 1e-3 * carrier / channel.LIGHT_SPEED
+            assert abs(delay - expected) < 0.5e-12, (carrier, cd, delay, expected)
+            if cd > 0 and carrier:
+                assert np.sign(delay) == -np.sign(carrier)
 
 
 def test_pmd_and_pdl():

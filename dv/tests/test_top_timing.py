@@ -132,8 +132,11 @@ def model_mismatches(rec_dir, skip=("cde",), sizes=SIZES):
 # ============================================================================
 
 def carrier_shift_samples(cd_ps_nm, carrier_hz):
-    """Shift of the compensated stream in ADC samples for a carrier off the LO."""
-    seconds = WAVELENGTH ** 2 * cd_ps_nm * 1e-3 * carrier_hz / LIGHT_SPEED
+    """Shift of the compensated stream toward earlier samples, in ADC samples,
+    for a carrier off the LO. The bank's group delay about the LO is
+    +lambda^2 * CD * f / c, so a positive CD and carrier give a later stream
+    and a negative shift."""
+    seconds = -WAVELENGTH ** 2 * cd_ps_nm * 1e-3 * carrier_hz / LIGHT_SPEED
     return seconds * 2.0 * emu.SYMBOL_RATE
 
 

@@ -266,7 +266,7 @@ def split_record(run_dir, settings=SPLIT_RUN, design="summed"):
                                          settings["latency"], settings["ppm"], (),
                                          settings["oversample"])
     from emu.channel import LIGHT_SPEED, WAVELENGTH
-    carrier = (WAVELENGTH ** 2 * settings["cd_ps_nm"] * 1e-3 * settings["carrier_hz"]
+    carrier = (-WAVELENGTH ** 2 * settings["cd_ps_nm"] * 1e-3 * settings["carrier_hz"]
                / LIGHT_SPEED * 2.0 * SYMBOL_RATE)
     ctx = Context(rec_dir, params)
     ctx = ctx.window(*ctx.epochs()[0])

@@ -103,12 +103,17 @@ following table in the order they are applied.
 
 | impairment | model |
 |---|---|
-| chromatic dispersion | `exp(-j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier |
+| chromatic dispersion | `exp(+j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier, so a positive `D` delays the lower frequencies |
 | first-order PMD | principal states rotated by an angle, delayed by -DGD/2 and +DGD/2 |
 | PDL | power ratio in dB between two axes at an angle |
 | SOP rotation | Jones rotation at half the given Stokes rate in rad/s |
 | oscillator | frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
 | AWGN | complex noise of density `N0` from Es/N0 per polarization, flat up to 25.6 GHz either side of the oscillator |
+
+The field is written as I + jQ of a baseband `exp(+j 2 pi f t)`, and a
+positive frequency offset places the carrier above the local oscillator.
+This is the convention of the receiver's FREQ_OFFSET register, in which a
+fiber of positive dispersion has the group delay `-lambda^2 D f / c`.
 
 The `pattern` setting replaces the superframes by an unmodulated stream:
 `constant` sends one QPSK point, and `dotting` turns it by a half turn per

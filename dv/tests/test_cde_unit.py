@@ -183,9 +183,9 @@ def test_cde_scans_against_model(case, tmp_path):
 # Accuracy against the channel
 # ==========================================================================
 # The band-edge blocks come from a channel formed here (root-raised-cosine
-# pulses, the link dispersion, a frequency offset, white noise at Es/N0 10 dB
-# and the 8-bit ADC) and dt_cdc's model with a unity bank. The expected value
-# is the channel's dispersion.
+# pulses, the link dispersion in the emulator's sign convention, a frequency
+# offset, white noise at Es/N0 10 dB and the 8-bit ADC) and dt_cdc's model
+# with a unity bank. The expected value is the channel's dispersion.
 LINK = (1550e-9, 299792458.0, 51.2e9)
 ACCURACY_CD = (-10000, -8130, -6050, -3890, -1730, 0, 1365, 3710, 5960, 8245, 10000)
 ACCURACY_OFFSET = (0.6e9, -1.1e9, 2.2e9, -0.4e9, 1.5e9, -2.4e9, 0.2e9, -1.8e9, 1.0e9, -0.7e9,
@@ -216,7 +216,7 @@ def channel_edges(size, cd_ps_nm, offset_hz, seed, words, esn0_db=10.0):
         upsampled = np.zeros(fine, dtype=complex)
         upsampled[::2] = gray_map(rng.integers(0, 2, 2 * symbols_count), False) * \
             unit_power_scale(False)
-        field = np.fft.ifft(np.fft.fft(upsampled) * magnitude * np.exp(-2j * np.pi * turns))
+        field = np.fft.ifft(np.fft.fft(upsampled) * magnitude * np.exp(2j * np.pi * turns))
         field /= np.sqrt(np.mean(np.abs(field) ** 2))
         field += sigma * np.sqrt(2) * (rng.standard_normal(fine) + 1j * rng.standard_normal(fine))
         lanes.append(field * carrier)
@@ -271,3 +271,122 @@ def test_cde_accuracy(size, index, tmp_path):
                                  done[0] - 8))
     assert not int(row[3], 16), "flat metric reported"
     assert abs(value - cd_ps_nm) <= refine_step, "scan gave %d for %.0f ps/nm" % (value, cd_ps_nm)
+
+
+# ==========================================================================
+# Scan under first-order PMD
+# ==========================================================================
+# The emulator writes the field, which is sampled at two samples per symbol
+# into 8-bit lanes and passed through the models of dt_fe and dt_cdc. With
+# the two polarizations at equal power, first-order PMD scales the clock tone
+# summed over the polarizations by cos(pi Rs DGD) at any SOP, 0.36 at 15 ps.
+# The principal states are placed at 45 degrees to the lanes, so each sent
+# polarization splits its power equally between them.
+PMD_SIZE = 64
+PMD_DGD = 15.0
+PMD_ANGLE = np.pi / 4
+PMD_ESN0 = 12.0
+PMD_RATIO = 32                           # CDE_CFG reset value
+COARSE_STEP = 200.0
+ADC_SCALE = 40.0
+NOISE_LSB = 28.0                         # lane deviation of a signal at 40 LSB
+
+#                ps/nm     offset Hz  seed
+PMD_CASES = {"p8300": (8300.0,  0.0,     5101),
+             "m8300": (-8300.0, 0.9e9,   5102),
+             "p5100": (5100.0,  -1.4e9,  5103),
+             "m2700": (-2700.0, 2.0e9,   5104),
+             "p1200": (1200.0,  0.5e9,   5105),
+             "m6500": (-6500.0, -0.6e9,  5106),
+             "p9700": (9700.0,  1.5e9,   5107),
+             "m9900": (-9900.0, -2.3e9,  5108)}
+
+
+def field_edges(size, config, seed, words, folder):
+    """Raw band-edge words of an emulator field, sampled at the given phase."""
+    import emu
+    info = emu.generate(str(folder), config, words * size + 1024, seed)
+    _, _, _, lanes = emu.read_field(info.field_path)
+    phase = int(np.random.default_rng(seed).integers(0, 4))
+    samples = lanes[256 + phase::4][:words * 2 * size] * ADC_SCALE
+    return adc_edges(size, np.floor(samples + 0.5))
+
+
+def adc_edges(size, samples):
+    from dtmodel.cdc import Cdc
+    from dtmodel.fe import Fe
+    words = samples.shape[0] // (2 * size)
+    adc = np.clip(samples, -128, 127).astype(np.int64)
+    adc = adc[:words * 2 * size].reshape(words, 2 * size, 4).transpose(0, 2, 1)
+    fe_x, fe_y = Fe(size).step(adc)
+    raw = Cdc(size).step(fe_x, fe_y)[2]
+    return pack_cpx(raw.real.astype(np.int64), raw.imag.astype(np.int64), BIN_WIDTH)
+
+
+def one_scan(exe, size, edges, ratio, tmp_path, seed):
+    """One scan at B = 6 on gap-free edge words. Returns the harness rows of
+    cde_done and the model's (done, fail, value)."""
+    count = (1 << ACCURACY_BLOCKS) + 4
+    zero = "0"
+    lines = ["0 0 0 0 0 0"] * 8
+    lines.append("0 1 %x %x 0 %s" % (ACCURACY_BLOCKS, ratio, zero))
+    lines += ["0 0 %x %x 1 %s" % (ACCURACY_BLOCKS, ratio, word) for word in edges[:count]]
+    lines += ["0 0 %x %x 0 %s" % (ACCURACY_BLOCKS, ratio, zero)] * ACCURACY_CLOCKS
+    rows = run(exe, lines, tmp_path, seed)
+    done = [(cycle, row) for cycle, row in enumerate(rows) if int(row[2], 16)]
+
+    cycles = np.arange(9, 9 + count)
+    nedge = (3 * size) // 4
+    s_real, s_imag = tone_products(unpack_edges(list(edges[:count]), nedge))
+    model = Cde(size).scan(s_real, s_imag, cycles, 8, ACCURACY_BLOCKS, ratio)
+    assert model is not None, "stimulus too short for the model"
+    return done, model
+
+
+def check_against_model(done, model):
+    assert len(done) == 1, "scan ended %d times" % len(done)
+    cycle, row = done[0]
+    actual = (cycle, int(row[3], 16), signed(int(row[4], 16), CD_W))
+    assert actual == tuple(model[:3]), "RTL (done, fail, value) %s, model %s" % (
+        actual, tuple(model[:3]))
+    return actual
+
+
+@pytest.mark.parametrize("case", list(PMD_CASES))
+def test_cde_scan_under_dgd(case, tmp_path):
+    """A clean DP-QPSK signal behind 15 ps of DGD, CD unknown, flat ratio at
+    its reset value. The scan must end without a flat metric and within one
+    coarse step of the fiber, and equal the model."""
+    import emu
+    exe = build(PMD_SIZE, ACCURACY_BUILD / ("p%d" % PMD_SIZE), (8192, 64, 32))
+    cd_ps_nm, offset, seed = PMD_CASES[case]
+    config = emu.ChannelConfig(esn0_db=PMD_ESN0, cd_ps_nm=cd_ps_nm, dgd_ps=PMD_DGD,
+                               pmd_angle=PMD_ANGLE, freq_offset_hz=offset)
+    edges = field_edges(PMD_SIZE, config, seed, (1 << ACCURACY_BLOCKS) + 4, tmp_path / "field")
+    done, model = one_scan(exe, PMD_SIZE, edges, PMD_RATIO, tmp_path, seed % 1000)
+    detail = model[3]
+    coarse = detail["coarse"]
+    print("%s: fiber %+.0f ps/nm, %.1f GHz, 15 ps DGD: model fail %d, value %d, coarse peak "
+          "%.1f/16 of the mean (flat below %d)" % (
+              case, cd_ps_nm, offset / 1e9, model[1], model[2],
+              16.0 * max(coarse) * len(coarse) / max(sum(coarse), 1), PMD_RATIO))
+    _, fail, value = check_against_model(done, model)
+    assert not fail, "flat metric reported"
+    assert abs(value - cd_ps_nm) <= COARSE_STEP, "scan gave %d for %+.0f ps/nm" % (value,
+                                                                                  cd_ps_nm)
+
+
+@pytest.mark.parametrize("seed", range(5201, 5205))
+def test_cde_noise_only_is_flat(seed, tmp_path):
+    """Lanes of noise alone at the level of a signal must end the scan flat."""
+    exe = build(PMD_SIZE, ACCURACY_BUILD / ("p%d" % PMD_SIZE), (8192, 64, 32))
+    rng = np.random.default_rng(seed)
+    words = (1 << ACCURACY_BLOCKS) + 4
+    samples = np.floor(rng.normal(0.0, NOISE_LSB, (words * 2 * PMD_SIZE, 4)) + 0.5)
+    edges = adc_edges(PMD_SIZE, samples)
+    done, model = one_scan(exe, PMD_SIZE, edges, PMD_RATIO, tmp_path, seed % 1000)
+    coarse = model[3]["coarse"]
+    print("noise seed %d: model fail %d, coarse peak %.1f/16 of the mean" % (
+        seed, model[1], 16.0 * max(coarse) * len(coarse) / max(sum(coarse), 1)))
+    _, fail, _ = check_against_model(done, model)
+    assert fail, "a scan of noise alone was not flat"

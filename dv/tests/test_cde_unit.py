@@ -12,7 +12,7 @@ REPO = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from dtmodel.cde import COARSE_ROUNDS, REFINE_ROUNDS, Cde  # noqa: E402
-from dtmodel.edge import BIN_WIDTH, tone_products, unpack_edges  # noqa: E402
+from dtmodel.edge import BIN_WIDTH, tone_matrix, unpack_edges  # noqa: E402
 from dtmodel.pack import pack_cpx  # noqa: E402
 import unitrun  # noqa: E402
 
@@ -117,10 +117,10 @@ def expected(lines, starts, scans):
     cycles = np.nonzero(valid)[0]
     edges = unpack_edges([fields[c][5] for c in cycles], NEDGE)
     model = Cde(P)
-    s_real, s_imag = tone_products(edges)
+    w_real, w_imag = tone_matrix(edges)
     results = []
     for index, (t0, scan) in enumerate(zip(starts, scans)):
-        outcome = model.scan(s_real, s_imag, cycles, t0, scan.blocks_log2, scan.ratio)
+        outcome = model.scan(w_real, w_imag, cycles, t0, scan.blocks_log2, scan.ratio)
         assert outcome is not None, "stimulus of scan %d is too short for the model" % index
         if index + 1 < len(starts):
             assert outcome[0] < starts[index + 1], "scan %d would be abandoned" % index
@@ -337,8 +337,8 @@ def one_scan(exe, size, edges, ratio, tmp_path, seed):
 
     cycles = np.arange(9, 9 + count)
     nedge = (3 * size) // 4
-    s_real, s_imag = tone_products(unpack_edges(list(edges[:count]), nedge))
-    model = Cde(size).scan(s_real, s_imag, cycles, 8, ACCURACY_BLOCKS, ratio)
+    w_real, w_imag = tone_matrix(unpack_edges(list(edges[:count]), nedge))
+    model = Cde(size).scan(w_real, w_imag, cycles, 8, ACCURACY_BLOCKS, ratio)
     assert model is not None, "stimulus too short for the model"
     return done, model
 

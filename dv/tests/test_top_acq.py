@@ -88,24 +88,30 @@ CI_SEEDS = ("cd_m6800", "cd_p4400")
 DARK_CLOCKS = 600
 
 
-def acquisition_run(tb_build, run_dir, sizes, name):
+def acquisition_run(tb_build, run_dir, sizes, name, channel=None, ppm=0.0, tr_loop=False):
     """Light lost while the sequencer runs, then signal, to the first LLR beat.
 
     The sequencer is started in the dark so that it waits in FLUSH, and the
-    clock count starts with the first ADC word that carries signal.
+    clock count starts with the first ADC word that carries signal. A named
+    seed sets the CD and carrier offset of the channel, unless a channel
+    (config, seed) is given.
     """
-    cd_product, offset, seed = ACQ_SEEDS[name]
-    cd_ps_nm = round(cd_product * sizes.P / 64)
     binary = tb_build(*sizes.args())
     bound = sequencer_bound() + 4 * sizes.n_word
     n_clocks = DARK_CLOCKS + bound + 3 * sizes.n_word
-    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, freq_offset_hz=offset,
-                               linewidth_hz=100e3)
+    if channel is None:
+        cd_product, offset, seed = ACQ_SEEDS[name]
+        config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=round(cd_product * sizes.P / 64),
+                                   freq_offset_hz=offset, linewidth_hz=100e3)
+    else:
+        config, seed = channel
+    cd_ps_nm, offset = config.cd_ps_nm, config.freq_offset_hz
+    clock = {"ppm": ppm} if ppm else {}
     info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, phase=2.5,
-                                     latency=4)
+                                     latency=4, **clock)
     script = ["los %d -1" % LIGHT_LOST,
               write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P]),
-              write("FE_LOS", LOS_THRESHOLD), write("CTRL", ctrl(cd_fixed=False)),
+              write("FE_LOS", LOS_THRESHOLD), write("CTRL", ctrl(cd_fixed=False, tr_loop=tr_loop)),
               "wait_until %d" % DARK_CLOCKS, "los 0 -1", "mark signal",
               trace("STATUS", STATE_MASK, STATE_LOCKED, bound), "mark locked",
               "wait_beats 1 %d" % (2 * sizes.n_word),
@@ -125,8 +131,9 @@ def acquisition_run(tb_build, run_dir, sizes, name):
         report["clocks"] = first - start if first is not None else None
         report["states"] = [[state, cycle, clocks]
                             for state, cycle, clocks in state_dwell(result, start)]
-    scans = events(result.rec_dir, "cde_done")
+    scans = events(result.rec_dir, "cde_done") if result.rec_dir else []
     report["scan_results"] = [signed(int(fields[0], 16), 16) for _, fields in scans]
+    report["scan_flat"] = [int(fields[1], 16) & 1 for _, fields in scans]
     retries = result.logged("RETRY_COUNT")
     report["retries"] = retries[-1][1] & 0xFFFF if retries else None
     save_report(run_dir, report)

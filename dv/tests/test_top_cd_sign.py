@@ -40,16 +40,16 @@ def sign_run(tb_build, run_dir, sizes, cd_ps_nm, seed, conjugated):
     script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P]),
               write("CTRL", ctrl(cd_fixed=False, tr_loop=True)), "mark scan_start",
               poll("STATUS", STATE_MASK, STATE_LOCKED, ACQ_LIMIT), "mark scan_locked",
-              "wait_sof 2 %d" % (3 * sizes.n_word),
-              log("CDE_RESULT"), log("CD_APPLIED"), log("CD_CHANNEL"), log("FSYNC_STAT")]
+              log("CDE_RESULT"), log("CD_APPLIED"), log("CD_CHANNEL"), log("FSYNC_STAT"),
+              "wait_sof 2 %d" % (3 * sizes.n_word)]
 
     # CD_SET at the fiber's value
     if not conjugated:
         script += [write("CTRL", 0), write("CD_SET", int(cd_ps_nm) & 0xFFFF), "wait 16",
                    write("CTRL", ctrl(cd_fixed=True, tr_loop=True)), "mark fixed_start",
                    poll("STATUS", STATE_MASK, STATE_LOCKED, ACQ_LIMIT), "mark fixed_locked",
-                   "wait_sof 2 %d" % (3 * sizes.n_word),
-                   log("CD_APPLIED"), log("CD_CHANNEL"), log("RETRY_COUNT")]
+                   log("CD_APPLIED"), log("CD_CHANNEL"), log("RETRY_COUNT"),
+                   "wait_sof 2 %d" % (3 * sizes.n_word)]
     script += [log("STATUS"), "end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
 

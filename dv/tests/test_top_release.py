@@ -163,6 +163,71 @@ def test_requirement_channel(tb_build, run_dir, case):
 
 
 # ============================================================================
+# Acquisition on the requirements' channel
+# ============================================================================
+
+# The DP-QPSK operating point is theory for 1e-3 plus the 0.5 dB allowance
+ACQ_CHANNEL_SEEDS = {"s%d" % number: 4960 + number for number in range(1, 9)}
+
+
+@pytest.mark.parametrize("name", list(ACQ_CHANNEL_SEEDS))
+def test_acquisition_requirement_channel(tb_build, run_dir, name):
+    """Signal after a dark start on the requirements' penalty channel, CD by
+    the scan and the loop on. The first valid LLR must come within 24,000
+    clocks of the signal, and every stage must match the model."""
+    config = emu.ChannelConfig(esn0_db=round(esn0_for_ber(QPSK_TARGET_BER, False)
+                                             + QPSK_PENALTY_DB, 2),
+                               cd_ps_nm=8000.0, dgd_ps=15.0, pmd_angle=0.4, sop_rad_s=500e3,
+                               sop_start=0.7, freq_offset_hz=1.5e9, linewidth_hz=200e3)
+    result, report, info, config = acq.acquisition_run(
+        tb_build, run_dir, SIZES, name, channel=(config, ACQ_CHANNEL_SEEDS[name]), ppm=80.0,
+        tr_loop=True)
+    print("%s: flat scans %s" % (name, report["scan_flat"]))
+    assert result.passed(), result.summary()
+    assert report.get("clocks") is not None, "no LLR beat after the signal came"
+    assert report["states"] and report["states"][-1][0] == "LOCKED", report["states"]
+    assert report["clocks"] <= acq.ACQ_LIMIT_P64, \
+        "%d clocks from signal to the first LLR" % report["clocks"]
+    require_model(result.rec_dir)
+
+
+# ============================================================================
+# CD scan under first-order PMD
+# ============================================================================
+
+# 15 ps of static DGD with the principal states at 45 degrees to the lanes,
+# which fades the summed clock tone to 0.36 at any SOP, at Es/N0 12 dB
+#                      ps/nm     offset Hz  seed
+PMD_SCAN = {"p8300": (8300.0,  0.0,     4951),
+            "m6100": (-6100.0, 0.7e9,   4952)}
+
+
+@pytest.mark.parametrize("case", list(PMD_SCAN))
+def test_cd_scan_under_dgd(tb_build, run_dir, case):
+    """The first scan must end without a flat metric and within one coarse
+    step of the fiber, and the receiver lock with no retry."""
+    cd_ps_nm, offset, seed = PMD_SCAN[case]
+    config = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=cd_ps_nm, dgd_ps=15.0,
+                               pmd_angle=np.pi / 4, freq_offset_hz=offset, linewidth_hz=100e3)
+    run = release_run(tb_build, run_dir, config, seed, phase=2.5, frames_after=2)
+    scans = [(acq.signed(int(fields[0], 16), PARAMS.DT_CD_W), int(fields[1], 16) & 1)
+             for _, fields in acq.events(run.rec_dir, "cde_done")]
+    retries = run.registers.get("RETRY_COUNT", 0) & 0xFFFF
+    save_report(run_dir, {"scans": scans, "retries": retries, "locked": run.locked,
+                          "ber": run.measured.ber})
+    print("%s: scans (value, flat) %s, retries %d, lock at %d" % (case, scans, retries,
+                                                                    run.locked))
+    assert scans, "no scan ended"
+    value, flat = scans[0]
+    assert not flat, "the first scan ended flat at %d ps/nm" % value
+    assert abs(value - cd_ps_nm) <= CD_TOLERANCE, "scan found %d for %+.0f ps/nm" % (
+        value, cd_ps_nm)
+    run.require(frames=2)
+    assert retries == 0, "RETRY_COUNT %d" % retries
+    require_model(run.rec_dir)
+
+
+# ============================================================================
 # Training timestamps
 # ============================================================================
 

@@ -6,7 +6,7 @@ import re
 
 import numpy as np
 
-from .edge import tone_products, tree_stages
+from .edge import tone_matrix, tree_stages
 from .params import INCLUDE_DIR
 
 RAMP_STEP      = 6884
@@ -69,32 +69,34 @@ class Cde:
         index = ((theta + (1 << 15)) >> 16) % 256
         return self.cos[index], self.sin[index]
 
-    def metric(self, s_real, s_imag, n):
+    def metric(self, w_real, w_imag, n):
+        """M(n) over the stored blocks of tone matrices (blocks, 4, NEDGE)."""
         c, s = self.phasors(n)
-        a_real = (s_real * c - s_imag * s).sum(axis=1)
-        a_imag = (s_real * s + s_imag * c).sum(axis=1)
+        a_real = (w_real * c - w_imag * s).sum(axis=2)
+        a_imag = (w_real * s + w_imag * c).sum(axis=2)
         a_real = (a_real + (1 << 13)) >> 14
         a_imag = (a_imag + (1 << 13)) >> 14
-        q = (a_real * a_real + a_imag * a_imag + (1 << 15)) >> 16
+        q = ((a_real * a_real + a_imag * a_imag).sum(axis=1) + (1 << 15)) >> 16
         return int(q.sum())
 
-    def _phase(self, s_real, s_imag, candidates):
+    def _phase(self, w_real, w_imag, candidates):
         """Metrics of a phase's candidates, every one over the stored blocks."""
-        return [self.metric(s_real, s_imag, n) for n in candidates]
+        return [self.metric(w_real, w_imag, n) for n in candidates]
 
     def corrected(self, n_f):
         magnitude = self.bias[abs(n_f)]
         return -magnitude if n_f < 0 else magnitude
 
-    def scan(self, s_real, s_imag, cycles, t0, blocks_log2, ratio, last_cycle=None):
-        """One scan from start clock t0. Returns (done cycle, fail, value, detail)
-        or None when the record ends first."""
+    def scan(self, w_real, w_imag, cycles, t0, blocks_log2, ratio, last_cycle=None):
+        """One scan from start clock t0 on the tone matrices of tone_matrix().
+        Returns (done cycle, fail, value, detail) or None when the record ends
+        first."""
         per_round = 1 << min(blocks_log2, STORE_LOG2)
         after = np.nonzero(cycles > t0)[0]
         if after.size < per_round:
             return None
         rows = after[:per_round]
-        stored_real, stored_imag = s_real[rows], s_imag[rows]
+        stored_real, stored_imag = w_real[rows], w_imag[rows]
         t_l = int(cycles[rows[-1]])
         t_c = t_l + 1 + (COARSE_ROUNDS - 1) * per_round
 
@@ -123,13 +125,13 @@ class Cde:
     def run(self, edges, cycles, starts, config, last_cycle=None):
         """starts: start pulse clocks. Returns list of (done cycle, fail, value)."""
         cycles = np.asarray(cycles, dtype=np.int64)
-        s_real, s_imag = tone_products(edges)
+        w_real, w_imag = tone_matrix(edges)
         results = []
         starts = sorted(int(t) for t in starts)
         for index, t0 in enumerate(starts):
             blocks_log2 = int(config("ctl_cde_blocks", t0))
             ratio = int(config("ctl_cde_flat_ratio", t0))
-            outcome = self.scan(s_real, s_imag, cycles, t0, blocks_log2, ratio, last_cycle)
+            outcome = self.scan(w_real, w_imag, cycles, t0, blocks_log2, ratio, last_cycle)
             if outcome is None:
                 continue
             done = outcome[0]

@@ -29,6 +29,23 @@ def tone_products(edges):
     return s_real, s_imag
 
 
+def tone_matrix(edges):
+    """W(a,b,j) per block: (n, 4, NEDGE) real and imaginary parts, entry 2a + b
+    of upper bin of polarization a times the conjugate lower bin of b."""
+    upper_real = edges[:, :, 0].real.astype(np.int64)
+    upper_imag = edges[:, :, 0].imag.astype(np.int64)
+    lower_real = edges[:, :, 1].real.astype(np.int64)
+    lower_imag = edges[:, :, 1].imag.astype(np.int64)
+    w_real, w_imag = [], []
+    for a in range(2):
+        for b in range(2):
+            z_real = upper_real[:, a] * lower_real[:, b] + upper_imag[:, a] * lower_imag[:, b]
+            z_imag = upper_imag[:, a] * lower_real[:, b] - upper_real[:, a] * lower_imag[:, b]
+            w_real.append(sat((z_real + (1 << 5)) >> 6, TONE_WIDTH))
+            w_imag.append(sat((z_imag + (1 << 5)) >> 6, TONE_WIDTH))
+    return np.stack(w_real, axis=1), np.stack(w_imag, axis=1)
+
+
 def tree_stages(nedge):
     """TL: adder tree stages over NEDGE terms."""
     return -(-int(np.ceil(np.log2(nedge))) // 2)

@@ -33,7 +33,7 @@ that is not listed is not modelled.
 | dt_fe | samples, skew interpolator, DC, gain and Gram-Schmidt loops | `fe_los`, `fe_power` |
 | dt_cdc | FFT, bank multiply, IFFT, band-edge bins, bank swap and acknowledge | |
 | dt_cdg | bank writes and swap requests, restart on load | `cdg_busy` |
-| dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
+| dt_cde | tone matrix, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | tone matrix and determinant, coherence test of weak blocks, smoothing with its half-symbol wrap about the loop centre, interpolator with its seam sample, recentering target and direction, loop centre, lock windows and `tr_lock`, PI timing loop with its pending window and integrator rail, and `synth_freq` | |
 | dt_mimo | butterfly filter, history edit at a recentering move | |
 | dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |

@@ -35,6 +35,8 @@ TEST_CI_P16 := dv/tests/test_top_e2e.py::test_qpsk_cd_fixed_p16 \
                dv/tests/test_top_carrier.py::test_cycle_slips_corrected_at_pilot[qpsk] \
                dv/tests/test_top_carrier.py::test_swapped_inputs_dd[qam16_iq] \
                dv/tests/test_top_acq.py::test_acquisition_sequence_p16[cd_m6800] \
+               dv/tests/test_top_cd_sign.py::test_cd_sign_p16[m1500] \
+               dv/tests/test_top_cd_sign.py::test_cd_sign_p16[m1500_conj] \
                dv/tests/test_top_acq.py::test_sequencer_timeouts \
                dv/tests/test_top_acq.py::test_access_after_each_reset \
                dv/tests/test_top_apb.py::test_registers_reset_access_and_errors \

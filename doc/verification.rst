@@ -1528,6 +1528,20 @@ white noise at an Es/N0 of 10 dB, the 8-bit ADC) and the model of dt_cdc
 with a unity bank. One scan at ``B = 6`` must end within one refine step
 (``20*P/64`` ps/nm) of the channel's dispersion.
 
+Two further tests of that file run one scan each at ``P = 64``, ``B = 6``
+and the reset flat ratio ``R = 32``, and compare the clock, ``cde_fail``
+and ``cde_cd_value`` with the model. ``test_cde_scan_under_dgd`` takes the
+band-edge blocks of an emulator field (DP-QPSK at an Es/N0 of 12 dB, 15 ps
+of DGD with the principal states at 45 degrees to the lanes), sampled at
+two samples per symbol into 8-bit lanes and passed through the models of
+dt_fe and dt_cdc. Eight cases from -9,900 to +9,700 ps/nm with offsets
+within ±2.3 GHz must end without ``cde_fail`` and within one coarse step
+(200 ps/nm) of the fiber. With two polarizations of equal power the summed
+clock tone fades to ``cos(pi*Rs*DGD)`` at any SOP, so the angle of the
+principal states is as bad as any. ``test_cde_noise_only_is_flat`` takes
+four seeds of Gaussian lanes of 28 LSB, the level of a signal, and the scan
+must end with ``cde_fail`` set.
+
 The CD metric is too flat at ``P = 4`` for the scan to find the channel's CD
 or pass its flatness check, so ``test_cd_scan_p4`` holds the scan to the
 model only. The ``P = 4`` builds are compiled at ``-O0`` (``dv/tb/tbrun.py``),
@@ -2812,6 +2826,17 @@ field and the sent symbols gives principal-state delays of -7.493 and
 the half phase slope of the response's determinant within 0.02 ps of zero,
 and the PDL as the ratio of its singular values, at 0, 3 and 6 dB.
 
+The emulator writes the fiber as ``exp(+j*pi*lambda^2*D*f^2/c)``, the
+transfer in the receiver's convention of a baseband ``exp(+j*2*pi*f*t)`` with
+FREQ_OFFSET positive for a carrier above the local oscillator, so a positive
+``D`` delays the lower frequencies. ``test_emu_truth.py`` (``make test``)
+fits the response of a field at -4,000 and +4,000 ps/nm with the carrier
+1.5 GHz above the oscillator, taken back to the transmit carrier, and finds
+a group delay of 0.012 ps at the carrier and a delay slope within 0.01% of
+``-lambda^2*D/c``, with the arrivals unchanged. A test of the CD timing truths
+subtracts the shift of the compensated stream at the carrier, which is then
+``-lambda^2*D*f_c/c`` toward earlier samples.
+
 The recorder also writes ``eqa_out_power`` at every change, and the RDE
 entry test forms it from the recorded dt_mimo words and decides every CMA
 exit from it as the sequencer does.
@@ -2932,6 +2957,14 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
    * - ``test_negative_cd_scan_iq_swap``
      - +2,100 ps/nm with both polarizations IQ-swapped, CD scanned
      - scan within 200 ps/nm of -2,100, CONJ set, lock
+   * - ``test_cd_sign_p16[m1500]``, ``[m1500_conj]``
+     - a fiber of -1,500 ps/nm scanned with the loop on, then CD_FIXED with
+       CD_SET at -1,500; the second case with both polarizations
+       IQ-swapped and the scan alone
+     - CDE_RESULT.CD within 200 ps/nm of -1,500 (+1,500 conjugated),
+       CD_CHANNEL within 200 ps/nm of -1,500, CONJ as sent, lock with
+       CD_SET -1,500 within 24,000 clocks and CD_APPLIED and CD_CHANNEL
+       -1,500, BER below 1e-4, stages match
    * - ``test_coarse_offset_edge_locks``
      - +-2.5 and +-2.45 GHz, in DP-QPSK at 12 dB and in DP-16QAM at the
        Es/N0 of a BER of 2e-2
@@ -4877,6 +4910,20 @@ model, and the superframes that it names.
    * - ``test_protection_switch_to_new_cd``
      - loss of light in mid-superframe at +5,600 ps/nm, return at -7,600
      - as the ``P = 16`` test of section 8.2
+   * - ``test_acquisition_requirement_channel``, eight seeds
+     - the channel of ``test_requirement_channel[qpsk]`` at the DP-QPSK
+       operating point (theory for 1e-3 plus 0.5 dB), signal after a dark
+       start as in ``make acq``
+     - first LLR within 24,000 clocks of the signal, LOCKED at the end
+   * - ``test_cd_scan_under_dgd[p8300]``, ``[m6100]``
+     - +8,300 and -6,100 ps/nm, 15 ps of static DGD with the principal
+       states at 45 degrees to the lanes, Es/N0 12 dB
+     - first scan without FAIL and within 200 ps/nm of the fiber, lock
+       with RETRY_COUNT zero
+   * - ``test_top_cd_sign.py::test_cd_sign_p64``, three cases
+     - -4,000 and +4,000 ps/nm, and +4,000 with both polarizations
+       IQ-swapped, as ``test_cd_sign_p16`` (section 8.2)
+     - as ``test_cd_sign_p16``
 
 The equalizer loop in DD is measured at ``P = 64`` by the unit tests
 ``test_eq_unit.py::test_dd_loop_latency`` and ``test_loop_latency``, which

@@ -14,6 +14,7 @@ from tbcheck import (REG, Sizes, ctrl, events, format_mismatches, log, make_stim
 CD_TOLERANCE = 200.0
 ACQ_LIMIT = 24000
 EQ_MU = {16: 6, 64: 7}
+RUN_TIMEOUT = 3600                       # s, two P = 64 acquisitions
 
 STATE_MASK = (1 << REG["DT_STAT_STATE_W"]) - 1
 STATE_LOCKED = REG["DT_SEQ_LOCKED"]
@@ -51,7 +52,8 @@ def sign_run(tb_build, run_dir, sizes, cd_ps_nm, seed, conjugated):
                    log("CD_APPLIED"), log("CD_CHANNEL"), log("RETRY_COUNT"),
                    "wait_sof 2 %d" % (3 * sizes.n_word)]
     script += [log("STATUS"), "end"]
-    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks,
+                       timeout=RUN_TIMEOUT)
 
     marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
     locked = [int(fields[1], 16) & STATE_MASK == STATE_LOCKED

@@ -400,7 +400,9 @@ def split_pair(word):
 
 
 def float_bank(P, cd_value):
-    """Coefficients by slot from the float formula, independent of the model."""
+    """Coefficients by slot from the float formula, independent of the model,
+    and the inverse of the emulator's fiber at the bin frequencies."""
+    from emu.channel import cd_response
     N = 4 * P
     n = int(np.log2(N))
     k_turns = WAVELENGTH ** 2 * 1e-3 * (SAMPLE_RATE / N) ** 2 / (2 * LIGHT)
@@ -408,7 +410,9 @@ def float_bank(P, cd_value):
     for slot in range(N):
         k = bitrev(slot, n)
         f = k if k < 2 * P else k - N
-        slots[slot] = 1024 * np.exp(2j * np.pi * k_turns * cd_value * f * f)
+        slots[slot] = 1024 * np.exp(-2j * np.pi * k_turns * cd_value * f * f)
+        fiber = cd_response(f * SAMPLE_RATE / N, cd_value)
+        assert abs(slots[slot] * fiber - 1024) < 1e-6 * 1024
     return slots
 
 

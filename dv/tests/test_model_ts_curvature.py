@@ -16,10 +16,10 @@ ANGLE_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 
 # Residual CD ps/nm, carrier Hz, DGD ps, PDL dB
 CASES = {
-    "p300_p0g9":         (300, 0.9e9, 0, 0),
-    "m300_m2g5":         (-300, -2.5e9, 0, 0),
+    "m300_p0g9":         (-300, 0.9e9, 0, 0),
+    "p300_m2g5":         (300, -2.5e9, 0, 0),
     "zero_p1g5_pmd_pdl": (0, 1.5e9, 15, 3),
-    "p300_m2g5_pmd_pdl": (300, -2.5e9, 15, 3),
+    "m300_m2g5_pmd_pdl": (-300, -2.5e9, 15, 3),
 }
 
 
@@ -106,13 +106,14 @@ def _rotation(theta, phi):
 
 
 def channel(freq, residual, dgd_ps, pdl_db):
-    """Jones transfer at freq cycles per symbol from the local oscillator."""
+    """Jones transfer at freq cycles per symbol from the local oscillator, with
+    the residual CD in the fiber's sign, exp(+j pi lambda^2 R f^2 / c)."""
     beta = np.pi * WAVELENGTH**2 * residual * 1e-3 / LIGHT_SPEED * SYMBOL_RATE**2
     spread = dgd_ps * 1e-12 * SYMBOL_RATE
     pmd = np.diag([np.exp(-1j * np.pi * freq * spread), np.exp(1j * np.pi * freq * spread)])
     pdl = np.diag([1.0, 10 ** (-pdl_db / 20)])
     first = _rotation(0.4, 0.7)
-    return np.exp(-1j * beta * freq**2) * _rotation(1.1, 0.3) @ pdl @ first @ pmd @ first.conj().T
+    return np.exp(1j * beta * freq**2) * _rotation(1.1, 0.3) @ pdl @ first @ pmd @ first.conj().T
 
 
 def fitted_taps(residual, carrier, dgd_ps, pdl_db):
@@ -156,7 +157,7 @@ def test_delay_at_carrier(name):
     delay, curvature = engine(taps)
     term = curvature_term(curvature, freq_word)
     reference = carrier_delay(taps, carrier)
-    ideal_curvature = 2048 * WAVELENGTH**2 * residual * 1e-3 * SYMBOL_RATE**2 / LIGHT_SPEED
+    ideal_curvature = -2048 * WAVELENGTH**2 * residual * 1e-3 * SYMBOL_RATE**2 / LIGHT_SPEED
     print(f"{name}: F {freq_word} E {delay} b {curvature} (ideal {ideal_curvature:.0f}) "
           f"q {term} reference {reference:+.1f} error {(delay - term - reference) / 16:+.3f}/64")
 

@@ -609,7 +609,7 @@ def test_timestamp_frequency_offset(tb_build, run_dir, case):
 STAMP_RESIDUAL = {"p300_p1p5": (1500.0, 1200,   1.5e9,    2311),
                   "m300_m2p0": (1500.0, 1800,   -2.0e9,   2312)}
 RESIDUAL_FRAMES = 6
-CURVATURE_PER_PS_NM = 10.756             # b per ps/nm of residual CD
+CURVATURE_PER_PS_NM = -10.756            # b per ps/nm of residual CD
 DD_MODE = 3
 
 

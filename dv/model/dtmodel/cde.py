@@ -16,6 +16,7 @@ COARSE_COUNT   = 101
 REFINE_COUNT   = 21
 PARALLEL       = 4
 FLAT_SCALE     = 1616
+FLAT_FLOOR     = 1 << 13
 STORE_LOG2     = 6
 BIAS_FILE      = "dt_cde_bias.vh"
 
@@ -65,7 +66,7 @@ class Cde:
 
     def phasors(self, n):
         j = np.arange(self.nedge)
-        theta = (int(n) * (2 * j - self.nedge) * RAMP_STEP) % (1 << 24)
+        theta = (int(n) * (self.nedge - 2 * j) * RAMP_STEP) % (1 << 24)
         index = ((theta + (1 << 15)) >> 16) % 256
         return self.cos[index], self.sin[index]
 
@@ -76,7 +77,7 @@ class Cde:
         a_imag = (w_real * s + w_imag * c).sum(axis=2)
         a_real = (a_real + (1 << 13)) >> 14
         a_imag = (a_imag + (1 << 13)) >> 14
-        q = ((a_real * a_real + a_imag * a_imag).sum(axis=1) + (1 << 15)) >> 16
+        q = ((a_real * a_real + a_imag * a_imag).sum(axis=1) + (1 << 7)) >> 8
         return int(q.sum())
 
     def _phase(self, w_real, w_imag, candidates):
@@ -105,7 +106,8 @@ class Cde:
         peak = int(np.argmax(metrics))
         n_c = coarse_n[peak]
         detail = {"coarse": metrics, "n_c": n_c}
-        if FLAT_SCALE * metrics[peak] < ratio * sum(metrics):
+        total = sum(metrics)
+        if ratio and (FLAT_SCALE * metrics[peak] < ratio * total or total < FLAT_FLOOR):
             done = t_c + 13 + self.tl
             if last_cycle is not None and done > last_cycle:
                 return None

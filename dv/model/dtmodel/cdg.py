@@ -43,6 +43,11 @@ def coefficient(gain, f_squared):
     return int(sat((x + 8) >> 4, 12)), int(sat((y + 8) >> 4, 12))
 
 
+def fill_gain(k, cd_value):
+    """G = (-K * D) mod 2^40, so that the bank turns bin k by -K_P D f^2."""
+    return (-k * int(cd_value)) & MASK40
+
+
 def pack_coefficient(real, imag):
     return ((imag & 0xFFF) << 12) | (real & 0xFFF)
 
@@ -55,7 +60,7 @@ class Cdg:
 
     def bank_pairs(self, cd_value):
         """cdg_bank_data of every pair a for a signed dispersion value."""
-        gain = (self.k * int(cd_value)) & MASK40
+        gain = fill_gain(self.k, cd_value)
         words = []
         for pair in range(2 * self.P):
             k0 = bitrev(2 * pair, self.bits)
@@ -66,7 +71,7 @@ class Cdg:
 
     def natural_bank(self, cd_value):
         """Complex coefficients by natural bin, for the float comparison."""
-        gain = (self.k * int(cd_value)) & MASK40
+        gain = fill_gain(self.k, cd_value)
         out = np.zeros(4 * self.P, dtype=complex)
         for k in range(4 * self.P):
             f = k if k < 2 * self.P else k - 4 * self.P

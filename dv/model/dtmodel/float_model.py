@@ -71,11 +71,11 @@ def fe_loop_fit(floated, fixed, block=64):
 
 
 def cd_bank(P, cd_value):
-    """Ideal bank by natural bin, exp(+j 2 pi K_P D f^2)."""
+    """Ideal bank by natural bin, exp(-j 2 pi K_P D f^2)."""
     N = 4 * P
     k = np.arange(N)
     f = np.where(k < 2 * P, k, k - N)
-    return np.exp(2j * np.pi * cdg_fixed.k_turns(P) * cd_value * f * f)
+    return np.exp(-2j * np.pi * cdg_fixed.k_turns(P) * cd_value * f * f)
 
 
 def cdc_float(fe_x, fe_y, bank):
@@ -188,7 +188,7 @@ def synthetic_adc(P, words, cd_value, esn0_db, mod16=False, seed=1, scale=40.0):
                                                             * (np.abs(freq) - (1 - rolloff) / 2)))),
                                   0.0))
     bins = np.fft.fftfreq(fine) * fine / (fine / (4 * P))
-    dispersion = np.exp(-2j * np.pi * cdg_fixed.k_turns(P) * cd_value * bins ** 2)
+    dispersion = np.exp(2j * np.pi * cdg_fixed.k_turns(P) * cd_value * bins ** 2)
     lanes = []
     sigma = np.sqrt(10 ** (-esn0_db / 10) / 2)
     for pol in range(2):

@@ -3,6 +3,7 @@
 // ============================================================================
 module dt_cde_sat_chk #(
     parameter int NCAND    = 4,
+    parameter int NENT     = 4,
     parameter int A_FULL_W = 38,
     parameter int A_W      = 24,
     parameter int A_SHIFT  = 14,
@@ -28,12 +29,17 @@ module dt_cde_sat_chk #(
   always_ff @(posedge clk) if (age < 4) age <= age + 1;
 
   genvar c;
+  genvar e;
   generate
     for (c = 0; c < NCAND; c++) begin : g_cand
-      a_round_fits :
-      assert property (@(posedge clk) age >= 4 |->
-          rounded($past(dt_cde.g_cand[c].a_re)) == longint'(dt_cde.g_cand[c].a_rnd_re_q) &&
-          rounded($past(dt_cde.g_cand[c].a_im)) == longint'(dt_cde.g_cand[c].a_rnd_im_q));
+      for (e = 0; e < NENT; e++) begin : g_ent
+        a_round_fits :
+        assert property (@(posedge clk) age >= 4 |->
+            rounded($past(dt_cde.g_cand[c].g_ent[e].a_re)) ==
+                longint'(dt_cde.g_cand[c].g_ent[e].a_rnd_re_q) &&
+            rounded($past(dt_cde.g_cand[c].g_ent[e].a_im)) ==
+                longint'(dt_cde.g_cand[c].g_ent[e].a_rnd_im_q));
+      end
     end
   endgenerate
 
@@ -47,6 +53,7 @@ endmodule
 
 bind dt_cde dt_cde_sat_chk #(
     .NCAND    (CDE_NCAND),
+    .NENT     (CDE_NENT),
     .A_FULL_W (A_FULL_W),
     .A_W      (CDE_A_W),
     .A_SHIFT  (CDE_A_SHIFT),

@@ -103,7 +103,7 @@ following table in the order they are applied.
 
 | impairment | model |
 |---|---|
-| chromatic dispersion | `exp(-j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier |
+| chromatic dispersion | `exp(+j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier, so a positive `D` delays the lower frequencies |
 | first-order PMD | principal states rotated by an angle, delayed by -DGD/2 and +DGD/2 |
 | PDL | power ratio in dB between two axes at an angle |
 | SOP rotation | Jones rotation at half the given Stokes rate in rad/s |
@@ -115,6 +115,11 @@ The `garbled_trainings` setting names superframes, by the numbers that
 sent as random points at the training's level from a generator of their
 own. The symbols on the pilot grid, the payload and every other draw are
 those of the same seed without it.
+
+The field is written as I + jQ of a baseband `exp(+j 2 pi f t)`, and a
+positive frequency offset places the carrier above the local oscillator.
+This is the convention of the receiver's FREQ_OFFSET register, in which a
+fiber of positive dispersion has the group delay `-lambda^2 D f / c`.
 
 The `pattern` setting replaces the superframes by an unmodulated stream:
 `constant` sends one QPSK point, and `dotting` turns it by a half turn per

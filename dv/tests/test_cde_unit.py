@@ -19,7 +19,7 @@ import unitrun  # noqa: E402
 BUILD = Path(os.environ.get("DT_CDE_BUILD", REPO / "build" / "cde_unit"))
 ACCURACY_BUILD = REPO / "build" / "cde_accuracy"
 HARNESS = REPO / "dv" / "unit" / "cde" / "tb_cde.sv"
-RTL = sorted((REPO / "rtl" / "units").glob("dt_cde*.v"))
+RTL = sorted((REPO / "rtl" / "units").glob("dt_cde*.v")) + [REPO / "rtl" / "common" / "dt_ram_1p.v"]
 CHECKERS = [REPO / "dv" / "checkers" / "dt_cde_chk.sv"]
 INCLUDES = [REPO / "rtl" / "include" / name for name in ("dt_params.vh", "dt_cde.vh",
                                                          "dt_cde_bias.vh")]
@@ -229,12 +229,12 @@ def channel_edges(size, cd_ps_nm, offset_hz, seed, words, esn0_db=10.0):
 
 
 # One scan on 64 blocks spreads by about three refine steps at P = 64 and by
-# about thirty at P = 16, so most cases miss the one-step target. The P = 64
-# figures come from an earlier run, the P = 16 figures from the current design.
+# about twenty at P = 16, so most cases miss the one-step target. The figures
+# come from the tone-matrix metric in the fiber's sign.
 ACCURACY_ISSUES = {
-    64: "P = 64: errors -90 to +80 ps/nm over the eleven cases (RMS 57, mean -4), three of "
-        "eleven within the 20 ps/nm refine step",
-    16: "P = 16: errors -306 to +205 ps/nm (RMS 174, mean -42), none of eleven within the "
+    64: "P = 64: errors -105 to +90 ps/nm over the eleven cases (RMS 61, mean -22), three "
+        "of eleven within the 20 ps/nm refine step",
+    16: "P = 16: errors -232 to +98 ps/nm (RMS 112, mean -30), one of eleven within the "
         "5 ps/nm refine step; each edge holds 12 bins",
 }
 

@@ -127,10 +127,26 @@ def ctrl(run=True, mod16=False, cd_fixed=True, tr_loop=False, dp_reset=False):
 
 FRAME_LOCK_BIT = 1 << REG["DT_STAT_FRAME_LOCK"]
 
+# At P = 16 a band edge holds 12 bins, and the tone-matrix metric of a clean
+# signal peaks less than twice above the mean of the coarse metrics, so the
+# scans of that size lower the flat ratio from its reset value of 32/16. The
+# model puts noise alone at 17 to 19/16 and a clean signal at Es/N0 9 to
+# 12 dB at 20 to 27/16 of the mean.
+SCAN_FLAT_RATIO = {16: 20}
+SCAN_BLOCKS = 6
+
+
+def scan_setup(P):
+    """CDE_CFG lines for a scan at size P, none where the reset value holds."""
+    if P not in SCAN_FLAT_RATIO:
+        return []
+    return [write("CDE_CFG", (SCAN_FLAT_RATIO[P] << 8) | SCAN_BLOCKS)]
+
 
 def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=60000,
-                       los_threshold=None, eq_mu=6, tr_loop=False, setup=()):
-    """Configure, start the sequencer and wait for frame lock."""
+                       los_threshold=None, eq_mu=6, tr_loop=False, setup=(), P=16):
+    """Configure, start the sequencer and wait for frame lock. Without a CD
+    the sequencer scans with the flat ratio of size P."""
     # The CMA step's reset value suits the product size. A block of P = 16
     # symbols sums a quarter of the gradient terms, so it takes a step one
     # binade larger to converge within the acquisition budget.
@@ -139,6 +155,8 @@ def acquisition_script(cd_ps_nm=None, mod16=False, synth_latency=4, lock_limit=6
         lines.append(write("FE_LOS", los_threshold))
     if cd_ps_nm is not None:
         lines.append(write("CD_SET", int(round(cd_ps_nm)) & 0xFFFF))
+    else:
+        lines += scan_setup(P)
     lines += list(setup)
     lines.append(write("CTRL", ctrl(mod16=mod16, cd_fixed=cd_ps_nm is not None,
                                     tr_loop=tr_loop)))

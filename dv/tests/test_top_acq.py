@@ -10,7 +10,8 @@ import emu
 import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, ctrl, events, format_mismatches,
                      log, make_stimulus, measure_ber, model_mismatches, poll, read, read_axis,
-                     read_truth, save_report, signed, state_dwell, superframes, switch_stimulus,
+                     read_truth, save_report, scan_setup, signed, state_dwell, superframes,
+                     switch_stimulus,
                      trace, tuser_fields, watch, write, SEQ_STATES, FRAME_LOCK_BIT)
 from dtmodel.params import Params
 from dtmodel.theory import esn0_for_ber, implementation_penalty
@@ -111,7 +112,8 @@ def acquisition_run(tb_build, run_dir, sizes, name, channel=None, ppm=0.0, tr_lo
                                      latency=4, **clock)
     script = ["los %d -1" % LIGHT_LOST,
               write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P]),
-              write("FE_LOS", LOS_THRESHOLD), write("CTRL", ctrl(cd_fixed=False, tr_loop=tr_loop)),
+              write("FE_LOS", LOS_THRESHOLD)] + scan_setup(sizes.P) + [
+              write("CTRL", ctrl(cd_fixed=False, tr_loop=tr_loop)),
               "wait_until %d" % DARK_CLOCKS, "los 0 -1", "mark signal",
               trace("STATUS", STATE_MASK, STATE_LOCKED, bound), "mark locked",
               "wait_beats 1 %d" % (2 * sizes.n_word),
@@ -227,7 +229,7 @@ def protection_switch_run(tb_build, run_dir, sizes, seed, cd_before, cd_after, r
     switch_stimulus(run_dir, sizes, switched, n_clocks, seed, start_symbol=5000)
 
     script = acquisition_script(None, lock_limit=lock_limit, los_threshold=LOS_THRESHOLD,
-                                eq_mu=eq_mu)
+                                eq_mu=eq_mu, P=sizes.P)
     script += ["wait_sof 2 %d" % (3 * sizes.n_word),
                "los %d 60" % LIGHT_LOST, "wait %d" % (2 * sizes.n_word), log("STATUS"),
                "los 0 -1", "mark switched",

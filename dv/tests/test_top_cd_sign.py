@@ -6,8 +6,8 @@ import pytest
 import emu
 import tbrun
 from tbcheck import (REG, Sizes, ctrl, events, format_mismatches, log, make_stimulus,
-                     measure_ber, model_mismatches, poll, read_axis, save_report, signed,
-                     superframes, write)
+                     measure_ber, model_mismatches, poll, read_axis, save_report, scan_setup,
+                     signed, superframes, write)
 
 # A scan result may be off by the product's coarse step, a residual that the
 # equalizer takes up at every size
@@ -38,8 +38,8 @@ def sign_run(tb_build, run_dir, sizes, cd_ps_nm, seed, conjugated):
                                      latency=4, **adc)
 
     # Scan
-    script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P]),
-              write("CTRL", ctrl(cd_fixed=False, tr_loop=True)), "mark scan_start",
+    script = [write("TR_CFG", 0x0484), write("EQ_CFG", EQ_MU[sizes.P])] + scan_setup(sizes.P)
+    script += [write("CTRL", ctrl(cd_fixed=False, tr_loop=True)), "mark scan_start",
               poll("STATUS", STATE_MASK, STATE_LOCKED, ACQ_LIMIT), "mark scan_locked",
               log("CDE_RESULT"), log("CD_APPLIED"), log("CD_CHANNEL"), log("FSYNC_STAT"),
               "wait_sof 2 %d" % (3 * sizes.n_word)]

@@ -40,7 +40,7 @@ def run_end_to_end(tb_build, run_dir, sizes, config, seed, cd_fixed, adc=None,
     info, adc_config = make_stimulus(run_dir, sizes, config, n_clocks, seed, **settings)
     script = acquisition_script(config.cd_ps_nm if cd_fixed else None, config.mod16,
                                 synth_latency=settings["latency"], lock_limit=limit,
-                                eq_mu=EQ_MU[sizes.P])
+                                eq_mu=EQ_MU[sizes.P], P=sizes.P)
     script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * sizes.n_word),
                log("STATUS"), log("CD_APPLIED"), log("CDE_RESULT"), log("FSYNC_STAT"),
                log("DROP_COUNT"), "end"]

@@ -99,7 +99,7 @@ def locked_run(tb_build, run_dir, config, seed, cd_set, tr_loop=True, ppm=0.0, s
         tb_build, run_dir, config, seed, cd_set, tr_loop, ppm, steps, phase, start_symbol,
         adc, extra_clocks, frames_after, sizes)
     script = acquisition_script(cd_set, config.mod16, lock_limit=LOCK_LIMIT, tr_loop=tr_loop,
-                                setup=setup, eq_mu=eq_mu)
+                                setup=setup, eq_mu=eq_mu, P=sizes.P)
     script += list(after_lock)
     script += ["wait_sof %d %d" % (frames_after + 1, (frames_after + 2) * sizes.n_word)]
     script += [log(name) for name in LOGGED] + ["end"]
@@ -701,7 +701,7 @@ def reacquisition_script(count, cd_ps_nm, sizes=SIZES, eq_mu=6):
     With no CD given, every attempt scans for it."""
     running = ctrl(cd_fixed=cd_ps_nm is not None, tr_loop=True)
     lines = acquisition_script(cd_ps_nm, lock_limit=LOCK_LIMIT, tr_loop=True,
-                               los_threshold=LOS_THRESHOLD, eq_mu=eq_mu)
+                               los_threshold=LOS_THRESHOLD, eq_mu=eq_mu, P=sizes.P)
     lines += ["wait_sof 3 %d" % (4 * sizes.n_word)]
     for number in range(count):
         if number % 2 == 0:

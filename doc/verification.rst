@@ -5980,6 +5980,23 @@ The targets and sign-off checks below are not met.
 
 The weaknesses below were found by analysis or review and are not fixed.
 
+* At ``P = 16`` the flat test of the CD scan barely separates a signal from
+  noise. On the model with emulator fields, the coarse peak of a clean
+  DP-QPSK signal at an Es/N0 of 9 to 12 dB lies at 20.2 to 27.0/16 of the
+  mean, with or without 15 ps of DGD, and that of noise alone at 17.4 to
+  19.1/16 (16 seeds of Gaussian lanes of 28 LSB). The ``P = 16`` tests scan
+  at a ratio of 20/16, so a weak signal can end flat and retry, and noise
+  can pass now and then. At ``P = 64`` the eight cases of
+  ``test_cde_unit.py::test_cde_scan_under_dgd`` peak at 38.6 to 71.8/16 and
+  the four noise seeds at 17.7 to 18.9/16 (``make test``).
+
+* ``test_top_release.py::test_cd_scan_under_dgd`` has two seeds. With the
+  summed metric, before the tone matrix, both ended their first scan without
+  FAIL on the release build and failed on the sign alone, because that
+  metric failed the flat test on about half of the seeds. The fault is shown
+  by the unit test, where three of the eight cases ended flat on that
+  design.
+
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,
   ``dt_rx.v`` with 608 and ``dt_ctl_regs.v`` with 604 (lines that are

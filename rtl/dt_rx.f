@@ -62,6 +62,7 @@ rtl/units/dt_foe_sincos_rom.v
 rtl/units/dt_fsync.v
 rtl/units/dt_fsync_heap.v
 rtl/units/dt_fsync_quad.v
+rtl/units/dt_fsync_lag.v
 rtl/units/dt_fsync_srch.v
 rtl/units/dt_fsync_ts.v
 rtl/units/dt_mimo.v

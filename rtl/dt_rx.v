@@ -137,6 +137,9 @@ module dt_rx (
   wire                       fsync_conj;
   wire [                3:0] fsync_quad;
   wire                       fsync_quad_valid;
+  wire                       fsync_move;
+  wire                       fsync_move_row;
+  wire                       fsync_move_dir;
   wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
@@ -406,6 +409,9 @@ module dt_rx (
       .fsync_tag     (fsync_tag),
       .fsync_swap    (fsync_swap),
       .fsync_conj    (fsync_conj),
+      .fsync_move    (fsync_move),
+      .fsync_move_row(fsync_move_row),
+      .fsync_move_dir(fsync_move_dir),
       .foe_phasor    (foe_phasor),
       .cpr_eq_valid  (cpr_eq_valid),
       .cpr_test_phase(cpr_test_phase),
@@ -469,6 +475,9 @@ module dt_rx (
       .fsync_conj      (fsync_conj),
       .fsync_quad      (fsync_quad),
       .fsync_quad_valid(fsync_quad_valid),
+      .fsync_move      (fsync_move),
+      .fsync_move_row  (fsync_move_row),
+      .fsync_move_dir  (fsync_move_dir),
       .fsync_ts        (fsync_ts),
       .fsync_ts_valid  (fsync_ts_valid),
       .fsync_found     (fsync_found),

@@ -39,6 +39,9 @@ module dt_eqa_chk #(
     input logic                    ctl_eq_init,
     input logic                    sing_fire,
     input logic                    shift_apply,
+    input logic                    row_apply,
+    input logic                    row_sel,
+    input logic                    row_dir,
     input logic                    eqa_shift_req,
     input logic                    eqa_shift_dir,
     input logic                    tr_shift_ack,
@@ -159,11 +162,13 @@ module dt_eqa_chk #(
 
   a_update_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_apply && !ctl_eq_init && !sing_fire && !shift_apply |=> h_all == $past(h_expected));
+      upd_apply && !ctl_eq_init && !sing_fire && !shift_apply && !row_apply
+      |=> h_all == $past(h_expected));
 
   a_bus_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= 1 && !ctl_eq_init && !shift_apply |=> eqa_taps == $past(bus_expected));
+      since_reset >= 1 && !ctl_eq_init && !shift_apply && !row_apply
+      |=> eqa_taps == $past(bus_expected));
 
   // ==========================================================================
   // Singular reinitialization
@@ -253,6 +258,53 @@ module dt_eqa_chk #(
       shift_apply == (tr_shift_ack && pending && !ctl_eq_init));
 
   // ==========================================================================
+  // Row move
+  // ==========================================================================
+  // Two positions in the named row, h'[m] = h[m+2] in direction 1 and
+  // h'[m] = h[m-2] in direction 0, the other row unchanged
+  function automatic logic [NPART*HINT_W-1:0] row_taps_int(input logic [NPART*HINT_W-1:0] h,
+                                                          input logic sel, input logic dir);
+    logic [NPART*HINT_W-1:0] out;
+    out = h;
+    for (int k = 0; k < NPART; k++) begin
+      int tap;
+      tap = (k / 2) % NTAP;
+      if ((k >= NPART / 2) == sel) begin
+        if (dir) out[k*HINT_W+:HINT_W] = (tap < NTAP - 2) ? h[(k+4)*HINT_W+:HINT_W] : '0;
+        else out[k*HINT_W+:HINT_W] = (tap > 1) ? h[(k-4)*HINT_W+:HINT_W] : '0;
+      end
+    end
+    return out;
+  endfunction
+
+  function automatic logic [NPART*TAP_W-1:0] row_taps_bus(input logic [NPART*TAP_W-1:0] taps,
+                                                          input logic sel, input logic dir);
+    logic [NPART*TAP_W-1:0] out;
+    out = taps;
+    for (int k = 0; k < NPART; k++) begin
+      int tap;
+      tap = (k / 2) % NTAP;
+      if ((k >= NPART / 2) == sel) begin
+        if (dir) out[k*TAP_W+:TAP_W] = (tap < NTAP - 2) ? taps[(k+4)*TAP_W+:TAP_W] : '0;
+        else out[k*TAP_W+:TAP_W] = (tap > 1) ? taps[(k-4)*TAP_W+:TAP_W] : '0;
+      end
+    end
+    return out;
+  endfunction
+
+  a_row_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_apply |-> !ctl_eq_init && !shift_apply && !sing_fire);
+
+  a_row_internal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_apply |=> h_all == row_taps_int($past(h_all), $past(row_sel), $past(row_dir)));
+
+  a_row_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_apply |=> eqa_taps == row_taps_bus($past(bus_expected), $past(row_sel), $past(row_dir)));
+
+  // ==========================================================================
   // Curvature valid bit
   // ==========================================================================
   a_curv_valid_rise :
@@ -302,6 +354,9 @@ bind dt_eqa dt_eqa_chk #(
     .ctl_eq_init  (ctl_eq_init),
     .sing_fire    (u_sing.sing_fire),
     .shift_apply  (u_ctr.shift_apply),
+    .row_apply    (u_ctr.row_apply),
+    .row_sel      (u_ctr.row_sel),
+    .row_dir      (u_ctr.row_dir),
     .eqa_shift_req(eqa_shift_req),
     .eqa_shift_dir(eqa_shift_dir),
     .tr_shift_ack (tr_shift_ack),

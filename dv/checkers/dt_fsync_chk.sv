@@ -21,6 +21,7 @@ module dt_fsync_chk #(
     input logic                 fsync_swap,
     input logic                 fsync_conj,
     input logic                 fsync_quad_valid,
+    input logic                 fsync_move,
     input logic                 fsync_ts_valid,
     input logic                 ts_take,
     input logic                 eqa_curv_valid,
@@ -151,6 +152,48 @@ module dt_fsync_chk #(
   a_quad_once :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_quad_valid |-> !quad_sent);
 
+  // ==========================================================================
+  // Row moves and the miss count
+  // ==========================================================================
+  int unsigned moves;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) moves <= 0;
+    else if (!fsync_found) moves <= 0;
+    else if (fsync_move) moves <= moves + 1;
+  end
+
+  a_move_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fsync_move |=> !fsync_move);
+
+  a_move_before_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_move |-> fsync_found && !fsync_lock && !fsync_quad_valid);
+
+  a_move_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) fsync_move |-> moves < 2);
+
+  // Both checks of a training fall before the next training word, and the
+  // training adds at most one
+  int unsigned miss_adds;
+  logic [7:0] miss_before;
+  wire training_word = fsync_valid && tag_valid && tag_index == '0;
+  wire miss_add = fsync_miss_count > miss_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_before <= '0;
+      miss_adds   <= 0;
+    end else begin
+      miss_before <= fsync_miss_count;
+      if (training_word) miss_adds <= miss_add ? 1 : 0;
+      else if (miss_add) miss_adds <= miss_adds + 1;
+    end
+  end
+
+  a_miss_once_per_training :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_adds <= 1);
+
   a_ts_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_ts_valid |=> !fsync_ts_valid);
 
@@ -185,6 +228,7 @@ bind dt_fsync dt_fsync_chk #(
     .fsync_swap      (fsync_swap),
     .fsync_conj      (fsync_conj),
     .fsync_quad_valid(fsync_quad_valid),
+    .fsync_move      (fsync_move),
     .fsync_ts_valid  (fsync_ts_valid),
     .ts_take         (ts_take),
     .eqa_curv_valid  (eqa_curv_valid),

@@ -86,8 +86,11 @@ localparam integer DT_FS_THR       = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_D
                                     / DT_FS_THR_DEN;
 localparam integer DT_FS_MISS_MAX  = 3;
 
-// ---- Quadrant ----------------------------------------------------------------------
+// ---- Quadrant and lag ----------------------------------------------------------------
 localparam integer DT_FS_QSUM_W    = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
+localparam integer DT_FS_AMP_W     = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
+localparam integer DT_FS_MAG_W     = 2 * DT_FS_QSUM_W;
+localparam integer DT_FS_MOVE_MAX  = 2;
 
 // ---- Timestamp ----------------------------------------------------------------------
 // dt_eqa reports the centroid of a word's taps this many clocks after the word

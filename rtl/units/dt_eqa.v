@@ -14,6 +14,9 @@ module dt_eqa (
     fsync_tag,
     fsync_swap,
     fsync_conj,
+    fsync_move,
+    fsync_move_row,
+    fsync_move_dir,
     foe_phasor,
     cpr_eq_valid,
     cpr_test_phase,
@@ -62,6 +65,9 @@ module dt_eqa (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire fsync_swap;
   input wire fsync_conj;
+  input wire fsync_move;
+  input wire fsync_move_row;
+  input wire fsync_move_dir;
   input wire [DT_PHASOR_BUS_W-1:0] foe_phasor;
   input wire cpr_eq_valid;
   input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
@@ -110,9 +116,12 @@ module dt_eqa (
   wire sing_fire;
   wire shift_apply;
   wire shift_skip;
+  wire row_apply;
+  wire row_sel;
+  wire row_dir;
   wire flush;
 
-  assign flush = ctl_eq_init | sing_fire | shift_apply;
+  assign flush = ctl_eq_init | sing_fire | shift_apply | row_apply;
 
   // Blocks filtered with the taps that an init or a reinit replaced do not
   // adapt afterwards
@@ -124,7 +133,7 @@ module dt_eqa (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_skip <= {RSKIP_W{1'b0}};
-    end else if (ctl_eq_init | sing_fire) begin
+    end else if (ctl_eq_init | sing_fire | row_apply) begin
       restart_skip <= RESTART_SKIP[RSKIP_W-1:0];
     end else if (restart_hold) begin
       restart_skip <= restart_skip - 1'b1;
@@ -466,6 +475,9 @@ module dt_eqa (
       .reinit       (sing_fire),
       .shift        (shift_apply),
       .shift_dir    (eqa_shift_dir),
+      .row_move     (row_apply),
+      .row_sel      (row_sel),
+      .row_dir      (row_dir),
       .in_valid     (grad_valid),
       .in_adapt     (grad_adapt),
       .in_mode      (s6_mode),
@@ -494,7 +506,7 @@ module dt_eqa (
       .eqa_taps    (eqa_taps),
       .ctl_eq_mode (ctl_eq_mode),
       .ctl_eq_init (ctl_eq_init),
-      .shift_apply (shift_apply),
+      .shift_apply (shift_apply | row_apply),
       .sing_fire   (sing_fire),
       .eqa_singular(eqa_singular)
   );
@@ -511,10 +523,16 @@ module dt_eqa (
       .ctl_eq_mode  (ctl_eq_mode),
       .ctl_eq_init  (ctl_eq_init),
       .tr_shift_ack (tr_shift_ack),
+      .fsync_move   (fsync_move),
+      .fsync_move_row(fsync_move_row),
+      .fsync_move_dir(fsync_move_dir),
       .eqa_shift_req(eqa_shift_req),
       .eqa_shift_dir(eqa_shift_dir),
       .shift_apply  (shift_apply),
-      .shift_skip   (shift_skip)
+      .shift_skip   (shift_skip),
+      .row_apply    (row_apply),
+      .row_sel      (row_sel),
+      .row_dir      (row_dir)
   );
 
   dt_eqa_cent #(
@@ -568,7 +586,9 @@ module dt_eqa (
 
   assign det_start = fsync_valid & fsync_tag[DT_TAG_VLD_BIT] &
                      (fsync_tag[DT_WIDX_W-1:0] == {DT_WIDX_W{1'b0}}) & ~ctl_eq_init & ~held;
-  assign move_step = !shift_apply ? {DT_CENT_W{1'b0}} : eqa_shift_dir ? -MOVE : MOVE;
+  // A row move shifts one row by a symbol, which is half a symbol of delay
+  assign move_step = shift_apply ? (eqa_shift_dir ? -MOVE : MOVE) :
+                     row_apply ? (row_dir ? -MOVE : MOVE) : {DT_CENT_W{1'b0}};
 
   dt_eqa_det #(
       .P        (P),

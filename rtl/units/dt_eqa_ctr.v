@@ -1,5 +1,5 @@
 // ============================================================================
-// dt_eqa_ctr.v : tap recentering handshake with dt_tr
+// dt_eqa_ctr.v : tap recentering handshake and row moves
 // ============================================================================
 module dt_eqa_ctr (
     clk,
@@ -8,10 +8,16 @@ module dt_eqa_ctr (
     ctl_eq_mode,
     ctl_eq_init,
     tr_shift_ack,
+    fsync_move,
+    fsync_move_row,
+    fsync_move_dir,
     eqa_shift_req,
     eqa_shift_dir,
     shift_apply,
-    shift_skip
+    shift_skip,
+    row_apply,
+    row_sel,
+    row_dir
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -25,10 +31,16 @@ module dt_eqa_ctr (
   input wire [1:0] ctl_eq_mode;
   input wire ctl_eq_init;
   input wire tr_shift_ack;
+  input wire fsync_move;
+  input wire fsync_move_row;
+  input wire fsync_move_dir;
   output reg eqa_shift_req;
   output reg eqa_shift_dir;
   output wire shift_apply;
   output wire shift_skip;
+  output wire row_apply;
+  output wire row_sel;
+  output wire row_dir;
 
   localparam [1:0] MODE_HOLD = 2'd0;
   localparam integer SETTLE_W = 8;
@@ -51,6 +63,30 @@ module dt_eqa_ctr (
                    (settle == {SETTLE_W{1'b0}}) & (late | early);
   assign shift_apply = tr_shift_ack & pending & ~ctl_eq_init;
   assign shift_skip = (skip != {SKIP_W{1'b0}});
+
+  // Row move, one clock later when a recentering move takes its clock
+  reg  row_held;
+  reg  row_held_sel;
+  reg  row_held_dir;
+  wire row_want = fsync_move | row_held;
+
+  assign row_apply = row_want & ~ctl_eq_init & ~shift_apply;
+  assign row_sel = row_held ? row_held_sel : fsync_move_row;
+  assign row_dir = row_held ? row_held_dir : fsync_move_dir;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_held     <= 1'b0;
+      row_held_sel <= 1'b0;
+      row_held_dir <= 1'b0;
+    end else begin
+      row_held <= fsync_move & shift_apply;
+      if (fsync_move) begin
+        row_held_sel <= fsync_move_row;
+        row_held_dir <= fsync_move_dir;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,16 +112,16 @@ module dt_eqa_ctr (
         pending <= 1'b0;
       end
 
-      if (shift_apply) begin
+      if (shift_apply | row_apply) begin
         settle <= DT_EQA_CTR_SETTLE[SETTLE_W-1:0];
-        skip   <= DT_EQA_CTR_SKIP[SKIP_W-1:0];
-      end else begin
-        if (settle != {SETTLE_W{1'b0}}) begin
-          settle <= settle - 1'b1;
-        end
-        if (skip != {SKIP_W{1'b0}}) begin
-          skip <= skip - 1'b1;
-        end
+      end else if (settle != {SETTLE_W{1'b0}}) begin
+        settle <= settle - 1'b1;
+      end
+
+      if (shift_apply) begin
+        skip <= DT_EQA_CTR_SKIP[SKIP_W-1:0];
+      end else if (skip != {SKIP_W{1'b0}}) begin
+        skip <= skip - 1'b1;
       end
     end
   end

@@ -8,6 +8,9 @@ module dt_eqa_upd (
     reinit,
     shift,
     shift_dir,
+    row_move,
+    row_sel,
+    row_dir,
     in_valid,
     in_adapt,
     in_mode,
@@ -36,6 +39,9 @@ module dt_eqa_upd (
   input wire reinit;
   input wire shift;
   input wire shift_dir;
+  input wire row_move;
+  input wire row_sel;
+  input wire row_dir;
   input wire in_valid;
   input wire in_adapt;
   input wire [1:0] in_mode;
@@ -105,7 +111,7 @@ module dt_eqa_upd (
       mu_n      <= 4'd0;
       mode_n    <= 2'd0;
       upd_apply <= 1'b0;
-    end else if (init | reinit | shift) begin
+    end else if (init | reinit | shift | row_move) begin
       count     <= 3'd0;
       upd_apply <= 1'b0;
     end else begin
@@ -161,6 +167,8 @@ module dt_eqa_upd (
       wire        [DT_EQA_HINT_W-1:0] h_pair;
       wire        [DT_EQA_HINT_W-1:0] h_moved;
       wire        [     DT_TAP_W-1:0] tap_moved;
+      wire        [DT_EQA_HINT_W-1:0] h_row;
+      wire        [     DT_TAP_W-1:0] tap_row;
       wire        [     DT_TAP_W-1:0] tap_next;
 
       // Bits below the rounding position are dropped
@@ -215,6 +223,8 @@ module dt_eqa_upd (
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= INIT;
         end else if (shift) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_moved;
+        end else if (row_move) begin
+          h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_row;
         end else if (reinit) begin
           h_all[gk*DT_EQA_HINT_W+:DT_EQA_HINT_W] <= h_pair;
         end else if (upd_apply) begin
@@ -237,6 +247,35 @@ module dt_eqa_upd (
         assign tap_moved = shift_dir ? bus_next[(gk+2)*DT_TAP_W+:DT_TAP_W] :
                                        bus_next[(gk-2)*DT_TAP_W+:DT_TAP_W];
       end
+
+      // Two tap positions down (direction 1) or up (direction 0) in the
+      // named row, the other row holds
+      localparam [0:0] IN_ROW_Y = (gk >= DT_EQA_NPART / 2);
+
+      wire row_hit = (row_sel == IN_ROW_Y);
+      wire [DT_EQA_HINT_W-1:0] h_down;
+      wire [DT_EQA_HINT_W-1:0] h_up;
+      wire [DT_TAP_W-1:0] tap_down;
+      wire [DT_TAP_W-1:0] tap_up;
+
+      if (TAP_POS < DT_NTAP - 2) begin : g_row_down
+        assign h_down = h_all[(gk+4)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        assign tap_down = bus_next[(gk+4)*DT_TAP_W+:DT_TAP_W];
+      end else begin : g_row_down_end
+        assign h_down = {DT_EQA_HINT_W{1'b0}};
+        assign tap_down = {DT_TAP_W{1'b0}};
+      end
+
+      if (TAP_POS > 1) begin : g_row_up
+        assign h_up = h_all[(gk-4)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        assign tap_up = bus_next[(gk-4)*DT_TAP_W+:DT_TAP_W];
+      end else begin : g_row_up_end
+        assign h_up = {DT_EQA_HINT_W{1'b0}};
+        assign tap_up = {DT_TAP_W{1'b0}};
+      end
+
+      assign h_row = !row_hit ? h_int : row_dir ? h_down : h_up;
+      assign tap_row = !row_hit ? tap_next : row_dir ? tap_down : tap_up;
 
       // Orthogonal pair of the X row for the Y filters, X holds
       if (gk < DT_EQA_NPART / 2) begin : g_row_x
@@ -266,6 +305,8 @@ module dt_eqa_upd (
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= INIT_BUS;
         end else if (shift) begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_moved;
+        end else if (row_move) begin
+          eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_row;
         end else begin
           eqa_taps[gk*DT_TAP_W+:DT_TAP_W] <= tap_next;
         end
@@ -364,7 +405,7 @@ module dt_eqa_upd (
       upd_bus       <= 1'b0;
       eqa_err_power <= {DT_CNT16_W{1'b0}};
     end else begin
-      upd_bus <= upd_apply & ~init & ~reinit & ~shift;
+      upd_bus <= upd_apply & ~init & ~reinit & ~shift & ~row_move;
       if (upd_bus) begin
         eqa_err_power <= power_next;
       end

@@ -29,6 +29,9 @@ module dt_fsync (
     fsync_conj,
     fsync_quad,
     fsync_quad_valid,
+    fsync_move,
+    fsync_move_row,
+    fsync_move_dir,
     fsync_ts,
     fsync_ts_valid,
     fsync_found,
@@ -71,6 +74,9 @@ module dt_fsync (
   output reg fsync_conj;
   output reg [3:0] fsync_quad;
   output reg fsync_quad_valid;
+  output reg fsync_move;
+  output reg fsync_move_row;
+  output reg fsync_move_dir;
   output wire [DT_TS_W-1:0] fsync_ts;
   output wire fsync_ts_valid;
   output wire fsync_found;
@@ -142,9 +148,13 @@ module dt_fsync (
   reg quad_sent;
   reg quad_marked;
   reg search_missed;
+  reg [1:0] move_count;
 
   wire quad_done;
   wire [3:0] quad_value;
+  wire [1:0] quad_match;
+  wire [1:0] quad_early;
+  wire [1:0] quad_late;
 
   // Best of the window including the word now delivered
   wire take_new = (window_count == {DT_WIDX_W{1'b0}}) | (srch_metric > best_metric);
@@ -161,8 +171,16 @@ module dt_fsync (
   // Training start at dt_cpr's output
   wire                 cpr_first = cpr_valid & cpr_tag[DT_TAG_VLD_BIT]
                        & (cpr_tag[DT_TAG_IDX_LSB+:DT_WIDX_W] == {DT_WIDX_W{1'b0}});
-  wire quad_send = quad_done & quad_marked & found;
-  wire quad_mismatch = quad_done & ~quad_marked & lock & (quad_value != 4'd0);
+  // Lag of each output, X in bit 0
+  wire [1:0] at_zero = quad_match & ~quad_early & ~quad_late;
+  wire [1:0] one_off = quad_match & (quad_early | quad_late);
+  wire lag_x = at_zero[1] & one_off[0];
+  wire lag_y = at_zero[0] & one_off[1];
+  wire move_left = (move_count < DT_FS_MOVE_MAX[1:0]);
+
+  wire quad_send = quad_done & quad_marked & found & (&at_zero);
+  wire move_send = quad_done & quad_marked & found & (lag_x | lag_y) & move_left;
+  wire quad_mismatch = quad_done & ~quad_marked & lock & ((quad_value != 4'd0) | ~(&at_zero));
   wire check_miss = (state == ST_FOUND) & check_word & ~check_hit;
   wire drop = check_miss & (miss_run == DT_FS_MISS_MAX[1:0] - 2'd1);
 
@@ -187,8 +205,12 @@ module dt_fsync (
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
       search_missed    <= 1'b0;
+      move_count       <= 2'd0;
       fsync_quad       <= 4'd0;
       fsync_quad_valid <= 1'b0;
+      fsync_move       <= 1'b0;
+      fsync_move_row   <= 1'b0;
+      fsync_move_dir   <= 1'b0;
       fsync_miss_count <= 8'd0;
     end else if (!ctl_fsync_en) begin
       state            <= ST_SCAN;
@@ -203,10 +225,13 @@ module dt_fsync (
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
       search_missed    <= 1'b0;
+      move_count       <= 2'd0;
       fsync_quad_valid <= 1'b0;
+      fsync_move       <= 1'b0;
       fsync_miss_count <= 8'd0;
     end else begin
       fsync_quad_valid <= 1'b0;
+      fsync_move       <= 1'b0;
 
       case (state)
         ST_SCAN: begin
@@ -271,6 +296,16 @@ module dt_fsync (
         quad_sent        <= 1'b1;
         quad_marked      <= 1'b0;
         lock             <= 1'b1;
+      end
+
+      // Row of the lagged output, mapped back through the exchange
+      if (!found) begin
+        move_count <= 2'd0;
+      end else if (move_send && !drop) begin
+        fsync_move     <= 1'b1;
+        fsync_move_row <= lag_y ^ cand_hyp[1];
+        fsync_move_dir <= lag_y ? quad_late[1] : quad_late[0];
+        move_count     <= move_count + 1'b1;
       end
 
       // Failed trainings in lock, one count each
@@ -351,7 +386,10 @@ module dt_fsync (
       .quad_in_y    (cpr_y),
       .quad_in_tag  (cpr_tag),
       .quad_done    (quad_done),
-      .quad_value   (quad_value)
+      .quad_value   (quad_value),
+      .quad_match   (quad_match),
+      .quad_early   (quad_early),
+      .quad_late    (quad_late)
   );
 
   // ==========================================================================

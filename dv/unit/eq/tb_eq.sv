@@ -43,6 +43,9 @@ module tb_eq;
   logic [       DT_TAG_W-1:0] fsync_tag;
   logic                       fsync_swap;
   logic                       fsync_conj;
+  logic                       fsync_move;
+  logic                       fsync_move_row;
+  logic                       fsync_move_dir;
   logic [DT_PHASOR_BUS_W-1:0] foe_phasor;
   logic                       cpr_eq_valid;
   logic [   DT_TPI_BUS_W-1:0] cpr_test_phase;
@@ -99,6 +102,9 @@ module tb_eq;
       .fsync_tag     (fsync_tag),
       .fsync_swap    (fsync_swap),
       .fsync_conj    (fsync_conj),
+      .fsync_move    (fsync_move),
+      .fsync_move_row(fsync_move_row),
+      .fsync_move_dir(fsync_move_dir),
       .foe_phasor    (foe_phasor),
       .cpr_eq_valid  (cpr_eq_valid),
       .cpr_test_phase(cpr_test_phase),
@@ -140,6 +146,10 @@ module tb_eq;
 
   // Optional rows that carry a training word, as dt_fsync tags it
   bit train_rows[int];
+
+  // Optional row move requests, each a row of the stimulus with its filter
+  // row and direction
+  int move_rows[int];
   localparam [DT_TAG_W-1:0] TRAIN_TAG = {1'b1, {(DT_TAG_W - 1) {1'b0}}};
 
   string stim_path;
@@ -205,6 +215,21 @@ module tb_eq;
         $fclose(train_fd);
       end
     end
+    begin
+      string move_path;
+      int move_fd;
+      int move_row;
+      int move_sel;
+      int move_dir;
+      if ($value$plusargs("move=%s", move_path)) begin
+        move_fd = $fopen(move_path, "r");
+        if (move_fd == 0) $fatal(1, "cannot open %s", move_path);
+        while ($fscanf(move_fd, "%d %d %d", move_row, move_sel, move_dir) == 3) begin
+          move_rows[move_row] = 2 * move_sel + move_dir;
+        end
+        $fclose(move_fd);
+      end
+    end
     // dt_tr's acknowledge, ack_delay clocks after a request (0: never)
     ack_delay = 0;
     ack_row = -1;
@@ -233,6 +258,9 @@ module tb_eq;
     fsync_tag     = '0;
     fsync_swap    = 1'b0;
     fsync_conj    = 1'b0;
+    fsync_move    = 1'b0;
+    fsync_move_row = 1'b0;
+    fsync_move_dir = 1'b0;
     foe_phasor    = '0;
     cpr_eq_valid  = 1'b0;
     cpr_test_phase = '0;
@@ -285,6 +313,9 @@ module tb_eq;
       fsync_tag     = train_rows.exists(cycle) ? TRAIN_TAG : '0;
       fsync_swap    = line_swap[0];
       fsync_conj    = line_conj[0];
+      fsync_move    = move_rows.exists(cycle);
+      fsync_move_row = move_rows.exists(cycle) ? move_rows[cycle][1] : 1'b0;
+      fsync_move_dir = move_rows.exists(cycle) ? move_rows[cycle][0] : 1'b0;
       cpr_eq_valid  = line_eq_valid[0];
       foe_phasor    = line_phasor;
       cpr_test_phase = line_phase;

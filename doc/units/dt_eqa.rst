@@ -69,6 +69,7 @@ eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
 eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
 eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
+eqa_reload       out   1                 Y row reloaded, engine not started since, section 4.7.11
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
 eqa_out_power    out   16                mean output power, symbol LSB squared
@@ -698,7 +699,9 @@ A request at clock ``k`` is applied at the end of ``k``, or at the end of
 ``k + 1`` when a recentering move is applied at ``k``. A recentering move
 cannot follow in ``k + 1``, because its request is no longer pending. A
 ``ctl_eq_init`` in the clock in which the request would be applied cancels
-it, and reset clears a request held for one clock. The move is applied to
+it, and so does ``eqa_reload`` high in that clock (section 4.7.11), because
+the lag was then measured on a Y row that a firing has replaced. Reset
+clears a request held for one clock. The move is applied to
 the internal taps of both filters of the row:
 
 .. code-block:: none
@@ -726,12 +729,14 @@ the clock of a row move. The move steps ``eqa_delay`` by -512 in direction 1
 and +512 in direction 0 (section 4.7.11) and does not change the
 curvature.
 
-A row move shifts the centroid by about 512 times the moved row's share of
-the tap energy, one sample for two rows of equal energy. The move loads the
+A row move shifts the centroid by about 1024 times the moved row's share of
+the tap energy, one sample for two rows of equal energy. The moved row ends
+within 2.75 samples of the centre tap (section 4.8.6). The move loads the
 settle count of the recentering with 255, as a recentering move does, so
 that the next request is decided on the centroid of the moved taps. If that
 centroid lies beyond 384, an ordinary request follows, and dt_tr moves its
-sampling by one sample with every tap. dt_tr is not told of the row move
+sampling by one sample with every tap. Up to two such moves, each after
+the settle count, can follow one row move. dt_tr is not told of the row move
 itself. A request that was pending at the row move keeps its direction and
 is applied at its acknowledge, and a later request corrects any excess.
 
@@ -928,7 +933,12 @@ shifts one row by a whole symbol and the phase of ``det W(f)`` by one symbol
 of slope, half of which is the step of 512, and ``tr_phase`` does not step
 (section 4.8.7). A singular
 reinitialization changes the Y taps without a step, and the delay keeps its
-value until the first training after the reload hold. Between trainings ``eqa_delay`` holds the
+value until the first training after the reload hold. ``eqa_reload`` is 1
+from the clock after a singular firing until the clock after the engine
+next starts, and reset and ``ctl_eq_init`` clear it. While it is 1,
+``D_now`` describes the taps before the firing, so a step added to it would
+not describe the taps on the bus, and dt_fsync asks for no row move (section
+4.8.6). Between trainings ``eqa_delay`` holds the
 delay of the last training word's taps plus the moves since. The result of
 a training reaches ``D_now`` 37 clocks after the training word's start
 clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a

@@ -43,6 +43,7 @@ tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
 eqa_delay          in    DT_CENT_W       equalizer delay, 1/1024 symbol
 eqa_curv           in    16              filtered curvature of det W, 1/65536 turn
 eqa_curv_valid     in    1               ``eqa_curv`` holds a result
+eqa_reload         in    1               Y row reloaded, no delay result since
 ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
 foe_nco_freq       in    DT_NCO_W        NCO frequency word
 ctl_symtime        in    DT_TIME_W       time base, symbols
@@ -241,7 +242,8 @@ consecutive fail clears ``found``, ``lock``, the quadrant state and the
 move count of section 4.8.6 and returns to SCAN.
 
 ``fsync_lock`` rises at the clock on which ``fsync_quad_valid`` pulses
-(section 4.8.6) and stays high while ``found`` is 1.
+(section 4.8.6) and stays high while ``found`` is 1, until a check in lock
+finds a polarization one symbol off (section 4.8.6).
 
 ``fsync_miss_count`` counts the trainings that fail in lock, each once, and
 saturates at 255. A training has two checks, the search check above and
@@ -287,17 +289,19 @@ and the amplitude sum over the whole training is
 
 ``A = sum of |I[m]| + |Q[m]|`` over ``m = 0 .. TRAIN_LEN-1``
 
-with ``|-512| = 512``. Every sum is exact. The three lags use received
-symbols 0 to ``TRAIN_LEN-1`` only, so no word beyond the training is
-needed. A polarization that carries training symbol ``n`` in the slot of
+with ``|-512| = 512``. ``a`` and ``b`` are +1 or -1, and every sum is exact.
+The three lags use received symbols 0 to ``TRAIN_LEN-1`` only, so no word
+beyond the training is needed. A polarization that carries training symbol ``n`` in the slot of
 symbol ``n + l`` gives its largest sum at lag ``l``, so lag +1 is one symbol
 late and lag -1 one symbol early.
 
-**Lag.** The training begins with runs of equal symbols, and a sum one
-symbol off the right lag keeps up to 0.56 of the right sum's magnitude at
-``TRAIN_LEN = 64`` and 0.73 at ``TRAIN_LEN = 16``. The lags are therefore
-compared with each other, and a threshold only rejects a training that
-matches at no lag. With the exact squares
+**Lag.** The training begins with runs of equal symbols, so a sum one
+symbol off the right lag keeps part of the right sum. On a noise-free
+training it reaches 0.54 of ``A`` for the product's sequences and 0.64 of
+``A`` at ``TRAIN_LEN = 16``, while the right lag reaches
+``(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A``, 0.97 and 0.875. The lags are
+therefore compared with each other, and a threshold between the two
+figures decides whether the best lag is a match. With the exact squares
 
 ``M_l = S_lI^2 + S_lQ^2``
 
@@ -307,13 +311,16 @@ the lag of the polarization is
 - otherwise ``L = -1`` when ``M_-1 >= M_+1``,
 - otherwise ``L = +1``.
 
-The polarization matches at ``L`` when ``4 * M_L >= A^2``, which is
-``|S_L| >= A/2``. On a noise-free training at the right lag ``|S_L|`` is
-``(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A``, and on random symbols it is about
-``sqrt(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A`` (0.12 for the product and
-0.23 at ``TRAIN_LEN = 16``). A quarter turn that dt_cpr corrects in the
-middle of the training lowers the right sum to about 0.7 of ``A`` and
-leaves the match.
+The polarization matches at ``L`` when ``2 * M_L >= A^2``, which is
+``|S_L| >= 0.707 A``. A sum one symbol off therefore never matches on a
+noise-free training, even when a turn inside the training has cancelled
+the right sum. On random symbols ``|S_L|`` is about
+``sqrt(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A`` (0.12 for the product and 0.23
+at ``TRAIN_LEN = 16``). dt_cpr makes no pilot decision before the quadrant
+is applied (section 4.10.8), so a training in acquisition is not turned at
+its pilot lanes. In lock a slip corrected at a pilot lane in the middle of
+the training lowers the right sum to about 0.69 of ``A``, and that training
+fails its check as a miss.
 
 **Quadrant.** The received training is turned by ``q0`` quarter turns from
 the known one, with ``q0 = quad(S_0I - S_0Q, S_0I + S_0Q)``, which picks the
@@ -337,7 +344,7 @@ both match at ``L = 0``                      ``fsync_quad`` is loaded, ``fsync_q
 one matches at ``L = 0``, the other at       ``fsync_move`` is high for one clock with
 ``L = +1`` or ``-1``, fewer than             ``fsync_move_row = o xor swap``, where ``o``
 ``DT_FS_MOVE_MAX`` moves since ``found``     is the lagged output, and ``fsync_move_dir``
-rose                                         1 for ``L = +1`` and 0 for ``L = -1``, and the
+rose, ``eqa_reload`` low                     1 for ``L = +1`` and 0 for ``L = -1``, and the
                                              move count adds one
 any other                                    none
 ============================================ ================================================
@@ -352,18 +359,35 @@ state, the tag and the timestamp keep referring to it, and the move reaches
 dt_mimo before the next training (section 4.8.8). The next check then finds
 both polarizations at lag 0 and sends the quadrant.
 
-The row that moves is always the lagged one, in the direction of its lag.
-The recentering loop holds the centroid of the four filters within 0.75
-sample of the centre tap, and two rows one symbol apart lie about one
-sample to either side of it. The lagged row is the one on the side of its
-lag, so the move takes it across the centre to the other row's side, and
-the two taps that it drops lie on the far side of its own energy. The pair
-then sits about one sample off centre, and an ordinary recentering brings
-it back. Moving the other row the opposite way would leave the pair as far
-off centre and would move the frame and the timestamp by one symbol.
+The row that moves is always the lagged one, in the direction of its lag,
+so the pair ends where the row at lag 0 lies. The recentering loop holds
+the centroid of the four filters within 0.75 sample of the centre tap. Two
+rows one symbol (two samples) apart with shares ``w`` and ``1 - w`` of the
+tap energy lie ``2(1 - w)`` and ``2w`` samples to either side of the
+centroid, one sample each for equal rows, and the lagged row lies on the
+side of its lag. The move therefore takes it toward the other row, and the
+two taps that it drops lie on the far side of its own energy. After the
+move the pair lies within 2.75 samples of the centre tap, and up to two
+ordinary recentering moves, at least 255 clocks apart, bring it back. Moving
+the row at lag 0 the opposite way instead would leave the pair where the
+lagged row lies, which is no nearer the centre in general, and would move
+the frame and the timestamp by one symbol.
+
+A move steps ``eqa_delay`` by half a symbol, which is exact only while the
+delay follows the taps. After a singular reinitialization dt_eqa holds the
+delay of the replaced taps until its engine has started again (section
+4.7.11), and ``eqa_reload`` is high for that time. A move in that time
+would step a delay that does not describe the reloaded row, and a move
+decided on a training filtered before the reload would shift the new row by
+the lag of the old one. The unit therefore asks for no move while
+``eqa_reload`` is high at the decision, and dt_eqa drops a request that
+arrives while it is high (section 4.7.9). The training then counts as any
+other, and the check repeats at the next training.
 
 One move corrects the offset that CMA leaves. The second allows for a Y row
-that a singular reinitialization reloads at a new lag during FRAME_LOCK.
+that a singular reinitialization reloads at a new lag during FRAME_LOCK, or
+a request that dt_eqa dropped because a firing fell in the clock of its
+decision.
 After two moves a lagged training moves nothing, the frame does not lock,
 and the sequencer leaves FRAME_LOCK for FAIL at its timeout (section
 4.12.3). Further moves are not made because a lag that returns after a move
@@ -379,7 +403,15 @@ nothing and moves nothing.
 checked. The check fails when either polarization does not match at
 ``L = 0`` or has a nonzero ``q``. A failed check sends nothing and moves
 nothing, and it adds to ``fsync_miss_count`` as section 4.8.5 gives.
-``fsync_quad`` keeps the value that was sent.
+``fsync_quad`` keeps the value that was sent. When one polarization matches
+at ``L = +1`` or ``-1``, the check also clears ``lock``, and ``found`` stays.
+A singular reinitialization in lock can reload the Y row one symbol off,
+and its LLRs would then carry the neighbouring symbols. With the lock
+cleared the sequencer leaves LOCKED with CAUSE FRAME and acquires again
+through the check of FRAME_LOCK, whatever LOL_CFG holds. The reload hold of
+dt_eqa keeps the delay of the replaced taps for 16,384 symbols, four DD
+time constants, so the lag is normally seen at a training before the
+engine measures the reloaded row and the timestamps move.
 
 **Timing.** The sums of a training are complete 4 clocks after its last
 word was presented on ``cpr_x``. The squares are registered in the next
@@ -387,9 +419,23 @@ clock, the ``M_l`` and ``A^2`` in the clock after, and the comparisons in
 the third, so the result is decided 7 clocks after the last word. The
 outputs of that result (``fsync_quad_valid``, ``fsync_move``, the rise of
 ``fsync_lock`` and the miss count) change at the end of that clock and are
-first seen in the clock after it. ``S_lI`` and ``S_lQ`` are exact in
-``DT_FS_QSUM_W`` bits, ``A`` in ``DT_SYM_W + 2 + log2(TRAIN_LEN)`` bits and
-``M_l`` and ``A^2`` in ``2*DT_FS_QSUM_W`` bits.
+first seen in the clock after it.
+
+The widths are given in the following table, where
+``DT_FS_QSUM_W = DT_FS_AMP_W = DT_SYM_W + 2 + log2(TRAIN_LEN)`` and
+``DT_FS_MAG_W = 2 * DT_FS_QSUM_W``, with the product's values.
+
+==================== =========================== ============
+value                width                       product
+==================== =========================== ============
+``S_lI``, ``S_lQ``   ``DT_FS_QSUM_W``, signed    18
+``A``                ``DT_FS_AMP_W``, unsigned   18
+``M_l``, ``A^2``     ``DT_FS_MAG_W``, unsigned   36
+``2 * M_l``          ``DT_FS_MAG_W + 1``         37
+==================== =========================== ============
+
+For the product ``|S_lI| <= 62 * 1024``, ``A <= 65,536`` and
+``M_l <= 8.06e9``, so no value wraps.
 
 4.8.7 Timestamp
 ~~~~~~~~~~~~~~~
@@ -432,8 +478,10 @@ symbol apart, half a symbol from the arrival at the polarization that the
 frame follows, and after it both rows have that arrival. Rows are moved only
 while ``lock`` is 0, when no timestamp is taken, so no superframe average
 contains a move. The first timestamp of a lock never has a timestamp ``N``
-clocks before it and takes the training word's own ``d``, whose equalizer
-delay is the engine's result on the training after the last move.
+clocks before it and takes the training word's own ``d``. Its equalizer
+delay is exact after a move, because every move is made while the delay
+follows the taps (``eqa_reload`` low, section 4.8.6), and the step of a
+move during the engine's run is added to the engine's result.
 
 The timing term is the average of ``d`` over the superframe that ends with
 the training word. Let ``N = FRAME_LEN / P`` and let ``t1`` be the clock of
@@ -573,7 +621,9 @@ search check of a training       ``t0 + D + 4 + log2(P)`` (section 4.8.5)
 
 Here ``t0`` is the clock at which the training word is presented on
 ``mimo_x``, and the last training word reaches ``cpr_x`` at ``t0 + D +
-DT_LAT_FSYNC + DT_LAT_FOE + DT_LAT_CPR``. dt_eqa applies a move at the end
+DT_LAT_FSYNC + DT_LAT_FOE + DT_LAT_CPR``, with ``DT_LAT_FSYNC = 1``,
+``DT_LAT_FOE = 2``, ``DT_LAT_MIMO = 4`` and ``DT_LAT_CPR`` 14 for the
+product and 17 at ``P = 4`` with ``PILOT_GAP = 8``. dt_eqa applies a move at the end
 of the clock of ``fsync_move`` or of the clock after it (section 4.7.9), and
 the moved taps are on ``eqa_taps`` at ``t0 + D + 13 + DT_LAT_CPR`` at the
 latest. The next training meets the taps in dt_mimo's multiply at

@@ -128,13 +128,15 @@ section 4.8.6). When one is a symbol off, dt_eqa moves that filter row by
 one symbol, and the check repeats at the next training. FRAME_LOCK then
 takes up to one superframe until the first training with ``ctl_quad_en``,
 one for each of at most two moves, one until the quadrant is sent and one
-until the stamp, which is less than five superframes. T7 must cover them
-(the reset value covers 16 superframes at ``P = 16`` and 64 at the product
-size).
-After two moves an attempt that still shows a polarization off lag 0 does
-not lock and fails at T7, with FRAME_LOCK as the failed state. No state or
-transition of the sequencer changes for this, so the bound below holds as
-it stands.
+until the stamp, which is less than five superframes. A singular
+reinitialization in FRAME_LOCK delays a move by up to the reload hold of
+dt_eqa, 16,384 symbols. T7 must cover both (the reset value covers 16
+superframes at ``P = 16`` and 64 at the product size). After two moves an
+attempt that still shows a polarization off lag 0 does not lock and fails
+at T7, with FRAME_LOCK as the failed state. In LOCKED a training that shows
+a polarization one symbol off clears ``fsync_lock``, so the loss of lock
+has CAUSE FRAME. No state or transition of the sequencer changes for this,
+so the bound below holds as it stands.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout

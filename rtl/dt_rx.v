@@ -140,6 +140,7 @@ module dt_rx (
   wire                       fsync_move;
   wire                       fsync_move_row;
   wire                       fsync_move_dir;
+  wire                       eqa_reload;
   wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
@@ -434,6 +435,7 @@ module dt_rx (
       .eqa_delay     (eqa_delay),
       .eqa_curv      (eqa_curv),
       .eqa_curv_valid(eqa_curv_valid),
+      .eqa_reload    (eqa_reload),
       .eqa_singular  (eqa_singular),
       .eqa_err_power (eqa_err_power),
       .eqa_out_power (eqa_out_power)
@@ -457,6 +459,7 @@ module dt_rx (
       .eqa_delay       (eqa_delay),
       .eqa_curv        (eqa_curv),
       .eqa_curv_valid  (eqa_curv_valid),
+      .eqa_reload      (eqa_reload),
       .ctl_cd_applied  (ctl_cd_applied),
       .foe_nco_freq    (foe_nco_freq),
       .ctl_symtime     (ctl_symtime),

@@ -25,6 +25,7 @@ module dt_fsync_chk #(
     input logic                 fsync_ts_valid,
     input logic                 ts_take,
     input logic                 eqa_curv_valid,
+    input logic                 eqa_reload,
     input logic                 fsync_found,
     input logic                 fsync_lock,
     input logic [          7:0] fsync_miss_count
@@ -170,6 +171,9 @@ module dt_fsync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fsync_move |-> fsync_found && !fsync_lock && !fsync_quad_valid);
 
+  a_move_not_on_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) fsync_move |-> !$past(eqa_reload));
+
   a_move_limit :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_move |-> moves < 2);
 
@@ -232,6 +236,7 @@ bind dt_fsync dt_fsync_chk #(
     .fsync_ts_valid  (fsync_ts_valid),
     .ts_take         (ts_take),
     .eqa_curv_valid  (eqa_curv_valid),
+    .eqa_reload      (eqa_reload),
     .fsync_found     (fsync_found),
     .fsync_lock      (fsync_lock),
     .fsync_miss_count(fsync_miss_count)

@@ -39,6 +39,7 @@ module dt_eqa (
     eqa_delay,
     eqa_curv,
     eqa_curv_valid,
+    eqa_reload,
     eqa_singular,
     eqa_err_power,
     eqa_out_power
@@ -90,6 +91,7 @@ module dt_eqa (
   output wire [DT_CENT_W-1:0] eqa_delay;
   output reg [DT_EQD_Z_W-1:0] eqa_curv;
   output reg eqa_curv_valid;
+  output reg eqa_reload;
   output wire eqa_singular;
   output wire [DT_CNT16_W-1:0] eqa_err_power;
   output reg [DT_CNT16_W-1:0] eqa_out_power;
@@ -526,6 +528,7 @@ module dt_eqa (
       .fsync_move   (fsync_move),
       .fsync_move_row(fsync_move_row),
       .fsync_move_dir(fsync_move_dir),
+      .eqa_reload   (eqa_reload),
       .eqa_shift_req(eqa_shift_req),
       .eqa_shift_dir(eqa_shift_dir),
       .shift_apply  (shift_apply),
@@ -581,6 +584,20 @@ module dt_eqa (
       sing_hold <= DT_EQA_DLY_HOLD[DT_EQA_DLY_HOLD_W-1:0];
     end else if (held) begin
       sing_hold <= sing_hold - 1'b1;
+    end
+  end
+
+  // The delay stays with the replaced taps from a singular reload until the
+  // engine starts again, and no row move may step it then
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eqa_reload <= 1'b0;
+    end else if (ctl_eq_init) begin
+      eqa_reload <= 1'b0;
+    end else if (sing_fire) begin
+      eqa_reload <= 1'b1;
+    end else if (det_start & ~det_busy) begin
+      eqa_reload <= 1'b0;
     end
   end
 

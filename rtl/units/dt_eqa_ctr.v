@@ -11,6 +11,7 @@ module dt_eqa_ctr (
     fsync_move,
     fsync_move_row,
     fsync_move_dir,
+    eqa_reload,
     eqa_shift_req,
     eqa_shift_dir,
     shift_apply,
@@ -34,6 +35,7 @@ module dt_eqa_ctr (
   input wire fsync_move;
   input wire fsync_move_row;
   input wire fsync_move_dir;
+  input wire eqa_reload;
   output reg eqa_shift_req;
   output reg eqa_shift_dir;
   output wire shift_apply;
@@ -70,7 +72,7 @@ module dt_eqa_ctr (
   reg  row_held_dir;
   wire row_want = fsync_move | row_held;
 
-  assign row_apply = row_want & ~ctl_eq_init & ~shift_apply;
+  assign row_apply = row_want & ~ctl_eq_init & ~shift_apply & ~eqa_reload;
   assign row_sel = row_held ? row_held_sel : fsync_move_row;
   assign row_dir = row_held ? row_held_dir : fsync_move_dir;
 
@@ -80,7 +82,7 @@ module dt_eqa_ctr (
       row_held_sel <= 1'b0;
       row_held_dir <= 1'b0;
     end else begin
-      row_held <= fsync_move & shift_apply;
+      row_held <= fsync_move & shift_apply & ~eqa_reload;
       if (fsync_move) begin
         row_held_sel <= fsync_move_row;
         row_held_dir <= fsync_move_dir;

@@ -11,6 +11,7 @@ module dt_fsync (
     eqa_delay,
     eqa_curv,
     eqa_curv_valid,
+    eqa_reload,
     ctl_cd_applied,
     foe_nco_freq,
     ctl_symtime,
@@ -53,6 +54,7 @@ module dt_fsync (
   input wire [DT_CENT_W-1:0] eqa_delay;
   input wire [15:0] eqa_curv;
   input wire eqa_curv_valid;
+  input wire eqa_reload;
   input wire [DT_CD_W-1:0] ctl_cd_applied;
   input wire [DT_NCO_W-1:0] foe_nco_freq;
   input wire [DT_TIME_W-1:0] ctl_symtime;
@@ -179,7 +181,8 @@ module dt_fsync (
   wire move_left = (move_count < DT_FS_MOVE_MAX[1:0]);
 
   wire quad_send = quad_done & quad_marked & found & (&at_zero);
-  wire move_send = quad_done & quad_marked & found & (lag_x | lag_y) & move_left;
+  wire move_send = quad_done & quad_marked & found & (lag_x | lag_y) & move_left & ~eqa_reload;
+  wire lag_in_lock = quad_done & ~quad_marked & lock & (|one_off);
   wire quad_mismatch = quad_done & ~quad_marked & lock & ((quad_value != 4'd0) | ~(&at_zero));
   wire check_miss = (state == ST_FOUND) & check_word & ~check_hit;
   wire drop = check_miss & (miss_run == DT_FS_MISS_MAX[1:0] - 2'd1);
@@ -296,6 +299,11 @@ module dt_fsync (
         quad_sent        <= 1'b1;
         quad_marked      <= 1'b0;
         lock             <= 1'b1;
+      end
+
+      // A polarization one symbol off in lock ends the frame lock
+      if (lag_in_lock) begin
+        lock <= 1'b0;
       end
 
       // Row of the lagged output, mapped back through the exchange

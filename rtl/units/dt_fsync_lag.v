@@ -35,7 +35,7 @@ module dt_fsync_lag (
   localparam integer MW = DT_FS_MAG_W;
   localparam integer SQ_W = 2 * SW;
   localparam integer ASQ_W = 2 * AW;
-  localparam integer CMP_W = ((MW + 2) > ASQ_W) ? (MW + 2) : ASQ_W;
+  localparam integer CMP_W = ((MW + 1) > ASQ_W) ? (MW + 1) : ASQ_W;
 
   genvar gk;
   genvar gp;
@@ -130,16 +130,16 @@ module dt_fsync_lag (
       wire [MW-1:0] mag_zero = m2_mag[(1 * 2 + gp) * MW+:MW];
       wire [MW-1:0] mag_late = m2_mag[(2 * 2 + gp) * MW+:MW];
       wire [CMP_W-1:0] amp_square = {{(CMP_W - ASQ_W) {1'b0}}, m2_amp[gp*ASQ_W+:ASQ_W]};
-      wire [CMP_W-1:0] four_early = {{(CMP_W - MW - 2) {1'b0}}, mag_early, 2'b00};
-      wire [CMP_W-1:0] four_zero = {{(CMP_W - MW - 2) {1'b0}}, mag_zero, 2'b00};
-      wire [CMP_W-1:0] four_late = {{(CMP_W - MW - 2) {1'b0}}, mag_late, 2'b00};
+      wire [CMP_W-1:0] two_early = {{(CMP_W - MW - 1) {1'b0}}, mag_early, 1'b0};
+      wire [CMP_W-1:0] two_zero = {{(CMP_W - MW - 1) {1'b0}}, mag_zero, 1'b0};
+      wire [CMP_W-1:0] two_late = {{(CMP_W - MW - 1) {1'b0}}, mag_late, 1'b0};
       wire at_zero = (mag_zero >= mag_early) & (mag_zero >= mag_late);
       wire early_wins = (mag_early >= mag_late);
 
       assign early_next[gp] = ~at_zero & early_wins;
       assign late_next[gp] = ~at_zero & ~early_wins;
-      assign match_next[gp] = at_zero ? (four_zero >= amp_square)
-                            : early_wins ? (four_early >= amp_square) : (four_late >= amp_square);
+      assign match_next[gp] = at_zero ? (two_zero >= amp_square)
+                            : early_wins ? (two_early >= amp_square) : (two_late >= amp_square);
     end
   endgenerate
 

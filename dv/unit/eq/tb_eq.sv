@@ -27,6 +27,7 @@ module tb_eq;
   logic [      DT_CENT_W-1:0] eqa_delay;
   logic [               15:0] eqa_curv;
   logic                       eqa_curv_valid;
+  logic                       eqa_reload;
   logic                       eqa_singular;
   logic [     DT_CNT16_W-1:0] eqa_err_power;
   logic [     DT_CNT16_W-1:0] eqa_out_power;
@@ -127,6 +128,7 @@ module tb_eq;
       .eqa_delay     (eqa_delay),
       .eqa_curv      (eqa_curv),
       .eqa_curv_valid(eqa_curv_valid),
+      .eqa_reload    (eqa_reload),
       .eqa_singular  (eqa_singular),
       .eqa_err_power (eqa_err_power),
       .eqa_out_power (eqa_out_power)

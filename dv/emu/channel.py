@@ -66,15 +66,21 @@ def static_polarization(config):
     return channel
 
 
-def apply_sop_rotation(field, sample_rate, sop_rad_s, start_angle=0.0, first_sample=0):
-    """Jones rotation at half the Stokes-space rate given in rad/s."""
+def apply_sop_rotation(field, sample_rate, sop_rad_s, start_angle=0.0, first_sample=0,
+                       phase=0.0):
+    """Jones rotation at half the given Stokes-space rate in rad/s.
+
+    A nonzero phase turns the rotation into the general unitary
+    [[c, -s e^-jp], [s e^jp, c]], which no real rotation reaches.
+    """
     if not sop_rad_s and not start_angle:
         return field
     time = (first_sample + np.arange(field.shape[1])) / sample_rate
     angle = start_angle + 0.5 * sop_rad_s * time
     cos, sin = np.cos(angle), np.sin(angle)
-    return np.stack([cos * field[0] - sin * field[1],
-                     sin * field[0] + cos * field[1]])
+    turn = np.exp(1j * phase)
+    return np.stack([cos * field[0] - sin * np.conj(turn) * field[1],
+                     sin * turn * field[0] + cos * field[1]])
 
 
 def oscillator_phase(n_samples, sample_rate, freq_offset_hz, linewidth_hz, rng,

@@ -26,8 +26,10 @@ class ChannelConfig:
     pdl_angle: float = 0.0
     sop_rad_s: float = 0.0
     sop_start: float = 0.0
+    sop_phase: float = 0.0
     linewidth_hz: float = 0.0
     freq_offset_hz: float = 0.0
+    carrier_phase: float = 0.0
     phase_jumps: tuple = ()
     pattern: str = "frame"
 
@@ -168,6 +170,7 @@ def _static_channel(symbols, config, oversample):
 
 
 def _add_jumps(phase, config, oversample, first_sample):
+    phase += config.carrier_phase
     for symbol_index, jump in config.phase_jumps:
         phase[max(0, int(symbol_index) * oversample - first_sample):] += jump
 
@@ -176,7 +179,8 @@ def _whole_field(symbols, config, oversample, rng):
     sample_rate = oversample * SYMBOL_RATE
     field = _static_channel(symbols, config, oversample)
     n_samples = field.shape[1]
-    field = channel.apply_sop_rotation(field, sample_rate, config.sop_rad_s, config.sop_start)
+    field = channel.apply_sop_rotation(field, sample_rate, config.sop_rad_s, config.sop_start,
+                                       phase=config.sop_phase)
     phase = channel.oscillator_phase(n_samples, sample_rate, config.freq_offset_hz,
                                      config.linewidth_hz, rng)
     _add_jumps(phase, config, oversample, 0)
@@ -245,7 +249,7 @@ def _field_blocks(symbols, config, oversample, seed):
         field = _static_channel(symbols[:, taken], config, oversample)
         field = field[:, BLOCK_GUARD:BLOCK_GUARD + count]
         field = channel.apply_sop_rotation(field, sample_rate, config.sop_rad_s,
-                                           config.sop_start, first)
+                                           config.sop_start, first, config.sop_phase)
 
         phase = 2.0 * np.pi * config.freq_offset_hz * (first + np.arange(count)) / sample_rate
         if config.linewidth_hz:

@@ -106,8 +106,8 @@ following table in the order they are applied.
 | chromatic dispersion | `exp(-j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier |
 | first-order PMD | principal states rotated by an angle, delayed by -DGD/2 and +DGD/2 |
 | PDL | power ratio in dB between two axes at an angle |
-| SOP rotation | Jones rotation at half the given Stokes rate in rad/s |
-| oscillator | frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
+| SOP rotation | Jones rotation at half the given Stokes rate in rad/s, from a start angle, with an optional phase `p` that gives `[[c, -s e^-jp], [s e^jp, c]]` |
+| oscillator | start phase, frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
 | AWGN | complex noise of density `N0` from Es/N0 per polarization, flat up to 25.6 GHz either side of the oscillator |
 
 The `pattern` setting replaces the superframes by an unmodulated stream:

@@ -49,6 +49,10 @@ module dt_tb_rec (
     fsync_conj,
     fsync_quad,
     fsync_quad_valid,
+    fsync_move,
+    fsync_move_row,
+    fsync_move_dir,
+    fsync_miss_count,
     fsync_ts,
     fsync_ts_valid,
     foe_valid,
@@ -166,6 +170,10 @@ module dt_tb_rec (
   input wire fsync_conj;
   input wire [4-1:0] fsync_quad;
   input wire fsync_quad_valid;
+  input wire fsync_move;
+  input wire fsync_move_row;
+  input wire fsync_move_dir;
+  input wire [8-1:0] fsync_miss_count;
   input wire [DT_TS_W-1:0] fsync_ts;
   input wire fsync_ts_valid;
   input wire foe_valid;
@@ -359,10 +367,11 @@ module dt_tb_rec (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Events without a payload carry 1. tr_lock and eqa_out_power are written
-  // at every change from their reset value of 0.
+  // Events without a payload carry 1. tr_lock, eqa_out_power and
+  // fsync_miss_count are written at every change from their reset value of 0.
   reg tr_lock_q = 1'b0;
   reg [DT_CNT16_W-1:0] eqa_out_power_q = '0;
+  reg [8-1:0] fsync_miss_count_q = '0;
 
   always @(posedge clk) begin
     if (recording) begin
@@ -374,6 +383,11 @@ module dt_tb_rec (
       if (fsync_ts_valid) $fwrite(events_file, "%0d fsync_ts_valid %h\n", cycle, fsync_ts);
       if (fsync_quad_valid)
         $fwrite(events_file, "%0d fsync_quad_valid %h\n", cycle, fsync_quad);
+      if (fsync_move)
+        $fwrite(events_file, "%0d fsync_move %h %h\n", cycle, fsync_move_row, fsync_move_dir);
+      if (fsync_miss_count != fsync_miss_count_q)
+        $fwrite(events_file, "%0d fsync_miss_count %h\n", cycle, fsync_miss_count);
+      fsync_miss_count_q <= fsync_miss_count;
       if (foe_coarse_done)
         $fwrite(events_file, "%0d foe_coarse_done %h\n", cycle, foe_nco_freq);
       if (eqa_shift_req) $fwrite(events_file, "%0d eqa_shift_req %h\n", cycle, eqa_shift_dir);

@@ -160,12 +160,13 @@ DD_DEFAULTS = {"rde_mu": None, "rde_avg": None, "dd_mu": None, "dd_avg": None, "
 
 
 def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra=None,
-        trains=()):
+        trains=(), moves=()):
     """rows: list of (valid, init, mode, mu, avg, r2, words_x, words_y).
     resets: the rows in which rst_n is held low. extra: optional list of
     dicts, one per row, over DD_DEFAULTS; the buses phasor, phase and err
     are integers already packed. trains: the rows whose word dt_fsync tags
-    as a training word."""
+    as a training word. moves: (row, filter row, direction) of each
+    fsync_move pulse."""
     work = BUILD / name
     work.mkdir(parents=True, exist_ok=True)
     stim = work / "stim.txt"
@@ -199,6 +200,10 @@ def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra
         train_file = work / "train.txt"
         train_file.write_text("".join("%d\n" % row for row in trains))
         args += ["+train=%s" % train_file]
+    if moves:
+        move_file = work / "move.txt"
+        move_file.write_text("".join("%d %d %d\n" % move for move in moves))
+        args += ["+move=%s" % move_file]
     result = subprocess.run(args, capture_output=True, text=True, timeout=600)
     log = result.stdout + result.stderr
     assert result.returncode == 0 and "Assertion failed" not in log, log[-4000:]
@@ -364,13 +369,14 @@ def cma_run(harness):
                 words_y=np.array([rows[c][7] for c in in_cycles]))
 
 
-def replay(sim, model):
+def replay(sim, model, row_moves=()):
     init_cycles = [k for k, row in enumerate(sim["rows"]) if row[1]]
     out_cycles = sim["out_cycles"]
     return model.run(sim["words_x"], sim["words_y"],
                      np.array([sim["mimo_x"][c] for c in out_cycles]),
                      np.array([sim["mimo_y"][c] for c in out_cycles]), out_cycles,
-                     config_from_rows(sim["rows"]), init_cycles=init_cycles)
+                     config_from_rows(sim["rows"]), init_cycles=init_cycles,
+                     row_moves=row_moves)
 
 
 def taps_by_clock(timeline, count):
@@ -422,6 +428,50 @@ def test_eqa_cma_against_model(cma_run):
     power = sim["power"]
     print("CMA error power: first average %d, last %d, tap updates %d" % (
         power[power_changes[0][0]], power[-1], updates))
+
+
+# ---- Row moves ------------------------------------------------------------------
+# Each filter row moved both ways, one request in the clock of a ctl_eq_init
+# pulse (row 1000 of cma_rows), which cancels it, and one while the mode is
+# 0 (row 720).
+ROW_MOVES = ((250, 0, 1), (460, 1, 0), (720, 1, 1), (1000, 0, 0), (1100, 1, 1))
+
+
+def test_row_move_against_model(harness):
+    rng = np.random.default_rng(23)
+    count = 1200
+    rows = cma_rows(rng, count)
+    records = run(harness, "eqa_row_move", rows, moves=ROW_MOVES)
+    out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
+    valid = np.array([row[0] for row in rows])
+    in_cycles = np.flatnonzero(valid)
+    in_cycles = in_cycles[in_cycles + 4 < count]
+    out_cycles = np.flatnonzero(out_valid)
+    sim = dict(rows=rows, out_cycles=out_cycles, mimo_x=mimo_x, mimo_y=mimo_y,
+               words_x=np.array([rows[c][6] for c in in_cycles]),
+               words_y=np.array([rows[c][7] for c in in_cycles]))
+    model = eqa_model.Eqa(P)
+    timeline, power_changes = replay(sim, model, ROW_MOVES)
+    expected_taps = taps_by_clock(timeline, count)
+    mismatches = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not mismatches, "eqa_taps differ from the model at clocks %s" % mismatches[:8]
+    bad = np.flatnonzero(power != power_series(power_changes, count))
+    assert bad.size == 0, "eqa_err_power differs at clocks %s" % bad[:8]
+
+    # Every request but the one under the pulse moves its row by two taps at once
+    applied = [move[0] for move in model.row_moves]
+    assert applied == [250, 460, 720, 1100], "row moves applied at %s" % applied
+    for at, row, direction in model.row_moves:
+        before, after = taps[at].astype(complex), taps[at + 1].astype(complex)
+        rows_moved = slice(2 * row, 2 * row + 2)
+        held = slice(2 * (1 - row), 2 * (1 - row) + 2)
+        assert np.array_equal(after[held], before[held]), "other row changed at %d" % at
+        shifted = before[rows_moved][:, 2:] if direction else before[rows_moved][:, :-2]
+        moved = after[rows_moved][:, :-2] if direction else after[rows_moved][:, 2:]
+        assert np.array_equal(moved, shifted), "row %d not moved at %d" % (row, at)
+        vacated = after[rows_moved][:, -2:] if direction else after[rows_moved][:, :2]
+        assert not np.any(vacated), "vacated taps of row %d not cleared at %d" % (row, at)
+    print("row moves applied at %s" % applied)
 
 
 # ============================================================================

@@ -462,7 +462,7 @@ def check_eqa(ctx, report):
                             _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P),
                             mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"),
                             end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"),
-                            dd=_dd_inputs(ctx))
+                            dd=_dd_inputs(ctx), row_moves=_row_requests(ctx))
     recorded = ctx.events.of("eqa_shift_req")
     report.cycles("eqa_shift_req", [c for c, _ in model.requests], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(model.requests, recorded)):
@@ -471,6 +471,52 @@ def check_eqa(ctx, report):
     model_hex = [(cycle, pack_cpx(t.real.reshape(1, -1), t.imag.reshape(1, -1), p.DT_TAP_W)[0])
                  for cycle, t in timeline]
     _compare_timeline(report, "eqa_taps", model_hex, taps, "eqa_taps", p.DT_TAP_W)
+
+
+def _step_changes(changes):
+    """A (clock, value) step list with repeated values and superseded clocks
+    dropped."""
+    out = []
+    for cycle, value in sorted(changes, key=lambda item: item[0]):
+        if out and out[-1][0] == cycle:
+            out[-1] = (cycle, value)
+        elif not out or out[-1][1] != value:
+            out.append((cycle, value))
+    return out
+
+
+def _change_events(ctx, name):
+    """An event written at every change from a reset value of 0, as the
+    value at the window's first clock and the changes inside it."""
+    owner = getattr(ctx, "parent", ctx)
+    ctx.events
+    every = [(cycle, values) for cycle, event, values in owner._events.entries if event == name]
+    before = [values for cycle, values in every if cycle < ctx.start]
+    inside = [item for item in every if ctx.start <= item[0] < (ctx.end or 1 << 62)]
+    return [(ctx.start, before[-1] if before else [0])] + inside
+
+
+def _compare_events(report, field, model, recorded, width):
+    """Compare a change-only event record, whose first entry is the first
+    recorded clock, with the model's (cycle, hex) steps."""
+    first = int(recorded[0][0])
+    cycles = np.array([cycle for cycle, _ in model], dtype=np.int64)
+    position = int(np.searchsorted(cycles, first, side="right")) - 1
+    expected = ([(first, model[position][1])] if position >= 0 else []) + \
+        [item for item in model if item[0] > first]
+    report.cycles(field, [c for c, _ in expected], [c for c, _ in recorded])
+    report.words(field, [c for c, _ in recorded], [h for _, h in expected[:len(recorded)]],
+                 [int_to_hex(values[0], width) for _, values in recorded[:len(expected)]])
+
+
+def _row_requests(ctx):
+    """fsync_move pulses as (clock, row, direction)."""
+    requests = []
+    for cycle, values in ctx.events.of("fsync_move"):
+        if len(values) != 2:
+            raise RecordError("fsync_move at %d has no row and direction" % cycle)
+        requests.append((cycle, values[0] & 1, values[1] & 1))
+    return requests
 
 
 def _eqa_delay(ctx):
@@ -491,6 +537,8 @@ def _eqa_delay(ctx):
         if not values:
             raise RecordError("tr_shift_ack at %d has no direction" % cycle)
         moves.append((cycle, values[0] & 1))
+    moves += [(cycle, direction) for cycle, _, direction in eqa_model.row_move_clocks(
+        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits)]
     return eqdet_model.DelayTimeline(taps.cycles, mimo_model.unpack_taps(taps.fields["eqa_taps"]),
                                      starts, moves, inits, ctx.start)
 
@@ -557,15 +605,28 @@ def check_fsync(ctx, report):
                      fsync.fields[field][:common])
 
     cpr = ctx.stream("cpr", allow_empty=True)
-    quads = model.quadrant_events(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P),
-                                  _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
-                                  _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, timeline,
-                                  Signal(ctx.cfg, "ctl_quad_en"), _tag_layout(p))
+    checks = model.training_checks(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P),
+                                   _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
+                                   _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, timeline,
+                                   Signal(ctx.cfg, "ctl_quad_en"), _tag_layout(p))
+    quads = [(check["at"], check["quad"]) for check in checks if check["quad"] is not None]
     recorded = ctx.events.of("fsync_quad_valid")
     report.cycles("fsync_quad_valid", [c for c, _ in quads], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(quads, recorded)):
         if want != values[0]:
             report.add(cycle, index, "fsync_quad", want, values[0])
+
+    moves = [(check["at"], check["move"]) for check in checks if check["move"] is not None]
+    recorded = ctx.events.of("fsync_move")
+    report.cycles("fsync_move", [c for c, _ in moves], [c for c, _ in recorded])
+    for index, ((_, want), (cycle, values)) in enumerate(zip(moves, recorded)):
+        if list(want) != list(values):
+            report.add(cycle, index, "fsync_move_row_dir", want, tuple(values))
+
+    misses = model.miss_count(checks, timeline, Signal(ctx.cfg, "ctl_fsync_en"))
+    recorded = _change_events(ctx, "fsync_miss_count")
+    model_misses = [(cycle, int_to_hex(value, 8)) for cycle, value in _step_changes(misses)]
+    _compare_events(report, "fsync_miss_count", model_misses, recorded, 8)
 
     starts = np.array([item[0] for item in timeline])
     found_at = [item[1] for item in timeline]

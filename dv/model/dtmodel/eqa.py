@@ -334,11 +334,12 @@ class Eqa:
 
     # ---- Recorded streams -------------------------------------------------------------
     def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
-            acks=(), dd=None):
+            acks=(), dd=None, row_moves=()):
         """Open-loop replay. acks: clocks of tr_shift_ack. dd: DdInputs for
-        blocks in DD mode. Returns the tap bus changes as a list of (cycle,
-        (4, 15) complex taps) and the error power changes. The recentering
-        requests are left in self.requests."""
+        blocks in DD mode. row_moves: (clock of fsync_move, row, direction).
+        Returns the tap bus changes as a list of (cycle, (4, 15) complex
+        taps) and the error power changes. The recentering requests are left
+        in self.requests and the applied row moves in self.row_moves."""
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
@@ -365,7 +366,7 @@ class Eqa:
 
         pulses = sorted(int(c) for c in init_cycles)
         self._control = _Control(config, pulses, sorted(int(c) for c in acks),
-                                 self.select_at + MIMO_LATENCY)
+                                 self.select_at + MIMO_LATENCY, row_moves)
         changes = _Changes(bus_from_internal(self.h_int))
         power = []
         self.internal_log = [(-(1 << 62), self.h_int.copy())]
@@ -390,6 +391,7 @@ class Eqa:
         self._advance(changes, end)
         self.singular_cycles = self._control.watch.fired
         self.requests = self._control.requests
+        self.row_moves = self._control.row_moves
         return _bus_timeline(changes.items), power
 
     def _advance(self, changes, until):
@@ -406,6 +408,13 @@ class Eqa:
                     control.cleared(at)
                     changes.append((at + 1, 1, bus_from_internal(self.h_int)))
                     self.logged(at)
+                elif kind == "row":
+                    request = control.take_row(at)
+                    if request is not None:
+                        self.h_int = move_row(self.h_int, *request)
+                        self._reset_average()
+                        changes.append((at + 1, 1, bus_from_internal(self.h_int)))
+                        self.logged(at)
                 elif control.pending is not None:
                     self.h_int = shift_taps(self.h_int, control.pending)
                     self._reset_average()
@@ -449,6 +458,33 @@ def oob_leak(part, shift):
     return (total + (1 << (shift - 1))) >> shift
 
 
+def move_row(h_int, row, direction):
+    """Move both filters of one row by two taps, direction 1 toward tap 0."""
+    out = h_int.copy()
+    for filt in (2 * row, 2 * row + 1):
+        out[filt] = 0
+        if direction:
+            out[filt, :-2] = h_int[filt, 2:]
+        else:
+            out[filt, 2:] = h_int[filt, :-2]
+    return out
+
+
+def row_move_clocks(requests, acks, inits):
+    """Clock at which each row move request is applied, with its row and
+    direction. A request at k is applied at k, or at k + 1 when a
+    recentering move is applied at k, and a ctl_eq_init in that clock
+    cancels it."""
+    acks = set(int(clock) for clock in acks)
+    inits = set(int(clock) for clock in inits)
+    applied = []
+    for clock, row, direction in requests:
+        at = int(clock) + 1 if int(clock) in acks else int(clock)
+        if at not in inits:
+            applied.append((at, int(row), int(direction)))
+    return applied
+
+
 def shift_taps(h_int, direction):
     """Move every filter by one tap: down for direction 1, up for 0."""
     out = np.zeros_like(h_int)
@@ -463,11 +499,15 @@ class _Control:
     """Clock-ordered control state of dt_eqa: init pulses, tap moves on
     tr_shift_ack, recentering requests and the singularity watch."""
 
-    def __init__(self, config, pulses, acks, restart_window):
+    def __init__(self, config, pulses, acks, restart_window, row_moves=()):
         self.config = config
         self.restart_window = restart_window
         self.inits = []
-        self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks])
+        self.row_requests = {}
+        for clock, row, direction in row_moves:
+            self.row_requests.setdefault(int(clock), []).append((int(row), int(direction)))
+        self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks]
+                            + [(r, 2, "row") for r in self.row_requests])
         self.fixed_index = 0
         self.watch = SingularWatch(config, pulses)
         self.clock = -1
@@ -477,6 +517,8 @@ class _Control:
         self.scanned = -1
         self.events = []
         self.moves = []
+        self.row_moves = []
+        self.deferred = None
 
     def next_fixed(self):
         if self.fixed_index < len(self.fixed):
@@ -486,10 +528,31 @@ class _Control:
     def take_fixed(self):
         at, _, kind = self.fixed[self.fixed_index]
         self.fixed_index += 1
+        if kind == "row" and at in self.moves and self.deferred is None:
+            self.deferred = at
+            bisect.insort(self.fixed, (at + 1, 2, "row"), lo=self.fixed_index)
         if kind == "init":
             self.events.append(at)
             self.inits.append(at)
         return kind, at
+
+    def take_row(self, at):
+        """The row move applied at clock at, or None when there is none. A
+        request deferred past a recentering move is applied one clock
+        late, and a ctl_eq_init in the clock of application cancels it."""
+        if self.deferred is not None and self.deferred == at:
+            return None
+        requests = self.row_requests.get(at - 1 if self.deferred == at - 1 else at)
+        if self.deferred == at - 1:
+            self.deferred = None
+        if not requests or at in self.inits:
+            return None
+        row, direction = requests[0]
+        self.row_moves.append((at, row, direction))
+        self.events.append(at)
+        self.settle_end = at + RECENTER_SETTLE + 1
+        self.watch.blocked.add(at)
+        return row, direction
 
     def cleared(self, at):
         self.pending = None
@@ -510,7 +573,7 @@ class _Control:
                 return True
         # Blocks filtered with the taps that a pulse or a firing replaced
         if any(select - self.restart_window <= at < select
-               for at in self.inits + self.watch.fired):
+               for at in self.inits + self.watch.fired + [move[0] for move in self.row_moves]):
             return True
         return any(select - RECENTER_SKIP <= at < select for at in self.moves)
 

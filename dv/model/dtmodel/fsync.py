@@ -17,7 +17,10 @@ TS_DELAY          = 17
 CENT_DELAY        = 14
 CENT_PIPE         = 17
 CURV_CARRIER_SHIFT = 9
-QUAD_DELAY        = 6
+QUAD_DELAY        = 8
+MOVE_MAX          = 2
+MISS_MAX          = 255
+LAGS              = (-1, 0, 1)
 
 
 def quadrant(real, imag):
@@ -98,6 +101,48 @@ def search_metrics(fp, words_x, words_y):
     return np.rint(metrics).astype(np.int64)
 
 
+def training_symbols(words, rows, start_lane, P, train_len):
+    """Received training symbols r[0 .. TRAIN_LEN-1] of one polarization."""
+    received = np.zeros(train_len, dtype=complex)
+    for offset, row in enumerate(rows):
+        for lane in range(P):
+            m = P * offset + lane - start_lane
+            if 0 <= m < train_len:
+                received[m] = words[row, lane]
+    return received
+
+
+def lag_sums(received, known):
+    """S_l as (S_lI, S_lQ) for l = -1, 0, +1 over n = 1 .. TRAIN_LEN-2, and
+    the amplitude sum A of the whole training."""
+    length = len(known)
+    parts_i = [int(value) for value in np.asarray(received).real]
+    parts_q = [int(value) for value in np.asarray(received).imag]
+    sums = {}
+    for lag in LAGS:
+        s_i = s_q = 0
+        for n in range(1, length - 1):
+            a, b = int(known[n].real), int(known[n].imag)
+            i, q = parts_i[n + lag], parts_q[n + lag]
+            s_i += a * i + b * q
+            s_q += a * q - b * i
+        sums[lag] = (s_i, s_q)
+    amplitude = sum(abs(i) + abs(q) for i, q in zip(parts_i, parts_q))
+    return sums, amplitude
+
+
+def lag_decision(sums, amplitude):
+    """Lag of one polarization and whether it matches there."""
+    power = {lag: s_i * s_i + s_q * s_q for lag, (s_i, s_q) in sums.items()}
+    if power[0] >= power[-1] and power[0] >= power[1]:
+        lag = 0
+    elif power[-1] >= power[1]:
+        lag = -1
+    else:
+        lag = 1
+    return lag, 4 * power[lag] >= amplitude * amplitude
+
+
 class Fsync:
     """Word-level model of dt_fsync on the recorded input and cpr streams."""
 
@@ -122,6 +167,7 @@ class Fsync:
         hits = misses = 0
         found = False
         timeline = [(0, False, 0, 0, 0)]
+        self.search_checks = []
         previous_act = -1
         # The cleared history delivers no candidate until D + 1 words are in
         for w in range(fp.depth, metrics.shape[0]):
@@ -161,6 +207,7 @@ class Fsync:
                     else:
                         state, window = SCAN, None
                 else:
+                    self.search_checks.append((act, passed))
                     misses = 0 if passed else misses + 1
                     if misses == 3:
                         state, window, found = SCAN, None, False
@@ -192,14 +239,19 @@ class Fsync:
             | (lane << int(np.log2(fp.words))) | tag_index
         return out_x, out_y, tag, swap, conj, found, lane, tag_index
 
-    # ---- Quadrant -------------------------------------------------------------------------
-    def quadrant_events(self, cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline, quad_enable, tag_layout):
-        """Returns [(clock of fsync_quad_valid, value)] and the lock-rise clocks."""
+    # ---- Quadrant, lag and row moves ----------------------------------------------------
+    def training_checks(self, cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline, quad_enable,
+                        tag_layout):
+        """Every training at dt_cpr's output while found is 1, with the clock
+        of its last word, the clock at which its result is seen, the lag,
+        match and quadrant of each polarization, and the quadrant or row
+        move that it sends."""
         fp = self.fp
         index_bits, lane_bits = tag_layout
         starts = np.array([item[0] for item in timeline])
-        events = []
+        checks = []
         sent_epoch = None
+        move_epoch, moves = None, 0
         k = 0
         while k < len(cpr_cycles):
             tag = int(cpr_tag[k])
@@ -215,26 +267,84 @@ class Fsync:
             rows = list(range(k, min(k + fp.depth + 1, len(cpr_cycles))))
             if len(rows) < fp.depth + 1:
                 break
-            values = []
+            results = []
             for pol, words in enumerate((cpr_x, cpr_y)):
-                known = fp.frame.training[pol]
-                s_i = s_q = 0
-                for offset, row in enumerate(rows):
-                    for lane in range(fp.P):
-                        n = fp.P * offset + lane - start_lane
-                        if 0 <= n < fp.train_len:
-                            a, b = int(known[n].real), int(known[n].imag)
-                            i, q = int(words[row, lane].real), int(words[row, lane].imag)
-                            s_i += a * i + b * q
-                            s_q += a * q - b * i
+                received = training_symbols(words, rows, start_lane, fp.P, fp.train_len)
+                sums, amplitude = lag_sums(received, fp.frame.training[pol])
+                lag, match = lag_decision(sums, amplitude)
+                s_i, s_q = sums[0]
                 q0 = int(quadrant(s_i - s_q, s_i + s_q))
-                values.append((4 - q0) % 4)
-            marked = quad_enable(cycle) and sent_epoch != epoch
-            if marked:
-                events.append((int(cpr_cycles[rows[-1]]) + QUAD_DELAY, values[0] | (values[1] << 2)))
-                sent_epoch = epoch
+                results.append((lag, match, (4 - q0) % 4))
+            last = int(cpr_cycles[rows[-1]])
+            if move_epoch != epoch:
+                move_epoch, moves = epoch, 0
+            check = {"first": cycle, "last": last, "at": last + QUAD_DELAY,
+                     "results": results, "quad": None, "move": None,
+                     "passed": all(lag == 0 and match and q == 0 for lag, match, q in results)}
+            if quad_enable(cycle) and sent_epoch != epoch:
+                on_time = [lag == 0 and match for lag, match, _ in results]
+                lagged = [lag != 0 and match for lag, match, _ in results]
+                if all(on_time):
+                    check["quad"] = results[0][2] | (results[1][2] << 2)
+                    sent_epoch = epoch
+                elif any(on_time) and any(lagged) and moves < MOVE_MAX:
+                    output = lagged.index(True)
+                    held = int(np.searchsorted(starts, check["at"] - 1, side="right")) - 1
+                    swap = timeline[held][4] >> 1
+                    check["move"] = (output ^ swap, 1 if results[output][0] > 0 else 0)
+                    moves += 1
+            checks.append(check)
             k = rows[-1] + 1
-        return events
+        return checks
+
+    def quadrant_events(self, cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline, quad_enable,
+                        tag_layout):
+        """[(clock of fsync_quad_valid, value)]."""
+        checks = self.training_checks(cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline,
+                                      quad_enable, tag_layout)
+        return [(check["at"], check["quad"]) for check in checks if check["quad"] is not None]
+
+    def miss_count(self, checks, timeline, enable):
+        """fsync_miss_count as [(first clock, value)], from the trainings'
+        checks at dt_cpr's output and the frame state's search checks in
+        FOUND (self.search_checks, as (clock, passed))."""
+        starts = np.array([item[0] for item in timeline])
+        found_at = [item[1] for item in timeline]
+        quad_cycles = [check["at"] for check in checks if check["quad"] is not None]
+
+        def lock_at(cycle):
+            for quad_cycle in quad_cycles:
+                if quad_cycle > cycle:
+                    break
+                first = int(np.searchsorted(starts, quad_cycle, side="right")) - 1
+                last = int(np.searchsorted(starts, cycle, side="right")) - 1
+                if all(found_at[first:last + 1]):
+                    return True
+            return False
+
+        events = [(act, 1, passed) for act, passed in self.search_checks]
+        events += [(check["at"] - 1, 2, check["passed"]) for check in checks]
+        events += [(int(cycle), 0, None) for cycle, value in zip(enable.cycles, enable.values)
+                   if not value]
+        events.sort(key=lambda item: item[:2])
+        count = 0
+        last_search = True
+        changes = [(0, 0)]
+        for clock, kind, passed in events:
+            if kind == 0:
+                if count:
+                    changes.append((clock + 1, 0))
+                count = 0
+                continue
+            if kind == 1:
+                last_search = passed
+                failed = not passed
+            else:
+                failed = not passed and last_search
+            if failed and lock_at(clock) and count < MISS_MAX:
+                count += 1
+                changes.append((clock + 1, count))
+        return changes
 
     @staticmethod
     def _found_epoch(timeline, position):

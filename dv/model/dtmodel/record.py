@@ -51,6 +51,8 @@ def event_widths(params):
         "cde_done":         [p.DT_CD_W, 1],
         "fsync_ts_valid":   [p.DT_TS_W],
         "fsync_quad_valid": [4],
+        "fsync_move":       [1, 1],
+        "fsync_miss_count": [8],
         "foe_coarse_done":  [p.DT_NCO_W],
         "eqa_shift_req":    [1],
         "tr_shift_ack":     [1, p.DT_CPX_W, p.DT_CPX_W],

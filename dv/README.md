@@ -84,9 +84,10 @@ field's full width. The streams are listed in the following table.
 Events carry `ctl_cd_value` on `ctl_cd_load`, `cde_cd_value` and `cde_fail`
 (two fields) on `cde_done`, `fsync_ts`, `fsync_quad`, `foe_nco_freq` and
 `cpr_pilot_err` on their valid strobes, `eqa_shift_dir` on
-`eqa_shift_req`, and `tr_shift_dir`, `tr_seam_x` and `tr_seam_y` on
-`tr_shift_ack`. `tr_lock` and `eqa_out_power` are written with their new
-value at every change.
+`eqa_shift_req`, `fsync_move_row` and `fsync_move_dir` on `fsync_move`, and
+`tr_shift_dir`, `tr_seam_x` and `tr_seam_y` on `tr_shift_ack`. `tr_lock`,
+`eqa_out_power` and `fsync_miss_count` are written with their new value at
+every change.
 The other events, `eqa_singular` among them, carry 1. The ADC model also writes
 `truth.txt`, one line per training arrival with the superframe number and
 its receive-grid sample position, counted from sample 0 of the word at

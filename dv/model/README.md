@@ -36,8 +36,8 @@ that is not listed is not modelled.
 | dt_cde | tone products, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | tone matrix and determinant, coherence test of weak blocks, smoothing with its half-symbol wrap about the loop centre, interpolator with its seam sample, recentering target and direction, loop centre, lock windows and `tr_lock`, PI timing loop with its pending window and integrator rail, and `synth_freq` | |
 | dt_mimo | butterfly filter, history edit at a recentering move | |
-| dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
-| dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, quadrant, timestamp with its superframe average | `fsync_miss_count`, `fsync_lock` as a port |
+| dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, row move with its deferral and cancellation, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
+| dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, lag sums and lag decision at dt_cpr's output, quadrant, row move requests and their count, `fsync_miss_count`, timestamp with its superframe average | `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
 | dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | the clock at which `cpr_lock` changes, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs with the sign of small terms, noise scale from every pilot two superframes on, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
@@ -79,8 +79,8 @@ table.
 | cde | cdc_edge, cfg, events `ctl_cde_start` | events `cde_done` |
 | tr | cdc, cdc_edge, cfg (with `ctl_tr_rail`, or its reset value when the build records none), events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
 | mimo | tr, taps | mimo |
-| eqa | tr, mimo, cfg, events `tr_shift_ack`, and in DD mode cpr_eq, foe, fsync | taps, events `eqa_shift_req` |
-| fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done`, `tr_shift_ack` (for `eqa_delay`) | fsync, events `fsync_quad_valid`, `fsync_ts_valid` |
+| eqa | tr, mimo, cfg, events `tr_shift_ack` and `fsync_move`, and in DD mode cpr_eq, foe, fsync | taps, events `eqa_shift_req` |
+| fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done`, `tr_shift_ack` and `fsync_move` (for `eqa_delay`) | fsync, events `fsync_quad_valid`, `fsync_move`, `fsync_miss_count`, `fsync_ts_valid` |
 | foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
 | cpr | foe, cfg, events `fsync_quad_valid` | cpr, cpr_eq, events `cpr_pilot_valid` |
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |

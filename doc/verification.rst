@@ -2762,6 +2762,58 @@ dB the 33-symbol search of dt_cpr, and 0.14 dB lies ahead of dt_mimo. The
 front end, CD filter, interpolator, filter and NCO arithmetic together cost
 0.02 dB, and the LLRs nothing measurable.
 
+7.5 Polarization alignment
+--------------------------
+
+CMA can converge the two filter rows onto neighbouring symbols, and the
+lag check of dt_fsync with the row move of dt_eqa must remove that offset
+before LOCKED (Design Specification, sections 4.7.9 and 4.8.6). The tests
+of ``dv/tests/test_top_pol_align.py`` hold every superframe that is
+delivered in LOCKED to the transmitter's bits. For each polarization they
+count the bit errors at lag 0 against that polarization's own payload, and
+a polarization with more than 1e-3 of its bits wrong fails. The message
+names the sent polarization, lag (-2 to +2 symbols), conjugation and
+quarter turn per pilot interval that explain its decisions best. A
+superframe that a loss of lock cuts short is checked on the beats that it
+delivered. STATUS is read back to back from the first read in LOCKED to the
+end of the run, and any state other than LOCKED fails. Every
+timestamp must lie within 2/64 symbol of the true arrival, and every stage
+but the scan must match the model. The tests are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - test
+     - channel
+     - run
+   * - ``test_clean_channel_aligned_p64`` (sweep)
+     - DP-QPSK without noise, DGD, PDL or offset, a static Jones rotation
+       of 0.82 rad with a phase of 2.04 rad, I and Q exchanged on both
+       polarizations, carrier phase 4.72 rad, training symbol 0 at sample
+       97.14 of its ADC word, CD_SET 0, TIMEOUT4 2,048, TIMEOUT11 256,
+       timing loop on
+     - six superframes after lock
+   * - ``test_dgd_pdl_aligned_p64`` (sweep)
+     - DP-QPSK at Es/N0 14 dB, 2,000 ps/nm set, 12 ps DGD and 3 dB PDL on
+       axes of their own, static SOP, +0.8 GHz, 100 kHz, timing loop on
+     - six superframes after lock
+   * - ``test_dgd_pdl_aligned_p16``
+     - DP-QPSK at Es/N0 12 dB, 1,500 ps/nm set, 15 ps DGD and 3 dB PDL on
+       axes of their own, static SOP, +0.7 GHz, 100 kHz, timing loop on
+     - four superframes after lock
+   * - ``test_model_lag.py``
+     - the lag sums against a complex form, the lag decision with its
+       ties and threshold, the move requests of a lagged output with and
+       without an exchange of X and Y, and the row move of dt_eqa
+     - model only
+   * - ``test_eq_unit.py::test_row_move_against_model``
+     - the dt_eqa harness at ``P = 8`` with five row moves, one of them
+       cancelled by ``ctl_eq_init``
+     - ``eqa_taps`` and ``eqa_err_power`` equal to the model on every
+       clock, the moved row shifted by two taps and the other held
+
 8 Timing and acquisition
 ========================
 

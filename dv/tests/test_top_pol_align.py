@@ -70,7 +70,7 @@ def sent_stream(info, index, mod16):
 def match_superframe(received, info):
     """Sent superframe whose first payload bits agree best with either polarization."""
     head = min(256, received[0].size)
-    scores = [min(np.count_nonzero(info.bits[k, pol, :head] != received[pol][:head])
+    scores = [min(np.count_nonzero(info.bits[k, pol, :head] != received[pol])
                   for pol in range(2)) for k in range(info.bits.shape[0])]
     return int(np.argmin(scores))
 
@@ -113,15 +113,19 @@ def alignment_report(frames, info, sizes, mod16):
     report = []
     for frame in frames:
         received = frame_bits(frame, sizes, mod16)
-        index = match_superframe(received, info)
+        if not received[0].size:
+            continue
+        head = [bits[:256] for bits in received]
+        index = match_superframe(head, info)
         stream = sent_stream(info, index, mod16)
         count = tuser_fields(frame.beats[0].tuser, sizes)[2] * per_symbol
-        entry = {"cycle": frame.sof_cycle, "index": index, "pols": []}
+        entry = {"cycle": frame.sof_cycle, "index": index, "complete": frame.complete,
+                 "pols": []}
         for pol in range(2):
-            wrong = received[pol] != info.bits[index, pol]
+            wrong = received[pol] != info.bits[index, pol, :received[pol].size]
             points = grid_symbols(received[pol], mod16)
             source, lag, turns, conj, symbol_errors, other, intervals = best_alignment(
-                points, stream, positions, layout.pilot_gap)
+                points, stream, positions[:points.size], layout.pilot_gap)
             entry["pols"].append({
                 "bit_errors": int(np.count_nonzero(wrong)), "bits": int(wrong.size),
                 "marker_errors": int(np.count_nonzero(wrong[:count])),
@@ -145,10 +149,12 @@ def misaligned(report):
             if own and found["bit_errors"] <= OWN_BER_LIMIT * found["bits"]:
                 continue
             lines.append(
-                "superframe %d at clock %d: %s has %d of %d bits wrong (%d of %d in the marker "
-                "beat), and its slots carry sent %s symbol n%+d%s, turned by %d quarter turns "
-                "in %d of %d pilot intervals, with %d of %d symbols off" % (
-                    entry["index"], entry["cycle"], POL_NAMES[pol], found["bit_errors"],
+                "superframe %d at clock %d%s: %s has %d of %d bits wrong (%d of %d in the "
+                "marker beat), and its slots carry sent %s symbol n%+d%s, turned by %d quarter "
+                "turns in %d of %d pilot intervals, with %d of %d symbols off" % (
+                    entry["index"], entry["cycle"],
+                    "" if entry["complete"] else " (cut short)", POL_NAMES[pol],
+                    found["bit_errors"],
                     found["bits"], found["marker_errors"], found["marker_bits"],
                     POL_NAMES[found["source"]], found["lag"],
                     " conjugated" if found["conj"] else "", found["turns"],
@@ -211,17 +217,20 @@ def check_aligned(result, info, run_dir, sizes, mod16, frames_after, model_skip=
     locked = trace[0][0]
     left = departures(trace)
     last = left[0][0] if left else None
-    frames = [frame for frame in superframes(read_axis(result.rec_dir), sizes)
-              if frame.complete and frame.sof_cycle >= locked
-              and (last is None or frame.sof_cycle < last)]
+    # A superframe cut short by a loss of lock is checked on the beats it has
+    delivered = [frame for frame in superframes(read_axis(result.rec_dir), sizes)
+                 if frame.sof_cycle >= locked and (last is None or frame.sof_cycle < last)]
+    frames = [frame for frame in delivered if frame.complete]
     registers = {name: result.logged(name)[-1][1] for name in LOGGED if result.logged(name)}
 
-    alignment = alignment_report(frames, info, sizes, mod16)
+    alignment = alignment_report(delivered, info, sizes, mod16)
     wrong = misaligned(alignment)
     truth = read_truth(run_dir)
-    untimed = [entry["index"] for entry in alignment if entry["index"] not in truth]
+    untimed = [entry["index"] for entry in alignment
+               if entry["complete"] and entry["index"] not in truth]
+    complete = [entry for entry in alignment if entry["complete"]]
     timed = [(frame, (entry["cycle"], entry["index"], 0))
-             for frame, entry in zip(frames, alignment) if entry["index"] in truth]
+             for frame, entry in zip(frames, complete) if entry["index"] in truth]
     offset = time_base_offset(result.rec_dir, sizes.P)
     stamps = timestamp_errors([frame for frame, _ in timed], [match for _, match in timed],
                               truth, offset)
@@ -241,7 +250,7 @@ def check_aligned(result, info, run_dir, sizes, mod16, frames_after, model_skip=
     assert len(frames) >= frames_after or left, "only %d complete superframes after lock" % (
         len(frames))
     assert not wrong, "%d polarization(s) of %d superframes in LOCKED off their own " \
-        "symbols:\n%s" % (len(wrong), len(frames), "\n".join(wrong[:4]))
+        "symbols:\n%s" % (len(wrong), len(alignment), "\n".join(wrong[:4]))
     assert not left, "lock lost at clock %d, STATUS %s" % (left[0][0],
                                                            describe_status(left[0][1]))
     assert len(frames) >= frames_after, "only %d complete superframes after lock" % len(frames)
@@ -263,11 +272,11 @@ SIZES_P64  = Sizes(64)
 EQ_MU_P64  = 7
 FRAMES_P64 = 6
 
-# Start symbol and sampling instant that put training symbol 0 at sample 97
-# of its ADC word. The arrival lies -2*START - 16 - PHASE/4 samples from
-# sample 0 of the first word, modulo the 2P samples of a word.
+# Start symbol and first sampling instant that put training symbol 0 at
+# sample 97.14 of its ADC word. The arrival lies -2*START - 16 - PHASE/4
+# samples from sample 0 of the first word, modulo the 2P samples of a word.
 CLEAN_START = 7
-CLEAN_PHASE = 4.0
+CLEAN_PHASE = 3.43
 
 # A static general Jones rotation, I and Q exchanged on both polarizations
 # and a carrier phase, without noise, DGD, PDL or offset
@@ -278,7 +287,7 @@ CLEAN_SETUP   = (timeout(4, 2048), timeout(11, 256))
 
 @pytest.mark.sweep
 def test_clean_channel_aligned_p64(tb_build, run_dir):
-    result, info = aligned_run(tb_build, run_dir, SIZES_P64, CLEAN_CHANNEL, 5101, cd_set=0.0,
+    result, info = aligned_run(tb_build, run_dir, SIZES_P64, CLEAN_CHANNEL, 5133, cd_set=0.0,
                                frames_after=FRAMES_P64, start_symbol=CLEAN_START,
                                phase=CLEAN_PHASE, eq_mu=EQ_MU_P64, adc=CLEAN_ADC,
                                setup=CLEAN_SETUP, lock_limit=12000)
@@ -314,9 +323,10 @@ DGD_PDL_P16 = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, dgd_ps=15.0, pmd_
                                 freq_offset_hz=0.7e9, linewidth_hz=100e3)
 
 
-LAG_ISSUE_P16 = ("Y locks carrying sent Y symbol n-1 while X is aligned (seed 3001, lock at "
-                 "8,083), and lock is lost with CAUSE SLIP after one superframe with 125 "
-                 "slip corrections")
+LAG_ISSUE_P16 = ("before the lag check Y locked carrying sent Y symbol n-1 while X was "
+                 "aligned (seed 3001, lock at 8,083) and lock was lost with CAUSE SLIP after "
+                 "one superframe with 125 slip corrections; the test has not run on a build "
+                 "with the lag check and the row move")
 
 
 @pytest.mark.xfail(reason=LAG_ISSUE_P16, strict=False)

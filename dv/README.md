@@ -84,9 +84,10 @@ field's full width. The streams are listed in the following table.
 Events carry `ctl_cd_value` on `ctl_cd_load`, `cde_cd_value` and `cde_fail`
 (two fields) on `cde_done`, `fsync_ts`, `fsync_quad`, `foe_nco_freq` and
 `cpr_pilot_err` on their valid strobes, `eqa_shift_dir` on
-`eqa_shift_req`, and `tr_shift_dir`, `tr_seam_x` and `tr_seam_y` on
-`tr_shift_ack`. `tr_lock` and `eqa_out_power` are written with their new
-value at every change.
+`eqa_shift_req`, `fsync_move_row` and `fsync_move_dir` on `fsync_move`, and
+`tr_shift_dir`, `tr_seam_x` and `tr_seam_y` on `tr_shift_ack`. `tr_lock`,
+`eqa_out_power` and `fsync_miss_count` are written with their new value at
+every change.
 The other events, `eqa_singular` among them, carry 1. The ADC model also writes
 `truth.txt`, one line per training arrival with the superframe number and
 its receive-grid sample position, counted from sample 0 of the word at
@@ -106,8 +107,8 @@ following table in the order they are applied.
 | chromatic dispersion | `exp(-j pi lambda^2 D f^2 / c)` at 1550 nm, `f` from the transmit carrier |
 | first-order PMD | principal states rotated by an angle, delayed by -DGD/2 and +DGD/2 |
 | PDL | power ratio in dB between two axes at an angle |
-| SOP rotation | Jones rotation at half the given Stokes rate in rad/s |
-| oscillator | frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
+| SOP rotation | Jones rotation at half the given Stokes rate in rad/s, from a start angle, with an optional phase `p` that gives `[[c, -s e^-jp], [s e^jp, c]]` |
+| oscillator | start phase, frequency offset plus a Wiener phase of the combined linewidth, and phase jumps at chosen symbols |
 | AWGN | complex noise of density `N0` from Es/N0 per polarization, flat up to 25.6 GHz either side of the oscillator |
 
 The `pattern` setting replaces the superframes by an unmodulated stream:

@@ -5689,11 +5689,27 @@ The open items are given in the following table.
        nearly every pilot. Every stage of the old record matches the
        model, so the loss comes from the specified algorithm. The taps
        cannot tell the offset from one symbol of DGD along the axes, so
-       it has to be found on the data. A correction that compares each
-       polarization's training one symbol early and late and moves the
-       late row by two taps held lock in all four cases (0 to 2 slip
-       corrections, penalties 0.28 to 0.60 dB), but it has not been
-       reviewed or modelled and is not part of this design.
+       it has to be found on the data. The design now compares each
+       polarization's training one symbol early and late and moves a
+       lagged row by two taps (Design Specification, sections 4.7.9 and
+       4.8.6). An earlier trial of such a move held lock in all four cases
+       (0 to 2 slip corrections, penalties 0.28 to 0.60 dB). The tests of
+       ``test_top_dd_steady.py`` and of section 7.5 have not run on a
+       build with the check.
+   * - The lag check and row move (Design Specification, sections 4.7.9
+       and 4.8.6) have run only in lint, elaboration, the proofs of
+       ``dt_eqa`` and the unit tests of dt_eqa. No top-level test of
+       section 7.5 has run on a build with them, and the model of section
+       7.5 predates three rules of the specification: the match at
+       ``2 * M_L >= A^2``, no row move while ``eqa_reload`` is high, and
+       frame lock cleared by a polarization one symbol off in lock.
+       ``test_row_move_against_model`` fails on its own check of the
+       moved row, which takes the bus before the move rather than the
+       rounding of the internal taps that the move uses, while
+       ``eqa_taps`` equals the model on every clock.
+     - The ``P = 16`` and ``P = 64`` testbenches could not be built in
+       the time available on the shared machine, and the model was
+       written before the review of the specification.
    * - ``test_top_monitor.py::test_pilot_monitors_and_channel_figures``
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.

@@ -35,8 +35,8 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_cde | clock-tone CD metric, coarse scan of ±10,000·P/64 ps/nm in 101 steps and a refine at a tenth of the step, every candidate measured on one stored set of blocks, refine peak corrected by a generated bias table, both signs for a conjugated input |
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
-| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
-| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, training timestamps from the superframe-average timing phase |
+| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
 | dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers, abort beats and drop counting |
@@ -185,7 +185,7 @@ detail, the figures and the reasons.
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
-- Equalizer: DD lock is lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settles a whole symbol off the other, which the taps cannot show (sections 12.1 and 12.2).
+- Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check and row move that remove this have not run in a top-level test on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` both outputs collapse onto one polarization one symbol apart, which the singularity test on the tap rows at lag zero does not see (section 10.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).

@@ -2781,6 +2781,58 @@ dB the 33-symbol search of dt_cpr, and 0.14 dB lies ahead of dt_mimo. The
 front end, CD filter, interpolator, filter and NCO arithmetic together cost
 0.02 dB, and the LLRs nothing measurable.
 
+7.5 Polarization alignment
+--------------------------
+
+CMA can converge the two filter rows onto neighbouring symbols, and the
+lag check of dt_fsync with the row move of dt_eqa must remove that offset
+before LOCKED (Design Specification, sections 4.7.9 and 4.8.6). The tests
+of ``dv/tests/test_top_pol_align.py`` hold every superframe that is
+delivered in LOCKED to the transmitter's bits. For each polarization they
+count the bit errors at lag 0 against that polarization's own payload, and
+a polarization with more than 1e-3 of its bits wrong fails. The message
+names the sent polarization, lag (-2 to +2 symbols), conjugation and
+quarter turn per pilot interval that explain its decisions best. A
+superframe that a loss of lock cuts short is checked on the beats that it
+delivered. STATUS is read back to back from the first read in LOCKED to the
+end of the run, and any state other than LOCKED fails. Every
+timestamp must lie within 2/64 symbol of the true arrival, and every stage
+but the scan must match the model. The tests are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - test
+     - channel
+     - run
+   * - ``test_clean_channel_aligned_p64`` (sweep)
+     - DP-QPSK without noise, DGD, PDL or offset, a static Jones rotation
+       of 0.82 rad with a phase of 2.04 rad, I and Q exchanged on both
+       polarizations, carrier phase 4.72 rad, training symbol 0 at sample
+       97.14 of its ADC word, CD_SET 0, TIMEOUT4 2,048, TIMEOUT11 256,
+       timing loop on
+     - six superframes after lock
+   * - ``test_dgd_pdl_aligned_p64`` (sweep)
+     - DP-QPSK at Es/N0 14 dB, 2,000 ps/nm set, 12 ps DGD and 3 dB PDL on
+       axes of their own, static SOP, +0.8 GHz, 100 kHz, timing loop on
+     - six superframes after lock
+   * - ``test_dgd_pdl_aligned_p16``
+     - DP-QPSK at Es/N0 12 dB, 1,500 ps/nm set, 15 ps DGD and 3 dB PDL on
+       axes of their own, static SOP, +0.7 GHz, 100 kHz, timing loop on
+     - four superframes after lock
+   * - ``test_model_lag.py``
+     - the lag sums against a complex form, the lag decision with its
+       ties and threshold, the move requests of a lagged output with and
+       without an exchange of X and Y, and the row move of dt_eqa
+     - model only
+   * - ``test_eq_unit.py::test_row_move_against_model``
+     - the dt_eqa harness at ``P = 8`` with five row moves, one of them
+       cancelled by ``ctl_eq_init``
+     - ``eqa_taps`` and ``eqa_err_power`` equal to the model on every
+       clock, the moved row shifted by two taps and the other held
+
 8 Timing and acquisition
 ========================
 
@@ -5725,11 +5777,27 @@ The open items are given in the following table.
        nearly every pilot. Every stage of the old record matches the
        model, so the loss comes from the specified algorithm. The taps
        cannot tell the offset from one symbol of DGD along the axes, so
-       it has to be found on the data. A correction that compares each
-       polarization's training one symbol early and late and moves the
-       late row by two taps held lock in all four cases (0 to 2 slip
-       corrections, penalties 0.28 to 0.60 dB), but it has not been
-       reviewed or modelled and is not part of this design.
+       it has to be found on the data. The design now compares each
+       polarization's training one symbol early and late and moves a
+       lagged row by two taps (Design Specification, sections 4.7.9 and
+       4.8.6). An earlier trial of such a move held lock in all four cases
+       (0 to 2 slip corrections, penalties 0.28 to 0.60 dB). The tests of
+       ``test_top_dd_steady.py`` and of section 7.5 have not run on a
+       build with the check.
+   * - The lag check and row move (Design Specification, sections 4.7.9
+       and 4.8.6) have run only in lint, elaboration, the proofs of
+       ``dt_eqa`` and the unit tests of dt_eqa. No top-level test of
+       section 7.5 has run on a build with them, and the model of section
+       7.5 predates three rules of the specification: the match at
+       ``2 * M_L >= A^2``, no row move while ``eqa_reload`` is high, and
+       frame lock cleared by a polarization one symbol off in lock.
+       ``test_row_move_against_model`` fails on its own check of the
+       moved row, which takes the bus before the move rather than the
+       rounding of the internal taps that the move uses, while
+       ``eqa_taps`` equals the model on every clock.
+     - The ``P = 16`` and ``P = 64`` testbenches could not be built in
+       the time available on the shared machine, and the model was
+       written before the review of the specification.
    * - ``test_top_monitor.py::test_pilot_monitors_and_channel_figures``
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.

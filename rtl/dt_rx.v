@@ -137,6 +137,10 @@ module dt_rx (
   wire                       fsync_conj;
   wire [                3:0] fsync_quad;
   wire                       fsync_quad_valid;
+  wire                       fsync_move;
+  wire                       fsync_move_row;
+  wire                       fsync_move_dir;
+  wire                       eqa_reload;
   wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
@@ -407,6 +411,9 @@ module dt_rx (
       .fsync_tag     (fsync_tag),
       .fsync_swap    (fsync_swap),
       .fsync_conj    (fsync_conj),
+      .fsync_move    (fsync_move),
+      .fsync_move_row(fsync_move_row),
+      .fsync_move_dir(fsync_move_dir),
       .foe_phasor    (foe_phasor),
       .cpr_eq_valid  (cpr_eq_valid),
       .cpr_test_phase(cpr_test_phase),
@@ -429,6 +436,7 @@ module dt_rx (
       .eqa_delay     (eqa_delay),
       .eqa_curv      (eqa_curv),
       .eqa_curv_valid(eqa_curv_valid),
+      .eqa_reload    (eqa_reload),
       .eqa_singular  (eqa_singular),
       .eqa_err_power (eqa_err_power),
       .eqa_out_power (eqa_out_power)
@@ -452,6 +460,7 @@ module dt_rx (
       .eqa_delay       (eqa_delay),
       .eqa_curv        (eqa_curv),
       .eqa_curv_valid  (eqa_curv_valid),
+      .eqa_reload      (eqa_reload),
       .ctl_cd_applied  (ctl_cd_applied),
       .foe_nco_freq    (foe_nco_freq),
       .ctl_symtime     (ctl_symtime),
@@ -470,6 +479,9 @@ module dt_rx (
       .fsync_conj      (fsync_conj),
       .fsync_quad      (fsync_quad),
       .fsync_quad_valid(fsync_quad_valid),
+      .fsync_move      (fsync_move),
+      .fsync_move_row  (fsync_move_row),
+      .fsync_move_dir  (fsync_move_dir),
       .fsync_ts        (fsync_ts),
       .fsync_ts_valid  (fsync_ts_valid),
       .fsync_found     (fsync_found),

@@ -14,6 +14,9 @@ module dt_eqa (
     fsync_tag,
     fsync_swap,
     fsync_conj,
+    fsync_move,
+    fsync_move_row,
+    fsync_move_dir,
     foe_phasor,
     cpr_eq_valid,
     cpr_test_phase,
@@ -36,6 +39,7 @@ module dt_eqa (
     eqa_delay,
     eqa_curv,
     eqa_curv_valid,
+    eqa_reload,
     eqa_singular,
     eqa_err_power,
     eqa_out_power
@@ -62,6 +66,9 @@ module dt_eqa (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire fsync_swap;
   input wire fsync_conj;
+  input wire fsync_move;
+  input wire fsync_move_row;
+  input wire fsync_move_dir;
   input wire [DT_PHASOR_BUS_W-1:0] foe_phasor;
   input wire cpr_eq_valid;
   input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
@@ -84,6 +91,7 @@ module dt_eqa (
   output wire [DT_CENT_W-1:0] eqa_delay;
   output reg [DT_EQD_Z_W-1:0] eqa_curv;
   output reg eqa_curv_valid;
+  output reg eqa_reload;
   output wire eqa_singular;
   output wire [DT_CNT16_W-1:0] eqa_err_power;
   output reg [DT_CNT16_W-1:0] eqa_out_power;
@@ -110,9 +118,12 @@ module dt_eqa (
   wire sing_fire;
   wire shift_apply;
   wire shift_skip;
+  wire row_apply;
+  wire row_sel;
+  wire row_dir;
   wire flush;
 
-  assign flush = ctl_eq_init | sing_fire | shift_apply;
+  assign flush = ctl_eq_init | sing_fire | shift_apply | row_apply;
 
   // Blocks filtered with the taps that an init or a reinit replaced do not
   // adapt afterwards
@@ -124,7 +135,7 @@ module dt_eqa (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_skip <= {RSKIP_W{1'b0}};
-    end else if (ctl_eq_init | sing_fire) begin
+    end else if (ctl_eq_init | sing_fire | row_apply) begin
       restart_skip <= RESTART_SKIP[RSKIP_W-1:0];
     end else if (restart_hold) begin
       restart_skip <= restart_skip - 1'b1;
@@ -466,6 +477,9 @@ module dt_eqa (
       .reinit       (sing_fire),
       .shift        (shift_apply),
       .shift_dir    (eqa_shift_dir),
+      .row_move     (row_apply),
+      .row_sel      (row_sel),
+      .row_dir      (row_dir),
       .in_valid     (grad_valid),
       .in_adapt     (grad_adapt),
       .in_mode      (s6_mode),
@@ -494,7 +508,7 @@ module dt_eqa (
       .eqa_taps    (eqa_taps),
       .ctl_eq_mode (ctl_eq_mode),
       .ctl_eq_init (ctl_eq_init),
-      .shift_apply (shift_apply),
+      .shift_apply (shift_apply | row_apply),
       .sing_fire   (sing_fire),
       .eqa_singular(eqa_singular)
   );
@@ -511,10 +525,17 @@ module dt_eqa (
       .ctl_eq_mode  (ctl_eq_mode),
       .ctl_eq_init  (ctl_eq_init),
       .tr_shift_ack (tr_shift_ack),
+      .fsync_move   (fsync_move),
+      .fsync_move_row(fsync_move_row),
+      .fsync_move_dir(fsync_move_dir),
+      .eqa_reload   (eqa_reload),
       .eqa_shift_req(eqa_shift_req),
       .eqa_shift_dir(eqa_shift_dir),
       .shift_apply  (shift_apply),
-      .shift_skip   (shift_skip)
+      .shift_skip   (shift_skip),
+      .row_apply    (row_apply),
+      .row_sel      (row_sel),
+      .row_dir      (row_dir)
   );
 
   dt_eqa_cent #(
@@ -566,9 +587,25 @@ module dt_eqa (
     end
   end
 
+  // The delay stays with the replaced taps from a singular reload until the
+  // engine starts again, and no row move may step it then
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eqa_reload <= 1'b0;
+    end else if (ctl_eq_init) begin
+      eqa_reload <= 1'b0;
+    end else if (sing_fire) begin
+      eqa_reload <= 1'b1;
+    end else if (det_start & ~det_busy) begin
+      eqa_reload <= 1'b0;
+    end
+  end
+
   assign det_start = fsync_valid & fsync_tag[DT_TAG_VLD_BIT] &
                      (fsync_tag[DT_WIDX_W-1:0] == {DT_WIDX_W{1'b0}}) & ~ctl_eq_init & ~held;
-  assign move_step = !shift_apply ? {DT_CENT_W{1'b0}} : eqa_shift_dir ? -MOVE : MOVE;
+  // A row move shifts one row by a symbol, which is half a symbol of delay
+  assign move_step = shift_apply ? (eqa_shift_dir ? -MOVE : MOVE) :
+                     row_apply ? (row_dir ? -MOVE : MOVE) : {DT_CENT_W{1'b0}};
 
   dt_eqa_det #(
       .P        (P),

@@ -5990,9 +5990,9 @@ The weaknesses below were found by analysis or review and are not fixed.
   at +100 ppm and +0.38 to +0.41/64 at -100 ppm over eight superframes
   with the smoothed phase at 246/1024 (seeds 4811 and 4812). Outside any
   make target, the +100 ppm case over 64 superframes stayed within
-  0.64/64, and runs of 32 superframes at +-100 ppm (seed 4821) with every
-  register but TR_RAIL, TIMEOUT4, TIMEOUT11, CD_SET and CTRL at reset
-  stayed within 0.58/64. The tests check the requirement at the rail, but
+  0.64/64, and four runs of 32 superframes at +-100 ppm (seeds 4821 and
+  4822, three ADC start phases) with every register but TR_RAIL,
+  TIMEOUT4, TIMEOUT11, CD_SET and CTRL at reset stayed within 0.72/64. The tests check the requirement at the rail, but
   no stimulus that breaks it is known to them.
 
 * ``test_snapshot_across_datapath_reset_p4`` also passes on commit

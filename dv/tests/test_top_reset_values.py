@@ -132,7 +132,7 @@ POWER_WATCH   = 64
 WINDOW_SEARCH = range(-6, 10)
 
 
-def adc_word_power(rec_dir, sizes):
+def adc_word_power(rec_dir):
     """Sum of squares of every lane sample of each recorded ADC word, by cycle."""
     power = {}
     with open(os.path.join(rec_dir, "adc.rec")) as handle:
@@ -182,7 +182,7 @@ def test_first_word_after_hard_reset_p4(tb_build, run_dir):
     traced = [(cycle, int(fields[1], 16)) for cycle, fields in result.entries("trace")]
     values = [value for _, value in traced if value]
     assert values, "FE_POWER stayed 0 for %d clocks after the release" % POWER_WATCH
-    power = adc_word_power(result.rec_dir, SIZES)
+    power = adc_word_power(result.rec_dir)
     starts = [offset for offset in WINDOW_SEARCH
               if window_power(power, opened + offset, SIZES) == values[0]]
     expected = window_power(power, opened, SIZES)

@@ -87,7 +87,8 @@ table.
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 
 The replay follows the datapath resets. The hard reset reaches the units
-through two reset synchronizers, so they take their first word at cycle 4.
+through one reset synchronizer released on the same edge as the register
+file's, so they take their first word at cycle 2.
 A datapath soft reset (`ctl_dp_reset` in `cfg.rec`) ends a stretch, and the
 next one starts two clocks after its release, with fresh models. Words that
 would leave a unit after the last recorded cycle are not expected.

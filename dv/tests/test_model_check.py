@@ -188,7 +188,7 @@ def test_soft_reset_splits_the_record(records, tmp_path):
         handle.write("150 ctl_dp_reset 1\n160 ctl_dp_reset 0\n")
     context = Context(target, Params(*SIZES))
     spans = context.epochs()
-    assert spans[0] == (4, 150)
+    assert spans[0] == (2, 150)
     assert spans[1][0] == 162
     # The records carry no reset, so the restarted models must disagree
     found = check_stages(target, *SIZES, stages=["fe"])
@@ -201,9 +201,9 @@ def test_words_before_reset_release_are_ignored(records, tmp_path):
     path = os.path.join(target, "adc.rec")
     lines = open(path).read().splitlines()
     early = lines[0].split()
-    early[0] = "2"
+    early[0] = "1"
     open(path, "w").write("\n".join([" ".join(early)] + lines) + "\n")
-    # The word at cycle 2 reaches dt_fe while it is still in reset
+    # The word at cycle 1 reaches dt_fe while it is still in reset
     assert check_stages(target, *SIZES, stages=["fe"]) == []
 
 

@@ -29,11 +29,11 @@ STAGES = ["fe", "cdc", "cdg", "cde", "tr", "mimo", "eqa",
           "fsync", "foe", "cpr", "dmap", "ctl"]
 
 
-# The hard reset reaches the datapath through two synchronizers of two
-# stages each (dt_rst_sync), so the units take their first word at cycle 4.
-# A soft reset released at cycle r lets them take words from r + 2.
+# The hard reset releases the datapath synchronizer (dt_rst_sync, two
+# stages) on the edge that opens APB, so the units take their first word at
+# cycle 2. A soft reset released at cycle r lets them take words from r + 2.
 SYNC_STAGES = 2
-FIRST_WORD = 2 * SYNC_STAGES
+FIRST_WORD = SYNC_STAGES
 CHANGE_ONLY = ("taps",)
 
 

@@ -86,8 +86,9 @@ table.
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 
-The replay follows the datapath resets. The hard reset reaches the units
-through two reset synchronizers, so they take their first word at cycle 4.
+The replay follows the datapath resets. The hard reset releases the units
+through one two-stage synchronizer on the edge that opens APB, so they take
+their first word at cycle 2.
 A datapath soft reset (`ctl_dp_reset` in `cfg.rec`) ends a stretch, and the
 next one starts two clocks after its release, with fresh models. Words that
 would leave a unit after the last recorded cycle are not expected.

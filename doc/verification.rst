@@ -4984,6 +4984,17 @@ compile jobs on the shared machine. ``make acq`` and the 26 release cases of
 side by side, in 31 minutes. An earlier build of ``6d8a792`` lost its
 frontend to the kernel for memory and was stopped before any run.
 
+The cases ``test_cd_sign_p64``, ``test_cd_scan_under_dgd`` and
+``test_acquisition_requirement_channel`` were added with the fiber's sign of
+the dispersion and the tone-matrix metric of dt_cde, and none of them has
+run on a product build of that design. The first two ran on the build of
+the design before both changes, where every one of the five cases failed
+on the sign: a fiber of -4,000 ps/nm scanned at +4,060 and CD_SET at
+-4,000 found no lock in 24,000 clocks, +4,000 scanned at -4,020, the
+conjugated +4,000 gave CDE_RESULT.CD +3,960 and CD_CHANNEL -3,960, and the
+scans behind 15 ps of DGD found -8,160 for +8,300 and +5,680 for -6,100
+without a flat metric.
+
 ``make acq`` ran the eight named seeds on the build of ``25341c9``, two
 side by side, in 8 minutes 51 seconds, and gave the same clocks, retries
 and dwells as on the earlier build of ``b690f19``. The figures are given in the following table, in

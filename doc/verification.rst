@@ -3011,6 +3011,14 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
 8.3 Results
 -----------
 
+``test_cd_sign_p16`` (``make test``) passes on the design with the fiber's
+sign and the tone-matrix metric, every stage matching the model. The fiber
+of -1,500 ps/nm scans at -1,580 ps/nm with CD_CHANNEL -1,580, and CD_SET at
+-1,500 locks 8,156 clocks after the restart with no retry. Conjugated, the
+scan gives +1,615 with CONJ set and CD_CHANNEL -1,615. On the design before
+the change the same cases scanned at +1,595 and -1,505, and CD_SET at
+-1,500 found no lock in 24,000 clocks.
+
 The tests were run once at ``P = 16`` on the design with the timing-loop,
 timestamp, sequencer, monitor and frame-search changes together. The
 figures are given in the following table. A run listed as not run was not

@@ -5765,6 +5765,13 @@ The open items are given in the following table.
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
 
+* ``test_top_timing.py::test_timestamp_frequency_offset[p1p5]``
+  (``make test``): worst timestamp error 5.08/64 symbol against ±2/64 at
+  2,000 ps/nm and +1.5 GHz, on the design with the dispersion in the fiber's
+  sign and the group-delay term multiplied by -352454. The error has not been
+  split into its terms, and the other offsets of the test have not run on
+  that design.
+
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
   against 20.48/1024, with timing, DD and frame lock held for 17 superframes

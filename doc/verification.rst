@@ -3088,6 +3088,14 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
 8.3 Results
 -----------
 
+``test_cd_sign_p16`` (``make test``) passes on the design with the fiber's
+sign and the tone-matrix metric, every stage matching the model. The fiber
+of -1,500 ps/nm scans at -1,580 ps/nm with CD_CHANNEL -1,580, and CD_SET at
+-1,500 locks 8,156 clocks after the restart with no retry. Conjugated, the
+scan gives +1,615 with CONJ set and CD_CHANNEL -1,615. On the design before
+the change the same cases scanned at +1,595 and -1,505, and CD_SET at
+-1,500 found no lock in 24,000 clocks.
+
 The tests were run once at ``P = 16`` on the design with the timing-loop,
 timestamp, sequencer, monitor and frame-search changes together. The
 figures are given in the following table. A run listed as not run was not
@@ -5071,6 +5079,17 @@ compile jobs on the shared machine. ``make acq`` and the 26 release cases of
 side by side, in 31 minutes. An earlier build of ``6d8a792`` lost its
 frontend to the kernel for memory and was stopped before any run.
 
+The cases ``test_cd_sign_p64``, ``test_cd_scan_under_dgd`` and
+``test_acquisition_requirement_channel`` were added with the fiber's sign of
+the dispersion and the tone-matrix metric of dt_cde, and none of them has
+run on a product build of that design. The first two ran on the build of
+the design before both changes, where every one of the five cases failed
+on the sign: a fiber of -4,000 ps/nm scanned at +4,060 and CD_SET at
+-4,000 found no lock in 24,000 clocks, +4,000 scanned at -4,020, the
+conjugated +4,000 gave CDE_RESULT.CD +3,960 and CD_CHANNEL -3,960, and the
+scans behind 15 ps of DGD found -8,160 for +8,300 and +5,680 for -6,100
+without a flat metric.
+
 ``make acq`` ran the eight named seeds on the build of ``25341c9``, two
 side by side, in 8 minutes 51 seconds, and gave the same clocks, retries
 and dwells as on the earlier build of ``b690f19``. The figures are given in the following table, in
@@ -5850,6 +5869,13 @@ The open items are given in the following table.
 
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
+
+* ``test_top_timing.py::test_timestamp_frequency_offset[p1p5]``
+  (``make test``): worst timestamp error 5.08/64 symbol against ±2/64 at
+  2,000 ps/nm and +1.5 GHz, on the design with the dispersion in the fiber's
+  sign and the group-delay term multiplied by -352454. The error has not been
+  split into its terms, and the other offsets of the test have not run on
+  that design.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)

@@ -94,11 +94,22 @@ def test_random_symbols_score_low(train_len):
         assert matched == 0
 
 
-def test_threshold_is_half_the_amplitude():
-    # |S| = A/2 exactly matches, one below does not
-    assert fsync.lag_decision({-1: (0, 0), 0: (50, 0), 1: (0, 0)}, 100) == (0, True)
-    assert fsync.lag_decision({-1: (0, 0), 0: (49, 0), 1: (0, 0)}, 100) == (0, False)
-    assert fsync.lag_decision({-1: (30, 40), 0: (0, 0), 1: (0, 0)}, 100) == (-1, True)
+def test_threshold_is_0707_of_the_amplitude():
+    # 2 M >= A^2: |S| = 71 of 100 matches, 70 does not
+    assert fsync.lag_decision({-1: (0, 0), 0: (71, 0), 1: (0, 0)}, 100) == (0, True)
+    assert fsync.lag_decision({-1: (0, 0), 0: (70, 0), 1: (0, 0)}, 100) == (0, False)
+    assert fsync.lag_decision({-1: (42, 57), 0: (0, 0), 1: (0, 0)}, 100) == (-1, True)
+    assert fsync.lag_decision({-1: (30, 40), 0: (0, 0), 1: (0, 0)}, 100) == (-1, False)
+
+
+@pytest.mark.parametrize("train_len", TRAIN_LENGTHS)
+def test_sum_one_symbol_off_never_matches(train_len):
+    # A noise-free training read one symbol off the right lag
+    rng = np.random.default_rng(37)
+    for pol in range(2):
+        received, known = received_training(train_len, pol, 1, 0, rng)
+        sums, amplitude = fsync.lag_sums(received, known)
+        assert 2 * (sums[0][0] ** 2 + sums[0][1] ** 2) < amplitude ** 2
 
 
 def test_ties_prefer_lag_zero_then_early():
@@ -111,18 +122,21 @@ def test_ties_prefer_lag_zero_then_early():
 
 def training_stream(P, train_len, lags, swap, rng, trainings=3, start_lane=3):
     """dt_cpr output words with a training every NW words, and the frame
-    state's timeline that tags them. lags: lag of each output."""
+    state's timeline that tags them. lags: lag of each output, or of each
+    output at each training as a list of pairs."""
+    if not isinstance(lags, list):
+        lags = [lags] * trainings
     frame_len = 16 * P * 4
     words = frame_len // P
     fp = fsync.FsyncParams(P, frame_len, train_len, 8)
     count = trainings * words
     out = []
-    for output, lag in enumerate(lags):
+    for output in range(2):
         symbols = AMPLITUDE * (rng.choice([-1, 1], size=count * P)
                                + 1j * rng.choice([-1, 1], size=count * P))
         sequence = fp.frame.training[output]
         for number in range(trainings):
-            first = number * words * P + start_lane + lag
+            first = number * words * P + start_lane + lags[number][output]
             symbols[first:first + train_len] = AMPLITUDE * sequence
         out.append(symbols.reshape(count, P))
     index_bits = int(np.log2(words))
@@ -167,6 +181,36 @@ def test_both_outputs_lagged_move_nothing():
     assert not any(check["move"] or check["quad"] is not None for check in checks)
 
 
+def test_no_move_while_reload_is_high():
+    rng = np.random.default_rng(38)
+    model, (cpr_x, cpr_y), tags, cycles, timeline, layout = training_stream(
+        16, 64, (0, 1), 0, rng)
+    checks = model.training_checks(cpr_x, cpr_y, tags, cycles, timeline, lambda c: 1, layout,
+                                   reload=lambda c: 1)
+    assert not any(check["move"] for check in checks)
+
+
+def test_lag_in_lock_clears_the_lock():
+    rng = np.random.default_rng(39)
+    model, (cpr_x, cpr_y), tags, cycles, timeline, layout = training_stream(
+        16, 64, [(0, 0), (0, 0), (0, -1), (0, 0)], 0, rng, trainings=4)
+    checks = model.training_checks(cpr_x, cpr_y, tags, cycles, timeline, lambda c: 1, layout)
+    assert [check["quad"] is not None for check in checks] == [True, False, False, False]
+    assert [check["unlock"] for check in checks] == [False, False, True, False]
+    assert not any(check["move"] for check in checks)
+    lock_at = fsync.lock_function(checks, timeline)
+    assert lock_at(checks[0]["at"]) and not lock_at(checks[0]["at"] - 1)
+    assert lock_at(checks[2]["at"] - 1) and not lock_at(checks[2]["at"])
+    assert not lock_at(checks[3]["at"])
+
+
+def test_reload_follows_firing_hold_and_init():
+    reload = eqa.reload_function([100], [500, 1200, 2000], [], 16)
+    assert [reload(c) for c in (100, 101, 1200, 1201)] == [0, 1, 1, 0]
+    reload = eqa.reload_function([100], [1200], [300], 16)
+    assert [reload(c) for c in (101, 300, 301)] == [1, 1, 0]
+
+
 # ---- Row move of dt_eqa ----------------------------------------------------------------
 
 def test_move_row_shifts_two_taps_and_holds_the_other_row():
@@ -181,7 +225,8 @@ def test_move_row_shifts_two_taps_and_holds_the_other_row():
     assert not np.any(later[:2, :2])
 
 
-def test_move_applied_late_after_recentering_and_cancelled_by_init():
-    requests = [(100, 0, 1), (300, 1, 0), (500, 1, 1)]
-    applied = eqa.row_move_clocks(requests, acks=[300], inits=[501, 100])
+def test_move_applied_late_after_recentering_and_cancelled_by_init_or_reload():
+    requests = [(100, 0, 1), (300, 1, 0), (500, 1, 1), (700, 0, 0)]
+    applied = eqa.row_move_clocks(requests, acks=[300], inits=[501, 100],
+                                  reload=lambda clock: int(clock == 700))
     assert applied == [(301, 1, 0), (500, 1, 1)]

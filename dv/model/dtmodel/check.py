@@ -462,7 +462,8 @@ def check_eqa(ctx, report):
                             _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P),
                             mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"),
                             end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"),
-                            dd=_dd_inputs(ctx), row_moves=_row_requests(ctx))
+                            dd=_dd_inputs(ctx), row_moves=_row_requests(ctx),
+                            reload=_reload(ctx))
     recorded = ctx.events.of("eqa_shift_req")
     report.cycles("eqa_shift_req", [c for c, _ in model.requests], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(model.requests, recorded)):
@@ -519,26 +520,60 @@ def _row_requests(ctx):
     return requests
 
 
-def _eqa_delay(ctx):
-    """eqa_delay of dt_eqa by clock, from the tap bus, dt_fsync's training
-    words, the acknowledged moves and the ctl_eq_init pulses."""
+def _training_words(ctx):
+    """Clocks of dt_fsync's training words with ctl_eq_init low."""
     p = ctx.params
-    taps = ctx.stream("taps")
     fsync = ctx.stream("fsync", allow_empty=True)
     index_bits, lane_bits = _tag_layout(p)
     valid_bit = index_bits + lane_bits
+    init_set = set(_pulse_cycles(ctx, "ctl_eq_init"))
+    return [int(cycle) for cycle, tag in zip(fsync.cycles, _hex_ints(fsync.fields["fsync_tag"]))
+            if (tag >> valid_bit) & 1 and tag & ((1 << index_bits) - 1) == 0
+            and int(cycle) not in init_set]
+
+
+def _firings(ctx):
+    """Singular firing clocks, one before each eqa_singular pulse."""
+    return [int(cycle) - 1 for cycle in ctx.events.cycles("eqa_singular")]
+
+
+def _engine_starts(ctx):
+    """Training words at which the delay engine starts: the reload hold of a
+    firing keeps it idle for 16,384 symbols, and ctl_eq_init clears the hold."""
+    hold = eqa_model.RELOAD_SYMBOLS // ctx.params.P
     inits = _pulse_cycles(ctx, "ctl_eq_init")
-    init_set = set(inits)
-    starts = [int(cycle) for cycle, tag in zip(fsync.cycles, _hex_ints(fsync.fields["fsync_tag"]))
-              if (tag >> valid_bit) & 1 and tag & ((1 << index_bits) - 1) == 0
-              and int(cycle) not in init_set]
+    starts = []
+    for clock in _training_words(ctx):
+        held = any(fire + 1 <= clock <= fire + hold
+                   and not any(fire <= init < clock for init in inits)
+                   for fire in _firings(ctx))
+        if not held:
+            starts.append(clock)
+    return starts
+
+
+def _reload(ctx):
+    """eqa_reload by clock. Without a firing it stays 0, and the training
+    words are not read."""
+    if not _firings(ctx):
+        return lambda clock: 0
+    return eqa_model.reload_function(_firings(ctx), _engine_starts(ctx),
+                                     _pulse_cycles(ctx, "ctl_eq_init"), ctx.params.P)
+
+
+def _eqa_delay(ctx):
+    """eqa_delay of dt_eqa by clock, from the tap bus, dt_fsync's training
+    words, the acknowledged moves and row moves, and the ctl_eq_init pulses."""
+    taps = ctx.stream("taps")
+    inits = _pulse_cycles(ctx, "ctl_eq_init")
+    starts = _engine_starts(ctx)
     moves = []
     for cycle, values in ctx.events.of("tr_shift_ack"):
         if not values:
             raise RecordError("tr_shift_ack at %d has no direction" % cycle)
         moves.append((cycle, values[0] & 1))
     moves += [(cycle, direction) for cycle, _, direction in eqa_model.row_move_clocks(
-        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits)]
+        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits, _reload(ctx))]
     return eqdet_model.DelayTimeline(taps.cycles, mimo_model.unpack_taps(taps.fields["eqa_taps"]),
                                      starts, moves, inits, ctx.start)
 
@@ -608,7 +643,7 @@ def check_fsync(ctx, report):
     checks = model.training_checks(_cpx(cpr, "cpr_x", p.DT_SYM_W, p.P),
                                    _cpx(cpr, "cpr_y", p.DT_SYM_W, p.P),
                                    _hex_ints(cpr.fields["cpr_tag"]), cpr.cycles, timeline,
-                                   Signal(ctx.cfg, "ctl_quad_en"), _tag_layout(p))
+                                   Signal(ctx.cfg, "ctl_quad_en"), _tag_layout(p), _reload(ctx))
     quads = [(check["at"], check["quad"]) for check in checks if check["quad"] is not None]
     recorded = ctx.events.of("fsync_quad_valid")
     report.cycles("fsync_quad_valid", [c for c, _ in quads], [c for c, _ in recorded])
@@ -628,19 +663,7 @@ def check_fsync(ctx, report):
     model_misses = [(cycle, int_to_hex(value, 8)) for cycle, value in _step_changes(misses)]
     _compare_events(report, "fsync_miss_count", model_misses, recorded, 8)
 
-    starts = np.array([item[0] for item in timeline])
-    found_at = [item[1] for item in timeline]
-    quad_cycles = [c for c, _ in quads]
-
-    def lock_at(cycle):
-        for quad_cycle in quad_cycles:
-            if quad_cycle > cycle:
-                break
-            first = int(np.searchsorted(starts, quad_cycle, side="right")) - 1
-            last = int(np.searchsorted(starts, cycle, side="right")) - 1
-            if all(found_at[first:last + 1]):
-                return True
-        return False
+    lock_at = fsync_model.lock_function(checks, timeline)
 
     tr = ctx.stream("tr")
     phases = unpack_real(tr.fields["tr_phase"], p.DT_TPHASE_W, 1)[:, 0]

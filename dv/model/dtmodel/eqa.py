@@ -9,6 +9,7 @@ from .fixed import sat
 from .mimo import HISTORY, N_FILT, N_TAP, Mimo
 
 HINT_WIDTH = 22
+RELOAD_SYMBOLS = 16384
 BUS_WIDTH  = 12
 ERR_WIDTH  = 10
 SPIKE      = 1 << 20
@@ -334,12 +335,14 @@ class Eqa:
 
     # ---- Recorded streams -------------------------------------------------------------
     def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
-            acks=(), dd=None, row_moves=()):
+            acks=(), dd=None, row_moves=(), reload=lambda clock: 0):
         """Open-loop replay. acks: clocks of tr_shift_ack. dd: DdInputs for
         blocks in DD mode. row_moves: (clock of fsync_move, row, direction).
         Returns the tap bus changes as a list of (cycle, (4, 15) complex
         taps) and the error power changes. The recentering requests are left
-        in self.requests and the applied row moves in self.row_moves."""
+        in self.requests and the applied row moves in self.row_moves.
+        reload gives eqa_reload by clock, which cancels a row move."""
+        self.reload = reload
         count = min(len(mimo_cycles), tr_x.shape[0])
         mimo_cycles = np.asarray(mimo_cycles[:count], dtype=np.int64)
         errors_x, errors_y = blind_errors(mimo_x[:count], mimo_y[:count], mimo_cycles, config)
@@ -409,7 +412,7 @@ class Eqa:
                     changes.append((at + 1, 1, bus_from_internal(self.h_int)))
                     self.logged(at)
                 elif kind == "row":
-                    request = control.take_row(at)
+                    request = control.take_row(at, self.reload)
                     if request is not None:
                         self.h_int = move_row(self.h_int, *request)
                         self._reset_average()
@@ -470,19 +473,40 @@ def move_row(h_int, row, direction):
     return out
 
 
-def row_move_clocks(requests, acks, inits):
+def row_move_clocks(requests, acks, inits, reload=lambda clock: 0):
     """Clock at which each row move request is applied, with its row and
     direction. A request at k is applied at k, or at k + 1 when a
-    recentering move is applied at k, and a ctl_eq_init in that clock
-    cancels it."""
+    recentering move is applied at k, and a ctl_eq_init or eqa_reload high
+    in that clock cancels it."""
     acks = set(int(clock) for clock in acks)
     inits = set(int(clock) for clock in inits)
     applied = []
     for clock, row, direction in requests:
         at = int(clock) + 1 if int(clock) in acks else int(clock)
-        if at not in inits:
+        if at not in inits and not reload(at):
             applied.append((at, int(row), int(direction)))
     return applied
+
+
+def reload_function(firings, starts, inits, P):
+    """eqa_reload by clock. A firing at k sets it from k + 1 and loads the
+    reload hold, and it clears in the clock after the engine's next start
+    on a training word once the hold has run out. ctl_eq_init clears both
+    from the next clock. firings: firing clocks (eqa_singular less one)."""
+    hold = RELOAD_SYMBOLS // P
+    starts = sorted(int(clock) for clock in starts)
+    inits = sorted(int(clock) for clock in inits)
+    spans = []
+    for fire in sorted(int(clock) for clock in firings):
+        ends = [clock + 1 for clock in starts if clock >= fire + 1 + hold]
+        ends += [clock + 1 for clock in inits if clock >= fire]
+        if spans and spans[-1][1] > fire + 1:
+            spans[-1] = (spans[-1][0], fire + 1)
+        spans.append((fire + 1, min(ends) if ends else 1 << 62))
+
+    def reload(clock):
+        return int(any(first <= clock < end for first, end in spans))
+    return reload
 
 
 def shift_taps(h_int, direction):
@@ -536,7 +560,7 @@ class _Control:
             self.inits.append(at)
         return kind, at
 
-    def take_row(self, at):
+    def take_row(self, at, reload=lambda clock: 0):
         """The row move applied at clock at, or None when there is none. A
         request deferred past a recentering move is applied one clock
         late, and a ctl_eq_init in the clock of application cancels it."""
@@ -545,7 +569,7 @@ class _Control:
         requests = self.row_requests.get(at - 1 if self.deferred == at - 1 else at)
         if self.deferred == at - 1:
             self.deferred = None
-        if not requests or at in self.inits:
+        if not requests or at in self.inits or reload(at):
             return None
         row, direction = requests[0]
         self.row_moves.append((at, row, direction))

@@ -140,7 +140,29 @@ def lag_decision(sums, amplitude):
         lag = -1
     else:
         lag = 1
-    return lag, 4 * power[lag] >= amplitude * amplitude
+    return lag, 2 * power[lag] >= amplitude * amplitude
+
+
+def lock_function(checks, timeline):
+    """fsync_lock by clock: from a quadrant's clock while found stays 1 and
+    no check in lock has cleared it."""
+    starts = np.array([item[0] for item in timeline])
+    found_at = [item[1] for item in timeline]
+    rises = [check["at"] for check in checks if check["quad"] is not None]
+    falls = [check["at"] for check in checks if check["unlock"]]
+
+    def lock_at(cycle):
+        for rise in rises:
+            if rise > cycle:
+                break
+            if any(rise < fall <= cycle for fall in falls):
+                continue
+            first = int(np.searchsorted(starts, rise, side="right")) - 1
+            last = int(np.searchsorted(starts, cycle, side="right")) - 1
+            if all(found_at[first:last + 1]):
+                return True
+        return False
+    return lock_at
 
 
 class Fsync:
@@ -241,17 +263,19 @@ class Fsync:
 
     # ---- Quadrant, lag and row moves ----------------------------------------------------
     def training_checks(self, cpr_x, cpr_y, cpr_tag, cpr_cycles, timeline, quad_enable,
-                        tag_layout):
+                        tag_layout, reload=lambda clock: 0):
         """Every training at dt_cpr's output while found is 1, with the clock
         of its last word, the clock at which its result is seen, the lag,
-        match and quadrant of each polarization, and the quadrant or row
-        move that it sends."""
+        match and quadrant of each polarization, the quadrant or row move
+        that it sends, and whether it clears the lock. reload gives
+        eqa_reload by clock."""
         fp = self.fp
         index_bits, lane_bits = tag_layout
         starts = np.array([item[0] for item in timeline])
         checks = []
         sent_epoch = None
         move_epoch, moves = None, 0
+        locked = False
         k = 0
         while k < len(cpr_cycles):
             tag = int(cpr_tag[k])
@@ -277,17 +301,23 @@ class Fsync:
                 results.append((lag, match, (4 - q0) % 4))
             last = int(cpr_cycles[rows[-1]])
             if move_epoch != epoch:
-                move_epoch, moves = epoch, 0
+                move_epoch, moves, locked = epoch, 0, False
             check = {"first": cycle, "last": last, "at": last + QUAD_DELAY,
-                     "results": results, "quad": None, "move": None,
+                     "results": results, "quad": None, "move": None, "unlock": False,
                      "passed": all(lag == 0 and match and q == 0 for lag, match, q in results)}
-            if quad_enable(cycle) and sent_epoch != epoch:
+            lagged = [lag != 0 and match for lag, match, _ in results]
+            if locked and any(lagged):
+                check["unlock"] = True
+                locked = False
+            elif quad_enable(cycle) and sent_epoch != epoch:
                 on_time = [lag == 0 and match for lag, match, _ in results]
                 lagged = [lag != 0 and match for lag, match, _ in results]
                 if all(on_time):
                     check["quad"] = results[0][2] | (results[1][2] << 2)
                     sent_epoch = epoch
-                elif any(on_time) and any(lagged) and moves < MOVE_MAX:
+                    locked = True
+                elif any(on_time) and any(lagged) and moves < MOVE_MAX and \
+                        not reload(check["at"] - 1):
                     output = lagged.index(True)
                     held = int(np.searchsorted(starts, check["at"] - 1, side="right")) - 1
                     swap = timeline[held][4] >> 1
@@ -308,19 +338,7 @@ class Fsync:
         """fsync_miss_count as [(first clock, value)], from the trainings'
         checks at dt_cpr's output and the frame state's search checks in
         FOUND (self.search_checks, as (clock, passed))."""
-        starts = np.array([item[0] for item in timeline])
-        found_at = [item[1] for item in timeline]
-        quad_cycles = [check["at"] for check in checks if check["quad"] is not None]
-
-        def lock_at(cycle):
-            for quad_cycle in quad_cycles:
-                if quad_cycle > cycle:
-                    break
-                first = int(np.searchsorted(starts, quad_cycle, side="right")) - 1
-                last = int(np.searchsorted(starts, cycle, side="right")) - 1
-                if all(found_at[first:last + 1]):
-                    return True
-            return False
+        lock_at = lock_function(checks, timeline)
 
         events = [(act, 1, passed) for act, passed in self.search_checks]
         events += [(check["at"] - 1, 2, check["passed"]) for check in checks]

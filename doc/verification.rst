@@ -5747,6 +5747,15 @@ The open items are given in the following table.
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
 
+* ``test_top_pol_align.py::test_dgd_pdl_aligned_p16`` (seed 3001): on the
+  design before the lag check, Y locked at clock 8,083 carrying sent Y
+  symbol n-1 (7,816 of 15,748 bits wrong in the first superframe, 16 of 30
+  in the marker beat) while X was aligned, and lock was lost with CAUSE
+  SLIP after one superframe with 125 slip corrections. It has not run on a
+  build with the lag check and the row move, because the ``P = 16``
+  testbench of that design did not finish building in the time available
+  (section 7.5), so it stays an expected failure until it does.
+
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
   against 20.48/1024, with timing, DD and frame lock held for 17 superframes
@@ -5980,6 +5989,31 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* The lag check of dt_fsync (Design Specification, section 4.8.6) does not
+  cover every clean-channel acquisition. In two ``P = 64`` runs of the
+  clean channel of section 7.5 on the design before the check (seeds 5111
+  and 5116, first sampling instants 2.0 and 7.0 emulator samples), the
+  model's lag sums on the recorded dt_cpr output show a Y output that
+  matches at no lag: in 5111 it carries X's training at lag 0 (0.97 of
+  ``A``) with 0.49 at most against Y's, and in 5116 it reaches 0.45 of
+  ``A`` at lag +1, under the threshold of 0.5. Such an attempt sends no
+  quadrant and moves no row, so it fails at TIMEOUT7 and starts again. The
+  design before the check locked in both and lost lock with CAUSE SING and
+  CAUSE SLIP. The runs were made outside any make target.
+
+* The model follows the lag check and the row move as the dt_fsync and
+  dt_eqa sections give them, and the review of those sections asks for a
+  delay-valid bit before the first stamp, a rule for a lag found in lock,
+  segment-wise lag sums and a firing between a training and its move. None
+  of these is in the sections yet, so neither the model nor the tests hold
+  them.
+
+* No top-level run has compared the model with the design across a row
+  move. The ``P = 4`` runs of section 7.5 make no move, and the ``P = 16``
+  and ``P = 64`` cases were not run on the design with the move. The row
+  move is compared with the model only in the dt_eqa harness
+  (``test_eq_unit.py::test_row_move_against_model``).
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

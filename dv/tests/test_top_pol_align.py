@@ -323,10 +323,10 @@ DGD_PDL_P16 = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, dgd_ps=15.0, pmd_
                                 freq_offset_hz=0.7e9, linewidth_hz=100e3)
 
 
-LAG_ISSUE_P16 = ("before the lag check Y locked carrying sent Y symbol n-1 while X was "
-                 "aligned (seed 3001, lock at 8,083) and lock was lost with CAUSE SLIP after "
-                 "one superframe with 125 slip corrections; the test has not run on a build "
-                 "with the lag check and the row move")
+LAG_ISSUE_P16 = ("with the lag check one move of the Y row (clock 7,581) aligns both outputs, "
+                 "lock at 8,595 holds over four superframes with no slip and every bit at "
+                 "lag 0, but the first stamp reads 2.28/64 symbol (then -0.34, 1.03, -0.41), "
+                 "so the model comparison after it is not reached")
 
 
 @pytest.mark.xfail(reason=LAG_ISSUE_P16, strict=False)

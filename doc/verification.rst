@@ -5697,17 +5697,16 @@ The open items are given in the following table.
        ``test_top_dd_steady.py`` and of section 7.5 have not run on a
        build with the check.
    * - The lag check and row move (Design Specification, sections 4.7.9
-       and 4.8.6) have run only in lint, elaboration, the proofs of
-       ``dt_eqa`` and the unit tests of dt_eqa. No top-level test of
-       section 7.5 has run on a build with them, and the model of section
-       7.5 predates three rules of the specification: the match at
-       ``2 * M_L >= A^2``, no row move while ``eqa_reload`` is high, and
-       frame lock cleared by a polarization one symbol off in lock.
-       The model and ``test_row_move_against_model`` now follow those
-       rules, and the test passes.
-     - The ``P = 16`` and ``P = 64`` testbenches could not be built in
-       the time available on the shared machine, and the model was
-       written before the review of the specification.
+       and 4.8.6) have run at the top level only in
+       ``test_dgd_pdl_aligned_p16`` (section 12.2) and the two ``P = 4``
+       tests of ``test_top_small_frame.py`` and
+       ``test_top_small.py::test_qpsk_cd_fixed_p4``, which pass with every
+       stage but the scan matching the model and make no move. The model
+       follows the reviewed rules (match at ``2 * M_L >= A^2``, no move
+       while ``eqa_reload`` is high, lock cleared by a lag in lock), and
+       ``test_row_move_against_model`` passes.
+     - The ``P = 64`` cases and ``test_top_dd_steady.py`` were not run on
+       a build with the check in the time available.
    * - ``test_top_monitor.py::test_pilot_monitors_and_channel_figures``
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.

@@ -5804,19 +5804,16 @@ The open items are given in the following table.
        ``test_top_dd_steady.py`` and of section 7.5 have not run on a
        build with the check.
    * - The lag check and row move (Design Specification, sections 4.7.9
-       and 4.8.6) have run only in lint, elaboration, the proofs of
-       ``dt_eqa`` and the unit tests of dt_eqa. No top-level test of
-       section 7.5 has run on a build with them, and the model of section
-       7.5 predates three rules of the specification: the match at
-       ``2 * M_L >= A^2``, no row move while ``eqa_reload`` is high, and
-       frame lock cleared by a polarization one symbol off in lock.
-       ``test_row_move_against_model`` fails on its own check of the
-       moved row, which takes the bus before the move rather than the
-       rounding of the internal taps that the move uses, while
-       ``eqa_taps`` equals the model on every clock.
-     - The ``P = 16`` and ``P = 64`` testbenches could not be built in
-       the time available on the shared machine, and the model was
-       written before the review of the specification.
+       and 4.8.6) have run at the top level only in
+       ``test_dgd_pdl_aligned_p16`` (section 12.2) and the two ``P = 4``
+       tests of ``test_top_small_frame.py`` and
+       ``test_top_small.py::test_qpsk_cd_fixed_p4``, which pass with every
+       stage but the scan matching the model and make no move. The model
+       follows the reviewed rules (match at ``2 * M_L >= A^2``, no move
+       while ``eqa_reload`` is high, lock cleared by a lag in lock), and
+       ``test_row_move_against_model`` passes.
+     - The ``P = 64`` cases and ``test_top_dd_steady.py`` were not run on
+       a build with the check in the time available.
    * - ``test_top_monitor.py::test_pilot_monitors_and_channel_figures``
        reads SNR 9.43 and 9.50 dB (9.504) at an Es/N0 of 9.0 dB, past the
        margin of 0.5 dB above the channel.
@@ -5876,6 +5873,14 @@ failures, each with its figure.
   sign and the group-delay term multiplied by -352454. The error has not been
   split into its terms, and the other offsets of the test have not run on
   that design.
+
+* ``test_top_pol_align.py::test_dgd_pdl_aligned_p16`` (seed 3001): with
+  the lag check, one move of the Y row (clock 7,581) aligns both outputs,
+  lock at 8,595 holds over four superframes without a slip and every bit is
+  right at lag 0, but the first stamp reads 2.28/64 symbol against ±2/64
+  (then -0.34, 1.03 and -0.41). The model comparison after the stamp check
+  is not reached, so it has not run across this move. Before the check, Y
+  locked one symbol late and lock was lost with CAUSE SLIP.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
@@ -6172,6 +6177,31 @@ The weaknesses below were found by analysis or review and are not fixed.
   metric failed the flat test on about half of the seeds. The fault is shown
   by the unit test, where three of the eight cases ended flat on that
   design.
+
+* The lag check of dt_fsync (Design Specification, section 4.8.6) does not
+  cover every clean-channel acquisition. In two ``P = 64`` runs of the
+  clean channel of section 7.5 on the design before the check (seeds 5111
+  and 5116, first sampling instants 2.0 and 7.0 emulator samples), the
+  model's lag sums on the recorded dt_cpr output show a Y output that
+  matches at no lag: in 5111 it carries X's training at lag 0 (0.97 of
+  ``A``) with 0.49 at most against Y's, and in 5116 it reaches 0.45 of
+  ``A`` at lag +1, under the threshold of 0.5. Such an attempt sends no
+  quadrant and moves no row, so it fails at TIMEOUT7 and starts again. The
+  design before the check locked in both and lost lock with CAUSE SING and
+  CAUSE SLIP. The runs were made outside any make target.
+
+* The model follows the lag check and the row move as the dt_fsync and
+  dt_eqa sections give them, and the review of those sections asks for a
+  delay-valid bit before the first stamp, a rule for a lag found in lock,
+  segment-wise lag sums and a firing between a training and its move. None
+  of these is in the sections yet, so neither the model nor the tests hold
+  them.
+
+* No top-level run has compared the model with the design across a row
+  move. The ``P = 4`` runs of section 7.5 make no move, and the ``P = 16``
+  and ``P = 64`` cases were not run on the design with the move. The row
+  move is compared with the model only in the dt_eqa harness
+  (``test_eq_unit.py::test_row_move_against_model``).
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

@@ -138,6 +138,14 @@ a polarization one symbol off clears ``fsync_lock``, so the loss of lock
 has CAUSE FRAME. No state or transition of the sequencer changes for this,
 so the bound below holds as it stands.
 
+A polarization that CMA leaves a symbol off is moved only in FRAME_LOCK, so
+it is still off from FRAME_SRCH to DD. dt_foe then takes its coarse
+estimate on a training that one polarization carries a symbol early or
+late, and the estimate can be far from the offset. The pilot loop can still
+pull the frequency in during PLL and CARRIER, so ``cpr_lock`` may rise well
+after PLL ends. T6 must leave room for that pull-in, because an attempt
+that fails at CARRIER starts again from FLUSH with a new CMA dwell.
+
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
 with no failure, except CMA with a failed power test. The timeouts are

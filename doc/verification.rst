@@ -5882,6 +5882,33 @@ failures, each with its figure.
   is not reached, so it has not run across this move. Before the check, Y
   locked one symbol late and lock was lost with CAUSE SLIP.
 
+* ``test_top_acq.py::test_sequencer_timeouts`` (seed 3601, ``make test``):
+  RETRY_COUNT reads 1 where 0 is expected at clock 34,697. Every stage
+  matches the model. The first of the final attempts fails at CARRIER with
+  TIMEOUT6 at 2 (STATUS 0x000A04E1 at clock 28,568), and the second locks at
+  clock 34,695. In the first, CMA leaves the X row at a delay of 4 symbols
+  and the Y row at 3, so the Y output carries the training one symbol early.
+  Correlated with the training after the 0.5 GHz offset is removed, the
+  recorded dt_fsync output gives a mean magnitude of 169 at lag -1 and 86 at
+  lag 0 for Y, and 168 at lag 0 for X. dt_foe's coarse estimate at clock
+  28,051 reads 96,625 against 327,680 for the offset, and the model's
+  estimator gives 330,627 on X alone and 333,573 with Y read one symbol
+  earlier. The model's lock score of dt_cpr sees rough words until clock
+  28,514, so ``cpr_lock`` is low when PLL ends. These figures come from the
+  run's records, read outside any make target. The design follows the
+  specification here, and the test's premise that phase recovery is locked
+  when PLL ends does not hold for an attempt with a lag. With TIMEOUT6 at
+  its reset value, in a run outside any make target, the same attempt spends
+  214 clocks in CARRIER, moves the Y row once in FRAME_LOCK (clock 29,584)
+  and locks at clock 30,599 with RETRY_COUNT 0. On commit ``a7b5bd8``, with
+  the earlier emulator and dispersion sign, dt_tr settles near 50/1024
+  symbol, dt_eqa recenters once (clock 22,939) and both rows then converge
+  to the same symbol. On this design dt_tr settles near 200/1024 symbol, the
+  tap centroid stays inside the recentering limit and no move is made, so
+  every attempt starts half a symbol off and each row can take either
+  neighbour. The run does not hit the cover point ``recenter`` on this
+  design (section 4.3).
+
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
   against 20.48/1024, with timing, DD and frame lock held for 17 superframes

@@ -5867,6 +5867,53 @@ The open items are given in the following table.
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
 
+* ``test_top_timing.py::test_rms_phase_error_loop_80ppm``
+  (``make test``): 21.71/1024 symbol RMS (mean -1.25, worst 58.8) over
+  2,579 words after lock at 7,809 against 20.48/1024, every stage matching
+  the model. The test gave 18.10/1024 on commit ``a7b5bd8``. The figure
+  moved with the emulator's fiber sign and not with the design. With the
+  sign corrected, the field of seed 2111 at +1,500 ps/nm is byte for byte
+  the field that the earlier emulator gave at -1,500 ps/nm, and CD_SET of
+  +1,500 fills the bank that the earlier dt_cdg filled for -1,500. Each
+  design below was run outside any make target on both fields with the
+  test file of its own commit, the channel's CD and CD_SET negated to give
+  the other field. The figures are given in the following table, in
+  1/1024 symbol.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 35 35
+
+     * - design
+       - field of ``a7b5bd8``
+       - present field
+     * - ``a7b5bd8``
+       - 18.10 (mean -2.69)
+       - 22.12 (mean -1.16)
+     * - ``9ed879a``
+       - 18.10
+       - 21.72
+     * - ``62a84e6``
+       - 18.10
+       - 21.72
+     * - ``14fac20``
+       - 18.11 (mean -2.70)
+       - 21.71 (mean -1.25)
+
+  dt_tr has not changed over these commits, and the designs differ by at
+  most 0.41/1024 on one field, while the change of field moves every design
+  by 3.6 to 4.0/1024. The two fields carry the same symbols, noise and
+  oscillator through opposite dispersion, with the noise added after the
+  fiber. After the bank they differ in the realization of that noise and
+  in the carrier's shift of the stream, which the truth subtracts. The
+  truth uses the corrected sign, because the earlier sign would move the
+  error by twice the shift of 0.92 sample, to a mean near -79/1024. The
+  spread of the figure over seeds is given in section 12.4. The runs at
+  ``9ed879a`` and ``62a84e6`` miss the model in the fe stage by two
+  clocks, because their RTL already releases the datapath on the same edge
+  as the register file and their model does not, so only their figures
+  are used.
+
 * ``test_top_timing.py::test_timestamp_frequency_offset[p1p5]``
   (``make test``): worst timestamp error 5.08/64 symbol against ±2/64 at
   2,000 ps/nm and +1.5 GHz, on the design with the dispersion in the fiber's
@@ -6164,6 +6211,20 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* At ``P = 16`` the RMS phase error of ``test_rms_phase_error_loop_80ppm``
+  over its window after lock depends on the noise realization by about as
+  much as its margin. On the test's channel seeds 2111 to 2120 gave
+  16.44 to 21.71/1024 symbol (mean 18.97, standard deviation 1.80),
+  two of them above 20.48, and with CD and CD_SET negated 15.49 to 21.62 (mean
+  19.38), three above. Run for twice the words after lock, the same seeds
+  gave 16.69 to 21.69/1024 (mean 18.60) over the second 2,579 words, one
+  above the limit, and 16.52 to 20.94 (mean 18.79) over all 5,158, three
+  above, so the error does not grow past the window. A longer record draws
+  another field, so these runs do not repeat the test's window, and seed
+  2111 gave 23.17 and 17.91 over its two halves. The window of 2,579
+  words holds 41,264 symbols, fewer than the 131,072 of the requirements.
+  These runs were made on commit ``14fac20`` outside any make target.
 
 * Neither ``test_timestamp_at_rail`` case shows a stamp outside 2/64
   symbol at the rail on commit ``a7b5bd8``. The four ``P = 16`` cases gave

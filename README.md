@@ -199,6 +199,6 @@ detail, the figures and the reasons.
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
-- Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. In the first of the final attempts of `test_sequencer_timeouts`, CMA leaves the Y output a symbol ahead of X, the coarse frequency estimate taken on that training is far off, and phase recovery does not lock within the test's TIMEOUT6 of 2 (section 12.2). The other is not traced.
+- Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. In the first of the final attempts of `test_sequencer_timeouts`, CMA leaves the Y output a symbol ahead of X, the coarse frequency estimate taken on that training is far off, and phase recovery does not lock within the test's TIMEOUT6 of 2 (section 12.2). `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
 - Product runs on this design: `test_requirement_channel[qam16]` still fails (no LLR); the lag check, CD sign, DGD scan, rail stamps, DP-16QAM clean channel and the eight acquisitions on the requirements' channel passed at `P = 64` (`make sweep`), and `test_dgd_pdl_aligned_p16` fails on its first stamp (2.28/64).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -6224,7 +6224,12 @@ The weaknesses below were found by analysis or review and are not fixed.
   another field, so these runs do not repeat the test's window, and seed
   2111 gave 23.17 and 17.91 over its two halves. The window of 2,579
   words holds 41,264 symbols, fewer than the 131,072 of the requirements.
-  These runs were made on commit ``14fac20`` outside any make target.
+  With TR_CFG at ``KP`` 5 and ``KI`` 9, one step slower each than the
+  script's gains, the same ten seeds gave 15.04 to 18.61/1024 (mean 17.24,
+  standard deviation 1.12), and ``test_pull_in_at_range_edge`` passed at
+  +100 and -100 ppm with the word 0.42 and 0.08 ppm from the offset. These
+  runs were made on commit ``14fac20`` outside any make target, and the
+  gains were not changed.
 
 * Neither ``test_timestamp_at_rail`` case shows a stamp outside 2/64
   symbol at the rail on commit ``a7b5bd8``. The four ``P = 16`` cases gave

@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 6 ] && n=6; echo $$n)
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty tr-float tr-split tr-wander clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty tr-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -257,6 +257,16 @@ tr-wander:
 	locked=$$(awk '$$2 == "mark" && $$3 == "locked" {print $$1; exit}' \
 	  build/tb/runs/test_rms_phase_error_loop_80ppm/results.txt); \
 	$(PYTHON) dv/tb/tr_wander.py build/tb/runs/test_rms_phase_error_loop_80ppm 5.0 80 1500 1.5e9 $$locked
+
+# Split of the P = 16 alignment stamps into their terms against the channel
+# truth, from the records of the seven seeds' own runs
+TS_SPLIT_RUNS := test_dgd_pdl_aligned_p16 \
+                 $(addprefix test_dgd_pdl_aligned_p16_seeds_,3002 3003 3004 3005 3006 3007)
+
+ts-split:
+	$(PYTEST) -n 2 dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16 \
+	  dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16_seeds; \
+	$(PYTHON) dv/tb/ts_split.py 16 $(addprefix build/tb/runs/,$(TS_SPLIT_RUNS))
 
 # Acquisition time on the eight seeds at P = 64, from signal present to the
 # first LLR. Each seed's clocks and state dwells go to build/tb/acq_p64.tsv,

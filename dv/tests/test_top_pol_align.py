@@ -323,15 +323,34 @@ DGD_PDL_P16 = emu.ChannelConfig(esn0_db=12.0, cd_ps_nm=1500.0, dgd_ps=15.0, pmd_
                                 freq_offset_hz=0.7e9, linewidth_hz=100e3)
 
 
-LAG_ISSUE_P16 = ("with the lag check one move of the Y row (clock 7,581) aligns both outputs, "
-                 "lock at 8,595 holds over four superframes with no slip and every bit at "
-                 "lag 0, but the first stamp reads 2.28/64 symbol (then -0.34, 1.03, -0.41), "
-                 "so the model comparison after it is not reached")
+LAG_ISSUE_P16 = ("both outputs reach lag 0 without a row move and lock at 8,083 holds over four "
+                 "superframes with no slip and every bit at lag 0, but the stamps read 2.56, "
+                 "-4.50, 4.66 and -3.41/64 symbol, because the equalizer delay is one training "
+                 "old while the DD taps follow the timing wander, so the model comparison after "
+                 "them is not reached")
 
 
 @pytest.mark.xfail(reason=LAG_ISSUE_P16, strict=False)
 def test_dgd_pdl_aligned_p16(tb_build, run_dir):
     result, info = aligned_run(tb_build, run_dir, SIZES_P16, DGD_PDL_P16, 3001,
+                               cd_set=DGD_PDL_P16.cd_ps_nm, frames_after=FRAMES_P16,
+                               start_symbol=None, phase=3.0, eq_mu=EQ_MU_P16,
+                               setup=(write("EQ_CMA_R2", CMA_R2_QPSK),), lock_limit=20000)
+    check_aligned(result, info, run_dir, SIZES_P16, False, FRAMES_P16)
+
+
+# The same case on six more seeds, for the spread of the stamps
+SPREAD_SEEDS_P16 = (3002, 3003, 3004, 3005, 3006, 3007)
+
+SPREAD_ISSUE_P16 = ("stamps spread to 6.28/64 symbol over the seven seeds, RMS 2.77/64, mostly "
+                    "from the age of the equalizer delay and the timing wander within the "
+                    "superframe")
+
+
+@pytest.mark.xfail(reason=SPREAD_ISSUE_P16, strict=False)
+@pytest.mark.parametrize("seed", SPREAD_SEEDS_P16)
+def test_dgd_pdl_aligned_p16_seeds(tb_build, run_dir, seed):
+    result, info = aligned_run(tb_build, run_dir, SIZES_P16, DGD_PDL_P16, seed,
                                cd_set=DGD_PDL_P16.cd_ps_nm, frames_after=FRAMES_P16,
                                start_symbol=None, phase=3.0, eq_mu=EQ_MU_P16,
                                setup=(write("EQ_CMA_R2", CMA_R2_QPSK),), lock_limit=20000)

@@ -479,9 +479,12 @@ frame follows, and after it both rows have that arrival. Rows are moved only
 while ``lock`` is 0, when no timestamp is taken, so no superframe average
 contains a move. The first timestamp of a lock never has a timestamp ``N``
 clocks before it and takes the training word's own ``d``. Its equalizer
-delay is exact after a move, because every move is made while the delay
-follows the taps (``eqa_reload`` low, section 4.8.6), and the step of a
-move during the engine's run is added to the engine's result.
+delay carries the step of a move exactly, because every move is made while
+the delay follows the taps (``eqa_reload`` low, section 4.8.6), and the step
+of a move during the engine's run is added to the engine's result. Like
+every equalizer delay of a timestamp, it is the engine's result on the taps
+of the previous training (section 4.7.11), one superframe before the
+training word.
 
 The timing term is the average of ``d`` over the superframe that ends with
 the training word. Let ``N = FRAME_LEN / P`` and let ``t1`` be the clock of
@@ -686,3 +689,34 @@ within -2 to +16, and the timestamps were off by up to 6.7/64 symbol
 against the ±2/64 target (``make test``,
 ``test_top_timing.py::test_timestamp_across_cd``, case m2400). The
 averaging window is not yet matched to the movement of the loop.
+
+At ``P = 16`` a superframe lasts 512 clocks, about half the period of the
+closed loop's wander of the sampling phase, and the DD taps take up part of
+that wander between trainings. The equalizer delay of a timestamp is then
+one superframe old, and the superframe average lags the phase at the
+training word. The following table gives the stamps of seven seeds with
+15 ps DGD and 3 dB PDL, 1,500 ps/nm set, +0.7 GHz and an Es/N0 of 12 dB,
+with the timing loop on, split against the channel truth (``make
+ts-split``, Verification Plan, section 7.5). The age is the engine's delay
+on the training word's own taps less the delay that the stamp used, and the
+wander is the true arrival's mean over the averaged clocks less its value
+at the training word. The figures are the RMS and the worst magnitude over
+the 35 stamps of the runs, in 1/64 symbol.
+
+========================================= ======= =======
+part of the error                         RMS     worst
+========================================= ======= =======
+stamp as delivered                        2.77    6.28
+age of the equalizer delay                2.27    5.00
+wander within the superframe              1.38    3.30
+rest (timing phase, engine, g and q)      1.15    2.77
+========================================= ======= =======
+
+The symbol count and the start lane are exact, ``g`` lies within 0.6/1024
+symbol of the true group delay at the carrier, and ``q`` lies within 4/1024
+of zero, its true value when the set CD leaves no residual. The spread
+therefore lies in ``d``. At 44/1024 symbol RMS it is about eight times the
+standard deviation that the budget of section 4.5.9 allows, which puts
+three standard deviations within 16/1024. The first stamp of a lock, which
+takes the training word's own ``d``, has an RMS error of 2.15/64 over the
+seven seeds, and the averaged stamps 2.91/64.

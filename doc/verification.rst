@@ -108,6 +108,11 @@ is run before each landing beside ``.ci/run``.
        RMS phase error (section 8.5)
      - a missing record or report of the run; the test's own outcome is
        printed and does not stop the split
+   * - ``ts-split``
+     - ``test_dgd_pdl_aligned_p16`` and its six more seeds, then the split
+       of every stamp into its terms (section 7.5)
+     - a missing record of a run, or a run that the model cannot replay;
+       the tests' own outcomes are printed and do not stop the split
 
 3 Cover points
 ==============
@@ -2822,6 +2827,9 @@ table.
      - DP-QPSK at Es/N0 12 dB, 1,500 ps/nm set, 15 ps DGD and 3 dB PDL on
        axes of their own, static SOP, +0.7 GHz, 100 kHz, timing loop on
      - four superframes after lock
+   * - ``test_dgd_pdl_aligned_p16_seeds``
+     - the channel of ``test_dgd_pdl_aligned_p16`` on seeds 3002 to 3007
+     - four superframes after lock
    * - ``test_model_lag.py``
      - the lag sums against a complex form, the lag decision with its
        ties and threshold, the move requests of a lagged output with and
@@ -2832,6 +2840,69 @@ table.
        cancelled by ``ctl_eq_init``
      - ``eqa_taps`` and ``eqa_err_power`` equal to the model on every
        clock, the moved row shifted by two taps and the other held
+
+``make ts-split`` runs the seven ``P = 16`` cases and splits every stamp
+that the model takes in their records into the terms of the Design
+Specification, section 4.8.7 (``dv/tb/ts_split.py``). The symbol count,
+start lane, constant, group-delay and curvature terms, the timing phase and
+the equalizer delay are replayed by the model as the fsync stage forms
+them (section 8.1). The truth of every clock of a superframe is the ADC
+model's arrival of its training, carried back along the receive grid by the
+recorded ``synth_freq``. The error of a stamp is split into the wander, the
+age and the rest. The wander is the true arrival's mean over the averaged
+clocks less its value at the training word, which the average cannot
+follow. The age is the engine's delay on the training word's own taps less
+the mean equalizer delay that the stamp used, which the engine gives only
+for the training before. The rest is the error of the timing phase, of
+the engine and of ``g`` and ``q`` against the truth.
+
+The stamps of the seven runs on this design are given in the following
+table, in 1/64 symbol, for the four complete superframes after lock that
+the tests check. No run makes a row move.
+
+====== ======= ======= ======= =======
+seed   first   second  third   fourth
+====== ======= ======= ======= =======
+3001   +2.56   -4.50   +4.66   -3.41
+3002   +3.53   -5.16   +3.16   -0.89
+3003   +1.72   -1.03   -0.22   -1.14
+3004   -1.47   -0.34   -2.05   +4.00
+3005   -0.69   -0.66   +2.12   -1.16
+3006   +1.59   -0.34   +6.28   -1.53
+3007   +2.25   -3.52   +0.66   +1.06
+====== ======= ======= ======= =======
+
+Over the 35 stamps that the model takes in the runs, the fifth of each in a
+superframe that the end of the run cuts short included, the error is
+2.77/64 symbol RMS with a mean of +0.13/64. The age contributes 2.27/64
+RMS, the wander 1.38/64 and the rest 1.15/64. The engine's delay on the
+training words reaches ±49/1024 symbol, because the DD taps take up part
+of the loop's wander. In seed 3001 the wander has a period of about 1,000
+clocks, two superframes, so a delay one superframe old is often of the
+other sign. Only seed 3003 keeps every stamp within ±2/64. The error is
+therefore not the spread that the budget of the Design Specification,
+section 4.5.9, allows, which puts three standard deviations within
+16/1024 symbol (one of 0.33/64).
+Every stage but the scan matches the model in all seven runs, checked by
+hand with ``python3 -m dtmodel.check`` on the records.
+
+The same seven cases were run by hand on commit ``35e27a1``, before the
+dispersion was given the fiber's sign, with ``dv/tb/ts_split.py`` applied to
+their records outside any make target. There every seed moved the Y row once
+before lock, seed 3001 at clock 7,581 with lock at 8,595 and stamps of
++2.28, -0.34, +1.03 and -0.41/64. Over the 35 stamps the error was 1.93/64
+RMS (worst 3.97/64), with the age at 1.45/64, the wander at 0.76/64 and the
+rest at 1.08/64. The first stamps after the moves had an RMS error of
+2.15/64 and a mean of +0.42/64. A step of the move missing from the
+equalizer delay, or applied at the wrong training, would put a first stamp
+8/64 off, and the age of those stamps was at most 3.00/64. The +2.28/64 of
+seed 3001 has an age of 0.19/64 and no wander, and its rest, the timing
+phase of the training word alone with the engine's error, lies 34/1024
+symbol above the truth. The mean of ``d`` over the superframe before it
+would have given +1.12/64. Every stage but the scan matched the model
+in all seven runs, across the row move and the recentering move that
+followed it. The RTL of dt_eqa, dt_fsync, dt_tr and dt_mimo on that commit
+differs from this design's only in the sign of the group-delay constant.
 
 8 Timing and acquisition
 ========================
@@ -5804,13 +5875,15 @@ The open items are given in the following table.
        ``test_top_dd_steady.py`` and of section 7.5 have not run on a
        build with the check.
    * - The lag check and row move (Design Specification, sections 4.7.9
-       and 4.8.6) have run at the top level only in
-       ``test_dgd_pdl_aligned_p16`` (section 12.2) and the two ``P = 4``
-       tests of ``test_top_small_frame.py`` and
-       ``test_top_small.py::test_qpsk_cd_fixed_p4``, which pass with every
-       stage but the scan matching the model and make no move. The model
-       follows the reviewed rules (match at ``2 * M_L >= A^2``, no move
-       while ``eqa_reload`` is high, lock cleared by a lag in lock), and
+       and 4.8.6) have run at the top level on this design only in the
+       seven ``P = 16`` runs of section 7.5 and the two ``P = 4`` tests of
+       ``test_top_small_frame.py`` and
+       ``test_top_small.py::test_qpsk_cd_fixed_p4``, and none of them makes
+       a move. The seven ``P = 16`` runs match the model in every stage but
+       the scan, and on commit ``35e27a1`` the same seven made one move each
+       and matched the model across it (section 7.5). The model follows the
+       reviewed rules (match at ``2 * M_L >= A^2``, no move while
+       ``eqa_reload`` is high, lock cleared by a lag in lock), and
        ``test_row_move_against_model`` passes.
      - The ``P = 64`` cases and ``test_top_dd_steady.py`` were not run on
        a build with the check in the time available.
@@ -5870,17 +5943,32 @@ failures, each with its figure.
 * ``test_top_timing.py::test_timestamp_frequency_offset[p1p5]``
   (``make test``): worst timestamp error 5.08/64 symbol against ±2/64 at
   2,000 ps/nm and +1.5 GHz, on the design with the dispersion in the fiber's
-  sign and the group-delay term multiplied by -352454. The error has not been
-  split into its terms, and the other offsets of the test have not run on
-  that design.
+  sign and the group-delay term multiplied by -352454. On the present
+  design the stamps read +0.62, -3.66 and -0.81/64. Split by hand with
+  ``dv/tb/ts_split.py`` on the test's records, outside any make target, the
+  age of the equalizer delay gives 2.45/64 RMS over the four stamps that
+  the model takes, the wander 0.91/64 and the rest 1.65/64 (section 7.5).
+  ``g`` reads -630 or -631 against a true -630.2, but ``q`` reads -9 to
+  -15/1024 symbol where the set CD leaves no residual, and that accounts
+  for most of the rest's mean of -0.82/64. The other offsets of the test
+  have not run on that design.
 
-* ``test_top_pol_align.py::test_dgd_pdl_aligned_p16`` (seed 3001): with
-  the lag check, one move of the Y row (clock 7,581) aligns both outputs,
-  lock at 8,595 holds over four superframes without a slip and every bit is
-  right at lag 0, but the first stamp reads 2.28/64 symbol against ±2/64
-  (then -0.34, 1.03 and -0.41). The model comparison after the stamp check
-  is not reached, so it has not run across this move. Before the check, Y
-  locked one symbol late and lock was lost with CAUSE SLIP.
+* ``test_top_pol_align.py::test_dgd_pdl_aligned_p16`` (seed 3001): on
+  this design both outputs reach lag 0 without a row move, the quadrant is
+  sent at clock 7,581, and lock at 8,083 holds over four superframes
+  without a slip with every bit right at lag 0. The stamps read +2.56,
+  -4.50, +4.66 and -3.41/64 symbol against ±2/64, so the model comparison
+  after the stamp check is not reached. Run by hand on the same records
+  (``python3 -m dtmodel.check``), every stage but the scan matches the
+  model. The split of section 7.5 puts the error in the age of the
+  equalizer delay and the wander within the superframe, not in the row
+  move, the group-delay term or the curvature term.
+
+* ``test_top_pol_align.py::test_dgd_pdl_aligned_p16_seeds`` (seeds 3002 to
+  3007): the same case locks on every seed without a row move, a slip or a
+  bit off lag 0, and five of the six seeds give a stamp beyond ±2/64
+  symbol, up to +6.28/64 (section 7.5). Seed 3003 passes, with every stage
+  but the scan matching the model.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
@@ -6197,11 +6285,26 @@ The weaknesses below were found by analysis or review and are not fixed.
   of these is in the sections yet, so neither the model nor the tests hold
   them.
 
-* No top-level run has compared the model with the design across a row
-  move. The ``P = 4`` runs of section 7.5 make no move, and the ``P = 16``
-  and ``P = 64`` cases were not run on the design with the move. The row
-  move is compared with the model only in the dt_eqa harness
+* No top-level run on this design makes a row move, so none compares the
+  model with the design across one. The ``P = 4`` runs and the seven
+  ``P = 16`` runs of section 7.5 align without a move, and the ``P = 64``
+  cases are not known to make one. The seven ``P = 16`` runs on commit
+  ``35e27a1``, each with one move, matched the model, but that comparison
+  was made by hand and no test holds it. On this design the row move is
+  compared with the model only in the dt_eqa harness
   (``test_eq_unit.py::test_row_move_against_model``).
+
+* The stamps of section 7.5 need an equalizer delay taken much closer to
+  the training word. Applied by hand to the records of the seven runs on
+  this design, the engine's delay on the training word's own taps with the
+  timing phase averaged over the last 128 words would have given 0.54/64
+  symbol RMS (worst 0.94/64), and the same with the engine run 40 clocks
+  before the training word 0.88/64 (worst 1.93/64). Both are within ±2/64
+  but above the standard deviation of 0.33/64 that the budget of the Design
+  Specification, section 4.5.9, allows. The window and the lead were chosen
+  on these same runs, and the result on the own taps is ready 37 clocks
+  after the training word, after the stamp has left. Neither is in the
+  specification.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

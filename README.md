@@ -69,7 +69,7 @@ run on this design (Verification Plan, section 12.3).
 | `make formal-planted` | each saturation proof on a copy with a planted wrap |
 | `make coverage` | line and branch coverage of the `P = 4` top-level tests, the unit tests and a list of `P = 16` tests |
 | `make mutants`, `make mutants-ci` | the planted-fault rows of `dv/mutants/table.tsv`, all of them or those that tests kill |
-| `make penalty`, `make tr-float`, `make tr-split`, `make tr-wander` | penalty split by stage and the studies of the timing error |
+| `make penalty`, `make tr-float`, `make tr-split`, `make tr-wander`, `make ts-split` | penalty split by stage and the studies of the timing and timestamp errors |
 | `make synth` | Yosys synthesis and slow-corner timing per module |
 | `make pnr MODULE=name` | the stock OpenROAD flow on one module at `P = 64` to a routed layout, with its post-route figures and a reset check of its netlist in Icarus |
 | `make acq`, `make sweep` | the acquisition time on the eight named seeds and the release cases at `P = 64` |
@@ -187,8 +187,9 @@ detail, the figures and the reasons.
 - Timing: the timestamp reaches -2.92/64 symbol at 15 ps DGD and 6 dB PDL, and up to 8.25/64 next to recentering moves (section 12.2).
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
+- Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
-- Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check and row move that remove this have not run in a top-level test on this design (sections 12.1 and 12.2).
+- Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` both outputs collapse onto one polarization one symbol apart, which the singularity test on the tap rows at lag zero does not see (section 10.4).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
@@ -200,5 +201,5 @@ detail, the figures and the reasons.
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. Neither is traced.
-- Product runs on this design: `test_requirement_channel[qam16]` still fails (no LLR); the lag check, CD sign, DGD scan, rail stamps, DP-16QAM clean channel and the eight acquisitions on the requirements' channel passed at `P = 64` (`make sweep`), and `test_dgd_pdl_aligned_p16` fails on its first stamp (2.28/64).
+- Product runs on this design: `test_requirement_channel[qam16]` still fails (no LLR); the lag check, CD sign, DGD scan, rail stamps, DP-16QAM clean channel and the eight acquisitions on the requirements' channel passed at `P = 64` (`make sweep`).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -6301,10 +6301,10 @@ The weaknesses below were found by analysis or review and are not fixed.
   symbol RMS (worst 0.94/64), and the same with the engine run 40 clocks
   before the training word 0.88/64 (worst 1.93/64). Both are within ±2/64
   but above the standard deviation of 0.33/64 that the budget of the Design
-  Specification, section 4.5.9, allows. The window and the lead were chosen
-  on these same runs, and the result on the own taps is ready 37 clocks
-  after the training word, after the stamp has left. Neither is in the
-  specification.
+  Specification, section 4.5.9, allows. The 128 words and the 40 clocks
+  were chosen on these same runs, and the result on the own taps is ready
+  37 clocks after the training word, after the stamp has left. Neither is
+  in the specification.
 
 * Three RTL files are just over the house limit of about 600 lines of
   logic: ``dt_eqa_det.v`` with 613 after the curvature path was added,

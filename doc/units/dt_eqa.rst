@@ -69,7 +69,7 @@ eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
 eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
 eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
-eqa_reload       out   1                 Y row reloaded, engine not started since, section 4.7.11
+eqa_reload       out   1                 taps reloaded, engine not started since, section 4.7.11
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
 eqa_out_power    out   16                mean output power, symbol LSB squared
@@ -700,7 +700,8 @@ A request at clock ``k`` is applied at the end of ``k``, or at the end of
 cannot follow in ``k + 1``, because its request is no longer pending. A
 ``ctl_eq_init`` in the clock in which the request would be applied cancels
 it, and so does ``eqa_reload`` high in that clock (section 4.7.11), because
-the lag was then measured on a Y row that a firing has replaced. Reset
+the lag was then measured on taps that a firing or a ``ctl_eq_init`` has
+replaced. Reset
 clears a request held for one clock. The move is applied to
 the internal taps of both filters of the row:
 
@@ -919,11 +920,29 @@ row move applied at clock ``k`` in direction 1, +512 for either in direction
    reset or ctl_eq_init:     D_now <- 0,  S_mv <- 0
    engine starts at k:       S_mv  <- step(k)
    otherwise:                S_mv  <- S_mv + step(k)
-   delay ready at k:         D_now <- E + S_mv + step(k)
+   delay ready at k:         D_now <- R + step(k)
    otherwise:                D_now <- D_now + step(k)
 
+   R = E + S_mv                                 run started with eqa_reload 1
+     = D_now + wrap(E + S_mv - D_now)           run started with eqa_reload 0
+   wrap(x) = ((x + 1024) mod 2048) - 1024       the low 11 bits of x, signed
+
 ``D_now`` and ``S_mv`` are 16-bit two's complement values and wrap modulo
-``2^16``. ``eqa_delay`` at clock ``k`` is ``D_now`` at clock ``k - 17``, so it belongs
+``2^16``. ``E`` reads the delay modulo two symbols, so a result alone is
+right only for a pair within one symbol of the centre tap. A row move can
+leave the pair up to 2.75 samples from the centre tap (section 4.7.9), and
+the recentering moves that bring it back can come after the next training.
+A run that starts while the delay follows the taps (``eqa_reload`` 0) is
+therefore unwrapped against the tracked delay. ``D_now`` in the ready
+clock is the delay of the latched taps plus ``S_mv``, so ``R`` is the
+value of ``E + S_mv + 2048 n`` (``n`` an integer) nearest to it, and the
+drift of the taps over one superframe must stay below one symbol. A run
+that starts with ``eqa_reload`` 1, the first after reset, a ``ctl_eq_init``
+or a firing, takes ``E`` as it is, because ``D_now`` then does not describe
+the latched taps. For a lag-0 X row with a quarter of the tap energy at
++2.2 samples and a Y row moved up from +0.2 samples, the moved pair reads
+``E = -919`` and ``R = 1129`` against a true 1126 (``make test``,
+``test_eq_unit.py::test_delay_follows_row_move_past_one_symbol``). ``eqa_delay`` at clock ``k`` is ``D_now`` at clock ``k - 17``, so it belongs
 to the same tap set as ``eqa_centroid`` at ``k``, and reset sets the delay
 line to 0. A move steps the delay in the same clock as the taps, and a move
 during the engine's run is added to its result. At a recentering move
@@ -933,11 +952,17 @@ of slope, half of which is the step of 512, and ``tr_phase`` does not step
 (section 4.8.7). A singular
 reinitialization changes the Y taps without a step, and the delay keeps its
 value until the first training after the reload hold. ``eqa_reload`` is 1
-from the clock after a singular firing until the clock after the engine
-next starts, and reset and ``ctl_eq_init`` clear it. While it is 1,
-``D_now`` describes the taps before the firing, so a step added to it would
-not describe the taps on the bus, and dt_fsync asks for no row move (section
-4.8.6). Between trainings ``eqa_delay`` holds the
+from reset, from the clock after a ``ctl_eq_init`` and from the clock after
+a singular firing until the clock after the engine next starts. A firing in
+the clock of a start keeps it at 1. While it is 1, dt_fsync asks for no row
+move and dt_eqa drops one (sections 4.8.6 and 4.7.9). After a firing,
+``D_now`` describes the taps before it, so a step added to it would not
+describe the taps on the bus. After a ``ctl_eq_init``, a lag check that is
+still in flight was measured on the taps that the spike replaced, and a
+move would shift a row of the new start. A training word that reaches
+dt_fsync's output within ``DT_LAT_MIMO + DT_LAT_FSYNC - 1`` (4) clocks
+after the pulse was filtered in dt_mimo with the replaced taps, so a start
+on it leaves ``eqa_reload`` at 1. Between trainings ``eqa_delay`` holds the
 delay of the last training word's taps plus the moves since. The result of
 a training reaches ``D_now`` 37 clocks after the training word's start
 clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a

@@ -43,7 +43,7 @@ tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
 eqa_delay          in    DT_CENT_W       equalizer delay, 1/1024 symbol
 eqa_curv           in    16              filtered curvature of det W, 1/65536 turn
 eqa_curv_valid     in    1               ``eqa_curv`` holds a result
-eqa_reload         in    1               Y row reloaded, no delay result since
+eqa_reload         in    1               taps reloaded, engine not started since
 ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
 foe_nco_freq       in    DT_NCO_W        NCO frequency word
 ctl_symtime        in    DT_TIME_W       time base, symbols

@@ -588,16 +588,27 @@ module dt_eqa (
   end
 
   // The delay stays with the replaced taps from a singular reload until the
-  // engine starts again, and no row move may step it then
+  // engine starts again, and no row move may step it then. After a
+  // ctl_eq_init the training words already past dt_mimo's multiply were
+  // filtered with the old taps, so a start on one of them keeps the flag.
+  localparam integer INIT_WAIT = DT_LAT_MIMO + DT_LAT_FSYNC - 1;
+
+  reg [2:0] init_wait;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eqa_reload <= 1'b0;
-    end else if (ctl_eq_init) begin
-      eqa_reload <= 1'b0;
-    end else if (sing_fire) begin
       eqa_reload <= 1'b1;
-    end else if (det_start & ~det_busy) begin
-      eqa_reload <= 1'b0;
+      init_wait  <= 3'd0;
+    end else if (ctl_eq_init) begin
+      eqa_reload <= 1'b1;
+      init_wait  <= INIT_WAIT[2:0];
+    end else begin
+      if (sing_fire) begin
+        eqa_reload <= 1'b1;
+      end else if (det_start & ~det_busy & (init_wait == 3'd0)) begin
+        eqa_reload <= 1'b0;
+      end
+      if (init_wait != 3'd0) init_wait <= init_wait - 1'b1;
     end
   end
 
@@ -626,6 +637,26 @@ module dt_eqa (
       .det_dgd  (det_dgd)
   );
 
+  // A run started with eqa_reload low is unwrapped against the tracked
+  // delay, because E repeats every two symbols and a row move can leave the
+  // pair up to 2.75 samples from the centre tap
+  reg                         run_tracked;
+  wire signed [DT_CENT_W-1:0] result = $signed(det_delay) + move_sum;
+  // Only the residue modulo two symbols is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DT_CENT_W-1:0] residue = result - delay_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DT_CENT_W-1:0] unwrapped = delay_now +
+                                          {{(DT_CENT_W - 11) {residue[10]}}, residue[10:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_tracked <= 1'b0;
+    end else if (det_start & ~det_busy) begin
+      run_tracked <= ~eqa_reload;
+    end
+  end
+
   // Moves after the latch are added to the result, and every move steps the
   // delay of the taps on the bus, as it steps their centroid
   always @(posedge clk or negedge rst_n) begin
@@ -637,7 +668,7 @@ module dt_eqa (
       delay_now <= {DT_CENT_W{1'b0}};
     end else begin
       move_sum  <= (det_start & ~det_busy) ? move_step : move_sum + move_step;
-      delay_now <= (det_done ? $signed(det_delay) + move_sum : delay_now) + move_step;
+      delay_now <= (det_done ? (run_tracked ? unwrapped : result) : delay_now) + move_step;
     end
   end
 

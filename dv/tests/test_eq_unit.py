@@ -369,14 +369,16 @@ def cma_run(harness):
                 words_y=np.array([rows[c][7] for c in in_cycles]))
 
 
-def replay(sim, model, row_moves=()):
+def replay(sim, model, row_moves=(), trains=()):
     init_cycles = [k for k, row in enumerate(sim["rows"]) if row[1]]
     out_cycles = sim["out_cycles"]
+    starts = [k for k in trains if k not in init_cycles]
+    reload = eqa_model.reload_function((), starts, init_cycles, P, first=0)
     return model.run(sim["words_x"], sim["words_y"],
                      np.array([sim["mimo_x"][c] for c in out_cycles]),
                      np.array([sim["mimo_y"][c] for c in out_cycles]), out_cycles,
                      config_from_rows(sim["rows"]), init_cycles=init_cycles,
-                     row_moves=row_moves)
+                     row_moves=row_moves, reload=reload)
 
 
 def taps_by_clock(timeline, count):
@@ -433,15 +435,17 @@ def test_eqa_cma_against_model(cma_run):
 # ---- Row moves ------------------------------------------------------------------
 # Each filter row moved both ways, one request in the clock of a ctl_eq_init
 # pulse (row 1000 of cma_rows), which cancels it, and one while the mode is
-# 0 (row 720).
+# 0 (row 720). Reset and each pulse set eqa_reload, so a training follows
+# each of them before the next request.
 ROW_MOVES = ((250, 0, 1), (460, 1, 0), (720, 1, 1), (1000, 0, 0), (1100, 1, 1))
+ROW_TRAINS = (200, 600, 1050)
 
 
 def test_row_move_against_model(harness):
     rng = np.random.default_rng(23)
     count = 1200
     rows = cma_rows(rng, count)
-    records = run(harness, "eqa_row_move", rows, moves=ROW_MOVES)
+    records = run(harness, "eqa_row_move", rows, moves=ROW_MOVES, trains=ROW_TRAINS)
     out_valid, mimo_x, mimo_y, taps, centroid, power = decode(records)
     valid = np.array([row[0] for row in rows])
     in_cycles = np.flatnonzero(valid)
@@ -451,7 +455,7 @@ def test_row_move_against_model(harness):
                words_x=np.array([rows[c][6] for c in in_cycles]),
                words_y=np.array([rows[c][7] for c in in_cycles]))
     model = eqa_model.Eqa(P)
-    timeline, power_changes = replay(sim, model, ROW_MOVES)
+    timeline, power_changes = replay(sim, model, ROW_MOVES, ROW_TRAINS)
     expected_taps = taps_by_clock(timeline, count)
     mismatches = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
     assert not mismatches, "eqa_taps differ from the model at clocks %s" % mismatches[:8]
@@ -1454,6 +1458,80 @@ def test_delay_arrival_after_training(harness):
     bad = np.flatnonzero(delay != expected)
     assert bad.size == 0, "eqa_delay differs at clocks %s: %s for %s" % (
         bad[:6], delay[bad[:6]], expected[bad[:6]])
+
+
+# ---- Delay across a row move ------------------------------------------------------
+def fractional_row(delay, peak):
+    """Hann-windowed sinc row of 15 taps at delay samples from the centre
+    tap, its largest part peak, as internal 22-bit taps."""
+    index = np.arange(NTAP) - 7
+    row = np.sinc(index - delay) * np.hanning(NTAP + 2)[1:-1]
+    row = np.round(row / np.max(np.abs(row)) * peak)
+    return row * 1024 + 0j
+
+
+def test_delay_follows_row_move_past_one_symbol(harness):
+    """A lagged Y row is moved onto an X row that sits 2.2 samples late with
+    a quarter of the tap energy, so the pair ends 1.1 symbols from the
+    centre tap, beyond the +-1 symbol that one engine result reads. The taps
+    hold in mode 0, so no recentering follows. The expected delays are
+    those that the rows were built with, 1.2 samples (the mean of 2.2 and
+    0.2) before the move and 2.2 samples after it."""
+    rng = np.random.default_rng(75)
+    count = 260
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = [(1, 0, 0, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    share = 0.25
+    loaded = np.zeros((NFILT, NTAP), dtype=complex)
+    loaded[0] = fractional_row(2.2, round(1024 * np.sqrt(share / (1 - share))))
+    loaded[3] = fractional_row(0.2, 1024)
+    first, move, second = 20, 90, 150
+    records = run(harness, "delay_row_move", rows, load=(0, loaded), trains=[first, second],
+                  moves=[(move, 1, 0)])
+    taps = tap_rows(records)
+    delay = np.array([signed(int(r[11], 16), 16) for r in records])
+    centroid = np.array([signed(int(r[5], 16), 16) for r in records])
+    assert np.array_equal(taps[move + 1][3, 2:], taps[move][3, :-2]), "Y row not moved"
+
+    before = round(1.2 * 512)
+    after = round(2.2 * 512)
+    print("eqa_delay %d after the first training (rows %d), %d after the move, %d after "
+          "the second training (rows %d), centroid %d" % (
+              delay[first + DELAY_LAT + 1], before, delay[move + 20],
+              delay[second + DELAY_LAT + 1], after, centroid[second]))
+    assert abs(delay[first + DELAY_LAT + 1] - before) <= 8
+    assert abs(delay[second + DELAY_LAT + 1] - after) <= 8, \
+        "eqa_delay %d after the move, the rows are at %d" % (delay[second + DELAY_LAT + 1], after)
+
+
+# ---- Row move after ctl_eq_init ------------------------------------------------------
+def test_row_move_dropped_after_init(harness):
+    """A ctl_eq_init sets eqa_reload until the engine next starts on a
+    training filtered with the spike, so a row move measured before the
+    pulse is not applied to the spike. A start within the first four
+    clocks after the pulse does not count. A move after a later start is
+    applied. The expected taps follow the move rule of the dt_eqa section."""
+    rng = np.random.default_rng(76)
+    count = 400
+    words_x, words_y = qpsk_channel(rng, count)
+    init = 40
+    rows = [(1, int(k == init), 0, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    early = init + 2
+    late = 200
+    moves = [(20, 1, 1), (80, 1, 0), (150, 1, 0), (300, 1, 0)]
+    records = run(harness, "row_move_init", rows, trains=[10, early, late], moves=moves)
+    taps = tap_rows(records)
+    spike = np.zeros((NFILT, NTAP), dtype=int)
+    spike[0, 7] = spike[3, 7] = 1024
+    moved = spike.copy()
+    moved[3, 7], moved[3, 9] = 0, 1024
+
+    # The training at 10 starts the engine after reset, so the move at 20 is
+    # applied, and the pulse then loads the spike again
+    assert taps[21][3, 5] == 1024, "the move after the first start was not applied"
+    for clock in (81, 151, 299):
+        assert np.array_equal(taps[clock], spike), "a row move reached the spike at %d" % clock
+    assert np.array_equal(taps[301], moved), "the move after the late start was not applied"
 
 
 # ============================================================================

@@ -583,6 +583,55 @@ def test_delay_timeline_moves_and_training():
     assert reset.d_now(ready + 5) == 0
 
 
+def _fractional_row(delay, peak):
+    """Hann-windowed sinc row of 15 bus taps at delay samples from the
+    centre tap, its largest part peak."""
+    index = np.arange(15) - 7
+    row = np.sinc(index - delay) * np.hanning(17)[1:-1]
+    return np.round(row / np.max(np.abs(row)) * peak) + 0j
+
+
+def test_delay_timeline_unwraps_after_row_move():
+    """A lag-0 X row with a quarter of the energy at +2.2 samples and a Y
+    row at +0.2 samples, the Y row moved up by two taps. The engine reads
+    the moved pair two symbols low, and D_now must follow the rows, whose
+    delays are 1.2 and 2.2 samples by construction. After a ctl_eq_init
+    the first result is taken as it is."""
+    from dtmodel import eqdet
+    before = np.zeros((4, 15), dtype=complex)
+    before[0] = _fractional_row(2.2, round(1024 * np.sqrt(1 / 3)))
+    before[3] = _fractional_row(0.2, 1024)
+    after = before.copy()
+    after[3] = np.concatenate([[0, 0], before[3, :-2]])
+    assert abs(eqdet.delay(after) - 2.2 * 512) > 1024, "the moved pair does not alias"
+    ready = eqdet.DELAY_READY
+    timeline = eqdet.DelayTimeline([0, 201], [before, after], starts=[100, 300],
+                                   moves=[(200, 0)], inits=[], first=0)
+    assert abs(timeline.d_now(100 + ready + 1) - 1.2 * 512) <= 8
+    assert timeline.d_now(201) == timeline.d_now(100 + ready + 1) + 512
+    assert abs(timeline.d_now(300 + ready + 1) - 2.2 * 512) <= 8
+    restarted = eqdet.DelayTimeline([0, 201], [before, after], starts=[100, 300],
+                                    moves=[(200, 0)], inits=[250], first=0)
+    assert restarted.d_now(300 + ready + 1) == eqdet.delay(after)
+
+
+def test_reload_after_reset_init_and_firing():
+    """eqa_reload is set by reset, a ctl_eq_init and a firing, and clears in
+    the clock after the next start, which after a ctl_eq_init must come
+    INIT_WAIT clocks after the pulse and after a firing once its hold has
+    run out."""
+    from dtmodel import eqa
+    hold = eqa.RELOAD_SYMBOLS // 16
+    reload = eqa.reload_function([1000], [10, 52, 60, 1100, 1000 + hold + 5], [50], 16, first=0)
+    assert reload(0) and reload(10) and not reload(11)
+    assert not reload(50) and reload(51) and reload(60) and not reload(61)
+    assert eqa.INIT_WAIT == 4
+    assert not reload(1000) and reload(1001) and reload(1101)
+    assert reload(1000 + hold + 5) and not reload(1000 + hold + 6)
+    merged = eqa.reload_function([100], [120, 100 + hold + 1, 100 + hold + 2], [101], 16, first=0)
+    assert reload(0) and merged(119) and not merged(121)
+
+
 def _quadratic_taps(curve, slope=0.0):
     """Integer taps of a common filter with phase curve*f^2 + slope*f over
     the band, the same in xx and yy and zero across."""

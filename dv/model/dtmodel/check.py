@@ -554,12 +554,10 @@ def _engine_starts(ctx):
 
 
 def _reload(ctx):
-    """eqa_reload by clock. Without a firing it stays 0, and the training
-    words are not read."""
-    if not _firings(ctx):
-        return lambda clock: 0
+    """eqa_reload by clock, set by the datapath reset, the ctl_eq_init
+    pulses and the singular firings."""
     return eqa_model.reload_function(_firings(ctx), _engine_starts(ctx),
-                                     _pulse_cycles(ctx, "ctl_eq_init"), ctx.params.P)
+                                     _pulse_cycles(ctx, "ctl_eq_init"), ctx.params.P, ctx.start)
 
 
 def _eqa_delay(ctx):
@@ -573,10 +571,11 @@ def _eqa_delay(ctx):
         if not values:
             raise RecordError("tr_shift_ack at %d has no direction" % cycle)
         moves.append((cycle, values[0] & 1))
+    reload = _reload(ctx)
     moves += [(cycle, direction) for cycle, _, direction in eqa_model.row_move_clocks(
-        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits, _reload(ctx))]
+        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits, reload)]
     return eqdet_model.DelayTimeline(taps.cycles, mimo_model.unpack_taps(taps.fields["eqa_taps"]),
-                                     starts, moves, inits, ctx.start)
+                                     starts, moves, inits, ctx.start, reload)
 
 
 def _tag_layout(p):

@@ -48,6 +48,10 @@ MIMO_LATENCY = 4
 FSYNC_AT  = 1
 FOE_AT    = 3
 
+# Clocks after a ctl_eq_init in which a training word on dt_fsync's output
+# was filtered with the taps from before it
+INIT_WAIT = MIMO_LATENCY + FSYNC_AT - 1
+
 # 16QAM targets and thresholds as fractions K / 65536 of R2
 RING_1    = 18213
 RING_2    = 51224
@@ -488,24 +492,51 @@ def row_move_clocks(requests, acks, inits, reload=lambda clock: 0):
     return applied
 
 
-def reload_function(firings, starts, inits, P):
-    """eqa_reload by clock. A firing at k sets it from k + 1 and loads the
-    reload hold, and it clears in the clock after the engine's next start
-    on a training word once the hold has run out. ctl_eq_init clears both
-    from the next clock. firings: firing clocks (eqa_singular less one)."""
-    hold = RELOAD_SYMBOLS // P
+def reload_function(firings, starts, inits, P, first=None):
+    """eqa_reload by clock. Reset at first, a ctl_eq_init at c and a firing
+    at k set it from first, c + 1 and k + 1. It clears in the clock after
+    the engine's next start at or after every clearing bound set since it
+    last cleared: c + 1 + INIT_WAIT for a ctl_eq_init, which also lifts a
+    firing's bound, and k + 1 + the reload hold for a firing. A start in the
+    clock of a ctl_eq_init or a firing does not clear it. firings: firing
+    clocks (eqa_singular less one)."""
     starts = sorted(int(clock) for clock in starts)
-    inits = sorted(int(clock) for clock in inits)
+    events = [(int(clock), 0) for clock in inits]
+    events += [(int(clock), 1) for clock in firings]
+    if first is not None:
+        events.append((int(first) - 1, 2))
+    events.sort()
+
+    def bound_after(bound, clock, kind):
+        if kind == 0:
+            return clock + 1 + INIT_WAIT
+        if kind == 1:
+            limit = clock + 1 + RELOAD_SYMBOLS // P
+            return limit if bound is None else max(bound, limit)
+        return clock + 1
+
+    def cleared(bound):
+        later = [start for start in starts if start >= bound]
+        return later[0] + 1 if later else 1 << 62
+
     spans = []
-    for fire in sorted(int(clock) for clock in firings):
-        ends = [clock + 1 for clock in starts if clock >= fire + 1 + hold]
-        ends += [clock + 1 for clock in inits if clock >= fire]
-        if spans and spans[-1][1] > fire + 1:
-            spans[-1] = (spans[-1][0], fire + 1)
-        spans.append((fire + 1, min(ends) if ends else 1 << 62))
+    index = 0
+    while index < len(events):
+        clock, kind = events[index]
+        index += 1
+        begin = clock + 1
+        bound = bound_after(None, clock, kind)
+        end = cleared(bound)
+        # A set in the clock of the clearing start or before it extends the span
+        while index < len(events) and events[index][0] <= end - 1:
+            clock, kind = events[index]
+            index += 1
+            bound = bound_after(bound, clock, kind)
+            end = cleared(bound)
+        spans.append((begin, end))
 
     def reload(clock):
-        return int(any(first <= clock < end for first, end in spans))
+        return int(any(low <= clock < high for low, high in spans))
     return reload
 
 

@@ -190,6 +190,11 @@ def dgd(taps):
     return (w * DGD_GAIN + 2048) >> 12
 
 
+def wrap_delay(value):
+    """A delay difference modulo two symbols, in [-1024, 1024)."""
+    return _signed(value, 11)
+
+
 class DelayTimeline:
     """eqa_delay by clock (section 4.7.11) from the tap bus, the engine's
     starts on dt_fsync's training words, the recentering moves and the
@@ -197,9 +202,12 @@ class DelayTimeline:
 
     taps: (cycles, tap sets) of every bus change. starts: clocks at which a
     training word is on dt_fsync's output with ctl_eq_init low. moves:
-    (clock of the tap move, direction). inits: ctl_eq_init clocks."""
+    (clock of the tap move, direction). inits: ctl_eq_init clocks. reload:
+    eqa_reload by clock, by default that of reset at first and of the
+    ctl_eq_init pulses without a firing. A run started with it low is
+    unwrapped against the tracked delay."""
 
-    def __init__(self, taps_cycles, tap_sets, starts, moves, inits, first=0):
+    def __init__(self, taps_cycles, tap_sets, starts, moves, inits, first=0, reload=None):
         self.taps_cycles = np.asarray(taps_cycles, dtype=np.int64)
         self.tap_sets = tap_sets
         step_at = {}
@@ -208,6 +216,9 @@ class DelayTimeline:
                                                                  else MOVE_STEP)
         init_set = set(int(clock) for clock in inits)
         start_set = sorted(int(clock) for clock in starts)
+        if reload is None:
+            from .eqa import reload_function
+            reload = reload_function((), start_set, sorted(init_set), None, first)
 
         # Clocks at which anything happens, walked in order
         events = sorted(set(step_at) | init_set | set(start_set)
@@ -215,6 +226,7 @@ class DelayTimeline:
         d_now = s_mv = 0
         ready_at = None
         result = bend = 0
+        tracked = False
         completed = []
         changes = [(first, 0)]
         self.results = []
@@ -228,15 +240,21 @@ class DelayTimeline:
             starting = clock in start_set and ready_at in (None, clock)
             ready = ready_at == clock
             s_next = step if starting else s_mv + step
-            d_next = result + s_mv + step if ready else d_now + step
+            if ready and tracked:
+                d_next = d_now + wrap_delay(result + s_mv - d_now) + step
+            elif ready:
+                d_next = result + s_mv + step
+            else:
+                d_next = d_now + step
             if ready:
                 ready_at = None
                 completed.append((clock, bend))
             if starting:
                 result, bend = delay_and_curvature(self.bus_at(clock))
                 ready_at = clock + DELAY_READY
+                tracked = not reload(clock)
                 self.results.append((clock, result))
-            s_mv, d_now = s_next, d_next
+            s_mv, d_now = s_next, _signed(d_next, 16)
             changes.append((clock + 1, d_now))
         self.cycles = np.array([clock for clock, _ in changes], dtype=np.int64)
         self.values = [value for _, value in changes]

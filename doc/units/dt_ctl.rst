@@ -130,8 +130,12 @@ takes up to one superframe until the first training with ``ctl_quad_en``,
 one for each of at most two moves, one until the quadrant is sent and one
 until the stamp, which is less than five superframes. A singular
 reinitialization in FRAME_LOCK delays a move by up to the reload hold of
-dt_eqa, 16,384 symbols. T7 must cover both (the reset value covers 16
-superframes at ``P = 16`` and 64 at the product size). After two moves an
+dt_eqa (16,384 symbols, two superframes) plus one superframe, because the
+move is decided only at the first training after the hold, at which the
+engine starts again (dt_eqa, section 4.7.11). The longest FRAME_LOCK with
+one firing is therefore 7 superframes and 17 clocks. T7 must cover it (the
+reset value covers 16 superframes at ``P = 16`` and 64 at the product
+size). After two moves an
 attempt that still shows a polarization off lag 0 does not lock and fails
 at T7, with FRAME_LOCK as the failed state. In LOCKED a training that shows
 a polarization one symbol off clears ``fsync_lock``, so the loss of lock
@@ -210,13 +214,19 @@ Entering LOCKED sets IRQ_STATUS.FRAME_LOCK. In the states from CD_SCAN to
 FRAME_LOCK, ``fe_los`` high returns to FLUSH with no failure, no retry and
 no interrupt.
 
-The miss count and the slip count are zero in the first clock of LOCKED and
-count from its second clock. The miss count adds every increase of
-``fsync_miss_count`` and saturates at 255. dt_fsync adds one for each
-training that fails in lock, whichever of its checks fail, a polarization
-found off lag 0 included (dt_fsync, section 4.8.5), so MISS_LIMIT counts
-trainings. The slip count adds every
-increase of ``cpr_slip_count`` and saturates at 255. Its window is
+The miss count adds every increase of ``fsync_miss_count`` in LOCKED and
+in the clocks of FRAME_LOCK with ``fsync_lock`` high, saturates at 255 and
+is zero in every other clock. dt_fsync adds one for each training that
+fails in lock, whichever of its checks fail, a polarization found off lag 0
+included (dt_fsync, section 4.8.5), so MISS_LIMIT counts trainings. The
+count opens in FRAME_LOCK because the training whose stamp enters LOCKED
+makes its search check 10 to 15 clocks after its training word and its
+stamp 17 clocks after it (dt_fsync, section 4.8.8), and a miss of that
+training would otherwise never be counted. ``fsync_miss_count`` is zero
+when ``fsync_lock`` first rises in an attempt, so the two counts agree and
+a MISS_LIMIT of 255 can be reached. The slip count is zero in the first
+clock of LOCKED and counts from its second clock. It adds every increase
+of ``cpr_slip_count`` and saturates at 255. Its window is
 ``2^SLIP_WIN`` clocks, the first starting in the second clock of LOCKED,
 and the increase seen in the last clock of a window is the first count of
 the next one. A count is registered, so its cause is raised in the clock

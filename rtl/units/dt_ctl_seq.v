@@ -329,6 +329,7 @@ module dt_ctl_seq (
   reg  [31:0] window_q;
   wire [31:0] window_last;
   wire        in_locked;
+  wire        miss_open;
   wire        window_end;
   wire [ 7:0] miss_step;
   wire [15:0] slip_step;
@@ -338,6 +339,10 @@ module dt_ctl_seq (
   wire        slip_over;
 
   assign in_locked  = (state_q == DT_SEQ_LOCKED) & ~first_q;
+  // The training whose stamp enters LOCKED has its search check before the
+  // stamp, so misses count from the rise of fsync_lock in FRAME_LOCK
+  assign miss_open  = (state_q == DT_SEQ_LOCKED) |
+                      ((state_q == DT_SEQ_FRAME_LOCK) & fsync_lock);
   assign window_last = ~({32{1'b1}} << seq_slip_window);
   assign window_end  = window_q == window_last;
   assign miss_step  = (fsync_miss_count > miss_prev_q) ? fsync_miss_count - miss_prev_q : 8'd0;
@@ -347,8 +352,8 @@ module dt_ctl_seq (
   assign miss_over  = (seq_miss_limit != 8'd0) & (miss_run_q >= seq_miss_limit);
   assign slip_over  = (seq_slip_limit != 8'd0) & (slip_run_q >= seq_slip_limit);
 
-  // Counts start afresh in the first clock of LOCKED, so that misses and
-  // slips of the acquisition are not held against the lock.
+  // The slip count starts afresh in the first clock of LOCKED, so that
+  // slips of the acquisition are not held against the lock
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_prev_q <= 8'd0;
@@ -359,12 +364,15 @@ module dt_ctl_seq (
     end else begin
       miss_prev_q <= fsync_miss_count;
       slip_prev_q <= cpr_slip_count;
-      if (!in_locked) begin
+      if (!miss_open) begin
         miss_run_q <= 8'd0;
+      end else begin
+        miss_run_q <= miss_sum[8] ? 8'hFF : miss_sum[7:0];
+      end
+      if (!in_locked) begin
         slip_run_q <= 8'd0;
         window_q   <= 32'd0;
       end else begin
-        miss_run_q <= miss_sum[8] ? 8'hFF : miss_sum[7:0];
         if (window_end) begin
           slip_run_q <= (slip_step[15:8] != 8'd0) ? 8'hFF : slip_step[7:0];
           window_q   <= 32'd0;

@@ -39,6 +39,7 @@ TIMEOUT4    = 0x090
 SNAP_CTRL   = 0x0A0
 SNAP_STATUS = 0x0A4
 TIMEOUT11   = 0x0EC
+LOL_CFG     = 0x0F0
 SNAP_BASE   = 0x1000
 
 RUN          = 1 << 0
@@ -49,9 +50,11 @@ LOCK_LOST    = 1 << 1
 SNAP_DONE    = 1 << 4
 EQ_INIT      = 1 << 8
 CAUSE_LSB    = 20
-CAUSE        = {"los": 0, "tr": 1, "sing": 6}
+CAUSE        = {"los": 0, "tr": 1, "miss": 4, "sing": 6}
 STATE_FLUSH  = 1
 STATE_TIMING = 4
+STATE_FRAME_LOCK = 12
+STATE_LOCKED = 13
 
 INPUTS = ["dp_rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "pstrb",
           "fe_valid", "fe_x", "fe_y", "fe_los", "cdc_swap_ack", "cdg_busy", "cde_done",
@@ -341,6 +344,57 @@ def test_mode_change_meets_loss_of_lock(harness, tmp_path, cause):
                             "%d, %d, 0x%02x" % (label, lock_lost, retries, causes, lost,
                                                 int(lost), want_causes))
     assert not problems, problems
+
+
+# ==========================================================================
+# Miss of the stamp training against MISS_LIMIT
+# ==========================================================================
+LOL_OTHERS = (64 << 8) | (16 << 16) | (1 << 24)
+
+
+@pytest.mark.parametrize("limit,final,lost", [(2, 2, True), (3, 2, False), (255, 255, True)])
+def test_stamp_training_miss_counts(harness, tmp_path, limit, final, lost):
+    """In FRAME_LOCK fsync_lock rises, and the training whose stamp then
+    enters LOCKED fails its search check before the stamp, so
+    fsync_miss_count reads 1 in the first clock of LOCKED. That miss counts
+    against MISS_LIMIT, so a later rise of fsync_miss_count to the limit
+    loses lock with CAUSE MISS in the clock after it, and a limit one above
+    it does not. At a limit of 255 the count must reach it."""
+    script = Script(300)
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, foe_coarse_done=1, foe_lock=1,
+                 cpr_lock=1, eqa_out_power=OUT_POWER)
+    script.write(4, TIMEOUT0, 8)
+    script.write(6, TIMEOUT4, 8)
+    script.write(8, TIMEOUT11, 8)
+    script.write(12, CTRL, RUN | CD_FIXED)
+    script.write(16, LOL_CFG, limit | LOL_OTHERS)
+    frame_read = script.read(180, STATUS)
+    script.level(190, fsync_lock=1)
+    script.level(195, fsync_miss_count=1)
+    stamp = 202
+    script.pulse(stamp, fsync_ts_valid=1)
+    locked_read = script.read(220, STATUS)
+    rise = 240
+    script.level(rise, fsync_miss_count=final)
+    status_read = script.read(260, STATUS)
+    rows, reads = run(harness, script, tmp_path, "stamp_miss_%d" % limit)
+
+    assert reads[frame_read] & 0xF == STATE_FRAME_LOCK, "state %d before the lock" % (
+        reads[frame_read] & 0xF)
+    assert reads[locked_read] & 0xF == STATE_LOCKED, "state %d after the stamp" % (
+        reads[locked_read] & 0xF)
+    enabled = high_clocks(rows, "ctl_llr_en", stamp, script.clocks - 1)
+    assert enabled[:1] == [stamp + 1], "LOCKED not entered at the stamp"
+    causes = (reads[status_read] >> CAUSE_LSB) & 0x7F
+    if lost:
+        assert enabled == list(range(stamp + 1, rise + 1)), \
+            "ctl_llr_en high at %s, expected to fall at %d" % (enabled[-3:], rise + 1)
+        assert causes == 1 << CAUSE["miss"], "CAUSE 0x%02x" % causes
+    else:
+        assert enabled == list(range(stamp + 1, script.clocks)), "lock lost at limit %d" % limit
+        assert causes == 0, "CAUSE 0x%02x" % causes
+    print("MISS_LIMIT %d, fsync_miss_count 1 at LOCKED then %d: ctl_llr_en until %d, "
+          "CAUSE 0x%02x" % (limit, final, enabled[-1], causes))
 
 
 # ==========================================================================

@@ -320,7 +320,10 @@ at ``TRAIN_LEN = 16``). dt_cpr makes no pilot decision before the quadrant
 is applied (section 4.10.8), so a training in acquisition is not turned at
 its pilot lanes. In lock a slip corrected at a pilot lane in the middle of
 the training lowers the right sum to about 0.69 of ``A``, and that training
-fails its check as a miss.
+usually fails its check as a miss. Noise lifts some of these trainings over
+the threshold, and 7.2% of them pass the whole check at an Es/N0 of 10 dB
+and 3.0% at 13 dB (``make test``,
+``test_model_lag.py::test_slip_in_training_usually_fails``).
 
 **Quadrant.** The received training is turned by ``q0`` quarter turns from
 the known one, with ``q0 = quad(S_0I - S_0Q, S_0I + S_0Q)``, which picks the
@@ -672,6 +675,17 @@ the other sequence. With noise-free trainings in random data, the candidate
 under the hypothesis with the opposite swap, which is above the threshold.
 The frame state keeps the strongest candidate of a window, so the true start
 is taken.
+
+At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the lag check
+does not run. A polarization one symbol early or late loses most of its share of
+the true start's metric, and a random candidate of the SCAN window then
+scores higher. The true start won none of 99 windows in every lagged case,
+noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both
+polarizations aligned (``make test``,
+``test_model_lag.py::test_lag_at_train_len_16_hides_the_frame``). The
+frame is therefore not found and FRAME_SRCH fails at T5. The row move is
+exercised with the 64-symbol training, where the frame is found with one
+polarization lagged (``test_top_pol_align.py``).
 
 The superframe average of section 4.8.7 removes most of the noise of the
 timing phase, which has a standard deviation of about 19 in 1/1024 symbol

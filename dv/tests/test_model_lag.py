@@ -230,3 +230,107 @@ def test_move_applied_late_after_recentering_and_cancelled_by_init_or_reload():
     applied = eqa.row_move_clocks(requests, acks=[300], inits=[501, 100],
                                   reload=lambda clock: int(clock == 700))
     assert applied == [(301, 1, 0), (500, 1, 1)]
+
+
+# ---- Slip inside a training --------------------------------------------------------
+
+def slipped_training(known, turn, noise, rng):
+    """A training whose second half a corrected slip has turned by a quarter."""
+    length = len(known)
+    slots = known * AMPLITUDE
+    slots[length // 2:] *= turn
+    slots = slots + noise * (rng.normal(size=length) + 1j * rng.normal(size=length))
+    return np.clip(np.round(slots.real), -512, 511) + 1j * np.clip(np.round(slots.imag), -512, 511)
+
+
+def passes_check(received, known):
+    sums, amplitude = fsync.lag_sums(received, known)
+    lag, match = fsync.lag_decision(sums, amplitude)
+    s_i, s_q = sums[0]
+    return lag == 0 and match and (4 - int(fsync.quadrant(s_i - s_q, s_i + s_q))) % 4 == 0
+
+
+def test_slip_in_training_usually_fails():
+    """A quarter-turn slip corrected in the middle of a 64-symbol training
+    leaves the right sum at about 0.69 of A, under the 0.707 threshold, so
+    the noise-free training fails its check. Noise lifts some trainings over
+    the threshold, and the fraction that passes the whole check at lag 0
+    and quadrant 0 is measured at Es/N0 of 10 and 13 dB."""
+    rng = np.random.default_rng(35)
+    trials = 10000
+    trainings = Frame(8192, 64, 32).training
+    for known in trainings:
+        for turn in (1j, -1j):
+            clean = slipped_training(known, turn, 0.0, rng)
+            sums, amplitude = fsync.lag_sums(clean, known)
+            ratio = np.hypot(*sums[0]) / amplitude
+            assert 0.68 <= ratio < 0.707 and not passes_check(clean, known), (turn, ratio)
+    rates = {}
+    for esn0 in (10, 13):
+        noise = AMPLITUDE / np.sqrt(10 ** (esn0 / 10))
+        passed = 0
+        for trial in range(trials):
+            known = trainings[trial % 2]
+            turn = 1j if trial % 4 < 2 else -1j
+            passed += passes_check(slipped_training(known, turn, noise, rng), known)
+        rates[esn0] = passed / trials
+    print("slipped trainings passing the check: %.3f at 10 dB, %.3f at 13 dB"
+          % (rates[10], rates[13]))
+    assert rates[10] < 0.5 and rates[13] < 0.5, rates
+
+
+# ---- Frame search with a lag at TRAIN_LEN = 16 ---------------------------------------
+
+def search_window_wins(lag_pol, lag, esn0, frames=101, seed=5):
+    """Windows of the P = 4, 256-symbol frame in which a true start wins
+    the SCAN window of the frame search and passes its threshold, with one
+    polarization lagged. A true start is one at which either
+    polarization's training lies, and a window spans one frame from two
+    words before the frame start."""
+    rng = np.random.default_rng(seed)
+    params = fsync.FsyncParams(4, 256, 16, 8)
+    frame = params.frame
+    words = []
+    for pol in range(2):
+        symbols = np.concatenate([
+            frame.symbols(pol, rng.integers(0, 2, frame.bits_per_frame(False)), False)
+            for _ in range(frames)])
+        if pol == lag_pol:
+            symbols = np.roll(symbols, lag)
+        samples = symbols * AMPLITUDE
+        if esn0 is not None:
+            noise = AMPLITUDE / np.sqrt(10 ** (esn0 / 10))
+            samples = samples + noise * (rng.normal(size=samples.size)
+                                         + 1j * rng.normal(size=samples.size))
+        samples = (np.clip(np.round(samples.real), -512, 511)
+                   + 1j * np.clip(np.round(samples.imag), -512, 511))
+        words.append(samples.reshape(-1, 4))
+    metrics = fsync.search_metrics(params, words[0], words[1])
+    sync = fsync.Fsync(4, 256, 16, 8)
+    won = 0
+    for k in range(1, frames - 1):
+        first = k * params.words + params.depth - 2
+        window = metrics[first:first + params.words].reshape(params.words, -1)
+        true = max(metrics[(start // 4) + params.depth, start % 4, 0]
+                   for start in {k * 256, k * 256 + lag})
+        won += int(true >= window.max() and sync.matches(true))
+    return won / (frames - 2)
+
+
+def test_lag_at_train_len_16_hides_the_frame():
+    """At TRAIN_LEN = 16 a polarization one symbol off lowers the true
+    start's metric below the best random candidate of a SCAN window, so the
+    frame is not found and the lag check never runs. Aligned outputs find
+    it in most windows. Noise-free and at an Es/N0 of 13 dB."""
+    rates = {}
+    for esn0 in (None, 13):
+        rates[(0, esn0)] = search_window_wins(1, 0, esn0)
+        for lag_pol in (0, 1):
+            for lag in (-1, 1):
+                rates[(lag_pol, lag, esn0)] = search_window_wins(lag_pol, lag, esn0)
+    aligned = [rate for key, rate in rates.items() if len(key) == 2]
+    lagged = [rate for key, rate in rates.items() if len(key) == 3]
+    print("windows won by a true start: aligned %s, lagged %s" % (
+        ["%.2f" % rate for rate in aligned], ["%.2f" % rate for rate in lagged]))
+    assert min(aligned) >= 0.8, rates
+    assert max(lagged) <= 0.05, rates

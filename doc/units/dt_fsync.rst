@@ -677,9 +677,9 @@ The frame state keeps the strongest candidate of a window, so the true start
 is taken.
 
 At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the lag check
-does not run. A polarization one symbol early or late loses most of its share of
-the true start's metric, and a random candidate of the SCAN window then
-scores higher. The true start won none of 99 windows in every lagged case,
+does not run. A polarization one symbol early or late loses most of its
+share of the true start's metric, and a random candidate of the SCAN window
+then scores higher. The true start won none of 99 windows in every lagged case,
 noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both
 polarizations aligned (``make test``,
 ``test_model_lag.py::test_lag_at_train_len_16_hides_the_frame``). The

@@ -207,8 +207,9 @@ def test_lag_in_lock_clears_the_lock():
 def test_reload_follows_firing_hold_and_init():
     reload = eqa.reload_function([100], [500, 1200, 2000], [], 16)
     assert [reload(c) for c in (100, 101, 1200, 1201)] == [0, 1, 1, 0]
+    # The pulse lifts the hold and keeps the flag until the next start
     reload = eqa.reload_function([100], [1200], [300], 16)
-    assert [reload(c) for c in (101, 300, 301)] == [1, 1, 0]
+    assert [reload(c) for c in (101, 300, 301, 1200, 1201)] == [1, 1, 1, 1, 0]
 
 
 # ---- Row move of dt_eqa ----------------------------------------------------------------

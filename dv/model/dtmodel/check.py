@@ -555,9 +555,17 @@ def _engine_starts(ctx):
 
 def _reload(ctx):
     """eqa_reload by clock, set by the datapath reset, the ctl_eq_init
-    pulses and the singular firings."""
-    return eqa_model.reload_function(_firings(ctx), _engine_starts(ctx),
-                                     _pulse_cycles(ctx, "ctl_eq_init"), ctx.params.P, ctx.start)
+    pulses and the singular firings. The training words are read at the
+    first call, so a stage without row moves needs no fsync record."""
+    built = []
+
+    def reload(clock):
+        if not built:
+            built.append(eqa_model.reload_function(
+                _firings(ctx), _engine_starts(ctx), _pulse_cycles(ctx, "ctl_eq_init"),
+                ctx.params.P, ctx.start))
+        return built[0](clock)
+    return reload
 
 
 def _eqa_delay(ctx):

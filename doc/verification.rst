@@ -2825,13 +2825,33 @@ table.
    * - ``test_model_lag.py``
      - the lag sums against a complex form, the lag decision with its
        ties and threshold, the move requests of a lagged output with and
-       without an exchange of X and Y, and the row move of dt_eqa
+       without an exchange of X and Y, the row move of dt_eqa, a slip in
+       the training and the frame search with one output lagged at
+       ``TRAIN_LEN = 16``
      - model only
    * - ``test_eq_unit.py::test_row_move_against_model``
      - the dt_eqa harness at ``P = 8`` with five row moves, one of them
        cancelled by ``ctl_eq_init``
      - ``eqa_taps`` and ``eqa_err_power`` equal to the model on every
        clock, the moved row shifted by two taps and the other held
+   * - ``test_eq_unit.py::test_delay_follows_row_move_past_one_symbol``
+     - the dt_eqa harness at ``P = 8``, a lag-0 X row with a quarter of the
+       tap energy at +2.2 samples and the Y row moved up onto it from
+       +0.2 samples, taps held in mode 0
+     - ``eqa_delay`` within 8/1024 symbol of the rows' delays, 1.2 samples
+       before the move and 2.2 after it, although the engine alone reads
+       the moved pair two symbols low
+   * - ``test_eq_unit.py::test_row_move_dropped_after_init``
+     - the dt_eqa harness at ``P = 8``, row moves after reset, after a
+       ``ctl_eq_init`` with a training 2 clocks after it and after a later
+       training
+     - only the moves after an engine start that clears ``eqa_reload`` are
+       applied, and the spike holds otherwise
+   * - ``test_model_units.py::test_delay_timeline_unwraps_after_row_move``,
+       ``test_reload_after_reset_init_and_firing``
+     - the model's ``D_now`` on the same rows, and ``eqa_reload`` after
+       reset, ``ctl_eq_init`` and a firing
+     - model only
 
 8 Timing and acquisition
 ========================
@@ -3692,6 +3712,12 @@ two clocks after the meeting clock.
      - ``test_ctl_unit.py::test_mode_change_meets_loss_of_lock``, for timing
        lock lost, a singular firing and loss of signal in LOCKED, each
        placed from two clocks before the mode change to two after
+   * - a miss of the training whose stamp enters LOCKED, made before the
+       stamp
+     - counted against MISS_LIMIT, so that the limit, 255 included, is
+       reached (Design Specification, section 4.12.3)
+     - ``test_ctl_unit.py::test_stamp_training_miss_counts``, at limits of
+       2, 3 and 255
    * - mode change or stop against an open superframe
      - abort beat (section 2.4)
      - ``test_top_meeting.py::test_mode_change_and_stop_close_superframe_p4``,

@@ -2940,6 +2940,13 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
        synthesizer latency 4 and 16, six superframes after lock
      - smoothed phase at least half the rail phase, every timestamp within
        2/64 symbol, no bit error, stages match
+   * - ``test_timestamp_offset_step_onto_rail``
+     - clean DP-QPSK, CD 0 set, TR_CFG and EQ_CFG at reset, TIMEOUT4 2,048,
+       TIMEOUT11 256, loop on, offset stepped from +-60 to +-100 ppm at clock
+       8,000, TR_RAIL at 80 ppm and at reset
+     - lock held, no bit error, smoothed phase after the step within 12/1024
+       of the rail phase (0 at reset), stages match, every timestamp within
+       2/64 symbol
    * - ``test_recentering_each_way_in_lock``
      - 30 ps DGD blended in and out over eight superframes each behind 6 dB
        PDL on the same axes, 45 degrees from the lanes, in lock
@@ -5894,6 +5901,21 @@ failures, each with its figure.
 * ``test_top_timing_pmd.py::test_timing_lock_across_dgd[dgd15]`` and
   ``[dgd20]``: timing lock lost with CAUSE TR soon after lock at the
   coherence threshold of 7/16 (section 8.7). They have not run at 4/16.
+
+* ``test_top_timing.py::test_timestamp_offset_step_onto_rail``
+  (``make test-full``): the clock offset steps from +-60 to +-100 ppm about
+  six superframes after lock. With the integrator rail at 80 ppm the stamp of
+  the superframe that holds the step reads -3.78/64 symbol at +100 ppm (seed
+  5201) and +4.03/64 at -100 ppm (seed 5215). With TR_RAIL at reset these
+  stamps are the same, and the next ones read +4.72 and -3.64/64. Every
+  other stamp is within 1.97/64, lock holds, every bit is right and every
+  stage matches the model. In the split of section 8.4 the averaging term is
+  -53.7 of the -60.4/1024 of the +100 ppm stamp and +52.2 of the +64.4/1024
+  of the -100 ppm one. The superframe average of the timing phase stands for
+  the middle of the superframe while the true phase still moves (Design
+  Specification, section 4.8.9), so the rail is not the cause. Steps from
+  +-60 and +-79 ppm to +-100 ppm in ``P = 64`` runs outside any make target
+  reached 13.16/64.
 
 * ``test_top_timing.py::test_timestamp_residual_cd``: with the curvature
   term of the Design Specification, section 4.8.7, the stamps are -1.09,

@@ -983,6 +983,90 @@ def test_timestamp_at_rail(tb_build, run_dir, case, latency):
     check_rail_stamps(run, figures)
 
 
+# ---- Offset step onto the rail in lock ------------------------------------------
+
+# Only TIMEOUT4, TIMEOUT11, TR_RAIL and CTRL are written, so TR_CFG (L = 16)
+# and EQ_CFG keep their reset values. The clock offset steps from inside the rail to 100 ppm
+# some six superframes after lock. The same step with TR_RAIL at its reset
+# value, where the integrator takes up the whole step, is the control.
+#                 start ppm  end ppm  seed
+RAIL_STEPS = {"plus":  (60.0,   100.0,  5201),
+              "minus": (-60.0,  -100.0, 5215)}
+RAIL_STEP_RAILS = {"rail80": int(round(RAIL_PPM * 1e-6 * 2 ** 32)), "reset": None}
+RAIL_STEP_LATENCY = 16
+RAIL_STEP_CYCLE = 8000
+RAIL_STEP_FRAMES = 10
+RAIL_STEP_DWELLS = (2048, 256)           # TIMEOUT4, TIMEOUT11
+
+RAIL_STEP_ISSUE = ("the stamp of the superframe that holds the step reads -3.78/64 symbol at "
+                   "+100 ppm and +4.03/64 at -100 ppm, with the rail and with TR_RAIL at "
+                   "reset alike, and the next one +1.97 and -1.39/64 (+4.72 and -3.64/64 at "
+                   "reset); the averaging term is -53.7 of the -60.4/1024 of the +100 ppm "
+                   "stamp, because the superframe average of the timing phase stands for the "
+                   "middle of the superframe while the true phase still moves")
+
+
+def rail_step_run(tb_build, run_dir, case, rail):
+    from test_top_carrier import cma_dwell
+    start, end, seed = RAIL_STEPS[case]
+    config = emu.ChannelConfig(esn0_db=None, cd_ps_nm=0.0)
+    binary, info, adc_config, n_clocks, settings = start_run(
+        tb_build, run_dir, config, seed, cd_set=0, ppm=start, steps=[(RAIL_STEP_CYCLE, end)],
+        phase=0.5, adc={"latency": RAIL_STEP_LATENCY}, frames_after=RAIL_STEP_FRAMES)
+    cma, dd = RAIL_STEP_DWELLS
+    script = [cma_dwell(cma), write("TIMEOUT11", dd)]
+    if RAIL_STEP_RAILS[rail] is not None:
+        script.append(write("TR_RAIL", RAIL_STEP_RAILS[rail]))
+    script += [write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+               poll("STATUS", FRAME_LOCK_BIT, FRAME_LOCK_BIT, LOCK_LIMIT), "mark locked",
+               "wait_until %d" % RAIL_STEP_CYCLE, "mark stepped",
+               "wait_sof %d %d" % (RAIL_STEP_FRAMES + 1, (RAIL_STEP_FRAMES + 2) * SIZES.n_word)]
+    script += [log(name) for name in LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    run = finish_run(result, info, run_dir, settings, config)
+
+    errors, latencies = timestamp_figures(run)
+    split = stamp_split(run, config)
+    stepped = run.marks("stepped")
+    _, held, _ = phase_terms(run, config, RAIL_STEP_CYCLE + 2 * SIZES.n_word)
+    predicted = (rail_phase(end, RAIL_PPM, latency=RAIL_STEP_LATENCY)
+                 if RAIL_STEP_RAILS[rail] is not None else 0.0)
+    figures = {"errors": errors, "summary": stamp_summary(errors), "latencies": latencies,
+               "split": split, "stepped": stepped[0] if stepped else None,
+               "phase_after": float(held.mean()) if held.size else None,
+               "predicted_phase": predicted}
+    save_report(run_dir, figures)
+    print("%s, %s: timestamp error %s/64 symbol, smoothed phase after the step %s "
+          "(predicted %.1f/1024)" % (case, rail, ["%.2f" % error for error in errors],
+                                     "%.1f" % figures["phase_after"] if held.size else None,
+                                     predicted))
+    for item in split:
+        print("  stamp at %(cycle)d in 1/1024 symbol: total %(total).1f = timing %(timing).1f "
+              "+ centroid %(centroid).1f + averaging %(averaging).1f + rest %(rest).1f" % item)
+    return run, figures
+
+
+@pytest.mark.xfail(reason=RAIL_STEP_ISSUE, strict=False)
+@pytest.mark.parametrize("rail", list(RAIL_STEP_RAILS))
+@pytest.mark.parametrize("case", list(RAIL_STEPS))
+def test_timestamp_offset_step_onto_rail(tb_build, run_dir, case, rail):
+    """The offset steps from 60 to 100 ppm in lock with the integrator rail
+    at 80 ppm, so the loop ends at its rail. Lock must hold and every stamp,
+    those of the step included, must be within 2/64 symbol of the true arrival."""
+    run, figures = rail_step_run(tb_build, run_dir, case, rail)
+    run.require(frames=RAIL_STEP_FRAMES)
+    assert figures["stepped"] is not None, "the run did not reach the offset step"
+    lock_lost = 1 << REG["DT_IRQ_LOCK_LOST"]
+    assert not run.registers["IRQ_STATUS"] & lock_lost, "lock lost (IRQ_STATUS %08x)" % (
+        run.registers["IRQ_STATUS"])
+    assert run.measured.errors == 0, "%d bit errors" % run.measured.errors
+    assert abs(abs(figures["phase_after"]) - figures["predicted_phase"]) <= 12.0, figures
+    mismatches = model_mismatches(run.rec_dir)
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
+    worst = figures["summary"]["worst"]
+    assert worst <= TIMESTAMP_LIMIT, "worst timestamp error %.2f/64 symbol, errors %s" % (
+        worst, ["%.2f" % error for error in figures["errors"]])
+
 # ============================================================================
 # Recentering in lock
 # ============================================================================

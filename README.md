@@ -186,6 +186,7 @@ detail, the figures and the reasons.
 - Timing: lock across 15 and 20 ps of DGD, two re-acquisitions and an offset change between locks were lost at the earlier coherence threshold and have not run at the present one (section 12.2).
 - Timing: the timestamp reaches -2.92/64 symbol at 15 ps DGD and 6 dB PDL, and up to 8.25/64 next to recentering moves (section 12.2).
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
+- Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16`, with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check and row move that remove this have not run in a top-level test on this design (sections 12.1 and 12.2).

@@ -5903,19 +5903,21 @@ failures, each with its figure.
   coherence threshold of 7/16 (section 8.7). They have not run at 4/16.
 
 * ``test_top_timing.py::test_timestamp_offset_step_onto_rail``
-  (``make test-full``): the clock offset steps from +-60 to +-100 ppm about
-  six superframes after lock. With the integrator rail at 80 ppm the stamp of
-  the superframe that holds the step reads -3.78/64 symbol at +100 ppm (seed
-  5201) and +4.03/64 at -100 ppm (seed 5215). With TR_RAIL at reset these
-  stamps are the same, and the next ones read +4.72 and -3.64/64. Every
-  other stamp is within 1.97/64, lock holds, every bit is right and every
-  stage matches the model. In the split of section 8.4 the averaging term is
-  -53.7 of the -60.4/1024 of the +100 ppm stamp and +52.2 of the +64.4/1024
-  of the -100 ppm one. The superframe average of the timing phase stands for
-  the middle of the superframe while the true phase still moves (Design
-  Specification, section 4.8.9), so the rail is not the cause. Steps from
-  +-60 and +-79 ppm to +-100 ppm in ``P = 64`` runs outside any make target
-  reached 13.16/64.
+  (``make test-full``): the clock offset steps from +-60 to +-100 ppm
+  about six superframes after lock. With the integrator rail at 80 ppm the
+  stamp of the superframe that holds the step reads -3.78/64 symbol at
+  +100 ppm (seed 5201) and +4.03/64 at -100 ppm (seed 5215). With TR_RAIL
+  at reset these stamps are the same, and the next ones read +4.72 and
+  -3.64/64. Every other stamp is within 1.97/64, lock holds, every bit is
+  right and every stage matches the model. In the split of section 8.4 the
+  averaging term is -53.7 of the -60.4/1024 of the +100 ppm stamp and
+  +52.2 of the +64.4/1024 of the -100 ppm one. The superframe average of
+  the timing phase stands for the middle of the superframe while the true
+  phase still moves (Design Specification, section 4.8.9), so the rail is
+  not the cause. In ``P = 64`` runs outside any make target, steps from
+  +-60 and +-79 ppm to +-100 ppm reached 13.16/64 with the rail and the
+  same without it, a step from +-40 to +-61 ppm inside the rail 8.19/64,
+  and a TR_RAIL write of 80 ppm in lock at +-100 ppm 8.09/64.
 
 * ``test_top_timing.py::test_timestamp_residual_cd``: with the curvature
   term of the Design Specification, section 4.8.7, the stamps are -1.09,

@@ -1,7 +1,8 @@
 # ============================================================================
-# eqfloat.py : floating-point equalizer loop, leak and delay studies
+# eqfloat.py : floating-point equalizer loop, leak, RDE and delay studies
 # ============================================================================
 import argparse
+import copy
 import math
 
 import numpy as np
@@ -310,6 +311,95 @@ def oob_error(taps):
 
 
 # ==========================================================================
+# RDE step against a rotating SOP
+# ==========================================================================
+RDE_STEPS = (7, 6, 5, 4)
+RDE_SOP_RATES = (0.0, 500e3)
+RDE_SEEDS = (3, 11)
+
+
+def clone(loop):
+    twin = copy.copy(loop)
+    twin.taps = loop.taps.copy()
+    twin.used = loop.used.copy()
+    twin.pending = list(loop.pending)
+    return twin
+
+
+def crosstalk(outputs, reference):
+    """Power share of the other polarization's sent symbols in each output."""
+    share = []
+    for out in range(2):
+        own = abs(np.vdot(reference[out], outputs[out])) ** 2 / np.vdot(reference[out],
+                                                                        reference[out]).real
+        other = abs(np.vdot(reference[1 - out], outputs[out])) ** 2 / np.vdot(
+            reference[1 - out], reference[1 - out]).real
+        share.append(other / (own + other))
+    return float(np.mean(share))
+
+
+def crosstalk_time(loop, mode, mu, angle=0.3, blocks=3072, chunk=8):
+    """Symbols until the crosstalk of rows turned by angle falls to 1/e of its
+    start above the floor that the loop holds."""
+    loop = clone(loop)
+    cos, sin = np.cos(angle), np.sin(angle)
+    first, second = loop.taps[0].copy(), loop.taps[1].copy()
+    loop.taps[0] = cos * first - sin * second
+    loop.taps[1] = sin * first + cos * second
+    loop.used, loop.pending = loop.taps.copy(), []
+    shares = []
+    for _ in range(blocks // chunk):
+        start = CENTER + loop.block_index * loop.P
+        record = []
+        loop.run(chunk, mode, mu, True, record=record)
+        outputs = np.concatenate(record, axis=0).T
+        shares.append(crosstalk(outputs, loop.reference[:, start:start + chunk * loop.P]))
+    shares = np.array(shares)
+    floor = np.mean(shares[-32:])
+    below = np.nonzero(shares - floor < (shares[0] - floor) / np.e)[0]
+    return int(below[0] * chunk * loop.P) if below.size else None
+
+
+def rde_study(seed, P=64, cma_blocks=4096, rde_blocks=4096, dd_symbols=131072, dgd_ps=15.0):
+    """DP-16QAM through CMA, RDE at each step and DD at the register defaults
+    with the out-of-band leak, with and without the SOP rotation, and the
+    crosstalk time of each blind step on the static channel."""
+    gram = channel_gram(dgd_ps, 0.4, 0.0, 1.1)
+    esn0 = theory.reference_esn0(gram, 2e-2, True)
+    leak = ("oob4", 14 - int(np.log2(P)))
+    penalty = {}
+    times = {}
+    for sop_rad_s in RDE_SOP_RATES:
+        rng = np.random.default_rng(seed)
+        blocks = cma_blocks + rde_blocks + dd_symbols // P + 64
+        symbols = transmit(blocks * P + 64, True, rng)
+        samples = receive(symbols, esn0, dgd_ps, 0.4, 0.0, 1.1, sop_rad_s, rng=rng)
+        start = Loop(samples, P)
+        start.run(cma_blocks, "cma", 7, True)
+        start.lock_reference(symbols)
+        for mu in RDE_STEPS:
+            loop = clone(start)
+            loop.run(rde_blocks, "rde", mu, True)
+            first = CENTER + loop.block_index * P
+            record = []
+            loop.run(dd_symbols // P, "dd", 6, True, leak=leak, record=record)
+            outputs = np.concatenate(record, axis=0).T
+            found = measure(outputs, loop.reference[:, first:first + dd_symbols], True)
+            ber = float(np.mean([f["ber"] for f in found]))
+            penalty[mu, sop_rad_s] = dict(
+                ber=ber, gain=[f["gain"] for f in found],
+                penalty=(theory.reference_penalty(ber, esn0, gram, True) if 1e-9 < ber < 0.2
+                         else float("nan")))
+        if not sop_rad_s:
+            settled = clone(start)
+            settled.run(2048, "rde", 7, True)
+            times["cma", 7] = crosstalk_time(settled, "cma", 7)
+            for mu in RDE_STEPS:
+                times["rde", mu] = crosstalk_time(settled, "rde", mu)
+    return penalty, times, esn0
+
+
+# ==========================================================================
 # Equalizer delay and DGD from the taps
 # ==========================================================================
 def response(taps, freq_symbol):
@@ -520,7 +610,7 @@ def engine_reference(taps):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.eqfloat")
-    parser.add_argument("--study", choices=("leak", "delay"), default="leak")
+    parser.add_argument("--study", choices=("leak", "delay", "rde"), default="leak")
     parser.add_argument("--mod", choices=("qpsk", "16qam"), default="16qam")
     parser.add_argument("--case", choices=sorted(CASES), default="nominal")
     parser.add_argument("--dd-symbols", type=int, default=1 << 21)
@@ -543,6 +633,16 @@ def main(argv=None):
                       "BER each %.3e %.3e  SNR %.2f %.2f dB"
                       % (name, *row["window"], row["ber"], row["penalty"], *row["gain"],
                          *row["ber_each"], *row["snr"]))
+        return 0
+    if args.study == "rde":
+        for seed in RDE_SEEDS:
+            penalty, times, esn0 = rde_study(seed, P=args.P)
+            print("16qam nominal P %d Es/N0 %.2f dB seed %d" % (args.P, esn0, seed))
+            for (mode, mu), symbols in times.items():
+                print("%s mu %d: crosstalk 1/e time %s symbols" % (mode, mu, symbols))
+            for (mu, sop_rad_s), row in penalty.items():
+                print("rde mu %d SOP %3.0f krad/s: DD BER %.3e penalty %.2f dB gain %.3f %.3f"
+                      % (mu, sop_rad_s / 1e3, row["ber"], row["penalty"], *row["gain"]))
         return 0
     for row in delay_study(args.seed, DELAY_CASES):
         print("DGD %4.1f ps PDL %3.1f dB delay %+.3f T  det %+.4f T (error %+.2f/64)  centroid "

@@ -1006,3 +1006,194 @@ table.
        filtered value by 1/32 of its error, at most 1,024/65,536 turn,
        which is 3.1/64 symbol at 2.5 GHz, and decays over 32 trainings.
      - text; the collapse is listed in the Verification Plan, section 12.4
+
+12 Review of the tone-matrix CD metric
+=======================================
+
+The metric of dt_cde over the full 2x2 band-edge tone matrix, with one
+stored set of raw blocks, was reviewed before its RTL by one fresh reviewer
+on the requirements and the changed sections. The findings of that review
+were fixed in the specification before the RTL was written: Q drops 8 bits
+instead of 16, so that bins with noise below about 80 LSB rms no longer
+leave most coarse metrics at zero and an input of zeros no longer passes
+the flat test with 101 equal metrics, and a coarse sum below 2^13 is flat.
+The invariance is stated for first-order PMD without PDL, and the bias
+spread, the table's entries beyond the last preimage, the start pulse, the
+bound on a scan without blocks, the compare widths and the stages of the
+coarse end are written down. Two findings were rejected, one on the timing
+of the tree (``dt_cde_tree`` at ``P = 64`` meets the slow corner with
+627.5 ps of slack) and one on the bound of the CD_SCAN timeout. The failing
+cases of that review are kept only in the project's history.
+
+A second fresh reviewer then read the requirements, section 4.4 of the
+Design Specification and the register map of the Interface Specification
+only, without the RTL, the model or the tests. It wrote its own NumPy model
+of sections 4.4.3 to 4.4.7 and its own channel (no clock offset, phase
+noise, quantization or SOP motion) and recomputed the constants, widths,
+noise figures, ramp sign, scan timing, store schedule and output rounding,
+which it found sound. Its findings are listed in the following table. None
+of them is fixed yet, and the README's known issues carry them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 74
+     - The reset FLAT_RATIO of 32 (peak above 2.0 times the mean) rejects
+       valid signals at ``P = 64``. With 64 blocks, 8,000 ps/nm, 15 ps DGD
+       at 45 degrees to a 10 dB PDL axis, +1.5 GHz and DP-QPSK at 10.3 dB,
+       the peak is 1.65 to 2.02 times the mean and ``cde_fail`` is set on 7
+       of 8 seeds, although the peak lies at the right candidate. 6 dB PDL
+       fails 1 of 8, and 8 dB without PDL 3 of 8. The cross entries of the
+       matrix raise the floor. Noise alone reaches at most 1.276.
+     - medium
+     - Proposed: a reset ratio of 24 (1.5 times the mean). Not made. At
+       BLOCKS of 3 and 4 noise reaches 1.81 and 1.51 times the mean, so a
+       ratio per BLOCKS value is also needed.
+     - none yet
+   * - 75
+     - No ratio is given for the reduced sizes. At ``P = 16`` only 21 or 22
+       separates noise (up to 1.265) from a DP-16QAM case at 13.5 dB
+       (down to 1.393), and ``P = 32`` needs about 24. The ``P = 16`` tests
+       write 20, below the noise maximum of the review's model.
+     - low
+     - Not made. The ``P = 16`` ratio of the tests is listed in the
+       Verification Plan, section 12.4.
+     - none yet
+   * - 76
+     - The flat test is not scaled with BLOCKS. With one block, noise
+       alone is reported as a valid CD on 32 of 32 seeds (sum at least
+       2.5e6, peak up to 3.61 times the mean), with two blocks on 23 of 32
+       and with four on 3 of 32. With one block a clean signal of 98.7 LSB
+       rms has a sum below 2^13 and fails on 8 of 8.
+     - medium
+     - Proposed: compare the sum shifted right by BLOCKS with 2^7 and take
+       BLOCKS below 3 as 3. Not made.
+     - none yet
+   * - 77
+     - A gap of ``cdc_edge_valid`` in round 0 followed by another channel
+       mixes two channels in the store, and the scan reports the CD from
+       before a protection switch on 4 of 4 seeds.
+     - medium
+     - None in dt_cde. In every state from CD_SCAN to FRAME_LOCK the
+       sequencer returns to FLUSH on ``fe_los``, and the next attempt's
+       start puts dt_cde back to block 0 of round 0 (Design Specification,
+       sections 4.4.6 and 4.12.3), so the mixed store is never used.
+     - ``test_top_release.py::test_protection_switch_to_new_cd`` and
+       ``test_top_acq.py::test_protection_switch_to_new_cd``; no unit test
+       restarts a scan in round 0
+   * - 78
+     - The bias table is undefined at ``P = 8``. The expected refine peak
+       of a true 0 is +7.86, so for refine offsets of 1 to 7 the table has
+       no preimage, a true -25 ps/nm is reported with the wrong sign, and
+       a true -125 ps/nm as -60.
+     - low
+     - Not made. No CD accuracy is stated at ``P`` = 4 and 8, which serve
+       bit-exact, protocol and formal checks, but the sentence that the
+       scan finds the sign in every case is still unqualified.
+     - none yet
+
+13 Review of the lag check and the row move
+============================================
+
+The X/Y lag check of dt_fsync and the row move of dt_eqa were reviewed
+before their RTL by one fresh reviewer on the requirements and the changed
+sections. Its six findings were fixed in the specification and then in the
+RTL: a move is neither asked for nor applied while ``eqa_reload`` is high
+after a singular reload, a lag found in lock clears frame lock, and a match
+needs 0.707 of the amplitude sum, because the sum one symbol off keeps 0.54
+of it for the product's training. The failing cases of that review are kept
+only in the project's history.
+
+A second fresh reviewer then read the requirements, sections 4.8, 4.7.9 to
+4.7.11 and 4.12.3 of the Design Specification and the register map only,
+without the RTL, the model or the tests. It rebuilt the training sequences,
+wrote an integer model of the delay engine and recomputed the widths,
+thresholds, lag sums, noise rates, timing chain and conventions, which it
+found sound. Its findings are listed in the following table. Rows 79, 80,
+82, 83, 84 and 85 were fixed in the specification, the RTL and the model
+after the review, and the fixes were not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 79
+     - The engine's delay wraps after a row move. With the lag-0 X row at
+       +2.2 samples and 0.25 of the tap energy, and the Y row 2 samples
+       earlier, the move gives a tracked delay of 1127, but the engine on
+       the next training returns -919, because ``E`` reads only ±1 symbol.
+       At ``P`` = 32 and 64 the first stamps of the lock are then +128/64
+       symbol off.
+     - high
+     - A run that starts with ``eqa_reload`` low is unwrapped against the
+       tracked delay, keeping the residue modulo two symbols. A run that
+       starts after reset, ``ctl_eq_init`` or a firing takes ``E`` as it
+       is (Design Specification, section 4.7.11).
+     - ``test_eq_unit.py::test_delay_follows_row_move_past_one_symbol``
+       and ``test_model_units.py::test_delay_timeline_unwraps_after_row_move``
+   * - 80
+     - A move measured on the old taps is applied to the initialization
+       spike. A ``ctl_eq_init`` ten clocks after the training, before the
+       decision, leaves ``eqa_reload`` low, and the move then shifts a row
+       of the new spike, which puts the rows one symbol apart.
+     - medium
+     - Reset and ``ctl_eq_init`` set ``eqa_reload``, and an engine start
+       on a training word that was filtered with the old taps does not
+       clear it. dt_fsync does not yet discard a check whose training saw
+       ``found`` fall.
+     - ``test_eq_unit.py::test_row_move_dropped_after_init`` and
+       ``test_model_units.py::test_reload_after_reset_init_and_firing``
+   * - 81
+     - At a 16-symbol training (``P = 4`` with a 256-symbol frame) a lag of
+       one symbol hides the frame. The true start wins the search window in
+       0 to 2 of 100 windows, against 90 to 97 when aligned, so the lag
+       check never runs there.
+     - medium
+     - None in the design. Section 4.8.9 states the limit. The product's
+       training is not affected.
+     - ``test_model_lag.py::test_lag_at_train_len_16_hides_the_frame``
+   * - 82
+     - ``eqa_reload`` was defined two ways, as "no delay result since" and
+       as high until the clock after the engine next starts. The readings
+       differ at the training that starts the engine.
+     - low
+     - Every port table now gives the definition of section 4.7.11, which
+       the RTL follows.
+     - text
+   * - 83
+     - The dt_ctl section gave the delay that a firing adds to a move as
+       the reload hold alone. At ``P = 64`` a firing one clock before the
+       decision delays it by three superframes, and the longest FRAME_LOCK
+       with a firing is 7 superframes and 17 clocks.
+     - low
+     - Section 4.12.3 gives the reload hold plus one superframe. The reset
+       TIMEOUT7 still covers it at ``P`` = 16 and 64.
+     - text
+   * - 84
+     - The search check of the training whose stamp enters LOCKED lands
+       before the miss count starts, so a miss there never reaches
+       MISS_LIMIT, and with the counter saturating at 255 a limit of 255
+       can then never be reached.
+     - low
+     - The miss count runs in LOCKED and in FRAME_LOCK while
+       ``fsync_lock`` is high.
+     - ``test_ctl_unit.py::test_stamp_training_miss_counts``
+   * - 85
+     - A slip in the middle of the training does not always fail the
+       check. The noise-free sum is 0.685 of the amplitude sum against the
+       0.707 threshold, and at 10 dB 6.8% of slipped trainings pass.
+     - low
+     - Section 4.8.6 says that such a training usually fails, with 7.2% at
+       10 dB and 3.0% at 13 dB passing.
+     - ``test_model_lag.py::test_slip_in_training_usually_fails``

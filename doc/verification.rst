@@ -5176,6 +5176,23 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 10.4 Results
 ------------
 
+The product build of commit ``14fac20`` took 11 minutes. ``make acq`` ran its
+eight seeds on it, two side by side, in 3 minutes: every seed reached the
+first LLR in 8,056 to 8,202 clocks without a retry, and cd_m6800 failed
+only its BER check (1.11e-4 over its first 62,992 bits against 1e-4).
+``make sweep`` then ran every test with the sweep mark, three side by side,
+in 31 minutes: 61 passed, 11 failed, 4 were expected failures and 5
+unexpected passes. The README gives each figure. The failures are the
+DP-16QAM requirements' channel, DP-16QAM at ±2.45 GHz, the stamps at
+-10,000 and 0 ps/nm across CD (2.31 and 2.62/64 symbol), at -10,000 ps/nm
+with -2.5 GHz (3.55/64) and over ten re-acquisitions (2.30/64 over 32
+stamps), the PDL singularity case, the rail recovery at both signs and the
+acquisition seed above. The DP-QPSK penalty on the requirements' channel
+is 0.36 dB with an RMS phase error of 9.88/1024 symbol. The later
+commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule and
+the miss count of dt_ctl (Design Review, section 13) were not run at
+``P = 64``. The paragraphs below record the earlier product build.
+
 The product build of commit ``25341c9``, whose RTL, testbench and
 checkers are those of this release, took 41 minutes 40 seconds with three
 compile jobs on the shared machine. ``make acq`` and the 26 release cases of
@@ -6255,32 +6272,41 @@ failures, each with its figure.
   assertion, so its outputs are not compared with the model.
 
 
+* ``test_top_release.py::test_requirement_channel[qam16]`` at ``P = 64``
+  on commit ``14fac20``: CMA from clock 3,251, RDE from 7,348, FRAME_LOCK
+  at 12,190, and carrier lock lost at 12,334 (CAUSE CAR), with no LLR
+  before the run ends. No row move, singular reload or recentering move is
+  made, and the outputs are uncorrelated at lags -1, 0 and +1. During RDE
+  the output power falls from about 11,600 to 7,700 (0.79 of the grid) and
+  the SNR from 12.4 to 1.4 dB. The floating-point model shows the same
+  loss with the 500 krad/s rotation and not without it: RDE pulls a turned
+  row back about 3.5 times more slowly than CMA at the same step. Its RDE
+  step study (``python3 -m dtmodel.eqfloat --study rde``) gives 0.44 dB
+  at a step of 5 against a failure at the reset step of 7, and a run with
+  RDE_MU 5 written, outside any make target, locked at 10,807 with 0.52 dB
+  (BER 2.58e-2 over 141,732 symbols) but an RMS phase error of 25.21/1024,
+  which is mostly the constant delay of the 80 ps/nm that the scan leaves
+  at +1.5 GHz. The reset value has not been changed, because the change
+  has not been reviewed.
+
+* ``test_top_release.py::test_pdl_singularity`` at ``P = 64`` on commit
+  ``14fac20``: reloads at clocks 2,687, 3,184, 5,777 and 6,477 and no lock
+  by 24,011. The output power reaches 330,000 to 370,000 against about
+  14,600, the Y row's centroid sits near -4.7 samples, dt_tr holds the
+  recentering request of clock 3,401 until 19,513, and the coarse offset
+  reads about -0.75 GHz for +0.5 GHz. Not traced.
+
 12.3 Missed targets and checks
 ------------------------------
 
 The targets and sign-off checks below are not met.
 
-* ``make acq`` fails on two of its eight seeds: all eight reach the first
-  LLR within 8,261 clocks against 24,000, but cd_m0600 and cd_p7200 leave
-  lock with CAUSE SLIP within one superframe and retry (section 10.4).
-  ``make sweep`` ran all 26 release cases on the product build of this
-  release, and 12 fail (section 10.4). The DP-QPSK penalty on the
-  requirements' channel is 0.24 dB, but its RMS phase error is 40.83/1024
-  symbol against 20.48, and DP-16QAM does not lock on that channel. The
-  timestamps across CD pass at -10,000, -5,000, +5,000 and +10,000 ps/nm
-  (worst 1.88/64 symbol) and lose lock on slips at 0 ps/nm, and at the CD
-  and offset edges three of four pass and -10,000 ps/nm with -2.5 GHz
-  reaches 2.28/64. The stamps with 15 ps DGD and 3 dB PDL and the ten
-  re-acquisitions fail on lost lock and missing markers. At the coarse
-  estimator's edge DP-QPSK passes at all four offsets and DP-16QAM only at
-  -2.5 GHz. The PDL singularity case does not lock, and the rail cases miss
-  their word and phase after the return. The negative-CD scan against an
-  IQ-swapped input and the protection switch pass. The losses of lock read
-  on the earlier build come with CAUSE SLIP 864 to 896 clocks after DD
-  entry, while the dt_mimo output power rises from about 14,600 to 17,500
-  or more, and their records match the model in every stage (section
-  10.4). The causes found for the slips and the DP-16QAM collapse are
-  given in section 12.1.
+* On the product build of ``14fac20`` one ``make acq`` seed misses its
+  BER check and 10 release cases of ``make sweep`` fail (section 10.4).
+  DP-16QAM loses carrier lock in FRAME_LOCK on the requirements' channel
+  (section 12.2) and does not lock at ±2.45 GHz, four sets of stamps reach
+  2.30 to 3.55/64 symbol, the PDL singularity case does not lock, and the
+  rail cases miss their word and RMS error after the return to ±60 ppm.
 
 * ``make coverage`` has not passed on this design. Its last complete run,
   on commit ``b690f19``, had dt_tr at 87.6% of branches and 14 failed
@@ -6369,18 +6395,19 @@ The weaknesses below were found by analysis or review and are not fixed.
   runs were made on commit ``14fac20`` outside any make target, and the
   gains were not changed.
 
-* Neither ``test_timestamp_at_rail`` case shows a stamp outside 2/64
-  symbol at the rail on commit ``a7b5bd8``. The four ``P = 16`` cases gave
-  every stamp within 1.06/64 with the smoothed phase at 56 to 60/1024, as
-  the rail predicts. At ``P = 64`` the sweep cases gave -0.44 to -0.41/64
-  at +100 ppm and +0.38 to +0.41/64 at -100 ppm over eight superframes
-  with the smoothed phase at 246/1024 (seeds 4811 and 4812). Outside any
-  make target, the +100 ppm case over 64 superframes stayed within
-  0.64/64, and four runs of 32 superframes at +-100 ppm (seeds 4821 and
-  4822, three ADC start phases) with every register but TR_RAIL,
-  TIMEOUT4, TIMEOUT11, CD_SET and CTRL at reset stayed within 0.72/64. The tests check the requirement at the rail, but
-  no stimulus that breaks it is known to them.
-
+* The stamps hold ±2/64 symbol with a constant clock offset of ±100 ppm
+  and the integrator at an 80 ppm rail. Outside any make target, 51 runs at
+  ``P = 16`` and 33 at ``P = 64`` of 32 superframes after lock (seeds 5001
+  to 5330 and 6001 to 6302, 15 ADC start phases, six start symbols, only
+  TIMEOUT4, TIMEOUT11, TR_RAIL and CTRL written) gave a worst stamp of 1.69
+  and 0.75/64 with the smoothed phase at the rail's 60.3 and 246.4/1024.
+  The testbench truth was checked against an arrival rebuilt from the
+  recorded synthesizer words and against a closed form at a constant word,
+  both within 5e-7 samples. Stamps outside ±2/64 came only with a step of
+  the clock offset in lock, with the rail and with TR_RAIL at reset alike
+  (``test_timestamp_offset_step_onto_rail``, section 12.2), because the
+  superframe average of the timing phase stands for the middle of the
+  superframe while the phase still moves.
 * ``test_snapshot_across_datapath_reset_p4`` also passes on commit
   ``a7b5bd8``, which sampled the tap in the clock in which
   ``ctl_dp_reset`` rises. In simulation the tap's valid is already low in

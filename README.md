@@ -79,30 +79,31 @@ run on this design (Verification Plan, section 12.3).
 The figures below were measured on this design, with every stage matching
 the bit-accurate model word for word in each passing run. The targets are
 the requirements' figures, stated for the product at `P = 64`. The `P = 64`
-rows come from `make acq` and the 26 release cases of `make sweep` on the
-product build of commit `25341c9`, whose RTL, testbench and checkers are
-those of this release (Verification Plan, section 10.4). The other rows are
-`P = 16` runs (the product frame of 8,192 symbols, DP-QPSK at an Es/N0 of
-about 10 dB per polarization, DD in lock, unless stated): those of
-`make test` from the CI run of commit `70a2a96`, whose successors change
-only documents and add a test outside `make test`, and those of
-`make test-full` from a rerun of those tests on the same commit. At
+rows come from `make acq` and `make sweep` on the product build of commit
+`14fac20` (the sweep ran 61 passed, 11 failed, 4 expected failures and 5
+unexpected passes in 31 minutes with three jobs). Later commits add the
+unwrap of the equalizer delay and the `eqa_reload` rule of dt_eqa and the
+miss count of dt_ctl (Design Review, section 13), and the `P = 64` runs were
+not repeated on them. The other rows are `P = 16` runs (the product frame
+of 8,192 symbols, DP-QPSK at an Es/N0 of about 10 dB per polarization, DD
+in lock, unless stated) from `make test` and `make test-full` on earlier
+commits of this design, as the Verification Plan, section 8.9, records. At
 `P = 16` the CD range is a quarter of the product's, so those runs are
 regressions, not the targets' measurement.
 
 | quantity | target | measured | make target (test) |
 |---|---|---|---|
-| DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.24 dB (BER 1.32e-3 over 141,732 symbols) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
-| RMS interpolation phase error on the same run | 20.48/1024 symbol | (failing) 40.83/1024 over 1,299 words in DD | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
-| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | (failing) no lock by clock 24,011, both outputs collapsed onto one polarization | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
-| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst 1.88, 1.22, (failing) lock lost on slips at 0, 0.66 and 1.66/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
-| Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.25 and 1.59 at +10,000, 0.84 at -10,000 with +2.5 GHz; (failing) 2.28/64 at -10,000 with -2.5 GHz | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
-| Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) three relocks give no marker within the wait | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
-| Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four; (failing) DP-16QAM locks only at -2.5 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
-| Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,400 ps/nm, CONJ 1, BER 1.06e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
-| Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,058 clocks at -7,580 ps/nm, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
-| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | (failing) one stamp of -29.66/64, then lock lost on slips; no lock | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
-| Clock offset at ±100 ppm with the loop at its rail, then back inside it, at `P = 64` | lock held, recovery | (failing) lock held, but the word at +100 ppm and the phase at -100 ppm miss their checks after the return | `make sweep` (`test_top_release.py::test_loop_at_rail`) |
+| DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.36 dB (BER 1.51e-3 over 141,732 symbols, scan 7,980 ps/nm) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
+| RMS interpolation phase error on the same run | 20.48/1024 symbol | 9.88/1024 over 1,297 words in DD (mean -6.36, worst 24.5) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
+| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | (failing) carrier lock lost at clock 12,334, one clock after FRAME_LOCK, and no LLR before the run ends: RDE at its reset step does not follow the 500 krad/s SOP rotation | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
+| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 2.31, 1.47, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
+| Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.44 and 1.59 at +10,000, 1.47 at -10,000 with +2.5 GHz; (failing) 3.55/64 at -10,000 with -2.5 GHz; latency 69 clocks | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
+| Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 2.30/64 over 32 stamps of eleven locks; latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
+| Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four (FOE_FREQ within 0.46 MHz); DP-16QAM locks at ±2.5 GHz; (failing) DP-16QAM does not lock at ±2.45 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
+| Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,360 ps/nm, CONJ 1, BER 6.35e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
+| Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,060 clocks at -7,620 ps/nm for -7,600, no bit error, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
+| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | worst 1.63/64 over four stamps behind 3 dB PDL; (failing) four reinitializations and no lock in the singularity case | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
+| Clock offset at ±100 ppm with the loop at its rail, then back inside it, at `P = 64` | lock held, stamps ±2/64 symbol, recovery | stamps at the rail within 0.44/64 over eight superframes each way (`test_timestamp_at_rail`); lock held and the phase at the rail's 230.7/1024, (failing) but after the step to ±60 ppm the word is 10,482 and 11,033 from the offset against 4,295 and the RMS error 51.5 and 60.0/1024 | `make sweep` (`test_top_release.py::test_timestamp_at_rail`, `test_loop_at_rail`) |
 | DP-QPSK penalty at BER 1e-3, CD 1,500 ps/nm set, +0.8 GHz | 0.5 dB | 0.31 dB (BER 1.13e-3 over 94,488 bits) | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | DP-QPSK penalty, CD 700 ps/nm set by register | 0.5 dB | 0.12 dB (BER 9.10e-4) | `make test` (`test_top_channel.py::test_cd_set_by_register[p700]`) |
 | DP-16QAM penalty at BER 2e-2, CD by the scan, +1.5 GHz, 200 kHz, three superframes after lock | 0.8 dB | 0.60 dB (BER 2.67e-2 over 188,976 bits) | `make test` (`test_top_carrier.py::test_qam16_cd_scan_end_to_end[short]`) |
@@ -111,13 +112,13 @@ regressions, not the targets' measurement.
 | DP-16QAM at +2.5 and +2.45 GHz, the coarse estimator's edge | lock, 0.8 dB | locked, 0.55 and 0.63 dB | `make test-full` (`test_top_acq.py::test_coarse_offset_edge_locks`) |
 | Cycle slips at pilots, DP-QPSK with phase jumps | none past the next pilot | 10 corrections, 0 symbol errors outside the jump windows over 12 superframes | `make test` (`test_top_carrier.py::test_cycle_slips_corrected_at_pilot[qpsk]`) |
 | RMS interpolation phase error, fixed phase of 0.3 sample | 20.48/1024 symbol | 18.67/1024 | `make test` (`test_top_channel.py::test_sampling_phase_removed[phase_0p3]`) |
-| RMS interpolation phase error, loop on, +80 ppm, 2,580 words after lock | 20.48/1024 symbol | 18.10/1024 (mean -2.69, worst 48.3) | `make test` (`test_top_timing.py::test_rms_phase_error_loop_80ppm`) |
+| RMS interpolation phase error, loop on, +80 ppm, 2,580 words after lock | 20.48/1024 symbol | (failing) 21.71/1024 (mean -1.25); 16.44 to 21.71 over seeds 2111 to 2120 | `make test` (`test_top_timing.py::test_rms_phase_error_loop_80ppm`) |
 | RMS interpolation phase error on the requirements' channel with its CD scaled to 2,000 ps/nm, from the first LLR over 139,536 symbols | 20.48/1024 symbol | (failing) 33.30/1024, lock held | `make test-full` (`test_top_timing.py::test_rms_phase_error_requirement_channel`) |
 | Training timestamp error, +1.5 GHz, CD 1,500 ps/nm | ±2/64 symbol | worst 1.39/64 | `make test` (`test_top_timing.py::test_timestamp_frequency_offset[p1p5]`) |
 | Training timestamp error with 300 ps/nm of residual CD (bank set off the channel), +1.5 GHz and -2.0 GHz | ±2/64 symbol | (failing) means -0.09 and -1.18/64, worst 2.45 and 8.00/64 | `make test-full` (`test_top_timing.py::test_timestamp_residual_cd`) |
 | Training timestamp error, CD 1,500 ps/nm set | ±2/64 symbol | -1.00, 0.00 and +2.00/64 | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | ADC word to marker latency, three start lanes | one constant | 73 clocks | `make test` (`test_top_review.py::test_marker_latency_across_start_lanes`) |
-| Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 7,987 to 8,261 clocks; (failing) cd_m0600 and cd_p7200 leave lock on slips within one superframe and retry | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
+| Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 8,056 to 8,202 clocks, no retry on any seed; (failing) cd_m6800 has a BER of 1.11e-4 over the first 62,992 bits against the test's 1e-4 | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
 | Acquisition from signal to first LLR at `P = 16`, seed cd_m6800 | 24,000 clocks (at `P = 64`) | 10,785 clocks, no retry | `make test` (`test_top_acq.py::test_acquisition_sequence_p16[cd_m6800]`) |
 | Protection switch to a new CD after loss of signal | relock, one latency per CD | scan -1,760 for -1,900 ps/nm, no bit error, 73 clocks before and 73 after | `make test-full` (`test_top_acq.py::test_protection_switch_to_new_cd`) |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 24 clocks at `P = 8` | `make test` (`test_eq_unit.py::test_loop_latency`, `test_dd_loop_latency`) |
@@ -186,21 +187,23 @@ detail, the figures and the reasons.
 - Timing: lock across 15 and 20 ps of DGD, two re-acquisitions and an offset change between locks were lost at the earlier coherence threshold and have not run at the present one (section 12.2).
 - Timing: the timestamp reaches -2.92/64 symbol at 15 ps DGD and 6 dB PDL, and up to 8.25/64 next to recentering moves (section 12.2).
 - Timing: blocks of noise alone at the signal's power pass the coherence test (76 in the dark stretch of `test_weak_blocks_hold_phase`), and the pull-in at -100 ppm and the rail recovery at -100 ppm miss (section 12.2).
-- Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16`, with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
+- Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16` (and up to 13.16/64 at `P = 64` in runs outside any make target), with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Equalizer: on the requirements' DP-16QAM channel at `P = 64` both outputs collapse onto one polarization one symbol apart, which the singularity test on the tap rows at lag zero does not see (section 10.4).
+- Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
+- Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
+- Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
-- Product runs: `make acq` fails on two of eight seeds, which lose lock on slips after the first LLR, and 12 of the 26 release cases of `make sweep` fail: the RMS phase error, DP-16QAM on the requirements' channel and at three of four offset edges, the stamps at 0 ps/nm, at -10,000 ps/nm with -2.5 GHz, behind PDL and over ten re-acquisitions, the PDL singularity and the rail recovery (section 12.3).
+- Product runs: on commit `14fac20` one `make acq` seed (cd_m6800) misses its BER check, and 10 release cases of `make sweep` fail: DP-16QAM on the requirements' channel and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (2.31 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64) and over ten re-acquisitions (2.30/64), the PDL singularity and the rail recovery at both signs (section 12.3).
+- CD estimator: the review of the tone-matrix metric (Design Review, section 12) found five faults that are not fixed: the reset FLAT_RATIO rejects valid signals behind strong PDL at `P = 64`, the flat test is not scaled with BLOCKS, the ratio for the reduced sizes is not given, and the bias table is undefined at `P = 8`.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. In the first of the final attempts of `test_sequencer_timeouts`, CMA leaves the Y output a symbol ahead of X, the coarse frequency estimate taken on that training is far off, and phase recovery does not lock within the test's TIMEOUT6 of 2 (section 12.2). `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
-- Product runs on this design: `test_requirement_channel[qam16]` still fails (no LLR); the lag check, CD sign, DGD scan, rail stamps, DP-16QAM clean channel and the eight acquisitions on the requirements' channel passed at `P = 64` (`make sweep`).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 6 ] && n=6; echo $$n)
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty tr-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty rde-track tr-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -236,6 +236,13 @@ penalty:
 	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.float_model --field-split pdl --work ../build/float_split
 	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.float_model --field-split qam16 --work ../build/float_split
 	$(PYTEST) -s -m sweep -k penalty_split dv/tests/test_top_carrier.py
+
+# RDE and DD steps of DP-16QAM against the SOP rotation in the float
+# equalizer model at P = 64, on six seeds, printed per seed and setting
+rde-track:
+	mkdir -p build/eqfloat
+	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.eqfloat --study track --P 64 --jobs 3 \
+	  > ../build/eqfloat/track_p64.txt; status=$$?; cat ../build/eqfloat/track_p64.txt; exit $$status
 
 # Per-block error and coherence of the clock-tone estimators, and the float
 # twin of the timing loop

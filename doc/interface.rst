@@ -248,7 +248,7 @@ offset  name            access reset        fields
 0x0A0   SNAP_CTRL       RW     0x00000000   section 4.8
 0x0A4   SNAP_STATUS     RO     0x00000000   section 4.8
 0x0A8   TR_RAIL         RW     0x007FFFFF   [22:0] timing-loop integrator rail
-0x0B0   EQ_DD_CFG       RW     0xFF000607   section 4.11
+0x0B0   EQ_DD_CFG       RW     0xFF000606   section 4.11
 0x0B8   SNR             RO     0x00000000   [15:0] X, [31:16] Y, section 4.9
 0x0BC   CD_CHANNEL      RO     0x00000000   [15:0] channel dispersion, section 4.9
 0x0C0   FREQ_OFFSET     RO     0x00000000   [23:0] carrier offset, section 4.9
@@ -590,7 +590,7 @@ fields are listed in the following table.
 ======== ============ ======= ==================================================================
 bits     field        reset   meaning
 ======== ============ ======= ==================================================================
-3:0      RDE_MU       7       step exponent in RDE mode
+3:0      RDE_MU       6       step exponent in RDE mode
 6:4      RDE_AVG      0       blocks per gradient average minus one in RDE mode
 11:8     DD_MU        6       step exponent in DD mode
 14:12    DD_AVG       0       blocks per gradient average minus one in DD mode
@@ -601,7 +601,11 @@ bits     field        reset   meaning
 A DD_LEVEL of 0 selects the level that pairs with the reset value of
 EQ_CMA_R2, which is 91 when CTRL.MOD16 is 0 and 35 when it is 1. The reset
 values thus serve both modulations, and a DP-16QAM receiver needs no
-register other than CTRL to be written. A nonzero DD_LEVEL is used as it
+register other than CTRL to be written. RDE_MU and RDE_AVG are used only
+with CTRL.MOD16 set, because a DP-QPSK attempt never enters RDE. The RDE
+step of 6 follows the SOP rotation of the requirements from RDE to CARRIER
+and does not ring against the equalizer loop at ``P = 64``, as the dt_eqa
+section of the Design Specification gives. A nonzero DD_LEVEL is used as it
 is in both modulations, and it must then pair with EQ_CMA_R2 by the rule of
 the dt_eqa section of the Design Specification. The level in use follows a
 change of DD_LEVEL or CTRL.MOD16 one clock later than the field itself,

@@ -122,14 +122,18 @@ class Loop:
         stop = start + 2 * self.P
         return np.concatenate([self.windows[pol][start:stop:2] for pol in range(2)], axis=1)
 
-    def run(self, blocks, mode, mu, mod16, leak=None, leak_age=4, record=None):
+    def run(self, blocks, mode, mu, mod16, leak=None, leak_age=4, record=None, average=1):
         """Adapts for the given count of blocks. mode is cma, rde or dd, leak
         is None, ("uniform", shift) or ("oob", shift) per update. In DD the
         decision is taken after the carrier phase of the block, which is
         taken from the sent symbols in self.reference as an ideal phase
-        recovery would, and the error is turned back."""
+        recovery would, and the error is turned back. With average above 1
+        the block gradients are summed and the taps update once per that
+        many blocks, without division, as dt_eqa does."""
         step = 2.0 ** -(mu + 6)
         history = [self.taps.copy()] * (leak_age + 1)
+        gradient = np.zeros_like(self.taps)
+        summed = 0
         for _ in range(blocks):
             first = CENTER + self.block_index * self.P
             rows = self.rows(first)
@@ -147,7 +151,14 @@ class Loop:
                 error = blind_error(y, mod16, mode == "rde")
             if record is not None:
                 record.append(y / turn)
-            self.taps = self.taps + step * (error.T @ rows.conj())
+            gradient = gradient + error.T @ rows.conj()
+            summed += 1
+            if summed < average:
+                self.block_index += 1
+                continue
+            self.taps = self.taps + step * gradient
+            gradient = np.zeros_like(self.taps)
+            summed = 0
             if leak is not None:
                 kind, shift = leak
                 old = history[0].reshape(4, N_TAP)
@@ -400,6 +411,114 @@ def rde_study(seed, P=64, cma_blocks=4096, rde_blocks=4096, dd_symbols=131072, d
 
 
 # ==========================================================================
+# RDE and DD settings on the requirements' DP-16QAM channel
+# ==========================================================================
+# (RDE mu, RDE blocks per average, DD mu, DD blocks per average)
+TRACK_VARIANTS = ((7, 1, 6, 1), (6, 1, 6, 1), (5, 1, 6, 1), (4, 1, 6, 1), (6, 2, 6, 1),
+                  (6, 1, 5, 1), (6, 1, 7, 1), (6, 1, 6, 2))
+TRACK_SEEDS    = (3, 11, 21, 22, 23, 24)
+TRACK_HIGH_SNR = (16.0, 20.0, 22.0, 25.0)
+TRACK_MARGIN   = 0.8
+
+
+def window_amplitudes(record, reference, first, P, span=2048):
+    """Per window of span symbols, the RMS amplitude of each output against
+    the unit grid and the gain of its own sent symbols."""
+    outputs = np.concatenate(record, axis=0).T
+    rows = []
+    for low in range(0, outputs.shape[1] - span + 1, span):
+        y = outputs[:, low:low + span]
+        s = reference[:, first + low:first + low + span]
+        rms = np.sqrt(np.mean(np.abs(y) ** 2, axis=1))
+        gain = np.abs(np.sum(y * np.conj(s), axis=1)) / np.sum(np.abs(s) ** 2, axis=1)
+        rows.append((rms, gain))
+    return rows
+
+
+def track_study(seed, variants=TRACK_VARIANTS, P=64, esn0_db=None, sop_rad_s=500e3,
+                cma_blocks=4096, rde_blocks=4096, dd_symbols=1 << 19, dgd_ps=15.0):
+    """DP-16QAM through CMA at mu 7, RDE and DD at each setting, on the
+    requirements' PMD and SOP rotation. Returns per variant the lowest and
+    last RDE amplitude and gain over windows of 2,048 symbols in the second
+    half of the RDE dwell (where the sequencer is in FRAME_SRCH to CARRIER),
+    and the DD penalty over 131,072 symbols from DD entry, from 65,536
+    symbols after it (1,024 clocks at P = 64, about where LOCKED starts) and
+    at the end of the run."""
+    gram = channel_gram(dgd_ps, 0.4, 0.0, 1.1)
+    reference = theory.reference_esn0(gram, 2e-2, True)
+    esn0 = reference if esn0_db is None else esn0_db
+    leak = ("oob4", 14 - int(np.log2(P)))
+    rng = np.random.default_rng(seed)
+    blocks = cma_blocks + rde_blocks + dd_symbols // P + 64
+    symbols = transmit(blocks * P + 64, True, rng)
+    samples = receive(symbols, esn0, dgd_ps, 0.4, 0.0, 1.1, sop_rad_s, rng=rng)
+    start = Loop(samples, P)
+    start.run(cma_blocks, "cma", 7, True)
+    start.lock_reference(symbols)
+    out = {}
+    window = 131072
+    for variant in variants:
+        rde_mu, rde_avg, dd_mu, dd_avg = variant
+        loop = clone(start)
+        first = CENTER + loop.block_index * P
+        record = []
+        loop.run(rde_blocks, "rde", rde_mu, True, record=record, average=rde_avg)
+        found = window_amplitudes(record, loop.reference, first, P)
+        late = found[len(found) // 2:]
+        rde = dict(rms_low=min(float(min(r)) for r, _ in late),
+                   gain_low=min(float(min(g)) for _, g in late),
+                   rms_last=float(np.mean(late[-1][0])), gain_last=float(np.mean(late[-1][1])))
+        first = CENTER + loop.block_index * P
+        record = []
+        if dd_symbols:
+            loop.run(dd_symbols // P, "dd", dd_mu, True, leak=leak, record=record,
+                     average=dd_avg)
+        outputs = np.concatenate(record, axis=0).T if record else None
+        rows = []
+        for low in ((0, 65536, dd_symbols - window) if dd_symbols else ()):
+            found = measure(outputs[:, low:low + window],
+                            loop.reference[:, first + low:first + low + window], True)
+            ber = float(np.mean([f["ber"] for f in found]))
+            rows.append(dict(ber=ber, gain=float(np.mean([f["gain"] for f in found])),
+                             penalty=(theory.reference_penalty(ber, esn0, gram, True)
+                                      if 1e-9 < ber < 0.2 else float("nan"))))
+        out[variant] = dict(rde=rde, dd=rows)
+    return out, esn0
+
+
+def _track_job(job):
+    seed, options = job
+    return seed, options, track_study(seed, **options)
+
+
+def track_report(P=64, jobs=3):
+    """Prints the tracking study: every variant on the seeds at the
+    reference Es/N0 and 0.8 dB above it, the static channel, and RDE alone
+    at higher Es/N0 with and without the rotation."""
+    from concurrent.futures import ProcessPoolExecutor
+    reference = theory.reference_esn0(channel_gram(15.0, 0.4, 0.0, 1.1), 2e-2, True)
+    rde_only = TRACK_VARIANTS[:4]
+    work = [(seed, dict(P=P, esn0_db=reference + margin))
+            for margin in (TRACK_MARGIN, 0.0) for seed in TRACK_SEEDS]
+    work += [(seed, dict(P=P, sop_rad_s=0.0, variants=rde_only)) for seed in TRACK_SEEDS[:2]]
+    work += [(seed, dict(P=P, esn0_db=esn0, sop_rad_s=sop, dd_symbols=0, variants=rde_only))
+             for esn0 in TRACK_HIGH_SNR for sop in (500e3, 0.0) for seed in TRACK_SEEDS[2:]]
+    with ProcessPoolExecutor(jobs) as pool:
+        for seed, options, (found, esn0) in pool.map(_track_job, work):
+            sop = options.get("sop_rad_s", 500e3)
+            for (rde_mu, rde_avg, dd_mu, dd_avg), row in found.items():
+                rde = row["rde"]
+                text = ("P %d seed %2d Es/N0 %5.2f dB SOP %3.0f krad/s  RDE mu %d avg %d  "
+                        "DD mu %d avg %d  RDE rms low %.3f last %.3f gain low %.3f last %.3f"
+                        % (P, seed, esn0, sop / 1e3, rde_mu, rde_avg - 1, dd_mu, dd_avg - 1,
+                           rde["rms_low"], rde["rms_last"], rde["gain_low"], rde["gain_last"]))
+                for name, dd in zip(("entry", "lock", "steady"), row["dd"]):
+                    text += "  %s BER %.3e penalty %.2f dB gain %.3f" % (
+                        name, dd["ber"], dd["penalty"], dd["gain"])
+                print(text, flush=True)
+
+
+# ==========================================================================
 # Equalizer delay and DGD from the taps
 # ==========================================================================
 def response(taps, freq_symbol):
@@ -610,14 +729,18 @@ def engine_reference(taps):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.eqfloat")
-    parser.add_argument("--study", choices=("leak", "delay", "rde"), default="leak")
+    parser.add_argument("--study", choices=("leak", "delay", "rde", "track"), default="leak")
     parser.add_argument("--mod", choices=("qpsk", "16qam"), default="16qam")
     parser.add_argument("--case", choices=sorted(CASES), default="nominal")
     parser.add_argument("--dd-symbols", type=int, default=1 << 21)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--variants", default="")
     parser.add_argument("--P", type=int, default=64)
+    parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args(argv)
+    if args.study == "track":
+        track_report(P=args.P, jobs=args.jobs)
+        return 0
     if args.study == "leak":
         chosen = [v for v in variants(args.P)
                   if not args.variants or v[0] in args.variants.split(";")]

@@ -1197,3 +1197,93 @@ after the review, and the fixes were not reviewed again.
      - Section 4.8.6 says that such a training usually fails, with 7.2% at
        10 dB and 3.0% at 13 dB passing.
      - ``test_model_lag.py::test_slip_in_training_usually_fails``
+
+14 Review of the RDE step
+=========================
+
+The reset value of EQ_DD_CFG.RDE_MU was changed from 7 to 6 in the
+specification (Design Specification, section 4.7.2, and Interface
+Specification, section 4.11) before the RTL. A fresh reviewer then read the
+requirements and the changed sections only, without the repository, the
+model code or the per-seed output of the study. It recomputed the reset
+word, the operating points of Es/N0 12.71 and 13.51 dB, the loop delay of
+1,472 symbols at ``P = 64``, the damping of a delayed first-order loop at
+each step and the tracking lag at 500 krad/s, and found them sound. It did
+not check ``P = 16``, DP-QPSK, the dwell of about 3,600 clocks or the lock
+range of dt_cpr. Its findings are listed in the following table. The
+specification was changed for rows 87 to 92 after the review, and the
+changes were not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 86
+     - The new value rests on the floating-point model alone, which has no
+       carrier offset, phase noise, CD, timing loop or sequencer, so the
+       claim that a DP-16QAM receiver needs only CTRL written is not shown
+       for it.
+     - medium
+     - None in the specification. The requirements' DP-16QAM channel was
+       run at ``P = 64`` with the reset registers and CTRL alone on the
+       RTL with the new value (Verification Plan, section 10.4). A seed
+       at high SNR was not run in RTL.
+     - ``test_top_release.py::test_requirement_channel_reset_config``
+   * - 87
+     - The amplitude was not given at 12.71 dB, where penalties were
+       quoted, nor between 12.71 and 13.51 dB, and the margin above the
+       lower end of dt_cpr's lock range (0.88) is 0.05 at 13.51 dB.
+     - medium
+     - The table gives the lowest amplitude at 12.71 dB (0.90 to 0.92 at
+       a step of 6) and states the lock rule. The two Es/N0 bracket the
+       operating point. No point between them was run.
+     - ``make rde-track``
+   * - 88
+     - The table applied no single lock rule. A step of 4 had penalties
+       although its amplitude is below 0.88, and the model's penalties do
+       not depend on dt_cpr locking.
+     - low
+     - The rule is stated (every window within 0.88 to 1.05 of the grid),
+       the penalties are given only for settings that meet it, and the
+       text says that they assume lock.
+     - text
+   * - 89
+     - Only the lowest amplitude was given, while a ringing loop can also
+       overshoot the upper end of the lock range (1.05).
+     - low
+     - The study reports the highest amplitude as well, and the table
+       gives it. At 22 and 25 dB a step of 6 reaches 1.06 to 1.09 of the
+       grid, above the lock range that was measured at 12.7 dB. No RTL
+       run at that SNR was made, and the README lists it as a known issue.
+     - ``make rde-track``
+   * - 90
+     - The text did not say whether the measured window covers CARRIER,
+       which it does only if RDE always runs to T8.
+     - low
+     - RDE is a dwell state that leaves only at T8 (section 4.12.3), and
+       the text says where FRAME_SRCH to CARRIER fall in the model's
+       blocks.
+     - text
+   * - 91
+     - The outcome of an RDE_MU write in the middle of an average, and of
+       clearing CTRL.MOD16 during RDE, was not given, and "used only with
+       CTRL.MOD16 set" holds only if that write leaves RDE.
+     - low
+     - Section 4.11 now says that the RDE fields are used only in RDE
+       mode, which a DP-QPSK attempt never enters. The step of an average
+       is sampled by its first block (Design Specification, section
+       4.7.5) and a new value is used from the next loop update (section
+       4.11). No directed test was added, because this change does not
+       alter that behaviour.
+     - none
+   * - 92
+     - The figure of 0.06 dB for a DD step of 5 named no channel or
+       window.
+     - low
+     - The text names the rotating channel at 13.51 dB and both windows.
+     - text

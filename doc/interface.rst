@@ -602,10 +602,9 @@ A DD_LEVEL of 0 selects the level that pairs with the reset value of
 EQ_CMA_R2, which is 91 when CTRL.MOD16 is 0 and 35 when it is 1. The reset
 values thus serve both modulations, and a DP-16QAM receiver needs no
 register other than CTRL to be written. RDE_MU and RDE_AVG are used only
-with CTRL.MOD16 set, because a DP-QPSK attempt never enters RDE. The RDE
-step of 6 follows the SOP rotation of the requirements from RDE to CARRIER
-and does not ring against the equalizer loop at ``P = 64``, as the dt_eqa
-section of the Design Specification gives. A nonzero DD_LEVEL is used as it
+in the equalizer's RDE mode, which a DP-QPSK attempt never enters. The RDE
+step of 6 follows the SOP rotation of the requirements from RDE to CARRIER,
+as the dt_eqa section of the Design Specification gives. A nonzero DD_LEVEL is used as it
 is in both modulations, and it must then pair with EQ_CMA_R2 by the rule of
 the dt_eqa section of the Design Specification. The level in use follows a
 change of DD_LEVEL or CTRL.MOD16 one clock later than the field itself,

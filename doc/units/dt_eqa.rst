@@ -147,50 +147,61 @@ amplitude falls to 0.77 of the grid, below the range in which dt_cpr locks.
 The loop delay bounds the step from the other side. At high SNR the region
 decisions are right and RDE pulls the gain back several times harder, so at
 ``P = 64`` a step of 5 or less rings against the loop delay of 1,472
-symbols. The amplitude then swings down to between 0.68 and 0.91 of the
-grid, near the stable gain at 0.70 that the power test of section 4.12.3
-keeps RDE from starting at. The reset value of ``ctl_eq_rde_mu`` is
-therefore 6 at every ``P``. ``ctl_eq_rde_avg`` stays 0, because an average
-of ``N`` blocks keeps the adaptation per symbol and only adds delay. The
-step is used only with CTRL.MOD16 set, since a DP-QPSK attempt never
-enters RDE.
+symbols. The amplitude then swings between 0.68 and 1.13 of the grid, and
+its low end comes near the stable gain at 0.70 that the power test of
+section 4.12.3 keeps RDE from starting at. The reset value of
+``ctl_eq_rde_mu`` is therefore 6 at every ``P``. ``ctl_eq_rde_avg`` stays
+0, because an average of ``N`` blocks keeps the adaptation per symbol and
+only adds delay.
 
 The settings were measured with the floating-point model of section 4.7.5
 at ``P = 64`` (``make rde-track``). It runs CMA at a step of 7 for 4,096
 blocks, RDE for 4,096 blocks and DD with the out-of-band leak for 524,288
-symbols, on 15 ps of DGD and the 500 krad/s rotation. Es/N0 is 13.51 dB,
-the requirement's operating point 0.8 dB above the linear MMSE receiver at
-BER 2e-2, on six seeds. The amplitude is the lowest RMS output over windows
-of 2,048 symbols in the second half of the RDE dwell, as a fraction of the
-grid. The penalty against the MMSE receiver is taken over 131,072 symbols
-from DD entry, and from 65,536 symbols after entry, which is where LOCKED
-begins at ``P = 64``. The high-SNR column gives the lowest amplitude at 16,
-20, 22 and 25 dB, with and without the rotation, on four seeds. The results
-are given in the following table.
+symbols, on 15 ps of DGD and the 500 krad/s rotation, on six seeds. RDE is
+a dwell state that always runs to T8 (2,048 clocks at reset), and FRAME_SRCH
+to CARRIER follow in RDE mode, so with the dwells of the product runs
+CARRIER falls between about blocks 2,650 and 3,600 of the model's RDE
+stretch. The amplitude is the RMS output over windows of 2,048 symbols in
+the second half of that stretch, as a fraction of the grid. A setting is
+taken to lock when every window lies within dt_cpr's lock range of 0.88 to
+1.05 of the grid (section 4.7.12). The model takes the carrier phase from
+the sent symbols, so its penalties assume lock and are given only for
+settings that meet the rule. The penalty against the linear MMSE receiver
+is taken at Es/N0 = 13.51 dB, the requirement's operating point 0.8 dB
+above that receiver at BER 2e-2, over 131,072 symbols from DD entry and
+from 65,536 symbols after entry, which is where LOCKED begins at
+``P = 64``. The results are given in the following table, with the lowest
+and highest amplitude over the seeds at 12.71 dB, at 13.51 dB and at 16,
+20, 22 and 25 dB (four seeds each, with and without the rotation).
 
-======= ======= ========== ============== =============== ===============
-RDE mu, DD mu,  amplitude  amplitude,     penalty from    penalty from
-avg     avg     13.51 dB   16 to 25 dB    DD entry        lock
-======= ======= ========== ============== =============== ===============
-7, 0    6, 0    0.77-0.79  0.77-1.00      no lock         no lock
-6, 0    6, 0    0.93-0.94  0.92-0.99      0.53-0.58 dB    0.32-0.35 dB
-5, 0    6, 0    0.91-0.94  0.68-0.91      0.36-0.40 dB    0.31-0.35 dB
-4, 0    6, 0    0.62-0.71  0.26-0.60      0.41-0.59 dB    0.31-0.35 dB
-6, 1    6, 0    0.93-0.94  not run        0.53-0.57 dB    0.32-0.35 dB
-6, 0    5, 0    0.93-0.94  not run        0.40-0.42 dB    0.25-0.29 dB
-6, 0    7, 0    0.93-0.94  not run        1.15-1.22 dB    0.82-0.84 dB
-6, 0    6, 1    0.93-0.94  not run        0.56-0.60 dB    0.33-0.37 dB
-======= ======= ========== ============== =============== ===============
+======= ======= ========== ========== =========== ============ ============
+RDE mu, DD mu,  amplitude, amplitude, amplitude,  penalty from penalty from
+avg     avg     12.71 dB   13.51 dB   16 to 25 dB DD entry     lock
+======= ======= ========== ========== =========== ============ ============
+7, 0    6, 0    0.77-0.92  0.77-0.93  0.77-1.03   no lock      no lock
+6, 0    6, 0    0.90-0.97  0.93-0.99  0.92-1.09   0.53-0.58 dB 0.32-0.35 dB
+5, 0    6, 0    0.91-1.01  0.91-1.02  0.68-1.13   0.36-0.40 dB 0.31-0.35 dB
+4, 0    6, 0    0.66-1.06  0.62-1.07  0.26-1.19   no lock      no lock
+6, 1    6, 0    0.90-0.97  0.93-0.99  not run     0.53-0.57 dB 0.32-0.35 dB
+6, 0    5, 0    0.90-0.97  0.93-0.99  not run     0.40-0.42 dB 0.25-0.29 dB
+6, 0    7, 0    0.90-0.97  0.93-0.99  not run     1.15-1.22 dB 0.82-0.84 dB
+6, 0    6, 1    0.90-0.97  0.93-0.99  not run     0.56-0.60 dB 0.33-0.37 dB
+======= ======= ========== ========== =========== ============ ============
 
-A step of 7 follows the rotation from 22 dB up, falls behind at 20 dB
-(the gain on each output's own polarization drops to 0.80 to 0.87), and at
-16 dB the outputs lose their polarization as they do at 13.51 dB. At the reference Es/N0 of 12.71 dB a
-step of 6 gives 0.69 to 0.76 dB from DD entry and 0.39 to 0.42 dB from lock,
-and a step of 5 gives 0.45 to 0.47 and 0.38 to 0.41 dB. On the static
-channel the steps of 7, 6 and 5 give the same penalty (0.19 to 0.22 dB from
-lock). A DD step of 5 takes a further 0.06 dB off this channel. It is not
-used, because DD serves DP-QPSK with the same step and its time constant is
-shorter than twice the loop delay at ``P = 64`` (section 4.7.5).
+A step of 6 meets the lock rule at 12.71 and 13.51 dB and from 16 to 20 dB
+(0.97 to 1.04), and at 22 and 25 dB its amplitude rises to 1.06 to 1.09 of
+the grid in the highest window, above the range in which dt_cpr was
+measured to lock at 12.7 dB. A step of 7 follows the rotation from 22 dB
+up, falls behind at 20 dB (the gain on each output's own polarization drops
+to 0.80 to 0.87), and at 16 dB the outputs lose their polarization as they
+do at 13.51 dB. At 12.71 dB a step of 6 gives 0.69 to 0.76 dB from DD entry
+and 0.39 to 0.42 dB from lock, and a step of 5 gives 0.45 to 0.47 and 0.38
+to 0.41 dB. On the static channel the steps of 7, 6 and 5 give the same
+penalty (0.19 to 0.22 dB from lock). On the rotating channel at 13.51 dB a
+DD step of 5 takes a further 0.13 to 0.16 dB off the penalty from DD entry
+and 0.04 to 0.07 dB off the penalty from lock. It is not used, because DD
+serves DP-QPSK with the same step and its time constant is shorter than
+twice the loop delay at ``P = 64`` (section 4.7.5).
 
 4.7.3 Decision-directed error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

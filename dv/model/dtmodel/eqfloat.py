@@ -438,10 +438,10 @@ def window_amplitudes(record, reference, first, P, span=2048):
 def track_study(seed, variants=TRACK_VARIANTS, P=64, esn0_db=None, sop_rad_s=500e3,
                 cma_blocks=4096, rde_blocks=4096, dd_symbols=1 << 19, dgd_ps=15.0):
     """DP-16QAM through CMA at mu 7, RDE and DD at each setting, on the
-    requirements' PMD and SOP rotation. Returns per variant the lowest and
-    last RDE amplitude and gain over windows of 2,048 symbols in the second
-    half of the RDE dwell (where the sequencer is in FRAME_SRCH to CARRIER),
-    and the DD penalty over 131,072 symbols from DD entry, from 65,536
+    requirements' PMD and SOP rotation. Returns per variant the lowest,
+    highest and last RDE amplitude and the lowest and last gain over windows
+    of 2,048 symbols in the second half of the RDE dwell (where the sequencer
+    is in FRAME_SRCH to CARRIER), and the DD penalty over 131,072 symbols from DD entry, from 65,536
     symbols after it (1,024 clocks at P = 64, about where LOCKED starts) and
     at the end of the run."""
     gram = channel_gram(dgd_ps, 0.4, 0.0, 1.1)
@@ -466,6 +466,7 @@ def track_study(seed, variants=TRACK_VARIANTS, P=64, esn0_db=None, sop_rad_s=500
         found = window_amplitudes(record, loop.reference, first, P)
         late = found[len(found) // 2:]
         rde = dict(rms_low=min(float(min(r)) for r, _ in late),
+                   rms_high=max(float(max(r)) for r, _ in late),
                    gain_low=min(float(min(g)) for _, g in late),
                    rms_last=float(np.mean(late[-1][0])), gain_last=float(np.mean(late[-1][1])))
         first = CENTER + loop.block_index * P
@@ -509,9 +510,11 @@ def track_report(P=64, jobs=3):
             for (rde_mu, rde_avg, dd_mu, dd_avg), row in found.items():
                 rde = row["rde"]
                 text = ("P %d seed %2d Es/N0 %5.2f dB SOP %3.0f krad/s  RDE mu %d avg %d  "
-                        "DD mu %d avg %d  RDE rms low %.3f last %.3f gain low %.3f last %.3f"
+                        "DD mu %d avg %d  RDE rms low %.3f high %.3f last %.3f gain low %.3f "
+                        "last %.3f"
                         % (P, seed, esn0, sop / 1e3, rde_mu, rde_avg - 1, dd_mu, dd_avg - 1,
-                           rde["rms_low"], rde["rms_last"], rde["gain_low"], rde["gain_last"]))
+                           rde["rms_low"], rde["rms_high"], rde["rms_last"], rde["gain_low"],
+                           rde["gain_last"]))
                 for name, dd in zip(("entry", "lock", "steady"), row["dd"]):
                     text += "  %s BER %.3e penalty %.2f dB gain %.3f" % (
                         name, dd["ber"], dd["penalty"], dd["gain"])

@@ -49,7 +49,7 @@ REGISTERS = [
     ("SNAP_CTRL",   "RW",  0x00000000, 0x0001FFFE),
     ("SNAP_STATUS", "RO",  0x00000000, None),
     ("TR_RAIL",     "RW",  0x007FFFFF, 0x007FFFFF),
-    ("EQ_DD_CFG",   "RW",  0xFF000607, 0xFFFF7F7F),
+    ("EQ_DD_CFG",   "RW",  0xFF000606, 0xFFFF7F7F),
     ("SNR",         "RO",  0x00000000, None),
     ("CD_CHANNEL",  "RO",  0x00000000, None),
     ("FREQ_OFFSET", "RO",  0x00000000, None),

@@ -39,7 +39,7 @@ CD_RANGE = 10000.0 * SIZES.P / 64
 # of EQ_DD_CFG gives the QPSK level 91 or the 16QAM level 35 by CTRL.MOD16,
 # and the 16QAM runs write 35 into the field as well.
 CMA_R2 = {False: 16562, True: 16170}
-EQ_DD_CFG_RESET = 0xFF000607
+EQ_DD_CFG_RESET = 0xFF000606
 DD_LEVEL_16QAM = 35
 
 LOGGED = ("STATUS", "CD_APPLIED", "CDE_RESULT", "EQ_STATUS", "FSYNC_STAT", "CPR_SLIPS",

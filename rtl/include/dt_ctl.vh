@@ -30,7 +30,7 @@ localparam [31:0]  DT_RST_EQ_CFG      = 32'h0000_0007;
 localparam [31:0]  DT_RST_EQ_CMA_R2   = 32'h0000_4000;
 localparam [31:0]  DT_RST_FOE_CFG     = 32'h0000_0046;
 localparam [31:0]  DT_RST_TR_RAIL     = 32'h007F_FFFF;
-localparam [31:0]  DT_RST_EQ_DD_CFG   = 32'hFF00_0607;
+localparam [31:0]  DT_RST_EQ_DD_CFG   = 32'hFF00_0606;
 localparam [383:0] DT_RST_TIMEOUTS    = {32'h0000_0200, 32'h0000_2000, 32'h0000_2000,
                                          32'h0000_0800, 32'h0000_2000, 32'h0000_2000,
                                          32'h0000_2000, 32'h0000_1000, 32'h0000_2000,

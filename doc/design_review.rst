@@ -1230,9 +1230,11 @@ changes were not reviewed again.
        for it.
      - medium
      - None in the specification. The requirements' DP-16QAM channel was
-       run at ``P = 64`` with the reset registers and CTRL alone on the
-       RTL with the new value (Verification Plan, section 10.4). A seed
-       at high SNR was not run in RTL.
+       run at ``P = 64`` on five seeds with CTRL written and EQ_DD_CFG set
+       to the new value on the build of the old one (Verification Plan,
+       section 10.4). Three locked within 0.44 dB and two failed outside
+       RDE. The build with the new reset value and a seed at high SNR were
+       not run.
      - ``test_top_release.py::test_requirement_channel_reset_config``
    * - 87
      - The amplitude was not given at 12.71 dB, where penalties were

@@ -5207,6 +5207,29 @@ commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule and
 the miss count of dt_ctl (Design Review, section 13) were not run at
 ``P = 64``. The paragraphs below record the earlier product build.
 
+The RDE step of 6 was tried on the product build of commit ``7abdb76``
+(the reset step of 7) by writing EQ_DD_CFG = 0xFF000606 before CTRL, in
+runs outside any make target. The tests themselves were not changed
+otherwise, and in the reset-configuration runs that locked every stage
+matched the model. The
+results for the reset configuration of
+``test_requirement_channel_reset_config`` (Es/N0 13.51 dB) are given in
+the following table. The seeds 4624 to 4626 are not in the test. Seed 4626
+was not run.
+
+====== ============ ======== =========== ================ ==========================
+seed   first LLR    penalty  BER         RMS phase error  result
+====== ============ ======== =========== ================ ==========================
+4621   none         none     none        none             no frame lock, section 12.2
+4622   10,329       0.44 dB  1.65e-2     7.82/1024        pass
+4623   10,788       0.42 dB  1.63e-2     5.57/1024        pass
+4624   10,937       0.44 dB  1.65e-2     25.66/1024       phase error over the limit
+4625   none         none     none        none             PLL timeout, section 12.2
+====== ============ ======== =========== ================ ==========================
+
+The build with the new reset value, commit ``97a1ddc``, did not finish in
+the time available, so no ``P = 64`` run of the new reset value exists.
+
 The product build of commit ``25341c9``, whose RTL, testbench and
 checkers are those of this release, took 41 minutes 40 seconds with three
 compile jobs on the shared machine. ``make acq`` and the 26 release cases of
@@ -6286,22 +6309,27 @@ failures, each with its figure.
   assertion, so its outputs are not compared with the model.
 
 
-* ``test_top_release.py::test_requirement_channel[qam16]`` at ``P = 64``
-  on commit ``14fac20``: CMA from clock 3,251, RDE from 7,348, FRAME_LOCK
-  at 12,190, and carrier lock lost at 12,334 (CAUSE CAR), with no LLR
-  before the run ends. No row move, singular reload or recentering move is
-  made, and the outputs are uncorrelated at lags -1, 0 and +1. During RDE
-  the output power falls from about 11,600 to 7,700 (0.79 of the grid) and
-  the SNR from 12.4 to 1.4 dB. The floating-point model shows the same
-  loss with the 500 krad/s rotation and not without it: RDE pulls a turned
-  row back about 3.5 times more slowly than CMA at the same step. Its RDE
-  step study (``python3 -m dtmodel.eqfloat --study rde``) gives 0.44 dB
-  at a step of 5 against a failure at the reset step of 7, and a run with
-  RDE_MU 5 written, outside any make target, locked at 10,807 with 0.52 dB
-  (BER 2.58e-2 over 141,732 symbols) but an RMS phase error of 25.21/1024,
-  which is mostly the constant delay of the 80 ps/nm that the scan leaves
-  at +1.5 GHz. The reset value has not been changed, because the change
-  has not been reviewed.
+* ``test_top_release.py::test_requirement_channel[qam16]`` at ``P = 64``:
+  on commit ``14fac20``, at the RDE step of 7, carrier lock was lost at
+  12,334 (CAUSE CAR) after the output power fell to 0.79 of the grid in RDE.
+  With the test's EQ_DD_CFG write carrying the RDE step of 6, run on the
+  build of ``7abdb76`` outside any make target, it locked at 10,807 with
+  0.53 dB (BER 2.59e-2 over 141,732 symbols) and failed on the RMS phase
+  error of 25.21/1024 symbol over 1,298 words, which is mostly the constant
+  delay of the 80 ps/nm that the scan leaves. It has not run on the build
+  with the new reset value.
+
+* ``test_top_release.py::test_requirement_channel_reset_config``: an
+  expected failure. Runs with EQ_DD_CFG = 0xFF000606 written before CTRL on
+  the build of ``7abdb76``, outside any make target, gave the results in
+  section 10.4. Seed 4621 held carrier lock with the output power at 0.98
+  of the grid and the two outputs uncorrelated at lags -2 to +2, but no
+  quadrant, row move or stamp came in the 8,194 clocks of FRAME_LOCK, and
+  the attempt failed there. A recentering request of clock 5,028 in CMA was
+  never acknowledged. Seed 4625 spent 4,128 clocks in FRAME_SRCH and failed
+  at the PLL timeout with the output power near the grid. Neither was
+  traced further. ``test_requirement_channel_reset_phase_error`` fails on
+  4621 and on 4624 (25.66/1024 symbol over the nine superframes).
 
 * ``test_top_release.py::test_pdl_singularity`` at ``P = 64`` on commit
   ``14fac20``: reloads at clocks 2,687, 3,184, 5,777 and 6,477 and no lock
@@ -6389,6 +6417,13 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* In the floating-point model at ``P = 64`` (``make rde-track``) the RDE
+  amplitude at the step of 6 peaks at 1.06 to 1.09 of the grid at Es/N0 of
+  22 and 25 dB, with and without the SOP rotation, because the loop rings
+  against its delay when every region decision is right. dt_cpr's lock
+  range of 0.88 to 1.05 was measured at 12.7 dB, and no DP-16QAM run at
+  high SNR has been made at ``P = 64`` (Design Review, row 89).
 
 * At ``P = 16`` the RMS phase error of ``test_rms_phase_error_loop_80ppm``
   over its window after lock depends on the noise realization by about as

@@ -461,10 +461,10 @@ RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_ST
                    "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
                    "EQ_DD_CFG")
 
-RESET_CHANNEL_ISSUE = ("RDE at the reset step EQ_DD_CFG.RDE_MU 7 does not follow the "
-                       "500 krad/s SOP rotation and carrier lock is lost in FRAME_LOCK")
-RESET_PHASE_ISSUE = ("no lock is held on this channel with the reset configuration, so the "
-                     "phase error after lock has no figure")
+RESET_CHANNEL_ISSUE = ("in a run with RDE_MU 6 written, seed 4621 held carrier lock but "
+                       "reached no frame lock in FRAME_LOCK, not traced")
+RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25/1024 symbol "
+                     "on some seeds, and seed 4621 does not lock")
 
 # Reports of finished runs by seed, so that the phase test of a seed reads
 # the run of the penalty test when both run in one worker

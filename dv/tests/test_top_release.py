@@ -1,13 +1,16 @@
 # ============================================================================
 # test_top_release.py : release cases at the product size
 # ============================================================================
+import dataclasses
+
 import numpy as np
 import pytest
 
 import emu
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
-                     frame_bits, log, measure_ber, poll, save_report, write)
+                     frame_bits, log, measure_ber, poll, read_axis, save_report, state_dwell,
+                     trace, tuser_fields, watch, write)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
 from dtmodel.record import read_cfg
@@ -439,6 +442,164 @@ def test_qam16_clean_channel(tb_build, run_dir, case):
         failures.append("lock not held: STATUS %08x, IRQ_STATUS %08x" % (status or 0, irq or 0))
     assert not failures, "\n".join(failures)
     require_model(run.rec_dir, skip=("cde",))
+
+
+# ============================================================================
+# DP-16QAM on the requirements' channel with the reset configuration
+# ============================================================================
+
+# Hard reset and CTRL alone written (RUN, MOD16, TR_LOOP), so the CD comes
+# from the scan and the ADC model takes the synthesizer latency that TR_CFG
+# holds at reset. The penalty is taken over the first nine superframes after
+# lock, and lock must hold for twice that.
+RESET_SEEDS     = (4621, 4622, 4623)
+RESET_SYNTH_LAT = 16                      # TR_CFG.SYNTH_LAT at reset
+HOLD_FRAMES     = 2 * PENALTY_FRAMES
+STATE_LOCKED    = REG["DT_SEQ_LOCKED"]
+CAUSE_NAMES     = ("LOS", "TR", "CAR", "FRAME", "MISS", "SLIP", "SING")
+RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_STAT",
+                   "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
+                   "EQ_DD_CFG")
+
+RESET_CHANNEL_ISSUE = ("RDE at the reset step EQ_DD_CFG.RDE_MU 7 does not follow the "
+                       "500 krad/s SOP rotation and carrier lock is lost in FRAME_LOCK")
+RESET_PHASE_ISSUE = ("no lock is held on this channel with the reset configuration, so the "
+                     "phase error after lock has no figure")
+
+# Reports of finished runs by seed, so that the phase test of a seed reads
+# the run of the penalty test when both run in one worker
+reset_reports = {}
+
+
+def reset_channel_config():
+    config = requirement_channel(True, QAM_TARGET_BER)
+    esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True) + QAM_PENALTY_DB, 2)
+    return dataclasses.replace(config, esn0_db=esn0_db)
+
+
+def cause_names(status):
+    cause = status >> REG["DT_STAT_CAUSE_LSB"]
+    return [name for bit, name in enumerate(CAUSE_NAMES) if cause >> bit & 1]
+
+
+def lock_left(result, locked):
+    """First STATUS read from the lock mark on that is not LOCKED with frame lock."""
+    for cycle, fields in result.entries("trace"):
+        if int(fields[0], 16) != REG["DT_REG_STATUS"] or cycle < locked:
+            continue
+        status = int(fields[1], 16)
+        if status & STATE_MASK != STATE_LOCKED or not status & FRAME_LOCK_BIT:
+            return cycle, status
+    return None
+
+
+def reset_channel_run(tb_build, run_dir, seed):
+    """Acquire with the reset configuration, watch STATUS past the penalty
+    window and form every figure of the run, the model replay included."""
+    config = reset_channel_config()
+    binary, info, adc_config, n_clocks, settings = timing.start_run(
+        tb_build, run_dir, config, seed, None, ppm=80.0, phase=5.5,
+        adc={"latency": RESET_SYNTH_LAT}, frames_after=HOLD_FRAMES + 2, sizes=SIZES)
+    script = [write("CTRL", ctrl(mod16=True, cd_fixed=False, tr_loop=True)),
+              trace("STATUS", STATE_MASK, STATE_LOCKED, acq.ACQ_LIMIT_P64), "mark locked",
+              log("RETRY_COUNT"), watch("STATUS", (HOLD_FRAMES + 2) * SIZES.n_word)]
+    script += [log(name) for name in RESET_LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    run = timing.finish_run(result, info, run_dir, settings, config, SIZES)
+    run.config = config
+
+    # Acquisition, counted from reset because signal is present from the first ADC word
+    beats = read_axis(run.rec_dir)
+    first = acq.first_llr_cycle(beats, SIZES, 0)
+    logged = {name: result.logged(name) for name in RESET_LOGGED}
+    registers = {name: entries[-1][1] for name, entries in logged.items() if entries}
+    left = lock_left(result, run.locked)
+    aborts = [beat.cycle for beat in beats
+              if beat.cycle >= run.locked and tuser_fields(beat.tuser, SIZES)[1]]
+    arrival = min(run.truth) if run.truth else None
+    report = {"seed": seed, "esn0_db": config.esn0_db, "locked": run.locked,
+              "first_llr": first, "passed": result.passed(), "summary": result.summary(),
+              "states": [[state, cycle, clocks] for state, cycle, clocks in
+                         state_dwell(result, 0)],
+              "retries_at_lock": logged["RETRY_COUNT"][0][1] & 0xFFFF,
+              "retries": registers.get("RETRY_COUNT", 0) & 0xFFFF,
+              "lock_left": left[0] if left else None,
+              "status_left": "%08x" % left[1] if left else None,
+              "cause_left": cause_names(left[1]) if left else None,
+              "aborts": aborts, "frames": len(run.frames), "scan": scan_results(run.rec_dir),
+              "training_lane": int(run.truth[arrival] // 2) % SIZES.P if arrival else None,
+              "registers": {name: "%08x" % value for name, value in registers.items()}}
+
+    # Penalty over the first nine superframes after lock
+    window = run.frames[:PENALTY_FRAMES]
+    measured = measure_ber(window, info, SIZES, True)
+    window_run = dataclasses.replace(run, frames=window, measured=measured)
+    window_run.config = config
+    penalty = carrier.penalty_report(window_run, QAM_PENALTY_DB)
+    report.update(penalty_db=penalty["penalty_db"], ber=measured.ber, bits=measured.bits,
+                  symbols=measured.bits // 4, theory=penalty["theory"])
+
+    # Interpolation phase error over the window and over the whole hold
+    window_end = window[-1].beats[-1].cycle + 1 if window else None
+    for key, last in (("phase_window", window_end), ("phase_hold", None)):
+        try:
+            report[key] = timing.timing_figures(run, config, run.locked, last)
+        except (AssertionError, ValueError, IndexError) as error:
+            report[key] = {"rms_error": None, "not_formed": str(error)}
+
+    report["model"] = format_mismatches(model_mismatches(run.rec_dir))
+    save_report(run_dir, report)
+    print("seed %d: first LLR at %s, lock at %d, lock left at %s (STATUS %s, CAUSE %s), "
+          "retries %d, %d superframes after lock, penalty %.2f dB, BER %.3e over %d symbols, "
+          "RMS phase error %s and %s/1024 symbol, scan %s, lane %s"
+          % (seed, first, run.locked, report["lock_left"], report["status_left"],
+             report["cause_left"], report["retries"], len(run.frames), report["penalty_db"],
+             measured.ber, report["symbols"], report["phase_window"]["rms_error"],
+             report["phase_hold"]["rms_error"], report["scan"], report["training_lane"]))
+    print("states: %s" % ["%s %d" % (state, cycle) for state, cycle, _ in report["states"]])
+    reset_reports[seed] = report
+    return report
+
+
+def require_lock_held(report):
+    assert report["first_llr"] is not None, "no LLR, states %s" % report["states"]
+    assert report["first_llr"] <= acq.ACQ_LIMIT_P64, "first LLR at clock %d" % (
+        report["first_llr"])
+    assert report["passed"], report["summary"]
+    assert report["lock_left"] is None, "lock at %d left at %d, STATUS %s, CAUSE %s" % (
+        report["locked"], report["lock_left"], report["status_left"], report["cause_left"])
+    assert report["retries"] == report["retries_at_lock"], "RETRY_COUNT %d after lock" % (
+        report["retries"])
+    assert not report["aborts"], "abort beats at %s" % report["aborts"]
+    assert report["frames"] >= HOLD_FRAMES, "%d superframes after lock" % report["frames"]
+
+
+@pytest.mark.xfail(reason=RESET_CHANNEL_ISSUE, strict=False)
+@pytest.mark.parametrize("seed", RESET_SEEDS)
+def test_requirement_channel_reset_config(tb_build, run_dir, seed):
+    """DP-16QAM on the requirements' channel at the theory point plus the
+    allowance, with the reset configuration. The first LLR must come within
+    24,000 clocks, the penalty over nine superframes after lock stay within
+    0.8 dB, lock hold for 18 superframes and every stage match the model."""
+    report = reset_channel_run(tb_build, run_dir, seed)
+    require_lock_held(report)
+    assert report["symbols"] >= PENALTY_SYMBOLS, "BER over %d symbols" % report["symbols"]
+    assert report["penalty_db"] <= QAM_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
+    assert not report["model"], "model mismatches:\n" + report["model"]
+
+
+@pytest.mark.xfail(reason=RESET_PHASE_ISSUE, strict=False)
+@pytest.mark.parametrize("seed", RESET_SEEDS)
+def test_requirement_channel_reset_phase_error(tb_build, run_dir, seed):
+    """RMS interpolation phase error of the same runs against 1/50 symbol,
+    over the penalty window and over the whole hold."""
+    report = reset_reports.get(seed) or reset_channel_run(tb_build, run_dir, seed)
+    require_lock_held(report)
+    for key in ("phase_window", "phase_hold"):
+        rms_error = report[key]["rms_error"]
+        assert rms_error is not None, "%s: %s" % (key, report[key]["not_formed"])
+        assert rms_error <= RMS_PHASE_LIMIT, "%s: RMS phase error %.2f/1024 symbol" % (
+            key, rms_error)
 
 
 # ============================================================================

@@ -5110,6 +5110,20 @@ model, and the superframes that it names.
        CD_SET 0, or the 16QAM settings of the other cases
      - over ten superframes from the third after lock a BER of at most
        7.2e-5 on the LLR signs, CPR_SLIPS zero and lock held, stages match
+   * - ``test_requirement_channel_reset_config``, seeds 4621, 4622 and
+       4623
+     - the channel of ``test_requirement_channel[qam16]`` at Es/N0 13.51 dB
+       (theory for 2e-2 plus 0.8 dB), every register at reset but CTRL
+       (RUN, MOD16, TR_LOOP), so the CD is scanned and the ADC model takes
+       the synthesizer latency of 16 that TR_CFG holds at reset
+     - first LLR within 24,000 clocks of reset, with the signal present
+       from the first ADC word, penalty at most 0.8 dB over the nine
+       superframes after lock, LOCKED with frame lock and no retry
+       or abort beat for 18 superframes, stages match
+   * - ``test_requirement_channel_reset_phase_error``, the same seeds
+     - the runs above
+     - RMS interpolation phase error at most 1/50 symbol over the nine
+       superframes and over the 18
    * - ``test_protection_switch_to_new_cd``
      - loss of light in mid-superframe at +5,600 ps/nm, return at -7,600
      - as the ``P = 16`` test of section 8.2

@@ -6303,6 +6303,22 @@ failures, each with its figure.
   at +1.5 GHz. The reset value has not been changed, because the change
   has not been reviewed.
 
+* ``test_top_release.py::test_requirement_channel_reset_config`` and
+  ``test_requirement_channel_reset_phase_error`` (sweep, seeds 4621, 4622
+  and 4623) on commit ``7abdb76``: with every register at reset but CTRL,
+  seeds 4621 and 4622 have no lock by clock 24,000, and 4623 reaches LOCKED
+  at clock 12,443 and loses carrier lock (CAUSE CAR) 4 clocks later. No
+  seed delivers an LLR. Seed 4621 times out in FRAME_LOCK, entered at
+  13,049, and 4622 in CARRIER, entered at 9,307, and both retry. The
+  recorded output power of dt_eqa is 0.93 to 0.95 of the grid's mean
+  (``R2 / 1.32`` at the reset EQ_CMA_R2) when RDE starts and 0.77 to 0.80
+  when it ends. The stimulus of seed 4623 without the SOP rotation, run
+  outside any make target, keeps the power at 0.99 through RDE, reaches
+  LOCKED at 10,907 with the first LLR at 10,916, gives 0.36 dB (BER
+  1.58e-2 over 141,732 symbols) and an RMS phase error of 6.46/1024
+  symbol, and holds lock for 20 superframes. The phase test has no figure
+  on this commit, because no lock is held.
+
 * ``test_top_release.py::test_pdl_singularity`` at ``P = 64`` on commit
   ``14fac20``: reloads at clocks 2,687, 3,184, 5,777 and 6,477 and no lock
   by 24,011. The output power reaches 330,000 to 370,000 against about

@@ -9,8 +9,8 @@ import pytest
 import emu
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
-                     frame_bits, log, measure_ber, poll, read_axis, save_report, state_dwell,
-                     trace, tuser_fields, watch, write)
+                     frame_bits, log, measure_ber, poll, read_axis, read_synth, save_report,
+                     state_dwell, trace, tuser_fields, watch, write)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
 from dtmodel.record import read_cfg
@@ -461,10 +461,12 @@ RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_ST
                    "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
                    "EQ_DD_CFG")
 
-RESET_CHANNEL_ISSUE = ("RDE at the reset step EQ_DD_CFG.RDE_MU 7 does not follow the "
-                       "500 krad/s SOP rotation and carrier lock is lost in FRAME_LOCK")
-RESET_PHASE_ISSUE = ("no lock is held on this channel with the reset configuration, so the "
-                     "phase error after lock has no figure")
+RESET_CHANNEL_ISSUE = ("on commit 7abdb76 RDE at the reset step RDE_MU 7 does not follow the 500 "
+                       "krad/s SOP rotation (output power 0.77 to 0.80 of the grid), seeds 4621 "
+                       "and 4622 have no lock by clock 24,000 and 4623 loses carrier lock 4 "
+                       "clocks after LOCKED, with no LLR")
+RESET_PHASE_ISSUE = ("on commit 7abdb76 no lock is held on this channel with the reset "
+                     "configuration, so the phase error after lock has no figure")
 
 # Reports of finished runs by seed, so that the phase test of a seed reads
 # the run of the penalty test when both run in one worker
@@ -482,15 +484,20 @@ def cause_names(status):
     return [name for bit, name in enumerate(CAUSE_NAMES) if cause >> bit & 1]
 
 
-def lock_left(result, locked):
-    """First STATUS read from the lock mark on that is not LOCKED with frame lock."""
+def lock_trace(result):
+    """Clock of the first LOCKED read of STATUS, and the clock and value of
+    the first later read that is not LOCKED with frame lock."""
+    locked = None
     for cycle, fields in result.entries("trace"):
-        if int(fields[0], 16) != REG["DT_REG_STATUS"] or cycle < locked:
+        if int(fields[0], 16) != REG["DT_REG_STATUS"]:
             continue
         status = int(fields[1], 16)
-        if status & STATE_MASK != STATE_LOCKED or not status & FRAME_LOCK_BIT:
-            return cycle, status
-    return None
+        held = status & STATE_MASK == STATE_LOCKED and status & FRAME_LOCK_BIT
+        if locked is None and held:
+            locked = cycle
+        elif locked is not None and not held:
+            return locked, (cycle, status)
+    return locked, None
 
 
 def reset_channel_run(tb_build, run_dir, seed):
@@ -511,27 +518,29 @@ def reset_channel_run(tb_build, run_dir, seed):
     # Acquisition, counted from reset because signal is present from the first ADC word
     beats = read_axis(run.rec_dir)
     first = acq.first_llr_cycle(beats, SIZES, 0)
+    locked, left = lock_trace(result)
+    frames = run.frames if locked is not None else []
     logged = {name: result.logged(name) for name in RESET_LOGGED}
     registers = {name: entries[-1][1] for name, entries in logged.items() if entries}
-    left = lock_left(result, run.locked)
-    aborts = [beat.cycle for beat in beats
-              if beat.cycle >= run.locked and tuser_fields(beat.tuser, SIZES)[1]]
+    aborts = [beat.cycle for beat in beats if locked is not None and beat.cycle >= locked
+              and tuser_fields(beat.tuser, SIZES)[1]]
     arrival = min(run.truth) if run.truth else None
-    report = {"seed": seed, "esn0_db": config.esn0_db, "locked": run.locked,
-              "first_llr": first, "passed": result.passed(), "summary": result.summary(),
+    report = {"seed": seed, "esn0_db": config.esn0_db, "locked": locked, "first_llr": first,
+              "passed": result.passed(), "summary": result.summary(),
               "states": [[state, cycle, clocks] for state, cycle, clocks in
                          state_dwell(result, 0)],
-              "retries_at_lock": logged["RETRY_COUNT"][0][1] & 0xFFFF,
+              "retries_at_lock": (logged["RETRY_COUNT"][0][1] & 0xFFFF
+                                  if locked is not None else None),
               "retries": registers.get("RETRY_COUNT", 0) & 0xFFFF,
               "lock_left": left[0] if left else None,
               "status_left": "%08x" % left[1] if left else None,
               "cause_left": cause_names(left[1]) if left else None,
-              "aborts": aborts, "frames": len(run.frames), "scan": scan_results(run.rec_dir),
+              "aborts": aborts, "frames": len(frames), "scan": scan_results(run.rec_dir),
               "training_lane": int(run.truth[arrival] // 2) % SIZES.P if arrival else None,
               "registers": {name: "%08x" % value for name, value in registers.items()}}
 
     # Penalty over the first nine superframes after lock
-    window = run.frames[:PENALTY_FRAMES]
+    window = frames[:PENALTY_FRAMES]
     measured = measure_ber(window, info, SIZES, True)
     window_run = dataclasses.replace(run, frames=window, measured=measured)
     window_run.config = config
@@ -539,21 +548,23 @@ def reset_channel_run(tb_build, run_dir, seed):
     report.update(penalty_db=penalty["penalty_db"], ber=measured.ber, bits=measured.bits,
                   symbols=measured.bits // 4, theory=penalty["theory"])
 
-    # Interpolation phase error over the window and over the whole hold
-    window_end = window[-1].beats[-1].cycle + 1 if window else None
-    for key, last in (("phase_window", window_end), ("phase_hold", None)):
+    # Interpolation phase error over the window and over the hold, while locked
+    spans = {"phase_window": window[-1].beats[-1].cycle + 1 if window else None,
+             "phase_hold": left[0] if left else len(read_synth(run.rec_dir))}
+    for key, last in spans.items():
         try:
-            report[key] = timing.timing_figures(run, config, run.locked, last)
+            assert locked is not None and last is not None, "no lock or no window"
+            report[key] = timing.timing_figures(run, config, locked, last)
         except (AssertionError, ValueError, IndexError) as error:
             report[key] = {"rms_error": None, "not_formed": str(error)}
 
     report["model"] = format_mismatches(model_mismatches(run.rec_dir))
     save_report(run_dir, report)
-    print("seed %d: first LLR at %s, lock at %d, lock left at %s (STATUS %s, CAUSE %s), "
+    print("seed %d: first LLR at %s, lock at %s, lock left at %s (STATUS %s, CAUSE %s), "
           "retries %d, %d superframes after lock, penalty %.2f dB, BER %.3e over %d symbols, "
           "RMS phase error %s and %s/1024 symbol, scan %s, lane %s"
-          % (seed, first, run.locked, report["lock_left"], report["status_left"],
-             report["cause_left"], report["retries"], len(run.frames), report["penalty_db"],
+          % (seed, first, locked, report["lock_left"], report["status_left"],
+             report["cause_left"], report["retries"], len(frames), report["penalty_db"],
              measured.ber, report["symbols"], report["phase_window"]["rms_error"],
              report["phase_hold"]["rms_error"], report["scan"], report["training_lane"]))
     print("states: %s" % ["%s %d" % (state, cycle) for state, cycle, _ in report["states"]])
@@ -562,6 +573,7 @@ def reset_channel_run(tb_build, run_dir, seed):
 
 
 def require_lock_held(report):
+    assert report["locked"] is not None, "no lock, states %s" % report["states"]
     assert report["first_llr"] is not None, "no LLR, states %s" % report["states"]
     assert report["first_llr"] <= acq.ACQ_LIMIT_P64, "first LLR at clock %d" % (
         report["first_llr"])

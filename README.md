@@ -192,7 +192,7 @@ detail, the figures and the reasons.
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
+- Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed. `test_requirement_channel_reset_config` runs this case with the reset registers on three seeds, and none of them delivers an LLR (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
 - Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).

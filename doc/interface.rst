@@ -30,7 +30,7 @@ synth_freq       out   24                synthesizer frequency word, section 2.3
 m_axis_tvalid    out   1                 LLR beat valid
 m_axis_tready    in    1                 sink ready, section 2.4
 m_axis_tdata     out   2560 (2*P*4*5)    LLRs, section 2.4
-m_axis_tuser     out   57 (2+CNT_W+48)   marker, abort, count, timestamp
+m_axis_tuser     out   58 (3+CNT_W+48)   marker, abort, count, timestamp
 m_axis_tlast     out   1                 last beat of a superframe
 paddr            in    13                APB address, byte address
 psel             in    1                 APB select
@@ -83,12 +83,17 @@ bits            field             meaning
 0               SOF               first beat of a superframe
 1               ABORT             closing beat of an interrupted superframe
 2 +: CNT_W      COUNT             payload symbols per polarization in the beat
-2+CNT_W +: 48   TIMESTAMP         training arrival on the SOF beat, else zero
+2+CNT_W +: 48   TIMESTAMP         training arrival on a SOF beat with
+                                  TS_VALID, else zero
+2+CNT_W+48      TS_VALID          SOF beat whose training has a timestamp
 =============== ================= ============================================
 
 ``tlast`` marks the last beat of a superframe. The timestamp is in units of
 1/64 symbol on the receiver's time base, defined in the Design Specification,
-section 3.4, and wraps at 2^48.
+section 3.4, and wraps at 2^48. A SOF beat with TS_VALID low carries a
+superframe whose training gave no timestamp, because the equalizer had not
+yet measured taps that it had just replaced (Design Specification, section
+4.8.7). Its LLRs are valid.
 
 The output does not follow the AXI4-Stream rule that a beat is held until it
 is accepted, because the downstream FEC must always accept it. A beat
@@ -362,7 +367,8 @@ register.
   ``D = d(tau)/d(lambda)`` in ps/nm, positive for standard single-mode
   fiber at 1550 nm. The bank for a value ``D`` undoes a fiber of dispersion
   ``D`` (Design Specification, section 4.3.1).
-- TS_LO holds bits [31:0] of the timestamp of the last training. TS_HI
+- TS_LO holds bits [31:0] of the timestamp of the last training that gave
+  one. TS_HI
   returns bits [47:32] of the timestamp that TS_LO returned at its last
   read, and 0 before the first, so a TS_LO then TS_HI read pair is
   consistent even if a new training arrives in between.

@@ -181,6 +181,7 @@ tr_phase                                     dt_tr     dt_fsync  with the tr wor
 eqa_taps                                     dt_eqa    dt_mimo   taps used by dt_mimo's multiply              4.6.4
 eqa_centroid                                 dt_eqa    dt_fsync  tap-energy centroid                          4.7.7
 eqa_delay, eqa_curv, eqa_curv_valid          dt_eqa    dt_fsync  delay and filtered curvature of the taps     4.7.11
+eqa_delay_valid                              dt_eqa    dt_fsync  ``eqa_delay`` is a result on the taps in use 4.7.11
 eqa_reload                                   dt_eqa    dt_fsync  taps reloaded, engine not started since      4.7.11
 eqa_out_power                                dt_eqa    dt_ctl    mean output power over 2,048 symbols         4.7.5
 fsync_swap, fsync_conj                       dt_fsync  dt_eqa    with the fsync word, exchange and conjugate  4.7.3

@@ -128,14 +128,24 @@ section 4.8.6). When one is a symbol off, dt_eqa moves that filter row by
 one symbol, and the check repeats at the next training. FRAME_LOCK then
 takes up to one superframe until the first training with ``ctl_quad_en``,
 one for each of at most two moves, one until the quadrant is sent and one
-until the stamp, which is less than five superframes. A singular
-reinitialization in FRAME_LOCK delays a move by up to the reload hold of
-dt_eqa (16,384 symbols, two superframes) plus one superframe, because the
-move is decided only at the first training after the hold, at which the
-engine starts again (dt_eqa, section 4.7.11). The longest FRAME_LOCK with
-one firing is therefore 7 superframes and 17 clocks. T7 must cover it (the
-reset value covers 16 superframes at ``P = 16`` and 64 at the product
-size). After two moves an
+until the stamp, which is less than five superframes. A row move does not
+lengthen this. It clears ``eqa_delay_valid`` of dt_eqa (section 4.7.11),
+and the engine measures the moved taps on the training at which the
+quadrant is sent, so the bit is high again at the training of the stamp.
+
+A singular reinitialization in FRAME_LOCK delays a move by up to the
+reload hold of dt_eqa (16,384 symbols, two superframes) plus one
+superframe, because the move is decided only at the first training after
+the hold, at which the engine starts again (dt_eqa, section 4.7.11). It
+also withholds every stamp from 4 clocks after the firing up to that
+training (dt_fsync, section 4.8.7). A firing just before the training of
+the stamp therefore moves the stamp by up to the hold plus one superframe
+as well. One firing cannot delay both, because no move and no stamp is
+made between the firing and the start, and from the start on the moves,
+the quadrant and the stamp follow one superframe apart as they do without
+a firing. The longest FRAME_LOCK with one firing stays 7 superframes and
+17 clocks. T7 must cover it (the reset value covers 16
+superframes at ``P = 16`` and 64 at the product size). After two moves an
 attempt that still shows a polarization off lag 0 does not lock and fails
 at T7, with FRAME_LOCK as the failed state. In LOCKED a training that shows
 a polarization one symbol off clears ``fsync_lock``, so the loss of lock

@@ -280,22 +280,32 @@ clock ``a`` of the superframe's aligned word 0 to clock ``a`` of the
 marker's aligned word (section 4.11.3). Every later beat of the superframe
 is sent while ``ctl_llr_en`` stays high.
 
-The marker beat has ``tuser`` bit ``DT_TUSER_SOF`` set and carries the
-timestamp in the field at ``DT_TUSER_TS_LSB``. The timestamp is the last
-``fsync_ts`` that came with ``fsync_ts_valid`` two or more clocks before the
-marker beat. dt_fsync raises ``fsync_ts_valid`` 17 clocks after the training
-enters it (section 4.8.8), which is at least 11 clocks before the marker, so
-the timestamp belongs to the same superframe. Every other beat has a zero
-timestamp. The beat of aligned word ``FRAME_LEN/P - 1`` has
-``m_axis_tlast`` set and closes the superframe. The count field at
-``DT_TUSER_CNT_LSB`` holds the symbols per polarization in the beat.
+The marker beat has ``tuser`` bit ``DT_TUSER_SOF`` set. When its own
+training gave a timestamp, the marker also has bit ``DT_TUSER_TS_VALID`` set
+and carries that timestamp in the field at ``DT_TUSER_TS_LSB``. Otherwise
+both are zero. The unit keeps the last ``fsync_ts`` and a bit ``fresh``,
+which ``fsync_ts_valid`` sets and every marker clears, at the beat stage
+(clock ``a + 6`` of section 4.11.3) and whether the beat is sent or not.
+When both fall on the same clock, ``fsync_ts_valid`` wins. The marker beat
+takes ``fresh`` and the timestamp as they are in the clock of that stage,
+so a timestamp counts when ``fsync_ts_valid`` came two or more clocks
+before the marker beat. dt_fsync raises ``fsync_ts_valid`` 17 clocks after
+the training enters it (section 4.8.8), which is at least 11 clocks before
+its marker and long after the marker of the superframe before, so the
+timestamp belongs to the same superframe. A training that dt_fsync does
+not stamp (section 4.8.7) leaves ``fresh`` low at its marker. Every other
+beat has ``DT_TUSER_TS_VALID`` and the timestamp at zero. The beat of
+aligned word ``FRAME_LEN/P - 1`` has ``m_axis_tlast`` set and closes the
+superframe. The count field at ``DT_TUSER_CNT_LSB`` holds the symbols per
+polarization in the beat.
 
 The superframe whose training gives dt_fsync its quadrant is never sent.
 Its training and first pilots pass dt_cpr before the quadrant is applied,
 dt_fsync takes no timestamp for that training (section 4.8.7), and the
 quadrant, and with it ``ctl_llr_en``, comes after the superframe's aligned
-word 0. The first superframe sent after frame lock is the next one. Its
-marker carries the timestamp of its own training, and its LLRs use the
+word 0. The first superframe sent after frame lock is the next one. The
+sequencer enters LOCKED on the timestamp of its training, so its marker
+carries that timestamp with ``DT_TUSER_TS_VALID`` set, and its LLRs use the
 initial scale of section 4.11.5 (``K = 4096``), because no superframe
 before it was measured with LLRs enabled. The second superframe sent uses
 the initial scale as well, and the estimate from the pilots of the first
@@ -319,8 +329,8 @@ because the receiver has no storage for a held beat.
 ~~~~~~~~~~~~
 
 Reset clears every valid bit, ``m_axis_tvalid``, ``dmap_sf_open``,
-``dmap_drop_count``, ``dmap_drop_evt``, the pilot sums, the monitors and the
-timestamp register and the flags that record ``ctl_llr_en`` since the last
+``dmap_drop_count``, ``dmap_drop_evt``, the pilot sums, the monitors, the
+timestamp register, ``fresh`` and the flags that record ``ctl_llr_en`` since the last
 aligned word 0. It sets ``K``, ``d``, ``K16`` and ``C`` to their values
 before the first estimate. Aligned words are formed again from the first
 two valid words after reset.

@@ -69,6 +69,7 @@ eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
 eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
 eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
+eqa_delay_valid  out   1                 ``eqa_delay`` is a result on the taps in use, section 4.7.11
 eqa_reload       out   1                 taps reloaded, engine not started since, section 4.7.11
 eqa_singular     out   1                 pulse, Y filters reinitialized
 eqa_err_power    out   16                mean error power, symbol LSB squared
@@ -968,6 +969,52 @@ a training reaches ``D_now`` 37 clocks after the training word's start
 clock, and ``eqa_delay`` 17 clocks later, so the timestamp's average over a
 superframe (section 4.8.7) takes its first 40 words from the training
 before the one that opened it and the rest from the one that opened it.
+
+**The valid bit of the delay.** ``eqa_delay`` describes the taps in use
+only once the engine has measured them. A replacement of the taps, which is
+reset, ``ctl_eq_init``, a singular firing (section 4.7.8) or a row move
+(section 4.7.9), leaves the delay of the replaced taps on the bus or steps
+it by a figure that holds only while the delay follows the taps.
+``eqa_delay_valid`` is therefore low from every replacement until
+``eqa_delay`` carries the result of a run that started on a training
+filtered with the new taps. A recentering move is not a replacement,
+because ``tr_phase`` steps with it (section 4.8.7).
+
+The unit keeps ``V_now``, the valid bit of ``D_now``, a bit ``ok`` for the
+run in progress and a wait count ``w`` of 3 bits. A replacement at clock
+``k`` is a ``ctl_eq_init`` or a firing at ``k``, or a row move applied at the
+end of ``k``. At the end of every clock ``k``, with the first line that
+applies taking precedence:
+
+.. code-block:: none
+
+   reset:                       V_now <- 0,  ok <- 0,  w <- 0
+   replacement at k:            V_now <- 0,  ok <- 0,  w <- 4
+   otherwise:                   w <- max(w - 1, 0), and
+     engine starts at k:        ok    <- (w = 0)
+     delay ready at k:          V_now <- ok
+
+``eqa_delay_valid`` at clock ``k`` is ``V_now`` at clock ``k - 17``, so it
+describes ``eqa_delay`` in the same clock, and reset sets it to 0. The wait
+count is ``DT_LAT_MIMO + DT_LAT_FSYNC - 1``. A training word on dt_fsync's
+output at ``s`` met the taps of ``eqa_taps`` at ``s - 4`` in dt_mimo's
+multiply, so a start within 4 clocks after a ``ctl_eq_init`` or a row move
+is on a word filtered with the replaced taps and does not count. After a
+firing the new Y taps are on ``eqa_taps`` one clock later, and the reload
+hold keeps every start out for ``16384 / P`` clocks. A replacement at the
+clock of a start, during the run or at its ready clock clears ``ok``, so
+the result is not taken as valid, although ``D_now`` takes it as before. A
+result therefore sets the bit only when no replacement fell from 4 clocks
+before its start to its ready clock, 41 clocks in all.
+
+From a replacement at ``c`` the bit is low on the bus from ``c + 18``. It
+rises 55 clocks after the first training that is on dt_fsync's input at
+``c + 4`` or later (``c + 16384 / P`` or later after a firing). It can
+rise only in a clock in which ``eqa_delay`` takes a result. dt_fsync takes
+a timestamp only while the bit is high (section 4.8.7), so after a firing
+the timestamps stop until the engine has measured the reloaded row. With
+the product's frame two or three trainings then give no timestamp, because
+the reload hold of 16,384 symbols is two superframes.
 
 **The curvature on the bus.** One training's ``b`` is too noisy for the
 timestamp, because dt_fsync scales it by half the carrier frequency while

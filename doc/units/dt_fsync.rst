@@ -43,6 +43,7 @@ tr_phase           in    DT_TPHASE_W     timing phase, 1/1024 symbol
 eqa_delay          in    DT_CENT_W       equalizer delay, 1/1024 symbol
 eqa_curv           in    16              filtered curvature of det W, 1/65536 turn
 eqa_curv_valid     in    1               ``eqa_curv`` holds a result
+eqa_delay_valid    in    1               ``eqa_delay`` is a result on the taps in use
 eqa_reload         in    1               taps reloaded, engine not started since
 ctl_cd_applied     in    DT_CD_W         applied CD, ps/nm, signed
 foe_nco_freq       in    DT_NCO_W        NCO frequency word
@@ -411,10 +412,10 @@ at ``L = +1`` or ``-1``, the check also clears ``lock``, and ``found`` stays.
 A singular reinitialization in lock can reload the Y row one symbol off,
 and its LLRs would then carry the neighbouring symbols. With the lock
 cleared the sequencer leaves LOCKED with CAUSE FRAME and acquires again
-through the check of FRAME_LOCK, whatever LOL_CFG holds. The reload hold of
-dt_eqa keeps the delay of the replaced taps for 16,384 symbols, four DD
-time constants, so the lag is normally seen at a training before the
-engine measures the reloaded row and the timestamps move.
+through the check of FRAME_LOCK, whatever LOL_CFG holds. No timestamp is
+taken from the firing until the engine has measured the reloaded row
+(section 4.8.7), so the lag clears the lock before any timestamp is taken
+on the reloaded row.
 
 **Timing.** The sums of a training are complete 4 clocks after its last
 word was presented on ``cpr_x``. The squares are registered in the next
@@ -444,9 +445,11 @@ For the product ``|S_lI| <= 62 * 1024``, ``A <= 65,536`` and
 ~~~~~~~~~~~~~~~
 
 A timestamp is taken for every word that enters the in-line stage with
-``lock`` at 1, a tag word index of 0 and ``eqa_curv_valid`` high. It is the arrival of training
-symbol 0 on the receive sample grid of section 3.4, as an unsigned count of
-1/64 symbol that wraps at 48 bits.
+``lock`` at 1, a tag word index of 0 and ``eqa_curv_valid`` high, and whose
+``eqa_delay_valid`` is high 14 clocks later, in the clock at which ``d``
+takes the word's equalizer delay. It is the arrival of training symbol 0 on
+the receive sample grid of section 3.4, as an unsigned count of 1/64 symbol
+that wraps at 48 bits.
 
 Let the training word be presented at clock ``t0`` with start lane ``Lf``.
 The terms, in 1/1024 symbol, are given in the following table.
@@ -475,19 +478,17 @@ the same word at which the taps, and with them the equalizer delay, step by
 512. ``d`` therefore does not jump when the taps move.
 
 A row move of dt_eqa (section 4.8.6) steps ``eqa_delay`` by -512 or +512
-(section 4.7.11) with no step of ``tr_phase``, so ``d`` steps as well, and
-that step is the correction. Before the move the equalizer delay is the mean of two rows one
-symbol apart, half a symbol from the arrival at the polarization that the
-frame follows, and after it both rows have that arrival. Rows are moved only
-while ``lock`` is 0, when no timestamp is taken, so no superframe average
-contains a move. The first timestamp of a lock never has a timestamp ``N``
-clocks before it and takes the training word's own ``d``. Its equalizer
-delay carries the step of a move exactly, because every move is made while
-the delay follows the taps (``eqa_reload`` low, section 4.8.6), and the step
-of a move during the engine's run is added to the engine's result. Like
-every equalizer delay of a timestamp, it is the engine's result on the taps
-of the previous training (section 4.7.11), one superframe before the
-training word.
+(section 4.7.11) with no step of ``tr_phase``, so ``d`` steps as well.
+Before the move the equalizer delay is the mean of two rows one symbol
+apart, half a symbol from the arrival at the polarization that the frame
+follows, and after it both rows have that arrival. Rows are moved only
+while ``lock`` is 0, when no timestamp is taken, and a move clears
+``eqa_delay_valid`` until the engine has measured the moved taps. The first
+timestamp of a lock never has a timestamp ``N`` clocks before it and takes
+the training word's own ``d``. Like every equalizer delay of a timestamp,
+it is the engine's result on the taps of the previous training (section
+4.7.11), one superframe before the training word, stepped by the
+recentering moves since.
 
 The timing term is the average of ``d`` over the superframe that ends with
 the training word. Let ``N = FRAME_LEN / P`` and let ``t1`` be the clock of
@@ -562,21 +563,42 @@ not change ``b``. ``q`` is formed beside ``g`` with one 16 by 16 bit
 multiply and one rounding add in separate clocks, and ``fsync_ts_valid``
 stays at ``t0 + 17``.
 
-A training word with ``eqa_curv_valid`` low at ``t0`` is not a timestamp.
-It leaves ``fsync_ts`` and ``fsync_ts_valid`` alone and does not become
-``t1``. At least one training is withheld after reset or ``ctl_eq_init``,
-so the first timestamp after either has no timestamp ``N`` clocks before it
-and uses the training word's own value, whose equalizer delay already comes
-from a result of the engine. Without the bit that timestamp could carry ``q = 0``
-or the curvature of a CD applied before the initialization. dt_eqa starts
-its engine on every tagged training, and ``lock`` rises only after the
-first tagged training has passed dt_cpr, so the engine has run at least
-once before the first training in lock and the bit is high there. The bit
-therefore costs no timestamp in an acquisition, unless a singular firing
-after ``ctl_eq_init`` held every training out of the engine. In that case
-the timestamps start at the first training after the first result. The
-filter of ``eqa_curv`` starts from one training's ``b``, so the noise of
-``q`` falls over the first 32 trainings after an initialization.
+**Withheld trainings.** A training word with ``eqa_curv_valid`` low at
+``t0`` or ``eqa_delay_valid`` low at ``t0 + 14`` is not a timestamp. It
+leaves ``fsync_ts`` and ``fsync_ts_valid`` alone and does not become
+``t1``, so the next timestamp uses its own ``d``. Without the first bit a
+timestamp could carry ``q = 0`` or the curvature of a CD applied before an
+initialization. Without the second it could carry the delay of taps that a
+singular firing, a row move or a ``ctl_eq_init`` has replaced, which can be
+a whole symbol off the taps in use.
+
+No superframe average holds an equalizer delay from before a replacement
+of the taps. The average of a timestamp at ``t0`` with a timestamp at
+``t1 = t0 - N`` takes ``eqa_delay`` from ``t1 + 15`` to ``t0 + 14``, and
+``eqa_delay_valid`` is high at both ends. The bit rises only when
+``eqa_delay`` takes a result, and the only result that reaches the bus
+within those clocks is that of the training at ``t1``, at ``t1 + 55``. A
+fall of the bit before ``t1 + 55`` comes from a replacement between
+``t1 - 3`` and ``t1 + 36``, which is within the 41 clocks of that run
+(section 4.7.11), so the result does not raise the bit again. The bit is
+therefore high at every clock of the average, and each value is a result
+of a run that started after the last replacement, stepped by the
+recentering moves since. Words ``t1 + 1`` to ``t1 + 40`` take the result of
+the training before ``t1`` and the rest that of the training at ``t1``.
+
+dt_eqa starts its engine on every tagged training, and ``lock`` rises only
+after the first tagged training has passed dt_cpr, so after an
+initialization the engine has measured the taps at least once before the
+first training in lock. Without a replacement in frame lock both bits are
+then high there, and no timestamp of an acquisition is withheld. A singular
+firing withholds the trainings from ``c + 4``, for a firing at ``c``, up to
+the first training after the reload hold, at which the engine starts again
+(section 4.7.11). The sequencer stays in FRAME_LOCK until the first
+timestamp (section 4.12.3), and in LOCKED with LOL_CFG.SING_EN at 0 the
+superframes of the withheld trainings are sent with the TS_VALID bit of
+their marker low (section 4.11.6). The filter of ``eqa_curv`` starts from
+one training's ``b``, so the noise of ``q`` falls over the first 32
+trainings after an initialization.
 
 The term is worked in the following table for four channels, on 15-tap
 least-squares fits to the inverse channel over the signal band without
@@ -622,6 +644,7 @@ first tagged word after a match  ``t + 5 + log2(P)`` (section 4.8.5)
 search check of a training       ``t0 + D + 4 + log2(P)`` (section 4.8.5)
 ``fsync_quad_valid``,            ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks after
 ``fsync_move``                   the last training word on cpr (section 4.8.6)
+``eqa_delay_valid`` sampled      ``t0 + 14`` (section 4.8.7)
 ``fsync_ts_valid``               ``t0 + 17`` (section 4.8.7)
 ================================ =============================================
 

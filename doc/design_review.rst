@@ -1197,3 +1197,63 @@ after the review, and the fixes were not reviewed again.
      - Section 4.8.6 says that such a training usually fails, with 7.2% at
        10 dB and 3.0% at 13 dB passing.
      - ``test_model_lag.py::test_slip_in_training_usually_fails``
+
+14 Review of the timestamp after a tap replacement
+==================================================
+
+The valid bit of the equalizer delay (``eqa_delay_valid``), the withheld
+trainings of dt_fsync and the TS_VALID bit of the marker beat were
+reviewed before their RTL by one fresh reviewer. The reviewer read the
+requirements and the changed sections only (sections 4.7.8 to 4.7.11,
+4.8.6 to 4.8.8, 4.11.3, 4.11.6, 4.11.7 and 4.12.3 of the Design
+Specification and section 2.4 of the Interface Specification), without
+the RTL, the model or the tests. It checked the clock rules of the valid
+bit with a script of its own over random replacements, the claim that no
+superframe average holds a delay from before a replacement, the
+precedence of the marker's ``fresh`` bit and the FRAME_LOCK bound over the
+firing clock, and found them sound. It did not read section 4.8.5. Its
+findings are listed in the following table. Rows 86 and 87 were fixed in
+the specification before the RTL, and the fixes were not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 86
+     - The Interface Specification said that the LLRs of a SOF beat with
+       TS_VALID low are valid. With LOL_CFG.SING_EN clear, a firing can
+       reload the Y row one symbol off, and its LLRs are wrong until a
+       training check clears the frame lock, while TS_VALID stays low.
+     - medium
+     - TS_VALID covers the timestamp only, and the Interface
+       Specification, section 2.4, says that software which needs every
+       superframe correct must set SING_EN.
+     - text
+   * - 87
+     - The longest FRAME_LOCK with one firing was given as 7 superframes
+       and 17 clocks, which holds only with the product's frame. The
+       reload hold is 16,384 symbols at every frame size, so at ``P = 4``
+       with the 256-symbol frame the bound is 69 superframes.
+     - low
+     - Section 4.12.3 gives ``5N + 16384 / P + 17`` clocks. The reset
+       TIMEOUT7 covers it at ``P`` = 4, 16 and 64.
+     - text
+   * - 88
+     - A firing in FRAME_LOCK after the quadrant has been sent that
+       reloads the Y row one symbol off waits for T7. Its trainings are
+       withheld, the lag clears ``fsync_lock``, and no later training is
+       marked, so no move is made. Before the change the attempt entered
+       LOCKED on a stamp of the replaced taps and lost lock with CAUSE
+       FRAME at the next check.
+     - low
+     - Not made. Marking a training again after a lag in lock, or a
+       sequencer exit from FRAME_LOCK when ``fsync_lock`` falls, changes
+       the lag check and the sequencer, which were not part of this
+       change. Section 4.12.3 states that the attempt fails at T7 and
+       starts again from FLUSH.
+     - none

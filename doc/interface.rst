@@ -93,7 +93,11 @@ bits            field             meaning
 section 3.4, and wraps at 2^48. A SOF beat with TS_VALID low carries a
 superframe whose training gave no timestamp, because the equalizer had not
 yet measured taps that it had just replaced (Design Specification, section
-4.8.7). Its LLRs are valid.
+4.8.7). TS_VALID covers the timestamp only. After a singular
+reinitialization with LOL_CFG.SING_EN clear, the Y LLRs can be wrong from
+the reinitialization until a training check clears the frame lock (Design
+Specification, section 4.8.6), so software that needs every superframe
+correct must set SING_EN.
 
 The output does not follow the AXI4-Stream rule that a beat is held until it
 is accepted, because the downstream FEC must always accept it. A beat

@@ -143,9 +143,18 @@ the stamp therefore moves the stamp by up to the hold plus one superframe
 as well. One firing cannot delay both, because no move and no stamp is
 made between the firing and the start, and from the start on the moves,
 the quadrant and the stamp follow one superframe apart as they do without
-a firing. The longest FRAME_LOCK with one firing stays 7 superframes and
-17 clocks. T7 must cover it (the reset value covers 16
-superframes at ``P = 16`` and 64 at the product size). After two moves an
+a firing. With ``N = FRAME_LEN / P`` clocks per superframe, the longest
+FRAME_LOCK with one firing is therefore at most ``5N + 16384 / P + 17``
+clocks. This is 7 superframes and 17 clocks with the product's frame and
+69 superframes and 17 clocks at ``P = 4`` with the 256-symbol frame. T7
+must cover it at every frame size in use (the reset value covers 16
+superframes at ``P = 16`` and 64 at the product size).
+
+A firing after the quadrant has been sent that reloads the Y row one
+symbol off is not recovered in FRAME_LOCK. Its trainings are withheld, the
+first check that sees the lag clears ``fsync_lock``, and no later training
+is marked, because the quadrant has been sent since ``found`` rose. The
+attempt then fails at T7 and starts again from FLUSH. After two moves an
 attempt that still shows a polarization off lag 0 does not lock and fails
 at T7, with FRAME_LOCK as the failed state. In LOCKED a training that shows
 a polarization one symbol off clears ``fsync_lock``, so the loss of lock

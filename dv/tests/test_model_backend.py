@@ -162,7 +162,7 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
             int(np.searchsorted(starts, cycle, side="right"))]) for q, _ in quads)
 
     def terms(cycle):
-        return (p.P * cycle, int(phase[cycle - START]), 0, 1000, frequency(cycle), 0, 1)
+        return (p.P * cycle, int(phase[cycle - START]), 0, 1000, frequency(cycle), 0, 1, 1)
     terms.k0 = fsync.k0_constant(p)
     stamps = sync.timestamps(cycles, found, lane, index, conj_bits, lock_at, terms)
 

@@ -720,6 +720,104 @@ def test_curvature_timeline_shows_and_cancels():
     assert later.curv(400 + eqdet.DELAY_READY + 3) == (b, 1)
 
 
+def _valid_by_clock(starts, inits, replacements, end):
+    """eqa_delay_valid's D_now bit stepped clock by clock from the rules of
+    the valid bit (section 4.7.11), with the engine idle between runs."""
+    from dtmodel import eqdet
+    inits, replacements, starts = set(inits), set(replacements), set(starts)
+    valid = ok = wait = 0
+    ready_at = None
+    out = []
+    for clock in range(end):
+        out.append(valid)
+        starting = clock in starts and clock not in inits and ready_at in (None, clock)
+        if clock in inits or clock in replacements:
+            valid, ok, wait = 0, 0, 4
+            if clock in inits or ready_at == clock:
+                ready_at = None
+            if starting:
+                ready_at = clock + eqdet.DELAY_READY
+            continue
+        if ready_at == clock:
+            valid = ok
+            ready_at = None
+        if starting:
+            ok = int(wait == 0)
+            ready_at = clock + eqdet.DELAY_READY
+        wait = max(wait - 1, 0)
+    return out
+
+
+def test_delay_valid_follows_replacements():
+    """eqa_delay_valid is low from every replacement until a result of a run
+    that started at least 5 clocks after it, with no replacement up to its
+    ready clock, and eqa_delay_valid is that bit 17 clocks later."""
+    from dtmodel import eqdet
+    taps = np.zeros((4, 15), dtype=complex)
+    taps[0, 7] = taps[3, 7] = 1000
+    starts = [100 + 300 * k for k in range(8)]
+    cases = [
+        ((), ()),
+        ((), (395,)),
+        ((), (396,)),
+        ((), (400,)),
+        ((), (436,)),
+        ((), (437,)),
+        ((), (420, 1000)),
+        ((396,), ()),
+        ((395,), (1036,)),
+        ((), (101, 699, 1300)),
+    ]
+    for inits, replacements in cases:
+        timeline = eqdet.DelayTimeline([0], [taps], starts=starts, moves=[], inits=inits,
+                                       first=0, replacements=replacements)
+        want = _valid_by_clock(starts, inits, replacements, 2600)
+        got = [timeline.valid_now(clock) for clock in range(2600)]
+        assert got == want, (inits, replacements)
+        for clock in (200, 700, 1500, 2400):
+            assert timeline.valid(clock + eqdet.DELAY_PIPE) == timeline.valid_now(clock)
+    plain = eqdet.DelayTimeline([0], [taps], starts=starts, moves=[], inits=[], first=0)
+    ready = 100 + eqdet.DELAY_READY
+    assert plain.valid_now(ready) == 0 and plain.valid_now(ready + 1) == 1
+    near = eqdet.DelayTimeline([0], [taps], starts=starts, moves=[], inits=[], first=0,
+                               replacements=[396])
+    assert near.valid_now(397) == 0 and near.valid_now(437) == 0
+    assert near.valid_now(736) == 0 and near.valid_now(737) == 1
+    far = eqdet.DelayTimeline([0], [taps], starts=starts, moves=[], inits=[], first=0,
+                              replacements=[395])
+    assert far.valid_now(436) == 0 and far.valid_now(437) == 1
+
+
+def test_timestamp_withheld_on_delay_valid():
+    """A training whose eqa_delay_valid is low 14 clocks after it is no
+    stamp and does not close the average, so the next stamp takes its own
+    d and no average holds a delay from before the replacement."""
+    from dtmodel import fsync as fsync_model
+    params = Params(16)
+    sync = fsync_model.Fsync(16, params.FRAME_LEN, params.TRAIN_LEN, params.PILOT_GAP)
+    words = sync.fp.words
+    cycles = np.arange(0, 6 * words)
+    index = cycles % words
+    found = np.ones(cycles.size, dtype=bool)
+    lane = np.zeros(cycles.size, dtype=np.int64)
+    conj = np.zeros(cycles.size, dtype=np.int64)
+    low_from, low_to = 2 * words - 10, 3 * words + 40
+
+    def delay(cycle):
+        return 1024 if low_from <= cycle < low_to else 0
+
+    def terms(cycle):
+        late = cycle + fsync_model.CENT_DELAY
+        return (16 * cycle, 0, delay(late), 0, 0, 0, 1, int(not low_from <= late < low_to))
+    terms.k0 = 0
+    stamps = sync.timestamps(cycles, found, lane, index, conj, lambda cycle: True, terms)
+    stamped = [cycle - fsync_model.TS_DELAY for cycle, _ in stamps]
+    assert stamped == [0, words, 4 * words, 5 * words]
+    shift = 4 + int(np.log2(words))
+    for t0, (_, value) in zip(stamped, stamps):
+        assert value == 64 * 16 * t0 + ((8 * words) >> shift)
+
+
 def test_timestamp_curvature_term_and_valid_bit():
     """A training with eqa_curv_valid low is no stamp and does not open the
     average, and q = (curv * (Fo >>> 9) + 2^15) >>> 16 joins the fixed part
@@ -736,7 +834,7 @@ def test_timestamp_curvature_term_and_valid_bit():
 
     def run(curv, valid_from, freq):
         def terms(cycle):
-            return (16 * cycle, 0, 0, 0, freq, curv, int(cycle >= valid_from))
+            return (16 * cycle, 0, 0, 0, freq, curv, int(cycle >= valid_from), 1)
         terms.k0 = 0
         return sync.timestamps(cycles, found, lane, index, conj, lambda cycle: True, terms)
 

@@ -569,8 +569,9 @@ def _reload(ctx):
 
 
 def _eqa_delay(ctx):
-    """eqa_delay of dt_eqa by clock, from the tap bus, dt_fsync's training
-    words, the acknowledged moves and row moves, and the ctl_eq_init pulses."""
+    """eqa_delay and eqa_delay_valid of dt_eqa by clock, from the tap bus,
+    dt_fsync's training words, the acknowledged moves and row moves, the
+    singular firings and the ctl_eq_init pulses."""
     taps = ctx.stream("taps")
     inits = _pulse_cycles(ctx, "ctl_eq_init")
     starts = _engine_starts(ctx)
@@ -580,10 +581,12 @@ def _eqa_delay(ctx):
             raise RecordError("tr_shift_ack at %d has no direction" % cycle)
         moves.append((cycle, values[0] & 1))
     reload = _reload(ctx)
-    moves += [(cycle, direction) for cycle, _, direction in eqa_model.row_move_clocks(
-        _row_requests(ctx), ctx.events.cycles("tr_shift_ack"), inits, reload)]
+    rows = eqa_model.row_move_clocks(_row_requests(ctx), ctx.events.cycles("tr_shift_ack"),
+                                     inits, reload)
+    moves += [(cycle, direction) for cycle, _, direction in rows]
+    replacements = _firings(ctx) + [cycle for cycle, _, _ in rows]
     return eqdet_model.DelayTimeline(taps.cycles, mimo_model.unpack_taps(taps.fields["eqa_taps"]),
-                                     starts, moves, inits, ctx.start, reload)
+                                     starts, moves, inits, ctx.start, reload, replacements)
 
 
 def _tag_layout(p):
@@ -685,7 +688,8 @@ def check_fsync(ctx, report):
         curv, curv_valid = equalizer_delay.curv(cycle)
         return (int(ctx.config("ctl_symtime", cycle)), phi, cent,
                 signed_int(int(ctx.config("ctl_cd_applied", cycle)), p.DT_CD_W),
-                frequency(cycle), curv, curv_valid)
+                frequency(cycle), curv, curv_valid,
+                equalizer_delay.valid(cycle + fsync_model.CENT_DELAY))
     terms.k0 = fsync_model.k0_constant(p)
     stamps = model.timestamps(mimo.cycles, found, lane, tag_index, conj, lock_at, terms)
     recorded = ctx.events.of("fsync_ts_valid")

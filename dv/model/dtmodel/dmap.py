@@ -25,7 +25,8 @@ LEVEL_RESET = 126 * 64
 
 
 class Beat:
-    def __init__(self, cycle, data, count, sof=False, last=False, abort=False, timestamp=0):
+    def __init__(self, cycle, data, count, sof=False, last=False, abort=False, timestamp=0,
+                 stamped=False):
         self.cycle = cycle
         self.data = data
         self.count = count
@@ -33,6 +34,7 @@ class Beat:
         self.last = last
         self.abort = abort
         self.timestamp = timestamp
+        self.stamped = stamped
 
 
 class Dmap:
@@ -219,6 +221,8 @@ class Dmap:
         open_frame = False
         last_clock = -1
         word0_clock = None
+        # A timestamp belongs to the first marker position after it, sent or not
+        marker_before = None
         for beat_cycle, index, aligned_x, aligned_y in aligned:
             # Clock a of this aligned word (section 4.11.3)
             clock_a = beat_cycle - self.p.DT_LAT_DMAP
@@ -261,6 +265,14 @@ class Dmap:
             if index < self.train_words:
                 continue
             marker = index == self.train_words
+            stamped = False
+            timestamp = 0
+            if marker:
+                position = int(np.searchsorted(ts_cycles, beat_cycle - TS_LEAD, side="right")) - 1
+                stamped = position >= 0 and (marker_before is None
+                                             or ts_cycles[position] > marker_before - TS_LEAD)
+                timestamp = timestamps[position][1] if stamped else 0
+                marker_before = beat_cycle
             # A marker needs LLRs enabled since its own word 0 (section 4.11.6)
             since_word0 = word0_clock is not None and \
                 llr_enable.first_low(word0_clock - 1, clock_a) is None
@@ -281,13 +293,9 @@ class Dmap:
                 else:
                     data[pol, :len(slots), 0] = self.llr(picked.real, scale[pol][0])
                     data[pol, :len(slots), 1] = self.llr(picked.imag, scale[pol][0])
-            timestamp = 0
-            if marker:
-                position = int(np.searchsorted(ts_cycles, beat_cycle - TS_LEAD, side="right")) - 1
-                timestamp = timestamps[position][1] if position >= 0 else 0
             last = index == self.words - 1
             beats.append(Beat(beat_cycle, data, len(slots), sof=marker, last=last,
-                              timestamp=timestamp))
+                              timestamp=timestamp, stamped=stamped))
             if last:
                 open_frame = False
         if open_frame:
@@ -302,4 +310,5 @@ class Dmap:
     def tuser(self, beat):
         p = self.p
         return (int(beat.sof) << p.DT_TUSER_SOF) | (int(beat.abort) << p.DT_TUSER_ABORT) \
-            | (beat.count << p.DT_TUSER_CNT_LSB) | (beat.timestamp << p.DT_TUSER_TS_LSB)
+            | (beat.count << p.DT_TUSER_CNT_LSB) | (beat.timestamp << p.DT_TUSER_TS_LSB) \
+            | (int(beat.stamped) << p.DT_TUSER_TS_VALID)

@@ -19,6 +19,7 @@ DELAY_READY = 36
 DGD_READY   = 82
 DELAY_PIPE  = 17
 MOVE_STEP   = 512
+VALID_WAIT  = 4
 DGD_BLOCK   = 128
 DGD_SHOWN   = 83
 
@@ -198,16 +199,19 @@ def wrap_delay(value):
 class DelayTimeline:
     """eqa_delay by clock (section 4.7.11) from the tap bus, the engine's
     starts on dt_fsync's training words, the recentering moves and the
-    ctl_eq_init pulses of one stretch after reset.
+    ctl_eq_init pulses of one stretch after reset, and eqa_delay_valid.
 
     taps: (cycles, tap sets) of every bus change. starts: clocks at which a
     training word is on dt_fsync's output with ctl_eq_init low. moves:
     (clock of the tap move, direction). inits: ctl_eq_init clocks. reload:
     eqa_reload by clock, by default that of reset at first and of the
     ctl_eq_init pulses without a firing. A run started with it low is
-    unwrapped against the tracked delay."""
+    unwrapped against the tracked delay. replacements: clocks of the
+    singular firings and of the applied row moves, which with reset and
+    ctl_eq_init clear the valid bit."""
 
-    def __init__(self, taps_cycles, tap_sets, starts, moves, inits, first=0, reload=None):
+    def __init__(self, taps_cycles, tap_sets, starts, moves, inits, first=0, reload=None,
+                 replacements=()):
         self.taps_cycles = np.asarray(taps_cycles, dtype=np.int64)
         self.tap_sets = tap_sets
         step_at = {}
@@ -220,8 +224,10 @@ class DelayTimeline:
             from .eqa import reload_function
             reload = reload_function((), start_set, sorted(init_set), None, first)
 
+        replaced = set(int(clock) for clock in replacements)
+
         # Clocks at which anything happens, walked in order
-        events = sorted(set(step_at) | init_set | set(start_set)
+        events = sorted(set(step_at) | init_set | replaced | set(start_set)
                         | {clock + DELAY_READY for clock in start_set})
         d_now = s_mv = 0
         ready_at = None
@@ -230,8 +236,18 @@ class DelayTimeline:
         completed = []
         changes = [(first, 0)]
         self.results = []
+
+        # A result counts only if no replacement fell from VALID_WAIT clocks
+        # before its start to its ready clock
+        valid_now = run_ok = 0
+        last_replaced = first - 1 - VALID_WAIT
+        valid_changes = [(first, 0)]
         for clock in events:
             step = step_at.get(clock, 0)
+            if clock in init_set or clock in replaced:
+                valid_now = run_ok = 0
+                last_replaced = clock
+                valid_changes.append((clock + 1, 0))
             if clock in init_set:
                 d_now = s_mv = 0
                 ready_at = None
@@ -249,15 +265,21 @@ class DelayTimeline:
             if ready:
                 ready_at = None
                 completed.append((clock, bend))
+                if clock not in replaced:
+                    valid_now = run_ok
+                    valid_changes.append((clock + 1, valid_now))
             if starting:
                 result, bend = delay_and_curvature(self.bus_at(clock))
                 ready_at = clock + DELAY_READY
                 tracked = not reload(clock)
                 self.results.append((clock, result))
+                run_ok = int(clock not in replaced and clock > last_replaced + VALID_WAIT)
             s_mv, d_now = s_next, _signed(d_next, 16)
             changes.append((clock + 1, d_now))
         self.cycles = np.array([clock for clock, _ in changes], dtype=np.int64)
         self.values = [value for _, value in changes]
+        self.valid_cycles = np.array([clock for clock, _ in valid_changes], dtype=np.int64)
+        self.valid_values = [value for _, value in valid_changes]
         self.completed = completed
         self._curvature_timeline(completed, sorted(init_set), first)
 
@@ -303,3 +325,12 @@ class DelayTimeline:
     def __call__(self, clock):
         """eqa_delay at a clock: D_now of DELAY_PIPE clocks earlier."""
         return self.d_now(clock - DELAY_PIPE)
+
+    def valid_now(self, clock):
+        position = int(np.searchsorted(self.valid_cycles, clock, side="right")) - 1
+        return self.valid_values[position] if position >= 0 else 0
+
+    def valid(self, clock):
+        """eqa_delay_valid at a clock, the valid bit of D_now DELAY_PIPE
+        clocks earlier."""
+        return self.valid_now(clock - DELAY_PIPE)

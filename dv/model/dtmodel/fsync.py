@@ -373,11 +373,13 @@ class Fsync:
     # ---- Timestamp ------------------------------------------------------------------------
     def timestamps(self, cycles, found, lane, tag_index, conj, lock_at, terms):
         """terms: callable per clock returning (T, phi, cent, cd_applied, F,
-        curv, curv_valid).
+        curv, curv_valid, delay_valid), with cent and delay_valid taken
+        CENT_DELAY clocks after the clock.
 
         The timing term is the mean of phi - cent over the clocks since the
         previous stamp when that stamp came exactly one superframe earlier,
-        and the training word's own phi - cent otherwise (section 4.8.7).
+        and the training word's own phi - cent otherwise (section 4.8.7). A
+        training with either valid bit low is no stamp.
         """
         out = []
         k0 = terms.k0
@@ -388,8 +390,8 @@ class Fsync:
             cycle = int(cycle)
             if not (found[row] and tag_index[row] == 0 and lock_at(cycle)):
                 continue
-            symtime, phi, cent, cd_applied, freq, curv, curv_valid = terms(cycle)
-            if not curv_valid:
+            symtime, phi, cent, cd_applied, freq, curv, curv_valid, delay_valid = terms(cycle)
+            if not (curv_valid and delay_valid):
                 continue
             fo = -freq if conj[row] else freq
             m1 = cd_applied * fo

@@ -122,6 +122,7 @@ module dt_rx (
   wire                       eqa_shift_dir;
   wire [      DT_CENT_W-1:0] eqa_centroid;
   wire [      DT_CENT_W-1:0] eqa_delay;
+  wire                       eqa_delay_valid;
   wire [               15:0] eqa_curv;
   wire                       eqa_curv_valid;
   wire                       eqa_singular;
@@ -434,6 +435,7 @@ module dt_rx (
       .eqa_shift_dir (eqa_shift_dir),
       .eqa_centroid  (eqa_centroid),
       .eqa_delay     (eqa_delay),
+      .eqa_delay_valid(eqa_delay_valid),
       .eqa_curv      (eqa_curv),
       .eqa_curv_valid(eqa_curv_valid),
       .eqa_reload    (eqa_reload),
@@ -458,6 +460,7 @@ module dt_rx (
       .mimo_y          (mimo_y),
       .tr_phase        (tr_phase),
       .eqa_delay       (eqa_delay),
+      .eqa_delay_valid (eqa_delay_valid),
       .eqa_curv        (eqa_curv),
       .eqa_curv_valid  (eqa_curv_valid),
       .eqa_reload      (eqa_reload),

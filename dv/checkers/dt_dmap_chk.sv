@@ -14,7 +14,7 @@ module dt_dmap_chk #(
     input wire m_axis_tvalid,
     input wire m_axis_tready,
     input wire [2*P*4*5-1:0] m_axis_tdata,
-    input wire [2+$clog2(P)+1+48-1:0] m_axis_tuser,
+    input wire [3+$clog2(P)+1+48-1:0] m_axis_tuser,
     input wire m_axis_tlast,
     input wire ctl_drop_clear,
     input wire ctl_llr_en,
@@ -41,6 +41,7 @@ module dt_dmap_chk #(
   wire abort = m_axis_tuser[DT_TUSER_ABORT];
   wire [DT_CNT_W-1:0] count = m_axis_tuser[DT_TUSER_CNT_LSB+:DT_CNT_W];
   wire [DT_TS_W-1:0] stamp = m_axis_tuser[DT_TUSER_TS_LSB+:DT_TS_W];
+  wire stamped = m_axis_tuser[DT_TUSER_TS_VALID];
 
   // ==========================================================================
   // AXI4-Stream invariants
@@ -53,7 +54,9 @@ module dt_dmap_chk #(
       m_axis_tvalid && abort |-> m_axis_tlast && count == 0 && !sof && m_axis_tdata == 0);
 
   a_stamp_on_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !sof |-> stamp == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !(sof && stamped) |-> stamp == 0 && !(stamped && !sof));
+
 
   a_marker_closed :
   assert property (@(posedge clk) disable iff (!rst_n) age > 1 && m_axis_tvalid && sof |-> !$past(

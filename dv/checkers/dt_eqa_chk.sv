@@ -46,7 +46,8 @@ module dt_eqa_chk #(
     input logic                    eqa_shift_dir,
     input logic                    tr_shift_ack,
     input logic                    det_done,
-    input logic                    eqa_curv_valid
+    input logic                    eqa_curv_valid,
+    input logic                    eqa_delay_valid
 );
 
   localparam longint HINT_MAX = (64'sd1 <<< (HINT_W - 1)) - 1;
@@ -315,6 +316,23 @@ module dt_eqa_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $fell(eqa_curv_valid) |-> $past(ctl_eq_init));
 
+  // ==========================================================================
+  // Delay valid bit
+  // ==========================================================================
+  // The bit rises only with a result, and falls only 18 clocks after a
+  // replacement of the taps
+  a_delay_valid_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(eqa_delay_valid) |-> $past(det_done, 18));
+
+  a_delay_valid_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(eqa_delay_valid) |-> $past(ctl_eq_init || sing_fire || row_apply, 18));
+
+  a_delay_valid_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_eq_init || sing_fire || row_apply |-> ##18 !eqa_delay_valid);
+
 endmodule
 
 bind dt_eqa dt_eqa_chk #(
@@ -361,5 +379,6 @@ bind dt_eqa dt_eqa_chk #(
     .eqa_shift_dir(eqa_shift_dir),
     .tr_shift_ack (tr_shift_ack),
     .det_done     (det_done),
-    .eqa_curv_valid(eqa_curv_valid)
+    .eqa_curv_valid(eqa_curv_valid),
+    .eqa_delay_valid(eqa_delay_valid)
 );

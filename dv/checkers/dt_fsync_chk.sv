@@ -25,6 +25,7 @@ module dt_fsync_chk #(
     input logic                 fsync_ts_valid,
     input logic                 ts_take,
     input logic                 eqa_curv_valid,
+    input logic                 eqa_delay_valid,
     input logic                 eqa_reload,
     input logic                 fsync_found,
     input logic                 fsync_lock,
@@ -201,14 +202,15 @@ module dt_fsync_chk #(
   a_ts_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_ts_valid |=> !fsync_ts_valid);
 
-  // A stamp follows every training taken with the curvature valid, and no other
+  // A stamp follows every training taken with the curvature valid and the
+  // delay valid 14 clocks later, and no other
   a_ts_needs_curv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fsync_ts_valid |-> $past(ts_take && eqa_curv_valid, 17));
+      fsync_ts_valid |-> $past(ts_take && eqa_curv_valid, 17) && $past(eqa_delay_valid, 3));
 
   a_ts_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ts_take && eqa_curv_valid |-> ##17 fsync_ts_valid);
+      ts_take && eqa_curv_valid ##14 eqa_delay_valid |-> ##3 fsync_ts_valid);
 
 endmodule
 
@@ -236,6 +238,7 @@ bind dt_fsync dt_fsync_chk #(
     .fsync_ts_valid  (fsync_ts_valid),
     .ts_take         (ts_take),
     .eqa_curv_valid  (eqa_curv_valid),
+    .eqa_delay_valid (eqa_delay_valid),
     .eqa_reload      (eqa_reload),
     .fsync_found     (fsync_found),
     .fsync_lock      (fsync_lock),

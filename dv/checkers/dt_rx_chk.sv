@@ -60,6 +60,7 @@ module dt_rx_chk (
   wire                 beat_abort = m_axis_tuser[DT_TUSER_ABORT];
   wire [DT_CNT_W-1:0]  beat_count = m_axis_tuser[DT_TUSER_CNT_LSB+:DT_CNT_W];
   wire [DT_TS_W-1:0]   beat_ts = m_axis_tuser[DT_TUSER_TS_LSB+:DT_TS_W];
+  wire                 beat_stamped = m_axis_tuser[DT_TUSER_TS_VALID];
 
   wire                 fsync_tag_vld = fsync_tag[DT_TAG_VLD_BIT];
   wire [DT_WIDX_W-1:0] fsync_idx = fsync_tag[DT_TAG_IDX_LSB+:DT_WIDX_W];
@@ -117,8 +118,8 @@ module dt_rx_chk (
 
   timestamp_on_marker_only :
   assert property (@(posedge clk) disable iff (!dp_rst_n || !checking)
-      m_axis_tvalid && !beat_sof |-> beat_ts == '0)
-  else $error("timestamp %h on a beat without SOF", beat_ts);
+      m_axis_tvalid && !(beat_sof && beat_stamped) |-> beat_ts == '0 && !(beat_stamped && !beat_sof))
+  else $error("timestamp %h with TS_VALID %0d on SOF %0d", beat_ts, beat_stamped, beat_sof);
 
   // ==========================================================================
   // APB4 transfers

@@ -6,7 +6,7 @@ module dt_tb_sink #(
     parameter integer FRAME_LEN = 8192,
     parameter integer TRAIN_LEN = 64,
     parameter integer PILOT_GAP = 32,
-    parameter integer TUSER_W = 57
+    parameter integer TUSER_W = 58
 ) (
     input logic        clk,
     input logic        active,
@@ -79,6 +79,8 @@ module dt_tb_sink #(
   wire                sof = m_axis_tuser[DT_TUSER_SOF];
   wire                abort = m_axis_tuser[DT_TUSER_ABORT];
   wire [DT_CNT_W-1:0] count = m_axis_tuser[DT_TUSER_CNT_LSB+:DT_CNT_W];
+  wire                stamped = m_axis_tuser[DT_TUSER_TS_VALID];
+  wire [ DT_TS_W-1:0] stamp = m_axis_tuser[DT_TUSER_TS_LSB+:DT_TS_W];
 
   // A hard reset also resets the FEC side, so an open superframe is dropped
   // without an abort beat.
@@ -89,6 +91,12 @@ module dt_tb_sink #(
     end else if (active && m_axis_tvalid) begin
       beats++;
       if (!m_axis_tready) dropped++;
+
+      // Timestamp fields
+      if ((!sof || abort) && (stamped || stamp != 0))
+        report($sformatf("timestamp field %0d with TS_VALID %0d off a marker", stamp, stamped));
+      if (sof && !stamped && stamp != 0)
+        report($sformatf("marker without TS_VALID carries timestamp %0d", stamp));
 
       if (abort) begin
         aborts++;

@@ -212,7 +212,7 @@ def run(harness, name, rows, taps=None, resets=(), load=None, ack_delay=0, extra
         if not line.strip():
             continue
         fields = line.split()
-        assert len(fields) == 14, "unparsed output line: %r" % line
+        assert len(fields) == 15, "unparsed output line: %r" % line
         records.append(fields)
     assert len(records) == len(rows), "output rows %d for %d stimulus rows" % (
         len(records), len(rows))
@@ -1532,6 +1532,65 @@ def test_row_move_dropped_after_init(harness):
     for clock in (81, 151, 299):
         assert np.array_equal(taps[clock], spike), "a row move reached the spike at %d" % clock
     assert np.array_equal(taps[301], moved), "the move after the late start was not applied"
+
+
+# ---- Valid bit of the delay ---------------------------------------------------------
+def delay_valid_expected(count, rises, falls):
+    """eqa_delay_valid by clock from the clocks at which it rises and falls."""
+    expected = np.zeros(count, dtype=int)
+    events = sorted([(clock, 1) for clock in rises] + [(clock, 0) for clock in falls])
+    for clock, value in events:
+        expected[clock:] = value
+    return expected
+
+
+def test_delay_valid_after_singular_reload(harness):
+    """eqa_delay_valid rises 54 clocks after the first training, falls 18
+    clocks after the singular firing, stays low through the trainings of
+    the reload hold and rises 54 clocks after the first training after it,
+    as the valid bit of the dt_eqa section gives. The model's delay
+    timeline must agree."""
+    from dtmodel import eqdet
+
+    records, fire, before, inside, after, count = reload_scenario(harness)
+    valid = np.array([int(r[14]) for r in records])
+    expected = delay_valid_expected(count, [before + DELAY_LAT, after + DELAY_LAT], [fire + 18])
+    bad = np.flatnonzero(valid != expected)
+    assert bad.size == 0, "eqa_delay_valid differs at clocks %s: %s for %s" % (
+        bad[:6], valid[bad[:6]], expected[bad[:6]])
+    timeline = eqdet.DelayTimeline(np.arange(count), tap_rows(records), starts=[before, after],
+                                   moves=[], inits=[], first=0, replacements=[fire])
+    model = np.array([timeline.valid(clock) for clock in range(count)])
+    assert np.array_equal(model, expected), "the model's eqa_delay_valid differs"
+
+
+def test_delay_valid_after_init_and_row_move(harness):
+    """A ctl_eq_init aborts the first run, a start two clocks after it does
+    not count, a later start does, a row move clears the bit, a start three
+    clocks after the move does not count and a later one does. Expected
+    clocks follow the valid bit of the dt_eqa section, and the model's
+    delay timeline must agree."""
+    from dtmodel import eqdet
+
+    rng = np.random.default_rng(77)
+    count = 330
+    words_x, words_y = qpsk_channel(rng, count)
+    init = 40
+    rows = [(1, int(k == init), 0, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    move = 150
+    trains = [10, init + 2, 100, move + 3, 220]
+    records = run(harness, "delay_valid_init_move", rows, trains=trains, moves=[(move, 1, 0)])
+    taps = tap_rows(records)
+    assert np.array_equal(taps[move + 1][3, 2:], taps[move][3, :-2]), "Y row not moved"
+    valid = np.array([int(r[14]) for r in records])
+    expected = delay_valid_expected(count, [100 + DELAY_LAT, 220 + DELAY_LAT], [move + 18])
+    bad = np.flatnonzero(valid != expected)
+    assert bad.size == 0, "eqa_delay_valid differs at clocks %s: %s for %s" % (
+        bad[:6], valid[bad[:6]], expected[bad[:6]])
+    timeline = eqdet.DelayTimeline(np.arange(count), taps, starts=trains, moves=[(move, 0)],
+                                   inits=[init], first=0, replacements=[move])
+    model = np.array([timeline.valid(clock) for clock in range(count)])
+    assert np.array_equal(model, expected), "the model's eqa_delay_valid differs"
 
 
 # ============================================================================

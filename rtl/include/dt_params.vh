@@ -85,7 +85,8 @@ localparam integer DT_TUSER_SOF   = 0;
 localparam integer DT_TUSER_ABORT = 1;
 localparam integer DT_TUSER_CNT_LSB = 2;
 localparam integer DT_TUSER_TS_LSB  = 2 + DT_CNT_W;
-localparam integer DT_TUSER_W   = 2 + DT_CNT_W + DT_TS_W;
+localparam integer DT_TUSER_TS_VALID = 2 + DT_CNT_W + DT_TS_W;
+localparam integer DT_TUSER_W   = 3 + DT_CNT_W + DT_TS_W;
 
 // ---- Monitors ----------------------------------------------------------------------
 localparam integer DT_CNT16_W   = 16;

@@ -239,6 +239,7 @@ module dt_dmap (
 
   reg pk_valid;
   reg pk_first;
+  reg pk_marker;
   reg pk_last;
   reg [DT_CNT_W-1:0] pk_count;
   reg [DT_SYM_BUS_W-1:0] pk_x;
@@ -253,11 +254,12 @@ module dt_dmap (
   end
 
   always @(posedge clk) begin
-    pk_first <= al_index == FIRST_WORD && armed && ctl_llr_en;
-    pk_last  <= al_index == LAST_WORD;
-    pk_count <= has_pilot ? P[DT_CNT_W-1:0] - NS[DT_CNT_W-1:0] : P[DT_CNT_W-1:0];
-    pk_x     <= packed_x;
-    pk_y     <= packed_y;
+    pk_first  <= al_index == FIRST_WORD && armed && ctl_llr_en;
+    pk_marker <= al_index == FIRST_WORD;
+    pk_last   <= al_index == LAST_WORD;
+    pk_count  <= has_pilot ? P[DT_CNT_W-1:0] - NS[DT_CNT_W-1:0] : P[DT_CNT_W-1:0];
+    pk_x      <= packed_x;
+    pk_y      <= packed_y;
   end
 
   // ==========================================================================
@@ -266,6 +268,7 @@ module dt_dmap (
   // Flags of the word from packing to the beat
   reg [2:0] llr_valid;
   reg [2:0] llr_first;
+  reg [2:0] llr_marker;
   reg [2:0] llr_last;
   reg [2:0] llr_mod16;
   reg [DT_CNT_W-1:0] llr_count[0:2];
@@ -324,6 +327,7 @@ module dt_dmap (
 
   always @(posedge clk) begin
     llr_first    <= {llr_first[1:0], pk_first};
+    llr_marker   <= {llr_marker[1:0], pk_marker};
     llr_last     <= {llr_last[1:0], pk_last};
     llr_mod16    <= {llr_mod16[1:0], pk_mod16};
     llr_count[0] <= pk_count;
@@ -336,6 +340,7 @@ module dt_dmap (
   reg [DT_TDATA_W-1:0] beat_data_d[0:1];
   reg [1:0] beat_valid;
   reg [1:0] beat_first;
+  reg [1:0] beat_marker;
   reg [1:0] beat_last;
   reg [DT_CNT_W-1:0] beat_count[0:1];
 
@@ -382,6 +387,7 @@ module dt_dmap (
     beat_data_d[0] <= beat_data;
     beat_data_d[1] <= beat_data_d[0];
     beat_first     <= {beat_first[0], llr_first[2]};
+    beat_marker    <= {beat_marker[0], llr_marker[2]};
     beat_last      <= {beat_last[0], llr_last[2]};
     beat_count[0]  <= llr_count[2];
     beat_count[1]  <= beat_count[0];
@@ -400,6 +406,7 @@ module dt_dmap (
       .rst_n          (rst_n),
       .beat_valid     (beat_valid[1]),
       .beat_first     (beat_first[1]),
+      .beat_marker    (beat_marker[1]),
       .beat_last      (beat_last[1]),
       .beat_count     (beat_count[1]),
       .beat_data      (beat_data_d[1]),

@@ -6,6 +6,7 @@ module dt_dmap_out (
     rst_n,
     beat_valid,
     beat_first,
+    beat_marker,
     beat_last,
     beat_count,
     beat_data,
@@ -32,6 +33,7 @@ module dt_dmap_out (
   input wire rst_n;
   input wire beat_valid;
   input wire beat_first;
+  input wire beat_marker;
   input wire beat_last;
   input wire [DT_CNT_W-1:0] beat_count;
   input wire [DT_TDATA_W-1:0] beat_data;
@@ -51,13 +53,21 @@ module dt_dmap_out (
   // ==========================================================================
   // Timestamp of the latest training
   // ==========================================================================
+  // A timestamp belongs to the first marker after it. Every marker uses it
+  // up, sent or not, so a superframe whose training gave none is never sent
+  // with the one before.
   reg [DT_TS_W-1:0] timestamp;
+  reg               fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timestamp <= {DT_TS_W{1'b0}};
+      fresh     <= 1'b0;
     end else if (fsync_ts_valid) begin
       timestamp <= fsync_ts;
+      fresh     <= 1'b1;
+    end else if (beat_valid && beat_marker) begin
+      fresh <= 1'b0;
     end
   end
 
@@ -78,7 +88,10 @@ module dt_dmap_out (
     end else if (send) begin
       user_next[DT_TUSER_SOF] = start;
       user_next[DT_TUSER_CNT_LSB+:DT_CNT_W] = beat_count;
-      if (start) user_next[DT_TUSER_TS_LSB+:DT_TS_W] = timestamp;
+      if (start && fresh) begin
+        user_next[DT_TUSER_TS_LSB+:DT_TS_W] = timestamp;
+        user_next[DT_TUSER_TS_VALID] = 1'b1;
+      end
     end
   end
 

@@ -37,6 +37,7 @@ module dt_eqa (
     eqa_shift_dir,
     eqa_centroid,
     eqa_delay,
+    eqa_delay_valid,
     eqa_curv,
     eqa_curv_valid,
     eqa_reload,
@@ -89,6 +90,7 @@ module dt_eqa (
   output wire eqa_shift_dir;
   output wire [DT_CENT_W-1:0] eqa_centroid;
   output wire [DT_CENT_W-1:0] eqa_delay;
+  output wire eqa_delay_valid;
   output reg [DT_EQD_Z_W-1:0] eqa_curv;
   output reg eqa_curv_valid;
   output reg eqa_reload;
@@ -684,6 +686,45 @@ module dt_eqa (
   end
 
   assign eqa_delay = delay_line[DT_EQA_DLY_LAG-1];
+
+  // ==========================================================================
+  // Valid bit of the delay
+  // ==========================================================================
+  // A result counts only if the run started on a training filtered with
+  // the taps after the last replacement and none fell before it was ready.
+  // The reload hold keeps starts well clear of a firing.
+  wire                      replace = sing_fire | row_apply;
+
+  reg                       valid_now;
+  reg                       run_ok;
+  reg  [               2:0] valid_wait;
+  reg  [DT_EQA_DLY_LAG-1:0] valid_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_now  <= 1'b0;
+      run_ok     <= 1'b0;
+      valid_wait <= 3'd0;
+    end else if (ctl_eq_init | replace) begin
+      valid_now  <= 1'b0;
+      run_ok     <= 1'b0;
+      valid_wait <= INIT_WAIT[2:0];
+    end else begin
+      if (valid_wait != 3'd0) valid_wait <= valid_wait - 1'b1;
+      if (det_start & ~det_busy) run_ok <= (valid_wait == 3'd0);
+      if (det_done) valid_now <= run_ok;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_line <= {DT_EQA_DLY_LAG{1'b0}};
+    end else begin
+      valid_line <= {valid_line[DT_EQA_DLY_LAG-2:0], valid_now};
+    end
+  end
+
+  assign eqa_delay_valid = valid_line[DT_EQA_DLY_LAG-1];
 
   // ==========================================================================
   // Curvature filter

@@ -9,6 +9,7 @@ module dt_fsync (
     mimo_y,
     tr_phase,
     eqa_delay,
+    eqa_delay_valid,
     eqa_curv,
     eqa_curv_valid,
     eqa_reload,
@@ -52,6 +53,7 @@ module dt_fsync (
   input wire [DT_SYM_BUS_W-1:0] mimo_y;
   input wire [DT_TPHASE_W-1:0] tr_phase;
   input wire [DT_CENT_W-1:0] eqa_delay;
+  input wire eqa_delay_valid;
   input wire [15:0] eqa_curv;
   input wire eqa_curv_valid;
   input wire eqa_reload;
@@ -411,20 +413,21 @@ module dt_fsync (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_ts (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ts_take       (ts_take),
-      .ts_lane       (cand_lane),
-      .ts_conj       (conj),
-      .ctl_symtime   (ctl_symtime),
-      .tr_phase      (tr_phase),
-      .eqa_delay     (eqa_delay),
-      .eqa_curv      (eqa_curv),
-      .eqa_curv_valid(eqa_curv_valid),
-      .ctl_cd_applied(ctl_cd_applied),
-      .foe_nco_freq  (foe_nco_freq),
-      .fsync_ts      (fsync_ts),
-      .fsync_ts_valid(fsync_ts_valid)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ts_take        (ts_take),
+      .ts_lane        (cand_lane),
+      .ts_conj        (conj),
+      .ctl_symtime    (ctl_symtime),
+      .tr_phase       (tr_phase),
+      .eqa_delay      (eqa_delay),
+      .eqa_delay_valid(eqa_delay_valid),
+      .eqa_curv       (eqa_curv),
+      .eqa_curv_valid (eqa_curv_valid),
+      .ctl_cd_applied (ctl_cd_applied),
+      .foe_nco_freq   (foe_nco_freq),
+      .fsync_ts       (fsync_ts),
+      .fsync_ts_valid (fsync_ts_valid)
   );
 
 endmodule

@@ -10,6 +10,7 @@ module dt_fsync_ts (
     ctl_symtime,
     tr_phase,
     eqa_delay,
+    eqa_delay_valid,
     eqa_curv,
     eqa_curv_valid,
     ctl_cd_applied,
@@ -31,6 +32,7 @@ module dt_fsync_ts (
   input wire [DT_TIME_W-1:0] ctl_symtime;
   input wire [DT_TPHASE_W-1:0] tr_phase;
   input wire [DT_CENT_W-1:0] eqa_delay;
+  input wire eqa_delay_valid;
   input wire [15:0] eqa_curv;
   input wire eqa_curv_valid;
   input wire [DT_CD_W-1:0] ctl_cd_applied;
@@ -90,9 +92,12 @@ module dt_fsync_ts (
 
   wire signed [       FO_W-1:0] freq_ext = {foe_nco_freq[DT_NCO_W-1], foe_nco_freq};
 
-  // A training is a timestamp only once the curvature holds a result, so
-  // a withheld one neither closes the average nor shows on the output
+  // A training is a timestamp only once the curvature holds a result and
+  // the delay describes the taps that filtered it, so a withheld one
+  // neither closes the average nor shows on the output. The delay's bit is
+  // read with the delay itself, at the close.
   wire take = ts_take & eqa_curv_valid;
+  wire close;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +109,7 @@ module dt_fsync_ts (
       cap_freq  <= {FO_W{1'b0}};
       cap_curv  <= 16'sd0;
     end else begin
-      pend <= {pend[PIPE-2:0], take};
+      pend <= {pend[PIPE-2:DT_FS_CENT_DLY], close, pend[DT_FS_CENT_DLY-2:0], take};
       if (take) begin
         cap_time  <= ctl_symtime;
         cap_lane  <= ts_lane;
@@ -128,7 +133,7 @@ module dt_fsync_ts (
   reg avg_full_q;
   reg signed [D_W-1:0] inst_q;
 
-  wire close = pend[DT_FS_CENT_DLY-1];
+  assign close = pend[DT_FS_CENT_DLY-1] & eqa_delay_valid;
   wire signed [SUM_W-1:0] old_phase = {
     {(SUM_W - DT_TPHASE_W) {phase_line[PHASE_DLY*DT_TPHASE_W-1]}},
     phase_line[(PHASE_DLY-1)*DT_TPHASE_W+:DT_TPHASE_W]

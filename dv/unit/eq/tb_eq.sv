@@ -28,6 +28,7 @@ module tb_eq;
   logic [               15:0] eqa_curv;
   logic                       eqa_curv_valid;
   logic                       eqa_reload;
+  logic                       eqa_delay_valid;
   logic                       eqa_singular;
   logic [     DT_CNT16_W-1:0] eqa_err_power;
   logic [     DT_CNT16_W-1:0] eqa_out_power;
@@ -129,6 +130,7 @@ module tb_eq;
       .eqa_curv      (eqa_curv),
       .eqa_curv_valid(eqa_curv_valid),
       .eqa_reload    (eqa_reload),
+      .eqa_delay_valid(eqa_delay_valid),
       .eqa_singular  (eqa_singular),
       .eqa_err_power (eqa_err_power),
       .eqa_out_power (eqa_out_power)
@@ -287,9 +289,9 @@ module tb_eq;
         if ($feof(stim_fd)) break;
         $fatal(1, "bad stimulus line at clock %0d", cycle);
       end
-      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d %0d %0d %h %h %h %0d\n", cycle, mimo_valid,
+      $fwrite(out_fd, "%0d %0d %h %h %h %h %h %0d %0d %0d %h %h %h %0d %0d\n", cycle, mimo_valid,
               mimo_x, mimo_y, eqa_taps, eqa_centroid, eqa_err_power, eqa_singular, eqa_shift_req,
-              eqa_shift_dir, eqa_out_power, eqa_delay, eqa_curv, eqa_curv_valid);
+              eqa_shift_dir, eqa_out_power, eqa_delay, eqa_curv, eqa_curv_valid, eqa_delay_valid);
       if (eqa_shift_req && ack_delay > 0) ack_row = cycle + ack_delay;
       tr_shift_ack = (cycle == ack_row);
       // The bound checks compare each clock with the one before, so they are

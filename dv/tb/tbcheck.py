@@ -51,7 +51,7 @@ class Sizes:
 
     @property
     def tuser_w(self):
-        return 2 + self.cnt_w + 48
+        return 3 + self.cnt_w + 48
 
     @property
     def tdata_w(self):
@@ -288,8 +288,13 @@ def tuser_fields(tuser, sizes):
     sof = tuser & 1
     abort = (tuser >> 1) & 1
     count = (tuser >> 2) & ((1 << sizes.cnt_w) - 1)
-    stamp = tuser >> (2 + sizes.cnt_w)
+    stamp = (tuser >> (2 + sizes.cnt_w)) & ((1 << 48) - 1)
     return sof, abort, count, stamp
+
+
+def tuser_stamped(tuser, sizes):
+    """TS_VALID: the marker carries the timestamp of its own training."""
+    return (tuser >> (2 + sizes.cnt_w + 48)) & 1
 
 
 def beat_llrs(beats, sizes):
@@ -311,6 +316,7 @@ class Superframe:
     stamp: int
     beats: list
     complete: bool
+    stamped: int = 1
 
 
 def superframes(beats, sizes):
@@ -327,7 +333,7 @@ def superframes(beats, sizes):
         if sof:
             if current is not None:
                 frames.append(current)
-            current = Superframe(beat.cycle, stamp, [], False)
+            current = Superframe(beat.cycle, stamp, [], False, tuser_stamped(beat.tuser, sizes))
         if current is None:
             continue
         current.beats.append(beat)
@@ -417,13 +423,18 @@ def time_base_offset(rec_dir, P):
 
 
 def timestamp_errors(frames, matched, truth, offset):
-    """Marker timestamp minus the true arrival, in 1/64 symbol.
+    """Marker timestamp minus the true arrival, in 1/64 symbol, for every
+    superframe whose marker has TS_VALID set. A superframe without it carries
+    no timestamp and gives no error, so a caller that needs a stamp on every
+    superframe must compare the count.
 
     Receive-grid sample s sits at symbol time s/2 on the counter, so the true
     arrival is 64 * (position / 2 + offset).
     """
     errors = []
     for frame, (_, index, _) in zip(frames, matched):
+        if not frame.stamped:
+            continue
         expected = 64.0 * (truth[index] / 2.0 + offset)
         difference = (frame.stamp - expected + 2.0 ** 47) % 2.0 ** 48 - 2.0 ** 47
         errors.append(difference)

@@ -2860,6 +2860,32 @@ table.
      - the model's ``D_now`` on the same rows, and ``eqa_reload`` after
        reset, ``ctl_eq_init`` and a firing
      - model only
+   * - ``test_eq_unit.py::test_delay_valid_after_singular_reload``
+     - the dt_eqa harness at ``P = 8``, nearly parallel rows that fire the
+       detector, with trainings before the firing, inside the reload hold
+       and after it
+     - ``eqa_delay_valid`` on every clock against the clocks of the Design
+       Specification, section 4.7.11, and against the model
+   * - ``test_eq_unit.py::test_delay_valid_after_init_and_row_move``
+     - the dt_eqa harness at ``P = 8``, a ``ctl_eq_init`` that aborts a
+       run, trainings 2 clocks after the pulse and 3 clocks after a row
+       move, and later trainings
+     - as above
+   * - ``test_model_units.py::test_delay_valid_follows_replacements``,
+       ``test_timestamp_withheld_on_delay_valid``
+     - the model's valid bit against a clock-by-clock reading of its rules
+       over ten sets of replacements, and the timestamps of a run whose
+       valid bit is low over two trainings
+     - model only
+   * - ``test_top_release.py::test_timestamp_after_singular_frame_lock``
+       (sweep)
+     - DP-QPSK without noise, CD_SET 0, a static Jones rotation of 2.14 rad
+       with a phase of 2.86 rad, I and Q exchanged on both polarizations,
+       carrier phase 0.108 rad and the Y polarization turned by a further
+       2.262 rad, seeds 5301, 5303 and 5304, each with a singular
+       reinitialization in FRAME_LOCK
+     - every stamp delivered within 2/64 symbol, at least three of the six
+       superframes after lock stamped
 
 ``make ts-split`` runs the seven ``P = 16`` cases and splits every stamp
 that the model takes in their records into the terms of the Design

@@ -2885,7 +2885,8 @@ table.
        2.262 rad, seeds 5301, 5303 and 5304, each with a singular
        reinitialization in FRAME_LOCK
      - every stamp delivered within 2/64 symbol, at least three of the six
-       superframes after lock stamped
+       superframes after lock stamped. Kept as an expected failure, because
+       it has not run on a product build with ``eqa_delay_valid``
 
 ``make ts-split`` runs the seven ``P = 16`` cases and splits every stamp
 that the model takes in their records into the terms of the Design
@@ -5215,8 +5216,9 @@ with -2.5 GHz (3.55/64) and over ten re-acquisitions (2.30/64 over 32
 stamps), the PDL singularity case, the rail recovery at both signs and the
 acquisition seed above. The DP-QPSK penalty on the requirements' channel
 is 0.36 dB with an RMS phase error of 9.88/1024 symbol. The later
-commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule and
-the miss count of dt_ctl (Design Review, section 13) were not run at
+commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule,
+the miss count of dt_ctl (Design Review, section 13) and the valid bit of
+the equalizer delay (Design Review, section 14) were not run at
 ``P = 64``. The paragraphs below record the earlier product build.
 
 The product build of commit ``25341c9``, whose RTL, testbench and
@@ -6401,6 +6403,21 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* No ``P = 16`` or ``P = 64`` run of this design sees a singular
+  reinitialization in FRAME_LOCK, so the withheld stamps of the Design
+  Specification, section 4.8.7, are checked only in the dt_eqa harness
+  (``test_eq_unit.py::test_delay_valid_after_singular_reload`` and
+  ``test_delay_valid_after_init_and_row_move``) and in the model tests. The
+  channel of
+  ``test_timestamp_after_singular_frame_lock`` at ``P = 16``, outside any
+  make target, gave no firing on seeds 5301, 5303 and 5304 (stamps within
+  1.23/64 symbol, every marker with TS_VALID), and the ``P = 64`` test has
+  not run on a product build with the valid bit.
+
+* A singular reinitialization in FRAME_LOCK after the quadrant has been
+  sent that reloads the Y row one symbol off waits for T7 and fails there
+  (Design Review, section 14, row 88).
 
 * At ``P = 16`` the RMS phase error of ``test_rms_phase_error_loop_80ppm``
   over its window after lock depends on the noise realization by about as

@@ -2860,6 +2860,33 @@ table.
      - the model's ``D_now`` on the same rows, and ``eqa_reload`` after
        reset, ``ctl_eq_init`` and a firing
      - model only
+   * - ``test_eq_unit.py::test_delay_valid_after_singular_reload``
+     - the dt_eqa harness at ``P = 8``, nearly parallel rows that fire the
+       detector, with trainings before the firing, inside the reload hold
+       and after it
+     - ``eqa_delay_valid`` on every clock against the clocks of the Design
+       Specification, section 4.7.11, and against the model
+   * - ``test_eq_unit.py::test_delay_valid_after_init_and_row_move``
+     - the dt_eqa harness at ``P = 8``, a ``ctl_eq_init`` that aborts a
+       run, trainings 2 clocks after the pulse and 3 clocks after a row
+       move, and later trainings
+     - as above
+   * - ``test_model_units.py::test_delay_valid_follows_replacements``,
+       ``test_timestamp_withheld_on_delay_valid``
+     - the model's valid bit against a clock-by-clock reading of its rules
+       over ten sets of replacements, and the timestamps of a run whose
+       valid bit is low over two trainings
+     - model only
+   * - ``test_top_release.py::test_timestamp_after_singular_frame_lock``
+       (sweep)
+     - DP-QPSK without noise, CD_SET 0, a static Jones rotation of 2.14 rad
+       with a phase of 2.86 rad, I and Q exchanged on both polarizations,
+       carrier phase 0.108 rad and the Y polarization turned by a further
+       2.262 rad, seeds 5301, 5303 and 5304, each with a singular
+       reinitialization in FRAME_LOCK
+     - every stamp delivered within 2/64 symbol, at least three of the six
+       superframes after lock stamped. Kept as an expected failure, because
+       it has not run on a product build with ``eqa_delay_valid``
 
 ``make ts-split`` runs the seven ``P = 16`` cases and splits every stamp
 that the model takes in their records into the terms of the Design
@@ -5203,8 +5230,9 @@ with -2.5 GHz (3.55/64) and over ten re-acquisitions (2.30/64 over 32
 stamps), the PDL singularity case, the rail recovery at both signs and the
 acquisition seed above. The DP-QPSK penalty on the requirements' channel
 is 0.36 dB with an RMS phase error of 9.88/1024 symbol. The later
-commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule and
-the miss count of dt_ctl (Design Review, section 13) were not run at
+commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule,
+the miss count of dt_ctl (Design Review, section 13) and the valid bit of
+the equalizer delay (Design Review, section 14) were not run at
 ``P = 64``. The paragraphs below record the earlier product build.
 
 The RDE step of 6 was tried on the product build of commit ``7abdb76``
@@ -6440,6 +6468,20 @@ The weaknesses below were found by analysis or review and are not fixed.
   against its delay when every region decision is right. dt_cpr's lock
   range of 0.88 to 1.05 was measured at 12.7 dB, and no DP-16QAM run at
   high SNR has been made at ``P = 64`` (Design Review, row 89).
+* No ``P = 16`` or ``P = 64`` run of this design sees a singular
+  reinitialization in FRAME_LOCK, so the withheld stamps of the Design
+  Specification, section 4.8.7, are checked only in the dt_eqa harness
+  (``test_eq_unit.py::test_delay_valid_after_singular_reload`` and
+  ``test_delay_valid_after_init_and_row_move``) and in the model tests. The
+  channel of
+  ``test_timestamp_after_singular_frame_lock`` at ``P = 16``, outside any
+  make target, gave no firing on seeds 5301, 5303 and 5304 (stamps within
+  1.23/64 symbol, every marker with TS_VALID), and the ``P = 64`` test has
+  not run on a product build with the valid bit.
+
+* A singular reinitialization in FRAME_LOCK after the quadrant has been
+  sent that reloads the Y row one symbol off waits for T7 and fails there
+  (Design Review, section 14, row 88).
 
 * At ``P = 16`` the RMS phase error of ``test_rms_phase_error_loop_80ppm``
   over its window after lock depends on the noise realization by about as

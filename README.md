@@ -39,10 +39,10 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
 | dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
-| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase, withheld until the equalizer delay is measured on replaced taps |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
-| dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers, abort beats and drop counting |
+| dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers that flag a timestamp of their own training, abort beats and drop counting |
 | dt_ctl | APB4 register file, acquisition sequencer (CD scan, timing, CMA, RDE entered only at the expected output power, frame search, coarse offset, pilot PLL, carrier, DD, frame lock) with per-state timeouts, loss-of-lock causes and re-acquisition, soft-reset handshake, SNR, pilot error, CD, DGD and frequency-offset monitors, 4 KiB snapshot with a loss-of-lock trigger |
 
 The register header for software is `sw/dt_regs.h`.
@@ -83,8 +83,9 @@ rows come from `make acq` and `make sweep` on the product build of commit
 `14fac20` (the sweep ran 61 passed, 11 failed, 4 expected failures and 5
 unexpected passes in 31 minutes with three jobs). Later commits add the
 unwrap of the equalizer delay and the `eqa_reload` rule of dt_eqa and the
-miss count of dt_ctl (Design Review, section 13), and the `P = 64` runs were
-not repeated on them. The other rows are `P = 16` runs (the product frame
+miss count of dt_ctl (Design Review, section 13), and the valid bit of the
+equalizer delay with the TS_VALID bit of the marker (Design Review, section
+14). The `P = 64` runs were not repeated on them. The other rows are `P = 16` runs (the product frame
 of 8,192 symbols, DP-QPSK at an Es/N0 of about 10 dB per polarization, DD
 in lock, unless stated) from `make test` and `make test-full` on earlier
 commits of this design, as the Verification Plan, section 8.9, records. At
@@ -191,6 +192,7 @@ detail, the figures and the reasons.
 - Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16` (and up to 13.16/64 at `P = 64` in runs outside any make target), with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
+- Timing: `test_timestamp_after_singular_frame_lock` (`P = 64`, a singular reinitialization in FRAME_LOCK) is kept as an expected failure, because it has not run on a product build with the valid bit of the equalizer delay, and no `P = 16` run sees such a firing (section 12.4).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` the RDE step of 6 holds the output amplitude, but in runs with RDE_MU 6 written on the build of the previous reset, outside any make target, two of six seeds of the reset configuration did not lock (4621 reached no frame lock, 4625 failed in PLL after a 4,128-clock frame search), and the new reset value has not run at `P = 64` (section 12.2).

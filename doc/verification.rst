@@ -5232,7 +5232,7 @@ acquisition seed above. The DP-QPSK penalty on the requirements' channel
 is 0.36 dB with an RMS phase error of 9.88/1024 symbol. The later
 commits of the unwrap of the equalizer delay, the ``eqa_reload`` rule,
 the miss count of dt_ctl (Design Review, section 13) and the valid bit of
-the equalizer delay (Design Review, section 14) were not run at
+the equalizer delay (Design Review, section 15) were not run at
 ``P = 64``. The paragraphs below record the earlier product build.
 
 The RDE step of 6 was tried on the product build of commit ``7abdb76``
@@ -6481,7 +6481,7 @@ The weaknesses below were found by analysis or review and are not fixed.
 
 * A singular reinitialization in FRAME_LOCK after the quadrant has been
   sent that reloads the Y row one symbol off waits for T7 and fails there
-  (Design Review, section 14, row 88).
+  (Design Review, section 15, row 95).
 
 * At ``P = 16`` the RMS phase error of ``test_rms_phase_error_loop_80ppm``
   over its window after lock depends on the noise realization by about as

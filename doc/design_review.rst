@@ -1197,3 +1197,86 @@ after the review, and the fixes were not reviewed again.
      - Section 4.8.6 says that such a training usually fails, with 7.2% at
        10 dB and 3.0% at 13 dB passing.
      - ``test_model_lag.py::test_slip_in_training_usually_fails``
+
+14 Review of the lag check at the search
+========================================
+
+The lag check at the search check of dt_fsync, which moves a lagged row and
+holds FRAME_SRCH until both polarizations are on time, was reviewed before
+its RTL by one fresh reviewer. The reviewer read the requirements and the
+changed sections 4.8.1 to 4.8.9 and 4.12.3 of the Design Specification
+only, without sections 4.7.9 and 4.7.11, the model, the tests or the RTL,
+and it recomputed the thresholds, margins, timing, move count and
+sequencer bound. Its findings are listed in the following table. Rows 86,
+88, 90, 91 and 92 were fixed in the specification and the model after the
+review, and the fixes were not reviewed again. Row 86 had also been found
+in the model before the review reported it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 86
+     - The search check works on dt_mimo's outputs before the exchange, so
+       the row of a lagged output is the output itself. The rule of the
+       check at dt_cpr's output (``o xor swap``) would move the on-time row
+       under a swap and leave the pair two symbols apart.
+     - high
+     - Section 4.8.5 gives ``fsync_move_row`` as the lagged output itself.
+     - ``test_model_lag.py::test_search_check_moves_the_lagged_row`` (both
+       swaps)
+   * - 87
+     - A frame with one output a symbol off passes the joint threshold on
+       only part of its trainings, so it is found late or lost.
+     - medium
+     - Not changed. Section 4.8.9 gives the measured share (64% to 80% of
+       trainings at 10 and 13 dB). A hit on the best lag of each output
+       would remove the loss and has not been designed.
+     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``
+   * - 88
+     - The margin table stopped at 0.06 turn per symbol, short of the
+       2.5 GHz offset range (0.0977 turn per symbol).
+     - medium
+     - The figures were measured again up to 0.0977 turn per symbol. The
+       margins are 0.14 and 0.24 over the whole range.
+     - ``test_model_lag.py::test_search_lag_margins``
+   * - 89
+     - With the 16-symbol training the right lag and a lag one off
+       overlap, so an aligned pair can be judged lagged and a row moved.
+     - low
+     - Not changed in the design. Section 4.8.9 gives 10 of 300 aligned
+       pairs not found aligned and 2 of 300 moved at 10 dB, DP-QPSK. The
+       case is an expected failure.
+     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``
+       (``p4_t16_qpsk_10db``, expected failure)
+   * - 90
+     - The window of start lane -1 seemed to lie outside the history of
+       ``D + 1`` words.
+     - low
+     - Section 4.8.4 states that the history holds the sector of every
+       symbol taken against the symbol before it, so the window starts
+       with lane 0 of the candidate word.
+     - text
+   * - 91
+     - Figures did not follow from their formulas: 9 instead of 8 for the
+       product's check order, ``DT_LAT_CPR`` of 21 at ``P = 4`` without
+       its pilot gap, a random score of about 80 instead of 96 at
+       ``TRAIN_LEN = 16``, and a search check "10 to 15 clocks" after the
+       training word that does not hold at ``P = 4`` with the 64-symbol
+       training.
+     - low
+     - Section 4.8.6 gives a table of both sides per build, section 4.8.4
+       gives 96, and section 4.12.3 gives ``D + 4 + log2(P)``.
+     - text
+   * - 92
+     - Section 4.12.3 said that the check of FRAME_LOCK finds a lag only
+       when it appeared after the search check, which misses a lag that
+       the search check could not move.
+     - low
+     - Section 4.12.3 names both cases.
+     - text

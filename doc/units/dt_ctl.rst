@@ -130,8 +130,8 @@ except for those that left dt_cpr before the correction took effect.
 Before it sends the quadrant, dt_fsync checks again in FRAME_LOCK that both
 polarizations carry the training where the frame puts it (dt_fsync,
 section 4.8.6). This check finds a polarization a symbol off only when the
-lag appeared after the search check of the last training before
-``ctl_quad_en`` rose. dt_eqa then moves that filter row by one symbol, and
+lag appeared after ``ctl_quad_en`` rose or when the search check could not
+move it (``eqa_reload`` high, or both moves spent). dt_eqa then moves that filter row by one symbol, and
 the check repeats at the next training. FRAME_LOCK then
 takes up to one superframe until the first training with ``ctl_quad_en``,
 one for each of at most two moves, one until the quadrant is sent and one
@@ -229,8 +229,8 @@ is zero in every other clock. dt_fsync adds one for each training that
 fails in lock, whichever of its checks fail, a polarization found off lag 0
 included (dt_fsync, section 4.8.5), so MISS_LIMIT counts trainings. The
 count opens in FRAME_LOCK because the training whose stamp enters LOCKED
-makes its search check 10 to 15 clocks after its training word and its
-stamp 17 clocks after it (dt_fsync, section 4.8.8), and a miss of that
+makes its search check ``D + 4 + log2(P)`` clocks after its training word
+and its stamp 17 clocks after it (dt_fsync, section 4.8.8), and a miss of that
 training would otherwise never be counted. ``fsync_miss_count`` is zero
 when ``fsync_lock`` first rises in an attempt, so the two counts agree and
 a MISS_LIMIT of 255 can be reached. The slip count is zero in the first

@@ -209,7 +209,7 @@ which is ``M_h >= 3595`` for the product and ``M_h >= 150`` for
 be pushed into a wrong sector. For a random window the mean square of ``Z``
 is ``TRAIN_LEN - 1`` times its noise-free square, so one hypothesis scores
 about ``1.13*sqrt(TRAIN_LEN - 1)*(sqrt(E_X) + sqrt(E_Y))``, with ``E_X`` and
-``E_Y`` the two terms of ``E``. This is about 960 for the product and 80
+``E_Y`` the two terms of ``E``. This is about 960 for the product and 96
 for ``TRAIN_LEN = 16``. At the small size random windows pass often enough
 that the three hits at one offset do most of the rejection.
 
@@ -225,9 +225,12 @@ largest ``M_h``. Ties go to the lower lane and then to the lower ``h``.
 
 For the lag check of section 4.8.5 the search also correlates each output
 at start lanes -1 and ``P`` of the candidate word, which are the last lane
-of the word before it and lane 0 of the word after it. The history of
-``D + 1`` words holds both windows, because ``P`` divides ``TRAIN_LEN`` in
-every build and so ``D * P = TRAIN_LEN``. Only the correlations are added
+of the word before it and lane 0 of the word after it. The history holds
+the sector ``p[m]`` of every symbol of the last ``D + 1`` words, each
+taken against the symbol before it. The window of lane -1 uses ``p`` from
+lane 0 of the candidate word on, and the window of lane ``P`` ends with the
+last lane of the newest word, because ``P`` divides ``TRAIN_LEN`` in every
+build and so ``D * P = TRAIN_LEN``. Only the correlations are added
 for these two lanes, and they take no part in the best candidate or the
 hits.
 
@@ -256,8 +259,8 @@ clears the run of misses. A fail adds one to the run, and the third
 consecutive fail clears ``found``, ``lock``, the quadrant state and the
 move count of section 4.8.6 and returns to SCAN.
 
-**Lag check.** The search check that sets ``found``, and every search
-check in FOUND while ``ctl_quad_en`` is low, also finds the lag of each
+**Lag check.** While ``ctl_quad_en`` is low, the search check that sets
+``found`` and every search check in FOUND also find the lag of each
 output. For output ``o`` let ``M_o(l)`` be the metric of its own
 correlation under ``hf`` (the term ``Mx`` or ``My`` of the hypothesis table
 of section 4.8.4) at start lane ``Lf + l`` of the checked word, for
@@ -290,7 +293,8 @@ the threshold (``make test``,
 ``test_model_lag.py::test_search_lag_margins``). Each row holds 100
 trainings at ``P = 64`` and 200 at the other sizes, each with one output a
 symbol early or late and the other on time, a random start lane, hypothesis
-and carrier phase, and a frequency offset of up to 0.06 turn per symbol.
+and carrier phase, and a frequency offset of up to 0.0977 turn per symbol
+(2.5 GHz, the edge of the offset range).
 The Es/N0 is that of the data, and 16QAM trainings lie on the outer corner
 points. The columns give the smallest metric at the right lag and the
 largest at a lag one off, both over ``E_s``, and the outputs for which the
@@ -299,37 +303,39 @@ rule gives the wrong lag or no match.
 ==== ========== ======= ======== ========== ========== ==========
 P    TRAIN_LEN  format  Es/N0    right lag  one off    wrong
 ==== ========== ======= ======== ========== ========== ==========
-64   64         QPSK    none     1.000      0.371      0 of 200
-64   64         QPSK    13 dB    0.944      0.452      0 of 200
-64   64         QPSK    10 dB    0.874      0.423      0 of 200
+64   64         QPSK    none     0.991      0.396      0 of 200
+64   64         QPSK    13 dB    0.869      0.434      0 of 200
+64   64         QPSK    10 dB    0.893      0.454      0 of 200
 64   64         16QAM   none     1.000      0.371      0 of 200
-64   64         16QAM   13 dB    0.976      0.410      0 of 200
-64   64         16QAM   10 dB    0.943      0.471      0 of 200
-16   64         QPSK    none     1.000      0.371      0 of 400
-16   64         QPSK    13 dB    0.943      0.406      0 of 400
-16   64         QPSK    10 dB    0.838      0.454      0 of 400
-16   64         16QAM   none     1.000      0.371      0 of 400
-16   64         16QAM   13 dB    0.963      0.395      0 of 400
-16   64         16QAM   10 dB    0.904      0.425      0 of 400
+64   64         16QAM   13 dB    0.921      0.432      0 of 200
+64   64         16QAM   10 dB    0.888      0.452      0 of 200
+16   64         QPSK    none     0.991      0.410      0 of 400
+16   64         QPSK    13 dB    0.888      0.482      0 of 400
+16   64         QPSK    10 dB    0.866      0.476      0 of 400
+16   64         16QAM   none     0.991      0.371      0 of 400
+16   64         16QAM   13 dB    0.925      0.467      0 of 400
+16   64         16QAM   10 dB    0.888      0.476      0 of 400
 4    16         QPSK    none     1.000      0.660      0 of 400
-4    16         QPSK    13 dB    0.560      0.700      1 of 400
-4    16         QPSK    10 dB    0.560      0.880      1 of 400
+4    16         QPSK    13 dB    0.620      0.960      1 of 400
+4    16         QPSK    10 dB    0.560      0.920      4 of 400
 4    16         16QAM   none     1.000      0.660      0 of 400
-4    16         16QAM   13 dB    0.871      0.700      0 of 400
-4    16         16QAM   10 dB    0.780      0.700      0 of 400
+4    16         16QAM   13 dB    0.700      0.960      0 of 400
+4    16         16QAM   10 dB    0.600      0.920      2 of 400
 ==== ========== ======= ======== ========== ========== ==========
 
-With the 64-symbol training the threshold of 0.625 lies at least 0.15 above
-every metric one off and 0.21 below every right metric. With the
-16-symbol training the two ranges overlap, and that size does not find the
-frame with a lagged polarization anyway (section 4.8.9).
+With the 64-symbol training the threshold of 0.625 lies at least 0.14 above
+every metric one off and 0.24 below every right metric, over the whole
+offset range. With the 16-symbol training the two ranges overlap (section
+4.8.9).
 
 ``fsync_aligned`` is loaded at each lag check, with 1 when both outputs
 match at ``L = 0`` and 0 otherwise, and it is cleared whenever ``found`` is
 0. It holds its value from the first check with ``ctl_quad_en`` high on.
 When one output matches at ``L = 0`` and the other at ``L = +1`` or -1, the
-check asks for a row move exactly as the check at dt_cpr's output does
-(section 4.8.6), with the same conditions: fewer than ``DT_FS_MOVE_MAX``
+check asks for a row move as the check at dt_cpr's output does (section
+4.8.6), with ``fsync_move_dir`` 1 for ``L = +1`` and 0 for ``L = -1``. The
+outputs of the search are those of dt_mimo, before the exchange, so
+``fsync_move_row`` is the lagged output itself. The conditions are the same: fewer than ``DT_FS_MOVE_MAX``
 moves since ``found`` rose, counted together with the moves of that check,
 ``eqa_reload`` low, and a check that does not clear ``found``. The search
 check of the next training then checks again. A check whose own joint
@@ -445,10 +451,23 @@ and Y to ``fsync_quad[3:2]``.
 first word, no quadrant has been sent since ``found`` rose, and the search
 check of the same training asked for no row move (section 4.8.5). The
 search check of a training is decided before its first word reaches
-``cpr_x``, which needs ``D + log2(P) + 1 < DT_LAT_CPR`` and holds in every
-build (9 of 14 clocks for the product, 19 of 21 at ``P = 4`` with the
-64-symbol training). Only one check can therefore move a row for a given
-training. At the end
+``cpr_x``, which needs ``D + log2(P) + 1 < DT_LAT_CPR``. The following table
+gives both sides for the builds of the testbench.
+
+============================================ ================= ==============
+build                                        ``D+log2(P)+1``   ``DT_LAT_CPR``
+============================================ ================= ==============
+product, ``P = 64``                          8                 14
+``P = 16``                                   9                 14
+``P = 8``                                    12                15
+``P = 4``, 64-symbol training, gap 32        19                21
+``P = 4``, 256-symbol frame, gap 8           7                 17
+============================================ ================= ==============
+
+The search check moves rows only while ``ctl_quad_en`` is low and the check
+here only on trainings marked with it high, and ``ctl_quad_en`` only rises
+within an attempt, so only one check can move a row for a given training.
+At the end
 of a marked training the unit acts on the two results as given in the
 following table. ``o`` is the output polarization (0 X, 1 Y) and ``swap``
 the flag of the frame state.
@@ -805,8 +824,23 @@ under the hypothesis with the opposite swap, which is above the threshold.
 The frame state keeps the strongest candidate of a window, so the true start
 is taken.
 
-At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) neither lag
-check runs in practice. A polarization one symbol early or late loses most of its
+A frame with one polarization a symbol off passes the joint threshold on
+only part of its trainings, because the lagged output keeps about 0.37 of
+its share, so the frame state needs more windows to find it and can lose it
+after three misses in a row. With the 64-symbol training at ``P = 16`` and a
+frequency offset of up to 0.0977 turn per symbol, 64% of such trainings
+pass at an Es/N0 of 10 dB and 72% at 13 dB for DP-QPSK, and 73% and 80% for
+DP-16QAM (``make test``,
+``test_model_lag.py::test_search_rates_with_and_without_a_lag``, 300
+trainings each). Aligned pairs passed every check there, were found aligned
+and asked for no move. A hit on the best of the three lags of each output
+would remove this loss and has not been made.
+
+At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the right lag
+and a lag one off overlap (section 4.8.5). Of 300 aligned pairs at an Es/N0
+of 10 dB, DP-QPSK, 10 were not found aligned, which holds FRAME_SRCH for a
+superframe each, and 2 asked for a row move, which leaves the pair a symbol
+apart (same test, expected to fail in that case). A polarization one symbol early or late loses most of its
 share of the true start's metric, and a random candidate of the SCAN window
 then scores higher. The true start won none of 99 windows in every lagged case,
 noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both

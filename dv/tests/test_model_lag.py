@@ -359,7 +359,7 @@ def search_stream(fp, lagged, lag, mod16, esn0, rng, lane):
             power = level * level * (10 if mod16 else 2)
             sigma = np.sqrt(power / 10 ** (esn0 / 10) / 2)
             signal = signal + sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
-        turn = rng.uniform(-0.06, 0.06) * np.arange(count) + rng.uniform(0, 1)
+        turn = rng.uniform(-0.0977, 0.0977) * np.arange(count) + rng.uniform(0, 1)
         signal = signal * np.exp(2j * np.pi * turn)
         signal = np.clip(np.round(signal.real), -512, 511) \
             + 1j * np.clip(np.round(signal.imag), -512, 511)
@@ -531,3 +531,57 @@ def test_frame_lock_check_skips_a_training_that_the_search_moved():
     # count, and training 2 has none left
     assert moves == [None, (1, 1), None]
     assert not any(check["quad"] is not None for check in checks)
+
+
+def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
+    """Share of search checks that pass the joint threshold with one output
+    lagged, and for aligned outputs the trials that the lag check does not
+    find aligned and those in which it asks for a move."""
+    frame_len = 8192 if train_len == 64 else 256
+    fp = fsync.FsyncParams(P, frame_len, train_len, 8)
+    rng = np.random.default_rng(seed)
+    passed, not_aligned, moved = 0, 0, 0
+    for aligned in (False, True):
+        for _ in range(trials):
+            lane = int(rng.integers(0, P))
+            lag = 0 if aligned else int(rng.choice([-1, 1]))
+            h = 2 * int(rng.integers(0, 2))
+            words_x, words_y = search_stream(fp, int(rng.integers(0, 2)), lag, mod16, esn0,
+                                             rng, lane)
+            if h & 2:
+                words_x, words_y = words_y, words_x
+            per_output = fsync.output_metrics(fp, words_x, words_y)[2 * fp.depth]
+            results = fsync.search_lag(fp, per_output[lane:lane + 3], h)
+            on_time = [lag == 0 and match for lag, match in results]
+            if aligned:
+                not_aligned += not all(on_time)
+                moved += any(on_time) and any(lag != 0 and match for lag, match in results)
+            else:
+                joint = fsync.own_metrics(per_output[lane + 1], h).sum()
+                passed += fsync.Fsync(P, frame_len, train_len, 8).matches(joint)
+    return passed / trials, not_aligned, moved
+
+
+RATE_CASES = [pytest.param((P, train_len, mod16, esn0), marks=pytest.mark.xfail(
+    train_len == 16, reason="with the 16-symbol training a right lag and a lag one off "
+    "overlap, and aligned pairs can ask for a move (Design Specification, section 4.8.9)",
+    strict=False)) for P, train_len in ((16, 64), (4, 16))
+    for mod16 in (0, 1) for esn0 in (13, 10)]
+
+
+@pytest.mark.parametrize("case", RATE_CASES,
+                         ids=["p%d_t%d_%s_%ddb" % (c.values[0][0], c.values[0][1],
+                                                   "16qam" if c.values[0][2] else "qpsk",
+                                                   c.values[0][3]) for c in RATE_CASES])
+def test_search_rates_with_and_without_a_lag(case):
+    P, train_len, mod16, esn0 = case
+    passed, not_aligned, moved = search_rate_figures(P, train_len, mod16, esn0, 300, 47 + P)
+    print("P %d TRAIN_LEN %d %s %d dB: lagged checks passed %.3f, aligned %d not aligned, "
+          "%d moved, of 300" % (P, train_len, "16QAM" if mod16 else "QPSK", esn0, passed,
+                                not_aligned, moved))
+    # The joint threshold passes a lagged frame on only part of its trainings
+    # (section 4.8.9). An aligned pair must never ask for a move.
+    assert moved == 0
+    if train_len == 64:
+        assert not_aligned == 0
+        assert passed > 0.5

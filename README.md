@@ -194,7 +194,8 @@ detail, the figures and the reasons.
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` an aligned pair is judged lagged on 10 of 300 trainings at 10 dB, DP-QPSK, and 2 of 300 ask for a row move (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches dt_foe for up to three trainings.
+- Equalizer: CMA can put both outputs on one transmitted polarization a symbol apart. The lag check then finds one output on time and the other matching at no lag, so `fsync_aligned` stays low and the attempt fails at T5 instead of at CARRIER. It still costs a retry on the requirements' channel at `P = 64`.
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
@@ -205,5 +206,5 @@ detail, the figures and the reasons.
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
-- Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. In the first of the final attempts of `test_sequencer_timeouts`, CMA leaves the Y output a symbol ahead of X, the coarse frequency estimate taken on that training is far off, and phase recovery does not lock within the test's TIMEOUT6 of 2 (section 12.2). `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
+- Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -836,6 +836,12 @@ trainings each). Aligned pairs passed every check there, were found aligned
 and asked for no move. A hit on the best of the three lags of each output
 would remove this loss and has not been made.
 
+CMA can also put both outputs on one transmitted polarization a symbol
+apart. The lag check does not correct this. One output then matches on
+time and the other matches at no lag, so ``fsync_aligned`` stays 0, no row
+is moved, and the sequencer fails FRAME_SRCH at T5 and starts a new
+attempt.
+
 At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the right lag
 and a lag one off overlap (section 4.8.5). Of 300 aligned pairs at an Es/N0
 of 10 dB, DP-QPSK, 10 were not found aligned, which holds FRAME_SRCH for a

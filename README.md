@@ -195,7 +195,7 @@ detail, the figures and the reasons.
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
 - Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` an aligned pair is judged lagged on 10 of 300 trainings at 10 dB, DP-QPSK, and 2 of 300 ask for a row move (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches dt_foe for up to three trainings.
-- Equalizer: CMA can put both outputs on one transmitted polarization a symbol apart. The lag check then finds one output on time and the other matching at no lag, so `fsync_aligned` stays low and the attempt fails at T5 instead of at CARRIER. It still costs a retry on the requirements' channel at `P = 64`.
+- Equalizer: CMA can put both outputs on one transmitted polarization a symbol apart, which a verification run on the requirements' channel at `P = 64` found on 6 of 26 seeds of main. The search lag check does not correct this case. By its rule one output then matches on time and the other at no lag, so `fsync_aligned` stays low and the attempt should fail at T5 and retry. This has not been run on this design, and the `P = 64` acquisition test from reset (`test_top_release.py::test_acquisition_from_reset_with_lag`) has not been run on it either (Design Specification, section 4.8.9).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).

@@ -39,7 +39,7 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
 | dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
-| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, a lag check at the search that moves a row of dt_eqa for a polarization a symbol off and holds the sequencer in FRAME_SRCH until both are on time, initial quadrant, a check at phase recovery's output that both polarizations carry the training on time, each failed training counted once, training timestamps from the superframe-average timing phase |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
 | dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers, abort beats and drop counting |

@@ -31,6 +31,7 @@ class ChannelConfig:
     linewidth_hz: float = 0.0
     freq_offset_hz: float = 0.0
     carrier_phase: float = 0.0
+    y_phase: float = 0.0
     phase_jumps: tuple = ()
     garbled_trainings: tuple = ()
     pattern: str = "frame"
@@ -183,6 +184,12 @@ def _add_jumps(phase, config, oversample, first_sample):
         phase[max(0, int(symbol_index) * oversample - first_sample):] += jump
 
 
+def _turn_y(field, config):
+    """Phase of the received Y polarization alone, on top of the carrier."""
+    if config.y_phase:
+        field[1] *= np.exp(1j * config.y_phase)
+
+
 def _whole_field(symbols, config, oversample, rng):
     sample_rate = oversample * SYMBOL_RATE
     field = _static_channel(symbols, config, oversample)
@@ -193,6 +200,7 @@ def _whole_field(symbols, config, oversample, rng):
                                      config.linewidth_hz, rng)
     _add_jumps(phase, config, oversample, 0)
     field *= np.exp(1j * phase)
+    _turn_y(field, config)
     if config.esn0_db is not None:
         noise, _ = channel.band_noise(n_samples, sample_rate, config.esn0_db, rng)
         field += noise
@@ -268,6 +276,7 @@ def _field_blocks(symbols, config, oversample, seed):
             phase += walk
         _add_jumps(phase, config, oversample, first)
         field *= np.exp(1j * phase)
+        _turn_y(field, config)
 
         if noise is not None:
             white = noise.span(first - BLOCK_GUARD, BLOCK_SAMPLES)

@@ -117,3 +117,21 @@ def test_cd_delay_about_transmit_carrier(tmp_path, cd_ps_nm):
     above = -(phase[centers > 0][-1] - phase[centers > 0][0]) / (
         2 * np.pi * (centers[centers > 0][-1] - centers[centers > 0][0]))
     assert np.sign(below - above) == np.sign(cd_ps_nm), (below, above)
+
+
+def test_y_phase_turns_y_alone(tmp_path):
+    """A Y turn multiplies the received Y field by its phasor and leaves X."""
+    turn = 2.262
+    common = dict(sop_start=2.14, sop_phase=-2.86, carrier_phase=0.3, freq_offset_hz=0.4e9)
+    plain = emu.generate(str(tmp_path / "plain"), emu.ChannelConfig(**common), 4096, 11,
+                         frame_len=1024, train_len=64, pilot_gap=32, start_symbol=0)
+    turned = emu.generate(str(tmp_path / "turned"), emu.ChannelConfig(y_phase=turn, **common),
+                          4096, 11, frame_len=1024, train_len=64, pilot_gap=32, start_symbol=0)
+    _, _, _, before = emu.read_field(plain.field_path)
+    _, _, _, after = emu.read_field(turned.field_path)
+    x_before = before[:, 0] + 1j * before[:, 1]
+    y_before = before[:, 2] + 1j * before[:, 3]
+    x_after = after[:, 0] + 1j * after[:, 1]
+    y_after = after[:, 2] + 1j * after[:, 3]
+    assert np.allclose(x_after, x_before, atol=1e-5)
+    assert np.allclose(y_after, y_before * np.exp(1j * turn), atol=1e-5)

@@ -1,13 +1,17 @@
 # ============================================================================
 # test_top_release.py : release cases at the product size
 # ============================================================================
+import os
+
 import numpy as np
 import pytest
+from scipy.signal import correlate
 
 import emu
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
-                     frame_bits, log, measure_ber, poll, save_report, write)
+                     events, frame_bits, log, make_stimulus, measure_ber, poll, read_axis,
+                     save_report, signed, state_dwell, superframes, trace, write)
 from dtmodel.check import STAGES, check_stages
 from dtmodel.params import Params
 from dtmodel.record import read_cfg
@@ -172,15 +176,19 @@ def test_requirement_channel(tb_build, run_dir, case):
 ACQ_CHANNEL_SEEDS = {"s%d" % number: 4960 + number for number in range(1, 9)}
 
 
+def acquisition_channel():
+    return emu.ChannelConfig(esn0_db=round(esn0_for_ber(QPSK_TARGET_BER, False)
+                                           + QPSK_PENALTY_DB, 2),
+                             cd_ps_nm=8000.0, dgd_ps=15.0, pmd_angle=0.4, sop_rad_s=500e3,
+                             sop_start=0.7, freq_offset_hz=1.5e9, linewidth_hz=200e3)
+
+
 @pytest.mark.parametrize("name", list(ACQ_CHANNEL_SEEDS))
 def test_acquisition_requirement_channel(tb_build, run_dir, name):
     """Signal after a dark start on the requirements' penalty channel, CD by
     the scan and the loop on. The first valid LLR must come within 24,000
     clocks of the signal, and every stage must match the model."""
-    config = emu.ChannelConfig(esn0_db=round(esn0_for_ber(QPSK_TARGET_BER, False)
-                                             + QPSK_PENALTY_DB, 2),
-                               cd_ps_nm=8000.0, dgd_ps=15.0, pmd_angle=0.4, sop_rad_s=500e3,
-                               sop_start=0.7, freq_offset_hz=1.5e9, linewidth_hz=200e3)
+    config = acquisition_channel()
     result, report, info, config = acq.acquisition_run(
         tb_build, run_dir, SIZES, name, channel=(config, ACQ_CHANNEL_SEEDS[name]), ppm=80.0,
         tr_loop=True)
@@ -191,6 +199,118 @@ def test_acquisition_requirement_channel(tb_build, run_dir, name):
     assert report["clocks"] <= acq.ACQ_LIMIT_P64, \
         "%d clocks from signal to the first LLR" % report["clocks"]
     require_model(result.rec_dir)
+
+
+# ---- From reset, with a polarization a symbol off after CMA ----------------------
+
+# Only CTRL is written after the hard reset, so the ADC model takes the
+# synthesizer latency of TR_CFG's reset value. The run may go on past the
+# requirement to measure a late first LLR.
+RESET_SYNTH_LATENCY = 16
+RESET_ACQ_CLOCKS    = 2 * acq.ACQ_LIMIT_P64
+SNAPSHOT_WORDS      = 64
+
+# Seeds on which CMA leaves one output a symbol off the other at FRAME_SRCH,
+# and a seed on which it does not
+RESET_ACQ_SEEDS = {}
+
+LAG_ISSUE = ""
+
+
+def sent_symbols(info):
+    with np.load(os.path.join(info.directory, "meta.npz")) as data:
+        return data["symbols"].astype(complex)
+
+
+def differential(values):
+    return values[1:] * np.conj(values[:-1])
+
+
+def output_alignment(rec_dir, info, first_cycle, count=SNAPSHOT_WORDS):
+    """Sent polarization and transmit index of each mimo output from first_cycle on.
+
+    The products of neighbouring symbols drop the carrier offset and phase, so
+    each output is correlated with both sent polarizations at every shift. The
+    lag is the Y output's transmit index less the X output's, in symbols.
+    """
+    from dtmodel.check import _cpx
+    from dtmodel.record import read_stream
+    mimo = read_stream(rec_dir, "mimo", PARAMS)
+    start = int(np.searchsorted(mimo.cycles, first_cycle))
+    sent = [differential(values) for values in sent_symbols(info)]
+    found = []
+    for name in ("mimo_x", "mimo_y"):
+        words = _cpx(mimo, name, PARAMS.DT_SYM_W, SIZES.P)[start:start + count]
+        received = differential(words.reshape(-1))
+        best = None
+        for pol, reference in enumerate(sent):
+            score = np.abs(correlate(reference, received, mode="valid", method="fft"))
+            shift = int(np.argmax(score))
+            peak = float(score[shift] / (np.abs(received).sum() or 1.0))
+            if best is None or peak > best["peak"]:
+                best = {"pol": pol, "index": shift, "peak": peak}
+        found.append(best)
+    return {"outputs": found, "lag": found[1]["index"] - found[0]["index"]}
+
+
+def reset_acquisition_run(tb_build, run_dir, seed):
+    binary = tb_build(*SIZES.args())
+    config = acquisition_channel()
+    n_clocks = RESET_ACQ_CLOCKS + 3 * SIZES.n_word
+    info, adc_config = make_stimulus(run_dir, SIZES, config, n_clocks, seed, phase=5.5,
+                                     latency=RESET_SYNTH_LATENCY, ppm=80.0)
+    script = [write("CTRL", ctrl(cd_fixed=False, tr_loop=True)),
+              trace("STATUS", acq.STATE_MASK, acq.STATE_LOCKED, RESET_ACQ_CLOCKS), "mark locked",
+              "wait_beats 1 %d" % (2 * SIZES.n_word),
+              log("RETRY_COUNT"), log("STATUS"), log("FOE_FREQ"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+
+    # The signal is present from the first ADC word after the hard reset
+    with open(os.path.join(result.rec_dir, "adc.rec")) as handle:
+        signal = int(handle.readline().split()[0])
+    beats = read_axis(result.rec_dir)
+    first = acq.first_llr_cycle(beats, SIZES, signal)
+    states = [list(entry) for entry in state_dwell(result, 0)]
+    retries = result.logged("RETRY_COUNT")
+    estimates = events(result.rec_dir, "foe_coarse_done")
+    coarse = []
+    for start in [cycle for name, cycle, _ in states if name == "COARSE"]:
+        after = [fields for cycle, fields in estimates if cycle >= start]
+        if after:
+            coarse.append(signed(int(after[0][0], 16), 24) / 2.0 ** 24 * emu.SYMBOL_RATE)
+    searches = [cycle for name, cycle, _ in states if name == "FRAME_SRCH"]
+    report = {"seed": seed, "signal_cycle": signal, "first_llr_cycle": first,
+              "clocks": first - signal if first is not None else None,
+              "retries": retries[-1][1] & 0xFFFF if retries else None, "states": states,
+              "coarse_hz": coarse, "scan": scan_results(result.rec_dir),
+              "alignment": [output_alignment(result.rec_dir, info, cycle) for cycle in searches]}
+    save_report(run_dir, report)
+    print("seed %d: first LLR %s clocks after the signal, retries %s, coarse estimates %s MHz, "
+          "scan %s" % (seed, report["clocks"], report["retries"],
+                       ["%+.0f" % (value / 1e6) for value in coarse], report["scan"]))
+    print("states %s" % ["%s %d" % (name, cycle) for name, cycle, _ in states])
+    for cycle, entry in zip(searches, report["alignment"]):
+        print("mimo from FRAME_SRCH at %d: outputs carry %s, lag %+d symbol" % (
+            cycle, ["pol %(pol)d at %(index)d (peak %(peak).2f)" % item
+                    for item in entry["outputs"]], entry["lag"]))
+    return result, report
+
+
+@pytest.mark.xfail(reason=LAG_ISSUE, strict=False)
+@pytest.mark.parametrize("name", list(RESET_ACQ_SEEDS))
+def test_acquisition_from_reset_with_lag(tb_build, run_dir, name):
+    """All registers at reset, CTRL = RUN | TR_LOOP on the requirements'
+    channel. The first valid LLR must come within 24,000 clocks of the
+    signal with no failed attempt, also when CMA leaves one output a symbol
+    off the other."""
+    result, report = reset_acquisition_run(tb_build, run_dir, RESET_ACQ_SEEDS[name])
+    assert result.passed(), result.summary()
+    visited = [name for name, _, _ in report["states"]]
+    assert "FAIL" not in visited, "an attempt failed: %s" % visited
+    assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
+    assert report["clocks"] is not None, "no LLR beat"
+    assert report["clocks"] <= acq.ACQ_LIMIT_P64, \
+        "%d clocks from signal to the first LLR" % report["clocks"]
 
 
 # ============================================================================
@@ -288,6 +408,90 @@ def test_timestamp_dgd_pdl(tb_build, run_dir):
     print_stamps("dgd_pdl", report)
     require_stamps(run, report)
     require_model(run.rec_dir)
+
+
+# ---- Stamps after a singular reinitialization in FRAME_LOCK -----------------------
+
+# No noise, CD 0 set, a static general Jones rotation, the Y polarization
+# turned further, and the input conjugated. The ADC model cannot negate Q,
+# so I and Q are exchanged on both polarizations instead. That conjugates the
+# field and turns it by a quarter turn, which the carrier phase takes back.
+SINGULAR_ROTATION = 2.14                 # rad
+SINGULAR_PHASE    = 2.86                 # rad
+SINGULAR_CARRIER  = 0.108                # rad
+SINGULAR_Y_TURN   = 2.262                # rad
+SINGULAR_CHANNEL  = emu.ChannelConfig(sop_start=SINGULAR_ROTATION, sop_phase=-SINGULAR_PHASE,
+                                      carrier_phase=SINGULAR_CARRIER + np.pi / 2,
+                                      y_phase=SINGULAR_Y_TURN)
+SINGULAR_ADC      = {"latency": RESET_SYNTH_LATENCY, "iq_swap_x": 1, "iq_swap_y": 1}
+
+# First ADC sample at transmit time 55.056 symbols, which puts the training
+# at a fractional position within its ADC word
+SINGULAR_START    = 47
+SINGULAR_SAMPLE   = 0.448                # emulator samples after the guard
+SINGULAR_DWELLS   = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
+SINGULAR_FRAMES   = 6
+
+# Seeds whose FRAME_LOCK sees a singular reinitialization
+SINGULAR_SEEDS = {"s5301": 5301, "s5303": 5303, "s5304": 5304}
+
+SINGULAR_ISSUE = ("a singular reinitialization in FRAME_LOCK leaves the equalizer delay of the "
+                  "replaced taps in the first three stamps of the lock (seed 5301: -139.84, "
+                  "-139.88 and -43.84/64 symbol)")
+
+
+def state_windows(states, name):
+    return [(cycle, cycle + clocks) for state, cycle, clocks in states if state == name]
+
+
+def singular_lock_run(tb_build, run_dir, seed):
+    binary, info, adc_config, n_clocks, settings = timing.start_run(
+        tb_build, run_dir, SINGULAR_CHANNEL, seed, 0, start_symbol=SINGULAR_START,
+        phase=SINGULAR_SAMPLE, adc=SINGULAR_ADC, frames_after=SINGULAR_FRAMES, sizes=SIZES)
+    script = SINGULAR_DWELLS + [
+        write("CD_SET", 0), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+        trace("STATUS", acq.STATE_MASK, acq.STATE_LOCKED, timing.LOCK_LIMIT), "mark locked",
+        "wait_sof %d %d" % (SINGULAR_FRAMES + 1, (SINGULAR_FRAMES + 2) * SIZES.n_word)]
+    script += [log(name) for name in timing.LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    run = timing.finish_run(result, info, run_dir, settings, SINGULAR_CHANNEL, SIZES)
+
+    # Every delivered stamp counts, also one that came before the lock mark
+    run.frames = [frame for frame in superframes(read_axis(run.rec_dir), SIZES)
+                  if frame.complete]
+    run.measured = measure_ber(run.frames, info, SIZES, False)
+    states = [list(entry) for entry in state_dwell(result, 0)]
+    firings = [cycle for cycle, _ in events(run.rec_dir, "eqa_singular")]
+    windows = state_windows(states, "FRAME_LOCK")
+    report = stamp_report(run, SINGULAR_CHANNEL)
+    report.update(seed=seed, states=states, firings=firings, frame_lock=windows,
+                  firings_in_frame_lock=[cycle for cycle in firings
+                                         if any(start <= cycle < end for start, end in windows)],
+                  stamp_cycles=[frame.sof_cycle for frame in run.frames],
+                  bit_errors=run.measured.errors)
+    save_report(run_dir, report)
+    print("seed %d: states %s" % (seed, ["%s %d" % (name, cycle) for name, cycle, _ in states]))
+    print("singular firings %s, in FRAME_LOCK %s" % (firings, report["firings_in_frame_lock"]))
+    print("stamps at %s: errors %s/64 symbol, bit errors %d" % (
+        report["stamp_cycles"], ["%.2f" % error for error in report["errors"]],
+        run.measured.errors))
+    return run, report
+
+
+@pytest.mark.xfail(reason=SINGULAR_ISSUE, strict=False)
+@pytest.mark.parametrize("name", list(SINGULAR_SEEDS))
+def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
+    """A lock whose FRAME_LOCK sees a singular reinitialization must deliver
+    every stamp within 2/64 symbol of the true arrival, from the first SOF."""
+    run, report = singular_lock_run(tb_build, run_dir, SINGULAR_SEEDS[name])
+    run.require(frames=SINGULAR_FRAMES)
+    assert report["firings_in_frame_lock"], \
+        "no singular reinitialization in FRAME_LOCK: firings %s, FRAME_LOCK %s" % (
+            report["firings"], report["frame_lock"])
+    summary = report["summary"]
+    assert summary["count"], "no timestamp to compare"
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "timestamp errors %s/64 symbol" % (
+        ["%.2f" % error for error in report["errors"]])
 
 
 def print_stamps(case, report):

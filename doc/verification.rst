@@ -5104,6 +5104,13 @@ model, and the superframes that it names.
      - clean DP-QPSK, CD 0 set, +-100 ppm with TR_RAIL at 80 ppm, TR_CFG
        at its synthesizer latency of 16, TIMEOUT4 2,048 and TIMEOUT11 256
      - as the ``P = 16`` test of section 8.2, over eight superframes
+   * - ``test_timestamp_after_singular_frame_lock``, three seeds
+     - clean DP-QPSK, CD 0 set, static Jones rotation of 2.14 rad at a
+       phase of 2.86 rad, Y turned a further 2.262 rad, carrier phase
+       0.108 rad, input conjugated, first sample at transmit time 55.056
+       symbols, TIMEOUT4 2,048, TIMEOUT11 256, other registers at reset
+     - a singular reinitialization in FRAME_LOCK, every delivered timestamp
+       within 2/64 symbol, six superframes
    * - ``test_qam16_clean_channel[reset]``, ``[sweep]``
      - clean DP-16QAM, CD 0 set, no offset, a static carrier phase, every
        register at reset but CTRL (RUN, MOD16, CD_FIXED, TR_LOOP) and
@@ -5118,6 +5125,12 @@ model, and the superframes that it names.
        operating point (theory for 1e-3 plus 0.5 dB), signal after a dark
        start as in ``make acq``
      - first LLR within 24,000 clocks of the signal, LOCKED at the end
+   * - ``test_acquisition_from_reset_with_lag``, ten seeds
+     - the channel of ``test_acquisition_requirement_channel``, signal
+       from the first ADC word, every register at reset but CTRL (RUN,
+       TR_LOOP), ADC model at the synthesizer latency of 16
+     - first LLR within 24,000 clocks of the first ADC word, no FAIL,
+       RETRY_COUNT zero
    * - ``test_cd_scan_under_dgd[p8300]``, ``[m6100]``
      - +8,300 and -6,100 ps/nm, 15 ps of static DGD with the principal
        states at 45 degrees to the lanes, Es/N0 12 dB
@@ -6093,6 +6106,83 @@ failures, each with its figure.
   every attempt starts half a symbol off and each row can take either
   neighbour. The run does not hit the cover point ``recenter`` on this
   design (section 4.3).
+
+* ``test_top_release.py::test_acquisition_from_reset_with_lag``
+  (``make sweep``): eight of the ten seeds fail. The figures were measured
+  on the ``P = 64`` build of commit ``7abdb76`` by the test's own run
+  function, outside any make target, over seeds 4961 to 4986. Seeds 4961
+  (outputs aligned, 8,922 clocks) and 4967 (Y a symbol ahead of X, coarse
+  estimate +1,679 MHz, 8,420 clocks) pass. The failing seeds are given in
+  the following table, with the sent polarization that each mimo output
+  carries at the first COARSE, found by correlating the products of
+  neighbouring symbols with the sent stream.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 10 40 25 25
+
+     * - seed
+       - outputs at the first COARSE
+       - first coarse estimate
+       - first LLR
+     * - 4962
+       - X and Y, Y a symbol ahead, FAIL at CARRIER
+       - +2,024 MHz
+       - 25,326 clocks
+     * - 4964
+       - Y and X, two symbols apart, FAIL at FRAME_LOCK
+       - +1,301 MHz
+       - 29,338 clocks
+     * - 4971
+       - X on both, a symbol apart, FAIL at CARRIER
+       - +788 MHz
+       - 23,743 clocks, one retry
+     * - 4974
+       - Y on both, a symbol apart, FAIL at CARRIER
+       - +1,932 MHz
+       - 24,246 clocks
+     * - 4977
+       - Y on both, a symbol apart, FAIL at FRAME_LOCK
+       - +1,887 MHz
+       - 24,239 clocks
+     * - 4979
+       - X on both, a symbol apart, FAIL at CARRIER
+       - +912 MHz
+       - 24,230 clocks
+     * - 4980
+       - X on both, a symbol apart, FAIL at CARRIER
+       - +997 MHz
+       - 24,366 clocks
+     * - 4982
+       - Y on both, a symbol apart, FAIL at CARRIER twice
+       - +2,130 MHz
+       - 39,522 clocks, two retries
+
+  Of the 26 seeds, ten had the outputs aligned and eight had two
+  polarizations a symbol apart, and all of these locked without a retry
+  (coarse estimates up to +1,850 MHz for the lagged ones). Six seeds put
+  both outputs on one sent polarization a symbol apart. The singularity
+  test of dt_eqa (Design Specification, section 4.7.8) compares the rows
+  tap by tap, so it does not see such a pair, and the lag check of
+  dt_fsync finds the missing polarization's training at no lag. Seed 4964
+  leaves the outputs two symbols apart, beyond the lag check.
+
+* ``test_top_release.py::test_timestamp_after_singular_frame_lock``
+  (``make sweep``): on the ``P = 64`` build of commit ``7abdb76`` each of
+  seeds 5301, 5303 and 5304 sees one singular reinitialization in
+  FRAME_LOCK (clocks 3,565, 3,548 and 3,541, LOCKED at 3,771), and the
+  first three stamps of the lock read -139.84, -139.88 and -43.84/64
+  symbol, -25.80, -25.77 and -7.77/64, and +123.16, +123.19 and +38.19/64.
+  The later stamps are within 0.22/64 and no bit is wrong. The split of
+  section 8.4 puts the error of seed 5301 in the equalizer delay term
+  (-2,235/1024 symbol in the first two stamps), which still belongs to the
+  taps that the firing replaced. The firing is read from the testbench's
+  event record against a trace of STATUS, because no port shows it. The
+  ADC model cannot negate Q, so the test exchanges I and Q on both
+  polarizations and raises the carrier phase by a quarter turn, which
+  gives the same conjugated field. Seeds 5133 and 5302 see no firing and
+  are not in the test. Seed 5301 was run with ``pytest -m sweep`` and the
+  others by the test's run function outside any make target.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)

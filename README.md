@@ -194,7 +194,8 @@ detail, the figures and the reasons.
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
+- Equalizer: CMA can leave one output a symbol off the other, or both outputs on one polarization a symbol apart, and the coarse offset estimate, the pilot loop and phase recovery then run on that training. On the requirements' channel at `P = 64` from reset, eight of the ten seeds of `test_acquisition_from_reset_with_lag` give the first LLR after 24,000 clocks or after a retry, six of them with both outputs on one polarization, which the singularity test does not see (section 12.2).
+- Timing: after a singular reinitialization in FRAME_LOCK the first three stamps of the lock carry the equalizer delay of the replaced taps, up to 139.88/64 symbol at `P = 64`, and `test_timestamp_after_singular_frame_lock` fails (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).

@@ -321,7 +321,7 @@ def test_acquisition_from_reset_with_lag(tb_build, run_dir, name):
     off the other."""
     result, report = reset_acquisition_run(tb_build, run_dir, RESET_ACQ_SEEDS[name])
     assert result.passed(), result.summary()
-    visited = [name for name, _, _ in report["states"]]
+    visited = [state for state, _, _ in report["states"]]
     assert "FAIL" not in visited, "an attempt failed: %s" % visited
     assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
     assert report["clocks"] is not None, "no LLR beat"
@@ -448,6 +448,10 @@ SINGULAR_SAMPLE   = 0.448                # emulator samples after the guard
 SINGULAR_DWELLS   = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
 SINGULAR_FRAMES   = 6
 
+# The reload hold lasts two superframes and the engine then needs a training,
+# so the stamps must resume by the fourth superframe of the lock
+SINGULAR_UNSTAMPED = 3
+
 # Seeds whose FRAME_LOCK sees a singular reinitialization
 SINGULAR_SEEDS = {"s5301": 5301, "s5303": 5303, "s5304": 5304}
 
@@ -505,7 +509,8 @@ def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
         "no singular reinitialization in FRAME_LOCK: firings %s, FRAME_LOCK %s" % (
             report["firings"], report["frame_lock"])
     summary = report["summary"]
-    assert summary["count"], "no timestamp to compare"
+    assert summary["count"] >= SINGULAR_FRAMES - SINGULAR_UNSTAMPED, \
+        "%d stamps over %d superframes" % (summary["count"], len(run.frames))
     assert summary["worst"] <= TIMESTAMP_LIMIT, "timestamp errors %s/64 symbol" % (
         ["%.2f" % error for error in report["errors"]])
 

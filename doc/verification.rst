@@ -5109,8 +5109,9 @@ model, and the superframes that it names.
        phase of 2.86 rad, Y turned a further 2.262 rad, carrier phase
        0.108 rad, input conjugated, first sample at transmit time 55.056
        symbols, TIMEOUT4 2,048, TIMEOUT11 256, other registers at reset
-     - a singular reinitialization in FRAME_LOCK, every delivered timestamp
-       within 2/64 symbol, six superframes
+     - a singular reinitialization in FRAME_LOCK, a stamp on at least three
+       of the six superframes after lock, every delivered timestamp within
+       2/64 symbol
    * - ``test_qam16_clean_channel[reset]``, ``[sweep]``
      - clean DP-16QAM, CD 0 set, no offset, a static carrier phase, every
        register at reset but CTRL (RUN, MOD16, CD_FIXED, TR_LOOP) and
@@ -6108,7 +6109,8 @@ failures, each with its figure.
   design (section 4.3).
 
 * ``test_top_release.py::test_acquisition_from_reset_with_lag``
-  (``make sweep``): eight of the ten seeds fail. The figures were measured
+  (``make sweep``): eight of the ten seeds fail. Seeds 4961 and 4962 were
+  also run with ``pytest -m sweep``, with the same outcome. The figures were measured
   on the ``P = 64`` build of commit ``7abdb76`` by the test's own run
   function, outside any make target, over seeds 4961 to 4986. Seeds 4961
   (outputs aligned, 8,922 clocks) and 4967 (Y a symbol ahead of X, coarse
@@ -6181,8 +6183,9 @@ failures, each with its figure.
   ADC model cannot negate Q, so the test exchanges I and Q on both
   polarizations and raises the carrier phase by a quarter turn, which
   gives the same conjugated field. Seeds 5133 and 5302 see no firing and
-  are not in the test. Seed 5301 was run with ``pytest -m sweep`` and the
-  others by the test's run function outside any make target.
+  are not in the test. The three seeds were run with ``pytest -m sweep``
+  outside ``make sweep``, and every stage of seed 5301 but the scan matches
+  the model.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)

@@ -323,7 +323,7 @@ def test_acquisition_from_reset_with_lag(tb_build, run_dir, name):
     off the other."""
     result, report = reset_acquisition_run(tb_build, run_dir, RESET_ACQ_SEEDS[name])
     assert result.passed(), result.summary()
-    visited = [name for name, _, _ in report["states"]]
+    visited = [state for state, _, _ in report["states"]]
     assert "FAIL" not in visited, "an attempt failed: %s" % visited
     assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
     assert report["clocks"] is not None, "no LLR beat"

@@ -1230,11 +1230,11 @@ changes were not reviewed again.
        for it.
      - medium
      - None in the specification. The requirements' DP-16QAM channel was
-       run at ``P = 64`` on five seeds with CTRL written and EQ_DD_CFG set
-       to the new value on the build of the old one (Verification Plan,
-       section 10.4). Three locked within 0.44 dB and two failed outside
-       RDE. The build with the new reset value and a seed at high SNR were
-       not run.
+       run at ``P = 64`` with CTRL alone on the build of the new value
+       (three seeds) and with the value written on the build of the old
+       one (five seeds, Verification Plan, section 10.4). Three seeds
+       locked within 0.44 dB and two failed outside RDE. No seed at high
+       SNR was run.
      - ``test_top_release.py::test_requirement_channel_reset_config``
    * - 87
      - The amplitude was not given at 12.71 dB, where penalties were

@@ -5227,8 +5227,19 @@ seed   first LLR    penalty  BER         RMS phase error  result
 4625   none         none     none        none             PLL timeout, section 12.2
 ====== ============ ======== =========== ================ ==========================
 
-The build with the new reset value, commit ``97a1ddc``, did not finish in
-the time available, so no ``P = 64`` run of the new reset value exists.
+The product build of commit ``97a1ddc``, with the new reset value, took
+55 minutes with three compile jobs on the shared machine.
+``test_requirement_channel_reset_config`` then ran its three seeds on it,
+side by side, in 5 minutes 12 seconds, with CTRL alone written. Seeds 4622
+and 4623 gave the figures of the table above to the clock and the
+hundredth of a dB, with every stage matching the model, and 4621 failed in
+FRAME_LOCK as before. The seeds 4624 and 4625,
+``test_requirement_channel`` and ``test_requirement_channel_reset_phase_error``
+did not run on this build. The ``P = 16`` tests of DP-16QAM that ran on the
+new reset value all passed: ``test_qam16_cd_scan_end_to_end[short]`` with
+0.59 dB, ``test_swapped_inputs_dd[qam16_iq]`` with 0.66 dB and
+``test_coarse_offset_edge_locks[qam16_p2p50]`` with 0.49 dB, together with
+``test_top_apb.py`` and, at ``P = 4``, ``test_top_reset_values.py``.
 
 The product build of commit ``25341c9``, whose RTL, testbench and
 checkers are those of this release, took 41 minutes 40 seconds with three
@@ -6319,10 +6330,11 @@ failures, each with its figure.
   delay of the 80 ps/nm that the scan leaves. It has not run on the build
   with the new reset value.
 
-* ``test_top_release.py::test_requirement_channel_reset_config``: an
-  expected failure. Runs with EQ_DD_CFG = 0xFF000606 written before CTRL on
-  the build of ``7abdb76``, outside any make target, gave the results in
-  section 10.4. Seed 4621 held carrier lock with the output power at 0.98
+* ``test_top_release.py::test_requirement_channel_reset_config[4621]``: an
+  expected failure. On the build of ``97a1ddc`` seeds 4622 and 4623 pass,
+  and runs with EQ_DD_CFG = 0xFF000606 written before CTRL on the build of
+  ``7abdb76``, outside any make target, gave the other results of section
+  10.4. Seed 4621 held carrier lock with the output power at 0.98
   of the grid and the two outputs uncorrelated at lags -2 to +2, but no
   quadrant, row move or stamp came in the 8,194 clocks of FRAME_LOCK, and
   the attempt failed there. A recentering request of clock 5,028 in CMA was

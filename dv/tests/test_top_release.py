@@ -461,8 +461,9 @@ RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_ST
                    "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
                    "EQ_DD_CFG")
 
-RESET_CHANNEL_ISSUE = ("in a run with RDE_MU 6 written, seed 4621 held carrier lock but "
-                       "reached no frame lock in FRAME_LOCK, not traced")
+RESET_FAILING   = (4621,)
+RESET_CHANNEL_ISSUE = ("carrier lock is held but no frame lock comes in FRAME_LOCK, and the "
+                       "attempt fails at its timeout, not traced")
 RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25/1024 symbol "
                      "on some seeds, and seed 4621 does not lock")
 
@@ -574,8 +575,9 @@ def require_lock_held(report):
     assert report["frames"] >= HOLD_FRAMES, "%d superframes after lock" % report["frames"]
 
 
-@pytest.mark.xfail(reason=RESET_CHANNEL_ISSUE, strict=False)
-@pytest.mark.parametrize("seed", RESET_SEEDS)
+@pytest.mark.parametrize("seed", [
+    pytest.param(seed, marks=pytest.mark.xfail(reason=RESET_CHANNEL_ISSUE, strict=False))
+    if seed in RESET_FAILING else seed for seed in RESET_SEEDS])
 def test_requirement_channel_reset_config(tb_build, run_dir, seed):
     """DP-16QAM on the requirements' channel at the theory point plus the
     allowance, with the reset configuration. The first LLR must come within

@@ -96,7 +96,7 @@ regressions, not the targets' measurement.
 | DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.36 dB (BER 1.51e-3 over 141,732 symbols, scan 7,980 ps/nm) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
 | RMS interpolation phase error on the same run | 20.48/1024 symbol | 9.88/1024 over 1,297 words in DD (mean -6.36, worst 24.5) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
 | DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | 0.53 dB (BER 2.59e-2 over 141,732 symbols, lock at 10,807), (failing) RMS phase error 25.21/1024, in a run with RDE_MU 6 written on the build of commit `7abdb76`; not run on the new reset value | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
-| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64`, six seeds | lock within 24,000 clocks, 0.8 dB | RDE_MU 6 written on the build of commit `7abdb76`, outside any make target: 4622, 4623 and 4624 locked at 10,319 to 10,929 clocks with 0.44, 0.42 and 0.44 dB and RMS phase errors of 7.8, 5.6 and 25.7/1024; (failing) 4621 and 4625 did not lock | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
+| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | on the build of commit `97a1ddc`, 4622 and 4623 first LLR at 10,329 and 10,788 clocks, 0.44 and 0.42 dB, RMS phase error 7.8 and 5.6/1024, lock held for 20 superframes; (failing) 4621 reaches no frame lock. With RDE_MU 6 written on the build of `7abdb76`, outside any make target, 4624 locked with 0.44 dB but 25.7/1024 and (failing) 4625 did not lock | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
 | Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 2.31, 1.47, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
 | Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.44 and 1.59 at +10,000, 1.47 at -10,000 with +2.5 GHz; (failing) 3.55/64 at -10,000 with -2.5 GHz; latency 69 clocks | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
 | Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 2.30/64 over 32 stamps of eleven locks; latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
@@ -193,7 +193,7 @@ detail, the figures and the reasons.
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Equalizer: on the requirements' DP-16QAM channel at `P = 64` the RDE step of 6 holds the output amplitude, but in runs with RDE_MU 6 written on the build of the previous reset, outside any make target, two of six seeds of the reset configuration did not lock (4621 reached no frame lock, 4625 failed in PLL after a 4,128-clock frame search), and the new reset value has not run at `P = 64` (section 12.2).
+- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration the RDE step of 6 holds the output amplitude, but seed 4621 reaches no frame lock, and seed 4625, run with RDE_MU 6 written on the build of the previous reset, fails in PLL after a 4,128-clock frame search (section 12.2).
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).

@@ -583,40 +583,76 @@ after each change of ``eqa_taps``. Reset clears the pipeline, so
 ~~~~~~~~~~~~~~~~~
 
 The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
-when both outputs lock to the same polarization. The unit compares them
-every clock on the 12-bit bus taps:
+when both outputs lock to the same polarization. CMA can also leave both
+outputs on one polarization a symbol apart, and the rows are then the same
+filter moved by two taps. The unit compares the rows every clock on the
+12-bit bus taps at the three shifts ``s`` of -2, 0 and +2 taps, side by
+side:
 
 .. code-block:: none
 
-   E_X = sum_m |h_xx[m]|^2 + |h_xy[m]|^2                          u28
-   E_Y = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                          u28
-   C   = sum_m h_xx[m] * conj(h_yx[m]) + h_xy[m] * conj(h_yy[m])  s29 per part
-   ex  = E_X >> 12,  ey = E_Y >> 12                               u16
-   cr  = Re(C) >>> 12,  ci = Im(C) >>> 12                         s17
-   singular = 4 * (cr^2 + ci^2) > 3 * ex * ey
+   E_X   = sum_m |h_xx[m]|^2 + |h_xy[m]|^2                      u28
+   E_Y   = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                      u28
+   C_s   = sum_m h_xx[m + s] * conj(h_yx[m])
+               + h_xy[m + s] * conj(h_yy[m])                    s29 per part
+   ex    = E_X >> 12,  ey = E_Y >> 12                           u16
+   cr_s  = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12               s17
+   hit_s = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
+   singular = hit_0 or hit_-2 or hit_+2
 
-This is a squared normalized correlation above 3/4, compared without
-division. The flag for the taps on ``eqa_taps`` at clock ``c`` is ready at
-clock ``c + 4``. It fires at that clock when ``ctl_eq_mode`` is 1, 2 or 3,
-``ctl_eq_init`` is low and the hold-off count is 0.
+``m`` runs over the taps where both ``m`` and ``m + s`` lie in 0 to 14, so
+``C_0`` has 15 terms and ``C_-2`` and ``C_+2`` have 13. The energies are
+those of the whole rows, so each ``hit_s`` is a squared normalized
+correlation above 3/4, compared without division. ``hit_+2`` is high when
+the X row is the Y row moved two taps up, which is the X output one symbol
+later than the Y output. The sums cannot wrap, because ``|C_s|`` is at
+most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most ``2^24`` fit
+the 29 bits.
 
-When it fires at clock ``k``, the internal Y taps are loaded at the end of
-``k`` from the internal X taps as their time-reversed conjugate orthogonal
-pair:
+The detector has four stages, each with one multiply or one
+carry-propagate add, and the three shifts share the energies:
 
 .. code-block:: none
 
-   h_yx[m] <- -conj(h_xy[14 - m])
-   h_yy[m] <-  conj(h_xx[14 - m])
+   stage 1  per-tap energies and per-tap products of the three C_s
+   stage 2  row sums E_X, E_Y and the three C_s
+   stage 3  ex * ey and cr_s^2 + ci_s^2 for each s
+   stage 4  three comparisons, 3 * ex * ey formed by a 3:2 compressor
+            into the subtract, and the shift of the firing
 
-A negation saturates, so ``-2^21`` becomes ``2^21 - 1``. The X taps keep
-their values. The firing discards the partial average and the blocks in S1
-to S8, exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is
-applied at ``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and
-the new Y taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is
-loaded with 63 at ``k`` and counts down by one every clock, and the detector
-cannot fire again until it is 0. Reset and ``ctl_eq_init`` clear the count
-and the flag pipeline.
+The flag and its shift for the taps on ``eqa_taps`` at clock ``c`` are ready
+at clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1,
+2 or 3, ``ctl_eq_init`` is low and the hold-off count is 0. When more than
+one ``hit_s`` is high, the shift of the firing is 0 if ``hit_0`` is high,
+else -2 if ``hit_-2`` is high, else +2.
+
+When it fires at clock ``k`` with shift ``s``, the internal Y taps are
+loaded at the end of ``k`` from the internal X taps as their conjugate
+orthogonal pair, time-reversed about tap ``7 + s / 2``:
+
+.. code-block:: none
+
+   h_yx[m] <- -conj(h_xy[14 + s - m])
+   h_yy[m] <-  conj(h_xx[14 + s - m])
+
+An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
+becomes ``2^21 - 1``. The X taps keep their values. The recentering keeps
+the energy centroid of the two rows within 0.75 sample of tap 7 (section
+4.7.9), so a pair at shift ``s`` has its X row near tap ``7 + s / 2``. The
+reversal about that tap gives the new Y row the delay of the X row, and the
+Y output then carries the other polarization at the symbol of the X output,
+with no lag for dt_fsync to move. The reversal about tap 7 would leave the Y
+output ``s / 2`` symbols from the X output. At shift 0 both are the same.
+The ``|s|`` taps reversed from beyond tap 14 or below tap 0 load 0 and lie
+about three symbols from the X row's centre.
+
+The firing discards the partial average and the blocks in S1 to S8,
+exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
+``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and the new Y
+taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is loaded with 63
+at ``k`` and counts down by one every clock, and the detector cannot fire
+again until it is 0. Reset and ``ctl_eq_init`` clear the count and the flag
+pipeline.
 
 The detector runs in DD mode as well, because PDL can pull both rows onto
 one polarization after lock. The new Y row then carries the other
@@ -626,6 +662,11 @@ polarization from the first block that it filtered, while dt_cpr and
 dt_fsync take up the new phase and frame relation at their pilots and
 trainings. The blocks in between were filtered with the collapsed Y row and
 do not adapt (section 4.7.10).
+
+A healthy pair must not fire at any of the three shifts. Without PDL the
+rows of the inverse channel are orthogonal at every frequency, so every
+``C_s`` is near 0 whatever the DGD. PDL makes the rows correlate, mostly at
+shift 0, and the DGD spreads that correlation over about one tap.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -907,8 +948,7 @@ aborts it. The reload hold is loaded with ``16384 / P`` (16,384 symbols,
 four DD time constants at ``mu`` 6) at a singular firing, counts down by one
 every clock and is cleared by reset and ``ctl_eq_init``. It keeps the delay
 of a Y row that is still converging out of the timestamp, because the
-reloaded row is the time reverse of the X row and its delay starts as the
-negative of the X row's. The unit
+reloaded row is the time reverse of the X row (section 4.7.8). The unit
 keeps ``D_now``, the delay of the taps on ``eqa_taps`` in the same clock,
 and a move sum ``S_mv``. With ``step(k)`` = -512 for a recentering move or a
 row move applied at clock ``k`` in direction 1, +512 for either in direction

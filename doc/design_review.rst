@@ -1197,3 +1197,76 @@ after the review, and the fixes were not reviewed again.
      - Section 4.8.6 says that such a training usually fails, with 7.2% at
        10 dB and 3.0% at 13 dB passing.
      - ``test_model_lag.py::test_slip_in_training_usually_fails``
+
+14 Review of the singularity test at a shift
+============================================
+
+The singularity test of dt_eqa at shifts of -2, 0 and +2 taps was reviewed
+before its RTL by one fresh reviewer, who read the requirements and sections
+4.7.8 and 4.7.11 of the Design Specification only. It rebuilt the
+detector's integer arithmetic and ran minimum mean square error taps through
+15 taps at T/2 with a raised-cosine pulse. It found the widths, the reload
+formula, the pipeline timing and the margin of healthy pairs sound (largest
+squared correlation 0.274 at shift 0 and 0.234 at ±2 over 40 SOPs at PDL
+up to 12 dB and DGD up to 30 ps). It did not check the CMA and DD dynamics
+after a firing, the timing at the slow corner or pairs two symbols apart.
+Its findings are listed in the following table. Rows 86, 88, 89 and 90
+were fixed in the specification, the model and the RTL after the review,
+and the fixes were not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 86
+     - The reload reversed the X row about tap ``7 + s / 2``, which is the
+       X row only when the pair is centred on tap 7. A pair at shift +2
+       with its centroid at 7.75, inside the recentering band, leaves the
+       new Y output 0.72 symbol from the X output, and a pair 2.75 samples
+       off after a row move leaves 1.7 symbols.
+     - medium
+     - The Y row is reversed about the X row's own energy centroid,
+       rounded to half a tap and found by 28 comparisons without division
+       (Design Specification, section 4.7.8).
+     - ``python3 -m dtmodel.eqfloat --study singular`` and
+       ``test_eq_unit.py::test_singularity_one_symbol_apart``
+   * - 87
+     - A flag taken on the taps from before a ``ctl_eq_init`` could fire
+       after it and reload the Y row of the new spike.
+     - medium
+     - None needed. A ``ctl_eq_init`` loads the spike into ``eqa_taps`` at
+       the same edge as the internal taps and clears the flag pipeline
+       (section 4.7.10), so the first flag after it is taken on the spike.
+       The reviewer did not have section 4.7.10.
+     - ``test_eq_unit.py::test_singularity``
+   * - 88
+     - A firing and a recentering move in the same clock were not
+       specified, and a flag taken before a move gives an ``r`` that no
+       longer describes the moved X row.
+     - medium
+     - The detector does not fire in the clock of a move (section 4.7.9),
+       and a move now clears the flag pipeline as ``ctl_eq_init`` does, so
+       ``r`` is always taken on the taps that the reload reads.
+     - ``test_model_units.py::test_singularity_blocked_after_move``
+   * - 89
+     - The arithmetic shift floors, so any small negative part of ``C_s``
+       reads as -1, and a row with ``ex`` or ``ey`` of 0 then fires at a
+       true squared correlation of 0.0003.
+     - low
+     - A hit also needs ``ex`` and ``ey`` of at least 16, a row energy of
+       1/16 of the centre spike, so the floor error stays below 1% of the
+       threshold.
+     - ``test_model_units.py::test_singularity_rule_and_reinit``
+   * - 90
+     - The zero-loaded taps of the reload were said to lie about three
+       symbols from the X row. For a pair at shift +2 they lie 3.5 to 4
+       symbols away.
+     - low
+     - Section 4.7.8 gives at least 3.5 symbols for a centroid within one
+       sample of tap 7.
+     - text

@@ -591,14 +591,15 @@ side:
 
 .. code-block:: none
 
-   E_X   = sum_m |h_xx[m]|^2 + |h_xy[m]|^2                      u28
-   E_Y   = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                      u28
-   C_s   = sum_m h_xx[m + s] * conj(h_yx[m])
-               + h_xy[m + s] * conj(h_yy[m])                    s29 per part
-   ex    = E_X >> 12,  ey = E_Y >> 12                           u16
-   cr_s  = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12               s17
-   hit_s = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
-   singular = hit_0 or hit_-2 or hit_+2
+   e_X[m] = |h_xx[m]|^2 + |h_xy[m]|^2
+   E_X    = sum_m e_X[m]                                        u28
+   E_Y    = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                     u28
+   C_s    = sum_m h_xx[m + s] * conj(h_yx[m])
+                + h_xy[m + s] * conj(h_yy[m])                   s29 per part
+   ex     = E_X >> 12,  ey = E_Y >> 12                          u16
+   cr_s   = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12              s17
+   hit_s  = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
+   singular = (hit_0 or hit_-2 or hit_+2) and ex >= 16 and ey >= 16
 
 ``m`` runs over the taps where both ``m`` and ``m + s`` lie in 0 to 14, so
 ``C_0`` has 15 terms and ``C_-2`` and ``C_+2`` have 13. The energies are
@@ -607,44 +608,61 @@ correlation above 3/4, compared without division. ``hit_+2`` is high when
 the X row is the Y row moved two taps up, which is the X output one symbol
 later than the Y output. The sums cannot wrap, because ``|C_s|`` is at
 most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most ``2^24`` fit
-the 29 bits.
+the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex * ey`` in 32,
+and the comparison is made at 36 bits. The energy floor of 16 (a row
+energy of 1/16 of the center spike) blocks a firing on a weak row, where
+the floored shift of a small negative part would otherwise read as a
+correlation.
+
+The Y row is reloaded about the energy centroid of the X row, rounded to
+half a tap. Its double ``r`` is found without division from the weighted
+sum ``N_X``:
+
+.. code-block:: none
+
+   N_X = sum_m m * e_X[m]                                       u32
+   nx  = N_X >> 12                                              u20
+   r   = count of j in 0 to 27 with 4 * nx > (2 * j + 1) * ex   0 to 28
 
 The detector has four stages, each with one multiply or one
-carry-propagate add, and the three shifts share the energies:
+carry-propagate add:
 
 .. code-block:: none
 
    stage 1  per-tap energies and per-tap products of the three C_s
-   stage 2  row sums E_X, E_Y and the three C_s
-   stage 3  ex * ey and cr_s^2 + ci_s^2 for each s
-   stage 4  three comparisons, 3 * ex * ey formed by a 3:2 compressor
-            into the subtract, and the shift of the firing
+   stage 2  E_X, E_Y, N_X and the three C_s
+   stage 3  ex * ey, cr_s^2 + ci_s^2 for each s, and the 28 comparisons of r
+   stage 4  the three comparisons, 3 * ex * ey formed by a 3:2 compressor
+            into the subtract, and r counted from its comparisons
 
-The flag and its shift for the taps on ``eqa_taps`` at clock ``c`` are ready
-at clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1,
-2 or 3, ``ctl_eq_init`` is low and the hold-off count is 0. When more than
-one ``hit_s`` is high, the shift of the firing is 0 if ``hit_0`` is high,
-else -2 if ``hit_-2`` is high, else +2.
+The flag and ``r`` for the taps on ``eqa_taps`` at clock ``c`` are ready at
+clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1, 2
+or 3, ``ctl_eq_init`` is low and the hold-off count is 0. It does not fire
+in the clock of a recentering move or a row move (section 4.7.9). A
+``ctl_eq_init`` and a move both clear the flag pipeline, so the first flag
+after either is taken on the taps of the clock after it, and ``r`` always
+describes the X row that the reload reads.
 
-When it fires at clock ``k`` with shift ``s``, the internal Y taps are
-loaded at the end of ``k`` from the internal X taps as their conjugate
-orthogonal pair, time-reversed about tap ``7 + s / 2``:
+When it fires at clock ``k``, the internal Y taps are loaded at the end of
+``k`` from the internal X taps as their conjugate orthogonal pair,
+time-reversed about ``r / 2``:
 
 .. code-block:: none
 
-   h_yx[m] <- -conj(h_xy[14 + s - m])
-   h_yy[m] <-  conj(h_xx[14 + s - m])
+   h_yx[m] <- -conj(h_xy[r - m])
+   h_yy[m] <-  conj(h_xx[r - m])
 
 An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
-becomes ``2^21 - 1``. The X taps keep their values. The recentering keeps
-the energy centroid of the two rows within 0.75 sample of tap 7 (section
-4.7.9), so a pair at shift ``s`` has its X row near tap ``7 + s / 2``. The
-reversal about that tap gives the new Y row the delay of the X row, and the
-Y output then carries the other polarization at the symbol of the X output,
-with no lag for dt_fsync to move. The reversal about tap 7 would leave the Y
-output ``s / 2`` symbols from the X output. At shift 0 both are the same.
-The ``|s|`` taps reversed from beyond tap 14 or below tap 0 load 0 and lie
-about three symbols from the X row's centre.
+becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
+X row's centroid gives the new Y row the delay of the X row within a
+quarter of a tap, whichever shift fired and wherever the centroid of the
+pair lies, and the Y output then carries the other polarization at the
+symbol of the X output. A reversal about tap 7 would instead leave the Y
+output ``2 * (r / 2 - 7)`` taps from the X output, one symbol for a pair at
+shift 2 that the recentering holds about tap 7 (section 4.7.9), and that lag
+would then have to be moved by dt_fsync (section 4.8.6). The taps whose
+source lies outside 0 to 14 lie at least 3.5 symbols from the X row's
+centroid when the centroid is within one sample of tap 7.
 
 The firing discards the partial average and the blocks in S1 to S8,
 exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
@@ -665,8 +683,10 @@ do not adapt (section 4.7.10).
 
 A healthy pair must not fire at any of the three shifts. Without PDL the
 rows of the inverse channel are orthogonal at every frequency, so every
-``C_s`` is near 0 whatever the DGD. PDL makes the rows correlate, mostly at
-shift 0, and the DGD spreads that correlation over about one tap.
+``C_s`` is near 0 whatever the DGD. PDL makes the rows correlate, and the
+DGD spreads that correlation over the shifts. At 30 ps DGD the correlation
+at ±2 is as large as at 0. Pairs on one polarization two symbols apart
+(shift ±4) are not detected.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,7 +200,7 @@ def reinitializations(rec_dir):
     for (_, before), (cycle, after) in zip(timeline, timeline[1:]):
         if not eqa_model.singular(before):
             continue
-        pair = eqa_model.reinit_y(before * 1024) / 1024
+        pair = eqa_model.reinit_y(before * 1024, eqa_model.reload_centre(before)) / 1024
         distance = np.abs(after[2:] - pair[2:])
         if np.all(distance.real <= 1) and np.all(distance.imag <= 1) and \
                 not eqa_model.singular(after):

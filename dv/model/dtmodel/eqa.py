@@ -443,10 +443,11 @@ class Eqa:
         """Apply every singularity firing up to clock until; return the last."""
         last = None
         while True:
-            fire = watch.next_fire(changes, until)
-            if fire is None:
+            found = watch.next_fire(changes, until)
+            if found is None:
                 return last
-            self.h_int = reinit_y(self.h_int)
+            fire, centre = found
+            self.h_int = reinit_y(self.h_int, centre)
             self._reset_average()
             changes.append((fire + 2, 0, bus_from_internal(self.h_int)))
             self.logged(fire + 1)
@@ -606,7 +607,7 @@ class _Control:
         self.row_moves.append((at, row, direction))
         self.events.append(at)
         self.settle_end = at + RECENTER_SETTLE + 1
-        self.watch.blocked.add(at)
+        self.watch.moved(at)
         return row, direction
 
     def cleared(self, at):
@@ -619,7 +620,7 @@ class _Control:
         self.settle_end = at + RECENTER_SETTLE + 1
         self.events.append(at)
         self.moves.append(at)
-        self.watch.blocked.add(at)
+        self.watch.moved(at)
 
     def disturbed(self, select, update):
         """Whether a block with these S1 and S8 clocks is discarded."""
@@ -661,29 +662,71 @@ class _Control:
         self.scanned = max(self.scanned, until)
 
 
-def reinit_y(h_int):
-    """Y filters as the time-reversed conjugate orthogonal pair of X."""
+def reinit_y(h_int, centre=N_TAP - 1):
+    """Y filters as the conjugate orthogonal pair of X, time-reversed about
+    tap centre / 2. Taps reversed from outside 0 to 14 load 0."""
     real = h_int.real.astype(np.int64)
     imag = h_int.imag.astype(np.int64)
     out_real, out_imag = real.copy(), imag.copy()
-    out_real[2] = sat(-real[1, ::-1], HINT_WIDTH)
-    out_imag[2] = imag[1, ::-1]
-    out_real[3] = real[0, ::-1]
-    out_imag[3] = sat(-imag[0, ::-1], HINT_WIDTH)
+    source = centre - np.arange(N_TAP)
+    inside = (source >= 0) & (source < N_TAP)
+    index = np.clip(source, 0, N_TAP - 1)
+
+    def pick(values):
+        return np.where(inside, values[index], 0)
+    out_real[2] = sat(-pick(real[1]), HINT_WIDTH)
+    out_imag[2] = pick(imag[1])
+    out_real[3] = pick(real[0])
+    out_imag[3] = sat(-pick(imag[0]), HINT_WIDTH)
     return out_real + 1j * out_imag
 
 
-def singular(bus_taps):
+# Shifts of the singularity test in priority order, X row against Y row
+SINGULAR_SHIFTS = (0, -2, 2)
+SINGULAR_FLOOR  = 16
+
+
+def row_correlation(bus_taps, shift):
+    """Real and imaginary parts of C_s, sum over m of h_X[m + s] conj(h_Y[m])."""
+    real = np.asarray(bus_taps.real, dtype=np.int64)
+    imag = np.asarray(bus_taps.imag, dtype=np.int64)
+    low, high = max(0, -shift), min(N_TAP, N_TAP - shift)
+    x_re, x_im = real[:2, low + shift:high + shift], imag[:2, low + shift:high + shift]
+    y_re, y_im = real[2:, low:high], imag[2:, low:high]
+    c_real = int((x_re * y_re + x_im * y_im).sum())
+    c_imag = int((x_im * y_re - x_re * y_im).sum())
+    return c_real, c_imag
+
+
+def singular_shift(bus_taps):
+    """Shift of the firing for a bus tap set, or None when no shift fires."""
     real = np.asarray(bus_taps.real, dtype=np.int64)
     imag = np.asarray(bus_taps.imag, dtype=np.int64)
     energy = real * real + imag * imag
     e_x = int(energy[0].sum() + energy[1].sum()) >> 12
     e_y = int(energy[2].sum() + energy[3].sum()) >> 12
-    c_real = int((real[0] * real[2] + imag[0] * imag[2] + real[1] * real[3]
-                  + imag[1] * imag[3]).sum()) >> 12
-    c_imag = int((imag[0] * real[2] - real[0] * imag[2] + imag[1] * real[3]
-                  - real[1] * imag[3]).sum()) >> 12
-    return 4 * (c_real * c_real + c_imag * c_imag) > 3 * e_x * e_y
+    if e_x < SINGULAR_FLOOR or e_y < SINGULAR_FLOOR:
+        return None
+    for shift in SINGULAR_SHIFTS:
+        c_real, c_imag = (part >> 12 for part in row_correlation(bus_taps, shift))
+        if 4 * (c_real * c_real + c_imag * c_imag) > 3 * e_x * e_y:
+            return shift
+    return None
+
+
+def singular(bus_taps):
+    return singular_shift(bus_taps) is not None
+
+
+def reload_centre(bus_taps):
+    """r of section 4.7.8, twice the X row's energy centroid rounded, from
+    the bus taps: the count of j in 0 to 27 with 4 nx > (2j + 1) ex."""
+    real = np.asarray(bus_taps.real, dtype=np.int64)
+    imag = np.asarray(bus_taps.imag, dtype=np.int64)
+    energy = (real[:2] * real[:2] + imag[:2] * imag[:2]).sum(axis=0)
+    e_x = int(energy.sum()) >> 12
+    n_x = int((energy * np.arange(N_TAP)).sum()) >> 12
+    return sum(1 for j in range(2 * N_TAP - 2) if 4 * n_x > (2 * j + 1) * e_x)
 
 
 class _Changes:
@@ -714,11 +757,17 @@ class SingularWatch:
         self.scanned = -1
         self.holdoff_end = 0
         self.fired = []
+        self.shifts = []
         self.blocked = set()
 
     def cleared(self, pulse):
         self.holdoff_end = 0
         self.scanned = max(self.scanned, pulse)
+
+    def moved(self, at):
+        """A move clears the flag pipeline, so the first flag after it is
+        taken on the moved taps."""
+        self.blocked.update(range(at, at + SINGULAR_READY + 1))
 
     def allowed(self, k):
         if k < self.holdoff_end or k in self.blocked:
@@ -737,14 +786,16 @@ class SingularWatch:
                 continue
             first = max(start + SINGULAR_READY, self.scanned + 1, self.holdoff_end)
             last = until if stop is None else min(until, stop - 1 + SINGULAR_READY)
-            if first > last or not singular(taps):
+            shift = None if first > last else singular_shift(taps)
+            if shift is None:
                 continue
             for k in range(first, last + 1):
                 if self.allowed(k):
                     self.scanned = k
                     self.holdoff_end = k + SINGULAR_HOLDOFF + 1
                     self.fired.append(k)
-                    return k
+                    self.shifts.append(shift)
+                    return k, reload_centre(taps)
         self.scanned = max(self.scanned, until)
         return None
 

@@ -608,9 +608,187 @@ def engine_reference(taps):
     return delay, dgd
 
 
+# ==========================================================================
+# Singularity at a shift
+# ==========================================================================
+SINGULAR_CASES = [
+    # name, DGD ps, PMD angle, PDL dB, PDL angle, SOP ahead of the PDL
+    ("15 ps", 15.0, 0.4, 0.0, 1.1, 0.0),
+    ("15 ps 3 dB", 15.0, 0.4, 3.0, 1.1, 0.0),
+    ("15 ps 6 dB", 15.0, 0.4, 6.0, 1.1, 0.0),
+    ("15 ps 6 dB at 0.3", 15.0, 0.4, 6.0, 0.3, 0.0),
+    ("30 ps 6 dB", 30.0, 0.4, 6.0, 1.1, 0.0),
+    ("9 dB behind 45 degrees", 0.0, 0.0, 9.0, 0.0, np.pi / 4),
+    ("15 ps 9 dB behind 45 degrees", 15.0, 0.4, 9.0, 0.0, np.pi / 4),
+]
+SINGULAR_STUDY_SHIFTS = (-4, -2, 0, 2, 4)
+SINGULAR_SEEDS = (1, 2, 3)
+SINGULAR_DELAYS = (0.0, 0.25, 0.5, 0.75, 1.0, 1.25)
+
+
+def bus_filters(loop):
+    """The four filters rounded to the 12-bit bus, 1.0 = 1024."""
+    taps = loop.filters() * 1024.0
+    real = np.clip(np.round(taps.real), -2048, 2047)
+    imag = np.clip(np.round(taps.imag), -2048, 2047)
+    return real + 1j * imag
+
+
+def shift_scores(bus):
+    """Squared normalized correlation of the rows at every study shift."""
+    from .eqa import row_correlation
+    energy = np.abs(bus) ** 2
+    e_x = energy[:2].sum()
+    e_y = energy[2:].sum()
+    scores = {}
+    for shift in SINGULAR_STUDY_SHIFTS:
+        c_real, c_imag = row_correlation(bus, shift)
+        scores[shift] = (c_real ** 2 + c_imag ** 2) / max(e_x * e_y, 1.0)
+    return scores
+
+
+def x_centre(filters):
+    """Twice the energy centroid of the X row, rounded, as the detector's r."""
+    energy = np.abs(filters[:2]) ** 2
+    return int(np.floor(2.0 * (energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum() + 0.5))
+
+
+def float_reinit(loop, shift=None, double_centre=None):
+    """Y row from the X row, reversed about 7 + shift / 2 or about the given
+    double centre."""
+    filters = loop.filters().copy()
+    if double_centre is None:
+        double_centre = N_TAP - 1 + shift
+    source = double_centre - np.arange(N_TAP)
+    inside = (source >= 0) & (source < N_TAP)
+    index = np.clip(source, 0, N_TAP - 1)
+    filters[2] = np.where(inside, -np.conj(filters[1, index]), 0)
+    filters[3] = np.where(inside, np.conj(filters[0, index]), 0)
+    loop.taps = filters.reshape(2, 2 * N_TAP)
+    loop.used = loop.taps.copy()
+    loop.pending = []
+
+
+def run_watched(loop, blocks, mu, first_scored, watch=True, holdoff=64):
+    """CMA with the singularity rule on the bus taps after every block.
+    Returns the firings (block, shift) and the largest score per shift over
+    the blocks from first_scored on, away from a firing, and the smallest."""
+    from .eqa import singular_shift
+    fires = []
+    worst = {shift: 0.0 for shift in SINGULAR_STUDY_SHIFTS}
+    least = {shift: 1.0 for shift in SINGULAR_STUDY_SHIFTS}
+    hold = 0
+    for block in range(blocks):
+        loop.run(1, "cma", mu, False)
+        bus = bus_filters(loop)
+        shift = singular_shift(bus) if watch else None
+        if hold:
+            hold -= 1
+        elif shift is not None:
+            fires.append((block, shift))
+            float_reinit(loop, double_centre=x_centre(loop.filters()))
+            hold = holdoff
+            continue
+        if block >= first_scored and (not fires or block > fires[-1][0] + 512):
+            for key, value in shift_scores(bus).items():
+                worst[key] = max(worst[key], value)
+                least[key] = min(least[key], value)
+    return fires, worst, least
+
+
+def output_symbols(loop, blocks, mu):
+    record = []
+    loop.run(blocks, "cma", mu, False, record=record)
+    return np.concatenate(record, axis=0).T
+
+
+def locate(outputs, symbols, first):
+    """Sent polarization and symbol lag of each output."""
+    found = []
+    for out in range(2):
+        best = None
+        for pol in range(2):
+            for lag in range(-48, 49):
+                ref = symbols[pol, first + lag:first + lag + 4000]
+                score = abs(np.vdot(ref, outputs[out, :4000])) / 4000
+                if best is None or score > best[0]:
+                    best = (score, pol, lag)
+        found.append(best)
+    return found
+
+
+def moved(filters, taps):
+    """Filters moved up by the given count of taps, zeros shifted in."""
+    out = np.zeros_like(filters)
+    if taps >= 0:
+        out[:, taps:] = filters[:, :N_TAP - taps]
+    else:
+        out[:, :taps] = filters[:, -taps:]
+    return out
+
+
+def channel_samples(case, seed, count, esn0_db=10.3, delay_samples=0.0):
+    _, dgd_ps, pmd_angle, pdl_db, pdl_angle, sop = case
+    rng = np.random.default_rng(seed)
+    symbols = transmit(count, False, rng)
+    turned = np.stack([np.cos(sop) * symbols[0] - np.sin(sop) * symbols[1],
+                       np.sin(sop) * symbols[0] + np.cos(sop) * symbols[1]])
+    samples = receive(turned, esn0_db, dgd_ps, pmd_angle, pdl_db, pdl_angle,
+                      delay_samples=delay_samples, rng=rng)
+    return symbols, samples
+
+
+def singular_study(P=64, mu=7, blocks=6144):
+    """Scores of healthy pairs at every shift, and pairs on one polarization
+    a symbol apart with the two reloads."""
+    rows = []
+    for case in SINGULAR_CASES:
+        for seed in SINGULAR_SEEDS:
+            _, samples = channel_samples(case, seed, blocks * P + 4096)
+            loop = Loop(samples, P)
+            fires, worst, _ = run_watched(loop, blocks, mu, blocks // 2)
+            rows.append(("healthy", case[0], seed, fires, worst))
+    pairs = []
+    for seed, delay in zip(SINGULAR_SEEDS * 2, SINGULAR_DELAYS):
+        symbols, samples = channel_samples(SINGULAR_CASES[0], seed, (blocks // 2 + 3200) * P + 4096,
+                                           delay_samples=delay)
+        base = Loop(samples, P)
+        base.run(blocks // 2, "cma", mu, False)
+        energy = np.abs(base.filters()[:2]) ** 2
+        centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum())
+        for shift in (-2, 2):
+            for offset in (0, 1, -1):
+                move = int(round(CENTER - centre)) + offset
+                loop = clone(base)
+                filters = loop.filters()
+                pair = np.zeros_like(filters)
+                pair[:2] = moved(filters[:2], shift // 2 + move)
+                pair[2:] = 0.8 * moved(filters[:2], -shift // 2 + move)
+                loop.taps = pair.reshape(2, 2 * N_TAP)
+                loop.used = loop.taps.copy()
+                loop.pending = []
+                _, _, least = run_watched(loop, 1024, mu, 512, watch=False)
+                energy = np.abs(loop.filters()) ** 2
+                pair_centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum()
+                                    / energy.sum()) - CENTER
+                reloads = {}
+                for about in ("centroid", "7 + s/2", "7"):
+                    trial = clone(loop)
+                    if about == "centroid":
+                        float_reinit(trial, double_centre=x_centre(trial.filters()))
+                    else:
+                        float_reinit(trial, shift if about == "7 + s/2" else 0)
+                    trial.run(2048, "cma", mu, False)
+                    first = CENTER + trial.block_index * P
+                    outputs = output_symbols(trial, 64, mu)
+                    reloads[about] = locate(outputs, symbols, first)
+                pairs.append((seed, shift, pair_centre, least, reloads))
+    return rows, pairs
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m dtmodel.eqfloat")
-    parser.add_argument("--study", choices=("leak", "delay", "rde"), default="leak")
+    parser.add_argument("--study", choices=("leak", "delay", "rde", "singular"), default="leak")
     parser.add_argument("--mod", choices=("qpsk", "16qam"), default="16qam")
     parser.add_argument("--case", choices=sorted(CASES), default="nominal")
     parser.add_argument("--dd-symbols", type=int, default=1 << 21)
@@ -633,6 +811,24 @@ def main(argv=None):
                       "BER each %.3e %.3e  SNR %.2f %.2f dB"
                       % (name, *row["window"], row["ber"], row["penalty"], *row["gain"],
                          *row["ber_each"], *row["snr"]))
+        return 0
+    if args.study == "singular":
+        rows, pairs = singular_study(P=args.P)
+        shifts = " ".join("%+d" % s for s in SINGULAR_STUDY_SHIFTS)
+        print("healthy pairs, QPSK at 10.30 dB, CMA mu 7: largest score at shifts %s "
+              "over the second half, firings (block, shift)" % shifts)
+        for _, name, seed, fires, worst in rows:
+            print("%-30s seed %d  %s  firings %s" % (
+                name, seed, " ".join("%.3f" % worst[s] for s in SINGULAR_STUDY_SHIFTS), fires))
+        print("pairs on one polarization at shift s, Y row at 0.8 of the X row: pair "
+              "centroid less tap 7, smallest score at shifts %s, then (score, polarization, "
+              "lag) of each output 2048 blocks after each reload" % shifts)
+        for seed, shift, centre, least, reloads in pairs:
+            print("seed %d s %+d centroid %+.2f  %s" % (
+                seed, shift, centre, " ".join("%.3f" % least[s] for s in SINGULAR_STUDY_SHIFTS)))
+            for about, found in reloads.items():
+                print("    about %-9s X (%.2f, pol %d, lag %+d)  Y (%.2f, pol %d, lag %+d)  "
+                      "Y less X %+d" % (about, *found[0], *found[1], found[1][2] - found[0][2]))
         return 0
     if args.study == "rde":
         for seed in RDE_SEEDS:

@@ -38,6 +38,7 @@ module dt_eqa_chk #(
     input logic [CENT_W-1:0]       eqa_centroid,
     input logic                    ctl_eq_init,
     input logic                    sing_fire,
+    input logic [4:0]              sing_centre,
     input logic                    shift_apply,
     input logic                    row_apply,
     input logic                    row_sel,
@@ -173,7 +174,8 @@ module dt_eqa_chk #(
   // ==========================================================================
   // Singular reinitialization
   // ==========================================================================
-  function automatic logic [NPART*HINT_W-1:0] expect_pair(input logic [NPART*HINT_W-1:0] h);
+  function automatic logic [NPART*HINT_W-1:0] expect_pair(input logic [NPART*HINT_W-1:0] h,
+                                                          input int centre);
     logic [NPART*HINT_W-1:0] out;
     longint value;
     out = h;
@@ -185,8 +187,9 @@ module dt_eqa_chk #(
       filt = k / (2 * NTAP);
       tap = (k / 2) % NTAP;
       part = k % 2;
-      src = ((3 - filt) * NTAP + NTAP - 1 - tap) * 2 + part;
-      value = longint'($signed(h[src*HINT_W+:HINT_W]));
+      src = ((3 - filt) * NTAP + centre - tap) * 2 + part;
+      if (centre - tap < 0 || centre - tap >= NTAP) value = 0;
+      else value = longint'($signed(h[src*HINT_W+:HINT_W]));
       if ((filt == 2 && part == 0) || (filt == 3 && part == 1)) value = -value;
       if (value > HINT_MAX) value = HINT_MAX;
       out[k*HINT_W+:HINT_W] = value[HINT_W-1:0];
@@ -196,7 +199,7 @@ module dt_eqa_chk #(
 
   logic [NPART*HINT_W-1:0] pair_expected;
 
-  assign pair_expected = expect_pair(h_all);
+  assign pair_expected = expect_pair(h_all, int'(sing_centre));
 
   a_reinit_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -353,6 +356,7 @@ bind dt_eqa dt_eqa_chk #(
     .eqa_centroid (eqa_centroid),
     .ctl_eq_init  (ctl_eq_init),
     .sing_fire    (u_sing.sing_fire),
+    .sing_centre  (u_sing.sing_centre),
     .shift_apply  (u_ctr.shift_apply),
     .row_apply    (u_ctr.row_apply),
     .row_sel      (u_ctr.row_sel),

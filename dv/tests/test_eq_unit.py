@@ -1167,17 +1167,49 @@ SING_LAT = 4
 SING_HOLD = 63
 
 
-def singular_flag(taps):
-    """4 (cr^2 + ci^2) > 3 ex ey on the bus taps, written from the rule."""
+def shift_hit(taps, shift):
+    """4 (cr^2 + ci^2) > 3 ex ey for X tap m + shift against Y tap m,
+    written from the rule."""
     real = taps.real.astype(np.int64)
     imag = taps.imag.astype(np.int64)
     e_x = int(np.sum(real[0:2] ** 2 + imag[0:2] ** 2))
     e_y = int(np.sum(real[2:4] ** 2 + imag[2:4] ** 2))
-    c_re = int(np.sum(real[0:2] * real[2:4] + imag[0:2] * imag[2:4]))
-    c_im = int(np.sum(imag[0:2] * real[2:4] - real[0:2] * imag[2:4]))
+    c_re = c_im = 0
+    for m in range(NTAP):
+        if 0 <= m + shift < NTAP:
+            for x, y in ((0, 2), (1, 3)):
+                c_re += int(real[x, m + shift] * real[y, m] + imag[x, m + shift] * imag[y, m])
+                c_im += int(imag[x, m + shift] * real[y, m] - real[x, m + shift] * imag[y, m])
     ex, ey = e_x >> 12, e_y >> 12
     cr, ci = c_re >> 12, c_im >> 12
-    return 4 * (cr * cr + ci * ci) > 3 * ex * ey
+    return ex >= 16 and ey >= 16 and 4 * (cr * cr + ci * ci) > 3 * ex * ey
+
+
+def singular_flag(taps):
+    return any(shift_hit(taps, shift) for shift in (-2, 0, 2))
+
+
+def double_centre(taps):
+    """Twice the X row's energy centroid, rounded half down, from the bus
+    taps: the smallest integer not below 2 nx / ex - 1/2, within 0 to 28."""
+    real = taps.real.astype(np.int64)
+    imag = taps.imag.astype(np.int64)
+    weights = np.sum(real[0:2] ** 2 + imag[0:2] ** 2, axis=0)
+    e_x = int(weights.sum()) >> 12
+    n_x = int(np.sum(weights * np.arange(NTAP))) >> 12
+    if e_x == 0:
+        return 0
+    return min(2 * NTAP - 2, max(0, -((e_x - 4 * n_x) // (2 * e_x))))
+
+
+def reversed_pair(taps, centre):
+    """The Y filters reversed about half the double centre, from the X bus taps."""
+    pair = np.zeros((2, NTAP), dtype=complex)
+    for m in range(NTAP):
+        if 0 <= centre - m < NTAP:
+            pair[0, m] = -np.conj(taps[1, centre - m])
+            pair[1, m] = np.conj(taps[0, centre - m])
+    return pair
 
 
 def parallel_taps(rng):
@@ -1233,10 +1265,9 @@ def test_singularity(harness):
     for k in np.flatnonzero(singular):
         before = taps[k]
         after = taps[k + 1]
-        pair_yx = -np.conj(before[1][::-1])
-        pair_yy = np.conj(before[0][::-1])
-        assert np.max(np.abs(after[2] - pair_yx)) <= np.sqrt(2), "h_yx is not the pair"
-        assert np.max(np.abs(after[3] - pair_yy)) <= np.sqrt(2), "h_yy is not the pair"
+        pair = reversed_pair(before, double_centre(taps[k - 1 - SING_LAT]))
+        assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
+        assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
         assert np.array_equal(after[0:2], before[0:2]), "the X row changed at the reinit"
         assert not singular_flag(after), "the pair is still singular"
 
@@ -1287,10 +1318,9 @@ def test_singularity_dd(harness):
     for k in np.flatnonzero(singular):
         before = taps[k]
         after = taps[k + 1]
-        assert np.max(np.abs(after[2] + np.conj(before[1][::-1]))) <= np.sqrt(2), \
-            "h_yx is not the pair"
-        assert np.max(np.abs(after[3] - np.conj(before[0][::-1]))) <= np.sqrt(2), \
-            "h_yy is not the pair"
+        pair = reversed_pair(before, double_centre(taps[k - 1 - SING_LAT]))
+        assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
+        assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
         assert not singular_flag(after), "the pair is still singular"
 
     model = eqa_model.Eqa(P)
@@ -1310,6 +1340,62 @@ def test_singularity_dd(harness):
     print("singular firings in DD mode at %s, %d tap changes" % (
         list(np.flatnonzero(singular)), updates))
     assert updates > 20, "too few DD tap updates to be a test (%d)" % updates
+
+
+@pytest.mark.parametrize("shift", [2, -2])
+def test_singularity_one_symbol_apart(harness, shift):
+    """Both rows carry one polarization a symbol apart: the Y row is the X row
+    moved by two taps, and the pair sits one tap off centre. The test at zero
+    shift does not see it. eqa_singular must follow the rule at the three
+    shifts, the Y row must be reloaded about the X row's centroid, and the
+    taps must match the model."""
+    rng = np.random.default_rng(73 + shift)
+    count = 300
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = [(1, 0, 1, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    row = np.round(rng.normal(0, 30000, (2, NTAP))) + 1j * np.round(rng.normal(0, 30000, (2, NTAP)))
+    row[0, 7] += 1 << 20
+    row[1, 6] += 3 << 18
+    h_int = np.zeros((NFILT, NTAP), dtype=complex)
+    up = 1 + shift // 2
+    down = 1 - shift // 2
+    h_int[0:2, up:] = row[:, :NTAP - up]
+    h_int[2:4, down:] = np.round(row[:, :NTAP - down] * (0.6 - 0.5j))
+    bus = np.round(h_int / 1024.0)
+    assert not shift_hit(bus, 0), "the pair is seen at zero shift"
+    assert shift_hit(bus, shift), "the pair is not seen at its shift"
+
+    records = run(harness, "sing_apart_%d" % (shift + 2), rows, load=(0, h_int))
+    out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
+    singular = np.array([int(r[7]) for r in records])
+    expected = expected_firings(taps, rows, count)
+    assert expected.sum() >= 1, "the loaded rows did not reach the threshold"
+    bad = np.flatnonzero(singular != expected)
+    assert bad.size == 0, "eqa_singular differs at clocks %s" % bad[:8]
+    first = int(np.flatnonzero(singular)[0])
+    flagged = taps[first - 1 - SING_LAT]
+    centre = double_centre(flagged)
+    energy = np.sum(np.abs(flagged[0:2]) ** 2, axis=0)
+    assert abs(centre - 2 * np.sum(energy * np.arange(NTAP)) / energy.sum()) <= 0.5 + 1e-3
+    assert centre != NTAP - 1, "the reload is about tap 7"
+    pair = reversed_pair(taps[first], centre)
+    after = taps[first + 1]
+    assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
+    assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
+    assert not singular_flag(after), "the pair is still singular"
+
+    model = eqa_model.Eqa(P)
+    model.h_int = h_int.copy()
+    out_cycles = np.flatnonzero(out_valid)
+    timeline, power_changes = model.run(
+        words_x[:len(out_cycles)], words_y[:len(out_cycles)],
+        np.array([mimo_x[c] for c in out_cycles]), np.array([mimo_y[c] for c in out_cycles]),
+        out_cycles, config_from_rows(rows), end=count)
+    assert [k + 1 for k in model.singular_cycles if k + 1 < count] == list(np.flatnonzero(singular))
+    expected_taps = taps_by_clock(timeline, count)
+    bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
+    assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
+    assert np.array_equal(power, power_series(power_changes, count))
 
 
 # ============================================================================

@@ -75,6 +75,9 @@ localparam integer DT_EQA_SE_W     = 28;
 localparam integer DT_EQA_SC_W     = 29;
 localparam integer DT_EQA_SSHIFT   = 12;
 localparam integer DT_EQA_SHOLD    = 63;
+localparam integer DT_EQA_SN_W     = 32;
+localparam integer DT_EQA_SR_W     = 5;
+localparam integer DT_EQA_SFLOOR   = 16;
 
 // ---- Recentering ------------------------------------------------------------------
 localparam integer DT_EQA_CTR_LIMIT  = 384;

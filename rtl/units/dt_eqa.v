@@ -116,6 +116,7 @@ module dt_eqa (
 
   // Blocks in flight are discarded by an init, a singular reinit and a move
   wire sing_fire;
+  wire [DT_EQA_SR_W-1:0] sing_centre;
   wire shift_apply;
   wire shift_skip;
   wire row_apply;
@@ -475,6 +476,7 @@ module dt_eqa (
       .rst_n        (rst_n),
       .init         (ctl_eq_init),
       .reinit       (sing_fire),
+      .reinit_centre(sing_centre),
       .shift        (shift_apply),
       .shift_dir    (eqa_shift_dir),
       .row_move     (row_apply),
@@ -510,6 +512,7 @@ module dt_eqa (
       .ctl_eq_init (ctl_eq_init),
       .shift_apply (shift_apply | row_apply),
       .sing_fire   (sing_fire),
+      .sing_centre (sing_centre),
       .eqa_singular(eqa_singular)
   );
 

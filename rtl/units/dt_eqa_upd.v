@@ -6,6 +6,7 @@ module dt_eqa_upd (
     rst_n,
     init,
     reinit,
+    reinit_centre,
     shift,
     shift_dir,
     row_move,
@@ -37,6 +38,7 @@ module dt_eqa_upd (
   input wire rst_n;
   input wire init;
   input wire reinit;
+  input wire [DT_EQA_SR_W-1:0] reinit_centre;
   input wire shift;
   input wire shift_dir;
   input wire row_move;
@@ -277,19 +279,29 @@ module dt_eqa_upd (
       assign h_row = !row_hit ? h_int : row_dir ? h_down : h_up;
       assign tap_row = !row_hit ? tap_next : row_dir ? tap_down : tap_up;
 
-      // Orthogonal pair of the X row for the Y filters, X holds
+      // Orthogonal pair of the X row for the Y filters, reversed about
+      // half the centre, X holds
       if (gk < DT_EQA_NPART / 2) begin : g_row_x
         assign h_pair = h_int;
       end else begin : g_row_y
         localparam integer FILT = gk / (2 * DT_NTAP);
         localparam integer TAP = (gk / 2) % DT_NTAP;
         localparam integer PART = gk % 2;
-        localparam integer SRC = ((3 - FILT) * DT_NTAP + DT_NTAP - 1 - TAP) * 2 + PART;
+        localparam integer SRC_FILT = 3 - FILT;
         localparam [0:0] NEG = ((FILT == 2) && (PART == 0)) || ((FILT == 3) && (PART == 1));
 
-        wire [DT_EQA_HINT_W-1:0] source;
+        reg     [DT_EQA_HINT_W-1:0] source;
+        integer                     src_tap;
 
-        assign source = h_all[SRC*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+        always @(*) begin
+          source = {DT_EQA_HINT_W{1'b0}};
+          for (src_tap = 0; src_tap < DT_NTAP; src_tap = src_tap + 1) begin
+            if ({{(32 - DT_EQA_SR_W) {1'b0}}, reinit_centre} == src_tap + TAP) begin
+              source = h_all[((SRC_FILT*DT_NTAP+src_tap)*2+PART)*DT_EQA_HINT_W+:DT_EQA_HINT_W];
+            end
+          end
+        end
+
         assign h_pair = NEG ? neg_hint(source) : source;
       end
 

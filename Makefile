@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 6 ] && n=6; echo $$n)
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty tr-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty tr-float sing-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -241,6 +241,11 @@ penalty:
 # twin of the timing loop
 tr-float:
 	cd dv && PYTHONPATH=.:model:tb $(PYTHON) -m dtmodel.tr_float --out ../build/tr_float/figures.json
+
+# Singularity scores of healthy pairs and of pairs one symbol apart on the
+# floating-point equalizer loop
+sing-float:
+	cd dv && PYTHONPATH=.:model $(PYTHON) -m dtmodel.eqfloat --study singular
 
 # Split of the RMS phase error on the requirements' channel at P = 16 into
 # its terms, from the records of the test's own run

@@ -656,8 +656,8 @@ An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
 becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
 X row's centroid gives the new Y row the delay of the X row within a
 quarter of a tap, whichever shift fired and wherever the centroid of the
-pair lies, and the Y output then carries the other polarization at the
-symbol of the X output. A reversal about tap 7 would instead leave the Y
+pair lies, and the Y output then normally carries the other polarization
+at the symbol of the X output. A reversal about tap 7 would instead leave the Y
 output ``2 * (r / 2 - 7)`` taps from the X output, one symbol for a pair at
 shift 2 that the recentering holds about tap 7 (section 4.7.9), and that lag
 would then have to be moved by dt_fsync (section 4.8.6). The taps whose
@@ -687,6 +687,40 @@ rows of the inverse channel are orthogonal at every frequency, so every
 DGD spreads that correlation over the shifts. At 30 ps DGD the correlation
 at ±2 is as large as at 0. Pairs on one polarization two symbols apart
 (shift ±4) are not detected.
+
+The margins were measured on the floating-point equalizer loop (``make
+sing-float``) with DP-QPSK at 10.30 dB, CMA at ``mu`` 7 and ``P = 64`` over
+6,144 blocks, three seeds per case, with the rule on the rounded bus taps
+after every block. The squared normalized correlations are listed in the
+following table, the largest over the second half of each run for healthy
+pairs and the smallest over 512 blocks of CMA for the pairs one symbol
+apart, which were built from converged X rows with the Y row at 0.8 of the
+X row and the pair centroid from -1.43 to +1.95 taps.
+
+================================ ======== ======== ======== ==============
+case                             shift -2 shift 0  shift +2 firings
+================================ ======== ======== ======== ==============
+15 ps DGD                        0.000    0.000    0.000    none
+15 ps DGD, 3 dB PDL              0.003    0.049    0.008    none
+15 ps DGD, 6 dB PDL              0.008    0.157    0.026    none
+15 ps DGD, 6 dB PDL at 0.3 rad   0.005    0.093    0.011    none
+30 ps DGD, 6 dB PDL              0.008    0.081    0.076    none
+9 dB PDL behind 45 degrees       0.001    0.002    0.002    5 of 6 at 0
+pair at its shift                0.901             0.901
+pair at the other shifts         0.001    0.023    0.001
+================================ ======== ======== ======== ==============
+
+The row for 9 dB PDL behind a 45 degree SOP, at 0 and 15 ps DGD, is the
+corner case where PDL drives both outputs onto one polarization. Five of
+its six runs fired once at shift 0 and none fired again, and its scores
+are those after the reload. The pairs one symbol apart scored at most
+0.127 at ±4.
+
+After the reload the Y output carried the other polarization in all 36
+pairs one symbol apart, at the symbol of the X output in 34. The reversal
+about ``7 + s / 2`` left it there in 15 and the reversal about tap 7 in 8.
+The 2 pairs that the reload leaves one symbol off are left to the lag
+check of dt_fsync (section 4.8.6).
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

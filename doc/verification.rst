@@ -2849,6 +2849,13 @@ table.
      - ``eqa_delay`` within 8/1024 symbol of the rows' delays, 1.2 samples
        before the move and 2.2 after it, although the engine alone reads
        the moved pair two symbols low
+   * - ``test_eq_unit.py::test_singularity_one_symbol_apart``
+     - the dt_eqa harness at ``P = 8``, CMA from a Y row that is the X row
+       moved two taps either way (scaled by 0.6 - 0.5j), the pair one tap
+       off centre, which the test at zero shift does not see
+     - ``eqa_singular`` by the rule at the three shifts, the Y row reversed
+       about the X row's centroid, and ``eqa_taps`` and ``eqa_err_power``
+       equal to the model on every clock
    * - ``test_eq_unit.py::test_row_move_dropped_after_init``
      - the dt_eqa harness at ``P = 8``, row moves after reset, after a
        ``ctl_eq_init`` with a training 2 clocks after it and after a later

@@ -834,6 +834,39 @@ def test_singularity_rule_and_reinit():
     # -2^21 saturates on negation
     assert fresh[2, 11].real == (1 << 21) - 1
     assert not eqa.singular(eqa.bus_from_internal(fresh))
+    # A row below the energy floor never fires, whatever its correlation
+    weak = taps.copy()
+    weak[2, 7] = 60
+    weak[3, 7] = -1
+    assert not eqa.singular(weak)
+    weak[2, 7] = 256
+    assert eqa.singular(weak)
+
+
+def test_singularity_blocked_after_move():
+    """Rows one symbol apart would fire at clock 4. A row move applied at
+    clock 3 clears the flag pipeline, so the firing waits for the flag on
+    the moved taps at 8, and the reload is reversed about the moved X row."""
+    P = 4
+    model = eqa.Eqa(P)
+    h_int = np.zeros((4, 15), dtype=complex)
+    h_int[0, 9] = 1 << 20
+    h_int[2, 7] = 1 << 20
+    assert eqa.singular_shift(eqa.bus_from_internal(h_int)) == 2
+    model.h_int = h_int
+    words = 40
+    symbols = np.full((words, P), 128 + 0j)
+    samples = np.zeros((words, 2 * P), dtype=complex)
+    cycles = 20 + np.arange(words)
+    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
+                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384),
+                            row_moves=[(3, 0, 1)])
+    assert model.row_moves == [(3, 0, 1)]
+    assert model.singular_cycles == [8]
+    moved = eqa.move_row(h_int, 0, 1)
+    assert eqa.reload_centre(eqa.bus_from_internal(moved)) == 14
+    reloaded = [taps for cycle, taps in timeline if cycle == 10]
+    assert reloaded and np.array_equal(reloaded[0], eqa.bus_from_internal(eqa.reinit_y(moved, 14)))
 
 
 def test_singularity_fires_once_on_a_parallel_start():

@@ -640,8 +640,9 @@ clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1, 2
 or 3, ``ctl_eq_init`` is low and the hold-off count is 0. It does not fire
 in the clock of a recentering move or a row move (section 4.7.9). A
 ``ctl_eq_init`` and a move both clear the flag pipeline, so the first flag
-after either is taken on the taps of the clock after it, and ``r`` always
-describes the X row that the reload reads.
+after either is taken on the taps of the clock after it. ``r`` therefore
+describes the X row that the reload reads, apart from the tap updates of
+the four clocks between.
 
 When it fires at clock ``k``, the internal Y taps are loaded at the end of
 ``k`` from the internal X taps as their conjugate orthogonal pair,

@@ -38,7 +38,7 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_cde | clock-tone CD metric over the 2x2 tone matrix (insensitive to SOP and first-order PMD), coarse scan of ±10,000·P/64 ps/nm in 101 steps and a refine at a tenth of the step, every candidate measured on one stored set of blocks, refine peak corrected by a generated bias table, both signs for a conjugated input |
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
-| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection and reinitialization, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
+| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection at zero shift and one symbol either way with the Y row reloaded about the X row's centroid, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
 | dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
@@ -194,6 +194,7 @@ detail, the figures and the reasons.
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Equalizer: on the requirements' DP-16QAM channel at `P = 64` RDE at its reset step of 7 does not follow the 500 krad/s SOP rotation (output power falls to 0.79 of the grid) and carrier lock is lost in FRAME_LOCK. In the floating-point model a step of 5 gives 0.44 dB (`python3 -m dtmodel.eqfloat --study rde`), and a `P = 64` run with RDE_MU 5 written, outside any make target, locked with 0.52 dB but an RMS phase error of 25.21/1024; the reset value is unchanged, because the change has not been reviewed (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
+- Equalizer: the singularity test at one symbol either way (Design Specification, section 4.7.8) has run only in the `P = 8` harness, the model and one `P = 16` run, not at `P = 64` on the requirements' channel, where CMA left both outputs on one polarization a symbol apart on 6 of 26 seeds. Pairs two symbols apart are not detected, and the reload left 2 of 36 modelled pairs one symbol off (`make sing-float`).
 - Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).

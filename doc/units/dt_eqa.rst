@@ -656,40 +656,95 @@ after each change of ``eqa_taps``. Reset clears the pipeline, so
 ~~~~~~~~~~~~~~~~~
 
 The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
-when both outputs lock to the same polarization. The unit compares them
-every clock on the 12-bit bus taps:
+when both outputs lock to the same polarization. CMA can also leave both
+outputs on one polarization a symbol apart, and the rows are then the same
+filter moved by two taps. The unit compares the rows every clock on the
+12-bit bus taps at the three shifts ``s`` of -2, 0 and +2 taps, side by
+side:
 
 .. code-block:: none
 
-   E_X = sum_m |h_xx[m]|^2 + |h_xy[m]|^2                          u28
-   E_Y = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                          u28
-   C   = sum_m h_xx[m] * conj(h_yx[m]) + h_xy[m] * conj(h_yy[m])  s29 per part
-   ex  = E_X >> 12,  ey = E_Y >> 12                               u16
-   cr  = Re(C) >>> 12,  ci = Im(C) >>> 12                         s17
-   singular = 4 * (cr^2 + ci^2) > 3 * ex * ey
+   e_X[m] = |h_xx[m]|^2 + |h_xy[m]|^2
+   E_X    = sum_m e_X[m]                                        u28
+   E_Y    = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                     u28
+   C_s    = sum_m h_xx[m + s] * conj(h_yx[m])
+                + h_xy[m + s] * conj(h_yy[m])                   s29 per part
+   ex     = E_X >> 12,  ey = E_Y >> 12                          u16
+   cr_s   = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12              s17
+   hit_s  = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
+   singular = (hit_0 or hit_-2 or hit_+2) and ex >= 16 and ey >= 16
 
-This is a squared normalized correlation above 3/4, compared without
-division. The flag for the taps on ``eqa_taps`` at clock ``c`` is ready at
-clock ``c + 4``. It fires at that clock when ``ctl_eq_mode`` is 1, 2 or 3,
-``ctl_eq_init`` is low and the hold-off count is 0.
+``m`` runs over the taps where both ``m`` and ``m + s`` lie in 0 to 14, so
+``C_0`` has 15 terms and ``C_-2`` and ``C_+2`` have 13. The energies are
+those of the whole rows, so each ``hit_s`` is a squared normalized
+correlation above 3/4, compared without division. ``hit_+2`` is high when
+the X row is the Y row moved two taps up, which is the X output one symbol
+later than the Y output. The sums cannot wrap, because ``|C_s|`` is at
+most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most ``2^24`` fit
+the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex * ey`` in 32,
+and the comparison is made at 36 bits. The energy floor of 16 (a row
+energy of 1/16 of the center spike) blocks a firing on a weak row, where
+the floored shift of a small negative part would otherwise read as a
+correlation.
+
+The Y row is reloaded about the energy centroid of the X row, rounded to
+half a tap. Its double ``r`` is found without division from the weighted
+sum ``N_X``:
+
+.. code-block:: none
+
+   N_X = sum_m m * e_X[m]                                       u32
+   nx  = N_X >> 12                                              u20
+   r   = count of j in 0 to 27 with 4 * nx > (2 * j + 1) * ex   0 to 28
+
+The detector has four stages, each with one multiply or one
+carry-propagate add:
+
+.. code-block:: none
+
+   stage 1  per-tap energies and per-tap products of the three C_s
+   stage 2  E_X, E_Y, N_X and the three C_s
+   stage 3  ex * ey, cr_s^2 + ci_s^2 for each s, and the 28 comparisons of r
+   stage 4  the three comparisons, 3 * ex * ey formed by a 3:2 compressor
+            into the subtract, and r counted from its comparisons
+
+The flag and ``r`` for the taps on ``eqa_taps`` at clock ``c`` are ready at
+clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1, 2
+or 3, ``ctl_eq_init`` is low and the hold-off count is 0. It does not fire
+in the clock of a recentering move or a row move (section 4.7.9). A
+``ctl_eq_init`` and a move both clear the flag pipeline, so the first flag
+after either is taken on the taps of the clock after it. ``r`` therefore
+describes the X row that the reload reads, apart from the tap updates of
+the four clocks between.
 
 When it fires at clock ``k``, the internal Y taps are loaded at the end of
-``k`` from the internal X taps as their time-reversed conjugate orthogonal
-pair:
+``k`` from the internal X taps as their conjugate orthogonal pair,
+time-reversed about ``r / 2``:
 
 .. code-block:: none
 
-   h_yx[m] <- -conj(h_xy[14 - m])
-   h_yy[m] <-  conj(h_xx[14 - m])
+   h_yx[m] <- -conj(h_xy[r - m])
+   h_yy[m] <-  conj(h_xx[r - m])
 
-A negation saturates, so ``-2^21`` becomes ``2^21 - 1``. The X taps keep
-their values. The firing discards the partial average and the blocks in S1
-to S8, exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is
-applied at ``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and
-the new Y taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is
-loaded with 63 at ``k`` and counts down by one every clock, and the detector
-cannot fire again until it is 0. Reset and ``ctl_eq_init`` clear the count
-and the flag pipeline.
+An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
+becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
+X row's centroid gives the new Y row the delay of the X row within a
+quarter of a tap, whichever shift fired and wherever the centroid of the
+pair lies, and the Y output then normally carries the other polarization
+at the symbol of the X output. A reversal about tap 7 would instead leave the Y
+output ``2 * (r / 2 - 7)`` taps from the X output, one symbol for a pair at
+shift 2 that the recentering holds about tap 7 (section 4.7.9), and that lag
+would then have to be moved by dt_fsync (section 4.8.6). The taps whose
+source lies outside 0 to 14 lie at least 3.5 symbols from the X row's
+centroid when the centroid is within one sample of tap 7.
+
+The firing discards the partial average and the blocks in S1 to S8,
+exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
+``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and the new Y
+taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is loaded with 63
+at ``k`` and counts down by one every clock, and the detector cannot fire
+again until it is 0. Reset and ``ctl_eq_init`` clear the count and the flag
+pipeline.
 
 The detector runs in DD mode as well, because PDL can pull both rows onto
 one polarization after lock. The new Y row then carries the other
@@ -699,6 +754,47 @@ polarization from the first block that it filtered, while dt_cpr and
 dt_fsync take up the new phase and frame relation at their pilots and
 trainings. The blocks in between were filtered with the collapsed Y row and
 do not adapt (section 4.7.10).
+
+A healthy pair must not fire at any of the three shifts. Without PDL the
+rows of the inverse channel are orthogonal at every frequency, so every
+``C_s`` is near 0 whatever the DGD. PDL makes the rows correlate, and the
+DGD spreads that correlation over the shifts. At 30 ps DGD the correlation
+at ±2 is as large as at 0. Pairs on one polarization two symbols apart
+(shift ±4) are not detected.
+
+The margins were measured on the floating-point equalizer loop (``make
+sing-float``) with DP-QPSK at 10.30 dB, CMA at ``mu`` 7 and ``P = 64`` over
+6,144 blocks, three seeds per case, with the rule on the rounded bus taps
+after every block. The squared normalized correlations are listed in the
+following table, the largest over the second half of each run for healthy
+pairs and the smallest over 512 blocks of CMA for the pairs one symbol
+apart, which were built from converged X rows with the Y row at 0.8 of the
+X row and the pair centroid from -1.43 to +1.95 taps.
+
+================================ ======== ======== ======== ==============
+case                             shift -2 shift 0  shift +2 firings
+================================ ======== ======== ======== ==============
+15 ps DGD                        0.000    0.000    0.000    none
+15 ps DGD, 3 dB PDL              0.003    0.049    0.008    none
+15 ps DGD, 6 dB PDL              0.008    0.157    0.026    none
+15 ps DGD, 6 dB PDL at 0.3 rad   0.005    0.093    0.011    none
+30 ps DGD, 6 dB PDL              0.008    0.081    0.076    none
+9 dB PDL behind 45 degrees       0.001    0.002    0.002    5 of 6 at 0
+pair at its shift                0.901             0.901
+pair at the other shifts         0.001    0.023    0.001
+================================ ======== ======== ======== ==============
+
+The row for 9 dB PDL behind a 45 degree SOP, at 0 and 15 ps DGD, is the
+corner case where PDL drives both outputs onto one polarization. Five of
+its six runs fired once at shift 0 and none fired again, and its scores
+are those after the reload. The pairs one symbol apart scored at most
+0.127 at ±4.
+
+After the reload the Y output carried the other polarization in all 36
+pairs one symbol apart, at the symbol of the X output in 34. The reversal
+about ``7 + s / 2`` left it there in 15 and the reversal about tap 7 in 8.
+The 2 pairs that the reload leaves one symbol off are left to the lag
+check of dt_fsync (section 4.8.6).
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -980,8 +1076,7 @@ aborts it. The reload hold is loaded with ``16384 / P`` (16,384 symbols,
 four DD time constants at ``mu`` 6) at a singular firing, counts down by one
 every clock and is cleared by reset and ``ctl_eq_init``. It keeps the delay
 of a Y row that is still converging out of the timestamp, because the
-reloaded row is the time reverse of the X row and its delay starts as the
-negative of the X row's. The unit
+reloaded row is the time reverse of the X row (section 4.7.8). The unit
 keeps ``D_now``, the delay of the taps on ``eqa_taps`` in the same clock,
 and a move sum ``S_mv``. With ``step(k)`` = -512 for a recentering move or a
 row move applied at clock ``k`` in direction 1, +512 for either in direction

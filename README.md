@@ -200,6 +200,7 @@ detail, the figures and the reasons.
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
 - Equalizer: the singularity test at one symbol either way (Design Specification, section 4.7.8) has run only in the `P = 8` harness, the model and one `P = 16` run, not at `P = 64` on the requirements' channel, where CMA left both outputs on one polarization a symbol apart on 6 of 26 seeds. Pairs two symbols apart are not detected, and the reload left 2 of 36 modelled pairs one symbol off (`make sing-float`).
+- Acquisition: `test_acquisition_from_reset_with_lag` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails on eight of its ten seeds on the build of commit `7abdb76`: one seed has the outputs a symbol apart (first LLR at 25,326 clocks), six have both outputs on one polarization a symbol apart and one has them two symbols apart (23,743 to 39,522 clocks, with retries). The shifted singularity test has not run on these seeds, and no check removes a lag before the coarse estimate (Verification Plan, section 12.2).
 - Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).

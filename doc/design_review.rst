@@ -1350,7 +1350,90 @@ the specification before the RTL, and the fixes were not reviewed again.
        starts again from FLUSH.
      - none
 
-16 Review of the singularity test at a shift
+16 Review of the lag check at the search
+========================================
+
+The lag check at the search check of dt_fsync, which moves a lagged row and
+holds FRAME_SRCH until both polarizations are on time, was reviewed before
+its RTL by one fresh reviewer. The reviewer read the requirements and the
+changed sections 4.8.1 to 4.8.9 and 4.12.3 of the Design Specification
+only, without sections 4.7.9 and 4.7.11, the model, the tests or the RTL,
+and it recomputed the thresholds, margins, timing, move count and
+sequencer bound. Its findings are listed in the following table. Rows 96,
+98, 100, 101 and 102 were fixed in the specification and the model after the
+review, and the fixes were not reviewed again. Row 96 had also been found
+in the model before the review reported it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 96
+     - The search check works on dt_mimo's outputs before the exchange, so
+       the row of a lagged output is the output itself. The rule of the
+       check at dt_cpr's output (``o xor swap``) would move the on-time row
+       under a swap and leave the pair two symbols apart.
+     - high
+     - Section 4.8.5 gives ``fsync_move_row`` as the lagged output itself.
+     - ``test_model_lag.py::test_search_check_moves_the_lagged_row`` (both
+       swaps)
+   * - 97
+     - A frame with one output a symbol off passes the joint threshold on
+       only part of its trainings, so it is found late or lost.
+     - medium
+     - Not changed. Section 4.8.9 gives the measured share (64% to 80% of
+       trainings at 10 and 13 dB). A hit on the best lag of each output
+       would remove the loss and has not been designed.
+     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``
+   * - 98
+     - The margin table stopped at 0.06 turn per symbol, short of the
+       2.5 GHz offset range (0.0977 turn per symbol).
+     - medium
+     - The figures were measured again up to 0.0977 turn per symbol. The
+       margins are 0.14 and 0.24 over the whole range.
+     - ``test_model_lag.py::test_search_lag_margins``
+   * - 99
+     - With the 16-symbol training the right lag and a lag one off
+       overlap, so an aligned pair can be judged lagged and a row moved.
+     - low
+     - Not changed in the design. Section 4.8.9 gives 10 of 300 aligned
+       pairs not found aligned and 2 of 300 moved at 10 dB, DP-QPSK. The
+       case is an expected failure.
+     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``
+       (``p4_t16_qpsk_10db``, expected failure)
+   * - 100
+     - The window of start lane -1 seemed to lie outside the history of
+       ``D + 1`` words.
+     - low
+     - Section 4.8.4 states that the history holds the sector of every
+       symbol taken against the symbol before it, so the window starts
+       with lane 0 of the candidate word.
+     - text
+   * - 101
+     - Figures did not follow from their formulas: 9 instead of 8 for the
+       product's check order, ``DT_LAT_CPR`` of 21 at ``P = 4`` without
+       its pilot gap, a random score of about 80 instead of 96 at
+       ``TRAIN_LEN = 16``, and a search check "10 to 15 clocks" after the
+       training word that does not hold at ``P = 4`` with the 64-symbol
+       training.
+     - low
+     - Section 4.8.6 gives a table of both sides per build, section 4.8.4
+       gives 96, and section 4.12.3 gives ``D + 4 + log2(P)``.
+     - text
+   * - 102
+     - Section 4.12.3 said that the check of FRAME_LOCK finds a lag only
+       when it appeared after the search check, which misses a lag that
+       the search check could not move.
+     - low
+     - Section 4.12.3 names both cases.
+     - text
+
+17 Review of the singularity test at a shift
 ============================================
 
 The singularity test of dt_eqa at shifts of -2, 0 and +2 taps was reviewed
@@ -1362,7 +1445,7 @@ formula, the pipeline timing and the margin of healthy pairs sound (largest
 squared correlation 0.274 at shift 0 and 0.234 at ±2 over 40 SOPs at PDL
 up to 12 dB and DGD up to 30 ps). It did not check the CMA and DD dynamics
 after a firing, the timing at the slow corner or pairs two symbols apart.
-Its findings are listed in the following table. Rows 96, 98, 99 and 100
+Its findings are listed in the following table. Rows 103, 105, 106 and 107
 were fixed in the specification, the model and the RTL after the review,
 and the fixes were not reviewed again.
 
@@ -1375,7 +1458,7 @@ and the fixes were not reviewed again.
      - severity
      - fix
      - covered by
-   * - 96
+   * - 103
      - The reload reversed the X row about tap ``7 + s / 2``, which is the
        X row only when the pair is centred on tap 7. A pair at shift +2
        with its centroid at 7.75, inside the recentering band, leaves the
@@ -1387,7 +1470,7 @@ and the fixes were not reviewed again.
        (Design Specification, section 4.7.8).
      - ``python3 -m dtmodel.eqfloat --study singular`` and
        ``test_eq_unit.py::test_singularity_one_symbol_apart``
-   * - 97
+   * - 104
      - A flag taken on the taps from before a ``ctl_eq_init`` could fire
        after it and reload the Y row of the new spike.
      - medium
@@ -1396,7 +1479,7 @@ and the fixes were not reviewed again.
        (section 4.7.10), so the first flag after it is taken on the spike.
        The reviewer did not have section 4.7.10.
      - ``test_eq_unit.py::test_singularity``
-   * - 98
+   * - 105
      - A firing and a recentering move in the same clock were not
        specified, and a flag taken before a move gives an ``r`` that no
        longer describes the moved X row.
@@ -1405,7 +1488,7 @@ and the fixes were not reviewed again.
        and a move now clears the flag pipeline as ``ctl_eq_init`` does, so
        ``r`` is always taken on the taps that the reload reads.
      - ``test_model_units.py::test_singularity_blocked_after_move``
-   * - 99
+   * - 106
      - The arithmetic shift floors, so any small negative part of ``C_s``
        reads as -1, and a row with ``ex`` or ``ey`` of 0 then fires at a
        true squared correlation of 0.0003.
@@ -1414,7 +1497,7 @@ and the fixes were not reviewed again.
        1/16 of the centre spike, so the floor error stays below 1% of the
        threshold.
      - ``test_model_units.py::test_singularity_rule_and_reinit``
-   * - 100
+   * - 107
      - The zero-loaded taps of the reload were said to lie about three
        symbols from the X row. For a pair at shift +2 they lie 3.5 to 4
        symbols away.

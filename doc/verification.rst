@@ -2835,8 +2835,18 @@ table.
        ties and threshold, the move requests of a lagged output with and
        without an exchange of X and Y, the row move of dt_eqa, a slip in
        the training and the frame search with one output lagged at
-       ``TRAIN_LEN = 16``
-     - model only
+       ``TRAIN_LEN = 16``, and the lag check at the search check: its
+       margins up to 0.0977 turn per symbol, the share of lagged
+       trainings that pass the joint threshold, its moves under both
+       exchanges, ``eqa_reload`` and ``ctl_quad_en``, and a training that
+       it moved left unmarked by the check at dt_cpr's output
+     - model only; ``test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
+       fails (expected), because 2 of 300 aligned pairs ask for a move
+   * - ``test_ctl_unit.py::test_frame_search_waits_for_aligned_outputs``
+     - the dt_ctl harness with ``fsync_found`` high and ``fsync_aligned``
+       rising at clock 110 or never
+     - FRAME_SRCH held while ``fsync_aligned`` is low, and FAIL_STATE
+       FRAME_SRCH at T5 without it
    * - ``test_eq_unit.py::test_row_move_against_model``
      - the dt_eqa harness at ``P = 8`` with five row moves, one of them
        cancelled by ``ctl_eq_init``
@@ -6087,6 +6097,12 @@ The open items are given in the following table.
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
 
+* ``test_model_lag.py::test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
+  (``make test``): with the 16-symbol training at an Es/N0 of 10 dB, 10 of
+  300 aligned pairs are not found aligned and 2 ask for a row move, which
+  would leave the pair a symbol apart. The right lag and a lag one off
+  overlap at that size (Design Specification, section 4.8.9).
+
 * ``test_top_timing.py::test_rms_phase_error_loop_80ppm``
   (``make test``): 21.71/1024 symbol RMS (mean -1.25, worst 58.8) over
   2,579 words after lock at 7,809 against 20.48/1024, every stage matching
@@ -6242,32 +6258,6 @@ failures, each with its figure.
   are not in the test. The three seeds were run with ``pytest -m sweep``
   outside ``make sweep``, and every stage of seed 5301 but the scan matches
   the model.
-* ``test_top_acq.py::test_sequencer_timeouts`` (seed 3601, ``make test``):
-  RETRY_COUNT reads 1 where 0 is expected at clock 34,697. Every stage
-  matches the model. The first of the final attempts fails at CARRIER with
-  TIMEOUT6 at 2 (STATUS 0x000A04E1 at clock 28,568), and the second locks at
-  clock 34,695. In the first, CMA leaves the X row at a delay of 4 symbols
-  and the Y row at 3, so the Y output carries the training one symbol early.
-  Correlated with the training after the 0.5 GHz offset is removed, the
-  recorded dt_fsync output gives a mean magnitude of 169 at lag -1 and 86 at
-  lag 0 for Y, and 168 at lag 0 for X. dt_foe's coarse estimate at clock
-  28,051 reads 96,625 against 327,680 for the offset, and the model's
-  estimator gives 330,627 on X alone and 333,573 with Y read one symbol
-  earlier. The model's lock score of dt_cpr sees rough words until clock
-  28,514, so ``cpr_lock`` is low when PLL ends. These figures come from the
-  run's records, read outside any make target. The design follows the
-  specification here, and the test's premise that phase recovery is locked
-  when PLL ends does not hold for an attempt with a lag. With TIMEOUT6 at
-  its reset value, in a run outside any make target, the same attempt spends
-  214 clocks in CARRIER, moves the Y row once in FRAME_LOCK (clock 29,584)
-  and locks at clock 30,599 with RETRY_COUNT 0. On commit ``a7b5bd8``, with
-  the earlier emulator and dispersion sign, dt_tr settles near 50/1024
-  symbol, dt_eqa recenters once (clock 22,939) and both rows then converge
-  to the same symbol. On this design dt_tr settles near 200/1024 symbol, the
-  tap centroid stays inside the recentering limit and no move is made, so
-  every attempt starts half a symbol off and each row can take either
-  neighbour. The run does not hit the cover point ``recenter`` on this
-  design (section 4.3).
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)

@@ -25,6 +25,7 @@ module dt_ctl_seq_bound (
     cdg_busy,
     tr_lock,
     fsync_found,
+    fsync_aligned,
     foe_coarse_done,
     foe_lock,
     cpr_lock,
@@ -68,6 +69,7 @@ module dt_ctl_seq_bound (
   input wire cdg_busy;
   input wire tr_lock;
   input wire fsync_found;
+  input wire fsync_aligned;
   input wire foe_coarse_done;
   input wire foe_lock;
   input wire cpr_lock;
@@ -124,6 +126,7 @@ module dt_ctl_seq_bound (
       .cdg_busy       (cdg_busy),
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
+      .fsync_aligned  (fsync_aligned),
       .foe_coarse_done(foe_coarse_done),
       .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),

@@ -145,6 +145,7 @@ module dt_rx (
   wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
+  wire                       fsync_aligned;
   wire                       fsync_lock;
   wire [                7:0] fsync_miss_count;
 
@@ -488,6 +489,7 @@ module dt_rx (
       .fsync_ts        (fsync_ts),
       .fsync_ts_valid  (fsync_ts_valid),
       .fsync_found     (fsync_found),
+      .fsync_aligned   (fsync_aligned),
       .fsync_lock      (fsync_lock),
       .fsync_miss_count(fsync_miss_count)
   );
@@ -681,6 +683,7 @@ module dt_rx (
       .eqa_err_power     (eqa_err_power),
       .eqa_out_power     (eqa_out_power),
       .fsync_found       (fsync_found),
+      .fsync_aligned     (fsync_aligned),
       .fsync_lock        (fsync_lock),
       .fsync_swap        (fsync_swap),
       .fsync_conj        (fsync_conj),

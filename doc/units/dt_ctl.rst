@@ -37,25 +37,25 @@ from zero while ``fe_los`` is high. ``Tn`` is the value of TIMEOUTn. A
 condition is tested at every clock in the state, and the transition takes
 effect at the next clock. The states are listed in the following table.
 
-========== =============================================== ================================= ==================
-state      outputs asserted                                leaves when                       next state
-========== =============================================== ================================= ==================
-IDLE       none                                            RUN set, no datapath reset        FLUSH
-FLUSH      ``ctl_eq_init`` in the first clock              timer reaches T0                  CD_SCAN or CD_LOAD
-CD_SCAN    ``ctl_cde_start`` in the first clock            ``cde_done`` without ``cde_fail`` CD_LOAD
-CD_LOAD    ``ctl_cd_load`` in the first clock              acknowledge accepted              TIMING
-TIMING     ``ctl_tr_loop_en``                              ``tr_lock``                       CMA
-CMA        as TIMING, eq mode CMA                          timer reaches T4                  RDE, FRAME_SRCH, FAIL
-RDE        as TIMING, eq mode RDE                          timer reaches T8                  FRAME_SRCH
-FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``  ``fsync_found``                   COARSE
-COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``   ``foe_coarse_done``               PLL
-PLL        as COARSE, ``ctl_foe_pll_en``                   ``foe_lock``                      CARRIER
-CARRIER    as PLL                                          ``cpr_lock``                      DD
-DD         as PLL, eq mode DD                              timer reaches T11                 FRAME_LOCK
-FRAME_LOCK as DD, ``ctl_quad_en``                          stamp with ``fsync_lock``         LOCKED
-LOCKED     as FRAME_LOCK, ``ctl_llr_en``                   loss of lock                      FLUSH
-FAIL       none                                            after one clock                   FLUSH
-========== =============================================== ================================= ==================
+========== ================================================= ==================================== =====================
+state      outputs asserted                                  leaves when                          next state
+========== ================================================= ==================================== =====================
+IDLE       none                                              RUN set, no datapath reset           FLUSH
+FLUSH      ``ctl_eq_init`` in the first clock                timer reaches T0                     CD_SCAN or CD_LOAD
+CD_SCAN    ``ctl_cde_start`` in the first clock              ``cde_done`` without ``cde_fail``    CD_LOAD
+CD_LOAD    ``ctl_cd_load`` in the first clock                acknowledge accepted                 TIMING
+TIMING     ``ctl_tr_loop_en``                                ``tr_lock``                          CMA
+CMA        as TIMING, eq mode CMA                            timer reaches T4                     RDE, FRAME_SRCH, FAIL
+RDE        as TIMING, eq mode RDE                            timer reaches T8                     FRAME_SRCH
+FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``   ``fsync_found``, ``fsync_aligned``   COARSE
+COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``     ``foe_coarse_done``                  PLL
+PLL        as COARSE, ``ctl_foe_pll_en``                     ``foe_lock``                         CARRIER
+CARRIER    as PLL                                            ``cpr_lock``                         DD
+DD         as PLL, eq mode DD                                timer reaches T11                    FRAME_LOCK
+FRAME_LOCK as DD, ``ctl_quad_en``                            stamp with ``fsync_lock``            LOCKED
+LOCKED     as FRAME_LOCK, ``ctl_llr_en``                     loss of lock                         FLUSH
+FAIL       none                                              after one clock                      FLUSH
+========== ================================================= ==================================== =====================
 
 FLUSH goes to CD_LOAD when CTRL.CD_FIXED is set and to CD_SCAN otherwise.
 CMA goes to RDE when CTRL.MOD16 is set and to FRAME_SRCH otherwise, so a
@@ -97,8 +97,13 @@ hold, 1 CMA, 2 RDE, 3 DD). It is 0 up to TIMING, 1 in CMA, 2 in RDE, 2 with
 CTRL.MOD16 set or 1 with it clear from FRAME_SRCH to CARRIER, and 3 from DD
 to LOCKED. Every enable is low in IDLE, FLUSH and FAIL.
 
-The carrier is acquired in four steps. FRAME_SRCH waits for the training,
-so that dt_foe has a training to estimate on. COARSE turns the estimator,
+The carrier is acquired in four steps. FRAME_SRCH waits until the training
+is found and the last lag check of dt_fsync has found both polarizations
+on time (``fsync_found`` and ``fsync_aligned`` both high, dt_fsync, section
+4.8.5), so that dt_foe estimates on a training that each polarization
+carries on its own symbols. A polarization that CMA leaves a symbol off is
+moved by the check of the training after the one that sets ``fsync_found``,
+and FRAME_SRCH then lasts two superframes longer. COARSE turns the estimator,
 the rotator and phase recovery on and waits for the first coarse estimate.
 PLL closes the pilot loop in the clock after that estimate and waits until
 dt_foe judges two successive estimates to agree (``foe_lock``), which takes
@@ -122,10 +127,12 @@ scale of zero, so LLRs are never enabled for it. The superframe of the stamp
 is the first that is sent. Its scale comes from pilots that were corrected,
 except for those that left dt_cpr before the correction took effect.
 
-Before it sends the quadrant, dt_fsync checks in FRAME_LOCK that both
+Before it sends the quadrant, dt_fsync checks again in FRAME_LOCK that both
 polarizations carry the training where the frame puts it (dt_fsync,
-section 4.8.6). When one is a symbol off, dt_eqa moves that filter row by
-one symbol, and the check repeats at the next training. FRAME_LOCK then
+section 4.8.6). This check finds a polarization a symbol off only when the
+lag appeared after ``ctl_quad_en`` rose or when the search check could not
+move it (``eqa_reload`` high, or both moves spent). dt_eqa then moves that filter row by one symbol, and
+the check repeats at the next training. FRAME_LOCK then
 takes up to one superframe until the first training with ``ctl_quad_en``,
 one for each of at most two moves, one until the quadrant is sent and one
 until the stamp, which is less than five superframes. A row move does not
@@ -161,13 +168,15 @@ a polarization one symbol off clears ``fsync_lock``, so the loss of lock
 has CAUSE FRAME. No state or transition of the sequencer changes for this,
 so the bound below holds as it stands.
 
-A polarization that CMA leaves a symbol off is moved only in FRAME_LOCK, so
-it is still off from FRAME_SRCH to DD. dt_foe then takes its coarse
-estimate on a training that one polarization carries a symbol early or
-late, and the estimate can be far from the offset. The pilot loop can still
-pull the frequency in during PLL and CARRIER, so ``cpr_lock`` may rise well
-after PLL ends. T6 must leave room for that pull-in, because an attempt
-that fails at CARRIER starts again from FLUSH with a new CMA dwell.
+dt_fsync keeps checking the lag at every training from COARSE to DD and
+moves a row that a singular reinitialization reloads a symbol off. The
+move waits for the first training after dt_eqa's reload hold (section
+4.7.11), so up to three trainings after the firing reach dt_foe and dt_cpr
+with one polarization a symbol off. A coarse estimate or an estimate of
+PLL taken on one of them can be far from the offset, and the attempt can
+then fail at T9, T10 or T6 and start again from FLUSH. The sequencer does
+not test ``fsync_aligned`` after FRAME_SRCH, so such a lag adds no state or
+wait.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
@@ -239,8 +248,8 @@ is zero in every other clock. dt_fsync adds one for each training that
 fails in lock, whichever of its checks fail, a polarization found off lag 0
 included (dt_fsync, section 4.8.5), so MISS_LIMIT counts trainings. The
 count opens in FRAME_LOCK because the training whose stamp enters LOCKED
-makes its search check 10 to 15 clocks after its training word and its
-stamp 17 clocks after it (dt_fsync, section 4.8.8), and a miss of that
+makes its search check ``D + 4 + log2(P)`` clocks after its training word
+and its stamp 17 clocks after it (dt_fsync, section 4.8.8), and a miss of that
 training would otherwise never be counted. ``fsync_miss_count`` is zero
 when ``fsync_lock`` first rises in an attempt, so the two counts agree and
 a MISS_LIMIT of 255 can be reached. The slip count is zero in the first
@@ -287,7 +296,7 @@ DP-QPSK attempt skips RDE. The timer compares with "greater than or equal",
 so a state also ends in time after a timeout is lowered. The proof
 ``formal/dt_ctl_seq_bound.sby`` proves this bound by k-induction (depth 8)
 on the sequencer alone with 2-bit timeouts held constant and every input
-free. Two further assertions make the induction short: a timed state lasts
+free, ``fsync_aligned`` included. Two further assertions make the induction short: a timed state lasts
 at most its timeout plus one clock, and an attempt has spent no more clocks
 than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
 after ``fe_los`` or a mode change, or in IDLE after an override. The bound

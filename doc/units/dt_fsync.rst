@@ -10,14 +10,19 @@ each output polarization against both training sequences and their
 conjugates at every lane offset of every word. The training is found when
 the same offset and hypothesis match three times, one superframe apart. The
 matching hypothesis tells whether X and Y are exchanged and whether the
-input is conjugated, and the in-line stage undoes both. The unit also
-compares every training at dt_cpr's output with the known training, at the
-place where the frame puts it and one symbol to either side. During
-acquisition it sends dt_cpr the quarter turn of each polarization once both
-polarizations carry the training at that place, and it asks dt_eqa to move
-a filter row by one symbol when one polarization is a symbol off the other.
-In lock it timestamps every training arrival and counts the trainings that
-fail their checks.
+input is conjugated, and the in-line stage undoes both. From the training
+that sets the frame on, every check of the search also finds the lag of
+each output polarization from the same correlations. When one polarization
+is a symbol off the other, the unit asks dt_eqa to move a filter row by one
+symbol, and it tells the sequencer when both polarizations carry the
+training on time, so that the carrier is estimated only on aligned
+trainings. In frame lock every training at dt_cpr's output is compared with
+the known training, at the place where the frame puts it and one symbol to
+either side. The unit then sends dt_cpr the quarter turn of each
+polarization once both polarizations carry the training at that place, and
+it moves a row there as well when one is still a symbol off. In lock it
+timestamps every training arrival and counts the trainings that fail their
+checks.
 
 The in-line stage is one register (``DT_LAT_FSYNC = 1``). The search, the
 quadrant estimate and the timestamp run beside the stream and never delay
@@ -67,6 +72,8 @@ fsync_move_dir     out   1               1 one symbol earlier, 0 one symbol late
 fsync_ts           out   DT_TS_W         training arrival, 1/64 symbol
 fsync_ts_valid     out   1               one clock, ``fsync_ts`` is new
 fsync_found        out   1               training found
+fsync_aligned      out   1               last lag check of the search found
+                                         both polarizations on time
 fsync_lock         out   1               frame lock
 fsync_miss_count   out   8               failed trainings in lock
 ================== ===== =============== ======================================
@@ -203,7 +210,7 @@ which is ``M_h >= 3595`` for the product and ``M_h >= 150`` for
 be pushed into a wrong sector. For a random window the mean square of ``Z``
 is ``TRAIN_LEN - 1`` times its noise-free square, so one hypothesis scores
 about ``1.13*sqrt(TRAIN_LEN - 1)*(sqrt(E_X) + sqrt(E_Y))``, with ``E_X`` and
-``E_Y`` the two terms of ``E``. This is about 960 for the product and 80
+``E_Y`` the two terms of ``E``. This is about 960 for the product and 96
 for ``TRAIN_LEN = 16``. At the small size random windows pass often enough
 that the three hits at one offset do most of the rejection.
 
@@ -216,6 +223,17 @@ until ``D + 1`` valid words have entered, so that every candidate is made
 of received symbols. A tree over the
 lanes finds the best candidate of the word, which is the one with the
 largest ``M_h``. Ties go to the lower lane and then to the lower ``h``.
+
+For the lag check of section 4.8.5 the search also correlates each output
+at start lanes -1 and ``P`` of the candidate word, which are the last lane
+of the word before it and lane 0 of the word after it. The history holds
+the sector ``p[m]`` of every symbol of the last ``D + 1`` words, each
+taken against the symbol before it. The window of lane -1 uses ``p`` from
+lane 0 of the candidate word on, and the window of lane ``P`` ends with the
+last lane of the newest word, because ``P`` divides ``TRAIN_LEN`` in every
+build and so ``D * P = TRAIN_LEN``. Only the correlations are added
+for these two lanes, and they take no part in the best candidate or the
+hits.
 
 4.8.5 Frame state
 ~~~~~~~~~~~~~~~~~
@@ -242,6 +260,103 @@ clears the run of misses. A fail adds one to the run, and the third
 consecutive fail clears ``found``, ``lock``, the quadrant state and the
 move count of section 4.8.6 and returns to SCAN.
 
+**Lag check.** While ``ctl_quad_en`` is low, the search check that sets
+``found`` and every search check in FOUND also find the lag of each
+output. For output ``o`` let ``M_o(l)`` be the metric of its own
+correlation under ``hf`` (the term ``Mx`` or ``My`` of the hypothesis table
+of section 4.8.4) at start lane ``Lf + l`` of the checked word, for
+``l`` = -1, 0 and +1. Lanes -1 and ``P`` are those of section 4.8.4. The
+lag of the output is
+
+- ``L = 0`` when ``M_o(0) >= M_o(-1)`` and ``M_o(0) >= M_o(+1)``,
+- otherwise ``L = -1`` when ``M_o(-1) >= M_o(+1)``,
+- otherwise ``L = +1``.
+
+An output that carries training symbol ``n`` in the slot of symbol
+``n + 1`` starts its training one lane later, so ``L = +1`` is one symbol
+late and ``L = -1`` one symbol early, as at dt_cpr's output (section
+4.8.6). The output matches when
+
+``8 * M_o(L) >= 5 * E_s``, with ``E_s = (TRAIN_LEN - 1)^2 - |K_s|^2``
+
+where ``s`` is the sequence that ``hf`` assigns to the output, so ``E_s`` is
+the noise-free metric of one output and ``E = E_X + E_Y``. ``E_X`` and
+``E_Y`` are 3,016 and 2,736 for the product and 140 and 100 for
+``TRAIN_LEN = 16``, which gives thresholds of 1,885 and 1,710, and 88 and
+63. A polarization one symbol off the frame start keeps part of its metric
+at the start, because the training begins with runs of equal symbols and
+its differences repeat. The lag is therefore taken from the largest of the
+three metrics, as at dt_cpr's output, and the threshold lies between the
+right lag and a lag one off.
+
+The following table gives the figures of the bit-accurate model that set
+the threshold (``make test``,
+``test_model_lag.py::test_search_lag_margins``). Each row holds 100
+trainings at ``P = 64`` and 200 at the other sizes, each with one output a
+symbol early or late and the other on time, a random start lane, hypothesis
+and carrier phase, and a frequency offset of up to 0.0977 turn per symbol
+(2.5 GHz, the edge of the offset range).
+The Es/N0 is that of the data, and 16QAM trainings lie on the outer corner
+points. The columns give the smallest metric at the right lag and the
+largest at a lag one off, both over ``E_s``, and the outputs for which the
+rule gives the wrong lag or no match.
+
+==== ========== ======= ======== ========== ========== ==========
+P    TRAIN_LEN  format  Es/N0    right lag  one off    wrong
+==== ========== ======= ======== ========== ========== ==========
+64   64         QPSK    none     0.991      0.396      0 of 200
+64   64         QPSK    13 dB    0.869      0.434      0 of 200
+64   64         QPSK    10 dB    0.893      0.454      0 of 200
+64   64         16QAM   none     1.000      0.371      0 of 200
+64   64         16QAM   13 dB    0.921      0.432      0 of 200
+64   64         16QAM   10 dB    0.888      0.452      0 of 200
+16   64         QPSK    none     0.991      0.410      0 of 400
+16   64         QPSK    13 dB    0.888      0.482      0 of 400
+16   64         QPSK    10 dB    0.866      0.476      0 of 400
+16   64         16QAM   none     0.991      0.371      0 of 400
+16   64         16QAM   13 dB    0.925      0.467      0 of 400
+16   64         16QAM   10 dB    0.888      0.476      0 of 400
+4    16         QPSK    none     1.000      0.660      0 of 400
+4    16         QPSK    13 dB    0.620      0.960      1 of 400
+4    16         QPSK    10 dB    0.560      0.920      4 of 400
+4    16         16QAM   none     1.000      0.660      0 of 400
+4    16         16QAM   13 dB    0.700      0.960      0 of 400
+4    16         16QAM   10 dB    0.600      0.920      2 of 400
+==== ========== ======= ======== ========== ========== ==========
+
+With the 64-symbol training the threshold of 0.625 lies at least 0.14 above
+every metric one off and 0.24 below every right metric, over the whole
+offset range. With the 16-symbol training the two ranges overlap (section
+4.8.9).
+
+``fsync_aligned`` is loaded at each lag check, with 1 when both outputs
+match at ``L = 0`` and 0 otherwise, and it is cleared whenever ``found`` is
+0. It holds its value from the first check with ``ctl_quad_en`` high on.
+When one output matches at ``L = 0`` and the other at ``L = +1`` or -1, the
+check asks for a row move as the check at dt_cpr's output does (section
+4.8.6), with ``fsync_move_dir`` 1 for ``L = +1`` and 0 for ``L = -1``. The
+outputs of the search are those of dt_mimo, before the exchange, so
+``fsync_move_row`` is the lagged output itself. The conditions are the same: fewer than ``DT_FS_MOVE_MAX``
+moves since ``found`` rose, counted together with the moves of that check,
+``eqa_reload`` low, and a check that does not clear ``found``. The search
+check of the next training then checks again. A check whose own joint
+metric misses the threshold still decides the lag, because the move needs
+one output to match on time and the other to match one symbol off.
+
+After ``ctl_eq_init`` dt_eqa keeps ``eqa_reload`` high until its engine has
+started on a tagged training (section 4.7.11), so the check that sets
+``found`` never moves a row in an acquisition. A lagged polarization is then
+moved by the check of the next training, and the training after that is
+the first on which ``fsync_aligned`` can be 1. The sequencer leaves
+FRAME_SRCH only with ``fsync_aligned`` high (section 4.12.3), which costs
+two superframes when CMA leaves a lag.
+
+The lag check takes ``Lf`` and ``hf`` from the frame state when the
+word's correlations are complete, ``log2(P)`` clocks before the frame state
+acts on the word. The candidate cannot change in that time before a check,
+because it changes only at the end of a SCAN window, and the next word with
+the counter value ``cf`` then comes ``NW`` words later.
+
 ``fsync_lock`` rises at the clock on which ``fsync_quad_valid`` pulses
 (section 4.8.6) and stays high while ``found`` is 1, until a check in lock
 finds a polarization one symbol off (section 4.8.6).
@@ -258,8 +373,8 @@ search check of the next (section 4.8.8), so the last search check is
 always the one of the same training.
 
 ``ctl_fsync_en`` low holds the state in SCAN with no window open and clears
-the candidate, ``found``, ``lock``, the quadrant state, the move count and
-``fsync_miss_count``. A window opens with the first candidate word after
+the candidate, ``found``, ``fsync_aligned``, ``lock``, the quadrant state,
+the move count and ``fsync_miss_count``. A window opens with the first candidate word after
 ``ctl_fsync_en`` rises.
 
 When words arrive on every clock, the state acts on the candidates of word
@@ -334,7 +449,26 @@ which the stream must be turned. Polarization X goes to ``fsync_quad[1:0]``
 and Y to ``fsync_quad[3:2]``.
 
 **Acquisition.** A training is marked when ``ctl_quad_en`` is high at its
-first word and no quadrant has been sent since ``found`` rose. At the end
+first word, no quadrant has been sent since ``found`` rose, and the search
+check of the same training asked for no row move (section 4.8.5). The
+search check of a training is decided before its first word reaches
+``cpr_x``, which needs ``D + log2(P) + 1 < DT_LAT_CPR``. The following table
+gives both sides for the builds of the testbench.
+
+============================================ ================= ==============
+build                                        ``D+log2(P)+1``   ``DT_LAT_CPR``
+============================================ ================= ==============
+product, ``P = 64``                          8                 14
+``P = 16``                                   9                 14
+``P = 8``                                    12                15
+``P = 4``, 64-symbol training, gap 32        19                21
+``P = 4``, 256-symbol frame, gap 8           7                 17
+============================================ ================= ==============
+
+The search check moves rows only while ``ctl_quad_en`` is low and the check
+here only on trainings marked with it high, and ``ctl_quad_en`` only rises
+within an attempt, so only one check can move a row for a given training.
+At the end
 of a marked training the unit acts on the two results as given in the
 following table. ``o`` is the output polarization (0 X, 1 Y) and ``swap``
 the flag of the frame state.
@@ -388,13 +522,17 @@ the lag of the old one. The unit therefore asks for no move while
 arrives while it is high (section 4.7.9). The training then counts as any
 other, and the check repeats at the next training.
 
-One move corrects the offset that CMA leaves. The second allows for a Y row
-that a singular reinitialization reloads at a new lag during FRAME_LOCK, or
-a request that dt_eqa dropped because a firing fell in the clock of its
-decision.
-After two moves a lagged training moves nothing, the frame does not lock,
-and the sequencer leaves FRAME_LOCK for FAIL at its timeout (section
-4.12.3). Further moves are not made because a lag that returns after a move
+The lag check of the search normally removes the offset that CMA leaves
+before the carrier is acquired, and the check here then finds both
+polarizations at lag 0. It moves a row only for a lag that appears after
+``ctl_quad_en`` has risen, or one that the search check could not move. One
+move corrects the offset that CMA leaves. The second allows for a Y row
+that a singular reinitialization reloads at a new lag, or a request that
+dt_eqa dropped because a firing fell in the clock of its decision. The two
+moves are counted together for both checks. After two moves a lagged
+training moves nothing. Before FRAME_LOCK ``fsync_aligned`` then stays 0
+(in FRAME_SRCH the sequencer fails at T5), and in FRAME_LOCK the frame does
+not lock and the sequencer leaves for FAIL at T7 (section 4.12.3). Further moves are not made because a lag that returns after a move
 points to a wrong decision, and each move would walk the row further off
 the taps.
 
@@ -417,7 +555,10 @@ taken from the firing until the engine has measured the reloaded row
 (section 4.8.7), so the lag clears the lock before any timestamp is taken
 on the reloaded row.
 
-**Timing.** The sums of a training are complete 4 clocks after its last
+**Timing.** A move of the search check is decided with its check, at
+``t0 + D + 4 + log2(P)`` for a training word presented on ``mimo_x`` at
+``t0`` (section 4.8.5), and ``fsync_move`` and ``fsync_aligned`` change at
+the end of that clock. The sums of a training are complete 4 clocks after its last
 word was presented on ``cpr_x``. The squares are registered in the next
 clock, the ``M_l`` and ``A^2`` in the clock after, and the comparisons in
 the third, so the result is decided 7 clocks after the last word. The
@@ -636,17 +777,20 @@ at 2.5 GHz has about 2.7 times the standard deviation of one training's
 The timing of the unit is summarized in the following table, for words
 arriving on every clock.
 
-================================ =============================================
-event                            clock
-================================ =============================================
-in-line output                   input clock + 1
-first tagged word after a match  ``t + 5 + log2(P)`` (section 4.8.5)
-search check of a training       ``t0 + D + 4 + log2(P)`` (section 4.8.5)
-``fsync_quad_valid``,            ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks after
-``fsync_move``                   the last training word on cpr (section 4.8.6)
-``eqa_delay_valid`` sampled      ``t0 + 14`` (section 4.8.7)
-``fsync_ts_valid``               ``t0 + 17`` (section 4.8.7)
-================================ =============================================
+====================================== ==========================================
+event                                  clock
+====================================== ==========================================
+in-line output                         input clock + 1
+first tagged word after a match        ``t + 5 + log2(P)`` (section 4.8.5)
+search and lag check of a training     ``t0 + D + 4 + log2(P)`` (section 4.8.5)
+search check's ``fsync_aligned``,      ``t0 + D + 5 + log2(P)``
+``fsync_move``
+cpr check's ``fsync_quad_valid``,      ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks
+``fsync_move``                         after the last training word on cpr
+                                       (section 4.8.6)
+``eqa_delay_valid`` sampled            ``t0 + 14`` (section 4.8.7)
+``fsync_ts_valid``                     ``t0 + 17`` (section 4.8.7)
+====================================== ==========================================
 
 Here ``t0`` is the clock at which the training word is presented on
 ``mimo_x``, and the last training word reaches ``cpr_x`` at ``t0 + D +
@@ -682,6 +826,7 @@ fsync_move_dir     0
 fsync_ts           0
 fsync_ts_valid     0
 fsync_found        0
+fsync_aligned      0
 fsync_lock         0
 fsync_miss_count   0
 ================== =======
@@ -702,8 +847,29 @@ under the hypothesis with the opposite swap, which is above the threshold.
 The frame state keeps the strongest candidate of a window, so the true start
 is taken.
 
-At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the lag check
-does not run. A polarization one symbol early or late loses most of its
+A frame with one polarization a symbol off passes the joint threshold on
+only part of its trainings, because the lagged output keeps about 0.37 of
+its share, so the frame state needs more windows to find it and can lose it
+after three misses in a row. With the 64-symbol training at ``P = 16`` and a
+frequency offset of up to 0.0977 turn per symbol, 64% of such trainings
+pass at an Es/N0 of 10 dB and 72% at 13 dB for DP-QPSK, and 73% and 80% for
+DP-16QAM (``make test``,
+``test_model_lag.py::test_search_rates_with_and_without_a_lag``, 300
+trainings each). Aligned pairs passed every check there, were found aligned
+and asked for no move. A hit on the best of the three lags of each output
+would remove this loss and has not been made.
+
+CMA can also put both outputs on one transmitted polarization a symbol
+apart. The lag check does not correct this. One output then matches on
+time and the other matches at no lag, so ``fsync_aligned`` stays 0, no row
+is moved, and the sequencer fails FRAME_SRCH at T5 and starts a new
+attempt.
+
+At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the right lag
+and a lag one off overlap (section 4.8.5). Of 300 aligned pairs at an Es/N0
+of 10 dB, DP-QPSK, 10 were not found aligned, which holds FRAME_SRCH for a
+superframe each, and 2 asked for a row move, which leaves the pair a symbol
+apart (same test, expected to fail in that case). A polarization one symbol early or late loses most of its
 share of the true start's metric, and a random candidate of the SCAN window
 then scores higher. The true start won none of 99 windows in every lagged case,
 noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both

@@ -42,6 +42,8 @@ module dt_ctl_chk #(
     input logic                   ctl_cd_load,
     input logic                   snap_rd_en,
     input logic                   snap_busy,
+    input logic                   fsync_found,
+    input logic                   fsync_aligned,
     input logic                   fsync_lock,
     input logic                   fsync_ts_valid
 );
@@ -182,6 +184,12 @@ module dt_ctl_chk #(
     end
   end
 
+  // COARSE is entered only on an aligned training
+  a_coarse_after_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == SEQ_COARSE && $past(state) == SEQ_FRAME_SRCH |->
+          $past(fsync_found) && $past(fsync_aligned));
+
   // Checked only while software leaves the TIMEOUT registers alone
   a_acq_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> acq_clocks <= bound);
@@ -236,6 +244,8 @@ bind dt_ctl dt_ctl_chk #(
     .ctl_cd_load   (ctl_cd_load),
     .snap_rd_en    (u_regs.reg_snap_rd_en),
     .snap_busy     (u_snap.busy_q),
+    .fsync_found   (fsync_found),
+    .fsync_aligned (fsync_aligned),
     .fsync_lock    (fsync_lock),
     .fsync_ts_valid(fsync_ts_valid)
 );

@@ -28,6 +28,7 @@ module dt_fsync_chk #(
     input logic                 eqa_delay_valid,
     input logic                 eqa_reload,
     input logic                 fsync_found,
+    input logic                 fsync_aligned,
     input logic                 fsync_lock,
     input logic [          7:0] fsync_miss_count
 );
@@ -151,6 +152,9 @@ module dt_fsync_chk #(
     else if (fsync_quad_valid) quad_sent <= 1'b1;
   end
 
+  a_aligned_with_found :
+  assert property (@(posedge clk) disable iff (!rst_n) fsync_aligned |-> fsync_found);
+
   a_quad_once :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_quad_valid |-> !quad_sent);
 
@@ -241,6 +245,7 @@ bind dt_fsync dt_fsync_chk #(
     .eqa_delay_valid (eqa_delay_valid),
     .eqa_reload      (eqa_reload),
     .fsync_found     (fsync_found),
+    .fsync_aligned   (fsync_aligned),
     .fsync_lock      (fsync_lock),
     .fsync_miss_count(fsync_miss_count)
 );

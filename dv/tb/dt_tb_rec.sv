@@ -53,6 +53,7 @@ module dt_tb_rec (
     fsync_move_row,
     fsync_move_dir,
     fsync_miss_count,
+    fsync_aligned,
     fsync_ts,
     fsync_ts_valid,
     foe_valid,
@@ -174,6 +175,7 @@ module dt_tb_rec (
   input wire fsync_move_row;
   input wire fsync_move_dir;
   input wire [8-1:0] fsync_miss_count;
+  input wire fsync_aligned;
   input wire [DT_TS_W-1:0] fsync_ts;
   input wire fsync_ts_valid;
   input wire foe_valid;
@@ -367,11 +369,13 @@ module dt_tb_rec (
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Events without a payload carry 1. tr_lock, eqa_out_power and
-  // fsync_miss_count are written at every change from their reset value of 0.
+  // Events without a payload carry 1. tr_lock, eqa_out_power,
+  // fsync_miss_count and fsync_aligned are written at every change from their
+  // reset value of 0.
   reg tr_lock_q = 1'b0;
   reg [DT_CNT16_W-1:0] eqa_out_power_q = '0;
   reg [8-1:0] fsync_miss_count_q = '0;
+  reg fsync_aligned_q = 1'b0;
 
   always @(posedge clk) begin
     if (recording) begin
@@ -388,6 +392,9 @@ module dt_tb_rec (
       if (fsync_miss_count != fsync_miss_count_q)
         $fwrite(events_file, "%0d fsync_miss_count %h\n", cycle, fsync_miss_count);
       fsync_miss_count_q <= fsync_miss_count;
+      if (fsync_aligned != fsync_aligned_q)
+        $fwrite(events_file, "%0d fsync_aligned %h\n", cycle, fsync_aligned);
+      fsync_aligned_q <= fsync_aligned;
       if (foe_coarse_done)
         $fwrite(events_file, "%0d foe_coarse_done %h\n", cycle, foe_nco_freq);
       if (eqa_shift_req) $fwrite(events_file, "%0d eqa_shift_req %h\n", cycle, eqa_shift_dir);

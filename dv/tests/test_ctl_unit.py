@@ -36,6 +36,7 @@ CPR_SLIPS   = 0x050
 RETRY_COUNT = 0x064
 TIMEOUT0    = 0x080
 TIMEOUT4    = 0x090
+TIMEOUT5    = 0x094
 SNAP_CTRL   = 0x0A0
 SNAP_STATUS = 0x0A4
 TIMEOUT11   = 0x0EC
@@ -52,6 +53,7 @@ EQ_INIT      = 1 << 8
 CAUSE_LSB    = 20
 CAUSE        = {"los": 0, "tr": 1, "miss": 4, "sing": 6}
 STATE_FLUSH  = 1
+STATE_FRAME_SRCH = 7
 STATE_TIMING = 4
 STATE_FRAME_LOCK = 12
 STATE_LOCKED = 13
@@ -59,7 +61,7 @@ STATE_LOCKED = 13
 INPUTS = ["dp_rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "pstrb",
           "fe_valid", "fe_x", "fe_y", "fe_los", "cdc_swap_ack", "cdg_busy", "cde_done",
           "cde_fail", "tr_lock", "eqa_singular", "eqa_out_power", "fsync_found",
-          "fsync_lock", "fsync_ts_valid", "fsync_miss_count", "foe_coarse_done", "foe_lock",
+          "fsync_aligned", "fsync_lock", "fsync_ts_valid", "fsync_miss_count", "foe_coarse_done", "foe_lock",
           "cpr_lock", "cpr_slip_count", "dmap_sf_open", "dmap_drop_evt"]
 OUTPUTS = ["cycle", "prdata", "pready", "pslverr", "irq", "ctl_eq_init", "ctl_llr_en",
            "ctl_eq_mode", "ctl_cd_load", "ctl_cde_start", "ctl_dp_reset"]
@@ -283,7 +285,7 @@ def lock_script():
     """Every lock input high, short dwells and a stamp every 16 clocks, so
     that the sequencer runs from IDLE to LOCKED with CD_FIXED in DP-QPSK."""
     script = Script(WRITE_AT + 60)
-    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_lock=1,
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_aligned=1, fsync_lock=1,
                  foe_coarse_done=1, foe_lock=1, cpr_lock=1, eqa_out_power=OUT_POWER)
     for clock in range(0, script.clocks, 16):
         script.pulse(clock, fsync_ts_valid=1)
@@ -361,7 +363,7 @@ def test_stamp_training_miss_counts(harness, tmp_path, limit, final, lost):
     loses lock with CAUSE MISS in the clock after it, and a limit one above
     it does not. At a limit of 255 the count must reach it."""
     script = Script(300)
-    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, foe_coarse_done=1, foe_lock=1,
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_aligned=1, foe_coarse_done=1, foe_lock=1,
                  cpr_lock=1, eqa_out_power=OUT_POWER)
     script.write(4, TIMEOUT0, 8)
     script.write(6, TIMEOUT4, 8)
@@ -521,3 +523,41 @@ def test_soft_reset_during_capture(harness, tmp_path):
     bad = [(n, "%08x" % reads[clock], "%08x" % entry(*words[captured[n]]))
            for n, clock in enumerate(entry_reads) if reads[clock] != entry(*words[captured[n]])]
     assert not bad, "%d entries differ, first (entry, read, expected) %s" % (len(bad), bad[:4])
+
+
+# ==========================================================================
+# FRAME_SRCH waits for aligned polarizations
+# ==========================================================================
+@pytest.mark.parametrize("aligned_at", [110, None])
+def test_frame_search_waits_for_aligned_outputs(harness, tmp_path, aligned_at):
+    """fsync_found is high from the start, and fsync_aligned rises at clock
+    110 or never. FRAME_SRCH must not leave for COARSE before it rises, and
+    without it the attempt fails at T5 with FRAME_SRCH as the failed state."""
+    script = Script(260)
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_lock=1,
+                 foe_coarse_done=1, foe_lock=1, cpr_lock=1, eqa_out_power=OUT_POWER)
+    if aligned_at is not None:
+        script.level(aligned_at, fsync_aligned=1)
+    for clock in range(0, script.clocks, 16):
+        script.pulse(clock, fsync_ts_valid=1)
+    script.write(4, TIMEOUT0, 8)
+    script.write(6, TIMEOUT4, 8)
+    script.write(8, TIMEOUT5, 120)
+    script.write(10, TIMEOUT11, 8)
+    script.write(12, CTRL, RUN | CD_FIXED)
+    search_read = script.read(100, STATUS)
+    later_read = script.read(150, STATUS)
+    end_read = script.read(240, STATUS)
+    rows, reads = run(harness, script, tmp_path, "aligned_%s" % aligned_at)
+
+    state = {name: reads[read] & 0xF for name, read in
+             (("search", search_read), ("later", later_read), ("end", end_read))}
+    assert state["search"] == STATE_FRAME_SRCH, "state %d with fsync_aligned low" % state["search"]
+    if aligned_at is None:
+        assert state["later"] == STATE_FRAME_SRCH, "left FRAME_SRCH without fsync_aligned"
+        fail_state = (reads[end_read] >> 16) & 0xF
+        assert fail_state == STATE_FRAME_SRCH, "FAIL_STATE %d" % fail_state
+        assert not high_clocks(rows, "ctl_llr_en", 0, script.clocks - 1)
+    else:
+        assert state["later"] >= STATE_FRAME_LOCK, "state %d after fsync_aligned" % state["later"]
+    print("fsync_aligned at %s: states %s" % (aligned_at, state))

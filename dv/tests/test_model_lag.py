@@ -335,3 +335,253 @@ def test_lag_at_train_len_16_hides_the_frame():
         ["%.2f" % rate for rate in aligned], ["%.2f" % rate for rate in lagged]))
     assert min(aligned) >= 0.8, rates
     assert max(lagged) <= 0.05, rates
+
+
+# ---- Lag at the search check -----------------------------------------------------
+
+def search_stream(fp, lagged, lag, mod16, esn0, rng, lane):
+    """Equalizer output words of both outputs with the training starting at
+    lane `lane` of word D, output `lagged` carrying it `lag` symbols late.
+    Noise at Es/N0 of the data, a random phase and a frequency offset of up
+    to 0.06 turn per symbol, on the 10-bit grid."""
+    P = fp.P
+    words = 2 * fp.depth + 3
+    count = words * P
+    level = 35 if mod16 else 91
+    points = [-3, -1, 1, 3] if mod16 else [-1, 1]
+    out = []
+    for output in range(2):
+        symbols = rng.choice(points, size=count) + 1j * rng.choice(points, size=count)
+        first = fp.depth * P + lane + (lag if output == lagged else 0)
+        symbols[first:first + fp.train_len] = (3 if mod16 else 1) * fp.frame.training[output]
+        signal = level * symbols
+        if esn0 is not None:
+            power = level * level * (10 if mod16 else 2)
+            sigma = np.sqrt(power / 10 ** (esn0 / 10) / 2)
+            signal = signal + sigma * (rng.normal(size=count) + 1j * rng.normal(size=count))
+        turn = rng.uniform(-0.0977, 0.0977) * np.arange(count) + rng.uniform(0, 1)
+        signal = signal * np.exp(2j * np.pi * turn)
+        signal = np.clip(np.round(signal.real), -512, 511) \
+            + 1j * np.clip(np.round(signal.imag), -512, 511)
+        out.append(signal.reshape(words, P))
+    return out
+
+
+def search_lag_figures(P, train_len, mod16, esn0, trials, seed):
+    """Right-lag and one-off metrics over E_o, and the number of outputs for
+    which the rule gives a wrong lag or no match."""
+    frame_len = 8192 if train_len == 64 else 256
+    fp = fsync.FsyncParams(P, frame_len, train_len, 8)
+    rng = np.random.default_rng(seed)
+    right, off, wrong = [], [], 0
+    for _ in range(trials):
+        lane = int(rng.integers(0, P))
+        lag = int(rng.choice([-1, 1]))
+        lagged = int(rng.integers(0, 2))
+        h = int(rng.integers(0, 4))
+        words_x, words_y = search_stream(fp, lagged, lag, mod16, esn0, rng, lane)
+        if h & 2:
+            words_x, words_y = words_y, words_x
+        if h & 1:
+            words_x = np.conj(words_x) + 0
+            words_y = np.conj(words_y) + 0
+            words_x = words_x.real + 1j * np.where(words_x.imag > 511, 511, words_x.imag)
+            words_y = words_y.real + 1j * np.where(words_y.imag > 511, 511, words_y.imag)
+        per_output = fsync.output_metrics(fp, words_x, words_y)[2 * fp.depth]
+        window = per_output[lane:lane + 3]
+        results = fsync.search_lag(fp, window, h)
+        own = fsync.own_metrics(window, h)
+        for output in range(2):
+            sequence = output ^ (h >> 1)
+            expected = lag if sequence == lagged else 0
+            energy = fp.output_energy[sequence]
+            right.append(own[expected + 1, output] / energy)
+            off.extend(own[other + 1, output] / energy
+                       for other in (-1, 0, 1) if other != expected)
+            wrong += results[output] != (expected, True)
+    return min(right), max(off), wrong, 2 * trials
+
+
+SEARCH_CASES = [(P, train_len, mod16, esn0)
+                for P, train_len in ((64, 64), (16, 64), (4, 16))
+                for mod16 in (0, 1) for esn0 in (None, 13, 10)]
+
+
+@pytest.mark.parametrize("case", SEARCH_CASES,
+                         ids=["p%d_t%d_%s_%s" % (c[0], c[1], "16qam" if c[2] else "qpsk",
+                                                 "clean" if c[3] is None else "%ddb" % c[3])
+                              for c in SEARCH_CASES])
+def test_search_lag_margins(case):
+    P, train_len, mod16, esn0 = case
+    right, off, wrong, outputs = search_lag_figures(P, train_len, mod16, esn0,
+                                                    100 if P == 64 else 200, 41 + P)
+    print("P %d TRAIN_LEN %d %s Es/N0 %s: right lag >= %.3f E_o, one off <= %.3f E_o, "
+          "%d of %d outputs wrong" % (P, train_len, "16QAM" if mod16 else "QPSK",
+                                      esn0, right, off, wrong, outputs))
+    if train_len == 16:
+        # The frame is not found with a lag at this size (section 4.8.9), so
+        # the figures are recorded and only the noise-free rule is held.
+        if esn0 is None:
+            assert wrong == 0
+        return
+    assert wrong == 0
+    assert 8 * right >= 5 and 8 * off < 5
+
+
+class Enable:
+    """A cfg net that is high from clock 0 on."""
+
+    cycles = np.array([0])
+    values = np.array([1])
+
+    def __call__(self, cycle):
+        return 1
+
+    def low_between(self, after, before):
+        return False
+
+
+def mimo_stream(P, lags, lane=5, seed=43):
+    """dt_mimo output words of several superframes, training at `lane` of
+    word 0 of each, output o carrying training k lags[k][o] symbols late."""
+    rng = np.random.default_rng(seed)
+    fp = fsync.FsyncParams(P, 8192, 64, 32)
+    count = len(lags) * fp.words + 2 * fp.depth + 2
+    out = []
+    for output in range(2):
+        symbols = AMPLITUDE * (rng.choice([-1, 1], size=count * P)
+                               + 1j * rng.choice([-1, 1], size=count * P))
+        for number, pair in enumerate(lags):
+            first = number * fp.words * P + lane + pair[output]
+            symbols[first:first + 64] = AMPLITUDE * fp.frame.training[output]
+        out.append(symbols.reshape(count, P))
+    return fp, out
+
+
+def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=lambda clock: 0):
+    fp, (words_x, words_y) = mimo_stream(16, lags)
+    if swap:
+        words_x, words_y = words_y, words_x
+    model = fsync.Fsync(16, 8192, 64, 32)
+    per_output = fsync.output_metrics(fp, words_x, words_y)
+    metrics = fsync.search_metrics(fp, words_x, words_y)
+    cycles = 1000 + np.arange(words_x.shape[0])
+    timeline = model.frame_state(metrics, cycles, Enable(), per_output, quad_enable, reload)
+    return model, timeline
+
+
+@pytest.mark.parametrize("swap", [0, 1])
+@pytest.mark.parametrize("lag", [-1, 1])
+def test_search_check_moves_the_lagged_row(swap, lag):
+    # Trainings 0 to 4 carry output Y lagged, as if the first move were lost
+    lags = [(0, lag)] * 5 + [(0, 0)] * 3
+    model, _ = search_lag_run(lags, swap)
+    # The stream ends with random words at the slot of a ninth training
+    checks = [check for check in model.lag_checks if check["at"] < 1000 + 8 * 512]
+    assert checks, "no lag check"
+    lagged_checks = [check for check in checks if check["at"] < 1000 + 5 * 512]
+    # The training that sets found is the third of its candidate
+    assert len(lagged_checks) == 3
+    expected_row = 1 ^ swap
+    moves = [check["move"] for check in lagged_checks]
+    assert moves == [(expected_row, 1 if lag > 0 else 0)] * 2 + [None]
+    assert not any(check["aligned"] for check in lagged_checks)
+    assert all(check["aligned"] and check["move"] is None for check in checks[3:])
+    assert [value for _, value in model.aligned][:2] == [False, True]
+    assert model.aligned[1][0] == checks[3]["at"]
+
+
+def test_search_check_moves_nothing_while_reload_is_high():
+    lags = [(0, 1)] * 6
+    found_clock = []
+
+    def reload(clock):
+        # High up to and including the check that sets found
+        if not found_clock:
+            found_clock.append(clock)
+        return clock <= found_clock[0]
+    model, _ = search_lag_run(lags, reload=reload)
+    moves = [check["move"] for check in model.lag_checks]
+    assert moves[0] is None and moves[1] == (1, 1)
+
+
+def test_search_check_stops_with_the_quadrant_enable():
+    model, _ = search_lag_run([(0, 1)] * 6, quad_enable=lambda clock: 1)
+    assert model.lag_checks == []
+    assert model.aligned == [(0, False)]
+
+
+def test_aligned_outputs_report_aligned_at_found():
+    model, timeline = search_lag_run([(0, 0)] * 5)
+    found_at = next(item[0] for item in timeline if item[1])
+    assert model.aligned[1] == (found_at, True)
+    assert not any(check["move"] for check in model.lag_checks)
+
+
+def test_frame_lock_check_skips_a_training_that_the_search_moved():
+    rng = np.random.default_rng(44)
+    model, (cpr_x, cpr_y), tags, cycles, timeline, layout = training_stream(
+        16, 64, (0, 1), 0, rng)
+    # One search move just before training 0 reaches dt_cpr
+    model.lag_checks = [{"at": int(cycles[0]) - 5, "move": (1, 1), "epoch": 50,
+                         "aligned": False, "results": None}]
+    checks = model.training_checks(cpr_x, cpr_y, tags, cycles, timeline, lambda c: 1, layout)
+    moves = [check["move"] for check in checks]
+    # Training 0 is not marked, training 1 takes the second move of the
+    # count, and training 2 has none left
+    assert moves == [None, (1, 1), None]
+    assert not any(check["quad"] is not None for check in checks)
+
+
+def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
+    """Share of search checks that pass the joint threshold with one output
+    lagged, and for aligned outputs the trials that the lag check does not
+    find aligned and those in which it asks for a move."""
+    frame_len = 8192 if train_len == 64 else 256
+    fp = fsync.FsyncParams(P, frame_len, train_len, 8)
+    rng = np.random.default_rng(seed)
+    passed, not_aligned, moved = 0, 0, 0
+    for aligned in (False, True):
+        for _ in range(trials):
+            lane = int(rng.integers(0, P))
+            lag = 0 if aligned else int(rng.choice([-1, 1]))
+            h = 2 * int(rng.integers(0, 2))
+            words_x, words_y = search_stream(fp, int(rng.integers(0, 2)), lag, mod16, esn0,
+                                             rng, lane)
+            if h & 2:
+                words_x, words_y = words_y, words_x
+            per_output = fsync.output_metrics(fp, words_x, words_y)[2 * fp.depth]
+            results = fsync.search_lag(fp, per_output[lane:lane + 3], h)
+            on_time = [lag == 0 and match for lag, match in results]
+            if aligned:
+                not_aligned += not all(on_time)
+                moved += any(on_time) and any(lag != 0 and match for lag, match in results)
+            else:
+                joint = fsync.own_metrics(per_output[lane + 1], h).sum()
+                passed += fsync.Fsync(P, frame_len, train_len, 8).matches(joint)
+    return passed / trials, not_aligned, moved
+
+
+RATE_CASES = [pytest.param((P, train_len, mod16, esn0), marks=pytest.mark.xfail(
+    train_len == 16, reason="with the 16-symbol training a right lag and a lag one off "
+    "overlap, and aligned pairs can ask for a move (Design Specification, section 4.8.9)",
+    strict=False)) for P, train_len in ((16, 64), (4, 16))
+    for mod16 in (0, 1) for esn0 in (13, 10)]
+
+
+@pytest.mark.parametrize("case", RATE_CASES,
+                         ids=["p%d_t%d_%s_%ddb" % (c.values[0][0], c.values[0][1],
+                                                   "16qam" if c.values[0][2] else "qpsk",
+                                                   c.values[0][3]) for c in RATE_CASES])
+def test_search_rates_with_and_without_a_lag(case):
+    P, train_len, mod16, esn0 = case
+    passed, not_aligned, moved = search_rate_figures(P, train_len, mod16, esn0, 300, 47 + P)
+    print("P %d TRAIN_LEN %d %s %d dB: lagged checks passed %.3f, aligned %d not aligned, "
+          "%d moved, of 300" % (P, train_len, "16QAM" if mod16 else "QPSK", esn0, passed,
+                                not_aligned, moved))
+    # The joint threshold passes a lagged frame on only part of its trainings
+    # (section 4.8.9). An aligned pair must never ask for a move.
+    assert moved == 0
+    if train_len == 64:
+        assert not_aligned == 0
+        assert passed > 0.5

@@ -473,9 +473,6 @@ CARRIER_LIMIT = 2
 READ_PERIOD = 4
 
 
-@pytest.mark.xfail(reason="RETRY_COUNT reads 1 where 0 is expected at clock 34,697: CMA leaves Y a "
-                   "symbol ahead of X in the first final attempt, the coarse estimate on that "
-                   "training is far off and CARRIER fails at TIMEOUT6 = 2", strict=False)
 def test_sequencer_timeouts(tb_build, run_dir):
     """Each timed state runs into its timeout once: FAIL, ACQ_FAIL and one retry.
     A final attempt with changed dwell timeouts locks."""

@@ -212,11 +212,24 @@ RESET_SYNTH_LATENCY = 16
 RESET_ACQ_CLOCKS    = 2 * acq.ACQ_LIMIT_P64
 SNAPSHOT_WORDS      = 64
 
-# Seeds on which CMA leaves one output a symbol off the other at FRAME_SRCH,
-# and a seed on which it does not
-RESET_ACQ_SEEDS = {}
+# Seeds with the outputs aligned at COARSE (4961), with one output a symbol off
+# the other (4962, 4967), with both outputs on one polarization a symbol apart
+# (4971, 4974, 4977, 4979, 4980, 4982), and two symbols apart (4964)
+RESET_ACQ_SEEDS = {"s%d" % seed: seed
+                   for seed in (4961, 4962, 4964, 4967, 4971, 4974, 4977, 4979, 4980, 4982)}
 
-LAG_ISSUE = ""
+LAG_ISSUE = ("CMA leaves Y a symbol ahead of X, the coarse estimate on that training reads "
+             "+2,024 MHz, CARRIER fails at TIMEOUT6 and the retry gives the first LLR at "
+             "25,326 clocks")
+ONE_POLARIZATION_ISSUE = ("CMA puts both outputs on one polarization a symbol apart, which the "
+                          "tap-by-tap singularity test does not see, the coarse estimate is "
+                          "hundreds of MHz off and the attempt fails")
+TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag check, and "
+                    "FRAME_LOCK runs into TIMEOUT7")
+RESET_ACQ_ISSUES = {"s4962": LAG_ISSUE, "s4964": TWO_SYMBOL_ISSUE,
+                    "s4971": ONE_POLARIZATION_ISSUE, "s4974": ONE_POLARIZATION_ISSUE,
+                    "s4977": ONE_POLARIZATION_ISSUE, "s4979": ONE_POLARIZATION_ISSUE,
+                    "s4980": ONE_POLARIZATION_ISSUE, "s4982": ONE_POLARIZATION_ISSUE}
 
 
 def sent_symbols(info):
@@ -280,26 +293,29 @@ def reset_acquisition_run(tb_build, run_dir, seed):
         after = [fields for cycle, fields in estimates if cycle >= start]
         if after:
             coarse.append(signed(int(after[0][0], 16), 24) / 2.0 ** 24 * emu.SYMBOL_RATE)
-    searches = [cycle for name, cycle, _ in states if name == "FRAME_SRCH"]
+    entries = [(name, cycle) for name, cycle, _ in states if name in ("FRAME_SRCH", "COARSE")]
     report = {"seed": seed, "signal_cycle": signal, "first_llr_cycle": first,
               "clocks": first - signal if first is not None else None,
               "retries": retries[-1][1] & 0xFFFF if retries else None, "states": states,
               "coarse_hz": coarse, "scan": scan_results(result.rec_dir),
-              "alignment": [output_alignment(result.rec_dir, info, cycle) for cycle in searches]}
+              "alignment": [dict(state=name, cycle=cycle,
+                                 **output_alignment(result.rec_dir, info, cycle))
+                            for name, cycle in entries]}
     save_report(run_dir, report)
     print("seed %d: first LLR %s clocks after the signal, retries %s, coarse estimates %s MHz, "
           "scan %s" % (seed, report["clocks"], report["retries"],
                        ["%+.0f" % (value / 1e6) for value in coarse], report["scan"]))
     print("states %s" % ["%s %d" % (name, cycle) for name, cycle, _ in states])
-    for cycle, entry in zip(searches, report["alignment"]):
-        print("mimo from FRAME_SRCH at %d: outputs carry %s, lag %+d symbol" % (
-            cycle, ["pol %(pol)d at %(index)d (peak %(peak).2f)" % item
-                    for item in entry["outputs"]], entry["lag"]))
+    for entry in report["alignment"]:
+        print("mimo from %s at %d: outputs carry %s, lag %+d symbol" % (
+            entry["state"], entry["cycle"], ["pol %(pol)d at %(index)d (peak %(peak).2f)" % item
+                                             for item in entry["outputs"]], entry["lag"]))
     return result, report
 
 
-@pytest.mark.xfail(reason=LAG_ISSUE, strict=False)
-@pytest.mark.parametrize("name", list(RESET_ACQ_SEEDS))
+@pytest.mark.parametrize("name", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=RESET_ACQ_ISSUES[name], strict=False))
+    if name in RESET_ACQ_ISSUES else name for name in RESET_ACQ_SEEDS])
 def test_acquisition_from_reset_with_lag(tb_build, run_dir, name):
     """All registers at reset, CTRL = RUN | TR_LOOP on the requirements'
     channel. The first valid LLR must come within 24,000 clocks of the

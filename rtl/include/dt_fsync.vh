@@ -86,6 +86,17 @@ localparam integer DT_FS_THR       = (DT_FS_THR_NUM * DT_FS_ENERGY + DT_FS_THR_D
                                     / DT_FS_THR_DEN;
 localparam integer DT_FS_MISS_MAX  = 3;
 
+// ---- Lag at the search check ---------------------------------------------------------
+// Noise-free metric of one output against sequence X or Y, and its threshold
+localparam integer DT_FS_ENERGY_X  = (TRAIN_LEN - 1) * (TRAIN_LEN - 1)
+                                    - DT_FS_KX_RE * DT_FS_KX_RE - DT_FS_KX_IM * DT_FS_KX_IM;
+localparam integer DT_FS_ENERGY_Y  = (TRAIN_LEN - 1) * (TRAIN_LEN - 1)
+                                    - DT_FS_KY_RE * DT_FS_KY_RE - DT_FS_KY_IM * DT_FS_KY_IM;
+localparam integer DT_FS_LAG_THR_X = (DT_FS_THR_NUM * DT_FS_ENERGY_X + DT_FS_THR_DEN - 1)
+                                    / DT_FS_THR_DEN;
+localparam integer DT_FS_LAG_THR_Y = (DT_FS_THR_NUM * DT_FS_ENERGY_Y + DT_FS_THR_DEN - 1)
+                                    / DT_FS_THR_DEN;
+
 // ---- Quadrant and lag ----------------------------------------------------------------
 localparam integer DT_FS_QSUM_W    = DT_SYM_W + 2 + $clog2(TRAIN_LEN);
 localparam integer DT_FS_AMP_W     = DT_SYM_W + 2 + $clog2(TRAIN_LEN);

@@ -37,6 +37,7 @@ module dt_fsync (
     fsync_ts,
     fsync_ts_valid,
     fsync_found,
+    fsync_aligned,
     fsync_lock,
     fsync_miss_count
 );
@@ -84,6 +85,7 @@ module dt_fsync (
   output wire [DT_TS_W-1:0] fsync_ts;
   output wire fsync_ts_valid;
   output wire fsync_found;
+  output reg fsync_aligned;
   output wire fsync_lock;
   output reg [7:0] fsync_miss_count;
 
@@ -104,6 +106,11 @@ module dt_fsync (
   wire [          1:0] srch_hyp;
   wire [       MW-1:0] srch_metric;
   wire [      4*P-1:0] srch_hits;
+  wire [          1:0] srch_lag_zero;
+  wire [          1:0] srch_lag_late;
+  wire [          1:0] srch_lag_match;
+  reg  [DT_LANE_W-1:0] cand_lane;
+  reg  [          1:0] cand_hyp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,18 +126,23 @@ module dt_fsync (
       .TRAIN_LEN(TRAIN_LEN),
       .PILOT_GAP(PILOT_GAP)
   ) u_srch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .srch_in_valid(mimo_valid),
-      .srch_in_x    (mimo_x),
-      .srch_in_y    (mimo_y),
-      .srch_in_count(word_count),
-      .srch_valid   (srch_valid),
-      .srch_count   (srch_count),
-      .srch_lane    (srch_lane),
-      .srch_hyp     (srch_hyp),
-      .srch_metric  (srch_metric),
-      .srch_hits    (srch_hits)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .srch_in_valid (mimo_valid),
+      .srch_in_x     (mimo_x),
+      .srch_in_y     (mimo_y),
+      .srch_in_count (word_count),
+      .srch_cand_lane(cand_lane),
+      .srch_cand_hyp (cand_hyp),
+      .srch_valid    (srch_valid),
+      .srch_count    (srch_count),
+      .srch_lane     (srch_lane),
+      .srch_hyp      (srch_hyp),
+      .srch_metric   (srch_metric),
+      .srch_hits     (srch_hits),
+      .srch_lag_zero (srch_lag_zero),
+      .srch_lag_late (srch_lag_late),
+      .srch_lag_match(srch_lag_match)
   );
 
   // ==========================================================================
@@ -142,8 +154,6 @@ module dt_fsync (
   reg [DT_LANE_W-1:0] best_lane;
   reg [1:0] best_hyp;
   reg [DT_WIDX_W-1:0] best_count;
-  reg [DT_LANE_W-1:0] cand_lane;
-  reg [1:0] cand_hyp;
   reg [DT_WIDX_W-1:0] cand_count;
   reg [1:0] hit_count;
   reg [1:0] miss_run;
@@ -152,6 +162,7 @@ module dt_fsync (
   reg quad_sent;
   reg quad_marked;
   reg search_missed;
+  reg search_moved;
   reg [1:0] move_count;
 
   wire quad_done;
@@ -189,6 +200,15 @@ module dt_fsync (
   wire check_miss = (state == ST_FOUND) & check_word & ~check_hit;
   wire drop = check_miss & (miss_run == DT_FS_MISS_MAX[1:0] - 2'd1);
 
+  // Lag at the search check, dt_mimo outputs before the exchange
+  wire [1:0] srch_on_time = srch_lag_match & srch_lag_zero;
+  wire [1:0] srch_off = srch_lag_match & ~srch_lag_zero;
+  wire srch_lag_x = srch_on_time[1] & srch_off[0];
+  wire srch_lag_y = srch_on_time[0] & srch_off[1];
+  wire found_now = (state == ST_CONFIRM) & check_hit & (hit_count == 2'd2);
+  wire lag_check = check_word & ~ctl_quad_en & (found_now | ((state == ST_FOUND) & ~drop));
+  wire search_move = lag_check & (srch_lag_x | srch_lag_y) & move_left & ~eqa_reload;
+
   // A training whose search check missed has been counted already
   wire train_fail = check_miss | (quad_mismatch & ~search_missed);
 
@@ -210,7 +230,9 @@ module dt_fsync (
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
       search_missed    <= 1'b0;
+      search_moved     <= 1'b0;
       move_count       <= 2'd0;
+      fsync_aligned    <= 1'b0;
       fsync_quad       <= 4'd0;
       fsync_quad_valid <= 1'b0;
       fsync_move       <= 1'b0;
@@ -230,7 +252,9 @@ module dt_fsync (
       quad_sent        <= 1'b0;
       quad_marked      <= 1'b0;
       search_missed    <= 1'b0;
+      search_moved     <= 1'b0;
       move_count       <= 2'd0;
+      fsync_aligned    <= 1'b0;
       fsync_quad_valid <= 1'b0;
       fsync_move       <= 1'b0;
       fsync_miss_count <= 8'd0;
@@ -291,9 +315,22 @@ module dt_fsync (
         end
       endcase
 
-      // Quadrant sent once per acquisition
+      // Lag check of the search until the quadrant is enabled
+      if (lag_check) begin
+        fsync_aligned <= &srch_on_time;
+      end else if (drop) begin
+        fsync_aligned <= 1'b0;
+      end
+
+      // Quadrant sent once per acquisition, never on a training that the
+      // search check has moved
       if (found && cpr_first && !drop) begin
-        quad_marked <= ctl_quad_en & ~quad_sent;
+        quad_marked <= ctl_quad_en & ~quad_sent & ~search_moved;
+      end
+      if (search_move) begin
+        search_moved <= 1'b1;
+      end else if (!found || cpr_first) begin
+        search_moved <= 1'b0;
       end
       if (quad_send && !drop) begin
         fsync_quad       <= quad_value;
@@ -308,8 +345,14 @@ module dt_fsync (
         lock <= 1'b0;
       end
 
-      // Row of the lagged output, mapped back through the exchange
-      if (!found) begin
+      // Row of the lagged output, mapped back through the exchange at
+      // dt_cpr's output. The two checks never move in the same clock.
+      if (search_move) begin
+        fsync_move     <= 1'b1;
+        fsync_move_row <= srch_lag_y;
+        fsync_move_dir <= srch_lag_y ? srch_lag_late[1] : srch_lag_late[0];
+        move_count     <= move_count + 1'b1;
+      end else if (!found) begin
         move_count <= 2'd0;
       end else if (move_send && !drop) begin
         fsync_move     <= 1'b1;

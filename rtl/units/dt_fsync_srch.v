@@ -8,12 +8,17 @@ module dt_fsync_srch (
     srch_in_x,
     srch_in_y,
     srch_in_count,
+    srch_cand_lane,
+    srch_cand_hyp,
     srch_valid,
     srch_count,
     srch_lane,
     srch_hyp,
     srch_metric,
-    srch_hits
+    srch_hits,
+    srch_lag_zero,
+    srch_lag_late,
+    srch_lag_match
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -30,18 +35,25 @@ module dt_fsync_srch (
   input wire [DT_SYM_BUS_W-1:0] srch_in_y;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [DT_WIDX_W-1:0] srch_in_count;
+  input wire [DT_LANE_W-1:0] srch_cand_lane;
+  input wire [1:0] srch_cand_hyp;
   output wire srch_valid;
   output wire [DT_WIDX_W-1:0] srch_count;
   output wire [DT_LANE_W-1:0] srch_lane;
   output wire [1:0] srch_hyp;
   output wire [DT_FS_MET_W-1:0] srch_metric;
   output wire [4*P-1:0] srch_hits;
+  output wire [1:0] srch_lag_zero;
+  output wire [1:0] srch_lag_late;
+  output wire [1:0] srch_lag_match;
 
   localparam integer NSYM = DT_FS_NTW * P;
   localparam integer HIST_W = 2 * NSYM;
   localparam integer CW = DT_FS_CORR_W;
   localparam integer MW = DT_FS_MET_W;
   localparam integer LOG = DT_LANE_W;
+  // Lanes -1 .. P of the candidate word, lane l at index l + 1
+  localparam integer NX = P + 2;
 
   // ==========================================================================
   // Sectors of the differential products
@@ -145,13 +157,16 @@ module dt_fsync_srch (
   // R of (lane, output pol) is {RQ, RI}.
   localparam integer AB_W = 4 * CW;
 
-  reg [ P*4*AB_W-1:0] s1_ab;
-  reg [ P*2*2*CW-1:0] s1_mean;
+  reg [NX*4*AB_W-1:0] s1_ab;
+  reg [NX*2*2*CW-1:0] s1_mean;
   reg                 s1_valid;
   reg [DT_WIDX_W-1:0] s1_count;
 
+  // The window of lane l holds the sectors at history positions l + 1 ..
+  // l + TRAIN_LEN - 1, so lane -1 starts at position 0 and lane P ends with
+  // the newest word.
   generate
-    for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
+    for (gl = 0; gl < NX; gl = gl + 1) begin : g_lane
       for (go = 0; go < 2; go = go + 1) begin : g_pol
         wire [HIST_W-1:0] hist = (go == 0) ? hist_x : hist_y;
         reg  [    CW-1:0] sum_ri;
@@ -162,10 +177,10 @@ module dt_fsync_srch (
           sum_ri = {CW{1'b0}};
           sum_rq = {CW{1'b0}};
           for (m = 1; m < TRAIN_LEN; m = m + 1) begin
-            sum_ri = sum_ri + {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd0}
-                - {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd2};
-            sum_rq = sum_rq + {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd1}
-                - {{(CW - 1) {1'b0}}, hist[2*(gl+m)+:2] == 2'd3};
+            sum_ri = sum_ri + {{(CW - 1) {1'b0}}, hist[2*(gl-1+m)+:2] == 2'd0}
+                - {{(CW - 1) {1'b0}}, hist[2*(gl-1+m)+:2] == 2'd2};
+            sum_rq = sum_rq + {{(CW - 1) {1'b0}}, hist[2*(gl-1+m)+:2] == 2'd1}
+                - {{(CW - 1) {1'b0}}, hist[2*(gl-1+m)+:2] == 2'd3};
           end
         end
 
@@ -189,7 +204,7 @@ module dt_fsync_srch (
             sum_bq = {CW{1'b0}};
             term   = 2'd0;
             for (n = 1; n < TRAIN_LEN; n = n + 1) begin
-              term = hist[2*(gl+n)+:2] - tk[2*n+:2];
+              term = hist[2*(gl-1+n)+:2] - tk[2*n+:2];
               if (tk[2*n] == 1'b0) begin
                 sum_ai = sum_ai + {{(CW - 1) {1'b0}}, term == 2'd0}
                     - {{(CW - 1) {1'b0}}, term == 2'd2};
@@ -235,6 +250,7 @@ module dt_fsync_srch (
   localparam signed [ZW-1:0] KY_IM = DT_FS_KY_IM[ZW-1:0];
 
   reg [   P*4*MW-1:0] s2_met;
+  reg [  NX*2*MW-1:0] s2_own;
   reg                 s2_valid;
   reg [DT_WIDX_W-1:0] s2_count;
 
@@ -251,7 +267,7 @@ module dt_fsync_srch (
   endfunction
 
   generate
-    for (gl = 0; gl < P; gl = gl + 1) begin : g_met
+    for (gl = 0; gl < NX; gl = gl + 1) begin : g_met
       // Plain and conjugate metric of (output pol, sequence)
       wire [MW-1:0] met_plain[0:3];
       wire [MW-1:0] met_conj [0:3];
@@ -279,11 +295,35 @@ module dt_fsync_srch (
       end
 
       // Index gh = pol*2 + seq
+      if (gl >= 1 && gl <= P) begin : g_joint
+        always @(posedge clk) begin
+          s2_met[((gl-1)*4+0)*MW+:MW] <= met_plain[0] + met_plain[3];
+          s2_met[((gl-1)*4+1)*MW+:MW] <= met_conj[0] + met_conj[3];
+          s2_met[((gl-1)*4+2)*MW+:MW] <= met_plain[1] + met_plain[2];
+          s2_met[((gl-1)*4+3)*MW+:MW] <= met_conj[1] + met_conj[2];
+        end
+      end
+
+      // Each output against the sequence that the candidate assigns to it
       always @(posedge clk) begin
-        s2_met[(gl*4+0)*MW+:MW] <= met_plain[0] + met_plain[3];
-        s2_met[(gl*4+1)*MW+:MW] <= met_conj[0] + met_conj[3];
-        s2_met[(gl*4+2)*MW+:MW] <= met_plain[1] + met_plain[2];
-        s2_met[(gl*4+3)*MW+:MW] <= met_conj[1] + met_conj[2];
+        case (srch_cand_hyp)
+          2'd0: begin
+            s2_own[(gl*2+0)*MW+:MW] <= met_plain[0];
+            s2_own[(gl*2+1)*MW+:MW] <= met_plain[3];
+          end
+          2'd1: begin
+            s2_own[(gl*2+0)*MW+:MW] <= met_conj[0];
+            s2_own[(gl*2+1)*MW+:MW] <= met_conj[3];
+          end
+          2'd2: begin
+            s2_own[(gl*2+0)*MW+:MW] <= met_plain[1];
+            s2_own[(gl*2+1)*MW+:MW] <= met_plain[2];
+          end
+          default: begin
+            s2_own[(gl*2+0)*MW+:MW] <= met_conj[1];
+            s2_own[(gl*2+1)*MW+:MW] <= met_conj[2];
+          end
+        endcase
       end
     end
   endgenerate
@@ -297,6 +337,61 @@ module dt_fsync_srch (
       s2_count <= s1_count;
     end
   end
+
+  // ==========================================================================
+  // Lag of each output at the candidate
+  // ==========================================================================
+  // The candidate is taken while the word is in flight. It changes only at
+  // the end of a SCAN window, NW words before its next check word.
+  localparam integer LAGW = 6;
+  localparam [MW-1:0] THR_X = DT_FS_LAG_THR_X[MW-1:0];
+  localparam [MW-1:0] THR_Y = DT_FS_LAG_THR_Y[MW-1:0];
+
+  reg  [  3*2*MW-1:0] s3_win;
+  wire [    LAGW-1:0] lag_now;
+  reg  [LAGW*LOG-1:0] lag_pipe;
+  genvar gk;
+
+  // Lanes Lf - 1, Lf and Lf + 1, output o of window k at (k*2 + o)*MW
+  generate
+    for (gk = 0; gk < 3; gk = gk + 1) begin : g_win
+      wire [31:0] index = {{(32 - DT_LANE_W) {1'b0}}, srch_cand_lane} + gk;
+
+      always @(posedge clk) begin
+        s3_win[(gk*2+0)*MW+:MW] <= s2_own[index*2*MW+:MW];
+        s3_win[(gk*2+1)*MW+:MW] <= s2_own[(index*2+1)*MW+:MW];
+      end
+    end
+  endgenerate
+
+  generate
+    for (go = 0; go < 2; go = go + 1) begin : g_lag
+      wire [MW-1:0] early = s3_win[(0*2+go)*MW+:MW];
+      wire [MW-1:0] centre = s3_win[(1*2+go)*MW+:MW];
+      wire [MW-1:0] late = s3_win[(2*2+go)*MW+:MW];
+      wire [MW-1:0] thr = ((go == 1) ^ srch_cand_hyp[1]) ? THR_Y : THR_X;
+      wire is_zero = (centre >= early) & (centre >= late);
+      wire is_early = ~is_zero & (early >= late);
+      wire is_late = ~is_zero & ~is_early;
+      wire match = is_zero ? (centre >= thr) : is_early ? (early >= thr) : (late >= thr);
+
+      assign lag_now[go] = is_zero;
+      assign lag_now[2+go] = is_late;
+      assign lag_now[4+go] = match;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_pipe <= {(LAGW * LOG) {1'b0}};
+    end else begin
+      lag_pipe <= {lag_pipe[LAGW*(LOG-1)-1:0], lag_now};
+    end
+  end
+
+  assign srch_lag_zero  = lag_pipe[LAGW*(LOG-1)+0+:2];
+  assign srch_lag_late  = lag_pipe[LAGW*(LOG-1)+2+:2];
+  assign srch_lag_match = lag_pipe[LAGW*(LOG-1)+4+:2];
 
   // ==========================================================================
   // Best candidate of the word

@@ -636,8 +636,10 @@ def check_fsync(ctx, report):
     model = fsync_model.Fsync(p.P, p.FRAME_LEN, p.TRAIN_LEN, p.PILOT_GAP)
     words_x = _cpx(mimo, "mimo_x", p.DT_SYM_W, p.P)
     words_y = _cpx(mimo, "mimo_y", p.DT_SYM_W, p.P)
+    per_output = fsync_model.output_metrics(model.fp, words_x, words_y)
     metrics = fsync_model.search_metrics(model.fp, words_x, words_y)
-    timeline = model.frame_state(metrics, mimo.cycles, Signal(ctx.cfg, "ctl_fsync_en"))
+    timeline = model.frame_state(metrics, mimo.cycles, Signal(ctx.cfg, "ctl_fsync_en"),
+                                 per_output, Signal(ctx.cfg, "ctl_quad_en"), _reload(ctx))
     out_x, out_y, tag, swap, conj, found, lane, tag_index = model.inline(
         words_x, words_y, mimo.cycles, timeline)
 
@@ -662,12 +664,19 @@ def check_fsync(ctx, report):
         if want != values[0]:
             report.add(cycle, index, "fsync_quad", want, values[0])
 
-    moves = [(check["at"], check["move"]) for check in checks if check["move"] is not None]
+    moves = [(check["at"], check["move"]) for check in checks + model.lag_checks
+             if check["move"] is not None]
+    moves.sort(key=lambda item: item[0])
     recorded = ctx.events.of("fsync_move")
     report.cycles("fsync_move", [c for c, _ in moves], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(moves, recorded)):
         if list(want) != list(values):
             report.add(cycle, index, "fsync_move_row_dir", want, tuple(values))
+
+    recorded = _change_events(ctx, "fsync_aligned")
+    model_aligned = [(cycle, int_to_hex(int(value), 1))
+                     for cycle, value in _step_changes(model.aligned)]
+    _compare_events(report, "fsync_aligned", model_aligned, recorded, 1)
 
     misses = model.miss_count(checks, timeline, Signal(ctx.cfg, "ctl_fsync_en"))
     recorded = _change_events(ctx, "fsync_miss_count")

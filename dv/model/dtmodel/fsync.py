@@ -19,6 +19,8 @@ CENT_PIPE         = 17
 CURV_CARRIER_SHIFT = 9
 QUAD_DELAY        = 8
 MOVE_MAX          = 2
+LAG_THR_NUM       = 5
+LAG_THR_DEN       = 8
 MISS_MAX          = 255
 LAGS              = (-1, 0, 1)
 
@@ -62,24 +64,29 @@ class FsyncParams:
                       for steps in self.steps]
         length = train_len - 1
         self.energy = 2 * length * length - sum(int(abs(k) ** 2 + 0.5) for k in self.means)
+        self.output_energy = [length * length - int(abs(k) ** 2 + 0.5) for k in self.means]
 
 
-def search_metrics(fp, words_x, words_y):
-    """Metrics (n_words, P, 4) of the candidates delivered with each valid word."""
+def output_metrics(fp, words_x, words_y):
+    """Metrics (n_words, P + 2, 2, 4) of each output against each sequence
+    and conjugation, for start lanes -1 .. P of the candidate word delivered
+    with each valid word. The last index is 2*s + c, s the sequence (0 X,
+    1 Y) and c the conjugation."""
     count = words_x.shape[0]
     P = fp.P
     history = (fp.depth + 1) * P
     length = fp.train_len - 1
-    correlations = []
-    for words in (words_x, words_y):
-        dq = np.concatenate([np.zeros(history, dtype=np.int64), sectors(words)])
+    out = np.zeros((count, P + 2, 2, 4), dtype=np.int64)
+    for output, words in enumerate((words_x, words_y)):
+        dq = np.concatenate([np.zeros(history + 1, dtype=np.int64), sectors(words), [0]])
         phasor = np.array([1, 1j, -1, -1j])[dq]
-        starts = history + (np.arange(count)[:, None] - fp.depth) * P + np.arange(P)[None, :]
+        # Lane -1 of a word is the last lane of the word before it
+        starts = history + (np.arange(count)[:, None] - fp.depth) * P \
+            + np.arange(-1, P + 1)[None, :] + 1
         window = np.zeros(starts.shape, dtype=complex)
         for n in range(1, length + 1):
             window += phasor[starts + n]
-        per_sequence = []
-        for steps, mean in zip(fp.steps, fp.means):
+        for sequence, (steps, mean) in enumerate(zip(fp.steps, fp.means)):
             even = np.zeros(starts.shape, dtype=complex)
             odd = np.zeros(starts.shape, dtype=complex)
             for n in range(1, length + 1):
@@ -92,13 +99,43 @@ def search_metrics(fp, words_x, words_y):
             # The training mean is removed, so that a window of equal sectors scores 0
             plain = length * (even + odd) - window * mean
             conj = length * (even - odd) - window * np.conj(mean)
-            per_sequence.append((np.abs(plain.real) + np.abs(plain.imag),
-                                 np.abs(conj.real) + np.abs(conj.imag)))
-        correlations.append(per_sequence)
-    (mx_x, mx_y), (my_x, my_y) = correlations[0], correlations[1]
-    metrics = np.stack([mx_x[0] + my_y[0], mx_x[1] + my_y[1],
-                        mx_y[0] + my_x[0], mx_y[1] + my_x[1]], axis=-1)
-    return np.rint(metrics).astype(np.int64)
+            out[:, :, output, 2 * sequence] = np.rint(np.abs(plain.real) + np.abs(plain.imag))
+            out[:, :, output, 2 * sequence + 1] = np.rint(np.abs(conj.real) + np.abs(conj.imag))
+    return out
+
+
+def own_metrics(per_output, h):
+    """Metric of each output under hypothesis h = {swap, conj}, (..., 2)."""
+    swap, conj = h >> 1, h & 1
+    x = per_output[..., 0, 2 * swap + conj]
+    y = per_output[..., 1, 2 * (1 - swap) + conj]
+    return np.stack([x, y], axis=-1)
+
+
+def search_lag(fp, window, h):
+    """Lag and match of each output at a search check. window: the output
+    metrics (3, 2, 4) at start lanes Lf - 1, Lf and Lf + 1. Returns
+    [(lag, match)] for outputs X and Y."""
+    own = own_metrics(np.asarray(window), h)
+    out = []
+    for output in range(2):
+        sequence = output ^ (h >> 1)
+        metric = {lag: int(own[lag + 1, output]) for lag in LAGS}
+        if metric[0] >= metric[-1] and metric[0] >= metric[1]:
+            lag = 0
+        elif metric[-1] >= metric[1]:
+            lag = -1
+        else:
+            lag = 1
+        match = LAG_THR_DEN * metric[lag] >= LAG_THR_NUM * fp.output_energy[sequence]
+        out.append((lag, match))
+    return out
+
+
+def search_metrics(fp, words_x, words_y):
+    """Metrics (n_words, P, 4) of the candidates delivered with each valid word."""
+    per_output = output_metrics(fp, words_x, words_y)[:, 1:fp.P + 1]
+    return np.stack([own_metrics(per_output, h).sum(axis=-1) for h in range(4)], axis=-1)
 
 
 def training_symbols(words, rows, start_lane, P, train_len):
@@ -175,8 +212,15 @@ class Fsync:
         return 8 * int(metric) >= 5 * self.fp.energy
 
     # ---- Frame state ---------------------------------------------------------------
-    def frame_state(self, metrics, cycles, enable):
-        """Timeline of (first clock of effect, found, Lf, cf, hf, found_rise)."""
+    def frame_state(self, metrics, cycles, enable, per_output=None, quad_enable=None,
+                    reload=lambda clock: 0):
+        """Timeline of (first clock of effect, found, Lf, cf, hf).
+
+        With per_output (output_metrics of the same words) and quad_enable,
+        the lag checks of the search are kept in self.lag_checks, each with
+        the clock of its fsync_move and fsync_aligned, the results of both
+        outputs, the row move and the first clock of its found run, and
+        fsync_aligned in self.aligned as [(first clock, value)]."""
         fp = self.fp
         P = fp.P
         flat = metrics.reshape(metrics.shape[0], -1)
@@ -190,6 +234,9 @@ class Fsync:
         found = False
         timeline = [(0, False, 0, 0, 0)]
         self.search_checks = []
+        self.lag_checks = []
+        self.aligned = [(0, False)]
+        found_start, moves = None, 0
         previous_act = -1
         # The cleared history delivers no candidate until D + 1 words are in
         for w in range(fp.depth, metrics.shape[0]):
@@ -199,6 +246,8 @@ class Fsync:
             if not enable(act) or enable.low_between(previous_act, act):
                 state, window, found, hits, misses = SCAN, None, False, 0, 0
                 candidate = (0, 0, 0)
+                if self.aligned[-1][1]:
+                    self.aligned.append((enable.first_low(previous_act, act) + 1, False))
                 if not enable(act):
                     previous_act = act
                     if was_found != found:
@@ -226,6 +275,7 @@ class Fsync:
                         hits += 1
                         if hits == 3:
                             state, found, misses = FOUND, True, 0
+                            found_start, moves = act + 1, 0
                     else:
                         state, window = SCAN, None
                 else:
@@ -233,9 +283,33 @@ class Fsync:
                     misses = 0 if passed else misses + 1
                     if misses == 3:
                         state, window, found = SCAN, None, False
+                if found and per_output is not None and not quad_enable(act):
+                    moves += self._lag_check(per_output[w], candidate, act, found_start,
+                                             moves, reload)
             if found != was_found or (found and timeline[-1][2:] != candidate):
                 timeline.append((act + 1, found) + tuple(candidate))
+            if not found and self.aligned[-1][1]:
+                self.aligned.append((act + 1, False))
         return timeline
+
+    def _lag_check(self, per_output, candidate, act, found_start, moves, reload):
+        """Lag check of the search at the check of clock act; returns the
+        number of rows moved (0 or 1)."""
+        lane, _, h = candidate
+        results = search_lag(self.fp, per_output[lane:lane + 3], h)
+        aligned = all(lag == 0 and match for lag, match in results)
+        on_time = [lag == 0 and match for lag, match in results]
+        lagged = [lag != 0 and match for lag, match in results]
+        move = None
+        if any(on_time) and any(lagged) and moves < MOVE_MAX and not reload(act):
+            # Outputs here are dt_mimo's, before the exchange, so each is its own row
+            output = lagged.index(True)
+            move = (output, 1 if results[output][0] > 0 else 0)
+        self.lag_checks.append({"at": act + 1, "results": results, "aligned": aligned,
+                                "move": move, "epoch": found_start})
+        if aligned != self.aligned[-1][1]:
+            self.aligned.append((act + 1, aligned))
+        return int(move is not None)
 
     # ---- In-line stage -----------------------------------------------------------------
     def inline(self, words_x, words_y, cycles, timeline):
@@ -272,9 +346,12 @@ class Fsync:
         fp = self.fp
         index_bits, lane_bits = tag_layout
         starts = np.array([item[0] for item in timeline])
+        search_moves = [(check["at"] - 1, check["epoch"])
+                        for check in getattr(self, "lag_checks", []) if check["move"]]
         checks = []
         sent_epoch = None
         move_epoch, moves = None, 0
+        previous_first = None
         locked = False
         k = 0
         while k < len(cpr_cycles):
@@ -301,7 +378,14 @@ class Fsync:
                 results.append((lag, match, (4 - q0) % 4))
             last = int(cpr_cycles[rows[-1]])
             if move_epoch != epoch:
-                move_epoch, moves, locked = epoch, 0, False
+                move_epoch, moves, locked, previous_first = epoch, 0, False, None
+            # A training whose search check moved a row is not marked
+            searched = [act for act, at_epoch in search_moves
+                        if at_epoch == epoch and act < cycle]
+            moved_here = bool(searched) and (previous_first is None
+                                             or searched[-1] >= previous_first)
+            previous_first = cycle
+            total_moves = moves + len(searched)
             check = {"first": cycle, "last": last, "at": last + QUAD_DELAY,
                      "results": results, "quad": None, "move": None, "unlock": False,
                      "passed": all(lag == 0 and match and q == 0 for lag, match, q in results)}
@@ -309,14 +393,14 @@ class Fsync:
             if locked and any(lagged):
                 check["unlock"] = True
                 locked = False
-            elif quad_enable(cycle) and sent_epoch != epoch:
+            elif quad_enable(cycle) and sent_epoch != epoch and not moved_here:
                 on_time = [lag == 0 and match for lag, match, _ in results]
                 lagged = [lag != 0 and match for lag, match, _ in results]
                 if all(on_time):
                     check["quad"] = results[0][2] | (results[1][2] << 2)
                     sent_epoch = epoch
                     locked = True
-                elif any(on_time) and any(lagged) and moves < MOVE_MAX and \
+                elif any(on_time) and any(lagged) and total_moves < MOVE_MAX and \
                         not reload(check["at"] - 1):
                     output = lagged.index(True)
                     held = int(np.searchsorted(starts, check["at"] - 1, side="right")) - 1

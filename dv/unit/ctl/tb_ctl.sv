@@ -37,6 +37,7 @@ module tb_ctl;
   logic                     eqa_singular;
   logic [   DT_CNT16_W-1:0] eqa_out_power;
   logic                     fsync_found;
+  logic                     fsync_aligned;
   logic                     fsync_lock;
   logic                     fsync_ts_valid;
   logic [              7:0] fsync_miss_count;
@@ -188,6 +189,7 @@ module tb_ctl;
       .eqa_err_power     ('0),
       .eqa_out_power     (eqa_out_power),
       .fsync_found       (fsync_found),
+      .fsync_aligned     (fsync_aligned),
       .fsync_lock        (fsync_lock),
       .fsync_swap        (1'b0),
       .fsync_conj        (1'b0),
@@ -257,6 +259,7 @@ module tb_ctl;
     eqa_singular     = 1'b0;
     eqa_out_power    = '0;
     fsync_found      = 1'b0;
+    fsync_aligned    = 1'b0;
     fsync_lock       = 1'b0;
     fsync_ts_valid   = 1'b0;
     fsync_miss_count = '0;
@@ -274,7 +277,7 @@ module tb_ctl;
       if ($fgets(line, fin) == 0) break;
       code = $sscanf(
           line,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           dp_rst_n,
           psel,
           penable,
@@ -294,6 +297,7 @@ module tb_ctl;
           eqa_singular,
           eqa_out_power,
           fsync_found,
+          fsync_aligned,
           fsync_lock,
           fsync_ts_valid,
           fsync_miss_count,
@@ -304,7 +308,7 @@ module tb_ctl;
           dmap_sf_open,
           dmap_drop_evt
       );
-      if (code != 28) $fatal(1, "tb_ctl: bad stimulus line %0d", cycle);
+      if (code != 29) $fatal(1, "tb_ctl: bad stimulus line %0d", cycle);
       #2;
       $fwrite(fout, "%0d %h %h %h %h %h %h %h %h %h %h\n", cycle, prdata, pready, pslverr, irq,
               ctl_eq_init, ctl_llr_en, ctl_eq_mode, ctl_cd_load, ctl_cde_start, ctl_dp_reset);

@@ -39,7 +39,7 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
 | dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection at zero shift and one symbol either way with the Y row reloaded about the X row's centroid, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
-| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, initial quadrant, a check that both polarizations carry the training on time with a row move of dt_eqa for one a symbol off, each failed training counted once, training timestamps from the superframe-average timing phase, withheld until the equalizer delay is measured on replaced taps |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, a lag check at the search that moves a row of dt_eqa for a polarization a symbol off and holds the sequencer in FRAME_SRCH until both are on time, initial quadrant, a check at phase recovery's output that both polarizations carry the training on time, each failed training counted once, training timestamps from the superframe-average timing phase, withheld until the equalizer delay is measured on replaced taps |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
 | dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers that flag a timestamp of their own training, abort beats and drop counting |
@@ -199,9 +199,9 @@ detail, the figures and the reasons.
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` an aligned pair is judged lagged on 10 of 300 trainings at 10 dB, DP-QPSK, and 2 of 300 ask for a row move (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches dt_foe for up to three trainings.
 - Equalizer: the singularity test at one symbol either way (Design Specification, section 4.7.8) has run only in the `P = 8` harness, the model and one `P = 16` run, not at `P = 64` on the requirements' channel, where CMA left both outputs on one polarization a symbol apart on 6 of 26 seeds. Pairs two symbols apart are not detected, and the reload left 2 of 36 modelled pairs one symbol off (`make sing-float`).
 - Acquisition: `test_acquisition_from_reset_with_lag` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails on eight of its ten seeds on the build of commit `7abdb76`: one seed has the outputs a symbol apart (first LLR at 25,326 clocks), six have both outputs on one polarization a symbol apart and one has them two symbols apart (23,743 to 39,522 clocks, with retries). The shifted singularity test has not run on these seeds, and no check removes a lag before the coarse estimate (Verification Plan, section 12.2).
-- Equalizer: CMA can leave one output a symbol off the other, and the coarse offset estimate, the pilot loop and phase recovery then run on a lagged training before the lag check of FRAME_LOCK moves the row (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
@@ -212,5 +212,5 @@ detail, the figures and the reasons.
 - Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
-- Regressions in `make test` on this design, kept as expected failures: `test_sequencer_timeouts` reads RETRY_COUNT 1 where 0 is expected, and `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. In the first of the final attempts of `test_sequencer_timeouts`, CMA leaves the Y output a symbol ahead of X, the coarse frequency estimate taken on that training is far off, and phase recovery does not lock within the test's TIMEOUT6 of 2 (section 12.2). `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
+- Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
 - CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).

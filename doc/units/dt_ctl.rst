@@ -47,7 +47,7 @@ CD_LOAD    ``ctl_cd_load`` in the first clock                acknowledge accepte
 TIMING     ``ctl_tr_loop_en``                                ``tr_lock``                          CMA
 CMA        as TIMING, eq mode CMA                            timer reaches T4                     RDE, FRAME_SRCH, FAIL
 RDE        as TIMING, eq mode RDE                            timer reaches T8                     FRAME_SRCH
-FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``   ``fsync_found``, ``fsync_aligned``   COARSE
+FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``   ``fsync_found``, no ``fsync_lagged`` COARSE
 COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``     ``foe_coarse_done``                  PLL
 PLL        as COARSE, ``ctl_foe_pll_en``                     ``foe_lock``                         CARRIER
 CARRIER    as PLL                                            ``cpr_lock``                         DD
@@ -98,12 +98,14 @@ CTRL.MOD16 set or 1 with it clear from FRAME_SRCH to CARRIER, and 3 from DD
 to LOCKED. Every enable is low in IDLE, FLUSH and FAIL.
 
 The carrier is acquired in four steps. FRAME_SRCH waits until the training
-is found and the last lag check of dt_fsync has found both polarizations
-on time (``fsync_found`` and ``fsync_aligned`` both high, dt_fsync, section
-4.8.5), so that dt_foe estimates on a training that each polarization
-carries on its own symbols. A polarization that CMA leaves a symbol off is
-moved by the check of the training after the one that sets ``fsync_found``,
-and FRAME_SRCH then lasts two superframes longer. COARSE turns the estimator,
+is found and the last lag check of dt_fsync has found no polarization a
+symbol off the other (``fsync_found`` high and ``fsync_lagged`` low,
+dt_fsync, section 4.8.5), so that dt_foe estimates on a training that each
+polarization carries on its own symbols. A polarization that CMA leaves a
+symbol off is moved by the check of the training after the one that sets
+``fsync_found``, and FRAME_SRCH then lasts two superframes longer. A pair
+that no row move can align (an output that matches its training at no lag)
+does not hold FRAME_SRCH. COARSE turns the estimator,
 the rotator and phase recovery on and waits for the first coarse estimate.
 PLL closes the pilot loop in the clock after that estimate and waits until
 dt_foe judges two successive estimates to agree (``foe_lock``), which takes
@@ -171,12 +173,11 @@ so the bound below holds as it stands.
 dt_fsync keeps checking the lag at every training from COARSE to DD and
 moves a row that a singular reinitialization reloads a symbol off. The
 move waits for the first training after dt_eqa's reload hold (section
-4.7.11), so up to three trainings after the firing reach dt_foe and dt_cpr
-with one polarization a symbol off. A coarse estimate or an estimate of
-PLL taken on one of them can be far from the offset, and the attempt can
-then fail at T9, T10 or T6 and start again from FLUSH. The sequencer does
-not test ``fsync_aligned`` after FRAME_SRCH, so such a lag adds no state or
-wait.
+4.7.11), so up to three trainings after the firing carry one polarization
+a symbol off. dt_foe discards the estimates of these trainings (dt_foe,
+section 4.9.4), so COARSE or PLL waits a superframe longer for each, within
+T9 or T10. The sequencer does not test ``fsync_lagged`` after FRAME_SRCH,
+so such a lag adds no state.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
@@ -296,7 +297,7 @@ DP-QPSK attempt skips RDE. The timer compares with "greater than or equal",
 so a state also ends in time after a timeout is lowered. The proof
 ``formal/dt_ctl_seq_bound.sby`` proves this bound by k-induction (depth 8)
 on the sequencer alone with 2-bit timeouts held constant and every input
-free, ``fsync_aligned`` included. Two further assertions make the induction short: a timed state lasts
+free, ``fsync_lagged`` included. Two further assertions make the induction short: a timed state lasts
 at most its timeout plus one clock, and an attempt has spent no more clocks
 than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
 after ``fe_los`` or a mode change, or in IDLE after an override. The bound

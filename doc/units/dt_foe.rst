@@ -37,6 +37,7 @@ fsync_x, fsync_y   in    DT_SYM_BUS_W      input symbols
 fsync_tag          in    DT_TAG_W          input tag
 cpr_pilot_valid    in    1                 pilot error valid
 cpr_pilot_err      in    DT_PERR_BUS_W     pilot error per polarization
+fsync_lagged       in    1                 training lagged, estimate discarded
 ctl_foe_en         in    1                 coarse estimate and NCO enable
 ctl_foe_pll_en     in    1                 fine loop enable
 ctl_foe_kp         in    4                 proportional shift
@@ -176,6 +177,19 @@ judge ``foe_lock``. ``foe_coarse_done`` is high for one clock, the clock in
 which ``foe_nco_freq`` first reflects the estimate. This is 27 clocks after
 the last training word was presented at the input when words arrive on
 every clock.
+
+**Lagged trainings.** An estimate is discarded when ``fsync_lagged`` is 1
+in the clock in which it is complete, the clock before ``foe_coarse_done``
+would rise. dt_fsync loads ``fsync_lagged`` at the search check of the same
+training, ``D + 4 + log2(P)`` clocks after its first word was presented to
+dt_fsync (dt_fsync, section 4.8.5), which is before the estimate is
+complete in every build, and it is not loaded again before the next
+training. A discarded estimate is treated as a dropped training. ``C``, the
+estimate history and ``foe_lock`` keep their values and
+``foe_coarse_done`` stays 0. On a training that one polarization carries a
+symbol off the other, the known differences are removed one place off on
+that polarization, and the estimate can be hundreds of MHz from the
+offset.
 
 4.9.5 Fine loop
 ~~~~~~~~~~~~~~~

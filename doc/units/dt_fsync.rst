@@ -14,9 +14,8 @@ input is conjugated, and the in-line stage undoes both. From the training
 that sets the frame on, every check of the search also finds the lag of
 each output polarization from the same correlations. When one polarization
 is a symbol off the other, the unit asks dt_eqa to move a filter row by one
-symbol, and it tells the sequencer when both polarizations carry the
-training on time, so that the carrier is estimated only on aligned
-trainings. In frame lock every training at dt_cpr's output is compared with
+symbol, and it flags the training as lagged, so that the sequencer waits
+and dt_foe takes no estimate from it until the row has moved. In frame lock every training at dt_cpr's output is compared with
 the known training, at the place where the frame puts it and one symbol to
 either side. The unit then sends dt_cpr the quarter turn of each
 polarization once both polarizations carry the training at that place, and
@@ -72,8 +71,8 @@ fsync_move_dir     out   1               1 one symbol earlier, 0 one symbol late
 fsync_ts           out   DT_TS_W         training arrival, 1/64 symbol
 fsync_ts_valid     out   1               one clock, ``fsync_ts`` is new
 fsync_found        out   1               training found
-fsync_aligned      out   1               last lag check of the search found
-                                         both polarizations on time
+fsync_lagged       out   1               last lag check of the search found
+                                         one polarization a symbol off
 fsync_lock         out   1               frame lock
 fsync_miss_count   out   8               failed trainings in lock
 ================== ===== =============== ======================================
@@ -329,11 +328,17 @@ every metric one off and 0.24 below every right metric, over the whole
 offset range. With the 16-symbol training the two ranges overlap (section
 4.8.9).
 
-``fsync_aligned`` is loaded at each lag check, with 1 when both outputs
-match at ``L = 0`` and 0 otherwise, and it is cleared whenever ``found`` is
-0. It holds its value from the first check with ``ctl_quad_en`` high on.
-When one output matches at ``L = 0`` and the other at ``L = +1`` or -1, the
-check asks for a row move as the check at dt_cpr's output does (section
+A check finds a movable lag when one output matches at ``L = 0`` and the
+other at ``L = +1`` or -1. ``fsync_lagged`` is loaded at each lag check,
+with 1 for a movable lag and 0 otherwise, and it is 0 whenever ``found`` is
+0 or ``ctl_quad_en`` is 1. A check at which an output matches at no lag
+(no training, or both outputs on one transmitted polarization) therefore
+loads 0, because no row move can align such a pair, and the sequencer goes
+on to the singularity test of dt_eqa (section 4.7.8). A check at which
+both outputs match one symbol off the frame start loads 0 as well, because
+the frame state's own start is off and its check misses then.
+
+For a movable lag the check asks for a row move as the check at dt_cpr's output does (section
 4.8.6), with ``fsync_move_dir`` 1 for ``L = +1`` and 0 for ``L = -1``. The
 outputs of the search are those of dt_mimo, before the exchange, so
 ``fsync_move_row`` is the lagged output itself. The conditions are the same: fewer than ``DT_FS_MOVE_MAX``
@@ -347,9 +352,17 @@ After ``ctl_eq_init`` dt_eqa keeps ``eqa_reload`` high until its engine has
 started on a tagged training (section 4.7.11), so the check that sets
 ``found`` never moves a row in an acquisition. A lagged polarization is then
 moved by the check of the next training, and the training after that is
-the first on which ``fsync_aligned`` can be 1. The sequencer leaves
-FRAME_SRCH only with ``fsync_aligned`` high (section 4.12.3), which costs
-two superframes when CMA leaves a lag.
+the first on which ``fsync_lagged`` can return to 0. The sequencer leaves
+FRAME_SRCH only with ``fsync_found`` high and ``fsync_lagged`` low (section
+4.12.3), which costs two superframes when CMA leaves a lag and nothing
+otherwise. dt_foe discards the estimate of a training whose check loaded
+``fsync_lagged`` with 1 (section 4.9.4), so a lag that a singular
+reinitialization brings from COARSE to DD reaches no coarse estimate and no
+judgement of ``foe_lock``. Such a lag is moved at the first check after
+dt_eqa's reload hold, and up to three trainings are discarded meanwhile.
+A lag that remains after both moves keeps ``fsync_lagged`` at 1, so the
+sequencer fails FRAME_SRCH at T5, or from COARSE on waits for an estimate
+until its timeout, and starts a new attempt.
 
 The lag check takes ``Lf`` and ``hf`` from the frame state when the
 word's correlations are complete, ``log2(P)`` clocks before the frame state
@@ -373,7 +386,7 @@ search check of the next (section 4.8.8), so the last search check is
 always the one of the same training.
 
 ``ctl_fsync_en`` low holds the state in SCAN with no window open and clears
-the candidate, ``found``, ``fsync_aligned``, ``lock``, the quadrant state,
+the candidate, ``found``, ``fsync_lagged``, ``lock``, the quadrant state,
 the move count and ``fsync_miss_count``. A window opens with the first candidate word after
 ``ctl_fsync_en`` rises.
 
@@ -530,7 +543,7 @@ move corrects the offset that CMA leaves. The second allows for a Y row
 that a singular reinitialization reloads at a new lag, or a request that
 dt_eqa dropped because a firing fell in the clock of its decision. The two
 moves are counted together for both checks. After two moves a lagged
-training moves nothing. Before FRAME_LOCK ``fsync_aligned`` then stays 0
+training moves nothing. Before FRAME_LOCK ``fsync_lagged`` then stays 1
 (in FRAME_SRCH the sequencer fails at T5), and in FRAME_LOCK the frame does
 not lock and the sequencer leaves for FAIL at T7 (section 4.12.3). Further moves are not made because a lag that returns after a move
 points to a wrong decision, and each move would walk the row further off
@@ -557,7 +570,7 @@ on the reloaded row.
 
 **Timing.** A move of the search check is decided with its check, at
 ``t0 + D + 4 + log2(P)`` for a training word presented on ``mimo_x`` at
-``t0`` (section 4.8.5), and ``fsync_move`` and ``fsync_aligned`` change at
+``t0`` (section 4.8.5), and ``fsync_move`` and ``fsync_lagged`` change at
 the end of that clock. The sums of a training are complete 4 clocks after its last
 word was presented on ``cpr_x``. The squares are registered in the next
 clock, the ``M_l`` and ``A^2`` in the clock after, and the comparisons in
@@ -783,7 +796,7 @@ event                                  clock
 in-line output                         input clock + 1
 first tagged word after a match        ``t + 5 + log2(P)`` (section 4.8.5)
 search and lag check of a training     ``t0 + D + 4 + log2(P)`` (section 4.8.5)
-search check's ``fsync_aligned``,      ``t0 + D + 5 + log2(P)``
+search check's ``fsync_lagged``,       ``t0 + D + 5 + log2(P)``
 ``fsync_move``
 cpr check's ``fsync_quad_valid``,      ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks
 ``fsync_move``                         after the last training word on cpr
@@ -826,7 +839,7 @@ fsync_move_dir     0
 fsync_ts           0
 fsync_ts_valid     0
 fsync_found        0
-fsync_aligned      0
+fsync_lagged       0
 fsync_lock         0
 fsync_miss_count   0
 ================== =======
@@ -855,21 +868,25 @@ frequency offset of up to 0.0977 turn per symbol, 64% of such trainings
 pass at an Es/N0 of 10 dB and 72% at 13 dB for DP-QPSK, and 73% and 80% for
 DP-16QAM (``make test``,
 ``test_model_lag.py::test_search_rates_with_and_without_a_lag``, 300
-trainings each). Aligned pairs passed every check there, were found aligned
-and asked for no move. A hit on the best of the three lags of each output
+trainings each). Aligned pairs passed every check there, were never found
+lagged and asked for no move. A hit on the best of the three lags of each output
 would remove this loss and has not been made.
 
 CMA can also put both outputs on one transmitted polarization a symbol
 apart. The lag check does not correct this. One output then matches on
-time and the other matches at no lag, so ``fsync_aligned`` stays 0, no row
-is moved, and the sequencer fails FRAME_SRCH at T5 and starts a new
-attempt.
+time and the other matches at no lag, so ``fsync_lagged`` stays 0 and no
+row is moved. The singularity test of dt_eqa at a shift of one symbol
+either way (section 4.7.8) reloads the Y row in that case, and the check of
+the next training finds the pair again. A lag that a firing brings after
+``ctl_quad_en`` has risen is left to the check at dt_cpr's output (section
+4.8.6). The pilot loop and phase recovery take the pilots of a lagged
+polarization until its row has moved, which is at most three trainings
+after a firing, because pilots carry no frame position of their own.
 
 At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the right lag
 and a lag one off overlap (section 4.8.5). Of 300 aligned pairs at an Es/N0
-of 10 dB, DP-QPSK, 10 were not found aligned, which holds FRAME_SRCH for a
-superframe each, and 2 asked for a row move, which leaves the pair a symbol
-apart (same test, expected to fail in that case). A polarization one symbol early or late loses most of its
+of 10 dB, DP-QPSK, 2 were judged lagged and asked for a row move, which
+leaves the pair a symbol apart (same test, expected to fail in that case). A polarization one symbol early or late loses most of its
 share of the true start's metric, and a random candidate of the SCAN window
 then scores higher. The true start won none of 99 windows in every lagged case,
 noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both

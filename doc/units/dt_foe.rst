@@ -180,11 +180,14 @@ every clock.
 
 **Lagged trainings.** An estimate is discarded when ``fsync_lagged`` is 1
 in the clock in which it is complete, the clock before ``foe_coarse_done``
-would rise. dt_fsync loads ``fsync_lagged`` at the search check of the same
-training, ``D + 4 + log2(P)`` clocks after its first word was presented to
-dt_fsync (dt_fsync, section 4.8.5), which is before the estimate is
-complete in every build, and it is not loaded again before the next
-training. A discarded estimate is treated as a dropped training. ``C``, the
+would rise, whichever state the sequencer is in. dt_fsync loads
+``fsync_lagged`` at the search check of the same training, and the new
+value is seen at dt_foe's input ``4 + log2(P)`` clocks after the last
+training word was presented there (dt_fsync, section 4.8.8), at most 10
+clocks against the 26 of the estimate. Both count clocks from the same
+word, because the search pipeline and the estimator advance on every clock
+once the word has entered, so the order holds whatever gaps lie between
+words. ``fsync_lagged`` is not loaded again before the next training. A discarded estimate is treated as a dropped training. ``C``, the
 estimate history and ``foe_lock`` keep their values and
 ``foe_coarse_done`` stays 0. On a training that one polarization carries a
 symbol off the other, the known differences are removed one place off on

@@ -259,8 +259,8 @@ clears the run of misses. A fail adds one to the run, and the third
 consecutive fail clears ``found``, ``lock``, the quadrant state and the
 move count of section 4.8.6 and returns to SCAN.
 
-**Lag check.** While ``ctl_quad_en`` is low, the search check that sets
-``found`` and every search check in FOUND also find the lag of each
+**Lag check.** The search check that sets ``found`` and every search check
+in FOUND, the one that clears ``found`` included, also find the lag of each
 output. For output ``o`` let ``M_o(l)`` be the metric of its own
 correlation under ``hf`` (the term ``Mx`` or ``My`` of the hypothesis table
 of section 4.8.4) at start lane ``Lf + l`` of the checked word, for
@@ -330,15 +330,18 @@ offset range. With the 16-symbol training the two ranges overlap (section
 
 A check finds a movable lag when one output matches at ``L = 0`` and the
 other at ``L = +1`` or -1. ``fsync_lagged`` is loaded at each lag check,
-with 1 for a movable lag and 0 otherwise, and it is 0 whenever ``found`` is
-0 or ``ctl_quad_en`` is 1. A check at which an output matches at no lag
-(no training, or both outputs on one transmitted polarization) therefore
-loads 0, because no row move can align such a pair, and the sequencer goes
-on to the singularity test of dt_eqa (section 4.7.8). A check at which
+with 1 for a movable lag and 0 otherwise, whatever ``ctl_quad_en`` holds,
+and it is cleared only by reset and by ``ctl_fsync_en`` low. A check at
+which an output matches at no lag (no training, or both outputs on one
+transmitted polarization) loads 0, because no row move can align such a
+pair. The singularity test of dt_eqa (section 4.7.8) is left to separate
+such a pair, and its estimates are taken as before, because an output that
+carries no training of its own sequence adds terms of no fixed angle to the
+estimate, where an output a symbol off adds a biased one. A check at which
 both outputs match one symbol off the frame start loads 0 as well, because
 the frame state's own start is off and its check misses then.
 
-For a movable lag the check asks for a row move as the check at dt_cpr's output does (section
+While ``ctl_quad_en`` is low, a check with a movable lag asks for a row move as the check at dt_cpr's output does (section
 4.8.6), with ``fsync_move_dir`` 1 for ``L = +1`` and 0 for ``L = -1``. The
 outputs of the search are those of dt_mimo, before the exchange, so
 ``fsync_move_row`` is the lagged output itself. The conditions are the same: fewer than ``DT_FS_MOVE_MAX``
@@ -357,12 +360,17 @@ FRAME_SRCH only with ``fsync_found`` high and ``fsync_lagged`` low (section
 4.12.3), which costs two superframes when CMA leaves a lag and nothing
 otherwise. dt_foe discards the estimate of a training whose check loaded
 ``fsync_lagged`` with 1 (section 4.9.4), so a lag that a singular
-reinitialization brings from COARSE to DD reaches no coarse estimate and no
-judgement of ``foe_lock``. Such a lag is moved at the first check after
-dt_eqa's reload hold, and up to three trainings are discarded meanwhile.
-A lag that remains after both moves keeps ``fsync_lagged`` at 1, so the
-sequencer fails FRAME_SRCH at T5, or from COARSE on waits for an estimate
-until its timeout, and starts a new attempt.
+reinitialization brings after FRAME_SRCH reaches no coarse estimate and no
+judgement of ``foe_lock``, also on the check that clears ``found`` and in
+FRAME_LOCK and LOCKED. Before ``ctl_quad_en`` rises such a lag is moved at
+the first check after dt_eqa's reload hold of 16,384 symbols (section
+4.7.11), so the trainings up to that check are discarded. These are
+``ceil(16384 / FRAME_LEN) + 1`` trainings, three for the product frame and
+65 for the 256-symbol test frame, and COARSE or PLL waits that long for an
+estimate within T9 or T10. A lag that remains after both moves keeps
+``fsync_lagged`` at 1, so the sequencer fails FRAME_SRCH at T5, or from
+COARSE on waits for an estimate until its timeout, and starts a new
+attempt.
 
 The lag check takes ``Lf`` and ``hf`` from the frame state when the
 word's correlations are complete, ``log2(P)`` clocks before the frame state
@@ -788,7 +796,9 @@ at 2.5 GHz has about 2.7 times the standard deviation of one training's
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The timing of the unit is summarized in the following table, for words
-arriving on every clock.
+arriving on every clock. The search pipeline advances on every clock once a
+word has entered, so the clocks from a training's last word to its check do
+not depend on gaps between words.
 
 ====================================== ==========================================
 event                                  clock
@@ -796,8 +806,8 @@ event                                  clock
 in-line output                         input clock + 1
 first tagged word after a match        ``t + 5 + log2(P)`` (section 4.8.5)
 search and lag check of a training     ``t0 + D + 4 + log2(P)`` (section 4.8.5)
-search check's ``fsync_lagged``,       ``t0 + D + 5 + log2(P)``
-``fsync_move``
+search check's ``fsync_found``,        ``t0 + D + 5 + log2(P)``
+``fsync_lagged``, ``fsync_move``
 cpr check's ``fsync_quad_valid``,      ``t0 + D + 11 + DT_LAT_CPR``, 8 clocks
 ``fsync_move``                         after the last training word on cpr
                                        (section 4.8.6)

@@ -1505,3 +1505,80 @@ and the fixes were not reviewed again.
      - Section 4.7.8 gives at least 3.5 symbols for a centroid within one
        sample of tap 7.
      - text
+
+18 Review of the movable-lag gate
+=================================
+
+The gate of section 16 held FRAME_SRCH until both outputs matched their
+training on time. On the product it never left FRAME_SRCH when one output
+matched no training at any lag, where the design without the gate had
+locked, so it was changed to hold FRAME_SRCH only while a lag that a row
+move corrects is seen (``fsync_lagged``), and dt_foe now discards the
+estimate of a training with such a lag. One fresh reviewer read the
+requirements, the changed sections 4.8.4 to 4.8.9, 4.9.4 and 4.12.3 of the
+Design Specification and the unchanged sections 4.7.8 to 4.7.11, without the
+model, the tests or the RTL. It found the loading of ``fsync_lagged``
+against the exit of FRAME_SRCH, the estimate timing at every build, the
+quadrant marking, the move count and the sequencer bound sound, and it
+reported the findings in the following table. Rows 109, 111 and 112 were
+fixed in the specification before the RTL was written, and the fixes were
+not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 108
+     - An output that matches its training at no lag loads 0, so the gate
+       opens and dt_foe takes the estimate. This covers both outputs on
+       one polarization, outputs two symbols apart, a lagged output just
+       under its threshold and a training that straddles a firing. A pair
+       that the singularity test does not separate then fails at T7
+       instead of T5.
+     - high
+     - Not changed. Holding FRAME_SRCH on such a pair is the gate that was
+       withdrawn, and an output on no training of its own sequence adds
+       terms of no fixed angle to the estimate, where a lagged output adds
+       a biased one. Pairs two symbols apart and lagged outputs under the
+       threshold are limitations of section 4.8.9, and pairs on one
+       polarization are left to the singularity test at a shift (section
+       4.7.8).
+     - ``test_top_release.py::test_acquisition_from_reset_with_lag``
+       (sweep)
+   * - 109
+     - The check that clears ``found`` forced ``fsync_lagged`` to 0, so
+       the estimate of a lagged training on the third miss in a row was
+       loaded as the coarse word.
+     - medium
+     - Section 4.8.5 loads ``fsync_lagged`` at that check too and clears
+       it only by reset and ``ctl_fsync_en`` low.
+     - ``test_model_lag.py`` (lag check on the clearing check)
+   * - 110
+     - At the 256-symbol test frame the reload hold of 16,384 symbols
+       spans 64 superframes, so about 65 lagged trainings are discarded,
+       not three.
+     - medium
+     - Section 4.8.5 gives ``ceil(16384 / FRAME_LEN) + 1`` trainings. The
+       timeouts are not changed, because the product frame needs three.
+     - text
+   * - 111
+     - ``ctl_quad_en`` high forced ``fsync_lagged`` to 0, so in FRAME_LOCK
+       and LOCKED lagged trainings were judged for ``foe_lock``.
+     - low
+     - ``fsync_lagged`` is loaded at every search check whatever
+       ``ctl_quad_en`` holds. Only the row moves of the search check stop
+       when it rises.
+     - ``test_model_lag.py`` (lag check in lock)
+   * - 112
+     - The timing table of section 4.8.8 gave the clock of
+       ``fsync_lagged`` but not of ``fsync_found``, and the order of the
+       check and the estimate was shown only for words on every clock.
+     - low
+     - Both are in one row, and sections 4.8.8 and 4.9.4 count the clocks
+       from the training's last word.
+     - text

@@ -165,7 +165,7 @@ i   c(i)      i   c(i)      i   c(i)      i   c(i)
 4   166669    9   5215      14  163       19  5
 === ========= === ========= === ========= === =========
 
-**Loading.** The coarse word ``C`` takes the first estimate after
+**Loading.** The coarse word ``C`` takes the first estimate loaded after
 ``ctl_foe_en`` rises directly, ``C = Fe``. Every later superframe is
 estimated again. While ``ctl_foe_pll_en`` is 0 the estimate is averaged in
 with a weight of 1/4,
@@ -179,15 +179,19 @@ the last training word was presented at the input when words arrive on
 every clock.
 
 **Lagged trainings.** An estimate is discarded when ``fsync_lagged`` is 1
-in the clock in which it is complete, the clock before ``foe_coarse_done``
-would rise, whichever state the sequencer is in. dt_fsync loads
+in the clock in which it is complete, which is the clock after the CORDIC
+result, 26 clocks after the last training word was presented and one
+before ``foe_coarse_done`` would rise, whichever state the sequencer is
+in. dt_fsync loads
 ``fsync_lagged`` at the search check of the same training, and the new
 value is seen at dt_foe's input ``4 + log2(P)`` clocks after the last
 training word was presented there (dt_fsync, section 4.8.8), at most 10
 clocks against the 26 of the estimate. Both count clocks from the same
 word, because the search pipeline and the estimator advance on every clock
 once the word has entered, so the order holds whatever gaps lie between
-words. ``fsync_lagged`` is not loaded again before the next training. A discarded estimate is treated as a dropped training. ``C``, the
+words. ``fsync_lagged`` is not loaded again before the next training, and
+``ctl_fsync_en`` and ``ctl_foe_en`` fall in the same clock (section
+4.12.3), so no clear of ``fsync_lagged`` can let a lagged estimate load. A discarded estimate is treated as a dropped training. ``C``, the
 estimate history and ``foe_lock`` keep their values and
 ``foe_coarse_done`` stays 0. On a training that one polarization carries a
 symbol off the other, the known differences are removed one place off on
@@ -282,7 +286,7 @@ spread of the coarse estimate.
 4.9.6 Lock
 ~~~~~~~~~~
 
-``foe_lock`` is judged at every estimate. It becomes 1 when the estimate
+``foe_lock`` is judged at every estimate that is not discarded. It becomes 1 when the estimate
 differs from the previous estimate by at most 2^16 (``|(Fe - Fe_prev) mod
 2^24| <= 65536``, about 100 MHz) and 0 when it differs by more. The first
 estimate after ``ctl_foe_en`` rises sets it to 0. ``foe_lock`` changes in

@@ -48,7 +48,8 @@ PROOFS = {
     },
     "foe": {
         "top": "dt_foe",
-        "files": ["rtl/units/dt_foe.v", "rtl/units/dt_foe_sincos_rom.v"],
+        "files": ["rtl/units/dt_foe.v", "rtl/units/dt_foe_lanes.v",
+                  "rtl/units/dt_foe_sincos_rom.v"],
         "cut": ["dt_foe_coarse", "dt_foe_fine"],
         "cut_files": ["rtl/units/dt_foe_coarse.v", "rtl/units/dt_foe_fine.v"],
         "differ": ["freq_used", "phase_next"],

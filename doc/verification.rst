@@ -2837,16 +2837,47 @@ table.
        the training and the frame search with one output lagged at
        ``TRAIN_LEN = 16``, and the lag check at the search check: its
        margins up to 0.0977 turn per symbol, the share of lagged
-       trainings that pass the joint threshold, its moves under both
-       exchanges, ``eqa_reload`` and ``ctl_quad_en``, and a training that
-       it moved left unmarked by the check at dt_cpr's output
+       trainings that pass the joint threshold and are found lagged, its
+       moves under both exchanges, ``eqa_reload`` and ``ctl_quad_en``, and
+       a training that it moved left unmarked by the check at dt_cpr's
+       output
      - model only; ``test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
-       fails (expected), because 2 of 300 aligned pairs ask for a move
+       fails (expected), because 2 of 300 aligned pairs are judged lagged
+   * - ``test_model_lag.py::test_lagged_from_found_until_the_row_has_moved``,
+       ``test_search_check_moves_the_lagged_row``,
+       ``test_outputs_on_one_polarization_are_never_lagged``,
+       ``test_lagged_is_low_while_the_quadrant_enable_is_high``,
+       ``test_aligned_outputs_are_never_lagged``
+     - the model's frame search on ``P = 16`` dt_mimo words, with one
+       output a symbol early or late until the row move takes effect or
+       past both moves, both outputs on X's training with Y up to a symbol
+       off for two trainings after ``found``, ``ctl_quad_en`` rising from
+       reset, one clock before the check that sets ``found``, in the clock
+       of its result or between two later checks, and aligned outputs
+     - ``fsync_lagged`` on the clocks of the Design Specification, section
+       4.8.5. It is 1 from the check that sets ``found`` to the check of
+       the first training after the move (the move itself at the check in
+       between), stays 1 while a lag outlasts both moves, and is 0 for an
+       output on no training, while ``ctl_quad_en`` is high and for aligned
+       outputs. Model only
+   * - ``test_model_lag.py::test_foe_discards_the_estimate_of_a_lagged_training``,
+       ``test_foe_discard_samples_the_clock_of_completion``,
+       ``test_foe_lock_judges_kept_estimates_and_clears_with_the_enable``
+     - the dt_foe model on ``P = 16`` words turned by 0.01 turn per symbol,
+       with three trainings, Y a symbol late on the second and
+       ``fsync_lagged`` high from its search check to the next one, the
+       flag high in single clocks around the completion of an estimate,
+       and a list of estimates around a low ``ctl_foe_en``
+     - the lagged estimate dropped with no load, no ``foe_coarse_done``
+       and no judgement of ``foe_lock``, the next estimate loaded with the
+       weight of 1/4 and judged against the first, the kept estimates
+       within 4,096 (6.25 MHz) of the offset, and the flag sampled in the
+       clock before ``foe_coarse_done``. Model only
    * - ``test_ctl_unit.py::test_frame_search_waits_for_aligned_outputs``
-     - the dt_ctl harness with ``fsync_found`` high and ``fsync_aligned``
-       rising at clock 110 or never
-     - FRAME_SRCH held while ``fsync_aligned`` is low, and FAIL_STATE
-       FRAME_SRCH at T5 without it
+     - the dt_ctl harness with ``fsync_found`` high and ``fsync_lagged``
+       high until clock 110 or throughout
+     - FRAME_SRCH held while ``fsync_lagged`` is high, and FAIL_STATE
+       FRAME_SRCH at T5 when it stays high
    * - ``test_eq_unit.py::test_row_move_against_model``
      - the dt_eqa harness at ``P = 8`` with five row moves, one of them
        cancelled by ``ctl_eq_init``
@@ -6098,10 +6129,10 @@ The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
 
 * ``test_model_lag.py::test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
-  (``make test``): with the 16-symbol training at an Es/N0 of 10 dB, 10 of
-  300 aligned pairs are not found aligned and 2 ask for a row move, which
-  would leave the pair a symbol apart. The right lag and a lag one off
-  overlap at that size (Design Specification, section 4.8.9).
+  (``make test``): with the 16-symbol training at an Es/N0 of 10 dB, 2 of
+  300 aligned pairs are judged lagged and ask for a row move, which would
+  leave the pair a symbol apart. The right lag and a lag one off overlap at
+  that size (Design Specification, section 4.8.9).
 
 * ``test_top_timing.py::test_rms_phase_error_loop_80ppm``
   (``make test``): 21.71/1024 symbol RMS (mean -1.25, worst 58.8) over

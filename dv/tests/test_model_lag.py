@@ -9,8 +9,9 @@ import pytest
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
-from dtmodel import eqa, fsync  # noqa: E402
+from dtmodel import eqa, foe, fsync  # noqa: E402
 from dtmodel.frame import Frame  # noqa: E402
+from dtmodel.record import Config, Signal  # noqa: E402
 
 AMPLITUDE = 91
 TRAIN_LENGTHS = (16, 64)
@@ -428,46 +429,63 @@ def test_search_lag_margins(case):
     assert 8 * right >= 5 and 8 * off < 5
 
 
-class Enable:
-    """A cfg net that is high from clock 0 on."""
-
-    cycles = np.array([0])
-    values = np.array([1])
-
-    def __call__(self, cycle):
-        return 1
-
-    def low_between(self, after, before):
-        return False
+def level(changes, name="net"):
+    """A cfg net with the given (clock, value) changes."""
+    cycles = np.array([clock for clock, _ in changes], dtype=np.int64)
+    return Signal(Config({name: (cycles, [value for _, value in changes])}), name)
 
 
-def mimo_stream(P, lags, lane=5, seed=43):
+FIRST_CLOCK = 1000
+SEARCH_P = 16
+# The first SCAN window holds training 0, so training 2 is the third match
+FOUND_TRAINING = 2
+
+
+def mimo_stream(P, lags, lane=5, seed=43, sequences=None):
     """dt_mimo output words of several superframes, training at `lane` of
-    word 0 of each, output o carrying training k lags[k][o] symbols late."""
+    word 0 of each, output o carrying training k lags[k][o] symbols late.
+    sequences[k][o] is the training that output o carries, its own by
+    default."""
     rng = np.random.default_rng(seed)
     fp = fsync.FsyncParams(P, 8192, 64, 32)
+    if sequences is None:
+        sequences = [(0, 1)] * len(lags)
     count = len(lags) * fp.words + 2 * fp.depth + 2
     out = []
     for output in range(2):
         symbols = AMPLITUDE * (rng.choice([-1, 1], size=count * P)
                                + 1j * rng.choice([-1, 1], size=count * P))
-        for number, pair in enumerate(lags):
+        for number, (pair, carried) in enumerate(zip(lags, sequences)):
             first = number * fp.words * P + lane + pair[output]
-            symbols[first:first + 64] = AMPLITUDE * fp.frame.training[output]
+            symbols[first:first + 64] = AMPLITUDE * fp.frame.training[carried[output]]
         out.append(symbols.reshape(count, P))
     return fp, out
 
 
-def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=lambda clock: 0):
-    fp, (words_x, words_y) = mimo_stream(16, lags)
+def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=None, sequences=None):
+    fp, (words_x, words_y) = mimo_stream(SEARCH_P, lags, sequences=sequences)
     if swap:
         words_x, words_y = words_y, words_x
-    model = fsync.Fsync(16, 8192, 64, 32)
+    model = fsync.Fsync(SEARCH_P, 8192, 64, 32)
     per_output = fsync.output_metrics(fp, words_x, words_y)
     metrics = fsync.search_metrics(fp, words_x, words_y)
-    cycles = 1000 + np.arange(words_x.shape[0])
-    timeline = model.frame_state(metrics, cycles, Enable(), per_output, quad_enable, reload)
+    cycles = FIRST_CLOCK + np.arange(words_x.shape[0])
+    if quad_enable is None:
+        quad_enable = level([(0, 0)])
+    timeline = model.frame_state(metrics, cycles, level([(0, 1)]), per_output, quad_enable,
+                                 reload)
     return model, timeline
+
+
+def check_clock(training):
+    """First clock of fsync_lagged and fsync_move after the search check of a
+    training, t0 + D + 5 + log2(P) with t0 its first word on mimo_x."""
+    fp = fsync.FsyncParams(SEARCH_P, 8192, 64, 32)
+    return FIRST_CLOCK + training * fp.words + fp.depth + 5 + int(np.log2(SEARCH_P))
+
+
+def found_clock(timeline):
+    return next(item[0] for item in timeline if item[1])
 
 
 @pytest.mark.parametrize("swap", [0, 1])
@@ -475,47 +493,89 @@ def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=lambda cloc
 def test_search_check_moves_the_lagged_row(swap, lag):
     # Trainings 0 to 4 carry output Y lagged, as if the first move were lost
     lags = [(0, lag)] * 5 + [(0, 0)] * 3
-    model, _ = search_lag_run(lags, swap)
-    # The stream ends with random words at the slot of a ninth training
-    checks = [check for check in model.lag_checks if check["at"] < 1000 + 8 * 512]
-    assert checks, "no lag check"
-    lagged_checks = [check for check in checks if check["at"] < 1000 + 5 * 512]
-    # The training that sets found is the third of its candidate
-    assert len(lagged_checks) == 3
+    model, timeline = search_lag_run(lags, swap)
+    assert found_clock(timeline) == check_clock(FOUND_TRAINING)
+    checks = {check["at"]: check for check in model.lag_checks}
     expected_row = 1 ^ swap
-    moves = [check["move"] for check in lagged_checks]
+    moves = [checks[check_clock(k)]["move"] for k in (2, 3, 4)]
     assert moves == [(expected_row, 1 if lag > 0 else 0)] * 2 + [None]
-    assert not any(check["aligned"] for check in lagged_checks)
-    assert all(check["aligned"] and check["move"] is None for check in checks[3:])
-    assert [value for _, value in model.aligned][:2] == [False, True]
-    assert model.aligned[1][0] == checks[3]["at"]
+    assert all(checks[check_clock(k)]["lagged"] for k in (2, 3, 4))
+    assert not any(checks[check_clock(k)]["lagged"] or checks[check_clock(k)]["move"]
+                   for k in (5, 6, 7))
+    # The lag left after both moves keeps the flag up
+    assert model.lagged == [(0, False), (check_clock(2), True), (check_clock(5), False)]
+
+
+@pytest.mark.parametrize("swap", [0, 1])
+@pytest.mark.parametrize("lag", [-1, 1])
+def test_lagged_from_found_until_the_row_has_moved(swap, lag):
+    # eqa_reload is high through the check that sets found, and the row
+    # moved by the check of training 3 carries training 4 on time
+    lags = [(0, lag)] * 4 + [(0, 0)] * 3
+    found_check = check_clock(FOUND_TRAINING) - 1
+    model, timeline = search_lag_run(lags, swap, reload=lambda clock: clock <= found_check)
+    assert found_clock(timeline) == check_clock(FOUND_TRAINING)
+    assert model.lagged == [(0, False), (check_clock(2), True), (check_clock(4), False)]
+    moves = [(check["at"], check["move"]) for check in model.lag_checks if check["move"]]
+    assert moves == [(check_clock(3), (1 ^ swap, 1 if lag > 0 else 0))]
 
 
 def test_search_check_moves_nothing_while_reload_is_high():
     lags = [(0, 1)] * 6
-    found_clock = []
-
-    def reload(clock):
-        # High up to and including the check that sets found
-        if not found_clock:
-            found_clock.append(clock)
-        return clock <= found_clock[0]
-    model, _ = search_lag_run(lags, reload=reload)
+    found_check = check_clock(FOUND_TRAINING) - 1
+    model, _ = search_lag_run(lags, reload=lambda clock: clock <= found_check)
     moves = [check["move"] for check in model.lag_checks]
     assert moves[0] is None and moves[1] == (1, 1)
+    assert model.lag_checks[0]["lagged"]
 
 
-def test_search_check_stops_with_the_quadrant_enable():
-    model, _ = search_lag_run([(0, 1)] * 6, quad_enable=lambda clock: 1)
-    assert model.lag_checks == []
-    assert model.aligned == [(0, False)]
+@pytest.mark.parametrize("lag", [-1, 0, 1])
+def test_outputs_on_one_polarization_are_never_lagged(lag):
+    # Trainings 3 and 4 carry X's training on both outputs, on Y `lag` symbols late
+    lags = [(0, 0)] * 3 + [(0, lag)] * 2 + [(0, 0)] * 2
+    sequences = [(0, 1)] * 3 + [(0, 0)] * 2 + [(0, 1)] * 2
+    model, timeline = search_lag_run(lags, sequences=sequences)
+
+    # found survives two misses, so both checks run with it high
+    assert found_clock(timeline) == check_clock(FOUND_TRAINING)
+    assert all(item[1] for item in timeline[1:])
+    checks = {check["at"]: check for check in model.lag_checks}
+    for training in (3, 4):
+        results = checks[check_clock(training)]["results"]
+        assert results[0] == (0, True) and not results[1][1], results
+
+    assert model.lagged == [(0, False)]
+    assert not any(check["lagged"] or check["move"] for check in model.lag_checks)
 
 
-def test_aligned_outputs_report_aligned_at_found():
+@pytest.mark.parametrize("rise", ["reset", "before_found", "at_found", "after_move"])
+def test_lagged_is_low_while_the_quadrant_enable_is_high(rise):
+    """Output Y is a symbol late on every training. ctl_quad_en rises from
+    reset, one clock before the check that sets found, in the clock in which
+    that check's flag would show, or between the checks of trainings 3 and
+    4, and stays high."""
+    c2, c3 = check_clock(2), check_clock(3)
+    rise_at = {"reset": 0, "before_found": c2 - 1, "at_found": c2, "after_move": c3 + 100}[rise]
+    quad_enable = level([(0, 0), (rise_at, 1)] if rise_at else [(0, 1)])
+    model, _ = search_lag_run([(0, 1)] * 7, quad_enable=quad_enable)
+
+    expected = {"reset": [(0, False)], "before_found": [(0, False)],
+                "at_found": [(0, False)],
+                "after_move": [(0, False), (c2, True), (rise_at, False)]}[rise]
+    assert model.lagged == expected
+    # No search check runs with ctl_quad_en high
+    assert all(check["at"] <= rise_at for check in model.lag_checks)
+    moves = [check["at"] for check in model.lag_checks if check["move"]]
+    assert moves == {"reset": [], "before_found": [], "at_found": [c2],
+                     "after_move": [c2, c3]}[rise]
+
+
+def test_aligned_outputs_are_never_lagged():
     model, timeline = search_lag_run([(0, 0)] * 5)
-    found_at = next(item[0] for item in timeline if item[1])
-    assert model.aligned[1] == (found_at, True)
-    assert not any(check["move"] for check in model.lag_checks)
+    assert found_clock(timeline) == check_clock(FOUND_TRAINING)
+    assert model.lag_checks
+    assert model.lagged == [(0, False)]
+    assert not any(check["lagged"] or check["move"] for check in model.lag_checks)
 
 
 def test_frame_lock_check_skips_a_training_that_the_search_moved():
@@ -524,7 +584,7 @@ def test_frame_lock_check_skips_a_training_that_the_search_moved():
         16, 64, (0, 1), 0, rng)
     # One search move just before training 0 reaches dt_cpr
     model.lag_checks = [{"at": int(cycles[0]) - 5, "move": (1, 1), "epoch": 50,
-                         "aligned": False, "results": None}]
+                         "lagged": True, "results": None}]
     checks = model.training_checks(cpr_x, cpr_y, tags, cycles, timeline, lambda c: 1, layout)
     moves = [check["move"] for check in checks]
     # Training 0 is not marked, training 1 takes the second move of the
@@ -534,13 +594,15 @@ def test_frame_lock_check_skips_a_training_that_the_search_moved():
 
 
 def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
-    """Share of search checks that pass the joint threshold with one output
-    lagged, and for aligned outputs the trials that the lag check does not
-    find aligned and those in which it asks for a move."""
+    """For lagged pairs, the share of search checks that pass the joint
+    threshold and the number of checks that find the lag movable, and for
+    aligned pairs the failed joint checks and the checks that find a
+    movable lag."""
     frame_len = 8192 if train_len == 64 else 256
     fp = fsync.FsyncParams(P, frame_len, train_len, 8)
+    sync = fsync.Fsync(P, frame_len, train_len, 8)
     rng = np.random.default_rng(seed)
-    passed, not_aligned, moved = 0, 0, 0
+    passed, found_lagged, aligned_failed, aligned_lagged = 0, 0, 0, 0
     for aligned in (False, True):
         for _ in range(trials):
             lane = int(rng.integers(0, P))
@@ -552,19 +614,20 @@ def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
                 words_x, words_y = words_y, words_x
             per_output = fsync.output_metrics(fp, words_x, words_y)[2 * fp.depth]
             results = fsync.search_lag(fp, per_output[lane:lane + 3], h)
-            on_time = [lag == 0 and match for lag, match in results]
+            lagged = fsync.movable_lag(results)
+            joint = sync.matches(fsync.own_metrics(per_output[lane + 1], h).sum())
             if aligned:
-                not_aligned += not all(on_time)
-                moved += any(on_time) and any(lag != 0 and match for lag, match in results)
+                aligned_failed += not joint
+                aligned_lagged += lagged
             else:
-                joint = fsync.own_metrics(per_output[lane + 1], h).sum()
-                passed += fsync.Fsync(P, frame_len, train_len, 8).matches(joint)
-    return passed / trials, not_aligned, moved
+                passed += joint
+                found_lagged += lagged
+    return passed / trials, found_lagged, aligned_failed, aligned_lagged
 
 
 RATE_CASES = [pytest.param((P, train_len, mod16, esn0), marks=pytest.mark.xfail(
     train_len == 16, reason="with the 16-symbol training a right lag and a lag one off "
-    "overlap, and aligned pairs can ask for a move (Design Specification, section 4.8.9)",
+    "overlap, and aligned pairs can be judged lagged (Design Specification, section 4.8.9)",
     strict=False)) for P, train_len in ((16, 64), (4, 16))
     for mod16 in (0, 1) for esn0 in (13, 10)]
 
@@ -575,13 +638,123 @@ RATE_CASES = [pytest.param((P, train_len, mod16, esn0), marks=pytest.mark.xfail(
                                                    c.values[0][3]) for c in RATE_CASES])
 def test_search_rates_with_and_without_a_lag(case):
     P, train_len, mod16, esn0 = case
-    passed, not_aligned, moved = search_rate_figures(P, train_len, mod16, esn0, 300, 47 + P)
-    print("P %d TRAIN_LEN %d %s %d dB: lagged checks passed %.3f, aligned %d not aligned, "
-          "%d moved, of 300" % (P, train_len, "16QAM" if mod16 else "QPSK", esn0, passed,
-                                not_aligned, moved))
+    trials = 300
+    passed, found_lagged, aligned_failed, aligned_lagged = search_rate_figures(
+        P, train_len, mod16, esn0, trials, 47 + P)
+    print("P %d TRAIN_LEN %d %s %d dB: lagged pairs passed %.3f and were found lagged %d, "
+          "aligned pairs failed %d and were found lagged %d, of %d"
+          % (P, train_len, "16QAM" if mod16 else "QPSK", esn0, passed, found_lagged,
+             aligned_failed, aligned_lagged, trials))
     # The joint threshold passes a lagged frame on only part of its trainings
-    # (section 4.8.9). An aligned pair must never ask for a move.
-    assert moved == 0
+    # (section 4.8.9). An aligned pair must never be judged lagged.
+    assert aligned_lagged == 0
     if train_len == 64:
-        assert not_aligned == 0
+        assert found_lagged == trials
+        assert aligned_failed == 0
         assert passed > 0.5
+
+
+# ---- Lagged trainings in dt_foe ---------------------------------------------------
+
+FOE_P = 16
+FOE_FRAME = 1024
+FOE_FIRST = 100
+FOE_LANE = 3
+FOE_OFFSET = 0.01
+FOE_AMPLITUDE = 256
+
+
+def foe_stream(lags_y, seed=5):
+    """dt_foe input words with a training at FOE_LANE of word 0 of every
+    superframe, Y carrying training k lags_y[k] symbols late, the whole
+    stream turned by FOE_OFFSET turn per symbol."""
+    rng = np.random.default_rng(seed)
+    model = foe.Foe(FOE_P, FOE_FRAME, 64, 8)
+    words = FOE_FRAME // FOE_P
+    count = len(lags_y) * words
+    index = np.arange(count * FOE_P)
+    carrier = np.exp(2j * np.pi * (FOE_OFFSET * index + 0.3))
+    out = []
+    for output in range(2):
+        symbols = (rng.choice([-1, 1], size=count * FOE_P)
+                   + 1j * rng.choice([-1, 1], size=count * FOE_P))
+        for number, lag in enumerate(lags_y):
+            first = number * words * FOE_P + FOE_LANE + (lag if output else 0)
+            symbols[first:first + 64] = model.known[output]
+        signal = FOE_AMPLITUDE * symbols * carrier
+        out.append((np.round(signal.real) + 1j * np.round(signal.imag)).reshape(count, FOE_P))
+    index_bits, lane_bits = int(np.log2(words)), int(np.log2(FOE_P))
+    tags = np.array([(1 << (index_bits + lane_bits)) | (FOE_LANE << index_bits)
+                     | (k % words) for k in range(count)])
+    cycles = FOE_FIRST + np.arange(count)
+    return model, out, tags, cycles, (index_bits, lane_bits)
+
+
+def foe_done_clock(training):
+    """27 clocks after the last training word, D = 4 words after the first."""
+    return FOE_FIRST + training * FOE_FRAME // FOE_P + 4 + 27
+
+
+def foe_flag_clock(training):
+    """First clock of fsync_lagged from the search check of a training whose
+    first word reaches dt_foe at t1, one clock after dt_fsync's input:
+    t1 - 1 + D + 5 + log2(P)."""
+    return FOE_FIRST + training * FOE_FRAME // FOE_P - 1 + 4 + 5 + 4
+
+
+def test_foe_discards_the_estimate_of_a_lagged_training():
+    # Y is a symbol late on training 1, whose check raises fsync_lagged
+    # until the check of training 2
+    model, (words_x, words_y), tags, cycles, layout = foe_stream([0, 1, 0])
+    lagged = foe.step_function([(0, 0), (foe_flag_clock(1), 1), (foe_flag_clock(2), 0)])
+    enable = level([(0, 1)])
+    offset = FOE_OFFSET * (1 << 24)
+
+    kept = model.estimates(words_x, words_y, tags, cycles, enable, layout, lagged)
+    assert [done for done, _ in kept] == [foe_done_clock(0), foe_done_clock(2)]
+    assert all(abs(value - offset) < 4096 for _, value in kept), kept
+
+    # Taken, the lagged estimate would differ from the others by more than
+    # the lock tolerance, so the lock below shows that it was never judged
+    taken = model.estimates(words_x, words_y, tags, cycles, enable, layout)
+    assert len(taken) == 3 and abs(taken[1][1] - offset) > foe.LOCK_LIMIT, taken
+
+    changes, done = foe.Foe.frequency(kept, [], enable, level([(0, 0)]),
+                                      lambda name, clock: 0)
+    first, second = kept[0][1], kept[1][1]
+    averaged = foe.signed24(first + (foe.signed24(second - first) >> 2))
+    assert done == [(foe_done_clock(0), first), (foe_done_clock(2), averaged)]
+    frequency = foe.step_function(changes)
+    assert [frequency(foe_done_clock(k)) for k in range(3)] == [first, first, averaged]
+    assert frequency(foe_done_clock(2) - 1) == first
+    assert foe.Foe.lock_changes(kept, enable) == [(0, 0), (foe_done_clock(2), 1)]
+
+
+@pytest.mark.parametrize("high", ["complete", "done", "outside"])
+def test_foe_discard_samples_the_clock_of_completion(high):
+    """fsync_lagged is high only in the clock in which training 1's estimate
+    is complete, only in the clock of its foe_coarse_done, or everywhere
+    but these two."""
+    model, (words_x, words_y), tags, cycles, layout = foe_stream([0, 0, 0])
+    done = foe_done_clock(1)
+    lagged = {"complete": foe.step_function([(0, 0), (done - 1, 1), (done, 0)]),
+              "done": foe.step_function([(0, 0), (done, 1), (done + 1, 0)]),
+              "outside": foe.step_function([(0, 1), (done - 1, 0), (done + 1, 1)])}[high]
+    kept = model.estimates(words_x, words_y, tags, cycles, level([(0, 1)]), layout, lagged)
+    clocks = [clock for clock, _ in kept]
+    if high == "complete":
+        assert clocks == [foe_done_clock(0), foe_done_clock(2)]
+    elif high == "done":
+        assert clocks == [foe_done_clock(k) for k in range(3)]
+    else:
+        assert clocks == [done]
+
+
+def test_foe_lock_judges_kept_estimates_and_clears_with_the_enable():
+    enable = level([(0, 1), (500, 0), (520, 1)])
+    estimates = [(100, 1000), (200, 1000 + foe.LOCK_LIMIT), (300, 1000 + 3 * foe.LOCK_LIMIT),
+                 (400, 1000 + 3 * foe.LOCK_LIMIT - 5), (600, 0)]
+    # The first estimate after ctl_foe_en rises sets 0, and the low enable
+    # clears the lock in the clock after it is seen
+    assert foe.Foe.lock_changes(estimates, enable) == [(0, 0), (200, 1), (300, 0), (400, 1),
+                                                       (501, 0)]

@@ -610,6 +610,12 @@ def _pilot_errors(ctx):
     return out
 
 
+def _fsync_lagged(ctx):
+    """The recorded fsync_lagged by clock, an input of dt_foe."""
+    return foe_model.step_function([(cycle, values[0] & 1)
+                                    for cycle, values in _change_events(ctx, "fsync_lagged")])
+
+
 def _foe_model(ctx):
     """dt_foe's estimates and frequency word from its recorded inputs."""
     p = ctx.params
@@ -619,7 +625,8 @@ def _foe_model(ctx):
     words_y = _cpx(fsync, "fsync_y", p.DT_SYM_W, p.P)
     tags = _hex_ints(fsync.fields["fsync_tag"])
     enable = Signal(ctx.cfg, "ctl_foe_en")
-    estimates = model.estimates(words_x, words_y, tags, fsync.cycles, enable, _tag_layout(p))
+    estimates = model.estimates(words_x, words_y, tags, fsync.cycles, enable, _tag_layout(p),
+                                _fsync_lagged(ctx))
     changes, done = model.frequency(estimates, _pilot_errors(ctx), enable,
                                     Signal(ctx.cfg, "ctl_foe_pll_en"), ctx.config)
     return model, fsync, words_x, words_y, done, foe_model.step_function(changes)
@@ -673,10 +680,10 @@ def check_fsync(ctx, report):
         if list(want) != list(values):
             report.add(cycle, index, "fsync_move_row_dir", want, tuple(values))
 
-    recorded = _change_events(ctx, "fsync_aligned")
-    model_aligned = [(cycle, int_to_hex(int(value), 1))
-                     for cycle, value in _step_changes(model.aligned)]
-    _compare_events(report, "fsync_aligned", model_aligned, recorded, 1)
+    recorded = _change_events(ctx, "fsync_lagged")
+    model_lagged = [(cycle, int_to_hex(int(value), 1))
+                    for cycle, value in _step_changes(model.lagged)]
+    _compare_events(report, "fsync_lagged", model_lagged, recorded, 1)
 
     misses = model.miss_count(checks, timeline, Signal(ctx.cfg, "ctl_fsync_en"))
     recorded = _change_events(ctx, "fsync_miss_count")

@@ -15,6 +15,7 @@ PILOT_DELAY  = 3
 G_LIMIT      = 1 << 20
 FREQ_DELAY   = 2
 ACQ_UPDATES  = 256
+LOCK_LIMIT   = 1 << 16
 
 
 def sincos_table():
@@ -94,8 +95,10 @@ class Foe:
                 z_imag += rotated[1]
         return z_real, z_imag
 
-    def estimates(self, words_x, words_y, tags, cycles, enable, tag_layout):
-        """Raw coarse estimates Fe as [(done clock, Fe)] from the input stream."""
+    def estimates(self, words_x, words_y, tags, cycles, enable, tag_layout, lagged=None):
+        """Raw coarse estimates Fe as [(done clock, Fe)] from the input stream.
+        lagged gives fsync_lagged by clock, and an estimate that is complete
+        while it is 1 is dropped with its training."""
         index_bits, lane_bits = tag_layout
         valid_bit = index_bits + lane_bits
         out = []
@@ -113,10 +116,42 @@ class Foe:
                     any(not (int(tags[r]) >> valid_bit) & 1 for r in rows):
                 k += 1
                 continue
+            k = rows[-1] + 1
+            if lagged is not None and lagged(done - 1):
+                continue
             start_lane = (tag >> index_bits) & ((1 << lane_bits) - 1)
             z_real, z_imag = self.differential_sum(words_x[rows], words_y[rows], start_lane)
             out.append((done, coarse_angle(z_real, z_imag)))
-            k = rows[-1] + 1
+        return out
+
+    @staticmethod
+    def lock_changes(estimates, enable):
+        """foe_lock as [(clock, value)] from the estimates that were kept,
+        judged against the previous kept estimate since ctl_foe_en rose."""
+        changes = [(0, 0)]
+        previous = None
+        last = -1
+        for done, value in estimates:
+            low = enable.first_low(last, done)
+            if low is not None:
+                previous = None
+                changes.append((low + 1, 0))
+            last = done
+            lock = 0
+            if previous is not None:
+                lock = int(abs(signed24(value - previous)) <= LOCK_LIMIT)
+            previous = value
+            changes.append((done, lock))
+        low = enable.first_low(last, None)
+        if low is not None:
+            changes.append((low + 1, 0))
+        settled = {}
+        for clock, lock in sorted(changes, key=lambda item: item[0]):
+            settled[clock] = lock
+        out = []
+        for clock, lock in settled.items():
+            if not out or out[-1][1] != lock:
+                out.append((clock, lock))
         return out
 
     @staticmethod

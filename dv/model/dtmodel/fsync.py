@@ -132,6 +132,48 @@ def search_lag(fp, window, h):
     return out
 
 
+def movable_lag(results):
+    """One output matches on time and the other one symbol off."""
+    on_time = [lag == 0 and match for lag, match in results]
+    off = [lag != 0 and match for lag, match in results]
+    return any(on_time) and any(off)
+
+
+def first_high(level, first, last=None):
+    """First clock c with first <= c < last at which a Signal is 1."""
+    if level(first):
+        return first
+    later = np.nonzero((level.cycles > first) & (level.values != 0))[0]
+    if not later.size:
+        return None
+    cycle = int(level.cycles[later[0]])
+    return cycle if last is None or cycle < last else None
+
+
+def forced_low(steps, level):
+    """A [(first clock, value)] step list held at 0 from every clock at which
+    level is 1 up to the next step."""
+    out = []
+    for index, (start, value) in enumerate(steps):
+        end = steps[index + 1][0] if index + 1 < len(steps) else None
+        if value and end != start:
+            high = first_high(level, start, end)
+            if high == start:
+                value = False
+            elif high is not None:
+                out.append((start, value))
+                start, value = high, False
+        if out and out[-1][0] == start:
+            out[-1] = (start, value)
+        else:
+            out.append((start, value))
+    merged = out[:1]
+    for start, value in out[1:]:
+        if value != merged[-1][1]:
+            merged.append((start, value))
+    return merged
+
+
 def search_metrics(fp, words_x, words_y):
     """Metrics (n_words, P, 4) of the candidates delivered with each valid word."""
     per_output = output_metrics(fp, words_x, words_y)[:, 1:fp.P + 1]
@@ -218,9 +260,12 @@ class Fsync:
 
         With per_output (output_metrics of the same words) and quad_enable,
         the lag checks of the search are kept in self.lag_checks, each with
-        the clock of its fsync_move and fsync_aligned, the results of both
-        outputs, the row move and the first clock of its found run, and
-        fsync_aligned in self.aligned as [(first clock, value)]."""
+        the clock of its fsync_move and fsync_lagged, the results of both
+        outputs, whether the lag is movable, the row move and the first
+        clock of its found run, and fsync_lagged in self.lagged as
+        [(first clock, value)]. quad_enable then needs the cycles and
+        values of a Signal, because the flag is forced to 0 in every clock
+        in which ctl_quad_en is 1."""
         fp = self.fp
         P = fp.P
         flat = metrics.reshape(metrics.shape[0], -1)
@@ -235,7 +280,8 @@ class Fsync:
         timeline = [(0, False, 0, 0, 0)]
         self.search_checks = []
         self.lag_checks = []
-        self.aligned = [(0, False)]
+        self.lagged = [(0, False)]
+        self._loaded = [(0, False)]
         found_start, moves = None, 0
         previous_act = -1
         # The cleared history delivers no candidate until D + 1 words are in
@@ -246,8 +292,8 @@ class Fsync:
             if not enable(act) or enable.low_between(previous_act, act):
                 state, window, found, hits, misses = SCAN, None, False, 0, 0
                 candidate = (0, 0, 0)
-                if self.aligned[-1][1]:
-                    self.aligned.append((enable.first_low(previous_act, act) + 1, False))
+                if self._loaded[-1][1]:
+                    self._loaded.append((enable.first_low(previous_act, act) + 1, False))
                 if not enable(act):
                     previous_act = act
                     if was_found != found:
@@ -288,8 +334,10 @@ class Fsync:
                                              moves, reload)
             if found != was_found or (found and timeline[-1][2:] != candidate):
                 timeline.append((act + 1, found) + tuple(candidate))
-            if not found and self.aligned[-1][1]:
-                self.aligned.append((act + 1, False))
+            if not found and self._loaded[-1][1]:
+                self._loaded.append((act + 1, False))
+        if quad_enable is not None:
+            self.lagged = forced_low(self._loaded, quad_enable)
         return timeline
 
     def _lag_check(self, per_output, candidate, act, found_start, moves, reload):
@@ -297,18 +345,16 @@ class Fsync:
         number of rows moved (0 or 1)."""
         lane, _, h = candidate
         results = search_lag(self.fp, per_output[lane:lane + 3], h)
-        aligned = all(lag == 0 and match for lag, match in results)
-        on_time = [lag == 0 and match for lag, match in results]
-        lagged = [lag != 0 and match for lag, match in results]
+        lagged = movable_lag(results)
         move = None
-        if any(on_time) and any(lagged) and moves < MOVE_MAX and not reload(act):
+        if lagged and moves < MOVE_MAX and not reload(act):
             # Outputs here are dt_mimo's, before the exchange, so each is its own row
-            output = lagged.index(True)
+            output = [lag != 0 and match for lag, match in results].index(True)
             move = (output, 1 if results[output][0] > 0 else 0)
-        self.lag_checks.append({"at": act + 1, "results": results, "aligned": aligned,
+        self.lag_checks.append({"at": act + 1, "results": results, "lagged": lagged,
                                 "move": move, "epoch": found_start})
-        if aligned != self.aligned[-1][1]:
-            self.aligned.append((act + 1, aligned))
+        if lagged != self._loaded[-1][1]:
+            self._loaded.append((act + 1, lagged))
         return int(move is not None)
 
     # ---- In-line stage -----------------------------------------------------------------

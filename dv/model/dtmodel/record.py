@@ -53,7 +53,7 @@ def event_widths(params):
         "fsync_quad_valid": [4],
         "fsync_move":       [1, 1],
         "fsync_miss_count": [8],
-        "fsync_aligned":    [1],
+        "fsync_lagged":     [1],
         "foe_coarse_done":  [p.DT_NCO_W],
         "eqa_shift_req":    [1],
         "tr_shift_ack":     [1, p.DT_CPX_W, p.DT_CPX_W],

@@ -199,7 +199,7 @@ detail, the figures and the reasons.
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` an aligned pair is judged lagged on 10 of 300 trainings at 10 dB, DP-QPSK, and 2 of 300 ask for a row move (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches dt_foe for up to three trainings.
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` 2 of 300 aligned pairs are judged lagged and ask for a row move at 10 dB, DP-QPSK (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches the pilot loop and dt_cpr for up to three trainings, although dt_foe discards the coarse estimates of those trainings.
 - Equalizer: the singularity test at one symbol either way (Design Specification, section 4.7.8) has run only in the `P = 8` harness, the model and one `P = 16` run, not at `P = 64` on the requirements' channel, where CMA left both outputs on one polarization a symbol apart on 6 of 26 seeds. Pairs two symbols apart are not detected, and the reload left 2 of 36 modelled pairs one symbol off (`make sing-float`).
 - Acquisition: `test_acquisition_from_reset_with_lag` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails on eight of its ten seeds on the build of commit `7abdb76`: one seed has the outputs a symbol apart (first LLR at 25,326 clocks), six have both outputs on one polarization a symbol apart and one has them two symbols apart (23,743 to 39,522 clocks, with retries). The shifted singularity test has not run on these seeds, and no check removes a lag before the coarse estimate (Verification Plan, section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).

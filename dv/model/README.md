@@ -37,8 +37,8 @@ that is not listed is not modelled.
 | dt_tr | tone matrix and determinant, coherence test of weak blocks, smoothing with its half-symbol wrap about the loop centre, interpolator with its seam sample, recentering target and direction, loop centre, lock windows and `tr_lock`, PI timing loop with its pending window and integrator rail, and `synth_freq` | |
 | dt_mimo | butterfly filter, history edit at a recentering move | |
 | dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, row move with its deferral and cancellation, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
-| dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, lag sums and lag decision at dt_cpr's output, quadrant, row move requests and their count, `fsync_miss_count`, timestamp with its superframe average | `fsync_lock` as a port |
-| dt_foe | NCO rotator, phasors, coarse estimate and its loading | `foe_lock` |
+| dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, lag check of the search with `fsync_lagged`, lag sums and lag decision at dt_cpr's output, quadrant, row move requests and their count, `fsync_miss_count`, timestamp with its superframe average | `fsync_lock` as a port |
+| dt_foe | NCO rotator, phasors, coarse estimate, its loading and the discard of lagged trainings, `foe_lock`, which the stage check does not compare because the testbench does not record it | |
 | dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | the clock at which `cpr_lock` changes, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs with the sign of small terms, noise scale from every pilot two superframes on, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
 | dt_ctl | time base `ctl_symtime`, and the SNR, CD_CHANNEL, FREQ_OFFSET and DGD values as functions of their inputs | registers, sequencer |
@@ -80,8 +80,8 @@ table.
 | tr | cdc, cdc_edge, cfg (with `ctl_tr_rail`, or its reset value when the build records none), events `eqa_shift_req` | tr, synth, events `tr_shift_ack` |
 | mimo | tr, taps | mimo |
 | eqa | tr, mimo, cfg, events `tr_shift_ack` and `fsync_move`, and in DD mode cpr_eq, foe, fsync | taps, events `eqa_shift_req` |
-| fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done`, `tr_shift_ack` and `fsync_move` (for `eqa_delay`) | fsync, events `fsync_quad_valid`, `fsync_move`, `fsync_miss_count`, `fsync_ts_valid` |
-| foe | fsync, cfg, events `foe_coarse_done` | foe, events `foe_coarse_done` |
+| fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done`, `tr_shift_ack`, `fsync_move` and `fsync_lagged` (for `eqa_delay` and the stamp's frequency) | fsync, events `fsync_quad_valid`, `fsync_move`, `fsync_lagged`, `fsync_miss_count`, `fsync_ts_valid` |
+| foe | fsync, cfg, events `fsync_lagged` | foe, events `foe_coarse_done` |
 | cpr | foe, cfg, events `fsync_quad_valid` | cpr, cpr_eq, events `cpr_pilot_valid` |
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
@@ -222,6 +222,7 @@ the interpretation given in the following table.
 | 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
 | 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
+| 4.8.5 | When `ctl_quad_en` forces `fsync_lagged` to 0, and its value after `ctl_quad_en` falls with `found` still 1 | 0 in every clock in which `ctl_quad_en` is 1, and 0 after it falls until the next lag check loads the flag |
 | 4.9.5 | A fine-loop step whose pilot comes less than three clocks before the loop is cleared | the clear wins and the step never reaches `foe_nco_freq` |
 | 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |

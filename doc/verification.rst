@@ -2846,20 +2846,43 @@ table.
    * - ``test_model_lag.py::test_lagged_from_found_until_the_row_has_moved``,
        ``test_search_check_moves_the_lagged_row``,
        ``test_outputs_on_one_polarization_are_never_lagged``,
-       ``test_lagged_is_low_while_the_quadrant_enable_is_high``,
        ``test_aligned_outputs_are_never_lagged``
      - the model's frame search on ``P = 16`` dt_mimo words, with one
        output a symbol early or late until the row move takes effect or
        past both moves, both outputs on X's training with Y up to a symbol
-       off for two trainings after ``found``, ``ctl_quad_en`` rising from
-       reset, one clock before the check that sets ``found``, in the clock
-       of its result or between two later checks, and aligned outputs
+       off for two trainings after ``found``, and aligned outputs
      - ``fsync_lagged`` on the clocks of the Design Specification, section
        4.8.5. It is 1 from the check that sets ``found`` to the check of
        the first training after the move (the move itself at the check in
        between), stays 1 while a lag outlasts both moves, and is 0 for an
-       output on no training, while ``ctl_quad_en`` is high and for aligned
-       outputs. Model only
+       output on no training and for aligned outputs. Model only
+   * - ``test_model_lag.py::test_check_that_clears_found_loads_lagged_and_moves_nothing``
+     - the model's frame search and dt_foe on ``P = 16`` words with
+       ``ctl_quad_en`` and ``eqa_reload`` low. Three aligned trainings set
+       ``found``, two trainings carry no training, and the next has Y a
+       symbol early or late and five symbols of X's training negated, so
+       that its check is the third miss in a row. Aligned trainings follow
+       until ``found`` rises again
+     - the premises by the rule of section 4.8.5 (X matches at ``L = 0``,
+       Y at its lag, the joint metric misses), ``found`` falling at that
+       check and rising three trainings later, ``fsync_lagged`` loaded
+       with 1 by the clearing check and held while ``found`` is 0 until the
+       next check loads 0, no row move, and dt_foe's estimate of that
+       training dropped while the other tagged trainings keep theirs.
+       Model only
+   * - ``test_model_lag.py::test_lagged_is_loaded_while_the_quadrant_enable_is_high``
+     - Y a symbol late on six of nine trainings, with ``ctl_quad_en`` high
+       from reset, rising in the clock of the check that sets ``found`` or
+       in the clock after it, or falling between two later checks
+     - ``fsync_lagged`` loaded at every check with 1 for a lagged training
+       and 0 for an aligned one whatever ``ctl_quad_en`` holds, and row
+       moves only from checks that see ``ctl_quad_en`` low. Model only
+   * - ``test_model_lag.py::test_fsync_enable_low_clears_lagged``
+     - ``ctl_fsync_en`` low for one clock, with ``found`` 0 after the
+       clearing check of the case above, or with ``found`` 1, Y a symbol
+       late and ``ctl_quad_en`` high
+     - ``fsync_lagged`` 0 from the clock after the low clock until a check
+       after ``found`` rises again loads it. Model only
    * - ``test_model_lag.py::test_foe_discards_the_estimate_of_a_lagged_training``,
        ``test_foe_discard_samples_the_clock_of_completion``,
        ``test_foe_lock_judges_kept_estimates_and_clears_with_the_enable``
@@ -6693,6 +6716,12 @@ The weaknesses below were found by analysis or review and are not fixed.
   segment-wise lag sums and a firing between a training and its move. None
   of these is in the sections yet, so neither the model nor the tests hold
   them.
+
+* The model counts the row moves of the search check without those of
+  the check at dt_cpr's output, where the Design Specification, section
+  4.8.5, counts them together. The two differ only when ``ctl_quad_en``
+  falls while ``found`` stays 1 after a move at dt_cpr's output, and no
+  test makes that sequence.
 
 * No top-level run on this design makes a row move, so none compares the
   model with the design across one. The ``P = 4`` runs and the seven

@@ -441,11 +441,18 @@ SEARCH_P = 16
 FOUND_TRAINING = 2
 
 
-def mimo_stream(P, lags, lane=5, seed=43, sequences=None):
+# Five isolated symbols of X's training negated. X's own metric drops to
+# about 0.71 of E_X, still a match, and a pair with Y a symbol off then
+# misses the joint threshold.
+DAMAGED_SYMBOLS = (6, 13, 20, 27, 34)
+
+
+def mimo_stream(P, lags, lane=5, seed=43, sequences=None, damaged=()):
     """dt_mimo output words of several superframes, training at `lane` of
     word 0 of each, output o carrying training k lags[k][o] symbols late.
     sequences[k][o] is the training that output o carries, its own by
-    default."""
+    default, or None for random symbols. Trainings listed in damaged have
+    DAMAGED_SYMBOLS negated on X."""
     rng = np.random.default_rng(seed)
     fp = fsync.FsyncParams(P, 8192, 64, 32)
     if sequences is None:
@@ -456,14 +463,20 @@ def mimo_stream(P, lags, lane=5, seed=43, sequences=None):
         symbols = AMPLITUDE * (rng.choice([-1, 1], size=count * P)
                                + 1j * rng.choice([-1, 1], size=count * P))
         for number, (pair, carried) in enumerate(zip(lags, sequences)):
+            if carried[output] is None:
+                continue
+            training = fp.frame.training[carried[output]].copy()
+            if output == 0 and number in damaged:
+                training[list(DAMAGED_SYMBOLS)] *= -1
             first = number * fp.words * P + lane + pair[output]
-            symbols[first:first + 64] = AMPLITUDE * fp.frame.training[carried[output]]
+            symbols[first:first + 64] = AMPLITUDE * training
         out.append(symbols.reshape(count, P))
     return fp, out
 
 
-def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=None, sequences=None):
-    fp, (words_x, words_y) = mimo_stream(SEARCH_P, lags, sequences=sequences)
+def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=None, sequences=None,
+                   damaged=(), enable=None, words=False):
+    fp, (words_x, words_y) = mimo_stream(SEARCH_P, lags, sequences=sequences, damaged=damaged)
     if swap:
         words_x, words_y = words_y, words_x
     model = fsync.Fsync(SEARCH_P, 8192, 64, 32)
@@ -472,8 +485,11 @@ def search_lag_run(lags, swap=0, reload=lambda clock: 0, quad_enable=None, seque
     cycles = FIRST_CLOCK + np.arange(words_x.shape[0])
     if quad_enable is None:
         quad_enable = level([(0, 0)])
-    timeline = model.frame_state(metrics, cycles, level([(0, 1)]), per_output, quad_enable,
-                                 reload)
+    if enable is None:
+        enable = level([(0, 1)])
+    timeline = model.frame_state(metrics, cycles, enable, per_output, quad_enable, reload)
+    if words:
+        return model, timeline, (words_x, words_y, cycles, per_output)
     return model, timeline
 
 
@@ -548,26 +564,136 @@ def test_outputs_on_one_polarization_are_never_lagged(lag):
     assert not any(check["lagged"] or check["move"] for check in model.lag_checks)
 
 
-@pytest.mark.parametrize("rise", ["reset", "before_found", "at_found", "after_move"])
-def test_lagged_is_low_while_the_quadrant_enable_is_high(rise):
-    """Output Y is a symbol late on every training. ctl_quad_en rises from
-    reset, one clock before the check that sets found, in the clock in which
-    that check's flag would show, or between the checks of trainings 3 and
-    4, and stays high."""
-    c2, c3 = check_clock(2), check_clock(3)
-    rise_at = {"reset": 0, "before_found": c2 - 1, "at_found": c2, "after_move": c3 + 100}[rise]
-    quad_enable = level([(0, 0), (rise_at, 1)] if rise_at else [(0, 1)])
-    model, _ = search_lag_run([(0, 1)] * 7, quad_enable=quad_enable)
+def rule_lag(metric, energy):
+    """Lag and match of one output from its metrics at l = -1, 0, +1."""
+    if metric[1] >= metric[0] and metric[1] >= metric[2]:
+        lag = 0
+    elif metric[0] >= metric[2]:
+        lag = -1
+    else:
+        lag = 1
+    return lag, 8 * int(metric[lag + 1]) >= 5 * energy
 
-    expected = {"reset": [(0, False)], "before_found": [(0, False)],
-                "at_found": [(0, False)],
-                "after_move": [(0, False), (c2, True), (rise_at, False)]}[rise]
+
+def search_check_by_rule(fp, per_output, training, lane=5, h=0):
+    """Joint pass, and lag and match of X and Y, at the search check of a
+    training, from the search metrics of its start lane and its neighbours."""
+    own = fsync.own_metrics(per_output[training * fp.words + fp.depth][lane:lane + 3], h)
+    joint = 8 * int(own[1, 0] + own[1, 1]) >= 5 * fp.energy
+    return joint, [rule_lag(own[:, output], fp.output_energy[output ^ (h >> 1)])
+                   for output in range(2)]
+
+
+def found_changes(timeline):
+    changes = [timeline[0][:2]]
+    for item in timeline[1:]:
+        if item[1] != changes[-1][1]:
+            changes.append(item[:2])
+    return changes
+
+
+# Trainings 0 to 2 are aligned and set found with no move, 3 and 4 carry no
+# training and miss, and 5 has Y a symbol off and a damaged X, so its check
+# is the third miss in a row. Trainings 6 to 9 are aligned, and found rises
+# again at the check of training 8.
+CLEARING_SEQUENCES = [(0, 1)] * 3 + [(None, None)] * 2 + [(0, 1)] * 5
+
+
+def clearing_lags(lag):
+    return [(0, 0)] * 5 + [(0, lag)] + [(0, 0)] * 4
+
+
+@pytest.mark.parametrize("lag", [-1, 1])
+def test_check_that_clears_found_loads_lagged_and_moves_nothing(lag):
+    model, timeline, (words_x, words_y, cycles, per_output) = search_lag_run(
+        clearing_lags(lag), sequences=CLEARING_SEQUENCES, damaged=(5,), words=True)
+    fp = model.fp
+
+    # Training 5 by the rule: X on time, Y one off, joint metric missed
+    joint, results = search_check_by_rule(fp, per_output, 5)
+    assert not joint and results == [(0, True), (lag, True)], (joint, results)
+    for training in (3, 4):
+        assert not search_check_by_rule(fp, per_output, training)[0]
+    assert found_changes(timeline) == [(0, False), (check_clock(2), True),
+                                       (check_clock(5), False), (check_clock(8), True)]
+
+    # ctl_quad_en and eqa_reload are low and no row has moved, so only the
+    # clearing of found holds the move back
+    clearing = [check for check in model.lag_checks if check["at"] == check_clock(5)]
+    assert len(clearing) == 1 and clearing[0]["lagged"] and clearing[0]["move"] is None
+    assert not any(check["move"] for check in model.lag_checks)
+    assert model.lagged == [(0, False), (check_clock(5), True), (check_clock(8), False)]
+
+    # dt_foe sees in-line words one clock after dt_fsync and drops the
+    # estimate of training 5. Trainings 6 to 8 are untagged, and the tail of
+    # the stream is tagged as training 10.
+    out_x, out_y, tags, *_ = model.inline(words_x, words_y, cycles, timeline)
+    estimator = foe.Foe(SEARCH_P, 8192, 64, 32)
+    layout = (int(np.log2(fp.words)), fp.log2p)
+
+    def done_clock(training):
+        return FIRST_CLOCK + training * fp.words + 1 + fp.depth + 27
+
+    flag = foe.step_function([(clock, int(value)) for clock, value in model.lagged])
+    args = (out_x, out_y, tags, cycles + 1, level([(0, 1)]), layout)
+    kept = estimator.estimates(*args, flag)
+    taken = estimator.estimates(*args)
+    assert [clock for clock, _ in taken] == [done_clock(k) for k in (3, 4, 5, 9, 10)]
+    assert [clock for clock, _ in kept] == [done_clock(k) for k in (3, 4, 9, 10)]
+
+
+@pytest.mark.parametrize("quad", ["reset", "at_check", "after_check", "falls"])
+def test_lagged_is_loaded_while_the_quadrant_enable_is_high(quad):
+    """Y is a symbol late on trainings 0 to 3 and 6 and 7, on time on 4, 5
+    and 8. ctl_quad_en is high from reset, rises in the clock of the check
+    that sets found or in the clock after it, or is high from reset and
+    falls between the checks of trainings 5 and 6."""
+    lags = [(0, 1)] * 4 + [(0, 0)] * 2 + [(0, 1)] * 2 + [(0, 0)]
+    c2, c5 = check_clock(2), check_clock(5)
+    quad_enable = level({"reset": [(0, 1)], "at_check": [(0, 0), (c2 - 1, 1)],
+                         "after_check": [(0, 0), (c2, 1)],
+                         "falls": [(0, 1), (c5 + 100, 0)]}[quad])
+    model, timeline = search_lag_run(lags, quad_enable=quad_enable)
+    assert found_changes(timeline) == [(0, False), (check_clock(2), True)]
+
+    # Loaded at every check whatever ctl_quad_en holds
+    assert model.lagged == [(0, False), (check_clock(2), True), (check_clock(4), False),
+                            (check_clock(6), True), (check_clock(8), False)]
+    assert [check["lagged"] for check in model.lag_checks][:7] == \
+        [True, True, False, False, True, True, False]
+
+    # Moves only from checks that see ctl_quad_en low, at most two since found rose
+    moves = [(check["at"], check["move"]) for check in model.lag_checks if check["move"]]
+    moved = {"reset": [], "at_check": [], "after_check": [2], "falls": [6, 7]}[quad]
+    assert moves == [(check_clock(k), (1, 1)) for k in moved]
+
+
+@pytest.mark.parametrize("case", ["after_found_fell", "quadrant_enable_high"])
+def test_fsync_enable_low_clears_lagged(case):
+    """ctl_fsync_en is low for one clock, 200 clocks after the check that
+    cleared found with the flag at 1, or 100 clocks after the check of
+    training 3 with Y a symbol late on trainings 0 to 7 and ctl_quad_en high.
+    In the second case the window that opens after the low clock holds
+    training 4, so found and the flag return at the check of training 6."""
+    if case == "after_found_fell":
+        low = check_clock(5) + 200
+        model, timeline = search_lag_run(clearing_lags(1), sequences=CLEARING_SEQUENCES,
+                                         damaged=(5,), enable=level([(0, 1), (low, 0),
+                                                                     (low + 1, 1)]))
+        expected = [(0, False), (check_clock(5), True), (low + 1, False)]
+        found = [(0, False), (check_clock(2), True), (check_clock(5), False),
+                 (check_clock(8), True)]
+    else:
+        low = check_clock(3) + 100
+        model, timeline = search_lag_run([(0, 1)] * 8 + [(0, 0)], quad_enable=level([(0, 1)]),
+                                         enable=level([(0, 1), (low, 0), (low + 1, 1)]))
+        expected = [(0, False), (check_clock(2), True), (low + 1, False),
+                    (check_clock(6), True), (check_clock(8), False)]
+        found = [(0, False), (check_clock(2), True), (low + 1, False),
+                 (check_clock(6), True)]
+    assert found_changes(timeline) == found
     assert model.lagged == expected
-    # No search check runs with ctl_quad_en high
-    assert all(check["at"] <= rise_at for check in model.lag_checks)
-    moves = [check["at"] for check in model.lag_checks if check["move"]]
-    assert moves == {"reset": [], "before_found": [], "at_found": [c2],
-                     "after_move": [c2, c3]}[rise]
+    assert not any(check["move"] for check in model.lag_checks)
 
 
 def test_aligned_outputs_are_never_lagged():

@@ -139,34 +139,18 @@ def movable_lag(results):
     return any(on_time) and any(off)
 
 
-def first_high(level, first, last=None):
-    """First clock c with first <= c < last at which a Signal is 1."""
-    if level(first):
-        return first
-    later = np.nonzero((level.cycles > first) & (level.values != 0))[0]
-    if not later.size:
-        return None
-    cycle = int(level.cycles[later[0]])
-    return cycle if last is None or cycle < last else None
-
-
-def forced_low(steps, level):
-    """A [(first clock, value)] step list held at 0 from every clock at which
-    level is 1 up to the next step."""
+def cleared_while_low(steps, enable):
+    """A [(first clock, value)] step list cleared from the clock after every
+    clock at which enable is 0."""
     out = []
     for index, (start, value) in enumerate(steps):
         end = steps[index + 1][0] if index + 1 < len(steps) else None
-        if value and end != start:
-            high = first_high(level, start, end)
-            if high == start:
-                value = False
-            elif high is not None:
-                out.append((start, value))
-                start, value = high, False
-        if out and out[-1][0] == start:
-            out[-1] = (start, value)
-        else:
-            out.append((start, value))
+        out.append((start, value))
+        if not value:
+            continue
+        low = enable.first_low(start - 1, None if end is None else end - 1)
+        if low is not None and (end is None or low + 1 < end):
+            out.append((low + 1, False))
     merged = out[:1]
     for start, value in out[1:]:
         if value != merged[-1][1]:
@@ -258,14 +242,13 @@ class Fsync:
                     reload=lambda clock: 0):
         """Timeline of (first clock of effect, found, Lf, cf, hf).
 
-        With per_output (output_metrics of the same words) and quad_enable,
-        the lag checks of the search are kept in self.lag_checks, each with
-        the clock of its fsync_move and fsync_lagged, the results of both
-        outputs, whether the lag is movable, the row move and the first
-        clock of its found run, and fsync_lagged in self.lagged as
-        [(first clock, value)]. quad_enable then needs the cycles and
-        values of a Signal, because the flag is forced to 0 in every clock
-        in which ctl_quad_en is 1."""
+        With per_output (output_metrics of the same words), the lag checks
+        of the search are kept in self.lag_checks, each with the clock of
+        its fsync_move and fsync_lagged, the results of both outputs,
+        whether the lag is movable, the row move and the first clock of its
+        found run, and fsync_lagged in self.lagged as [(first clock,
+        value)]. quad_enable and reload give ctl_quad_en and eqa_reload by
+        clock, and both block only the row move."""
         fp = self.fp
         P = fp.P
         flat = metrics.reshape(metrics.shape[0], -1)
@@ -292,8 +275,6 @@ class Fsync:
             if not enable(act) or enable.low_between(previous_act, act):
                 state, window, found, hits, misses = SCAN, None, False, 0, 0
                 candidate = (0, 0, 0)
-                if self._loaded[-1][1]:
-                    self._loaded.append((enable.first_low(previous_act, act) + 1, False))
                 if not enable(act):
                     previous_act = act
                     if was_found != found:
@@ -329,32 +310,32 @@ class Fsync:
                     misses = 0 if passed else misses + 1
                     if misses == 3:
                         state, window, found = SCAN, None, False
-                if found and per_output is not None and not quad_enable(act):
+
+                # The check that clears found still loads the flag, but moves no row
+                if per_output is not None and (found or was_found):
+                    held = not found or (quad_enable is not None and quad_enable(act)) \
+                        or moves >= MOVE_MAX or reload(act)
                     moves += self._lag_check(per_output[w], candidate, act, found_start,
-                                             moves, reload)
+                                             held)
             if found != was_found or (found and timeline[-1][2:] != candidate):
                 timeline.append((act + 1, found) + tuple(candidate))
-            if not found and self._loaded[-1][1]:
-                self._loaded.append((act + 1, False))
-        if quad_enable is not None:
-            self.lagged = forced_low(self._loaded, quad_enable)
+        self.lagged = cleared_while_low(self._loaded, enable)
         return timeline
 
-    def _lag_check(self, per_output, candidate, act, found_start, moves, reload):
+    def _lag_check(self, per_output, candidate, act, found_start, held):
         """Lag check of the search at the check of clock act; returns the
-        number of rows moved (0 or 1)."""
+        number of rows moved (0 or 1). held blocks the move."""
         lane, _, h = candidate
         results = search_lag(self.fp, per_output[lane:lane + 3], h)
         lagged = movable_lag(results)
         move = None
-        if lagged and moves < MOVE_MAX and not reload(act):
+        if lagged and not held:
             # Outputs here are dt_mimo's, before the exchange, so each is its own row
             output = [lag != 0 and match for lag, match in results].index(True)
             move = (output, 1 if results[output][0] > 0 else 0)
         self.lag_checks.append({"at": act + 1, "results": results, "lagged": lagged,
                                 "move": move, "epoch": found_start})
-        if lagged != self._loaded[-1][1]:
-            self._loaded.append((act + 1, lagged))
+        self._loaded.append((act + 1, lagged))
         return int(move is not None)
 
     # ---- In-line stage -----------------------------------------------------------------

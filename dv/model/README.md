@@ -210,6 +210,7 @@ failure so that it does not fail CI, and is listed here.
 | issue | test |
 |---|---|
 | A hard reset after cycle 0 is not visible in the records and is not modelled, so a record that contains one mismatches from that point. | none |
+| The move count of the search check holds only its own moves, not those of the check at dt_cpr's output. The two can differ only when `ctl_quad_en` falls while `found` stays 1 after a move at dt_cpr's output, and no test makes that sequence. | none |
 
 ## 7 Open questions
 
@@ -222,7 +223,8 @@ the interpretation given in the following table.
 | 4.7.8 | A `ctl_eq_init` that is high for several clocks | every high clock acts as one pulse |
 | 4.8.5 | Clock at which `ctl_fsync_en` is sampled | the clock at which the state acts on the candidate word, and any low clock since the previous one |
 | 4.8.7 | `foe_nco_freq` for the timestamp | the value of the last `foe_coarse_done`, or 0 after `ctl_foe_en` was low |
-| 4.8.5 | When `ctl_quad_en` forces `fsync_lagged` to 0, and its value after `ctl_quad_en` falls with `found` still 1 | 0 in every clock in which `ctl_quad_en` is 1, and 0 after it falls until the next lag check loads the flag |
+| 4.8.5 | Clock from which `ctl_fsync_en` low clears `fsync_lagged` | the clock after the first low clock, also when no word arrives in it |
+| 4.8.5 | Clock at which `ctl_quad_en` is sampled for a row move of the search check | the clock in which the check acts on its word, one clock before `fsync_move` |
 | 4.9.5 | A fine-loop step whose pilot comes less than three clocks before the loop is cleared | the clear wins and the step never reaches `foe_nco_freq` |
 | 4.9.7 | When `ctl_foe_en` low forces `F` to 0 | from the clock after `ctl_foe_en` is seen low |
 | 4.10.7 | Negation of -512 in the quarter turn of the output | saturates to 511 |

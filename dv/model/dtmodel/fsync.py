@@ -132,6 +132,32 @@ def search_lag(fp, window, h):
     return out
 
 
+def movable_lag(results):
+    """One output matches on time and the other one symbol off."""
+    on_time = [lag == 0 and match for lag, match in results]
+    off = [lag != 0 and match for lag, match in results]
+    return any(on_time) and any(off)
+
+
+def cleared_while_low(steps, enable):
+    """A [(first clock, value)] step list cleared from the clock after every
+    clock at which enable is 0."""
+    out = []
+    for index, (start, value) in enumerate(steps):
+        end = steps[index + 1][0] if index + 1 < len(steps) else None
+        out.append((start, value))
+        if not value:
+            continue
+        low = enable.first_low(start - 1, None if end is None else end - 1)
+        if low is not None and (end is None or low + 1 < end):
+            out.append((low + 1, False))
+    merged = out[:1]
+    for start, value in out[1:]:
+        if value != merged[-1][1]:
+            merged.append((start, value))
+    return merged
+
+
 def search_metrics(fp, words_x, words_y):
     """Metrics (n_words, P, 4) of the candidates delivered with each valid word."""
     per_output = output_metrics(fp, words_x, words_y)[:, 1:fp.P + 1]
@@ -216,11 +242,13 @@ class Fsync:
                     reload=lambda clock: 0):
         """Timeline of (first clock of effect, found, Lf, cf, hf).
 
-        With per_output (output_metrics of the same words) and quad_enable,
-        the lag checks of the search are kept in self.lag_checks, each with
-        the clock of its fsync_move and fsync_aligned, the results of both
-        outputs, the row move and the first clock of its found run, and
-        fsync_aligned in self.aligned as [(first clock, value)]."""
+        With per_output (output_metrics of the same words), the lag checks
+        of the search are kept in self.lag_checks, each with the clock of
+        its fsync_move and fsync_lagged, the results of both outputs,
+        whether the lag is movable, the row move and the first clock of its
+        found run, and fsync_lagged in self.lagged as [(first clock,
+        value)]. quad_enable and reload give ctl_quad_en and eqa_reload by
+        clock, and both block only the row move."""
         fp = self.fp
         P = fp.P
         flat = metrics.reshape(metrics.shape[0], -1)
@@ -235,7 +263,8 @@ class Fsync:
         timeline = [(0, False, 0, 0, 0)]
         self.search_checks = []
         self.lag_checks = []
-        self.aligned = [(0, False)]
+        self.lagged = [(0, False)]
+        self._loaded = [(0, False)]
         found_start, moves = None, 0
         previous_act = -1
         # The cleared history delivers no candidate until D + 1 words are in
@@ -246,8 +275,6 @@ class Fsync:
             if not enable(act) or enable.low_between(previous_act, act):
                 state, window, found, hits, misses = SCAN, None, False, 0, 0
                 candidate = (0, 0, 0)
-                if self.aligned[-1][1]:
-                    self.aligned.append((enable.first_low(previous_act, act) + 1, False))
                 if not enable(act):
                     previous_act = act
                     if was_found != found:
@@ -283,32 +310,32 @@ class Fsync:
                     misses = 0 if passed else misses + 1
                     if misses == 3:
                         state, window, found = SCAN, None, False
-                if found and per_output is not None and not quad_enable(act):
+
+                # The check that clears found still loads the flag, but moves no row
+                if per_output is not None and (found or was_found):
+                    held = not found or (quad_enable is not None and quad_enable(act)) \
+                        or moves >= MOVE_MAX or reload(act)
                     moves += self._lag_check(per_output[w], candidate, act, found_start,
-                                             moves, reload)
+                                             held)
             if found != was_found or (found and timeline[-1][2:] != candidate):
                 timeline.append((act + 1, found) + tuple(candidate))
-            if not found and self.aligned[-1][1]:
-                self.aligned.append((act + 1, False))
+        self.lagged = cleared_while_low(self._loaded, enable)
         return timeline
 
-    def _lag_check(self, per_output, candidate, act, found_start, moves, reload):
+    def _lag_check(self, per_output, candidate, act, found_start, held):
         """Lag check of the search at the check of clock act; returns the
-        number of rows moved (0 or 1)."""
+        number of rows moved (0 or 1). held blocks the move."""
         lane, _, h = candidate
         results = search_lag(self.fp, per_output[lane:lane + 3], h)
-        aligned = all(lag == 0 and match for lag, match in results)
-        on_time = [lag == 0 and match for lag, match in results]
-        lagged = [lag != 0 and match for lag, match in results]
+        lagged = movable_lag(results)
         move = None
-        if any(on_time) and any(lagged) and moves < MOVE_MAX and not reload(act):
+        if lagged and not held:
             # Outputs here are dt_mimo's, before the exchange, so each is its own row
-            output = lagged.index(True)
+            output = [lag != 0 and match for lag, match in results].index(True)
             move = (output, 1 if results[output][0] > 0 else 0)
-        self.lag_checks.append({"at": act + 1, "results": results, "aligned": aligned,
+        self.lag_checks.append({"at": act + 1, "results": results, "lagged": lagged,
                                 "move": move, "epoch": found_start})
-        if aligned != self.aligned[-1][1]:
-            self.aligned.append((act + 1, aligned))
+        self._loaded.append((act + 1, lagged))
         return int(move is not None)
 
     # ---- In-line stage -----------------------------------------------------------------

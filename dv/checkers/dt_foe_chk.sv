@@ -14,6 +14,10 @@ module dt_foe_chk #(
     input logic [    TAG_W-1:0] fsync_tag,
     input logic                 ctl_foe_en,
     input logic                 ctl_foe_pll_en,
+    input logic                 fsync_lagged,
+    input logic                 coarse_valid,
+    input logic [    NCO_W-1:0] coarse_word,
+    input logic [    NCO_W-1:0] last_estimate,
     input logic [    NCO_W-1:0] fine_int,
     input logic [P*2*SYM_W-1:0] s1_x,
     input logic [P*2*SYM_W-1:0] s1_y,
@@ -136,6 +140,55 @@ module dt_foe_chk #(
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) foe_coarse_done |=> !foe_coarse_done);
 
+  // ==========================================================================
+  // Lagged trainings
+  // ==========================================================================
+  // An estimate is complete in the clock after the estimator's coarse_valid,
+  // which is the clock before foe_coarse_done.
+  logic coarse_seen;
+  logic estimate_complete;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) coarse_seen <= 1'b0;
+    else coarse_seen <= coarse_valid && ctl_foe_en;
+  end
+
+  assign estimate_complete = coarse_seen && ctl_foe_en;
+
+  a_lagged_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      estimate_complete && fsync_lagged |=> !foe_coarse_done && $stable(
+      coarse_word
+  ) && $stable(
+      last_estimate
+  ) && $stable(
+      foe_lock
+  ));
+
+  a_done_after_estimate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      foe_coarse_done |-> $past(
+      estimate_complete && !fsync_lagged
+  ));
+
+  a_loaded_estimate_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      estimate_complete && !fsync_lagged |=> foe_coarse_done);
+
+  // C, the estimate history and foe_lock change only with an estimate loaded
+  // or with the enable low.
+  a_state_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 2 && !($stable(
+      coarse_word
+  ) && $stable(
+      last_estimate
+  ) && $stable(
+      foe_lock
+  )) |-> foe_coarse_done || !$past(
+      ctl_foe_en
+  ));
+
 endmodule
 
 bind dt_foe dt_foe_chk #(
@@ -151,6 +204,10 @@ bind dt_foe dt_foe_chk #(
     .fsync_tag      (fsync_tag),
     .ctl_foe_en     (ctl_foe_en),
     .ctl_foe_pll_en (ctl_foe_pll_en),
+    .fsync_lagged   (fsync_lagged),
+    .coarse_valid   (coarse_valid),
+    .coarse_word    (coarse_word),
+    .last_estimate  (last_estimate),
     .fine_int       (fine_int),
     .s1_x           (s1_x),
     .s1_y           (s1_y),

@@ -10,6 +10,7 @@ module dt_foe (
     fsync_tag,
     cpr_pilot_valid,
     cpr_pilot_err,
+    fsync_lagged,
     ctl_foe_en,
     ctl_foe_pll_en,
     ctl_foe_kp,
@@ -36,6 +37,7 @@ module dt_foe (
   input wire [DT_TAG_W-1:0] fsync_tag;
   input wire cpr_pilot_valid;
   input wire [DT_PERR_BUS_W-1:0] cpr_pilot_err;
+  input wire fsync_lagged;
   input wire ctl_foe_pll_en;
   input wire [3:0] ctl_foe_kp;
   input wire [3:0] ctl_foe_ki;
@@ -113,6 +115,7 @@ module dt_foe (
   // Later estimates move the coarse word by a quarter of their difference,
   // unless the fine loop owns the frequency.
   reg         [NW-1:0] coarse_word;
+  reg         [NW-1:0] word_next;
   reg                  lock_next;
   reg                  done_next;
   wire signed [NW-1:0] pull = coarse_freq - coarse_word;
@@ -120,9 +123,18 @@ module dt_foe (
   wire signed [NW-1:0] spread = coarse_freq - last_estimate;
   wire                 agree = (spread <= TOL_HI) && (spread >= TOL_LO);
 
+  // An estimate loads in the clock after coarse_valid, the clock before
+  // foe_coarse_done, and a lagged training is dropped there. The new word and
+  // lock are formed at coarse_valid, so the load is only a mux, and
+  // coarse_freq still holds the estimate because it changes only with
+  // coarse_valid.
+  wire                 load = done_next & ~fsync_lagged;
+  wire        [NW-1:0] word_loaded = load ? word_next : coarse_word;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coarse_word     <= {NW{1'b0}};
+      word_next       <= {NW{1'b0}};
       foe_nco_freq    <= {NW{1'b0}};
       foe_coarse_done <= 1'b0;
       foe_lock        <= 1'b0;
@@ -132,6 +144,7 @@ module dt_foe (
       last_estimate   <= {NW{1'b0}};
     end else if (!ctl_foe_en) begin
       coarse_word     <= {NW{1'b0}};
+      word_next       <= {NW{1'b0}};
       foe_nco_freq    <= {NW{1'b0}};
       foe_coarse_done <= 1'b0;
       foe_lock        <= 1'b0;
@@ -141,18 +154,23 @@ module dt_foe (
       last_estimate   <= {NW{1'b0}};
     end else begin
       done_next       <= coarse_valid;
-      foe_coarse_done <= done_next;
-      foe_lock        <= lock_next;
-      foe_nco_freq    <= coarse_word + fine_int + fine_prop;
+      foe_coarse_done <= load;
+      foe_nco_freq    <= word_loaded + fine_int + fine_prop;
       if (coarse_valid) begin
+        lock_next <= have_estimate & agree;
+        if (!have_estimate) begin
+          word_next <= coarse_freq;
+        end else if (!ctl_foe_pll_en) begin
+          word_next <= coarse_word + pull_step;
+        end else begin
+          word_next <= coarse_word;
+        end
+      end
+      if (load) begin
+        coarse_word   <= word_next;
+        foe_lock      <= lock_next;
         have_estimate <= 1'b1;
         last_estimate <= coarse_freq;
-        lock_next     <= have_estimate & agree;
-        if (!have_estimate) begin
-          coarse_word <= coarse_freq;
-        end else if (!ctl_foe_pll_en) begin
-          coarse_word <= coarse_word + pull_step;
-        end
       end
     end
   end

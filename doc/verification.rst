@@ -3113,6 +3113,25 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
        the lanes, 1,300 ps/nm, +80 ppm, loop on
      - every timestamp within 2/64 symbol of the mean arrival of the two
        principal states, one marker latency, stages match
+   * - ``test_top_stamp_replace.py::test_timestamp_after_init_in_lock``
+     - DP-QPSK at Es/N0 16 dB, 2,000 ps/nm set, a static rotation of
+       0.3 rad, loop on, LOL_CFG with the miss and slip counts and SING_EN
+       off, EQ_CFG.INIT written after two markers in LOCKED, five
+       superframes watched
+     - lock held, no marker stamped from a training that enters dt_fsync
+       between the pulse and the first training 4 clocks or more after it,
+       the model's ``eqa_delay_valid`` low at each such training, the
+       marker one superframe after that training stamped, every stamp
+       within 2/64 symbol
+   * - ``test_top_stamp_replace.py::test_timestamp_after_singular_in_lock``
+     - DP-QPSK at Es/N0 18 dB, 700 ps/nm set, +0.5 GHz, LOL_CFG with the
+       counts and SING_EN off, a switch in lock at clock 16,512 to 12 dB
+       PDL behind a 45 degree rotation, twelve superframes watched
+     - a singular firing in LOCKED and lock held, no marker stamped from a
+       training between a firing and the first training after its reload
+       hold of 1,024 clocks, the model's ``eqa_delay_valid`` low at each,
+       the marker one superframe after the last such training stamped,
+       every stamp within 2/64 symbol
    * - ``test_timing_lock_across_dgd[dgd0]``, ``[dgd15]``, ``[dgd20]``
      - the requirements' channel scaled to the build with 0, 15 and 20 ps
        DGD, at the DP-QPSK operating point of the linear MMSE reference
@@ -6164,6 +6183,16 @@ failures, each with its figure.
   symbol, up to +6.28/64 (section 7.5). Seed 3003 passes, with every stage
   but the scan matching the model.
 
+* ``test_top_stamp_replace.py::test_timestamp_after_init_in_lock``
+  (``make test-full``): the pulse falls at clock 8,635, the training at
+  9,112 is the only one without a stamp and the stamps resume at 9,624, as
+  the Design Specification, section 4.7.11, gives. The stamps read -1.08
+  and +0.22/64 symbol before the pulse and -0.64, +0.72, -1.36 and +3.59/64
+  after it, so the last misses ±2/64. The channel without the pulse, run
+  outside any make target on another noise draw, gave -2.39/64 at its
+  sixth stamp, so the miss is the spread of the ``P = 16`` stamps of
+  section 7.5 and has not been split into its terms.
+
 * ``test_top_release.py::test_acquisition_from_reset_with_lag``
   (``make sweep``): eight of the ten seeds fail. Seeds 4961 and 4962 were
   also run with ``pytest -m sweep``, with the same outcome. The figures were measured
@@ -6572,6 +6601,31 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* EQ_CFG.INIT written in LOCKED on the channel of
+  ``test_timestamp_after_init_in_lock`` lost lock with CAUSE CAR about 20
+  clocks after the pulse without noise and at Es/N0 20 and 22 dB, and about
+  33 clocks after it without noise and without the rotation, in runs made
+  outside any make target. The Interface Specification lets the write take
+  effect without a re-acquisition but gives no condition under which the
+  lock holds, and the cause has not been looked into.
+
+* A singular firing in LOCKED with SING_EN clear after a switch to 20 dB
+  PDL behind a 45 degree rotation (the channel of
+  ``test_singularity_in_lock_loses_lock``) was followed by a loss of lock
+  with CAUSE CAR 64 clocks later, in a run outside any make target, so
+  ``test_timestamp_after_singular_in_lock`` switches to 12 dB instead.
+
+* No ``P = 16`` run on this design makes a row move in FRAME_LOCK, so the
+  withholding of the stamp after a row move is held only by the dt_eqa
+  harness and the model. Besides the seven alignment runs of section 7.5,
+  three channels were tried outside any make target, one run each: the
+  clean rotated channel of ``test_clean_channel_aligned_p64`` (seed 6301),
+  the channel of ``test_timestamp_after_singular_frame_lock`` (seed 6401)
+  and the 9 dB PDL channel of ``test_pdl_singularity_reinitialized`` with
+  EQ_CFG.INIT written in lock (seed 6201). None made a row move, and the
+  second made no firing. The checks of ``test_top_stamp_replace.py`` take a
+  row move into account when one is recorded.
 
 * In the floating-point model at ``P = 64`` (``make rde-track``) the RDE
   amplitude at the step of 6 peaks at 1.06 to 1.09 of the grid at Es/N0 of

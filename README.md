@@ -193,6 +193,7 @@ detail, the figures and the reasons.
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
 - Timing: `test_timestamp_after_singular_frame_lock` (`P = 64`, a singular reinitialization in FRAME_LOCK) is kept as an expected failure, because it has not run on a product build with the valid bit of the equalizer delay, and no `P = 16` run sees such a firing (section 12.4).
+- Timing: after EQ_CFG.INIT in LOCKED at `P = 16` the stamp is withheld for exactly one training and resumes at the next, but a later stamp reads +3.59/64 symbol in `test_timestamp_after_init_in_lock`, and the write lost the carrier lock at Es/N0 of 20 dB and above. No `P = 16` run makes a row move (sections 12.2 and 12.4).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
 - Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration the RDE step of 6 holds the output amplitude, but seed 4621 reaches no frame lock, and seed 4625, run with RDE_MU 6 written on the build of the previous reset, fails in PLL after a 4,128-clock frame search (section 12.2).

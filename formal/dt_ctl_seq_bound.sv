@@ -25,7 +25,7 @@ module dt_ctl_seq_bound (
     cdg_busy,
     tr_lock,
     fsync_found,
-    fsync_aligned,
+    fsync_lagged,
     foe_coarse_done,
     foe_lock,
     cpr_lock,
@@ -69,7 +69,7 @@ module dt_ctl_seq_bound (
   input wire cdg_busy;
   input wire tr_lock;
   input wire fsync_found;
-  input wire fsync_aligned;
+  input wire fsync_lagged;
   input wire foe_coarse_done;
   input wire foe_lock;
   input wire cpr_lock;
@@ -126,7 +126,7 @@ module dt_ctl_seq_bound (
       .cdg_busy       (cdg_busy),
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
-      .fsync_aligned  (fsync_aligned),
+      .fsync_lagged   (fsync_lagged),
       .foe_coarse_done(foe_coarse_done),
       .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),
@@ -173,6 +173,8 @@ module dt_ctl_seq_bound (
   reg              restart_q;
   reg              idle_cause_q;
   reg              started_q;
+  reg              found_q;
+  reg              lagged_q;
   reg  [      3:0] prev_state_q;
   reg  [CNT_W-1:0] state_count_q;
   wire [CNT_W-1:0] state_clocks;
@@ -235,6 +237,8 @@ module dt_ctl_seq_bound (
     los_q        <= fe_los;
     restart_q    <= seq_mode_change;
     idle_cause_q <= ~seq_run | seq_dp_hold | ~dp_rst_n | ~rst_n;
+    found_q      <= fsync_found;
+    lagged_q     <= fsync_lagged;
   end
 
   always @(*) begin
@@ -266,6 +270,11 @@ module dt_ctl_seq_bound (
       end
 
       assert (!ctl_llr_en || seq_state == DT_SEQ_LOCKED);
+
+      // COARSE only from FRAME_SRCH, on a training found and not lagged
+      if (seq_state == DT_SEQ_COARSE && prev_state_q != DT_SEQ_COARSE) begin
+        assert (prev_state_q == DT_SEQ_FRAME_SRCH && found_q && !lagged_q);
+      end
     end
   end
 

@@ -145,7 +145,7 @@ module dt_rx (
   wire [        DT_TS_W-1:0] fsync_ts;
   wire                       fsync_ts_valid;
   wire                       fsync_found;
-  wire                       fsync_aligned;
+  wire                       fsync_lagged;
   wire                       fsync_lock;
   wire [                7:0] fsync_miss_count;
 
@@ -489,7 +489,7 @@ module dt_rx (
       .fsync_ts        (fsync_ts),
       .fsync_ts_valid  (fsync_ts_valid),
       .fsync_found     (fsync_found),
-      .fsync_aligned   (fsync_aligned),
+      .fsync_lagged    (fsync_lagged),
       .fsync_lock      (fsync_lock),
       .fsync_miss_count(fsync_miss_count)
   );
@@ -511,6 +511,7 @@ module dt_rx (
       .fsync_tag      (fsync_tag),
       .cpr_pilot_valid(cpr_pilot_valid),
       .cpr_pilot_err  (cpr_pilot_err),
+      .fsync_lagged   (fsync_lagged),
       .ctl_foe_en     (ctl_foe_en),
       .ctl_foe_pll_en (ctl_foe_pll_en),
       .ctl_foe_kp     (ctl_foe_kp),
@@ -683,7 +684,7 @@ module dt_rx (
       .eqa_err_power     (eqa_err_power),
       .eqa_out_power     (eqa_out_power),
       .fsync_found       (fsync_found),
-      .fsync_aligned     (fsync_aligned),
+      .fsync_lagged      (fsync_lagged),
       .fsync_lock        (fsync_lock),
       .fsync_swap        (fsync_swap),
       .fsync_conj        (fsync_conj),

@@ -43,7 +43,7 @@ module dt_ctl_chk #(
     input logic                   snap_rd_en,
     input logic                   snap_busy,
     input logic                   fsync_found,
-    input logic                   fsync_aligned,
+    input logic                   fsync_lagged,
     input logic                   fsync_lock,
     input logic                   fsync_ts_valid
 );
@@ -184,11 +184,11 @@ module dt_ctl_chk #(
     end
   end
 
-  // COARSE is entered only on an aligned training
-  a_coarse_after_aligned :
+  // COARSE is entered only from FRAME_SRCH, on a training found and not lagged
+  a_coarse_after_search :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == SEQ_COARSE && $past(state) == SEQ_FRAME_SRCH |->
-          $past(fsync_found) && $past(fsync_aligned));
+      state == SEQ_COARSE && $past(state) != SEQ_COARSE |->
+          $past(state) == SEQ_FRAME_SRCH && $past(fsync_found) && !$past(fsync_lagged));
 
   // Checked only while software leaves the TIMEOUT registers alone
   a_acq_bound :
@@ -245,7 +245,7 @@ bind dt_ctl dt_ctl_chk #(
     .snap_rd_en    (u_regs.reg_snap_rd_en),
     .snap_busy     (u_snap.busy_q),
     .fsync_found   (fsync_found),
-    .fsync_aligned (fsync_aligned),
+    .fsync_lagged  (fsync_lagged),
     .fsync_lock    (fsync_lock),
     .fsync_ts_valid(fsync_ts_valid)
 );

@@ -14,6 +14,7 @@ module dt_fsync_chk #(
     input logic [P*2*SYM_W-1:0] mimo_x,
     input logic [P*2*SYM_W-1:0] mimo_y,
     input logic                 ctl_fsync_en,
+    input logic                 ctl_quad_en,
     input logic                 fsync_valid,
     input logic [P*2*SYM_W-1:0] fsync_x,
     input logic [P*2*SYM_W-1:0] fsync_y,
@@ -27,8 +28,9 @@ module dt_fsync_chk #(
     input logic                 eqa_curv_valid,
     input logic                 eqa_delay_valid,
     input logic                 eqa_reload,
+    input logic                 search_check,
     input logic                 fsync_found,
-    input logic                 fsync_aligned,
+    input logic                 fsync_lagged,
     input logic                 fsync_lock,
     input logic [          7:0] fsync_miss_count
 );
@@ -152,9 +154,6 @@ module dt_fsync_chk #(
     else if (fsync_quad_valid) quad_sent <= 1'b1;
   end
 
-  a_aligned_with_found :
-  assert property (@(posedge clk) disable iff (!rst_n) fsync_aligned |-> fsync_found);
-
   a_quad_once :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_quad_valid |-> !quad_sent);
 
@@ -181,6 +180,22 @@ module dt_fsync_chk #(
 
   a_move_limit :
   assert property (@(posedge clk) disable iff (!rst_n) fsync_move |-> moves < 2);
+
+  // ==========================================================================
+  // Lag check of the search
+  // ==========================================================================
+  a_lagged_at_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(fsync_lagged) |-> $past(search_check) || !$past(ctl_fsync_en));
+
+  a_lagged_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctl_fsync_en |=> !fsync_lagged);
+
+  // The check at dt_cpr's output never decides in the clock of a search
+  // check, so a move in the clock after one is the search check's own.
+  a_search_move_quad_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsync_move && $past(search_check) |-> !$past(ctl_quad_en) && fsync_lagged);
 
   // Both checks of a training fall before the next training word, and the
   // training adds at most one
@@ -231,6 +246,7 @@ bind dt_fsync dt_fsync_chk #(
     .mimo_x          (mimo_x),
     .mimo_y          (mimo_y),
     .ctl_fsync_en    (ctl_fsync_en),
+    .ctl_quad_en     (ctl_quad_en),
     .fsync_valid     (fsync_valid),
     .fsync_x         (fsync_x),
     .fsync_y         (fsync_y),
@@ -244,8 +260,9 @@ bind dt_fsync dt_fsync_chk #(
     .eqa_curv_valid  (eqa_curv_valid),
     .eqa_delay_valid (eqa_delay_valid),
     .eqa_reload      (eqa_reload),
+    .search_check    (check_word),
     .fsync_found     (fsync_found),
-    .fsync_aligned   (fsync_aligned),
+    .fsync_lagged    (fsync_lagged),
     .fsync_lock      (fsync_lock),
     .fsync_miss_count(fsync_miss_count)
 );

@@ -53,7 +53,7 @@ module dt_tb_rec (
     fsync_move_row,
     fsync_move_dir,
     fsync_miss_count,
-    fsync_aligned,
+    fsync_lagged,
     fsync_ts,
     fsync_ts_valid,
     foe_valid,
@@ -175,7 +175,7 @@ module dt_tb_rec (
   input wire fsync_move_row;
   input wire fsync_move_dir;
   input wire [8-1:0] fsync_miss_count;
-  input wire fsync_aligned;
+  input wire fsync_lagged;
   input wire [DT_TS_W-1:0] fsync_ts;
   input wire fsync_ts_valid;
   input wire foe_valid;
@@ -370,12 +370,12 @@ module dt_tb_rec (
   // Events
   // ==========================================================================
   // Events without a payload carry 1. tr_lock, eqa_out_power,
-  // fsync_miss_count and fsync_aligned are written at every change from their
+  // fsync_miss_count and fsync_lagged are written at every change from their
   // reset value of 0.
   reg tr_lock_q = 1'b0;
   reg [DT_CNT16_W-1:0] eqa_out_power_q = '0;
   reg [8-1:0] fsync_miss_count_q = '0;
-  reg fsync_aligned_q = 1'b0;
+  reg fsync_lagged_q = 1'b0;
 
   always @(posedge clk) begin
     if (recording) begin
@@ -392,9 +392,9 @@ module dt_tb_rec (
       if (fsync_miss_count != fsync_miss_count_q)
         $fwrite(events_file, "%0d fsync_miss_count %h\n", cycle, fsync_miss_count);
       fsync_miss_count_q <= fsync_miss_count;
-      if (fsync_aligned != fsync_aligned_q)
-        $fwrite(events_file, "%0d fsync_aligned %h\n", cycle, fsync_aligned);
-      fsync_aligned_q <= fsync_aligned;
+      if (fsync_lagged != fsync_lagged_q)
+        $fwrite(events_file, "%0d fsync_lagged %h\n", cycle, fsync_lagged);
+      fsync_lagged_q <= fsync_lagged;
       if (foe_coarse_done)
         $fwrite(events_file, "%0d foe_coarse_done %h\n", cycle, foe_nco_freq);
       if (eqa_shift_req) $fwrite(events_file, "%0d eqa_shift_req %h\n", cycle, eqa_shift_dir);

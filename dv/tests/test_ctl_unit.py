@@ -52,16 +52,18 @@ SNAP_DONE    = 1 << 4
 EQ_INIT      = 1 << 8
 CAUSE_LSB    = 20
 CAUSE        = {"los": 0, "tr": 1, "miss": 4, "sing": 6}
-STATE_FLUSH  = 1
+STATE_FLUSH      = 1
+STATE_TIMING     = 4
+STATE_CMA        = 5
 STATE_FRAME_SRCH = 7
-STATE_TIMING = 4
+STATE_COARSE     = 8
 STATE_FRAME_LOCK = 12
-STATE_LOCKED = 13
+STATE_LOCKED     = 13
 
 INPUTS = ["dp_rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "pstrb",
           "fe_valid", "fe_x", "fe_y", "fe_los", "cdc_swap_ack", "cdg_busy", "cde_done",
           "cde_fail", "tr_lock", "eqa_singular", "eqa_out_power", "fsync_found",
-          "fsync_aligned", "fsync_lock", "fsync_ts_valid", "fsync_miss_count", "foe_coarse_done", "foe_lock",
+          "fsync_lagged", "fsync_lock", "fsync_ts_valid", "fsync_miss_count", "foe_coarse_done", "foe_lock",
           "cpr_lock", "cpr_slip_count", "dmap_sf_open", "dmap_drop_evt"]
 OUTPUTS = ["cycle", "prdata", "pready", "pslverr", "irq", "ctl_eq_init", "ctl_llr_en",
            "ctl_eq_mode", "ctl_cd_load", "ctl_cde_start", "ctl_dp_reset"]
@@ -285,7 +287,7 @@ def lock_script():
     """Every lock input high, short dwells and a stamp every 16 clocks, so
     that the sequencer runs from IDLE to LOCKED with CD_FIXED in DP-QPSK."""
     script = Script(WRITE_AT + 60)
-    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_aligned=1, fsync_lock=1,
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_lock=1,
                  foe_coarse_done=1, foe_lock=1, cpr_lock=1, eqa_out_power=OUT_POWER)
     for clock in range(0, script.clocks, 16):
         script.pulse(clock, fsync_ts_valid=1)
@@ -363,7 +365,7 @@ def test_stamp_training_miss_counts(harness, tmp_path, limit, final, lost):
     loses lock with CAUSE MISS in the clock after it, and a limit one above
     it does not. At a limit of 255 the count must reach it."""
     script = Script(300)
-    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_aligned=1, foe_coarse_done=1, foe_lock=1,
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, foe_coarse_done=1, foe_lock=1,
                  cpr_lock=1, eqa_out_power=OUT_POWER)
     script.write(4, TIMEOUT0, 8)
     script.write(6, TIMEOUT4, 8)
@@ -526,18 +528,19 @@ def test_soft_reset_during_capture(harness, tmp_path):
 
 
 # ==========================================================================
-# FRAME_SRCH waits for aligned polarizations
+# FRAME_SRCH against fsync_lagged
 # ==========================================================================
-@pytest.mark.parametrize("aligned_at", [110, None])
-def test_frame_search_waits_for_aligned_outputs(harness, tmp_path, aligned_at):
-    """fsync_found is high from the start, and fsync_aligned rises at clock
-    110 or never. FRAME_SRCH must not leave for COARSE before it rises, and
-    without it the attempt fails at T5 with FRAME_SRCH as the failed state."""
+def search_script(lagged_until):
+    """Every lock input high and short dwells, as lock_script, with a
+    FRAME_SRCH timeout of 120 clocks. fsync_lagged is high from clock 0 up
+    to lagged_until (never low when None)."""
     script = Script(260)
     script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_lock=1,
                  foe_coarse_done=1, foe_lock=1, cpr_lock=1, eqa_out_power=OUT_POWER)
-    if aligned_at is not None:
-        script.level(aligned_at, fsync_aligned=1)
+    if lagged_until != 0:
+        script.level(0, fsync_lagged=1)
+    if lagged_until:
+        script.level(lagged_until, fsync_lagged=0)
     for clock in range(0, script.clocks, 16):
         script.pulse(clock, fsync_ts_valid=1)
     script.write(4, TIMEOUT0, 8)
@@ -545,19 +548,52 @@ def test_frame_search_waits_for_aligned_outputs(harness, tmp_path, aligned_at):
     script.write(8, TIMEOUT5, 120)
     script.write(10, TIMEOUT11, 8)
     script.write(12, CTRL, RUN | CD_FIXED)
+    return script
+
+
+@pytest.mark.parametrize("released_at", [110, None])
+def test_frame_search_holds_while_lagged(harness, tmp_path, released_at):
+    """fsync_found is high from the start, and fsync_lagged is high from the
+    start and falls at clock 110 or never. FRAME_SRCH must not leave for
+    COARSE while it is high, and without the release the attempt fails at
+    T5 with FRAME_SRCH as the failed state."""
+    script = search_script(released_at)
     search_read = script.read(100, STATUS)
+    held_read = script.read(110, STATUS)
     later_read = script.read(150, STATUS)
     end_read = script.read(240, STATUS)
-    rows, reads = run(harness, script, tmp_path, "aligned_%s" % aligned_at)
+    rows, reads = run(harness, script, tmp_path, "lagged_%s" % released_at)
 
     state = {name: reads[read] & 0xF for name, read in
-             (("search", search_read), ("later", later_read), ("end", end_read))}
-    assert state["search"] == STATE_FRAME_SRCH, "state %d with fsync_aligned low" % state["search"]
-    if aligned_at is None:
-        assert state["later"] == STATE_FRAME_SRCH, "left FRAME_SRCH without fsync_aligned"
+             (("search", search_read), ("held", held_read), ("later", later_read),
+              ("end", end_read))}
+    print("fsync_lagged released at %s: states %s" % (released_at, state))
+    assert state["search"] == STATE_FRAME_SRCH, "state %d with fsync_lagged high" % state["search"]
+    assert state["held"] == STATE_FRAME_SRCH, "state %d with fsync_lagged high" % state["held"]
+    if released_at is None:
+        assert state["later"] == STATE_FRAME_SRCH, "left FRAME_SRCH with fsync_lagged high"
         fail_state = (reads[end_read] >> 16) & 0xF
         assert fail_state == STATE_FRAME_SRCH, "FAIL_STATE %d" % fail_state
         assert not high_clocks(rows, "ctl_llr_en", 0, script.clocks - 1)
     else:
-        assert state["later"] >= STATE_FRAME_LOCK, "state %d after fsync_aligned" % state["later"]
-    print("fsync_aligned at %s: states %s" % (aligned_at, state))
+        assert state["later"] >= STATE_FRAME_LOCK, "state %d after the release" % state["later"]
+
+
+def test_frame_search_leaves_at_once_without_lag(harness, tmp_path):
+    """fsync_found is high and fsync_lagged low from the start, so the
+    condition holds in the first clock of FRAME_SRCH and the next clock is
+    in COARSE. STATUS is read at every clock from 16 to 99, the even clocks
+    in one run and the odd ones in a second run with the same inputs."""
+    trace = {}
+    for parity in (0, 1):
+        script = search_script(0)
+        reads_at = [script.read(clock, STATUS) for clock in range(16 + parity, 100, 2)]
+        rows, reads = run(harness, script, tmp_path, "unlagged_%d" % parity)
+        trace.update({clock: reads[clock] & 0xF for clock in reads_at})
+    states = [trace[clock] for clock in sorted(trace)]
+    print("states from clock 16: %s" % states)
+    search = [clock for clock in sorted(trace) if trace[clock] == STATE_FRAME_SRCH]
+    assert len(search) == 1, "FRAME_SRCH at clocks %s" % search
+    assert trace[search[0] - 1] == STATE_CMA, "state %d before FRAME_SRCH" % trace[search[0] - 1]
+    assert trace[search[0] + 1] == STATE_COARSE, "state %d after FRAME_SRCH" % (
+        trace[search[0] + 1])

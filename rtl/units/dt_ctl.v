@@ -85,7 +85,7 @@ module dt_ctl (
     eqa_err_power,
     eqa_out_power,
     fsync_found,
-    fsync_aligned,
+    fsync_lagged,
     fsync_lock,
     fsync_swap,
     fsync_conj,
@@ -205,7 +205,7 @@ module dt_ctl (
   input wire [DT_CNT16_W-1:0] eqa_err_power;
   input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_found;
-  input wire fsync_aligned;
+  input wire fsync_lagged;
   input wire fsync_lock;
   input wire fsync_swap;
   input wire fsync_conj;
@@ -485,7 +485,7 @@ module dt_ctl (
       .cdg_busy       (cdg_busy),
       .tr_lock        (tr_lock),
       .fsync_found    (fsync_found),
-      .fsync_aligned  (fsync_aligned),
+      .fsync_lagged   (fsync_lagged),
       .foe_coarse_done(foe_coarse_done),
       .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),

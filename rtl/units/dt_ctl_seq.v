@@ -26,7 +26,7 @@ module dt_ctl_seq (
     cdg_busy,
     tr_lock,
     fsync_found,
-    fsync_aligned,
+    fsync_lagged,
     foe_coarse_done,
     foe_lock,
     cpr_lock,
@@ -93,7 +93,7 @@ module dt_ctl_seq (
   input wire cdg_busy;
   input wire tr_lock;
   input wire fsync_found;
-  input wire fsync_aligned;
+  input wire fsync_lagged;
   input wire foe_coarse_done;
   input wire foe_lock;
   input wire cpr_lock;
@@ -234,7 +234,7 @@ module dt_ctl_seq (
         end
       end
       DT_SEQ_FRAME_SRCH: begin
-        if (fsync_found && fsync_aligned) begin
+        if (fsync_found && !fsync_lagged) begin
           state_next = DT_SEQ_COARSE;
         end else if (expired) begin
           state_next = DT_SEQ_FAIL;

@@ -37,7 +37,7 @@ module dt_fsync (
     fsync_ts,
     fsync_ts_valid,
     fsync_found,
-    fsync_aligned,
+    fsync_lagged,
     fsync_lock,
     fsync_miss_count
 );
@@ -85,7 +85,7 @@ module dt_fsync (
   output wire [DT_TS_W-1:0] fsync_ts;
   output wire fsync_ts_valid;
   output wire fsync_found;
-  output reg fsync_aligned;
+  output reg fsync_lagged;
   output wire fsync_lock;
   output reg [7:0] fsync_miss_count;
 
@@ -205,9 +205,10 @@ module dt_fsync (
   wire [1:0] srch_off = srch_lag_match & ~srch_lag_zero;
   wire srch_lag_x = srch_on_time[1] & srch_off[0];
   wire srch_lag_y = srch_on_time[0] & srch_off[1];
+  wire srch_lagged = srch_lag_x | srch_lag_y;
   wire found_now = (state == ST_CONFIRM) & check_hit & (hit_count == 2'd2);
-  wire lag_check = check_word & ~ctl_quad_en & (found_now | ((state == ST_FOUND) & ~drop));
-  wire search_move = lag_check & (srch_lag_x | srch_lag_y) & move_left & ~eqa_reload;
+  wire lag_check = check_word & (found_now | (state == ST_FOUND));
+  wire search_move = lag_check & srch_lagged & ~ctl_quad_en & ~drop & move_left & ~eqa_reload;
 
   // A training whose search check missed has been counted already
   wire train_fail = check_miss | (quad_mismatch & ~search_missed);
@@ -232,7 +233,7 @@ module dt_fsync (
       search_missed    <= 1'b0;
       search_moved     <= 1'b0;
       move_count       <= 2'd0;
-      fsync_aligned    <= 1'b0;
+      fsync_lagged     <= 1'b0;
       fsync_quad       <= 4'd0;
       fsync_quad_valid <= 1'b0;
       fsync_move       <= 1'b0;
@@ -254,7 +255,7 @@ module dt_fsync (
       search_missed    <= 1'b0;
       search_moved     <= 1'b0;
       move_count       <= 2'd0;
-      fsync_aligned    <= 1'b0;
+      fsync_lagged     <= 1'b0;
       fsync_quad_valid <= 1'b0;
       fsync_move       <= 1'b0;
       fsync_miss_count <= 8'd0;
@@ -315,11 +316,9 @@ module dt_fsync (
         end
       endcase
 
-      // Lag check of the search until the quadrant is enabled
+      // Lag check of the search, the check that clears found included
       if (lag_check) begin
-        fsync_aligned <= &srch_on_time;
-      end else if (drop) begin
-        fsync_aligned <= 1'b0;
+        fsync_lagged <= srch_lagged;
       end
 
       // Quadrant sent once per acquisition, never on a training that the

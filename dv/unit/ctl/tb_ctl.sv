@@ -37,7 +37,7 @@ module tb_ctl;
   logic                     eqa_singular;
   logic [   DT_CNT16_W-1:0] eqa_out_power;
   logic                     fsync_found;
-  logic                     fsync_aligned;
+  logic                     fsync_lagged;
   logic                     fsync_lock;
   logic                     fsync_ts_valid;
   logic [              7:0] fsync_miss_count;
@@ -189,7 +189,7 @@ module tb_ctl;
       .eqa_err_power     ('0),
       .eqa_out_power     (eqa_out_power),
       .fsync_found       (fsync_found),
-      .fsync_aligned     (fsync_aligned),
+      .fsync_lagged      (fsync_lagged),
       .fsync_lock        (fsync_lock),
       .fsync_swap        (1'b0),
       .fsync_conj        (1'b0),
@@ -259,7 +259,7 @@ module tb_ctl;
     eqa_singular     = 1'b0;
     eqa_out_power    = '0;
     fsync_found      = 1'b0;
-    fsync_aligned    = 1'b0;
+    fsync_lagged     = 1'b0;
     fsync_lock       = 1'b0;
     fsync_ts_valid   = 1'b0;
     fsync_miss_count = '0;
@@ -297,7 +297,7 @@ module tb_ctl;
           eqa_singular,
           eqa_out_power,
           fsync_found,
-          fsync_aligned,
+          fsync_lagged,
           fsync_lock,
           fsync_ts_valid,
           fsync_miss_count,

@@ -892,7 +892,8 @@ the time of each.
    * - ``dt_ctl_seq_bound``
      - An acquisition attempt never outlasts the sum of its state timeouts
        plus 11 clocks, and it ends in LOCKED, FAIL, or a restart with its
-       cause. LLRs are enabled only in LOCKED.
+       cause. LLRs are enabled only in LOCKED. COARSE is entered only from
+       FRAME_SRCH with ``fsync_found`` high and ``fsync_lagged`` low.
      - prove, smtbmc
      - induction 8
      - PASS
@@ -1198,7 +1199,8 @@ holds each one and the Verilator run in which it is active.
      - ``dt_cpr_unwrap_chk``: ``a_unwrap_equal``, ``a_carry_equal``
      - every top-level test in ``make test``
    * - ``dt_ctl_seq_bound``
-     - ``dt_ctl_chk``: ``a_acq_bound``, ``a_llr_only_locked``
+     - ``dt_ctl_chk``: ``a_acq_bound``, ``a_llr_only_locked``,
+       ``a_coarse_after_search``
      - every top-level test in ``make test``
    * - ``dt_dmap_marker``
      - ``dt_dmap_chk``: ``a_marker_latency``
@@ -2842,11 +2844,15 @@ table.
        it moved left unmarked by the check at dt_cpr's output
      - model only; ``test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
        fails (expected), because 2 of 300 aligned pairs ask for a move
-   * - ``test_ctl_unit.py::test_frame_search_waits_for_aligned_outputs``
-     - the dt_ctl harness with ``fsync_found`` high and ``fsync_aligned``
-       rising at clock 110 or never
-     - FRAME_SRCH held while ``fsync_aligned`` is low, and FAIL_STATE
-       FRAME_SRCH at T5 without it
+   * - ``test_ctl_unit.py::test_frame_search_holds_while_lagged``
+     - the dt_ctl harness with ``fsync_found`` high and ``fsync_lagged``
+       high from the start, falling at clock 110 or never
+     - FRAME_SRCH held while ``fsync_lagged`` is high, and FAIL_STATE
+       FRAME_SRCH at T5 without the release
+   * - ``test_ctl_unit.py::test_frame_search_leaves_at_once_without_lag``
+     - the dt_ctl harness with ``fsync_found`` high and ``fsync_lagged``
+       low from the start, STATUS read at every clock over two runs
+     - FRAME_SRCH lasts one clock, between CMA and COARSE
    * - ``test_eq_unit.py::test_row_move_against_model``
      - the dt_eqa harness at ``P = 8`` with five row moves, one of them
        cancelled by ``ctl_eq_init``

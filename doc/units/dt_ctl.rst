@@ -300,7 +300,9 @@ on the sequencer alone with 2-bit timeouts held constant and every input
 free, ``fsync_lagged`` included. Two further assertions make the induction short: a timed state lasts
 at most its timeout plus one clock, and an attempt has spent no more clocks
 than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
-after ``fe_los`` or a mode change, or in IDLE after an override. The bound
+after ``fe_los`` or a mode change, or in IDLE after an override, and that
+COARSE is entered only from FRAME_SRCH with ``fsync_found`` high and
+``fsync_lagged`` low in the clock before. The bound
 checker asserts the same bound in simulation while the TIMEOUT registers
 are unchanged.
 

@@ -372,9 +372,10 @@ estimate within T9 or T10. A lag that remains after both moves keeps
 COARSE on waits for an estimate until its timeout, and starts a new
 attempt.
 
-The lag check takes ``Lf`` and ``hf`` from the frame state when the
-word's correlations are complete, ``log2(P)`` clocks before the frame state
-acts on the word. The candidate cannot change in that time before a check,
+The lag check takes ``hf`` from the frame state when the word's
+correlations are complete, ``log2(P) + 2`` clocks before the frame state
+acts on the word, ``Lf`` one clock later, and ``hf`` again for the
+threshold ``log2(P)`` clocks before. The candidate cannot change in that time before a check,
 because it changes only at the end of a SCAN window, and the next word with
 the counter value ``cf`` then comes ``NW`` words later.
 

@@ -178,25 +178,24 @@ which ``foe_nco_freq`` first reflects the estimate. This is 27 clocks after
 the last training word was presented at the input when words arrive on
 every clock.
 
-**Lagged trainings.** An estimate is discarded when ``fsync_lagged`` is 1
-in the clock in which it is complete, which is the clock after the CORDIC
-result, 26 clocks after the last training word was presented and one
-before ``foe_coarse_done`` would rise, whichever state the sequencer is
-in. dt_fsync loads
-``fsync_lagged`` at the search check of the same training, and the new
-value is seen at dt_foe's input ``4 + log2(P)`` clocks after the last
-training word was presented there (dt_fsync, section 4.8.8), at most 10
-clocks against the 26 of the estimate. Both count clocks from the same
-word, because the search pipeline and the estimator advance on every clock
-once the word has entered, so the order holds whatever gaps lie between
-words. ``fsync_lagged`` is not loaded again before the next training, and
-``ctl_fsync_en`` and ``ctl_foe_en`` fall in the same clock (section
-4.12.3), so no clear of ``fsync_lagged`` can let a lagged estimate load. A discarded estimate is treated as a dropped training. ``C``, the
-estimate history and ``foe_lock`` keep their values and
-``foe_coarse_done`` stays 0. On a training that one polarization carries a
-symbol off the other, the known differences are removed one place off on
-that polarization, and the estimate can be hundreds of MHz from the
-offset.
+**Lagged trainings.** An estimate is discarded when ``fsync_lagged`` is 1 in
+the clock in which it is complete, which is the clock after the CORDIC
+result, 26 clocks after the training's word with index ``D`` was presented
+and one before ``foe_coarse_done`` would rise, whichever state the sequencer
+is in. dt_fsync loads ``fsync_lagged`` at the search check of the same
+training, and the new value is seen at dt_foe's input ``4 + log2(P)`` clocks
+after that word was presented there (dt_fsync, section 4.8.8), at most 10
+clocks against the 26 of the estimate. Both count clocks from the same word,
+because the search pipeline and the estimator advance on every clock once
+the word has entered, so the order holds whatever gaps lie between words.
+``fsync_lagged`` is not loaded again before the next training, and
+``ctl_fsync_en`` and ``ctl_foe_en`` fall in the same clock (section 4.12.3),
+so no clear of ``fsync_lagged`` can let a lagged estimate load. A discarded
+estimate is treated as a dropped training. ``C``, the estimate history and
+``foe_lock`` keep their values and ``foe_coarse_done`` stays 0. On a
+training that one polarization carries a symbol off the other, the known
+differences are removed one place off on that polarization, and the estimate
+can be hundreds of MHz from the offset.
 
 4.9.5 Fine loop
 ~~~~~~~~~~~~~~~

@@ -798,8 +798,9 @@ at 2.5 GHz has about 2.7 times the standard deviation of one training's
 
 The timing of the unit is summarized in the following table, for words
 arriving on every clock. The search pipeline advances on every clock once a
-word has entered, so the clocks from a training's last word to its check do
-not depend on gaps between words.
+word has entered, so the clocks from a training's word with index ``D``
+(the word that completes its candidates) to its check do not depend on
+gaps between words.
 
 ====================================== ==========================================
 event                                  clock

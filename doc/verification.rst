@@ -2962,8 +2962,10 @@ table.
        2.262 rad, seeds 5301, 5303 and 5304, each with a singular
        reinitialization in FRAME_LOCK
      - every stamp delivered within 2/64 symbol, at least three of the six
-       superframes after lock stamped. Kept as an expected failure, because
-       it has not run on a product build with ``eqa_delay_valid``
+       superframes after lock stamped. On the product build of commit
+       ``ee51ffc`` the firings fall at clocks 3,541 to 3,565 in FRAME_LOCK,
+       LOCKED follows at 4,027 once the engine has measured the reloaded
+       row, and the 18 stamps of the three seeds are within 0.25/64
 
 ``make ts-split`` runs the seven ``P = 16`` cases and splits every stamp
 that the model takes in their records into the terms of the Design
@@ -6269,84 +6271,15 @@ failures, each with its figure.
   sixth stamp, so the miss is the spread of the ``P = 16`` stamps of
   section 7.5 and has not been split into its terms.
 
-* ``test_top_release.py::test_acquisition_from_reset_with_lag``
-  (``make sweep``): eight of the ten seeds fail. Seeds 4961 and 4962 were
-  also run with ``pytest -m sweep``, with the same outcome. The figures were measured
-  on the ``P = 64`` build of commit ``7abdb76`` by the test's own run
-  function, outside any make target, over seeds 4961 to 4986. Seeds 4961
-  (outputs aligned, 8,922 clocks) and 4967 (Y a symbol ahead of X, coarse
-  estimate +1,679 MHz, 8,420 clocks) pass. The failing seeds are given in
-  the following table, with the sent polarization that each mimo output
-  carries at the first COARSE, found by correlating the products of
-  neighbouring symbols with the sent stream.
-
-  .. list-table::
-     :header-rows: 1
-     :widths: 10 40 25 25
-
-     * - seed
-       - outputs at the first COARSE
-       - first coarse estimate
-       - first LLR
-     * - 4962
-       - X and Y, Y a symbol ahead, FAIL at CARRIER
-       - +2,024 MHz
-       - 25,326 clocks
-     * - 4964
-       - Y and X, two symbols apart, FAIL at FRAME_LOCK
-       - +1,301 MHz
-       - 29,338 clocks
-     * - 4971
-       - X on both, a symbol apart, FAIL at CARRIER
-       - +788 MHz
-       - 23,743 clocks, one retry
-     * - 4974
-       - Y on both, a symbol apart, FAIL at CARRIER
-       - +1,932 MHz
-       - 24,246 clocks
-     * - 4977
-       - Y on both, a symbol apart, FAIL at FRAME_LOCK
-       - +1,887 MHz
-       - 24,239 clocks
-     * - 4979
-       - X on both, a symbol apart, FAIL at CARRIER
-       - +912 MHz
-       - 24,230 clocks
-     * - 4980
-       - X on both, a symbol apart, FAIL at CARRIER
-       - +997 MHz
-       - 24,366 clocks
-     * - 4982
-       - Y on both, a symbol apart, FAIL at CARRIER twice
-       - +2,130 MHz
-       - 39,522 clocks, two retries
-
-  Of the 26 seeds, ten had the outputs aligned and eight had two
-  polarizations a symbol apart, and all of these locked without a retry
-  (coarse estimates up to +1,850 MHz for the lagged ones). Six seeds put
-  both outputs on one sent polarization a symbol apart. The singularity
-  test of dt_eqa (Design Specification, section 4.7.8) compares the rows
-  tap by tap, so it does not see such a pair, and the lag check of
-  dt_fsync finds the missing polarization's training at no lag. Seed 4964
-  leaves the outputs two symbols apart, beyond the lag check.
-
-* ``test_top_release.py::test_timestamp_after_singular_frame_lock``
-  (``make sweep``): on the ``P = 64`` build of commit ``7abdb76`` each of
-  seeds 5301, 5303 and 5304 sees one singular reinitialization in
-  FRAME_LOCK (clocks 3,565, 3,548 and 3,541, LOCKED at 3,771), and the
-  first three stamps of the lock read -139.84, -139.88 and -43.84/64
-  symbol, -25.80, -25.77 and -7.77/64, and +123.16, +123.19 and +38.19/64.
-  The later stamps are within 0.22/64 and no bit is wrong. The split of
-  section 8.4 puts the error of seed 5301 in the equalizer delay term
-  (-2,235/1024 symbol in the first two stamps), which still belongs to the
-  taps that the firing replaced. The firing is read from the testbench's
-  event record against a trace of STATUS, because no port shows it. The
-  ADC model cannot negate Q, so the test exchanges I and Q on both
-  polarizations and raises the carrier phase by a quarter turn, which
-  gives the same conjugated field. Seeds 5133 and 5302 see no firing and
-  are not in the test. The three seeds were run with ``pytest -m sweep``
-  outside ``make sweep``, and every stage of seed 5301 but the scan matches
-  the model.
+* ``test_top_release.py::test_acquisition_from_reset_with_lag[s4964]``
+  (``make sweep``): CMA leaves the two polarizations two symbols apart
+  (X output on sent Y, Y output on sent X), which neither the lag check of
+  the search nor the check at dt_cpr's output sees, because both look one
+  symbol either way (Design Specification, section 4.8.9). The coarse
+  estimate reads +1,301 MHz for the channel's +1,500 MHz, FRAME_LOCK runs
+  into T7 and the retry gives the first LLR at 29,338 clocks. The other
+  nine seeds pass (section 10.4). The figures were measured with
+  ``pytest -m sweep`` on the product build of commit ``ee51ffc``.
 
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
@@ -6544,7 +6477,13 @@ failures, each with its figure.
   of the grid and the two outputs uncorrelated at lags -2 to +2, but no
   quadrant, row move or stamp came in the 8,194 clocks of FRAME_LOCK, and
   the attempt failed there. A recentering request of clock 5,028 in CMA was
-  never acknowledged. Seed 4625 spent 4,128 clocks in FRAME_SRCH and failed
+  never acknowledged. A correlation of the recorded dt_mimo outputs with
+  the sent symbols, on the product build of commit ``2517e34``, puts the
+  two polarizations four symbols apart from FRAME_SRCH on, after the rows
+  drifted apart through CMA and RDE (tap centroids 4.6 and 12.7 taps at
+  FRAME_SRCH), which is beyond the lag checks and the singularity test. On
+  the build of ``ee51ffc`` the run passes through the same states on the
+  same clocks, and its outputs were not correlated again. Seed 4625 spent 4,128 clocks in FRAME_SRCH and failed
   at the PLL timeout with the output power near the grid. Neither was
   traced further. ``test_requirement_channel_reset_phase_error`` fails on
   4621 and on 4624 (25.66/1024 symbol over the nine superframes).
@@ -6683,17 +6622,6 @@ The weaknesses below were found by analysis or review and are not fixed.
   against its delay when every region decision is right. dt_cpr's lock
   range of 0.88 to 1.05 was measured at 12.7 dB, and no DP-16QAM run at
   high SNR has been made at ``P = 64`` (Design Review, row 89).
-* No ``P = 16`` or ``P = 64`` run of this design sees a singular
-  reinitialization in FRAME_LOCK, so the withheld stamps of the Design
-  Specification, section 4.8.7, are checked only in the dt_eqa harness
-  (``test_eq_unit.py::test_delay_valid_after_singular_reload`` and
-  ``test_delay_valid_after_init_and_row_move``) and in the model tests. The
-  channel of
-  ``test_timestamp_after_singular_frame_lock`` at ``P = 16``, outside any
-  make target, gave no firing on seeds 5301, 5303 and 5304 (stamps within
-  1.23/64 symbol, every marker with TS_VALID), and the ``P = 64`` test has
-  not run on a product build with the valid bit.
-
 * A singular reinitialization in FRAME_LOCK after the quadrant has been
   sent that reloads the Y row one symbol off waits for T7 and fails there
   (Design Review, section 15, row 95).

@@ -214,22 +214,15 @@ SNAPSHOT_WORDS      = 64
 
 # Seeds with the outputs aligned at COARSE (4961), with one output a symbol off
 # the other (4962, 4967), with both outputs on one polarization a symbol apart
-# (4971, 4974, 4977, 4979, 4980, 4982), and two symbols apart (4964)
+# (4971, 4974, 4977, 4979, 4980, 4982), which the singularity test at a shift
+# separates in CMA, and two symbols apart (4964)
 RESET_ACQ_SEEDS = {"s%d" % seed: seed
                    for seed in (4961, 4962, 4964, 4967, 4971, 4974, 4977, 4979, 4980, 4982)}
 
-LAG_ISSUE = ("CMA leaves Y a symbol ahead of X, the coarse estimate on that training reads "
-             "+2,024 MHz, CARRIER fails at TIMEOUT6 and the retry gives the first LLR at "
-             "25,326 clocks")
-ONE_POLARIZATION_ISSUE = ("CMA puts both outputs on one polarization a symbol apart, which the "
-                          "tap-by-tap singularity test does not see, the coarse estimate is "
-                          "hundreds of MHz off and the attempt fails")
-TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag check, and "
-                    "FRAME_LOCK runs into TIMEOUT7")
-RESET_ACQ_ISSUES = {"s4962": LAG_ISSUE, "s4964": TWO_SYMBOL_ISSUE,
-                    "s4971": ONE_POLARIZATION_ISSUE, "s4974": ONE_POLARIZATION_ISSUE,
-                    "s4977": ONE_POLARIZATION_ISSUE, "s4979": ONE_POLARIZATION_ISSUE,
-                    "s4980": ONE_POLARIZATION_ISSUE, "s4982": ONE_POLARIZATION_ISSUE}
+TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag checks of one "
+                    "symbol either way, the coarse estimate reads +1,301 MHz, FRAME_LOCK runs "
+                    "into TIMEOUT7 and the retry gives the first LLR at 29,338 clocks")
+RESET_ACQ_ISSUES = {"s4964": TWO_SYMBOL_ISSUE}
 
 
 def sent_symbols(info):
@@ -457,11 +450,6 @@ SINGULAR_UNSTAMPED = 3
 # Seeds whose FRAME_LOCK sees a singular reinitialization
 SINGULAR_SEEDS = {"s5301": 5301, "s5303": 5303, "s5304": 5304}
 
-SINGULAR_ISSUE = ("a singular reinitialization in FRAME_LOCK leaves the equalizer delay of the "
-                  "replaced taps in the first three stamps of the lock (seed 5301: -139.84, "
-                  "-139.88 and -43.84/64 symbol)")
-
-
 def state_windows(states, name):
     return [(cycle, cycle + clocks) for state, cycle, clocks in states if state == name]
 
@@ -500,7 +488,6 @@ def singular_lock_run(tb_build, run_dir, seed):
     return run, report
 
 
-@pytest.mark.xfail(reason=SINGULAR_ISSUE, strict=False)
 @pytest.mark.parametrize("name", list(SINGULAR_SEEDS))
 def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
     """A lock whose FRAME_LOCK sees a singular reinitialization must deliver
@@ -686,8 +673,9 @@ RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_ST
                    "EQ_DD_CFG")
 
 RESET_FAILING   = (4621,)
-RESET_CHANNEL_ISSUE = ("carrier lock is held but no frame lock comes in FRAME_LOCK, and the "
-                       "attempt fails at its timeout, not traced")
+RESET_CHANNEL_ISSUE = ("CMA and RDE leave the two outputs four symbols apart, beyond the lag "
+                       "checks, so no frame lock comes in FRAME_LOCK and the attempt fails at "
+                       "its timeout")
 RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25/1024 symbol "
                      "on some seeds, and seed 4621 does not lock")
 

@@ -259,7 +259,7 @@ sing-float:
 tr-split:
 	$(PYTEST) -s dv/tests/test_top_timing.py::test_rms_phase_error_requirement_channel; \
 	cd dv && PYTHONPATH=.:model:tb $(PYTHON) -m dtmodel.tr_float \
-	  --split ../build/tb/runs/test_rms_phase_error_requirement_channel \
+	  --split ../build/tb/runs/test_top_timing/test_rms_phase_error_requirement_channel \
 	  --out ../build/tr_float/split.json
 
 # Detector error and wander of the true sampling phase of the 80 ppm run at
@@ -267,8 +267,8 @@ tr-split:
 tr-wander:
 	$(PYTEST) -s dv/tests/test_top_timing.py::test_rms_phase_error_loop_80ppm; \
 	locked=$$(awk '$$2 == "mark" && $$3 == "locked" {print $$1; exit}' \
-	  build/tb/runs/test_rms_phase_error_loop_80ppm/results.txt); \
-	$(PYTHON) dv/tb/tr_wander.py build/tb/runs/test_rms_phase_error_loop_80ppm 5.0 80 1500 1.5e9 $$locked
+	  build/tb/runs/test_top_timing/test_rms_phase_error_loop_80ppm/results.txt); \
+	$(PYTHON) dv/tb/tr_wander.py build/tb/runs/test_top_timing/test_rms_phase_error_loop_80ppm 5.0 80 1500 1.5e9 $$locked
 
 # Split of the P = 16 alignment stamps into their terms against the channel
 # truth, from the records of the seven seeds' own runs
@@ -278,7 +278,7 @@ TS_SPLIT_RUNS := test_dgd_pdl_aligned_p16 \
 ts-split:
 	$(PYTEST) -n 2 dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16 \
 	  dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16_seeds; \
-	$(PYTHON) dv/tb/ts_split.py 16 $(addprefix build/tb/runs/,$(TS_SPLIT_RUNS))
+	$(PYTHON) dv/tb/ts_split.py 16 $(addprefix build/tb/runs/test_top_pol_align/,$(TS_SPLIT_RUNS))
 
 # Acquisition time on the eight seeds at P = 64, from signal present to the
 # first LLR. Each seed's clocks and state dwells go to build/tb/acq_p64.tsv,

@@ -48,9 +48,14 @@ def pytest_runtest_makereport(item, call):
 
 @pytest.fixture
 def run_dir(request):
-    """Work folder of one test under build/tb/runs."""
+    """Work folder of one test under build/tb/runs/<module>.
+
+    The module's own folder keeps tests of one name in two files, which can
+    run side by side in a sweep, from writing each other's records.
+    """
     name = request.node.name.replace("[", "_").replace("]", "").replace("/", "_")
-    path = os.path.join(tbrun.BUILD_DIR, "runs", name)
+    module = os.path.splitext(os.path.basename(str(request.node.fspath)))[0]
+    path = os.path.join(tbrun.BUILD_DIR, "runs", module, name)
     os.makedirs(path, exist_ok=True)
     yield path
 

@@ -173,6 +173,6 @@ it in one of three ways, listed in the following table.
 `make test` runs `pytest dv/tests`. A single test is run with, for example,
 `python3 -m pytest dv/tests/test_top_e2e.py -k cd_fixed_p16 -s`, which
 prints the measured BER against theory. Work files and records go to
-`build/tb/runs/<test>`. Setting `DT_TB_RTL_ROOT` to a folder that holds a
+`build/tb/runs/<module>/<test>`. Setting `DT_TB_RTL_ROOT` to a folder that holds a
 copy of `rtl/` builds the testbench against that copy instead of the working
 tree.

@@ -5329,6 +5329,26 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 10.4 Results
 ------------
 
+The product build of commit ``ee51ffc``, whose RTL is that of this release,
+took 13 minutes. The tests of ``make acq`` and ``make sweep`` ran on it with
+``pytest -m sweep`` in two parts, five and six side by side, in 5 and 16
+minutes, with each module's runs in a folder of its own afterwards (the
+P = 64 and P = 16 tests of one name had shared a folder, and the first
+parts ran before that fix). Every ``make acq`` seed reached the first LLR in
+8,056 to 8,243 clocks without a retry, and cd_m6800 failed only its BER
+check again (1.11e-4 over 62,992 bits). ``test_acquisition_from_reset_with_lag``
+passed on nine of its ten seeds in 8,111 to 9,326 clocks. Seed 4962, whose
+Y output CMA leaves a symbol off, now holds FRAME_SRCH for the row move and
+takes its coarse estimate on aligned outputs (+1,529 MHz for +1,500), and
+the six seeds with both outputs on one polarization a symbol apart were
+separated by the singularity test at a shift in CMA. Seed 4964 fails
+(section 12.2). ``test_timestamp_after_singular_frame_lock`` passed on its
+three seeds. The eleven unit cases of ``test_eq_unit.py`` in the sweep
+failed in the six-job part because two workers built one harness at once,
+and all 15 sweep cases of that file passed when run again with one job.
+The release cases that fail are listed in section 12.3, and the README gives
+each figure. The paragraphs below record the earlier product builds.
+
 The product build of commit ``14fac20`` took 11 minutes. ``make acq`` ran its
 eight seeds on it, two side by side, in 3 minutes: every seed reached the
 first LLR in 8,056 to 8,202 clocks without a retry, and cd_m6800 failed

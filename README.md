@@ -79,13 +79,10 @@ run on this design (Verification Plan, section 12.3).
 The figures below were measured on this design, with every stage matching
 the bit-accurate model word for word in each passing run. The targets are
 the requirements' figures, stated for the product at `P = 64`. The `P = 64`
-rows come from `make acq` and `make sweep` on the product build of commit
-`14fac20` (the sweep ran 61 passed, 11 failed, 4 expected failures and 5
-unexpected passes in 31 minutes with three jobs). Later commits add the
-unwrap of the equalizer delay and the `eqa_reload` rule of dt_eqa and the
-miss count of dt_ctl (Design Review, section 13), and the valid bit of the
-equalizer delay with the TS_VALID bit of the marker (Design Review, section
-14). The `P = 64` runs were not repeated on them. The other rows are `P = 16` runs (the product frame
+rows come from the tests of `make acq` and `make sweep`, run with
+`pytest -m sweep` in two parts of five and six jobs on the product build of
+commit `ee51ffc`, whose RTL is that of this release (Verification Plan,
+section 10.4). The other rows are `P = 16` runs (the product frame
 of 8,192 symbols, DP-QPSK at an Es/N0 of about 10 dB per polarization, DD
 in lock, unless stated) from `make test` and `make test-full` on earlier
 commits of this design, as the Verification Plan, section 8.9, records. At
@@ -94,17 +91,17 @@ regressions, not the targets' measurement.
 
 | quantity | target | measured | make target (test) |
 |---|---|---|---|
-| DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.36 dB (BER 1.51e-3 over 141,732 symbols, scan 7,980 ps/nm) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
-| RMS interpolation phase error on the same run | 20.48/1024 symbol | 9.88/1024 over 1,297 words in DD (mean -6.36, worst 24.5) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
-| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | 0.53 dB (BER 2.59e-2 over 141,732 symbols, lock at 10,807), (failing) RMS phase error 25.21/1024, in a run with RDE_MU 6 written on the build of commit `7abdb76`; not run on the new reset value | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
-| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | on the build of commit `97a1ddc`, 4622 and 4623 first LLR at 10,329 and 10,788 clocks, 0.44 and 0.42 dB, RMS phase error 7.8 and 5.6/1024, lock held for 20 superframes; (failing) 4621 reaches no frame lock. With RDE_MU 6 written on the build of `7abdb76`, outside any make target, 4624 locked with 0.44 dB but 25.7/1024 and (failing) 4625 did not lock | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
-| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 2.31, 1.47, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
+| DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.36 dB (BER 1.51e-3 over 141,732 symbols, scan 7,980 ps/nm, lock at 9,163) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
+| RMS interpolation phase error on the same run | 20.48/1024 symbol | 9.73/1024 over 1,297 words in DD (mean -6.24, worst 24.1) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
+| DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | 0.53 dB (BER 2.59e-2 over 141,732 symbols, lock at 10,807), (failing) RMS phase error 25.21/1024 | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
+| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | 4622 and 4623 first LLR at 10,457 and 10,788 clocks, 0.44 and 0.42 dB, RMS phase error 8.45 and 5.57/1024, lock held for 20 superframes; (failing) 4621 reaches no frame lock, with its outputs four symbols apart | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
+| Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 3.28, 1.12, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
 | Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.44 and 1.59 at +10,000, 1.47 at -10,000 with +2.5 GHz; (failing) 3.55/64 at -10,000 with -2.5 GHz; latency 69 clocks | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
 | Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 2.30/64 over 32 stamps of eleven locks; latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
-| Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four (FOE_FREQ within 0.46 MHz); DP-16QAM locks at ±2.5 GHz; (failing) DP-16QAM does not lock at ±2.45 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
+| Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four (FOE_FREQ within 0.46 MHz); DP-16QAM locks at ±2.5 GHz (within 0.38 MHz); (failing) DP-16QAM does not lock at ±2.45 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
 | Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,360 ps/nm, CONJ 1, BER 6.35e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
 | Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,060 clocks at -7,620 ps/nm for -7,600, no bit error, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
-| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | worst 1.63/64 over four stamps behind 3 dB PDL; (failing) four reinitializations and no lock in the singularity case | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
+| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | worst 1.56/64 over four stamps behind 3 dB PDL; (failing) three reinitializations and no lock in the singularity case | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
 | Clock offset at ±100 ppm with the loop at its rail, then back inside it, at `P = 64` | lock held, stamps ±2/64 symbol, recovery | stamps at the rail within 0.44/64 over eight superframes each way (`test_timestamp_at_rail`); lock held and the phase at the rail's 230.7/1024, (failing) but after the step to ±60 ppm the word is 10,482 and 11,033 from the offset against 4,295 and the RMS error 51.5 and 60.0/1024 | `make sweep` (`test_top_release.py::test_timestamp_at_rail`, `test_loop_at_rail`) |
 | DP-QPSK penalty at BER 1e-3, CD 1,500 ps/nm set, +0.8 GHz | 0.5 dB | 0.31 dB (BER 1.13e-3 over 94,488 bits) | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | DP-QPSK penalty, CD 700 ps/nm set by register | 0.5 dB | 0.12 dB (BER 9.10e-4) | `make test` (`test_top_channel.py::test_cd_set_by_register[p700]`) |
@@ -120,7 +117,9 @@ regressions, not the targets' measurement.
 | Training timestamp error with 300 ps/nm of residual CD (bank set off the channel), +1.5 GHz and -2.0 GHz | ±2/64 symbol | (failing) means -0.09 and -1.18/64, worst 2.45 and 8.00/64 | `make test-full` (`test_top_timing.py::test_timestamp_residual_cd`) |
 | Training timestamp error, CD 1,500 ps/nm set | ±2/64 symbol | -1.00, 0.00 and +2.00/64 | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | ADC word to marker latency, three start lanes | one constant | 73 clocks | `make test` (`test_top_review.py::test_marker_latency_across_start_lanes`) |
-| Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 8,056 to 8,202 clocks, no retry on any seed; (failing) cd_m6800 has a BER of 1.11e-4 over the first 62,992 bits against the test's 1e-4 | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
+| Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 8,056 to 8,243 clocks, no retry on any seed; (failing) cd_m6800 has a BER of 1.11e-4 over the first 62,992 bits against the test's 1e-4 | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
+| Acquisition from reset on the requirements' channel at `P = 64`, every register at reset but CTRL (RUN, TR_LOOP), ten seeds | 24,000 clocks, no retry | nine seeds 8,111 to 9,326 clocks with no retry, among them 4962 and 4967 whose Y output CMA leaves a symbol off (coarse estimates +1,529 and +1,496 MHz for +1,500); (failing) 4964, with the outputs two symbols apart, 29,338 clocks after one retry | `make sweep` (`test_top_release.py::test_acquisition_from_reset_with_lag`) |
+| Training timestamp after a singular reinitialization in FRAME_LOCK at `P = 64`, three seeds | ±2/64 symbol from the first stamp | worst 0.25/64 over 18 stamps, every marker with TS_VALID, LOCKED after the delay engine has measured the reloaded row | `make sweep` (`test_top_release.py::test_timestamp_after_singular_frame_lock`) |
 | Acquisition from signal to first LLR at `P = 16`, seed cd_m6800 | 24,000 clocks (at `P = 64`) | 10,785 clocks, no retry | `make test` (`test_top_acq.py::test_acquisition_sequence_p16[cd_m6800]`) |
 | Protection switch to a new CD after loss of signal | relock, one latency per CD | scan -1,760 for -1,900 ps/nm, no bit error, 73 clocks before and 73 after | `make test-full` (`test_top_acq.py::test_protection_switch_to_new_cd`) |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 24 clocks at `P = 8` | `make test` (`test_eq_unit.py::test_loop_latency`, `test_dd_loop_latency`) |
@@ -192,21 +191,20 @@ detail, the figures and the reasons.
 - Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16` (and up to 13.16/64 at `P = 64` in runs outside any make target), with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
-- Timing: `test_timestamp_after_singular_frame_lock` (`P = 64`, a singular reinitialization in FRAME_LOCK) is kept as an expected failure, because it has not run on a product build with the valid bit of the equalizer delay, and no `P = 16` run sees such a firing (section 12.4).
 - Timing: after EQ_CFG.INIT in LOCKED at `P = 16` the stamp is withheld for exactly one training and resumes at the next, but a later stamp reads +3.59/64 symbol in `test_timestamp_after_init_in_lock`, and the write lost the carrier lock at Es/N0 of 20 dB and above. No `P = 16` run makes a row move (sections 12.2 and 12.4).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration the RDE step of 6 holds the output amplitude, but seed 4621 reaches no frame lock, and seed 4625, run with RDE_MU 6 written on the build of the previous reset, fails in PLL after a 4,128-clock frame search (section 12.2).
+- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration the RDE step of 6 holds the output amplitude, but on seed 4621 CMA and RDE leave the two outputs four symbols apart, beyond the lag checks, and no frame lock comes (section 12.2).
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` 2 of 300 aligned pairs are judged lagged and ask for a row move at 10 dB, DP-QPSK (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). A lag that a singular reinitialization brings in COARSE to DD still reaches the pilot loop and dt_cpr for up to three trainings, although dt_foe discards the coarse estimates of those trainings.
-- Equalizer: the singularity test at one symbol either way (Design Specification, section 4.7.8) has run only in the `P = 8` harness, the model and one `P = 16` run, not at `P = 64` on the requirements' channel, where CMA left both outputs on one polarization a symbol apart on 6 of 26 seeds. Pairs two symbols apart are not detected, and the reload left 2 of 36 modelled pairs one symbol off (`make sing-float`).
-- Acquisition: `test_acquisition_from_reset_with_lag` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails on eight of its ten seeds on the build of commit `7abdb76`: one seed has the outputs a symbol apart (first LLR at 25,326 clocks), six have both outputs on one polarization a symbol apart and one has them two symbols apart (23,743 to 39,522 clocks, with retries). The shifted singularity test has not run on these seeds, and no check removes a lag before the coarse estimate (Verification Plan, section 12.2).
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` 2 of 300 aligned pairs are judged lagged and ask for a row move at 10 dB, DP-QPSK (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). The lag checks look one symbol either way, so outputs two or more symbols apart are neither moved nor kept from the estimates, and an output that matches its training at no lag opens FRAME_SRCH (Design Review, row 108). A lag that a singular reinitialization brings after FRAME_SRCH still reaches the pilot loop and dt_cpr until the row moves, three trainings at the product frame and up to 65 at the 256-symbol test frame, although dt_foe discards the coarse estimates of those trainings.
+- Equalizer: pairs two symbols apart are not detected by the singularity test at one symbol either way, and its reload left 2 of 36 modelled pairs one symbol off (`make sing-float`). At `P = 64` it separated the six acquisition seeds with both outputs on one polarization a symbol apart (`test_acquisition_from_reset_with_lag`).
+- Acquisition: `test_acquisition_from_reset_with_lag[s4964]` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails. CMA leaves the outputs two symbols apart, beyond the lag checks, the coarse estimate reads +1,301 MHz for +1,500 MHz and the first LLR comes at 29,338 clocks after one retry (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
-- Product runs: on commit `14fac20` one `make acq` seed (cd_m6800) misses its BER check, and 10 release cases of `make sweep` fail: DP-16QAM on the requirements' channel and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (2.31 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64) and over ten re-acquisitions (2.30/64), the PDL singularity and the rail recovery at both signs (section 12.3).
+- Product runs: on commit `ee51ffc` one `make acq` seed (cd_m6800) misses its BER check, and 11 release cases of `make sweep` fail: DP-16QAM on the requirements' channel (RMS phase error 25.21/1024) and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (3.28 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64) and in `test_qpsk_cd_fixed_p64_short` (3.00/64, passed at 2.00/64 on `2517e34`, kept as an expected failure), the PDL singularity and the rail recovery at both signs (section 12.3).
 - CD estimator: the review of the tone-matrix metric (Design Review, section 12) found five faults that are not fixed: the reset FLAT_RATIO rejects valid signals behind strong PDL at `P = 64`, the flat test is not scaled with BLOCKS, the ratio for the reduced sizes is not given, and the bias table is undefined at `P = 8`.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).

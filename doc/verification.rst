@@ -6536,12 +6536,22 @@ failures, each with its figure.
 
 The targets and sign-off checks below are not met.
 
-* On the product build of ``14fac20`` one ``make acq`` seed misses its
-  BER check and 10 release cases of ``make sweep`` fail (section 10.4).
-  DP-16QAM loses carrier lock in FRAME_LOCK on the requirements' channel
-  (section 12.2) and does not lock at ±2.45 GHz, four sets of stamps reach
-  2.30 to 3.55/64 symbol, the PDL singularity case does not lock, and the
-  rail cases miss their word and RMS error after the return to ±60 ppm.
+* On the product build of ``ee51ffc`` one ``make acq`` seed misses its
+  BER check and 12 release cases of ``make sweep`` fail (section 10.4).
+  DP-16QAM misses the RMS phase error on the requirements' channel (25.21/1024
+  symbol) and does not lock at ±2.45 GHz, five sets of stamps reach 2.62 to
+  3.55/64 symbol (across CD at 0 and -10,000 ps/nm, at -10,000 ps/nm with
+  -2.5 GHz, over ten re-acquisitions and in
+  ``test_top_e2e.py::test_qpsk_cd_fixed_p64_short``), the PDL singularity
+  case does not lock, and the rail cases miss their word and RMS error after
+  the return to ±60 ppm. The re-acquisition test read 2.30/64 on the build
+  of ``2517e34``. Its first six locks give the same stamps on both builds,
+  and from the seventh the locks differ, because the search lag check moves
+  rows at other times, and the worst stamp (3.25/64) is the first of that
+  lock. ``test_qpsk_cd_fixed_p64_short`` passed at 2.00/64 on ``2517e34``
+  and reads 3.00/64 now, for the same reason on its seed 103. Both lie in
+  the spread of the product's stamps across CD and have not been split into
+  their terms.
 
 * ``make coverage`` has not passed on this design. Its last complete run,
   on commit ``b690f19``, had dt_tr at 87.6% of branches and 14 failed

@@ -97,7 +97,7 @@ regressions, not the targets' measurement.
 | DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | 4622 and 4623 first LLR at 10,457 and 10,788 clocks, 0.44 and 0.42 dB, RMS phase error 8.45 and 5.57/1024, lock held for 20 superframes; (failing) 4621 reaches no frame lock, with its outputs four symbols apart | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
 | Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 3.28, 1.12, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
 | Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.44 and 1.59 at +10,000, 1.47 at -10,000 with +2.5 GHz; (failing) 3.55/64 at -10,000 with -2.5 GHz; latency 69 clocks | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
-| Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 2.30/64 over 32 stamps of eleven locks; latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
+| Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 3.25/64 over 32 stamps of eleven locks (2.30/64 on the build of `2517e34`, the first six locks alike on both); latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
 | Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four (FOE_FREQ within 0.46 MHz); DP-16QAM locks at ±2.5 GHz (within 0.38 MHz); (failing) DP-16QAM does not lock at ±2.45 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
 | Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,360 ps/nm, CONJ 1, BER 6.35e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
 | Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,060 clocks at -7,620 ps/nm for -7,600, no bit error, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
@@ -204,7 +204,7 @@ detail, the figures and the reasons.
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).
-- Product runs: on commit `ee51ffc` one `make acq` seed (cd_m6800) misses its BER check, and 11 release cases of `make sweep` fail: DP-16QAM on the requirements' channel (RMS phase error 25.21/1024) and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (3.28 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64) and in `test_qpsk_cd_fixed_p64_short` (3.00/64, passed at 2.00/64 on `2517e34`, kept as an expected failure), the PDL singularity and the rail recovery at both signs (section 12.3).
+- Product runs: on commit `ee51ffc` one `make acq` seed (cd_m6800) misses its BER check, and 12 release cases of `make sweep` fail: DP-16QAM on the requirements' channel (RMS phase error 25.21/1024) and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (3.28 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64), over ten re-acquisitions (3.25/64) and in `test_qpsk_cd_fixed_p64_short` (3.00/64, passed at 2.00/64 on `2517e34`, kept as an expected failure), the PDL singularity and the rail recovery at both signs (section 12.3).
 - CD estimator: the review of the tone-matrix metric (Design Review, section 12) found five faults that are not fixed: the reset FLAT_RATIO rejects valid signals behind strong PDL at `P = 64`, the flat test is not scaled with BLOCKS, the ratio for the reduced sizes is not given, and the bias table is undefined at `P = 8`.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
 - Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).

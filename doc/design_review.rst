@@ -1549,7 +1549,7 @@ not reviewed again.
        polarization are left to the singularity test at a shift (section
        4.7.8).
      - ``test_top_release.py::test_acquisition_from_reset_with_lag``
-       (sweep)
+       (sweep), ``test_model_lag.py::test_outputs_on_one_polarization_are_never_lagged``
    * - 109
      - The check that clears ``found`` forced ``fsync_lagged`` to 0, so
        the estimate of a lagged training on the third miss in a row was
@@ -1557,7 +1557,7 @@ not reviewed again.
      - medium
      - Section 4.8.5 loads ``fsync_lagged`` at that check too and clears
        it only by reset and ``ctl_fsync_en`` low.
-     - ``test_model_lag.py`` (lag check on the clearing check)
+     - ``test_model_lag.py::test_check_that_clears_found_loads_lagged_and_moves_nothing``
    * - 110
      - At the 256-symbol test frame the reload hold of 16,384 symbols
        spans 64 superframes, so about 65 lagged trainings are discarded,
@@ -1573,7 +1573,7 @@ not reviewed again.
      - ``fsync_lagged`` is loaded at every search check whatever
        ``ctl_quad_en`` holds. Only the row moves of the search check stop
        when it rises.
-     - ``test_model_lag.py`` (lag check in lock)
+     - ``test_model_lag.py::test_lagged_is_loaded_while_the_quadrant_enable_is_high``
    * - 112
      - The timing table of section 4.8.8 gave the clock of
        ``fsync_lagged`` but not of ``fsync_found``, and the order of the

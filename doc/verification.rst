@@ -6537,7 +6537,7 @@ failures, each with its figure.
 The targets and sign-off checks below are not met.
 
 * On the product build of ``ee51ffc`` one ``make acq`` seed misses its
-  BER check and 12 release cases of ``make sweep`` fail (section 10.4).
+  BER check and 11 release cases of ``make sweep`` fail (section 10.4).
   DP-16QAM misses the RMS phase error on the requirements' channel (25.21/1024
   symbol) and does not lock at ±2.45 GHz, five sets of stamps reach 2.62 to
   3.55/64 symbol (across CD at 0 and -10,000 ps/nm, at -10,000 ps/nm with

@@ -5332,9 +5332,9 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 The product build of commit ``ee51ffc``, whose RTL is that of this release,
 took 13 minutes. The tests of ``make acq`` and ``make sweep`` ran on it with
 ``pytest -m sweep`` in two parts, five and six side by side, in 5 and 16
-minutes, with each module's runs in a folder of its own afterwards (the
-P = 64 and P = 16 tests of one name had shared a folder, and the first
-parts ran before that fix). Every ``make acq`` seed reached the first LLR in
+minutes. ``test_timestamp_ten_reacquisitions`` was run again alone,
+because in the six-job part it shared its run folder with the ``P = 16``
+test of the same name, which a folder per test module now prevents. Every ``make acq`` seed reached the first LLR in
 8,056 to 8,243 clocks without a retry, and cd_m6800 failed only its BER
 check again (1.11e-4 over 62,992 bits). ``test_acquisition_from_reset_with_lag``
 passed on nine of its ten seeds in 8,111 to 9,326 clocks. Seed 4962, whose

@@ -127,7 +127,7 @@ regressions, not the targets' measurement.
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
 | Line and branch coverage, every unit | 90% | (failing) no figure on the whole list: the run on commit `aaeec3d` was stopped for memory after 1 hour 7 minutes, before any `P = 16` test and with the `P = 64` coverage build of `test_cpr_unit` unfinished; on the tests that ran, dt_tr (whose RTL has not changed since) had 100% of lines and 96.7% of branches | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
-| CI run time on a clean clone with an empty HOME, pinned to two cores | 100 minutes on two cores, 30 on eight | on eight cores 14.7 minutes (53.8 minutes of CPU time) with `make test` at 404 passed, 25 expected failures and 7 unexpected passes and 17 proofs passed, on commit `c5c7894`; on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
+| CI run time on a clean clone with an empty HOME | 100 minutes on two cores, 30 on eight | on eight cores 14.7 minutes (53.8 minutes of CPU time) with `make test` at 404 passed, 25 expected failures and 7 unexpected passes and 17 proofs passed, on commit `c5c7894`; on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
 
 ## Synthesis
 

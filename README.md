@@ -212,4 +212,4 @@ detail, the figures and the reasons.
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
-- CI: `.ci/run` was timed on two cores only, and `make regress` with its mutant rows has not run on this design (section 12.3).
+- CI: `.ci/run` on this release was timed on eight cores only (14.7 minutes), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).

@@ -386,6 +386,9 @@ register.
 - RETRY_COUNT, STATUS.FAIL_STATE and STATUS.CAUSE clear when CTRL.RUN rises.
   The sequencer is then in IDLE, where none of them can change, so the clear
   meets no update.
+- A loss of signal and a state timeout in the same clock return the
+  sequencer to FLUSH with no failure (Design Specification, dt_ctl section
+  4.12.3).
 - A write that sets EQ_CFG.INIT and the equalizer reload that FLUSH makes
   may fall in the same clock or in either order. Each reloads the initial
   taps, and the order is free.

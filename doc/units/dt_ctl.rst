@@ -272,6 +272,10 @@ of priority.
    after the write, in which CTRL first holds the new value.
 3. The state's own transition.
 
+In the states from CD_SCAN to FRAME_LOCK, ``fe_los`` high returns to FLUSH
+before the state's own transition or its timeout, so a loss of signal in
+the clock in which a timer reaches its timeout ends no attempt in FAIL.
+
 ``ctl_llr_en`` is high only in LOCKED and only in a clock without a loss of
 lock, a mode change or either override, so it falls in the same clock as
 the cause.

@@ -989,9 +989,9 @@ table.
        A training with the bit low is not a timestamp and does not become
        the previous timestamp (Design Specification, section 4.8.7). In
        the acquisition the engine runs on the trainings before lock, so no
-       timestamp is lost. A singular firing leaves the bit and the filter
-       alone, because the residual CD is unchanged and the reload hold
-       keeps the new Y row out of the engine.
+       timestamp is lost. A singular firing restarts the filter and clears
+       the bit, because the taps that it replaced are singular and their
+       ``b`` is noise (Design Specification, dt_eqa section 4.7.11).
      - ``test_eq_unit.py`` and the dt_fsync timestamp checks once the RTL
        and the model have the bit; no test yet
    * - 73
@@ -1002,10 +1002,13 @@ table.
      - low
      - ``ctl_cd_applied`` changes only in CD_LOAD, after the
        ``ctl_eq_init`` of FLUSH, so the filter restarts with every new
-       applied CD. The collapse is not handled. One such ``b`` moves the
-       filtered value by 1/32 of its error, at most 1,024/65,536 turn,
-       which is 3.1/64 symbol at 2.5 GHz, and decays over 32 trainings.
-     - text; the collapse is listed in the Verification Plan, section 12.4
+       applied CD. The firing restarts the filter, so the ``b`` of the
+       collapsed taps does not outlast it. Before the firing one such
+       ``b`` moves the filtered value by 1/32 of its error, at most
+       1,024/65,536 turn, which is 3.1/64 symbol at 2.5 GHz.
+     - ``test_eq_unit.py::test_curvature_filter_across_singular_reload``;
+       the collapse before the firing is listed in the Verification Plan,
+       section 12.4
 
 12 Review of the tone-matrix CD metric
 =======================================

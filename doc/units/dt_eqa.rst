@@ -68,7 +68,7 @@ eqa_shift_dir    out   1                 request direction, section 4.7.9
 eqa_centroid     out   DT_CENT_W         tap-energy centroid, 1/1024 symbol
 eqa_delay        out   DT_CENT_W         equalizer delay, 1/1024 symbol, section 4.7.11
 eqa_curv         out   16                filtered curvature of det W, 1/65536 turn, section 4.7.11
-eqa_curv_valid   out   1                 ``eqa_curv`` holds a result since reset or ``ctl_eq_init``
+eqa_curv_valid   out   1                 ``eqa_curv`` holds a result on the taps in use
 eqa_delay_valid  out   1                 ``eqa_delay`` is a result on the taps in use, section 4.7.11
 eqa_reload       out   1                 taps reloaded, engine not started since, section 4.7.11
 eqa_singular     out   1                 pulse, Y filters reinitialized
@@ -1189,12 +1189,14 @@ the noise of ``b`` does not depend on the residual CD. The residual CD is
 static in lock, so the unit filters ``b`` over the trainings and publishes
 the filtered value. The filter state ``C_acc`` is a 21-bit two's complement
 value in 1/(32*65536) turn, and ``n`` counts the results taken since the
-filter was cleared, saturating at 31. With the result of the engine ready at
-clock ``k``, at the end of the clocks given:
+filter was cleared, saturating at 31. A restart is reset, ``ctl_eq_init``
+or a singular firing. A result is taken only if ``eqa_reload`` is low in its
+ready clock. With such a result ready at clock ``k``, at the end of the
+clocks given:
 
 .. code-block:: none
 
-   reset or ctl_eq_init:  C_acc <- 0,  n <- 0,  eqa_curv <- 0,  eqa_curv_valid <- 0
+   restart:               C_acc <- 0,  n <- 0,  eqa_curv <- 0,  eqa_curv_valid <- 0
    delay ready at k:      C_dif <- 32*b - C_acc                        s21, mod 2^21
                           C_sh  <- min(floor(log2(n + 1)), 5)
    k + 1:                 C_acc <- C_acc + (C_dif >>> C_sh)             s21, mod 2^21
@@ -1210,23 +1212,39 @@ first-order average with a gain of 1/32, whose time constant is 32
 trainings (10.2 us at 25.6 GBd), and the standard deviation of
 ``eqa_curv`` is 0.126 of that of one training's ``b``. All three steps work
 modulo their widths, so a ``b`` that wraps at ±32,768 is followed through
-the wrap. A ``ctl_eq_init`` or a reset in clock ``k``, ``k + 1`` or ``k +
-2`` takes precedence and cancels the steps still pending. ``eqa_curv``
+the wrap. A restart in clock ``k``, ``k + 1`` or ``k + 2`` takes precedence
+and cancels the steps still pending. ``eqa_curv``
 changes 3 clocks after the delay's done pulse, and dt_fsync reads it only
 at a training word, where it holds the results up to that of the training
 one superframe earlier. The result is ready 38 clocks after that training
 reached dt_fsync and ``eqa_curv`` 41 clocks after it, so trainings must be
 at least 41 clocks apart (128 at ``P = 64``).
 
-A recentering move or a row move does not change ``b`` (a phase linear in
-``f``) and does not step the filter. A singular firing neither clears the filter nor ``eqa_curv_valid``.
-The residual CD does not change at a firing, and the reload hold keeps the
-reloaded Y row out of the engine, so ``eqa_curv`` holds the estimate from
-before the firing. The CD bank changes ``ctl_cd_applied`` only in CD_LOAD,
-which follows the ``ctl_eq_init`` of FLUSH (section 4.12.3), so a new applied
-CD always restarts the filter. ``eqa_curv_valid`` stays high until reset or
-``ctl_eq_init``, and dt_fsync takes no timestamp while it is low (section
-4.8.7).
+A singular firing restarts the filter because the taps that it replaces
+have both rows on one polarization, or nearly so. Their ``det W`` is close
+to zero and their ``b`` is noise over the whole turn, which a filter with a
+gain of 1/8 to 1/32 would carry into the timestamp for tens of superframes.
+``eqa_reload`` clears only at a start on a training filtered with the taps
+in use (more than 4 clocks after a ``ctl_eq_init``, and after the reload
+hold of a firing), and a restart sets it again. A run that was in flight at a
+restart, or that started on a training filtered with the replaced taps, is
+therefore not taken. After a firing ``eqa_curv_valid`` is low from the next
+clock to 39 clocks after the first start after the reload hold. That
+training is withheld from the timestamp by ``eqa_delay_valid`` in any case.
+The restart also withholds a training that reaches dt_fsync's timestamp
+stage in the 3 clocks after the firing, because it was filtered with the
+replaced taps (section 4.8.7).
+
+A recentering move or a row move does not restart the filter and does not
+step it. Either delays whole rows by whole samples, which multiplies ``det
+W(f)`` by a phase linear in ``f``. The twiddles of ``+f`` and ``-f`` are
+conjugate and ``W(0)`` sums the taps, so the phase cancels in ``z+ + z- -
+2 z0``. Only the one or two taps that leave the span at the far end change
+``b``, and they lie away from the centre of the row's energy (section
+4.7.9). The CD bank changes ``ctl_cd_applied`` only in CD_LOAD, which
+follows the ``ctl_eq_init`` of FLUSH (section 4.12.3), so a new applied CD
+always restarts the filter. dt_fsync takes no timestamp while
+``eqa_curv_valid`` is low (section 4.8.7).
 
 The engine was checked against the channel in ``make test``
 (``test_ctl_dgd_unit.py::test_engine_against_channel``) on taps converged by

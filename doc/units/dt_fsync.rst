@@ -730,8 +730,9 @@ stays at ``t0 + 17``.
 ``t0`` or ``eqa_delay_valid`` low at ``t0 + 14`` is not a timestamp. It
 leaves ``fsync_ts`` and ``fsync_ts_valid`` alone and does not become
 ``t1``, so the next timestamp uses its own ``d``. Without the first bit a
-timestamp could carry ``q = 0`` or the curvature of a CD applied before an
-initialization. Without the second it could carry the delay of taps that a
+timestamp could carry ``q = 0``, the curvature of a CD applied before an
+initialization or the curvature of taps that a singular firing replaced.
+Without the second it could carry the delay of taps that a
 singular firing, a row move or a ``ctl_eq_init`` has replaced, which can be
 a whole symbol off the taps in use.
 
@@ -754,14 +755,14 @@ after the first tagged training has passed dt_cpr, so after an
 initialization the engine has measured the taps at least once before the
 first training in lock. Without a replacement in frame lock both bits are
 then high there, and no timestamp of an acquisition is withheld. A singular
-firing withholds the trainings from ``c + 4``, for a firing at ``c``, up to
+firing withholds the trainings from ``c + 1``, for a firing at ``c``, up to
 the first training after the reload hold, at which the engine starts again
 (section 4.7.11). The sequencer stays in FRAME_LOCK until the first
 timestamp (section 4.12.3), and in LOCKED with LOL_CFG.SING_EN at 0 the
 superframes of the withheld trainings are sent with the TS_VALID bit of
 their marker low (section 4.11.6). The filter of ``eqa_curv`` starts from
 one training's ``b``, so the noise of ``q`` falls over the first 32
-trainings after an initialization.
+trainings after an initialization or a singular firing.
 
 The term is worked in the following table for four channels, on 15-tap
 least-squares fits to the inverse channel over the signal band without

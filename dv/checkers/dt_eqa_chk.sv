@@ -47,6 +47,7 @@ module dt_eqa_chk #(
     input logic                    eqa_shift_dir,
     input logic                    tr_shift_ack,
     input logic                    det_done,
+    input logic                    eqa_reload,
     input logic                    eqa_curv_valid,
     input logic                    eqa_delay_valid
 );
@@ -311,13 +312,19 @@ module dt_eqa_chk #(
   // ==========================================================================
   // Curvature valid bit
   // ==========================================================================
+  // The bit rises only with a result on the taps in use, and an init or a
+  // firing clears it in the next clock
   a_curv_valid_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(eqa_curv_valid) |-> $past(det_done, 3));
+      $rose(eqa_curv_valid) |-> $past(det_done && !eqa_reload, 3));
 
   a_curv_valid_fall :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(eqa_curv_valid) |-> $past(ctl_eq_init));
+      $fell(eqa_curv_valid) |-> $past(ctl_eq_init || sing_fire));
+
+  a_curv_valid_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_eq_init || sing_fire |=> !eqa_curv_valid);
 
   // ==========================================================================
   // Delay valid bit
@@ -383,6 +390,7 @@ bind dt_eqa dt_eqa_chk #(
     .eqa_shift_dir(eqa_shift_dir),
     .tr_shift_ack (tr_shift_ack),
     .det_done     (det_done),
+    .eqa_reload   (eqa_reload),
     .eqa_curv_valid(eqa_curv_valid),
     .eqa_delay_valid(eqa_delay_valid)
 );

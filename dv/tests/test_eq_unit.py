@@ -1408,11 +1408,12 @@ CURV_LAT = 37 + 3
 RELOAD_HOLD = 16384 // P
 
 
-def reload_scenario(harness):
+def reload_scenario(harness, flight=None):
     """Nearly parallel rows loaded at reset release and held in mode 0
     while a training starts the delay engine, then CMA fires the detector.
     Trainings are placed before the firing, inside the reload hold and
-    after it. Returns the records, the firing clock, the training clocks
+    after it, and with flight given one more that many rows before the
+    firing. Returns the records, the firing clock, the training clocks
     and the row count."""
     rng = np.random.default_rng(73)
     hold_until = 120
@@ -1437,8 +1438,12 @@ def reload_scenario(harness):
     inside = [fire + 2, fire + 700, fire + 1400, fire + RELOAD_HOLD - 16]
     after = fire + RELOAD_HOLD + 60
     assert after + DELAY_LAT + 20 < count
-    records = run(harness, "reload_hold", rows, load=(0, loaded),
-                  trains=[before] + inside + [after])
+    trains = [before] + inside + [after]
+    name = "reload_hold"
+    if flight is not None:
+        trains = sorted(trains + [fire - flight])
+        name = "reload_hold_flight"
+    records = run(harness, name, rows, load=(0, loaded), trains=trains)
     singular = [k - 1 for k, r in enumerate(records) if int(r[7])]
     assert singular[:1] == [fire], "the trainings moved the firing"
     assert fire > before + DELAY_LAT, "the detector fired before the first delay"
@@ -1480,41 +1485,86 @@ def test_delay_held_after_singular_reload(harness):
         bad[:6], delay[bad[:6]], expected[bad[:6]])
 
 
+def curvature_records(records):
+    curv = np.array([signed(int(r[12], 16), 16) for r in records])
+    valid = np.array([int(r[13]) for r in records])
+    return curv, valid
+
+
+def check_curvature(curv, valid, expected, expected_valid, arrivals):
+    """One clock on either side of each stated arrival is left out, as for
+    the delay above."""
+    checked = np.ones(len(curv), dtype=bool)
+    for clock in arrivals:
+        checked[clock - 1:clock + 2] = False
+    bad = np.flatnonzero(((curv != expected) | (valid != expected_valid)) & checked)
+    assert bad.size == 0, "eqa_curv, valid differ at clocks %s: %s, %s for %s, %s" % (
+        bad[:6], curv[bad[:6]], valid[bad[:6]], expected[bad[:6]], expected_valid[bad[:6]])
+
+
 def test_curvature_filter_across_singular_reload(harness):
     """eqa_curv and eqa_curv_valid over the reload scenario. The first
-    result loads the filter, a singular firing neither clears it nor its
-    valid bit, the trainings inside the reload hold add nothing, and the
-    first result after the hold enters with a gain of 1/2. Expected values
-    come from the model's engine curvature and filter."""
+    result loads the filter, a singular firing clears the filter and its
+    valid bit in the next clock, the trainings inside the reload hold add
+    nothing, and the first result after the hold loads the filter again.
+    Expected values come from the model's engine curvature and filter."""
     from dtmodel import eqdet
 
     records, fire, before, inside, after, count = reload_scenario(harness)
     taps = tap_rows(records)
-    curv = np.array([signed(int(r[12], 16), 16) for r in records])
-    valid = np.array([int(r[13]) for r in records])
+    curv, valid = curvature_records(records)
 
     bend_before = eqdet.curvature(taps[before])
     bend_after = eqdet.curvature(taps[after])
     state = eqdet.CurvatureFilter()
     first = state.take(bend_before)
+    kept = state.take(bend_after)
+    state.clear()
     second = state.take(bend_after)
-    print("b %d before the firing at clock %d and %d after the hold, eqa_curv %d then %d"
-          % (bend_before, fire, bend_after, first, second))
-    assert first != second, "the two results do not tell the filter steps apart"
+    print("b %d before the firing at clock %d and %d after the hold, eqa_curv %d then %d "
+          "(%d with the replaced taps' result kept)" % (bend_before, fire, bend_after, first,
+                                                         second, kept))
+    assert first != second and kept != second, "the results do not tell the filter steps apart"
 
-    # One clock on either side of each stated arrival is left out, as for
-    # the delay above
     expected = np.zeros(count, dtype=int)
     expected_valid = np.zeros(count, dtype=int)
-    expected[before + CURV_LAT:] = first
-    expected_valid[before + CURV_LAT:] = 1
+    expected[before + CURV_LAT:fire + 1] = first
+    expected_valid[before + CURV_LAT:fire + 1] = 1
     expected[after + CURV_LAT:] = second
-    checked = np.ones(count, dtype=bool)
-    for clock in (before + CURV_LAT, after + CURV_LAT):
-        checked[clock - 1:clock + 2] = False
-    bad = np.flatnonzero(((curv != expected) | (valid != expected_valid)) & checked)
-    assert bad.size == 0, "eqa_curv, valid differ at clocks %s: %s, %s for %s, %s" % (
-        bad[:6], curv[bad[:6]], valid[bad[:6]], expected[bad[:6]], expected_valid[bad[:6]])
+    expected_valid[after + CURV_LAT:] = 1
+    check_curvature(curv, valid, expected, expected_valid,
+                    (before + CURV_LAT, fire + 1, after + CURV_LAT))
+
+
+def test_curvature_drops_run_across_singular_firing(harness):
+    """A run that starts 10 rows before a singular firing and is ready
+    after it measured the replaced taps, so it must not enter the filter
+    that the firing restarted. eqa_curv_valid stays low from the firing to
+    the first result after the reload hold, which loads the filter alone.
+    Expected values come from the model's engine curvature and filter."""
+    from dtmodel import eqdet
+
+    flight = 10
+    records, fire, before, inside, after, count = reload_scenario(harness, flight)
+    taps = tap_rows(records)
+    curv, valid = curvature_records(records)
+    assert fire - flight + CURV_LAT > fire + 2, "the run is not in flight at the firing"
+
+    state = eqdet.CurvatureFilter()
+    first = state.take(eqdet.curvature(taps[before]))
+    state.clear()
+    second = state.take(eqdet.curvature(taps[after]))
+    print("eqa_curv %d before the firing at clock %d, run from row %d dropped, %d after "
+          "the hold" % (first, fire, fire - flight, second))
+
+    expected = np.zeros(count, dtype=int)
+    expected_valid = np.zeros(count, dtype=int)
+    expected[before + CURV_LAT:fire + 1] = first
+    expected_valid[before + CURV_LAT:fire + 1] = 1
+    expected[after + CURV_LAT:] = second
+    expected_valid[after + CURV_LAT:] = 1
+    check_curvature(curv, valid, expected, expected_valid,
+                    (before + CURV_LAT, fire + 1, after + CURV_LAT))
 
 
 def test_delay_arrival_after_training(harness):

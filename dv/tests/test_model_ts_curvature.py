@@ -186,3 +186,50 @@ def test_model_engine_matches(name):
     residual, carrier_hz, dgd_ps, pdl_db = CASES[name]
     taps = fitted_taps(residual, carrier_hz / SYMBOL_RATE, dgd_ps, pdl_db)
     assert eqdet.delay_and_curvature(taps) == engine(taps)
+
+
+# ---- Filter restart at a singular firing ------------------------------------------
+# b of a P = 64 lock at -874 MHz of carrier offset, on the taps before a
+# singular firing in FRAME_LOCK, which carry one polarization on both
+# outputs, and on the reloaded rows after it
+COLLAPSED_B = (-24922, 3224, 18876, -2676, -14872, 4450, 24754)
+RELOADED_B  = (-48, 168, 122, -26, -66, 30)
+RESTART_F   = -572785
+STAMP_LIMIT = 32                         # 2/64 symbol in 1/1024 symbol
+
+
+def filtered(results):
+    """eqa_curv after each result, from the filter steps of the dt_eqa
+    section, starting from a cleared filter."""
+    acc, count, out = 0, 0, []
+    for b in results:
+        difference = ((32 * b - acc + (1 << 20)) % (1 << 21)) - (1 << 20)
+        shift = min(int(np.floor(np.log2(count + 1))), 5)
+        acc = ((acc + (difference >> shift) + (1 << 20)) % (1 << 21)) - (1 << 20)
+        count = min(count + 1, 31)
+        out.append((((acc + 16) >> 5) + (1 << 15)) % (1 << 16) - (1 << 15))
+    return out
+
+
+def test_restart_at_firing_keeps_term_in_limit():
+    """With the collapsed taps' results kept, q stays beyond 2/64 symbol
+    after the firing. Restarted at the firing, the filter holds only the
+    reloaded rows' results and q stays within the limit from the first
+    one. The model's filter gives the same values."""
+    import os
+    import sys
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
+    from dtmodel import eqdet
+    kept = filtered(COLLAPSED_B + RELOADED_B)[len(COLLAPSED_B):]
+    restarted = filtered(RELOADED_B)
+    kept_terms = [curvature_term(value, RESTART_F) for value in kept]
+    restarted_terms = [curvature_term(value, RESTART_F) for value in restarted]
+    print("q kept %s, restarted %s (1/1024 symbol)" % (kept_terms, restarted_terms))
+    assert all(abs(term) > STAMP_LIMIT for term in kept_terms[:4])
+    assert all(abs(term) <= STAMP_LIMIT for term in restarted_terms)
+
+    state = eqdet.CurvatureFilter()
+    for b in COLLAPSED_B:
+        state.take(b)
+    state.clear()
+    assert [state.take(b) for b in RELOADED_B] == restarted

@@ -720,6 +720,62 @@ def test_curvature_timeline_shows_and_cancels():
     assert later.curv(400 + eqdet.DELAY_READY + 3) == (b, 1)
 
 
+def test_curvature_restarts_at_firing():
+    """A singular firing restarts the filter and clears eqa_curv_valid in
+    the next clock, a run in flight at the firing adds nothing, and the
+    first result on the reloaded taps loads the filter directly. A row
+    move does not restart it (section 4.7.11)."""
+    from dtmodel import eqa, eqdet
+    p = 16
+    hold = eqa.RELOAD_SYMBOLS // p
+    ready = eqdet.DELAY_READY
+    old, new = _quadratic_taps(4.0), _quadratic_taps(-2.0)
+    b_old, b_new = eqdet.curvature(old), eqdet.curvature(new)
+    assert b_old != b_new
+    fire = 300
+    late = fire + hold + 10
+    starts = [100, fire - 10, late]
+    reload = eqa.reload_function([fire], starts, [], p, first=0)
+    timeline = eqdet.DelayTimeline([0, fire + 1], [old, new], starts, moves=[], inits=[],
+                                   first=0, reload=reload, replacements=[fire], firings=[fire])
+    assert timeline.curv(fire) == (b_old, 1)
+    assert timeline.curv(fire + 1) == (0, 0)
+    assert timeline.curv(fire - 10 + ready + 3) == (0, 0)
+    assert timeline.curv(late + ready + 2) == (0, 0)
+    assert timeline.curv(late + ready + 3) == (b_new, 1)
+
+    # a firing while a result is pending cancels it
+    for offset in range(3):
+        pending = [100 + ready + offset]
+        cancelled = eqdet.DelayTimeline([0], [old], [100], moves=[], inits=[], first=0,
+                                        reload=eqa.reload_function(pending, [100], [], p, 0),
+                                        replacements=pending, firings=pending)
+        assert cancelled.curv(100 + ready + 3) == (0, 0), offset
+    with pytest.raises(ValueError):
+        eqdet.DelayTimeline([0], [old], [100], moves=[], inits=[], first=0, firings=[fire])
+
+    moved = eqdet.DelayTimeline([0], [old], [100, 400], moves=[(200, 0)], inits=[], first=0,
+                                replacements=[200])
+    assert moved.curv(201) == (b_old, 1)
+    assert moved.curv(400 + ready + 3) == (b_old, 1)
+
+
+def test_curvature_waits_after_init():
+    """A run that starts within INIT_WAIT clocks after a ctl_eq_init is on
+    a training filtered with the replaced taps and does not enter the
+    filter, and one that starts a clock later does."""
+    from dtmodel import eqa, eqdet
+    taps = _quadratic_taps(4.0)
+    b = eqdet.curvature(taps)
+    shown = 100 + eqdet.DELAY_READY + 3
+    early = eqdet.DelayTimeline([0], [taps], [100], moves=[], inits=[100 - eqa.INIT_WAIT],
+                                first=0)
+    assert early.curv(shown) == (0, 0) and early.curv(shown + 1000) == (0, 0)
+    ready = eqdet.DelayTimeline([0], [taps], [100], moves=[], inits=[99 - eqa.INIT_WAIT],
+                                first=0)
+    assert ready.curv(shown - 1) == (0, 0) and ready.curv(shown) == (b, 1)
+
+
 def _valid_by_clock(starts, inits, replacements, end):
     """eqa_delay_valid's D_now bit stepped clock by clock from the rules of
     the valid bit (section 4.7.11), with the engine idle between runs."""

@@ -734,6 +734,10 @@ module dt_eqa (
   // ==========================================================================
   // The state carries 5 fraction bits below the 1/65536 turn of b. Every
   // step wraps, so a curvature near the half turn is followed through it.
+  // A firing restarts the filter as an init does, because the taps it
+  // replaced can be singular and their b is then meaningless. A result is
+  // taken only with eqa_reload low, so its run started on a training
+  // filtered with the taps in use.
   localparam integer CURV_W = DT_EQD_Z_W + 5;
 
   reg signed [CURV_W-1:0] curv_acc;
@@ -754,7 +758,7 @@ module dt_eqa (
       curv_round     <= 1'b0;
       eqa_curv       <= {DT_EQD_Z_W{1'b0}};
       eqa_curv_valid <= 1'b0;
-    end else if (ctl_eq_init) begin
+    end else if (ctl_eq_init | sing_fire) begin
       curv_acc       <= {CURV_W{1'b0}};
       curv_count     <= 5'd0;
       curv_add       <= 1'b0;
@@ -762,7 +766,7 @@ module dt_eqa (
       eqa_curv       <= {DT_EQD_Z_W{1'b0}};
       eqa_curv_valid <= 1'b0;
     end else begin
-      curv_add   <= det_done;
+      curv_add   <= det_done & ~eqa_reload;
       curv_round <= curv_add;
 
       if (det_done) begin

@@ -584,9 +584,11 @@ def _eqa_delay(ctx):
     rows = eqa_model.row_move_clocks(_row_requests(ctx), ctx.events.cycles("tr_shift_ack"),
                                      inits, reload)
     moves += [(cycle, direction) for cycle, _, direction in rows]
-    replacements = _firings(ctx) + [cycle for cycle, _, _ in rows]
+    firings = _firings(ctx)
+    replacements = firings + [cycle for cycle, _, _ in rows]
     return eqdet_model.DelayTimeline(taps.cycles, mimo_model.unpack_taps(taps.fields["eqa_taps"]),
-                                     starts, moves, inits, ctx.start, reload, replacements)
+                                     starts, moves, inits, ctx.start, reload, replacements,
+                                     firings)
 
 
 def _tag_layout(p):

@@ -206,12 +206,15 @@ class DelayTimeline:
     (clock of the tap move, direction). inits: ctl_eq_init clocks. reload:
     eqa_reload by clock, by default that of reset at first and of the
     ctl_eq_init pulses without a firing. A run started with it low is
-    unwrapped against the tracked delay. replacements: clocks of the
+    unwrapped against the tracked delay, and a result ready with it high
+    does not enter the curvature filter. replacements: clocks of the
     singular firings and of the applied row moves, which with reset and
-    ctl_eq_init clear the valid bit."""
+    ctl_eq_init clear the valid bit. firings: the singular firing clocks,
+    which restart the curvature filter as ctl_eq_init does. Firings need
+    a reload function that knows them."""
 
     def __init__(self, taps_cycles, tap_sets, starts, moves, inits, first=0, reload=None,
-                 replacements=()):
+                 replacements=(), firings=()):
         self.taps_cycles = np.asarray(taps_cycles, dtype=np.int64)
         self.tap_sets = tap_sets
         step_at = {}
@@ -220,7 +223,10 @@ class DelayTimeline:
                                                                  else MOVE_STEP)
         init_set = set(int(clock) for clock in inits)
         start_set = sorted(int(clock) for clock in starts)
+        firings = sorted(int(clock) for clock in firings)
         if reload is None:
+            if firings:
+                raise ValueError("firings need the reload function of their hold")
             from .eqa import reload_function
             reload = reload_function((), start_set, sorted(init_set), None, first)
 
@@ -281,16 +287,17 @@ class DelayTimeline:
         self.valid_cycles = np.array([clock for clock, _ in valid_changes], dtype=np.int64)
         self.valid_values = [value for _, value in valid_changes]
         self.completed = completed
-        self._curvature_timeline(completed, sorted(init_set), first)
+        self._curvature_timeline(completed, sorted(init_set | set(firings)), first, reload)
 
-    def _curvature_timeline(self, completed, inits, first):
+    def _curvature_timeline(self, completed, restarts, first, reload):
         """eqa_curv and eqa_curv_valid by clock. A result ready at clock k
-        shows from k + 3 unless a ctl_eq_init in clocks k to k + 2 cancels it,
-        and a ctl_eq_init clears both from the next clock."""
-        events = [(clock, 0, None) for clock in inits]
+        with eqa_reload low shows from k + 3 unless a restart (a ctl_eq_init
+        or a singular firing) in clocks k to k + 2 cancels it, and a restart
+        clears both from the next clock."""
+        events = [(clock, 0, None) for clock in restarts]
         events += [(clock, 1, b) for clock, b in completed]
         events.sort()
-        init_clocks = np.asarray(inits, dtype=np.int64)
+        restart_clocks = np.asarray(restarts, dtype=np.int64)
         state = CurvatureFilter()
         changes = [(first, 0, 0)]
         for clock, kind, b in events:
@@ -298,8 +305,11 @@ class DelayTimeline:
                 state.clear()
                 changes.append((clock + 1, 0, 0))
                 continue
-            position = int(np.searchsorted(init_clocks, clock, side="left"))
-            if position < len(init_clocks) and init_clocks[position] <= clock + CURV_SHOWN - 1:
+            position = int(np.searchsorted(restart_clocks, clock, side="left"))
+            if (position < len(restart_clocks)
+                    and restart_clocks[position] <= clock + CURV_SHOWN - 1):
+                continue
+            if reload(clock):
                 continue
             state.take(b)
             changes.append((clock + CURV_SHOWN, state.value, state.valid))

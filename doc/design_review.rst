@@ -1401,11 +1401,12 @@ in the model before the review reported it.
      - With the 16-symbol training the right lag and a lag one off
        overlap, so an aligned pair can be judged lagged and a row moved.
      - low
-     - Not changed in the design. Section 4.8.9 gives 10 of 300 aligned
-       pairs not found aligned and 2 of 300 moved at 10 dB, DP-QPSK. The
-       case is an expected failure.
-     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``
-       (``p4_t16_qpsk_10db``, expected failure)
+     - The search check gives no lag verdict with a training shorter than
+       64 symbols (section 4.8.5), so it moves no row there. Section 4.8.9
+       gives the 2 of 300 aligned pairs at 10 dB, DP-QPSK, that the lag
+       rule alone judges lagged.
+     - ``test_model_lag.py::test_search_rates_with_and_without_a_lag``,
+       ``test_short_training_search_check_moves_nothing``
    * - 100
      - The window of start lane -1 seemed to lie outside the history of
        ``D + 1`` words.

@@ -105,8 +105,10 @@ polarization carries on its own symbols. A polarization that CMA leaves a
 symbol off is moved by the check of the training after the one that sets
 ``fsync_found``, and FRAME_SRCH then lasts two superframes longer. A pair
 that no row move can align (an output that matches its training at no lag)
-does not hold FRAME_SRCH. COARSE turns the estimator,
-the rotator and phase recovery on and waits for the first coarse estimate.
+does not hold FRAME_SRCH, and with a training shorter than 64 symbols
+``fsync_lagged`` stays 0 (dt_fsync, section 4.8.5). COARSE turns the
+estimator, the rotator and phase recovery on and waits for the first coarse
+estimate.
 PLL closes the pilot loop in the clock after that estimate and waits until
 dt_foe judges two successive estimates to agree (``foe_lock``), which takes
 at least one more superframe. CARRIER waits for phase recovery to lock. DD
@@ -170,14 +172,15 @@ a polarization one symbol off clears ``fsync_lock``, so the loss of lock
 has CAUSE FRAME. No state or transition of the sequencer changes for this,
 so the bound below holds as it stands.
 
-dt_fsync keeps checking the lag at every training from COARSE to DD and
-moves a row that a singular reinitialization reloads a symbol off. The
-move waits for the first training after dt_eqa's reload hold (section
-4.7.11), so up to three trainings after the firing carry one polarization
-a symbol off. dt_foe discards the estimates of these trainings (dt_foe,
-section 4.9.4), so COARSE or PLL waits a superframe longer for each, within
-T9 or T10. The sequencer does not test ``fsync_lagged`` after FRAME_SRCH,
-so such a lag adds no state.
+With the 64-symbol training dt_fsync keeps checking the lag at every
+training from COARSE to DD and moves a row that a singular
+reinitialization reloads a symbol off. The move waits for the first
+training after dt_eqa's reload hold (section 4.7.11), so up to three
+trainings after the firing carry one polarization a symbol off. dt_foe
+discards the estimates of these trainings (dt_foe, section 4.9.4), so
+COARSE or PLL waits a superframe longer for each, within T9 or T10. The
+sequencer does not test ``fsync_lagged`` after FRAME_SRCH, so such a lag
+adds no state.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout

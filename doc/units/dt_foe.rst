@@ -195,7 +195,9 @@ estimate is treated as a dropped training. ``C``, the estimate history and
 ``foe_lock`` keep their values and ``foe_coarse_done`` stays 0. On a
 training that one polarization carries a symbol off the other, the known
 differences are removed one place off on that polarization, and the estimate
-can be hundreds of MHz from the offset.
+can be hundreds of MHz from the offset. With a training shorter than 64
+symbols dt_fsync holds ``fsync_lagged`` at 0 (dt_fsync, section 4.8.5), so
+no estimate is discarded.
 
 4.9.5 Fine loop
 ~~~~~~~~~~~~~~~

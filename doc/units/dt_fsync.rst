@@ -10,9 +10,10 @@ each output polarization against both training sequences and their
 conjugates at every lane offset of every word. The training is found when
 the same offset and hypothesis match three times, one superframe apart. The
 matching hypothesis tells whether X and Y are exchanged and whether the
-input is conjugated, and the in-line stage undoes both. From the training
-that sets the frame on, every check of the search also finds the lag of
-each output polarization from the same correlations. When one polarization
+input is conjugated, and the in-line stage undoes both. With the 64-symbol
+training, every check of the search from the training that sets the frame
+on also finds the lag of each output polarization from the same
+correlations (section 4.8.5). When one polarization
 is a symbol off the other, the unit asks dt_eqa to move a filter row by one
 symbol, and it flags the training as lagged, so that the sequencer waits
 and dt_foe takes no estimate from it until the row has moved. In frame lock every training at dt_cpr's output is compared with
@@ -325,8 +326,13 @@ P    TRAIN_LEN  format  Es/N0    right lag  one off    wrong
 
 With the 64-symbol training the threshold of 0.625 lies at least 0.14 above
 every metric one off and 0.24 below every right metric, over the whole
-offset range. With the 16-symbol training the two ranges overlap (section
-4.8.9).
+offset range. With the 16-symbol training the two ranges overlap, and even
+a noise-free metric one off lies above the threshold. The search check
+therefore acts on the lag only when ``TRAIN_LEN`` is at least 64
+(``DT_FS_SRCH_LAG_EN``). With a shorter training every lag check loads
+``fsync_lagged`` with 0 and asks for no row move, and a lag is left to the
+check at dt_cpr's output (section 4.8.6). The rest of this section
+describes the check with the 64-symbol training.
 
 A check finds a movable lag when one output matches at ``L = 0`` and the
 other at ``L = +1`` or -1. ``fsync_lagged`` is loaded at each lag check,
@@ -365,10 +371,9 @@ judgement of ``foe_lock``, also on the check that clears ``found`` and in
 FRAME_LOCK and LOCKED. Before ``ctl_quad_en`` rises such a lag is moved at
 the first check after dt_eqa's reload hold of 16,384 symbols (section
 4.7.11), so the trainings up to that check are discarded. These are
-``ceil(16384 / FRAME_LEN) + 1`` trainings, three for the product frame and
-65 for the 256-symbol test frame, and COARSE or PLL waits that long for an
-estimate within T9 or T10. A lag that remains after both moves keeps
-``fsync_lagged`` at 1, so the sequencer fails FRAME_SRCH at T5, or from
+``ceil(16384 / FRAME_LEN) + 1`` trainings, three for the product frame,
+and COARSE or PLL waits that long for an estimate within T9 or T10. A lag
+that remains after both moves keeps ``fsync_lagged`` at 1, so the sequencer fails FRAME_SRCH at T5, or from
 COARSE on waits for an estimate until its timeout, and starts a new
 attempt.
 
@@ -452,7 +457,28 @@ the lag of the polarization is
 The polarization matches at ``L`` when ``2 * M_L >= A^2``, which is
 ``|S_L| >= 0.707 A``. A sum one symbol off therefore never matches on a
 noise-free training, even when a turn inside the training has cancelled
-the right sum. On random symbols ``|S_L|`` is about
+the right sum. Noise brings the two ranges close at ``TRAIN_LEN = 16``,
+but the right sum of every aligned training stayed the larger, and no
+aligned pair was judged lagged at either length. The following table gives the figures
+of the bit-accurate model (``make test``,
+``test_model_lag.py::test_aligned_pair_is_never_found_lagged``), each over
+1,000 aligned DP-QPSK pairs among random symbols with no phase error left
+by dt_cpr. The columns give the smallest right sum and the largest sum one
+off, both over ``A``, and the pairs in which a polarization matched one
+symbol off.
+
+========== ======== ========== ========== ==========
+TRAIN_LEN  Es/N0    right lag  one off    lagged
+========== ======== ========== ========== ==========
+64         none     0.969      0.544      0
+64         13 dB    0.956      0.604      0
+64         10 dB    0.953      0.630      0
+16         none     0.875      0.637      0
+16         13 dB    0.831      0.727      0
+16         10 dB    0.811      0.773      0
+========== ======== ========== ========== ==========
+
+On random symbols ``|S_L|`` is about
 ``sqrt(TRAIN_LEN - 2) / TRAIN_LEN`` of ``A`` (0.12 for the product and 0.23
 at ``TRAIN_LEN = 16``). dt_cpr makes no pilot decision before the quadrant
 is applied (section 4.10.8), so a training in acquisition is not turned at
@@ -547,9 +573,10 @@ other, and the check repeats at the next training.
 The lag check of the search normally removes the offset that CMA leaves
 before the carrier is acquired, and the check here then finds both
 polarizations at lag 0. It moves a row only for a lag that appears after
-``ctl_quad_en`` has risen, or one that the search check could not move. One
-move corrects the offset that CMA leaves. The second allows for a Y row
-that a singular reinitialization reloads at a new lag, or a request that
+``ctl_quad_en`` has risen, or one that the search check could not move,
+which with a training shorter than 64 symbols is every lag (section
+4.8.5). One move corrects the offset that CMA leaves. The second allows for
+a Y row that a singular reinitialization reloads at a new lag, or a request that
 dt_eqa dropped because a firing fell in the clock of its decision. The two
 moves are counted together for both checks. After two moves a lagged
 training moves nothing. Before FRAME_LOCK ``fsync_lagged`` then stays 1
@@ -895,16 +922,21 @@ the next training finds the pair again. A lag that a firing brings after
 polarization until its row has moved, which is at most three trainings
 after a firing, because pilots carry no frame position of their own.
 
-At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the right lag
-and a lag one off overlap (section 4.8.5). Of 300 aligned pairs at an Es/N0
-of 10 dB, DP-QPSK, 2 were judged lagged and asked for a row move, which
-leaves the pair a symbol apart (same test, expected to fail in that case). A polarization one symbol early or late loses most of its
-share of the true start's metric, and a random candidate of the SCAN window
-then scores higher. The true start won none of 99 windows in every lagged case,
+At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the search
+check gives no lag verdict (section 4.8.5). The lag rule alone judged 2 of
+300 aligned pairs lagged at an Es/N0 of 10 dB, DP-QPSK, and each would have
+asked for a row move that leaves the pair a symbol apart (``make test``,
+``test_model_lag.py::test_search_rates_with_and_without_a_lag``). A
+polarization one symbol early or late loses most of its share of the true
+start's metric, and a random candidate of the SCAN window then scores
+higher. The true start won none of 99 windows in every lagged case,
 noise-free and at an Es/N0 of 13 dB, against 87 and 92 of 99 with both
 polarizations aligned (``make test``,
 ``test_model_lag.py::test_lag_at_train_len_16_hides_the_frame``). The
-frame is therefore not found and FRAME_SRCH fails at T5. The row move is
+frame is therefore not found and FRAME_SRCH fails at T5. A lag that a
+singular reinitialization brings after the frame is found is moved only by
+the check at dt_cpr's output in FRAME_LOCK, and dt_foe takes the estimates
+of the lagged trainings until then. The row move of the search check is
 exercised with the 64-symbol training, where the frame is found with one
 polarization lagged (``test_top_pol_align.py``).
 

@@ -2,11 +2,12 @@
 // dt_fsync_chk.sv : bound assertions for dt_fsync
 // ============================================================================
 module dt_fsync_chk #(
-    parameter int P      = 64,
-    parameter int WIDX_W = 7,
-    parameter int LANE_W = 6,
-    parameter int TAG_W  = 14,
-    parameter int SYM_W  = 10
+    parameter int P        = 64,
+    parameter int WIDX_W   = 7,
+    parameter int LANE_W   = 6,
+    parameter int TAG_W    = 14,
+    parameter int SYM_W    = 10,
+    parameter int SRCH_LAG = 1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -191,6 +192,10 @@ module dt_fsync_chk #(
   a_lagged_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !ctl_fsync_en |=> !fsync_lagged);
 
+  // Without the search lag check the flag stays 0, so the search moves no row
+  a_lagged_off :
+  assert property (@(posedge clk) disable iff (!rst_n) SRCH_LAG != 0 || !fsync_lagged);
+
   // The check at dt_cpr's output never decides in the clock of a search
   // check, so a move in the clock after one is the search check's own.
   a_search_move_quad_off :
@@ -234,11 +239,12 @@ module dt_fsync_chk #(
 endmodule
 
 bind dt_fsync dt_fsync_chk #(
-    .P     (P),
-    .WIDX_W(DT_WIDX_W),
-    .LANE_W(DT_LANE_W),
-    .TAG_W (DT_TAG_W),
-    .SYM_W (DT_SYM_W)
+    .P       (P),
+    .WIDX_W  (DT_WIDX_W),
+    .LANE_W  (DT_LANE_W),
+    .TAG_W   (DT_TAG_W),
+    .SYM_W   (DT_SYM_W),
+    .SRCH_LAG(DT_FS_SRCH_LAG_EN)
 ) u_fsync_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -113,6 +113,30 @@ def test_sum_one_symbol_off_never_matches(train_len):
         assert 2 * (sums[0][0] ** 2 + sums[0][1] ** 2) < amplitude ** 2
 
 
+@pytest.mark.parametrize("train_len", TRAIN_LENGTHS)
+def test_aligned_pair_is_never_found_lagged(train_len):
+    """Aligned QPSK pairs at every quarter turn, noise-free and at an Es/N0
+    of 13 and 10 dB with no phase error left by dt_cpr. No polarization may
+    match one symbol off, so the check at dt_cpr's output moves no row on an
+    aligned pair."""
+    rng = np.random.default_rng(51)
+    for esn0 in (None, 13, 10):
+        noise = 0.0 if esn0 is None else AMPLITUDE / np.sqrt(10 ** (esn0 / 10))
+        right, off, lagged = [], [], 0
+        for trial in range(1000):
+            results = []
+            for pol in range(2):
+                received, known = received_training(train_len, pol, 0, trial % 4, rng, noise)
+                sums, amplitude = fsync.lag_sums(received, known)
+                right.append(np.hypot(*sums[0]) / amplitude)
+                off.append(max(np.hypot(*sums[lag]) / amplitude for lag in (-1, 1)))
+                results.append(fsync.lag_decision(sums, amplitude))
+            lagged += any(lag != 0 and match for lag, match in results)
+        print("TRAIN_LEN %d Es/N0 %s: right lag >= %.3f A, one off <= %.3f A, %d of 1000 "
+              "pairs found lagged" % (train_len, esn0, min(right), max(off), lagged))
+        assert lagged == 0
+
+
 def test_ties_prefer_lag_zero_then_early():
     assert fsync.lag_decision({-1: (60, 0), 0: (0, 60), 1: (-60, 0)}, 100)[0] == 0
     assert fsync.lag_decision({-1: (60, 0), 0: (10, 0), 1: (0, -60)}, 100)[0] == -1
@@ -420,8 +444,9 @@ def test_search_lag_margins(case):
           "%d of %d outputs wrong" % (P, train_len, "16QAM" if mod16 else "QPSK",
                                       esn0, right, off, wrong, outputs))
     if train_len == 16:
-        # The frame is not found with a lag at this size (section 4.8.9), so
-        # the figures are recorded and only the noise-free rule is held.
+        # The threshold does not separate the two at this size, which is why
+        # the search check gives no verdict here. The noise-free rule is held.
+        assert 8 * right < 5 or 8 * off >= 5
         if esn0 is None:
             assert wrong == 0
         return
@@ -447,14 +472,15 @@ FOUND_TRAINING = 2
 DAMAGED_SYMBOLS = (6, 13, 20, 27, 34)
 
 
-def mimo_stream(P, lags, lane=5, seed=43, sequences=None, damaged=()):
+def mimo_stream(P, lags, lane=5, seed=43, sequences=None, damaged=(), frame=(8192, 64, 32)):
     """dt_mimo output words of several superframes, training at `lane` of
     word 0 of each, output o carrying training k lags[k][o] symbols late.
     sequences[k][o] is the training that output o carries, its own by
     default, or None for random symbols. Trainings listed in damaged have
-    DAMAGED_SYMBOLS negated on X."""
+    DAMAGED_SYMBOLS negated on X. frame gives FRAME_LEN, TRAIN_LEN and
+    PILOT_GAP."""
     rng = np.random.default_rng(seed)
-    fp = fsync.FsyncParams(P, 8192, 64, 32)
+    fp = fsync.FsyncParams(P, *frame)
     if sequences is None:
         sequences = [(0, 1)] * len(lags)
     count = len(lags) * fp.words + 2 * fp.depth + 2
@@ -469,7 +495,7 @@ def mimo_stream(P, lags, lane=5, seed=43, sequences=None, damaged=()):
             if output == 0 and number in damaged:
                 training[list(DAMAGED_SYMBOLS)] *= -1
             first = number * fp.words * P + lane + pair[output]
-            symbols[first:first + 64] = AMPLITUDE * training
+            symbols[first:first + fp.train_len] = AMPLITUDE * training
         out.append(symbols.reshape(count, P))
     return fp, out
 
@@ -704,6 +730,38 @@ def test_aligned_outputs_are_never_lagged():
     assert not any(check["lagged"] or check["move"] for check in model.lag_checks)
 
 
+# P = 4 with the 256-symbol frame
+SHORT_P = 4
+SHORT_FRAME = (256, 16, 8)
+
+
+@pytest.mark.parametrize("lag", [-1, 1])
+def test_short_training_search_check_moves_nothing(lag):
+    """With the 16-symbol training the search check neither moves a row nor
+    raises fsync_lagged, also on trainings whose lag rule finds Y a symbol
+    off. Trainings 0 to 2 are aligned and set found, 3 and 4 carry Y `lag`
+    symbols late, and 5 to 7 are aligned."""
+    lags = [(0, 0)] * 3 + [(0, lag)] * 2 + [(0, 0)] * 3
+    fp, (words_x, words_y) = mimo_stream(SHORT_P, lags, lane=1, frame=SHORT_FRAME)
+    model = fsync.Fsync(SHORT_P, *SHORT_FRAME)
+    per_output = fsync.output_metrics(fp, words_x, words_y)
+    metrics = fsync.search_metrics(fp, words_x, words_y)
+    cycles = FIRST_CLOCK + np.arange(words_x.shape[0])
+    timeline = model.frame_state(metrics, cycles, level([(0, 1)]), per_output, level([(0, 0)]))
+
+    # found rises at the check of training 2 and holds through the lagged checks
+    first = FIRST_CLOCK + 2 * fp.words + fp.depth + 5 + fp.log2p
+    assert found_changes(timeline) == [(0, False), (first, True)]
+    # Checks of trainings 2 to 7 and of the tail, which carries none
+    assert len(model.lag_checks) == 7
+
+    # The rule alone finds the lag, and the check gives no verdict on it
+    rule = [fsync.movable_lag(check["results"]) for check in model.lag_checks]
+    assert rule == [False, True, True, False, False, False, False], rule
+    assert not any(check["lagged"] or check["move"] for check in model.lag_checks)
+    assert model.lagged == [(0, False)]
+
+
 def test_frame_lock_check_skips_a_training_that_the_search_moved():
     rng = np.random.default_rng(44)
     model, (cpr_x, cpr_y), tags, cycles, timeline, layout = training_stream(
@@ -721,14 +779,14 @@ def test_frame_lock_check_skips_a_training_that_the_search_moved():
 
 def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
     """For lagged pairs, the share of search checks that pass the joint
-    threshold and the number of checks that find the lag movable, and for
-    aligned pairs the failed joint checks and the checks that find a
-    movable lag."""
+    threshold and the number of checks whose verdict is lagged, and for
+    aligned pairs the failed joint checks, the checks whose verdict is
+    lagged and the checks at which the lag rule alone finds a movable lag."""
     frame_len = 8192 if train_len == 64 else 256
     fp = fsync.FsyncParams(P, frame_len, train_len, 8)
     sync = fsync.Fsync(P, frame_len, train_len, 8)
     rng = np.random.default_rng(seed)
-    passed, found_lagged, aligned_failed, aligned_lagged = 0, 0, 0, 0
+    passed, found_lagged, aligned_failed, aligned_lagged, aligned_rule = 0, 0, 0, 0, 0
     for aligned in (False, True):
         for _ in range(trials):
             lane = int(rng.integers(0, P))
@@ -740,44 +798,44 @@ def search_rate_figures(P, train_len, mod16, esn0, trials, seed):
                 words_x, words_y = words_y, words_x
             per_output = fsync.output_metrics(fp, words_x, words_y)[2 * fp.depth]
             results = fsync.search_lag(fp, per_output[lane:lane + 3], h)
-            lagged = fsync.movable_lag(results)
+            lagged = fsync.search_lagged(fp, results)
             joint = sync.matches(fsync.own_metrics(per_output[lane + 1], h).sum())
             if aligned:
                 aligned_failed += not joint
                 aligned_lagged += lagged
+                aligned_rule += fsync.movable_lag(results)
             else:
                 passed += joint
                 found_lagged += lagged
-    return passed / trials, found_lagged, aligned_failed, aligned_lagged
+    return passed / trials, found_lagged, aligned_failed, aligned_lagged, aligned_rule
 
 
-RATE_CASES = [pytest.param((P, train_len, mod16, esn0), marks=pytest.mark.xfail(
-    train_len == 16, reason="with the 16-symbol training a right lag and a lag one off "
-    "overlap, and aligned pairs can be judged lagged (Design Specification, section 4.8.9)",
-    strict=False)) for P, train_len in ((16, 64), (4, 16))
-    for mod16 in (0, 1) for esn0 in (13, 10)]
+RATE_CASES = [(P, train_len, mod16, esn0) for P, train_len in ((16, 64), (4, 16))
+              for mod16 in (0, 1) for esn0 in (13, 10)]
 
 
 @pytest.mark.parametrize("case", RATE_CASES,
-                         ids=["p%d_t%d_%s_%ddb" % (c.values[0][0], c.values[0][1],
-                                                   "16qam" if c.values[0][2] else "qpsk",
-                                                   c.values[0][3]) for c in RATE_CASES])
+                         ids=["p%d_t%d_%s_%ddb" % (c[0], c[1], "16qam" if c[2] else "qpsk", c[3])
+                              for c in RATE_CASES])
 def test_search_rates_with_and_without_a_lag(case):
     P, train_len, mod16, esn0 = case
     trials = 300
-    passed, found_lagged, aligned_failed, aligned_lagged = search_rate_figures(
+    passed, found_lagged, aligned_failed, aligned_lagged, aligned_rule = search_rate_figures(
         P, train_len, mod16, esn0, trials, 47 + P)
     print("P %d TRAIN_LEN %d %s %d dB: lagged pairs passed %.3f and were found lagged %d, "
-          "aligned pairs failed %d and were found lagged %d, of %d"
+          "aligned pairs failed %d and were found lagged %d (lag rule alone %d), of %d"
           % (P, train_len, "16QAM" if mod16 else "QPSK", esn0, passed, found_lagged,
-             aligned_failed, aligned_lagged, trials))
-    # The joint threshold passes a lagged frame on only part of its trainings
-    # (section 4.8.9). An aligned pair must never be judged lagged.
+             aligned_failed, aligned_lagged, aligned_rule, trials))
+    # An aligned pair must never be judged lagged
     assert aligned_lagged == 0
     if train_len == 64:
+        # The joint threshold passes a lagged frame on only part of its trainings
         assert found_lagged == trials
         assert aligned_failed == 0
         assert passed > 0.5
+    else:
+        # The 16-symbol training gives no lag verdict at the search check
+        assert found_lagged == 0
 
 
 # ---- Lagged trainings in dt_foe ---------------------------------------------------

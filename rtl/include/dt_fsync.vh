@@ -96,6 +96,10 @@ localparam integer DT_FS_LAG_THR_X = (DT_FS_THR_NUM * DT_FS_ENERGY_X + DT_FS_THR
                                     / DT_FS_THR_DEN;
 localparam integer DT_FS_LAG_THR_Y = (DT_FS_THR_NUM * DT_FS_ENERGY_Y + DT_FS_THR_DEN - 1)
                                     / DT_FS_THR_DEN;
+// A training of fewer than 64 symbols scores a lag one off as high as the
+// right lag, so the search check then moves no row and flags no lag.
+localparam integer DT_FS_SRCH_LAG_MIN = 64;
+localparam integer DT_FS_SRCH_LAG_EN  = (TRAIN_LEN >= DT_FS_SRCH_LAG_MIN) ? 1 : 0;
 
 // ---- Quadrant and lag ----------------------------------------------------------------
 localparam integer DT_FS_QSUM_W    = DT_SYM_W + 2 + $clog2(TRAIN_LEN);

@@ -205,7 +205,7 @@ module dt_fsync (
   wire [1:0] srch_off = srch_lag_match & ~srch_lag_zero;
   wire srch_lag_x = srch_on_time[1] & srch_off[0];
   wire srch_lag_y = srch_on_time[0] & srch_off[1];
-  wire srch_lagged = srch_lag_x | srch_lag_y;
+  wire srch_lagged = (DT_FS_SRCH_LAG_EN != 0) & (srch_lag_x | srch_lag_y);
   wire found_now = (state == ST_CONFIRM) & check_hit & (hit_count == 2'd2);
   wire lag_check = check_word & (found_now | (state == ST_FOUND));
   wire search_move = lag_check & srch_lagged & ~ctl_quad_en & ~drop & move_left & ~eqa_reload;

@@ -21,6 +21,7 @@ QUAD_DELAY        = 8
 MOVE_MAX          = 2
 LAG_THR_NUM       = 5
 LAG_THR_DEN       = 8
+SEARCH_LAG_MIN    = 64
 MISS_MAX          = 255
 LAGS              = (-1, 0, 1)
 
@@ -65,6 +66,8 @@ class FsyncParams:
         length = train_len - 1
         self.energy = 2 * length * length - sum(int(abs(k) ** 2 + 0.5) for k in self.means)
         self.output_energy = [length * length - int(abs(k) ** 2 + 0.5) for k in self.means]
+        # A shorter training scores a lag one off as high as the right lag
+        self.search_lag = train_len >= SEARCH_LAG_MIN
 
 
 def output_metrics(fp, words_x, words_y):
@@ -137,6 +140,12 @@ def movable_lag(results):
     on_time = [lag == 0 and match for lag, match in results]
     off = [lag != 0 and match for lag, match in results]
     return any(on_time) and any(off)
+
+
+def search_lagged(fp, results):
+    """Verdict of a search check, which the frame state acts on: a movable
+    lag, and never with a training shorter than SEARCH_LAG_MIN."""
+    return fp.search_lag and movable_lag(results)
 
 
 def cleared_while_low(steps, enable):
@@ -327,7 +336,7 @@ class Fsync:
         number of rows moved (0 or 1). held blocks the move."""
         lane, _, h = candidate
         results = search_lag(self.fp, per_output[lane:lane + 3], h)
-        lagged = movable_lag(results)
+        lagged = search_lagged(self.fp, results)
         move = None
         if lagged and not held:
             # Outputs here are dt_mimo's, before the exchange, so each is its own row

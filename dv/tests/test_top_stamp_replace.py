@@ -13,9 +13,11 @@ from dtmodel.eqdet import DELAY_PIPE
 from dtmodel.fsync import CENT_DELAY, TS_DELAY
 from dtmodel.params import Params
 from dtmodel.record import read_stream
-from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, events, format_mismatches,
-                     log, measure_ber, read_axis, read_truth, save_report, superframes,
-                     switch_stimulus, tag_fields, time_base_offset, watch, write)
+from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, ctrl, events,
+                     format_mismatches, log, measure_ber, read_axis, read_truth, save_report,
+                     state_dwell, superframes, switch_stimulus, tag_fields, time_base_offset,
+                     trace, watch, write)
+import test_top_carrier as carrier
 import test_top_timing as timing
 
 SIZES  = Sizes(16)
@@ -193,7 +195,8 @@ def stamp_record(result, info, run_dir):
     found = replacements(result.rec_dir, first)
     windows = valid_windows(result.rec_dir, first)
     reads = state_reads(result)
-    left = [(cycle, value) for cycle, value in reads if value & STATE_MASK != LOCKED]
+    left = [(cycle, value) for cycle, value in reads
+            if cycle > locks[0] and value & STATE_MASK != LOCKED]
     record = {"latency": latency, "replacements": found, "valid_changes": windows,
               "markers": [dataclasses.asdict(marker) for marker in listed],
               "left_locked": left[:4],
@@ -339,4 +342,79 @@ def test_timestamp_after_singular_in_lock(tb_build, run_dir):
     assert not left, "lock lost after the firing at %d: %s" % (firings[0][1], left[:2])
     check_withheld(listed, found, windows)
     check_resumed(listed, firings, 1)
+    check_errors(listed)
+
+
+# ============================================================================
+# Singular reinitialization in FRAME_LOCK
+# ============================================================================
+
+# No noise, -1,910 ps/nm set by register, -2.0 GHz, -8 ppm and a 45 degree
+# rotation, at which CMA can leave both outputs on one polarization. The
+# curvature results of such taps reach tens of thousands of 1/65,536 turn,
+# and at -2.0 GHz every 1,000 of eqa_curv moves the stamp by 2.4/64 symbol.
+FRAME_SINGULAR_CHANNEL = emu.ChannelConfig(cd_ps_nm=-1910.0, freq_offset_hz=-2.0e9,
+                                           sop_start=0.785)
+FRAME_SINGULAR_CD      = -1910           # ps/nm
+FRAME_SINGULAR_PPM     = -8.0
+FRAME_SINGULAR_ADC     = {"latency": 16}  # TR_CFG.SYNTH_LAT at reset
+FRAME_SINGULAR_DWELLS  = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
+FRAME_SINGULAR_START   = 47
+FRAME_SINGULAR_SAMPLE  = 0.448
+FRAME_SINGULAR_AFTER   = 8
+
+# Seeds whose FRAME_LOCK sees a singular reinitialization
+FRAME_SINGULAR_SEEDS = {"s7109": 7109, "s7112": 7112}
+
+
+def frame_singular_run(tb_build, run_dir, seed):
+    """Acquire with STATUS traced up to LOCKED, then take the given superframes."""
+    binary, info, adc_config, n_clocks, _ = timing.start_run(
+        tb_build, run_dir, FRAME_SINGULAR_CHANNEL, seed, FRAME_SINGULAR_CD,
+        ppm=FRAME_SINGULAR_PPM, phase=FRAME_SINGULAR_SAMPLE, start_symbol=FRAME_SINGULAR_START,
+        adc=FRAME_SINGULAR_ADC, frames_after=FRAME_SINGULAR_AFTER)
+    script = FRAME_SINGULAR_DWELLS + [
+        write("CD_SET", FRAME_SINGULAR_CD & 0xFFFF), write("CTRL", ctrl(tr_loop=True)),
+        trace("STATUS", STATE_MASK, LOCKED, timing.LOCK_LIMIT), "mark locked",
+        "wait_sof %d %d" % (FRAME_SINGULAR_AFTER + 1, (FRAME_SINGULAR_AFTER + 2) * SIZES.n_word)]
+    script += [log(name) for name in LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    return result, info
+
+
+def curvature_at(rec_dir, clocks):
+    """eqa_curv of the model replayed on the record, at the given clocks."""
+    whole = Context(rec_dir, PARAMS)
+    timeline = _eqa_delay(whole.window(*whole.epochs()[0]))
+    return [int(timeline.curv(clock)[0]) for clock in clocks]
+
+
+@pytest.mark.parametrize("name", list(FRAME_SINGULAR_SEEDS))
+def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
+    """A lock whose FRAME_LOCK sees a singular reinitialization must deliver
+    every stamp within 2/64 symbol of the true arrival, from the first SOF,
+    and every stage that runs must match the model."""
+    result, info = frame_singular_run(tb_build, run_dir, FRAME_SINGULAR_SEEDS[name])
+    listed, found, windows, left = stamp_record(result, info, run_dir)
+    states = state_dwell(result, 0)
+    frame_lock = [(cycle, cycle + clocks) for state, cycle, clocks in states
+                  if state == "FRAME_LOCK"]
+    firings = [cycle for cycle, _ in events(result.rec_dir, "eqa_singular")]
+    in_frame_lock = [cycle for cycle in firings
+                     if any(start <= cycle < end for start, end in frame_lock)]
+    stamped = [marker for marker in listed if marker.stamped]
+    curvature = curvature_at(result.rec_dir, [marker.training for marker in stamped])
+    print("states %s" % ["%s %d" % (state, cycle) for state, cycle, _ in states])
+    print("singular firings %s, in FRAME_LOCK %s" % (firings, in_frame_lock))
+    print("model eqa_curv at the stamped trainings %s" % curvature)
+
+    assert in_frame_lock, "no singular reinitialization in FRAME_LOCK: firings %s, " \
+        "FRAME_LOCK %s" % (firings, frame_lock)
+    assert not left, "lock lost: %s" % left[:2]
+    assert len(stamped) >= FRAME_SINGULAR_AFTER, "%d stamps over %d superframes" % (
+        len(stamped), len(listed))
+
+    # dt_cde never starts with the CD set by register, so its stage has no replay
+    mismatches = timing.model_mismatches(result.rec_dir, skip=("cde",))
+    assert not mismatches, "model mismatches:\n" + format_mismatches(mismatches)
     check_errors(listed)

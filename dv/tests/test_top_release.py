@@ -454,17 +454,18 @@ def state_windows(states, name):
     return [(cycle, cycle + clocks) for state, cycle, clocks in states if state == name]
 
 
-def singular_lock_run(tb_build, run_dir, seed):
+def singular_lock_run(tb_build, run_dir, seed, channel=SINGULAR_CHANNEL, cd_set=0, ppm=0.0,
+                      adc=SINGULAR_ADC, start_symbol=SINGULAR_START, sample=SINGULAR_SAMPLE):
     binary, info, adc_config, n_clocks, settings = timing.start_run(
-        tb_build, run_dir, SINGULAR_CHANNEL, seed, 0, start_symbol=SINGULAR_START,
-        phase=SINGULAR_SAMPLE, adc=SINGULAR_ADC, frames_after=SINGULAR_FRAMES, sizes=SIZES)
+        tb_build, run_dir, channel, seed, cd_set, ppm=ppm, start_symbol=start_symbol,
+        phase=sample, adc=adc, frames_after=SINGULAR_FRAMES, sizes=SIZES)
     script = SINGULAR_DWELLS + [
-        write("CD_SET", 0), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+        write("CD_SET", cd_set & 0xFFFF), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
         trace("STATUS", acq.STATE_MASK, acq.STATE_LOCKED, timing.LOCK_LIMIT), "mark locked",
         "wait_sof %d %d" % (SINGULAR_FRAMES + 1, (SINGULAR_FRAMES + 2) * SIZES.n_word)]
     script += [log(name) for name in timing.LOGGED] + ["end"]
     result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
-    run = timing.finish_run(result, info, run_dir, settings, SINGULAR_CHANNEL, SIZES)
+    run = timing.finish_run(result, info, run_dir, settings, channel, SIZES)
 
     # Every delivered stamp counts, also one that came before the lock mark
     run.frames = [frame for frame in superframes(read_axis(run.rec_dir), SIZES)
@@ -473,18 +474,22 @@ def singular_lock_run(tb_build, run_dir, seed):
     states = [list(entry) for entry in state_dwell(result, 0)]
     firings = [cycle for cycle, _ in events(run.rec_dir, "eqa_singular")]
     windows = state_windows(states, "FRAME_LOCK")
-    report = stamp_report(run, SINGULAR_CHANNEL)
+    report = stamp_report(run, channel)
     report.update(seed=seed, states=states, firings=firings, frame_lock=windows,
                   firings_in_frame_lock=[cycle for cycle in firings
                                          if any(start <= cycle < end for start, end in windows)],
                   stamp_cycles=[frame.sof_cycle for frame in run.frames],
                   bit_errors=run.measured.errors)
+    split = report["split"] if isinstance(report["split"], list) else []
+    report["eqa_curv"] = timing.curvatures(run, [item["cycle"] for item in split])
     save_report(run_dir, report)
     print("seed %d: states %s" % (seed, ["%s %d" % (name, cycle) for name, cycle, _ in states]))
     print("singular firings %s, in FRAME_LOCK %s" % (firings, report["firings_in_frame_lock"]))
     print("stamps at %s: errors %s/64 symbol, bit errors %d" % (
         report["stamp_cycles"], ["%.2f" % error for error in report["errors"]],
         run.measured.errors))
+    print("eqa_curv %s and curvature terms %s/1024 symbol at the stamps" % (
+        report["eqa_curv"], [item["curvature"] for item in split]))
     return run, report
 
 
@@ -502,6 +507,44 @@ def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
         "%d stamps over %d superframes" % (summary["count"], len(run.frames))
     assert summary["worst"] <= TIMESTAMP_LIMIT, "timestamp errors %s/64 symbol" % (
         ["%.2f" % error for error in report["errors"]])
+
+
+# ---- The same on a channel with a carrier offset ------------------------------------
+
+# No noise, -1,910 ps/nm set by register, -874 MHz, -8 ppm and a static real
+# rotation. The curvature results on the taps before the firing reach tens
+# of thousands of 1/65,536 turn, and at -874 MHz every 1,000 of eqa_curv
+# moves the stamp by 1.1/64 symbol.
+OFFSET_SINGULAR_CHANNEL = emu.ChannelConfig(cd_ps_nm=-1910.0, freq_offset_hz=-874e6,
+                                            sop_start=1.04)
+OFFSET_SINGULAR_CD      = -1910           # ps/nm
+OFFSET_SINGULAR_PPM     = -8.0
+OFFSET_SINGULAR_ADC     = {"latency": RESET_SYNTH_LATENCY}
+
+# Seeds whose FRAME_LOCK sees a singular reinitialization, with the first
+# symbol and sampling phase of the case without an offset
+OFFSET_SINGULAR_SEEDS = {"s5401": 5401, "s5403": 5403, "s5404": 5404}
+
+
+@pytest.mark.parametrize("name", list(OFFSET_SINGULAR_SEEDS))
+def test_timestamp_after_singular_frame_lock_offset(tb_build, run_dir, name):
+    """As the case without an offset, and every stage that runs must match
+    the model."""
+    run, report = singular_lock_run(tb_build, run_dir, OFFSET_SINGULAR_SEEDS[name],
+                                    channel=OFFSET_SINGULAR_CHANNEL, cd_set=OFFSET_SINGULAR_CD,
+                                    ppm=OFFSET_SINGULAR_PPM, adc=OFFSET_SINGULAR_ADC)
+    run.require(frames=SINGULAR_FRAMES)
+    assert report["firings_in_frame_lock"], \
+        "no singular reinitialization in FRAME_LOCK: firings %s, FRAME_LOCK %s" % (
+            report["firings"], report["frame_lock"])
+    summary = report["summary"]
+    assert summary["count"] >= SINGULAR_FRAMES - SINGULAR_UNSTAMPED, \
+        "%d stamps over %d superframes" % (summary["count"], len(run.frames))
+
+    # dt_cde never starts with the CD set by register, so its stage has no replay
+    require_model(run.rec_dir, skip=("cde",))
+    assert summary["worst"] <= TIMESTAMP_LIMIT, "timestamp errors %s/64 symbol, eqa_curv %s" % (
+        ["%.2f" % error for error in report["errors"]], report["eqa_curv"])
 
 
 def print_stamps(case, report):

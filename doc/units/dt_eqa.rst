@@ -657,10 +657,10 @@ after each change of ``eqa_taps``. Reset clears the pipeline, so
 
 The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
 when both outputs lock to the same polarization. CMA can also leave both
-outputs on one polarization a symbol apart, and the rows are then the same
-filter moved by two taps. The unit compares the rows every clock on the
-12-bit bus taps at the three shifts ``s`` of -2, 0 and +2 taps, side by
-side:
+outputs on one polarization ``d`` symbols apart, and the rows are then the
+same filter moved by ``2d`` taps. The unit compares the rows on the 12-bit
+bus taps at every even shift ``s`` from -14 to +14 taps, which covers every
+distance at which the two rows can hold one signal within the 15-tap span:
 
 .. code-block:: none
 
@@ -672,19 +672,21 @@ side:
    ex     = E_X >> 12,  ey = E_Y >> 12                          u16
    cr_s   = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12              s17
    hit_s  = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
-   singular = (hit_0 or hit_-2 or hit_+2) and ex >= 16 and ey >= 16
+   singular = (hit_s for any s) and ex >= 16 and ey >= 16
 
 ``m`` runs over the taps where both ``m`` and ``m + s`` lie in 0 to 14, so
-``C_0`` has 15 terms and ``C_-2`` and ``C_+2`` have 13. The energies are
-those of the whole rows, so each ``hit_s`` is a squared normalized
-correlation above 3/4, compared without division. ``hit_+2`` is high when
-the X row is the Y row moved two taps up, which is the X output one symbol
-later than the Y output. The sums cannot wrap, because ``|C_s|`` is at
-most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most ``2^24`` fit
-the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex * ey`` in 32,
-and the comparison is made at 36 bits. The energy floor of 16 (a row
-energy of 1/16 of the center spike) blocks a firing on a weak row, where
-the floored shift of a small negative part would otherwise read as a
+``C_s`` has ``15 - |s|`` terms. The energies are those of the whole rows,
+so each ``hit_s`` is a squared normalized correlation above 3/4, compared
+without division. A shift with a small overlap cannot score more than the
+product of the two rows' energy fractions inside the overlap, so the
+threshold needs no change with the shift. ``hit_s`` with ``s > 0`` is high
+when the X row is the Y row moved ``s`` taps up, which is the X output
+``s / 2`` symbols later than the Y output. The sums cannot wrap, because
+``|C_s|`` is at most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most
+``2^24`` fit the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex *
+ey`` in 32, and the comparison is made at 36 bits. The energy floor of 16
+(a row energy of 1/16 of the center spike) blocks a firing on a weak row,
+where the floored shift of a small negative part would otherwise read as a
 correlation.
 
 The Y row is reloaded about the energy centroid of the X row, rounded to
@@ -697,25 +699,51 @@ sum ``N_X``:
    nx  = N_X >> 12                                              u20
    r   = count of j in 0 to 27 with 4 * nx > (2 * j + 1) * ex   0 to 28
 
-The detector has four stages, each with one multiply or one
-carry-propagate add:
+**Cycle.** The shifts share one set of multipliers and are taken one per
+clock from a copy of the taps, because the taps move slowly against the
+clock. A cycle lasts 16 clocks. In its first clock (phase 0) the copy is
+loaded from ``eqa_taps``, and in phases 1 to 15 the X row of the copy,
+moved by ``s = 2i - 14`` for ``i = phase - 1``, is loaded into an operand
+register with zeros where ``m + s`` lies outside 0 to 14. The shifts are
+therefore taken in the order -14, -12, ..., +14. The energies, ``N_X`` and
+``r`` are computed from the copy, which holds for the whole cycle, so every
+shift of a cycle is judged on one tap set. The stages are listed below.
+Each holds one multiply, one carry-propagate add or one selection:
 
 .. code-block:: none
 
-   stage 1  per-tap energies and per-tap products of the three C_s
-   stage 2  E_X, E_Y, N_X and the three C_s
-   stage 3  ex * ey, cr_s^2 + ci_s^2 for each s, and the 28 comparisons of r
-   stage 4  the three comparisons, 3 * ex * ey formed by a 3:2 compressor
-            into the subtract, and r counted from its comparisons
+   stage 0  the X row of the copy moved by s into the operand register
+   stage 1  per-tap products of C_s, per-tap energies of the copy
+   stage 2  E_X, E_Y, N_X and C_s
+   stage 3  ex * ey, cr_s^2 + ci_s^2, and the 28 comparisons of r
+   stage 4  the comparison of hit_s, 3 * ex * ey formed by a 3:2
+            compressor into the subtract, OR into the verdict of the cycle
 
-The flag and ``r`` for the taps on ``eqa_taps`` at clock ``c`` are ready at
-clock ``c + 4``. The flag fires at that clock when ``ctl_eq_mode`` is 1, 2
-or 3, ``ctl_eq_init`` is low and the hold-off count is 0. It does not fire
-in the clock of a recentering move or a row move (section 4.7.9). A
-``ctl_eq_init`` and a move both clear the flag pipeline, so the first flag
-after either is taken on the taps of the clock after it. ``r`` therefore
-describes the X row that the reload reads, apart from the tap updates of
-the four clocks between.
+For a copy loaded at clock ``c``, shift ``i`` is compared in clock ``c + 5
++ i``, and the verdict (``singular`` over the 15 shifts) and ``r`` are
+registered at the end of ``c + 19``. They form the flag and ``r`` from
+``c + 20`` to ``c + 35``, until the verdict of the next copy, loaded at
+``c + 16``, replaces them. Taps that become singular on ``eqa_taps`` at
+clock ``t`` and stay so therefore raise the flag at a clock from ``t + 20``
+to ``t + 35``. This latency is small against the CMA state, which lasts TIMEOUT4
+clocks (2,048 in the tests) before the frame search takes any estimate from
+the training, and against the hold-off below.
+
+Stage 1 holds 120 multipliers for ``C_s`` and 120 for the energies,
+against 904 for the correlations of all 15 shifts side by side. The copy
+and the operand register hold 2,160 flip-flops.
+
+The flag fires at clock ``k`` when ``ctl_eq_mode`` is 1, 2 or 3,
+``ctl_eq_init`` is low and the hold-off count is 0. It does not fire in the
+clock of a recentering move or a row move (section 4.7.9). A
+``ctl_eq_init`` or a move at clock ``e`` clears the flag, the verdict and
+the pipeline, and restarts the cycle with a copy loaded at ``e + 1``, so
+the first flag after either is taken on the initialized or moved taps and
+is available at ``e + 21``. A move within a cycle thus discards that cycle,
+and ``r`` never describes a row from before a move. Tap updates between the
+copy and the firing are not seen by ``r``, which describes the X row of the
+copy. Reset clears the flag and the pipeline and starts the cycle with a
+copy loaded in the first clock after reset.
 
 When it fires at clock ``k``, the internal Y taps are loaded at the end of
 ``k`` from the internal X taps as their conjugate orthogonal pair,
@@ -729,22 +757,34 @@ time-reversed about ``r / 2``:
 An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
 becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
 X row's centroid gives the new Y row the delay of the X row within a
-quarter of a tap, whichever shift fired and wherever the centroid of the
-pair lies, and the Y output then normally carries the other polarization
-at the symbol of the X output. A reversal about tap 7 would instead leave the Y
-output ``2 * (r / 2 - 7)`` taps from the X output, one symbol for a pair at
-shift 2 that the recentering holds about tap 7 (section 4.7.9), and that lag
-would then have to be moved by dt_fsync (section 4.8.6). The taps whose
-source lies outside 0 to 14 lie at least 3.5 symbols from the X row's
-centroid when the centroid is within one sample of tap 7.
+quarter of a tap, whichever shift fired, and the Y output then normally
+carries the other polarization at the symbol of the X output. The
+recentering holds the centroid of the pair near tap 7, so for a pair ``d``
+symbols apart the X row lies about ``d`` samples from tap 7 and ``r`` is
+near ``14 + 2d``. After the reload the recentering moves the pair toward
+tap 7, one sample per settle count (section 4.7.9). The taps whose source
+lies outside 0 to 14 lie more than ``7 - |r / 2 - 7|`` taps from the X
+row's centroid, which is 2.5 symbols for a pair two symbols apart.
+
+The first delay that the engine measures after a firing is read modulo two
+symbols (section 4.7.11), so it is right only when the pair lies within
+one symbol (two samples) of the centre tap by then. A pair ``d`` symbols
+apart needs ``d - 1`` recentering moves for that, each after the settle
+count of 255 clocks, and the reload hold lasts ``16384 / P`` clocks. At
+``P = 64`` the hold of 256 clocks covers one move, so a pair three or more
+symbols apart, or two apart when the settle count of an earlier move is
+still running at the firing, can give a first delay two symbols off when
+the engine starts at the first training after the hold.
 
 The firing discards the partial average and the blocks in S1 to S8,
 exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
 ``k``. ``eqa_singular`` is high for the one clock ``k + 1``, and the new Y
 taps are on ``eqa_taps`` from ``k + 2``. A hold-off count is loaded with 63
 at ``k`` and counts down by one every clock, and the detector cannot fire
-again until it is 0. Reset and ``ctl_eq_init`` clear the count and the flag
-pipeline.
+again until it is 0. The cycle is not restarted by a firing. The flag at
+``k + 64`` and later comes from a copy loaded at ``k + 29`` or later, so
+the next firing is always decided on the reloaded Y row. Reset and
+``ctl_eq_init`` clear the count.
 
 The detector runs in DD mode as well, because PDL can pull both rows onto
 one polarization after lock. The new Y row then carries the other
@@ -755,47 +795,54 @@ dt_fsync take up the new phase and frame relation at their pilots and
 trainings. The blocks in between were filtered with the collapsed Y row and
 do not adapt (section 4.7.10).
 
-A healthy pair must not fire at any of the three shifts. Without PDL the
-rows of the inverse channel are orthogonal at every frequency, so every
-``C_s`` is near 0 whatever the DGD. PDL makes the rows correlate, and the
-DGD spreads that correlation over the shifts. At 30 ps DGD the correlation
-at ±2 is as large as at 0. Pairs on one polarization two symbols apart
-(shift ±4) are not detected.
+A healthy pair must not fire at any shift. Without PDL the rows of the
+inverse channel are orthogonal at every frequency, so every ``C_s`` is near
+0 whatever the DGD. PDL makes the rows correlate, and the DGD spreads that
+correlation over the shifts near 0. At 30 ps DGD the correlation at ±2 is
+as large as at 0, and beyond ±2 it is small.
 
 The margins were measured on the floating-point equalizer loop (``make
 sing-float``) with DP-QPSK at 10.30 dB, CMA at ``mu`` 7 and ``P = 64`` over
 6,144 blocks, three seeds per case, with the rule on the rounded bus taps
-after every block. The squared normalized correlations are listed in the
-following table, the largest over the second half of each run for healthy
-pairs and the smallest over 512 blocks of CMA for the pairs one symbol
-apart, which were built from converged X rows with the Y row at 0.8 of the
-X row and the pair centroid from -1.43 to +1.95 taps.
+after every block. The largest squared normalized correlations over the
+second half of each run are listed in the following table.
 
-================================ ======== ======== ======== ==============
-case                             shift -2 shift 0  shift +2 firings
-================================ ======== ======== ======== ==============
-15 ps DGD                        0.000    0.000    0.000    none
-15 ps DGD, 3 dB PDL              0.003    0.049    0.008    none
-15 ps DGD, 6 dB PDL              0.008    0.157    0.026    none
-15 ps DGD, 6 dB PDL at 0.3 rad   0.005    0.093    0.011    none
-30 ps DGD, 6 dB PDL              0.008    0.081    0.076    none
-9 dB PDL behind 45 degrees       0.001    0.002    0.002    5 of 6 at 0
-pair at its shift                0.901             0.901
-pair at the other shifts         0.001    0.023    0.001
-================================ ======== ======== ======== ==============
+================================ ======== ======== ============ ==========
+case                             shift 0  ±2       ±4 to ±14    firings
+================================ ======== ======== ============ ==========
+15 ps DGD                        0.000    0.000    0.001        none
+15 ps DGD, 3 dB PDL              0.049    0.008    0.002        none
+15 ps DGD, 6 dB PDL              0.157    0.026    0.006        none
+15 ps DGD, 6 dB PDL at 0.3 rad   0.093    0.011    0.002        none
+30 ps DGD, 6 dB PDL              0.081    0.076    0.005        none
+9 dB PDL behind 45 degrees       0.002    0.002    0.002        5 of 6 at 0
+================================ ======== ======== ============ ==========
 
 The row for 9 dB PDL behind a 45 degree SOP, at 0 and 15 ps DGD, is the
-corner case where PDL drives both outputs onto one polarization. Five of
-its six runs fired once at shift 0 and none fired again, and its scores
-are those after the reload. The pairs one symbol apart scored at most
-0.127 at ±4.
+corner case where PDL drives both outputs onto one polarization. Five of its six runs
+fired once at shift 0 and none fired again, and its scores are those after
+the reload.
 
-After the reload the Y output carried the other polarization in all 36
-pairs one symbol apart, at the symbol of the X output in 34. The reversal
-about ``7 + s / 2`` left it there in 15 and the reversal about tap 7 in 8.
-The 2 pairs that the reload leaves one symbol off are left to the lag
-check of dt_fsync (section 4.8.6).
+Pairs on one polarization were built from converged X rows with the Y row
+at 0.8 of the X row moved by ``s``, centred on the span and one tap to
+either side, with six seeds and sampling phases. CMA then ran 512 blocks
+without the detector, and the rule was applied to the taps at the end. The
+following table gives, for each distance, the smallest score at the pair's
+own shift over those blocks, the shift that fired, and where the output of
+the reloaded Y row lay 2,048 blocks after the reload.
 
+=========== ====== ========= ============ ============== ==============
+distance    pairs  own shift fired at     Y on the other Y at the
+                             own shift    polarization   symbol of X
+=========== ====== ========= ============ ============== ==============
+1 symbol    36     0.974     36           36             30
+2 symbols   36     0.961     36           36             27
+3 symbols   36     0.941     36           36             32
+4 symbols   36     0.857     36           36             31
+=========== ====== ========= ============ ============== ==============
+
+The other reloaded Y outputs lay one symbol off the X output. Such a lag is
+left to the lag check of dt_fsync (section 4.8.6).
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -884,12 +884,12 @@ trainings each). Aligned pairs passed every check there, were never found
 lagged and asked for no move. A hit on the best of the three lags of each output
 would remove this loss and has not been made.
 
-CMA can also put both outputs on one transmitted polarization a symbol
-apart. The lag check does not correct this. One output then matches on
-time and the other matches at no lag, so ``fsync_lagged`` stays 0 and no
-row is moved. The singularity test of dt_eqa at a shift of one symbol
-either way (section 4.7.8) reloads the Y row in that case, and the check of
-the next training finds the pair again. A lag that a firing brings after
+CMA can also put both outputs on one transmitted polarization one or more
+symbols apart. The lag check does not correct this. One output then
+matches on time and the other matches at no lag, so ``fsync_lagged`` stays
+0 and no row is moved. The singularity test of dt_eqa, which compares the
+rows at every shift within the tap span (section 4.7.8), reloads the Y row
+in that case, and the check of the next training finds the pair again. A lag that a firing brings after
 ``ctl_quad_en`` has risen is left to the check at dt_cpr's output (section
 4.8.6). The pilot loop and phase recovery take the pilots of a lagged
 polarization until its row has moved, which is at most three trainings

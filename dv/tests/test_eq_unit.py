@@ -1163,8 +1163,12 @@ def test_dd_leak_against_model(harness):
 # ============================================================================
 # Singularity
 # ============================================================================
-SING_LAT = 4
+# Copies every 16 clocks from clock 0, each verdict on the flag from 20
+# clocks after its copy until the next (section 4.7.8)
+SING_CYCLE = 16
+SING_VERDICT = 20
 SING_HOLD = 63
+SING_SHIFTS = tuple(range(-14, 15, 2))
 
 
 def shift_hit(taps, shift):
@@ -1186,7 +1190,15 @@ def shift_hit(taps, shift):
 
 
 def singular_flag(taps):
-    return any(shift_hit(taps, shift) for shift in (-2, 0, 2))
+    return any(shift_hit(taps, shift) for shift in SING_SHIFTS)
+
+
+def copy_clock(k):
+    """Clock of the copy whose verdict is on the flag at clock k, with no
+    init or move since reset."""
+    if k < SING_VERDICT:
+        return None
+    return SING_CYCLE * ((k - SING_VERDICT) // SING_CYCLE)
 
 
 def double_centre(taps):
@@ -1227,7 +1239,8 @@ def expected_firings(taps, rows, count):
     expected = np.zeros(count, dtype=int)
     hold = 0
     for k in range(count):
-        fire = (k >= SING_LAT and singular_flag(taps[k - SING_LAT]) and hold == 0
+        copy = copy_clock(k)
+        fire = (copy is not None and singular_flag(taps[copy]) and hold == 0
                 and rows[k][2] in (1, 2, 3))
         if fire:
             hold = SING_HOLD
@@ -1265,7 +1278,7 @@ def test_singularity(harness):
     for k in np.flatnonzero(singular):
         before = taps[k]
         after = taps[k + 1]
-        pair = reversed_pair(before, double_centre(taps[k - 1 - SING_LAT]))
+        pair = reversed_pair(before, double_centre(taps[copy_clock(k - 1)]))
         assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
         assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
         assert np.array_equal(after[0:2], before[0:2]), "the X row changed at the reinit"
@@ -1318,7 +1331,7 @@ def test_singularity_dd(harness):
     for k in np.flatnonzero(singular):
         before = taps[k]
         after = taps[k + 1]
-        pair = reversed_pair(before, double_centre(taps[k - 1 - SING_LAT]))
+        pair = reversed_pair(before, double_centre(taps[copy_clock(k - 1)]))
         assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
         assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
         assert not singular_flag(after), "the pair is still singular"
@@ -1342,11 +1355,20 @@ def test_singularity_dd(harness):
     assert updates > 20, "too few DD tap updates to be a test (%d)" % updates
 
 
-@pytest.mark.parametrize("shift", [2, -2])
-def test_singularity_one_symbol_apart(harness, shift):
-    """Both rows carry one polarization a symbol apart: the Y row is the X row
-    moved by two taps, and the pair sits one tap off centre. The test at zero
-    shift does not see it. eqa_singular must follow the rule at the three
+def moved_row(row, taps):
+    """A row moved up by the given count of taps, zeros shifted in."""
+    out = np.zeros_like(row)
+    if taps >= 0:
+        out[:, taps:] = row[:, :NTAP - taps]
+    else:
+        out[:, :taps] = row[:, -taps:]
+    return out
+
+
+def apart_case(harness, shift):
+    """Both rows carry one polarization shift / 2 symbols apart: the Y row
+    is the X row moved by shift taps, and the pair sits one tap off centre.
+    No shift nearer zero sees it. eqa_singular must follow the rule at all
     shifts, the Y row must be reloaded about the X row's centroid, and the
     taps must match the model."""
     rng = np.random.default_rng(73 + shift)
@@ -1357,15 +1379,14 @@ def test_singularity_one_symbol_apart(harness, shift):
     row[0, 7] += 1 << 20
     row[1, 6] += 3 << 18
     h_int = np.zeros((NFILT, NTAP), dtype=complex)
-    up = 1 + shift // 2
-    down = 1 - shift // 2
-    h_int[0:2, up:] = row[:, :NTAP - up]
-    h_int[2:4, down:] = np.round(row[:, :NTAP - down] * (0.6 - 0.5j))
+    h_int[0:2] = moved_row(row, 1 + shift // 2)
+    h_int[2:4] = np.round(moved_row(row, 1 - shift // 2) * (0.6 - 0.5j))
     bus = np.round(h_int / 1024.0)
-    assert not shift_hit(bus, 0), "the pair is seen at zero shift"
+    for near in range(-abs(shift) + 2, abs(shift) - 1, 2):
+        assert not shift_hit(bus, near), "the pair is seen at shift %d" % near
     assert shift_hit(bus, shift), "the pair is not seen at its shift"
 
-    records = run(harness, "sing_apart_%d" % (shift + 2), rows, load=(0, h_int))
+    records = run(harness, "sing_apart_%d" % (shift + 8), rows, load=(0, h_int))
     out_valid, mimo_x, mimo_y, taps, _, power = decode(records)
     singular = np.array([int(r[7]) for r in records])
     expected = expected_firings(taps, rows, count)
@@ -1373,7 +1394,7 @@ def test_singularity_one_symbol_apart(harness, shift):
     bad = np.flatnonzero(singular != expected)
     assert bad.size == 0, "eqa_singular differs at clocks %s" % bad[:8]
     first = int(np.flatnonzero(singular)[0])
-    flagged = taps[first - 1 - SING_LAT]
+    flagged = taps[copy_clock(first - 1)]
     centre = double_centre(flagged)
     energy = np.sum(np.abs(flagged[0:2]) ** 2, axis=0)
     assert abs(centre - 2 * np.sum(energy * np.arange(NTAP)) / energy.sum()) <= 0.5 + 1e-3
@@ -1396,6 +1417,16 @@ def test_singularity_one_symbol_apart(harness, shift):
     bad = [k for k in range(count) if not np.array_equal(taps[k], expected_taps[k])]
     assert not bad, "eqa_taps differ from the model at clocks %s" % bad[:8]
     assert np.array_equal(power, power_series(power_changes, count))
+
+
+@pytest.mark.parametrize("shift", [2, -2])
+def test_singularity_one_symbol_apart(harness, shift):
+    apart_case(harness, shift)
+
+
+@pytest.mark.parametrize("shift", [4, -4, 6, -6])
+def test_singularity_symbols_apart(harness, shift):
+    apart_case(harness, shift)
 
 
 # ============================================================================

@@ -941,49 +941,118 @@ def test_singularity_rule_and_reinit():
     assert eqa.singular(weak)
 
 
-def test_singularity_blocked_after_move():
-    """Rows one symbol apart would fire at clock 4. A row move applied at
-    clock 3 clears the flag pipeline, so the firing waits for the flag on
-    the moved taps at 8, and the reload is reversed about the moved X row."""
+def _still_run(h_int, words=40, **kwargs):
+    """The model on zero samples, so CMA leaves the taps as they are."""
     P = 4
     model = eqa.Eqa(P)
+    model.h_int = h_int
+    symbols = np.full((words, P), 128 + 0j)
+    samples = np.zeros((words, 2 * P), dtype=complex)
+    cycles = 20 + np.arange(words)
+    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
+                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384), **kwargs)
+    return model, timeline
+
+
+def _pair_apart(x_tap, y_tap):
+    h_int = np.zeros((4, 15), dtype=complex)
+    h_int[0, x_tap] = 1 << 20
+    h_int[1, x_tap - 1] = 1 << 18
+    h_int[2, y_tap] = 3 << 18
+    h_int[3, y_tap - 1] = 3 << 16
+    return h_int
+
+
+def test_singularity_blocked_after_move():
+    """Rows one symbol apart would fire at clock 20 on the copy of clock 0.
+    A row move applied at clock 10 discards that cycle and restarts it with
+    a copy at 11, so the firing waits until 31, and the reload is reversed
+    about the moved X row."""
     h_int = np.zeros((4, 15), dtype=complex)
     h_int[0, 9] = 1 << 20
     h_int[2, 7] = 1 << 20
     assert eqa.singular_shift(eqa.bus_from_internal(h_int)) == 2
-    model.h_int = h_int
-    words = 40
-    symbols = np.full((words, P), 128 + 0j)
-    samples = np.zeros((words, 2 * P), dtype=complex)
-    cycles = 20 + np.arange(words)
-    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
-                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384),
-                            row_moves=[(3, 0, 1)])
-    assert model.row_moves == [(3, 0, 1)]
-    assert model.singular_cycles == [8]
+    model, timeline = _still_run(h_int, row_moves=[(10, 0, 1)])
+    assert model.row_moves == [(10, 0, 1)]
+    assert model.singular_cycles == [31]
     moved = eqa.move_row(h_int, 0, 1)
     assert eqa.reload_centre(eqa.bus_from_internal(moved)) == 14
-    reloaded = [taps for cycle, taps in timeline if cycle == 10]
+    reloaded = [taps for cycle, taps in timeline if cycle == 33]
     assert reloaded and np.array_equal(reloaded[0], eqa.bus_from_internal(eqa.reinit_y(moved, 14)))
 
 
 def test_singularity_fires_once_on_a_parallel_start():
-    P = 4
-    model = eqa.Eqa(P)
     h_int = np.zeros((4, 15), dtype=complex)
     h_int[0, 7] = h_int[2, 7] = 1 << 20
     h_int[1, 5] = h_int[3, 5] = 1 << 18
-    model.h_int = h_int
-    words = 40
-    symbols = np.full((words, P), 128 + 0j)
-    samples = np.zeros((words, 2 * P), dtype=complex)
-    cycles = 20 + np.arange(words)
-    timeline, _ = model.run(samples, samples, symbols, symbols, cycles,
-                            eqa.EqaConfig(mode=1, mu=4, avg=0, cma_r2=16384))
-    assert model.singular_cycles == [4]
-    assert timeline[1][0] == 6
+    model, timeline = _still_run(h_int)
+    assert model.singular_cycles == [20]
+    assert timeline[1][0] == 22
     assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.reinit_y(h_int)))
     assert len(timeline) == 2
+
+
+@pytest.mark.parametrize("x_tap, y_tap, shift, centre", [
+    (9, 5, 4, 18), (5, 9, -4, 10), (10, 4, 6, 20), (4, 10, -6, 8)])
+def test_singularity_pair_symbols_apart(x_tap, y_tap, shift, centre):
+    """Both rows on one polarization two or three symbols apart. The shifts
+    of one symbol either way do not see the pair, the wider test fires at
+    clock 20 on the copy of clock 0 at the pair's own shift, and the Y row
+    is reloaded about twice the X row's centroid, which is 2 x_tap - 0.12
+    here and rounds to 2 x_tap."""
+    h_int = _pair_apart(x_tap, y_tap)
+    bus = eqa.bus_from_internal(h_int)
+    for near in (-2, 0, 2):
+        c_real, c_imag = (part >> 12 for part in eqa.row_correlation(bus, near))
+        assert 4 * (c_real ** 2 + c_imag ** 2) <= 3 * (int(np.sum(np.abs(bus[:2]) ** 2)) >> 12) * \
+            (int(np.sum(np.abs(bus[2:]) ** 2)) >> 12)
+    assert eqa.singular_shift(bus) == shift
+    assert eqa.reload_centre(bus) == centre
+    model, timeline = _still_run(h_int)
+    assert model.singular_cycles == [20]
+    assert model._control.watch.shifts == [shift]
+    reloaded = [taps for cycle, taps in timeline if cycle == 22]
+    assert reloaded and np.array_equal(reloaded[0], eqa.bus_from_internal(eqa.reinit_y(h_int, centre)))
+    assert eqa.singular_shift(reloaded[0]) is None
+
+
+def test_singularity_restarts_on_init():
+    """A ctl_eq_init at clock 5 clears the flag and loads the spike, which
+    is not singular, so the pair three symbols apart never fires."""
+    model, _ = _still_run(_pair_apart(10, 4), init_cycles=[5])
+    assert model.singular_cycles == []
+
+
+def test_singularity_cycle_takes_a_later_change():
+    """The copies are taken at clocks 0, 16, 32 and so on. A pair two
+    symbols apart built by a row move at clock 0 is on the bus from 1, its
+    cycle restarts with a copy at 1, and it fires at 21."""
+    h_int = _pair_apart(7, 5)
+    assert eqa.singular_shift(eqa.bus_from_internal(h_int)) == 2
+    model, _ = _still_run(h_int, row_moves=[(0, 1, 1)])
+    assert model.row_moves == [(0, 1, 1)]
+    assert eqa.singular_shift(eqa.bus_from_internal(eqa.move_row(h_int, 1, 1))) == 4
+    assert model.singular_cycles == [21]
+    assert model._control.watch.shifts == [4]
+
+
+def test_singularity_quiet_on_a_converged_pair():
+    """A healthy pair converged by CMA in the floating-point loop behind
+    30 ps DGD and 6 dB PDL scores well below 3/4 at every shift, and the
+    watch over its bus taps does not fire."""
+    from dtmodel import eqfloat
+    case = [c for c in eqfloat.SINGULAR_CASES if c[0] == "30 ps 6 dB"][0]
+    _, samples = eqfloat.channel_samples(case, 1, 2048 * 64 + 4096)
+    loop = eqfloat.Loop(samples, 64)
+    loop.run(2048, "cma", 7, False)
+    bus = eqfloat.bus_filters(loop)
+    scores = eqfloat.shift_scores(bus)
+    assert set(scores) == set(range(-14, 15, 2))
+    assert max(scores.values()) < 0.3
+    assert max(v for s, v in scores.items() if abs(s) >= 4) < 0.05
+    assert eqa.singular_shift(bus) is None
+    model, _ = _still_run(np.round(bus) * 1024)
+    assert model.singular_cycles == []
 
 
 def test_recentering_request_and_move():

@@ -24,7 +24,9 @@ AVERAGE_AT = 16
 UPDATE_AT  = 17
 VISIBLE_AT = 19
 LOOP_WORDS = 22
-SINGULAR_READY   = 4
+SINGULAR_STEP    = 4
+SINGULAR_CYCLE   = 16
+SINGULAR_VERDICT = 20
 SINGULAR_HOLDOFF = 63
 CENT_PIPE        = 17
 RECENTER_LIMIT   = 384
@@ -432,7 +434,7 @@ class Eqa:
                 continue
             if control.clock >= until:
                 return
-            stop = min(until, control.clock + SINGULAR_READY)
+            stop = min(until, control.clock + SINGULAR_STEP)
             if fixed is not None:
                 stop = min(stop, fixed - 1)
             self._fires(control.watch, changes, stop)
@@ -682,7 +684,7 @@ def reinit_y(h_int, centre=N_TAP - 1):
 
 
 # Shifts of the singularity test in priority order, X row against Y row
-SINGULAR_SHIFTS = (0, -2, 2)
+SINGULAR_SHIFTS = (0, -2, 2, -4, 4, -6, 6, -8, 8, -10, 10, -12, 12, -14, 14)
 SINGULAR_FLOOR  = 16
 
 
@@ -749,53 +751,75 @@ class _Changes:
 
 
 class SingularWatch:
-    """Firing rule of the singularity detector over a tap bus timeline."""
+    """Firing rule of the singularity detector over a tap bus timeline. A
+    copy of the bus taps is taken every SINGULAR_CYCLE clocks, and its
+    verdict over all shifts is the flag from SINGULAR_VERDICT clocks after
+    the copy until the next verdict. A ctl_eq_init or a move at clock e
+    clears the flag and restarts the cycle with a copy at e + 1; reset
+    counts as a restart at clock -1."""
 
     def __init__(self, config, pulses):
         self.config = config
-        self.pulses = pulses
+        self.pulses = set(pulses)
+        self.restarts = [-1] + sorted(self.pulses)
+        self.moves = set()
         self.scanned = -1
         self.holdoff_end = 0
         self.fired = []
         self.shifts = []
-        self.blocked = set()
+        self.verdicts = {}
 
     def cleared(self, pulse):
         self.holdoff_end = 0
         self.scanned = max(self.scanned, pulse)
 
     def moved(self, at):
-        """A move clears the flag pipeline, so the first flag after it is
-        taken on the moved taps."""
-        self.blocked.update(range(at, at + SINGULAR_READY + 1))
+        self.moves.add(at)
+        bisect.insort(self.restarts, at)
 
     def allowed(self, k):
-        if k < self.holdoff_end or k in self.blocked:
+        if k < self.holdoff_end or k in self.moves:
             return False
-        if any(k - SINGULAR_READY <= pulse <= k for pulse in self.pulses):
+        if k in self.pulses:
             return False
         return int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE, MODE_DD)
 
+    def source(self, k):
+        """Clock of the copy whose verdict is on the flag at clock k, or None."""
+        restart = self.restarts[bisect.bisect_left(self.restarts, k) - 1]
+        if k < restart + 1 + SINGULAR_VERDICT:
+            return None
+        return restart + 1 + SINGULAR_CYCLE * ((k - restart - 1 - SINGULAR_VERDICT) // SINGULAR_CYCLE)
+
+    def verdict(self, changes, copy):
+        """Firing shift and r of the taps on the bus at clock copy."""
+        taps = changes.items[changes.index_at(copy)][2]
+        key = id(taps)
+        if key not in self.verdicts:
+            self.verdicts[key] = (taps, singular_shift(taps), reload_centre(taps))
+        return self.verdicts[key][1:]
+
     def next_fire(self, changes, until):
-        items = changes.items
-        begin = max(0, changes.index_at(self.scanned + 1 - SINGULAR_READY))
-        for position in range(begin, len(items)):
-            start, _, taps = items[position]
-            stop = items[position + 1][0] if position + 1 < len(items) else None
-            if stop is not None and stop == start:
+        k = max(self.scanned + 1, self.holdoff_end)
+        while k <= until:
+            copy = self.source(k)
+            if copy is None:
+                k = self.restarts[bisect.bisect_left(self.restarts, k) - 1] + 1 + SINGULAR_VERDICT
                 continue
-            first = max(start + SINGULAR_READY, self.scanned + 1, self.holdoff_end)
-            last = until if stop is None else min(until, stop - 1 + SINGULAR_READY)
-            shift = None if first > last else singular_shift(taps)
-            if shift is None:
+            shift, centre = self.verdict(changes, copy)
+            if shift is not None and self.allowed(k):
+                self.scanned = k
+                self.holdoff_end = k + SINGULAR_HOLDOFF + 1
+                self.fired.append(k)
+                self.shifts.append(shift)
+                return k, centre
+            if shift is not None:
+                k += 1
                 continue
-            for k in range(first, last + 1):
-                if self.allowed(k):
-                    self.scanned = k
-                    self.holdoff_end = k + SINGULAR_HOLDOFF + 1
-                    self.fired.append(k)
-                    self.shifts.append(shift)
-                    return k, reload_centre(taps)
+            later = bisect.bisect_left(self.restarts, k)
+            k = copy + SINGULAR_VERDICT + SINGULAR_CYCLE
+            if later < len(self.restarts):
+                k = min(k, self.restarts[later] + 1 + SINGULAR_VERDICT)
         self.scanned = max(self.scanned, until)
         return None
 

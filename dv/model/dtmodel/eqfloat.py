@@ -743,7 +743,8 @@ SINGULAR_CASES = [
     ("9 dB behind 45 degrees", 0.0, 0.0, 9.0, 0.0, np.pi / 4),
     ("15 ps 9 dB behind 45 degrees", 15.0, 0.4, 9.0, 0.0, np.pi / 4),
 ]
-SINGULAR_STUDY_SHIFTS = (-4, -2, 0, 2, 4)
+SINGULAR_STUDY_SHIFTS = tuple(range(-14, 15, 2))
+SINGULAR_PAIR_SHIFTS = (2, -2, 4, -4, 6, -6, 8, -8)
 SINGULAR_SEEDS = (1, 2, 3)
 SINGULAR_DELAYS = (0.0, 0.25, 0.5, 0.75, 1.0, 1.25)
 
@@ -862,7 +863,8 @@ def channel_samples(case, seed, count, esn0_db=10.3, delay_samples=0.0):
 
 def singular_study(P=64, mu=7, blocks=6144):
     """Scores of healthy pairs at every shift, and pairs on one polarization
-    a symbol apart with the two reloads."""
+    one to four symbols apart with the reload about the X row's centroid."""
+    from .eqa import singular_shift
     rows = []
     for case in SINGULAR_CASES:
         for seed in SINGULAR_SEEDS:
@@ -878,7 +880,7 @@ def singular_study(P=64, mu=7, blocks=6144):
         base.run(blocks // 2, "cma", mu, False)
         energy = np.abs(base.filters()[:2]) ** 2
         centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum())
-        for shift in (-2, 2):
+        for shift in SINGULAR_PAIR_SHIFTS:
             for offset in (0, 1, -1):
                 move = int(round(CENTER - centre)) + offset
                 loop = clone(base)
@@ -889,23 +891,49 @@ def singular_study(P=64, mu=7, blocks=6144):
                 loop.taps = pair.reshape(2, 2 * N_TAP)
                 loop.used = loop.taps.copy()
                 loop.pending = []
-                _, _, least = run_watched(loop, 1024, mu, 512, watch=False)
+                own, other = 1.0, 0.0
+                for _ in range(512):
+                    loop.run(1, "cma", mu, False)
+                    scores = shift_scores(bus_filters(loop))
+                    own = min(own, scores[shift])
+                    other = max(other, max(v for k, v in scores.items() if k != shift))
+                fired = singular_shift(bus_filters(loop))
                 energy = np.abs(loop.filters()) ** 2
                 pair_centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum()
                                     / energy.sum()) - CENTER
-                reloads = {}
-                for about in ("centroid", "7 + s/2", "7"):
-                    trial = clone(loop)
-                    if about == "centroid":
-                        float_reinit(trial, double_centre=x_centre(trial.filters()))
-                    else:
-                        float_reinit(trial, shift if about == "7 + s/2" else 0)
-                    trial.run(2048, "cma", mu, False)
-                    first = CENTER + trial.block_index * P
-                    outputs = output_symbols(trial, 64, mu)
-                    reloads[about] = locate(outputs, symbols, first)
-                pairs.append((seed, shift, pair_centre, least, reloads))
+                float_reinit(loop, double_centre=x_centre(loop.filters()))
+                loop.run(2048, "cma", mu, False)
+                first = CENTER + loop.block_index * P
+                outputs = output_symbols(loop, 64, mu)
+                pairs.append((seed, shift, pair_centre, own, other, fired,
+                              locate(outputs, symbols, first)))
     return rows, pairs
+
+
+def singular_report(rows, pairs):
+    print("healthy pairs, QPSK at 10.30 dB, CMA mu 7: largest score at shifts 0, +-2 and "
+          "+-4 to +-14 over the second half, firings (block, shift)")
+    for _, name, seed, fires, worst in rows:
+        wide = max(worst[s] for s in SINGULAR_STUDY_SHIFTS if abs(s) >= 4)
+        print("%-30s seed %d  %.3f %.3f %.3f  firings %s" % (
+            name, seed, worst[0], max(worst[-2], worst[2]), wide, fires))
+    print("pairs on one polarization at shift s, Y row at 0.8 of the X row: pair centroid "
+          "less tap 7, smallest score at s and largest elsewhere over 512 blocks, shift "
+          "that fires, then (score, polarization, lag) of each output 2048 blocks after "
+          "the reload")
+    for seed, shift, centre, own, other, fired, found in pairs:
+        print("seed %d s %+d centroid %+.2f  %.3f %.3f  fires %s  X (%.2f, pol %d, lag %+d)  "
+              "Y (%.2f, pol %d, lag %+d)  Y less X %+d"
+              % (seed, shift, centre, own, other, fired, *found[0], *found[1],
+                 found[1][2] - found[0][2]))
+    print("summary by |s|: pairs, smallest score at s, largest elsewhere, fired at s, Y on "
+          "the other polarization, Y at the symbol of X")
+    for size in sorted({abs(p[1]) for p in pairs}):
+        group = [p for p in pairs if abs(p[1]) == size]
+        print("|s| %d  %d  %.3f %.3f  %d  %d  %d" % (
+            size, len(group), min(p[3] for p in group), max(p[4] for p in group),
+            sum(p[5] == p[1] for p in group), sum(p[6][0][1] != p[6][1][1] for p in group),
+            sum(p[6][1][2] == p[6][0][2] for p in group)))
 
 
 def main(argv=None):
@@ -940,22 +968,7 @@ def main(argv=None):
                          *row["ber_each"], *row["snr"]))
         return 0
     if args.study == "singular":
-        rows, pairs = singular_study(P=args.P)
-        shifts = " ".join("%+d" % s for s in SINGULAR_STUDY_SHIFTS)
-        print("healthy pairs, QPSK at 10.30 dB, CMA mu 7: largest score at shifts %s "
-              "over the second half, firings (block, shift)" % shifts)
-        for _, name, seed, fires, worst in rows:
-            print("%-30s seed %d  %s  firings %s" % (
-                name, seed, " ".join("%.3f" % worst[s] for s in SINGULAR_STUDY_SHIFTS), fires))
-        print("pairs on one polarization at shift s, Y row at 0.8 of the X row: pair "
-              "centroid less tap 7, smallest score at shifts %s, then (score, polarization, "
-              "lag) of each output 2048 blocks after each reload" % shifts)
-        for seed, shift, centre, least, reloads in pairs:
-            print("seed %d s %+d centroid %+.2f  %s" % (
-                seed, shift, centre, " ".join("%.3f" % least[s] for s in SINGULAR_STUDY_SHIFTS)))
-            for about, found in reloads.items():
-                print("    about %-9s X (%.2f, pol %d, lag %+d)  Y (%.2f, pol %d, lag %+d)  "
-                      "Y less X %+d" % (about, *found[0], *found[1], found[1][2] - found[0][2]))
+        singular_report(*singular_study(P=args.P))
         return 0
     if args.study == "rde":
         for seed in RDE_SEEDS:

@@ -659,8 +659,8 @@ The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
 when both outputs lock to the same polarization. CMA can also leave both
 outputs on one polarization ``d`` symbols apart, and the rows are then the
 same filter moved by ``2d`` taps. The unit compares the rows on the 12-bit
-bus taps at every even shift ``s`` from -14 to +14 taps, which covers every
-distance at which the two rows can hold one signal within the 15-tap span:
+bus taps at every even shift ``s`` from -14 to +14 taps, which is every
+distance within the 15-tap span:
 
 .. code-block:: none
 
@@ -679,8 +679,15 @@ distance at which the two rows can hold one signal within the 15-tap span:
 so each ``hit_s`` is a squared normalized correlation above 3/4, compared
 without division. A shift with a small overlap cannot score more than the
 product of the two rows' energy fractions inside the overlap, so the
-threshold needs no change with the shift. ``hit_s`` with ``s > 0`` is high
-when the X row is the Y row moved ``s`` taps up, which is the X output
+threshold needs no change with the shift, and a small overlap makes a
+healthy pair less likely to fire, not more. The same bound limits the detection of distant pairs. A
+pair is found only while the overlap of ``15 - |s|`` taps holds most of
+the energy of both rows. In the measurements below every pair up to four
+symbols apart fired and 35 of 36 pairs five symbols apart. Pairs six and
+seven symbols apart, with an overlap of three taps or one, are found in
+part or not at all.
+
+``hit_s`` with ``s > 0`` is high when the X row is the Y row moved ``s`` taps up, which is the X output
 ``s / 2`` symbols later than the Y output. The sums cannot wrap, because
 ``|C_s|`` is at most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most
 ``2^24`` fit the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex *
@@ -713,9 +720,11 @@ Each holds one multiply, one carry-propagate add or one selection:
 .. code-block:: none
 
    stage 0  the X row of the copy moved by s into the operand register
-   stage 1  per-tap products of C_s, per-tap energies of the copy
+   stage 1  per-tap products of C_s and per-tap energies of the copy,
+            each sum of products as one partial-product array
    stage 2  E_X, E_Y, N_X and C_s
-   stage 3  ex * ey, cr_s^2 + ci_s^2, and the 28 comparisons of r
+   stage 3  ex * ey, cr_s^2 + ci_s^2 as one partial-product array with a
+            single carry-propagate add, and the 28 comparisons of r
    stage 4  the comparison of hit_s, 3 * ex * ey formed by a 3:2
             compressor into the subtract, OR into the verdict of the cycle
 
@@ -756,8 +765,8 @@ time-reversed about ``r / 2``:
 
 An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
 becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
-X row's centroid gives the new Y row the delay of the X row within a
-quarter of a tap, whichever shift fired, and the Y output then normally
+X row's centroid gives the new Y row the delay of the X row within half
+a tap, whichever shift fired, and the Y output then normally
 carries the other polarization at the symbol of the X output. The
 recentering holds the centroid of the pair near tap 7, so for a pair ``d``
 symbols apart the X row lies about ``d`` samples from tap 7 and ``r`` is
@@ -765,16 +774,21 @@ near ``14 + 2d``. After the reload the recentering moves the pair toward
 tap 7, one sample per settle count (section 4.7.9). The taps whose source
 lies outside 0 to 14 lie more than ``7 - |r / 2 - 7|`` taps from the X
 row's centroid, which is 2.5 symbols for a pair two symbols apart.
+Because ``r`` is taken from ``ex`` and ``nx``, which drop 12 bits, a row
+near the energy floor can put ``r`` one or two off the rounded double
+centroid, and the new Y row then lies up to a tap or more from the X row.
 
 The first delay that the engine measures after a firing is read modulo two
 symbols (section 4.7.11), so it is right only when the pair lies within
 one symbol (two samples) of the centre tap by then. A pair ``d`` symbols
-apart needs ``d - 1`` recentering moves for that, each after the settle
-count of 255 clocks, and the reload hold lasts ``16384 / P`` clocks. At
-``P = 64`` the hold of 256 clocks covers one move, so a pair three or more
-symbols apart, or two apart when the settle count of an earlier move is
-still running at the firing, can give a first delay two symbols off when
-the engine starts at the first training after the hold.
+apart needs ``d - 1`` recentering moves for that. Successive moves are at
+least 258 clocks apart (the settle count, the request and the
+acknowledge), and the engine starts at the first training after the reload
+hold of ``16384 / P`` clocks. The first delay after a firing can therefore
+be two symbols off for a pair three or more symbols apart at ``P = 64``,
+four or more at ``P = 32`` and six or more at ``P = 16``, and for a pair
+two symbols apart when the settle count of an earlier move is still
+running at the firing. The hold is not extended for these cases.
 
 The firing discards the partial average and the blocks in S1 to S8,
 exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
@@ -828,8 +842,9 @@ at 0.8 of the X row moved by ``s``, centred on the span and one tap to
 either side, with six seeds and sampling phases. CMA then ran 512 blocks
 without the detector, and the rule was applied to the taps at the end. The
 following table gives, for each distance, the smallest score at the pair's
-own shift over those blocks, the shift that fired, and where the output of
-the reloaded Y row lay 2,048 blocks after the reload.
+own shift over those blocks, the count that fired at that shift, and where
+the output of the reloaded Y row lay 2,048 blocks after the reload. The
+reload was applied to every pair, including those that did not fire.
 
 =========== ====== ========= ============ ============== ==============
 distance    pairs  own shift fired at     Y on the other Y at the
@@ -839,6 +854,9 @@ distance    pairs  own shift fired at     Y on the other Y at the
 2 symbols   36     0.961     36           36             27
 3 symbols   36     0.941     36           36             32
 4 symbols   36     0.857     36           36             31
+5 symbols   36     0.673     35           36             33
+6 symbols   36     0.520     15           36             31
+7 symbols   36     0.007     0            35             30
 =========== ====== ========= ============ ============== ==============
 
 The other reloaded Y outputs lay one symbol off the X output. Such a lag is

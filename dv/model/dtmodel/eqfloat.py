@@ -744,7 +744,7 @@ SINGULAR_CASES = [
     ("15 ps 9 dB behind 45 degrees", 15.0, 0.4, 9.0, 0.0, np.pi / 4),
 ]
 SINGULAR_STUDY_SHIFTS = tuple(range(-14, 15, 2))
-SINGULAR_PAIR_SHIFTS = (2, -2, 4, -4, 6, -6, 8, -8)
+SINGULAR_PAIR_SHIFTS = (2, -2, 4, -4, 6, -6, 8, -8, 10, -10, 12, -12, 14, -14)
 SINGULAR_SEEDS = (1, 2, 3)
 SINGULAR_DELAYS = (0.0, 0.25, 0.5, 0.75, 1.0, 1.25)
 
@@ -863,7 +863,7 @@ def channel_samples(case, seed, count, esn0_db=10.3, delay_samples=0.0):
 
 def singular_study(P=64, mu=7, blocks=6144):
     """Scores of healthy pairs at every shift, and pairs on one polarization
-    one to four symbols apart with the reload about the X row's centroid."""
+    one to seven symbols apart with the reload about the X row's centroid."""
     from .eqa import singular_shift
     rows = []
     for case in SINGULAR_CASES:

@@ -1163,8 +1163,9 @@ def test_dd_leak_against_model(harness):
 # ============================================================================
 # Singularity
 # ============================================================================
-# Copies every 16 clocks from clock 0, each verdict on the flag from 20
-# clocks after its copy until the next (section 4.7.8)
+# Copies every 16 clocks from the first clock after reset, which is the
+# clock before row 0, each verdict on the flag from 20 clocks after its
+# copy until the next (section 4.7.8)
 SING_CYCLE = 16
 SING_VERDICT = 20
 SING_HOLD = 63
@@ -1195,10 +1196,10 @@ def singular_flag(taps):
 
 def copy_clock(k):
     """Clock of the copy whose verdict is on the flag at clock k, with no
-    init or move since reset."""
-    if k < SING_VERDICT:
-        return None
-    return SING_CYCLE * ((k - SING_VERDICT) // SING_CYCLE)
+    init or move since reset. The copy before row 0 holds the reset spike,
+    which is never singular."""
+    copy = SING_CYCLE * ((k + 1 - SING_VERDICT) // SING_CYCLE) - 1
+    return copy if copy >= 0 else None
 
 
 def double_centre(taps):

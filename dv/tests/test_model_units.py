@@ -964,10 +964,10 @@ def _pair_apart(x_tap, y_tap):
 
 
 def test_singularity_blocked_after_move():
-    """Rows one symbol apart would fire at clock 20 on the copy of clock 0.
-    A row move applied at clock 10 discards that cycle and restarts it with
-    a copy at 11, so the firing waits until 31, and the reload is reversed
-    about the moved X row."""
+    """Rows one symbol apart would fire at clock 35 on the copy of clock 15
+    (the first copy, at clock -1, holds the reset spike). A row move applied
+    at clock 10 restarts the cycle with a copy at 11, so the firing comes at
+    31, and the reload is reversed about the moved X row."""
     h_int = np.zeros((4, 15), dtype=complex)
     h_int[0, 9] = 1 << 20
     h_int[2, 7] = 1 << 20
@@ -986,8 +986,8 @@ def test_singularity_fires_once_on_a_parallel_start():
     h_int[0, 7] = h_int[2, 7] = 1 << 20
     h_int[1, 5] = h_int[3, 5] = 1 << 18
     model, timeline = _still_run(h_int)
-    assert model.singular_cycles == [20]
-    assert timeline[1][0] == 22
+    assert model.singular_cycles == [35]
+    assert timeline[1][0] == 37
     assert np.array_equal(timeline[1][1], eqa.bus_from_internal(eqa.reinit_y(h_int)))
     assert len(timeline) == 2
 
@@ -997,7 +997,7 @@ def test_singularity_fires_once_on_a_parallel_start():
 def test_singularity_pair_symbols_apart(x_tap, y_tap, shift, centre):
     """Both rows on one polarization two or three symbols apart. The shifts
     of one symbol either way do not see the pair, the wider test fires at
-    clock 20 on the copy of clock 0 at the pair's own shift, and the Y row
+    clock 35 on the copy of clock 15 at the pair's own shift, and the Y row
     is reloaded about twice the X row's centroid, which is 2 x_tap - 0.12
     here and rounds to 2 x_tap."""
     h_int = _pair_apart(x_tap, y_tap)
@@ -1009,9 +1009,9 @@ def test_singularity_pair_symbols_apart(x_tap, y_tap, shift, centre):
     assert eqa.singular_shift(bus) == shift
     assert eqa.reload_centre(bus) == centre
     model, timeline = _still_run(h_int)
-    assert model.singular_cycles == [20]
+    assert model.singular_cycles == [35]
     assert model._control.watch.shifts == [shift]
-    reloaded = [taps for cycle, taps in timeline if cycle == 22]
+    reloaded = [taps for cycle, taps in timeline if cycle == 37]
     assert reloaded and np.array_equal(reloaded[0], eqa.bus_from_internal(eqa.reinit_y(h_int, centre)))
     assert eqa.singular_shift(reloaded[0]) is None
 
@@ -1024,9 +1024,9 @@ def test_singularity_restarts_on_init():
 
 
 def test_singularity_cycle_takes_a_later_change():
-    """The copies are taken at clocks 0, 16, 32 and so on. A pair two
+    """The copies are taken at clocks -1, 15, 31 and so on. A pair two
     symbols apart built by a row move at clock 0 is on the bus from 1, its
-    cycle restarts with a copy at 1, and it fires at 21."""
+    cycle restarts with a copy at 1, and it fires at 21 instead of 35."""
     h_int = _pair_apart(7, 5)
     assert eqa.singular_shift(eqa.bus_from_internal(h_int)) == 2
     model, _ = _still_run(h_int, row_moves=[(0, 1, 1)])

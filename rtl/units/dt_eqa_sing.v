@@ -34,25 +34,99 @@ module dt_eqa_sing (
   localparam integer CN_W = DT_EQA_SC_W - DT_EQA_SSHIFT;
   localparam integer CSQ_W = 2 * CN_W;
   localparam integer EPR_W = 2 * EN_W;
-  localparam integer CMP_W = CSQ_W + 2;
   localparam integer HOLD_W = 6;
-  localparam integer NSHIFT = 3;
+  localparam integer NSHIFT = DT_NTAP;
+  localparam integer PHASE_W = 4;
+  localparam integer ROW_W = 2 * DT_NTAP * 2 * DT_TAP_W;
   localparam integer NX_W = DT_EQA_SN_W - DT_EQA_SSHIFT;
   localparam integer RCMP_W = NX_W + 3;
   localparam integer NCAND = 2 * DT_NTAP - 2;
   localparam [1:0] MODE_HOLD = 2'd0;
+  localparam [PHASE_W-1:0] LAST_PHASE = NSHIFT[PHASE_W-1:0];
 
   // ==========================================================================
-  // Per-tap energies and correlations at shifts -2, 0 and +2
+  // Cycle phase and copy of the bus taps
   // ==========================================================================
-  reg [       DT_NTAP*TE_W-1:0] d1_ex;
-  reg [       DT_NTAP*TE_W-1:0] d1_ey;
-  reg [NSHIFT*DT_NTAP*TC_W-1:0] d1_cr;
-  reg [NSHIFT*DT_NTAP*TC_W-1:0] d1_ci;
-  reg                           d1_valid;
+  reg  [PHASE_W-1:0] phase;
+  reg  [  ROW_W-1:0] copy_x;
+  reg  [  ROW_W-1:0] copy_y;
+  wire               restart;
+
+  assign restart = ctl_eq_init | shift_apply;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= {PHASE_W{1'b0}};
+    end else if (restart) begin
+      phase <= {PHASE_W{1'b0}};
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase == {PHASE_W{1'b0}}) begin
+      copy_x <= eqa_taps[0+:ROW_W];
+      copy_y <= eqa_taps[ROW_W+:ROW_W];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 0: X row of the copy moved by s = 2i - 14
+  // ==========================================================================
+  reg [ROW_W-1:0] operand;
+  reg [ROW_W-1:0] d0_x;
+  reg             d0_valid;
+  reg             d0_first;
+  reg             d0_last;
+  integer         m;
+  integer         i;
+  integer         f;
+
+  always @(*) begin
+    operand = {ROW_W{1'b0}};
+    for (i = 0; i < NSHIFT; i = i + 1) begin
+      if ({{(32 - PHASE_W) {1'b0}}, phase} == i + 1) begin
+        for (f = 0; f < 2; f = f + 1) begin
+          for (m = 0; m < DT_NTAP; m = m + 1) begin
+            if (m + 2 * i - 14 >= 0 && m + 2 * i - 14 < DT_NTAP) begin
+              operand[(f*DT_NTAP+m)*2*DT_TAP_W+:2*DT_TAP_W] =
+                  copy_x[(f*DT_NTAP+m+2*i-14)*2*DT_TAP_W+:2*DT_TAP_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    d0_x <= operand;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d0_valid <= 1'b0;
+      d0_first <= 1'b0;
+      d0_last  <= 1'b0;
+    end else begin
+      d0_valid <= ~restart & (phase != {PHASE_W{1'b0}});
+      d0_first <= phase == {{(PHASE_W - 1) {1'b0}}, 1'b1};
+      d0_last  <= phase == LAST_PHASE;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: per-tap energies and products of C_s
+  // ==========================================================================
+  reg [DT_NTAP*TE_W-1:0] d1_ex;
+  reg [DT_NTAP*TE_W-1:0] d1_ey;
+  reg [DT_NTAP*TC_W-1:0] d1_cr;
+  reg [DT_NTAP*TC_W-1:0] d1_ci;
+  reg                    d1_valid;
+  reg                    d1_first;
+  reg                    d1_last;
 
   genvar gm;
-  genvar gs;
 
   generate
     for (gm = 0; gm < DT_NTAP; gm = gm + 1) begin : g_tap
@@ -64,85 +138,74 @@ module dt_eqa_sing (
       wire signed [DT_TAP_W-1:0] yx_im;
       wire signed [DT_TAP_W-1:0] yy_re;
       wire signed [DT_TAP_W-1:0] yy_im;
+      wire signed [DT_TAP_W-1:0] sx_re;
+      wire signed [DT_TAP_W-1:0] sx_im;
+      wire signed [DT_TAP_W-1:0] sxy_re;
+      wire signed [DT_TAP_W-1:0] sxy_im;
 
-      assign xx_re = eqa_taps[(0*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
-      assign xx_im = eqa_taps[(0*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-      assign xy_re = eqa_taps[(1*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
-      assign xy_im = eqa_taps[(1*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-      assign yx_re = eqa_taps[(2*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
-      assign yx_im = eqa_taps[(2*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-      assign yy_re = eqa_taps[(3*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
-      assign yy_im = eqa_taps[(3*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign xx_re  = copy_x[(0*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign xx_im  = copy_x[(0*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign xy_re  = copy_x[(1*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign xy_im  = copy_x[(1*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign yx_re  = copy_y[(0*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign yx_im  = copy_y[(0*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign yy_re  = copy_y[(1*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign yy_im  = copy_y[(1*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign sx_re  = d0_x[(0*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign sx_im  = d0_x[(0*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
+      assign sxy_re = d0_x[(1*DT_NTAP+gm)*2*DT_TAP_W+:DT_TAP_W];
+      assign sxy_im = d0_x[(1*DT_NTAP+gm)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
 
       always @(posedge clk) begin
         d1_ex[gm*TE_W+:TE_W] <= xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im;
         d1_ey[gm*TE_W+:TE_W] <= yx_re * yx_re + yx_im * yx_im + yy_re * yy_re + yy_im * yy_im;
-      end
-
-      // X tap m + s against Y tap m
-      for (gs = 0; gs < NSHIFT; gs = gs + 1) begin : g_shift
-        localparam integer XTAP = gm + 2 * gs - 2;
-
-        if (XTAP >= 0 && XTAP < DT_NTAP) begin : g_overlap
-          wire signed [DT_TAP_W-1:0] sx_re;
-          wire signed [DT_TAP_W-1:0] sx_im;
-          wire signed [DT_TAP_W-1:0] sxy_re;
-          wire signed [DT_TAP_W-1:0] sxy_im;
-
-          assign sx_re  = eqa_taps[(0*DT_NTAP+XTAP)*2*DT_TAP_W+:DT_TAP_W];
-          assign sx_im  = eqa_taps[(0*DT_NTAP+XTAP)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-          assign sxy_re = eqa_taps[(1*DT_NTAP+XTAP)*2*DT_TAP_W+:DT_TAP_W];
-          assign sxy_im = eqa_taps[(1*DT_NTAP+XTAP)*2*DT_TAP_W+DT_TAP_W+:DT_TAP_W];
-
-          always @(posedge clk) begin
-            d1_cr[(gs*DT_NTAP+gm)*TC_W+:TC_W] <= sx_re * yx_re + sx_im * yx_im +
-                                                 sxy_re * yy_re + sxy_im * yy_im;
-            d1_ci[(gs*DT_NTAP+gm)*TC_W+:TC_W] <= sx_im * yx_re - sx_re * yx_im +
-                                                 sxy_im * yy_re - sxy_re * yy_im;
-          end
-        end else begin : g_outside
-          always @(posedge clk) begin
-            d1_cr[(gs*DT_NTAP+gm)*TC_W+:TC_W] <= {TC_W{1'b0}};
-            d1_ci[(gs*DT_NTAP+gm)*TC_W+:TC_W] <= {TC_W{1'b0}};
-          end
-        end
+        d1_cr[gm*TC_W+:TC_W] <= sx_re * yx_re + sx_im * yx_im + sxy_re * yy_re + sxy_im * yy_im;
+        d1_ci[gm*TC_W+:TC_W] <= sx_im * yx_re - sx_re * yx_im + sxy_im * yy_re - sxy_re * yy_im;
       end
     end
   endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid <= 1'b0;
+      d1_first <= 1'b0;
+      d1_last  <= 1'b0;
+    end else begin
+      d1_valid <= d0_valid & ~restart;
+      d1_first <= d0_first;
+      d1_last  <= d0_last;
+    end
+  end
+
   // ==========================================================================
-  // Row sums and X centroid moment
+  // Stage 2: row sums, X centroid moment and C_s
   // ==========================================================================
-  reg     [       DT_EQA_SE_W-1:0] energy_x;
-  reg     [       DT_EQA_SE_W-1:0] energy_y;
-  reg     [       DT_EQA_SN_W-1:0] moment_x;
-  reg     [NSHIFT*DT_EQA_SC_W-1:0] corr_re;
-  reg     [NSHIFT*DT_EQA_SC_W-1:0] corr_im;
-  reg     [       DT_EQA_SE_W-1:0] d2_ex;
-  reg     [       DT_EQA_SE_W-1:0] d2_ey;
-  reg     [       DT_EQA_SN_W-1:0] d2_nx;
-  reg     [NSHIFT*DT_EQA_SC_W-1:0] d2_cr;
-  reg     [NSHIFT*DT_EQA_SC_W-1:0] d2_ci;
-  reg                              d2_valid;
-  integer                          m;
-  integer                          s;
+  reg [DT_EQA_SE_W-1:0] energy_x;
+  reg [DT_EQA_SE_W-1:0] energy_y;
+  reg [DT_EQA_SN_W-1:0] moment_x;
+  reg [DT_EQA_SC_W-1:0] corr_re;
+  reg [DT_EQA_SC_W-1:0] corr_im;
+  reg [DT_EQA_SE_W-1:0] d2_ex;
+  reg [DT_EQA_SE_W-1:0] d2_ey;
+  reg [DT_EQA_SN_W-1:0] d2_nx;
+  reg [DT_EQA_SC_W-1:0] d2_cr;
+  reg [DT_EQA_SC_W-1:0] d2_ci;
+  reg                   d2_valid;
+  reg                   d2_first;
+  reg                   d2_last;
 
   always @(*) begin
     energy_x = {DT_EQA_SE_W{1'b0}};
     energy_y = {DT_EQA_SE_W{1'b0}};
     moment_x = {DT_EQA_SN_W{1'b0}};
-    corr_re  = {(NSHIFT * DT_EQA_SC_W) {1'b0}};
-    corr_im  = {(NSHIFT * DT_EQA_SC_W) {1'b0}};
+    corr_re  = {DT_EQA_SC_W{1'b0}};
+    corr_im  = {DT_EQA_SC_W{1'b0}};
     for (m = 0; m < DT_NTAP; m = m + 1) begin
       energy_x = energy_x + {{(DT_EQA_SE_W - TE_W) {1'b0}}, d1_ex[m*TE_W+:TE_W]};
       energy_y = energy_y + {{(DT_EQA_SE_W - TE_W) {1'b0}}, d1_ey[m*TE_W+:TE_W]};
       moment_x = moment_x + m[DT_EQA_SN_W-1:0] * {{(DT_EQA_SN_W - TE_W) {1'b0}}, d1_ex[m*TE_W+:TE_W]};
-      for (s = 0; s < NSHIFT; s = s + 1) begin
-        corr_re[s*DT_EQA_SC_W+:DT_EQA_SC_W] = corr_re[s*DT_EQA_SC_W+:DT_EQA_SC_W] +
-            {{(DT_EQA_SC_W - TC_W) {d1_cr[(s*DT_NTAP+m+1)*TC_W-1]}}, d1_cr[(s*DT_NTAP+m)*TC_W+:TC_W]};
-        corr_im[s*DT_EQA_SC_W+:DT_EQA_SC_W] = corr_im[s*DT_EQA_SC_W+:DT_EQA_SC_W] +
-            {{(DT_EQA_SC_W - TC_W) {d1_ci[(s*DT_NTAP+m+1)*TC_W-1]}}, d1_ci[(s*DT_NTAP+m)*TC_W+:TC_W]};
-      end
+      corr_re  = corr_re + {{(DT_EQA_SC_W - TC_W) {d1_cr[(m+1)*TC_W-1]}}, d1_cr[m*TC_W+:TC_W]};
+      corr_im  = corr_im + {{(DT_EQA_SC_W - TC_W) {d1_ci[(m+1)*TC_W-1]}}, d1_ci[m*TC_W+:TC_W]};
     end
   end
 
@@ -154,51 +217,54 @@ module dt_eqa_sing (
     d2_ci <= corr_im;
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d2_valid <= 1'b0;
+      d2_first <= 1'b0;
+      d2_last  <= 1'b0;
+    end else begin
+      d2_valid <= d1_valid & ~restart;
+      d2_first <= d1_first;
+      d2_last  <= d1_last;
+    end
+  end
+
   // ==========================================================================
-  // Scaled squares, centroid comparisons and flag
+  // Stage 3: scaled squares and centroid comparisons
   // ==========================================================================
   // The low 12 bits of every sum are dropped before the squares
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ DT_EQA_SE_W-1:0] ex_full;
-  wire [ DT_EQA_SE_W-1:0] ey_full;
-  wire [ DT_EQA_SN_W-1:0] nx_full;
+  wire        [DT_EQA_SE_W-1:0] ex_full;
+  wire        [DT_EQA_SE_W-1:0] ey_full;
+  wire        [DT_EQA_SN_W-1:0] nx_full;
+  wire        [DT_EQA_SC_W-1:0] cr_full;
+  wire        [DT_EQA_SC_W-1:0] ci_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        EN_W-1:0] ex;
-  wire [        EN_W-1:0] ey;
-  wire [        NX_W-1:0] nx;
-  reg  [NSHIFT*CSQ_W-1:0] d3_csq;
-  reg  [       EPR_W-1:0] d3_epr;
-  reg  [       NCAND-1:0] d3_above;
-  reg                     d3_floor;
-  reg                     d3_valid;
-  reg                     flag;
+  wire        [       EN_W-1:0] ex;
+  wire        [       EN_W-1:0] ey;
+  wire        [       NX_W-1:0] nx;
+  wire signed [       CN_W-1:0] cr;
+  wire signed [       CN_W-1:0] ci;
+  reg         [      CSQ_W-1:0] d3_csq;
+  reg         [      EPR_W-1:0] d3_epr;
+  reg         [      NCAND-1:0] d3_above;
+  reg                           d3_floor;
+  reg                           d3_valid;
+  reg                           d3_first;
+  reg                           d3_last;
 
   assign ex_full = d2_ex;
   assign ey_full = d2_ey;
   assign nx_full = d2_nx;
+  assign cr_full = d2_cr;
+  assign ci_full = d2_ci;
   assign ex = ex_full[DT_EQA_SE_W-1:DT_EQA_SSHIFT];
   assign ey = ey_full[DT_EQA_SE_W-1:DT_EQA_SSHIFT];
   assign nx = nx_full[DT_EQA_SN_W-1:DT_EQA_SSHIFT];
+  assign cr = cr_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
+  assign ci = ci_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
 
   generate
-    for (gs = 0; gs < NSHIFT; gs = gs + 1) begin : g_square
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [DT_EQA_SC_W-1:0] cr_full;
-      wire [DT_EQA_SC_W-1:0] ci_full;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [CN_W-1:0] cr;
-      wire signed [CN_W-1:0] ci;
-
-      assign cr_full = d2_cr[gs*DT_EQA_SC_W+:DT_EQA_SC_W];
-      assign ci_full = d2_ci[gs*DT_EQA_SC_W+:DT_EQA_SC_W];
-      assign cr = cr_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
-      assign ci = ci_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
-
-      always @(posedge clk) begin
-        d3_csq[gs*CSQ_W+:CSQ_W] <= cr * cr + ci * ci;
-      end
-    end
-
     // 4 nx against (2j + 1) ex, a constant multiple of ex per candidate
     for (gm = 0; gm < NCAND; gm = gm + 1) begin : g_cand
       localparam [RCMP_W-1:0] ODD = 2 * gm + 1;
@@ -210,18 +276,34 @@ module dt_eqa_sing (
   endgenerate
 
   always @(posedge clk) begin
+    d3_csq   <= cr * cr + ci * ci;
     d3_epr   <= ex * ey;
     d3_floor <= (ex >= DT_EQA_SFLOOR[EN_W-1:0]) & (ey >= DT_EQA_SFLOOR[EN_W-1:0]);
   end
 
-  reg [NSHIFT-1:0] hit;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d3_valid <= 1'b0;
+      d3_first <= 1'b0;
+      d3_last  <= 1'b0;
+    end else begin
+      d3_valid <= d2_valid & ~restart;
+      d3_first <= d2_first;
+      d3_last  <= d2_last;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: comparison, verdict of the cycle and flag
+  // ==========================================================================
+  reg                   hit;
+  reg                   seen;
+  reg                   flag;
   reg [DT_EQA_SR_W-1:0] centre;
-  integer j;
+  integer               j;
 
   always @(*) begin
-    for (s = 0; s < NSHIFT; s = s + 1) begin
-      hit[s] = {d3_csq[s*CSQ_W+:CSQ_W], 2'b00} > ({4'b0000, d3_epr} + {3'b000, d3_epr, 1'b0});
-    end
+    hit = {d3_csq, 2'b00} > ({4'b0000, d3_epr} + {3'b000, d3_epr, 1'b0});
     centre = {DT_EQA_SR_W{1'b0}};
     for (j = 0; j < NCAND; j = j + 1) begin
       if (d3_above[j]) begin
@@ -230,27 +312,24 @@ module dt_eqa_sing (
     end
   end
 
-  // A move clears the pipeline as an init does, so the centre is always
-  // taken on the X row that the reload reads
+  // The flag holds the verdict of the last whole cycle. A move clears it as
+  // an init does, so sing_centre always describes the X row that the reload
+  // reads, apart from updates since the copy.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid    <= 1'b0;
-      d2_valid    <= 1'b0;
-      d3_valid    <= 1'b0;
+      seen        <= 1'b0;
       flag        <= 1'b0;
       sing_centre <= {DT_EQA_SR_W{1'b0}};
-    end else if (ctl_eq_init | shift_apply) begin
-      d1_valid    <= 1'b0;
-      d2_valid    <= 1'b0;
-      d3_valid    <= 1'b0;
+    end else if (restart) begin
+      seen        <= 1'b0;
       flag        <= 1'b0;
       sing_centre <= {DT_EQA_SR_W{1'b0}};
-    end else begin
-      d1_valid    <= 1'b1;
-      d2_valid    <= d1_valid;
-      d3_valid    <= d2_valid;
-      flag        <= d3_valid & d3_floor & (|hit);
-      sing_centre <= centre;
+    end else if (d3_valid) begin
+      seen <= hit | (seen & ~d3_first);
+      if (d3_last) begin
+        flag        <= d3_floor & (hit | seen);
+        sing_centre <= centre;
+      end
     end
   end
 

@@ -464,7 +464,7 @@ def check_eqa(ctx, report):
                             mimo.cycles, ctx.config, _pulse_cycles(ctx, "ctl_eq_init"),
                             end=ctx.end, acks=ctx.events.cycles("tr_shift_ack"),
                             dd=_dd_inputs(ctx), row_moves=_row_requests(ctx),
-                            reload=_reload(ctx))
+                            reload=_reload(ctx), first=ctx.start)
     recorded = ctx.events.of("eqa_shift_req")
     report.cycles("eqa_shift_req", [c for c, _ in model.requests], [c for c, _ in recorded])
     for index, ((_, want), (cycle, values)) in enumerate(zip(model.requests, recorded)):

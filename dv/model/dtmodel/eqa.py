@@ -341,8 +341,9 @@ class Eqa:
 
     # ---- Recorded streams -------------------------------------------------------------
     def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
-            acks=(), dd=None, row_moves=(), reload=lambda clock: 0):
-        """Open-loop replay. acks: clocks of tr_shift_ack. dd: DdInputs for
+            acks=(), dd=None, row_moves=(), reload=lambda clock: 0, first=0):
+        """Open-loop replay. first: clock of the first word after reset.
+        acks: clocks of tr_shift_ack. dd: DdInputs for
         blocks in DD mode. row_moves: (clock of fsync_move, row, direction).
         Returns the tap bus changes as a list of (cycle, (4, 15) complex
         taps) and the error power changes. The recentering requests are left
@@ -375,7 +376,7 @@ class Eqa:
 
         pulses = sorted(int(c) for c in init_cycles)
         self._control = _Control(config, pulses, sorted(int(c) for c in acks),
-                                 self.select_at + MIMO_LATENCY, row_moves)
+                                 self.select_at + MIMO_LATENCY, row_moves, first)
         changes = _Changes(bus_from_internal(self.h_int))
         power = []
         self.internal_log = [(-(1 << 62), self.h_int.copy())]
@@ -557,7 +558,7 @@ class _Control:
     """Clock-ordered control state of dt_eqa: init pulses, tap moves on
     tr_shift_ack, recentering requests and the singularity watch."""
 
-    def __init__(self, config, pulses, acks, restart_window, row_moves=()):
+    def __init__(self, config, pulses, acks, restart_window, row_moves=(), first=0):
         self.config = config
         self.restart_window = restart_window
         self.inits = []
@@ -567,7 +568,7 @@ class _Control:
         self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks]
                             + [(r, 2, "row") for r in self.row_requests])
         self.fixed_index = 0
-        self.watch = SingularWatch(config, pulses)
+        self.watch = SingularWatch(config, pulses, first)
         self.clock = -1
         self.pending = None
         self.settle_end = 0
@@ -755,13 +756,15 @@ class SingularWatch:
     copy of the bus taps is taken every SINGULAR_CYCLE clocks, and its
     verdict over all shifts is the flag from SINGULAR_VERDICT clocks after
     the copy until the next verdict. A ctl_eq_init or a move at clock e
-    clears the flag and restarts the cycle with a copy at e + 1; reset
-    counts as a restart at clock -1."""
+    clears the flag and restarts the cycle with a copy at e + 1. The first
+    copy is taken in the first clock after reset, one clock before the
+    first word, where the bus holds the spike."""
 
-    def __init__(self, config, pulses):
+    def __init__(self, config, pulses, first=0):
         self.config = config
+        self.first = first
         self.pulses = set(pulses)
-        self.restarts = [-1] + sorted(self.pulses)
+        self.restarts = [first - 2] + sorted(self.pulses)
         self.moves = set()
         self.scanned = -1
         self.holdoff_end = 0
@@ -793,6 +796,8 @@ class SingularWatch:
 
     def verdict(self, changes, copy):
         """Firing shift and r of the taps on the bus at clock copy."""
+        if copy < self.first:
+            return None, 0
         taps = changes.items[changes.index_at(copy)][2]
         key = id(taps)
         if key not in self.verdicts:

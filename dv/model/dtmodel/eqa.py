@@ -24,7 +24,9 @@ AVERAGE_AT = 16
 UPDATE_AT  = 17
 VISIBLE_AT = 19
 LOOP_WORDS = 22
-SINGULAR_READY   = 4
+SINGULAR_STEP    = 4
+SINGULAR_CYCLE   = 16
+SINGULAR_VERDICT = 20
 SINGULAR_HOLDOFF = 63
 CENT_PIPE        = 17
 RECENTER_LIMIT   = 384
@@ -339,8 +341,9 @@ class Eqa:
 
     # ---- Recorded streams -------------------------------------------------------------
     def run(self, tr_x, tr_y, mimo_x, mimo_y, mimo_cycles, config, init_cycles=(), end=None,
-            acks=(), dd=None, row_moves=(), reload=lambda clock: 0):
-        """Open-loop replay. acks: clocks of tr_shift_ack. dd: DdInputs for
+            acks=(), dd=None, row_moves=(), reload=lambda clock: 0, first=0):
+        """Open-loop replay. first: clock of the first word after reset.
+        acks: clocks of tr_shift_ack. dd: DdInputs for
         blocks in DD mode. row_moves: (clock of fsync_move, row, direction).
         Returns the tap bus changes as a list of (cycle, (4, 15) complex
         taps) and the error power changes. The recentering requests are left
@@ -373,7 +376,7 @@ class Eqa:
 
         pulses = sorted(int(c) for c in init_cycles)
         self._control = _Control(config, pulses, sorted(int(c) for c in acks),
-                                 self.select_at + MIMO_LATENCY, row_moves)
+                                 self.select_at + MIMO_LATENCY, row_moves, first)
         changes = _Changes(bus_from_internal(self.h_int))
         power = []
         self.internal_log = [(-(1 << 62), self.h_int.copy())]
@@ -432,7 +435,7 @@ class Eqa:
                 continue
             if control.clock >= until:
                 return
-            stop = min(until, control.clock + SINGULAR_READY)
+            stop = min(until, control.clock + SINGULAR_STEP)
             if fixed is not None:
                 stop = min(stop, fixed - 1)
             self._fires(control.watch, changes, stop)
@@ -555,7 +558,7 @@ class _Control:
     """Clock-ordered control state of dt_eqa: init pulses, tap moves on
     tr_shift_ack, recentering requests and the singularity watch."""
 
-    def __init__(self, config, pulses, acks, restart_window, row_moves=()):
+    def __init__(self, config, pulses, acks, restart_window, row_moves=(), first=0):
         self.config = config
         self.restart_window = restart_window
         self.inits = []
@@ -565,7 +568,7 @@ class _Control:
         self.fixed = sorted([(p, 0, "init") for p in pulses] + [(a, 1, "ack") for a in acks]
                             + [(r, 2, "row") for r in self.row_requests])
         self.fixed_index = 0
-        self.watch = SingularWatch(config, pulses)
+        self.watch = SingularWatch(config, pulses, first)
         self.clock = -1
         self.pending = None
         self.settle_end = 0
@@ -682,7 +685,7 @@ def reinit_y(h_int, centre=N_TAP - 1):
 
 
 # Shifts of the singularity test in priority order, X row against Y row
-SINGULAR_SHIFTS = (0, -2, 2)
+SINGULAR_SHIFTS = (0, -2, 2, -4, 4, -6, 6, -8, 8, -10, 10, -12, 12, -14, 14)
 SINGULAR_FLOOR  = 16
 
 
@@ -749,53 +752,79 @@ class _Changes:
 
 
 class SingularWatch:
-    """Firing rule of the singularity detector over a tap bus timeline."""
+    """Firing rule of the singularity detector over a tap bus timeline. A
+    copy of the bus taps is taken every SINGULAR_CYCLE clocks, and its
+    verdict over all shifts is the flag from SINGULAR_VERDICT clocks after
+    the copy until the next verdict. A ctl_eq_init or a move at clock e
+    clears the flag and restarts the cycle with a copy at e + 1. The first
+    copy is taken in the first clock after reset, one clock before the
+    first word, where the bus holds the spike."""
 
-    def __init__(self, config, pulses):
+    def __init__(self, config, pulses, first=0):
         self.config = config
-        self.pulses = pulses
+        self.first = first
+        self.pulses = set(pulses)
+        self.restarts = [first - 2] + sorted(self.pulses)
+        self.moves = set()
         self.scanned = -1
         self.holdoff_end = 0
         self.fired = []
         self.shifts = []
-        self.blocked = set()
+        self.verdicts = {}
 
     def cleared(self, pulse):
         self.holdoff_end = 0
         self.scanned = max(self.scanned, pulse)
 
     def moved(self, at):
-        """A move clears the flag pipeline, so the first flag after it is
-        taken on the moved taps."""
-        self.blocked.update(range(at, at + SINGULAR_READY + 1))
+        self.moves.add(at)
+        bisect.insort(self.restarts, at)
 
     def allowed(self, k):
-        if k < self.holdoff_end or k in self.blocked:
+        if k < self.holdoff_end or k in self.moves:
             return False
-        if any(k - SINGULAR_READY <= pulse <= k for pulse in self.pulses):
+        if k in self.pulses:
             return False
         return int(self.config("ctl_eq_mode", k)) in (MODE_CMA, MODE_RDE, MODE_DD)
 
+    def source(self, k):
+        """Clock of the copy whose verdict is on the flag at clock k, or None."""
+        restart = self.restarts[bisect.bisect_left(self.restarts, k) - 1]
+        if k < restart + 1 + SINGULAR_VERDICT:
+            return None
+        return restart + 1 + SINGULAR_CYCLE * ((k - restart - 1 - SINGULAR_VERDICT) // SINGULAR_CYCLE)
+
+    def verdict(self, changes, copy):
+        """Firing shift and r of the taps on the bus at clock copy."""
+        if copy < self.first:
+            return None, 0
+        taps = changes.items[changes.index_at(copy)][2]
+        key = id(taps)
+        if key not in self.verdicts:
+            self.verdicts[key] = (taps, singular_shift(taps), reload_centre(taps))
+        return self.verdicts[key][1:]
+
     def next_fire(self, changes, until):
-        items = changes.items
-        begin = max(0, changes.index_at(self.scanned + 1 - SINGULAR_READY))
-        for position in range(begin, len(items)):
-            start, _, taps = items[position]
-            stop = items[position + 1][0] if position + 1 < len(items) else None
-            if stop is not None and stop == start:
+        k = max(self.scanned + 1, self.holdoff_end)
+        while k <= until:
+            copy = self.source(k)
+            if copy is None:
+                k = self.restarts[bisect.bisect_left(self.restarts, k) - 1] + 1 + SINGULAR_VERDICT
                 continue
-            first = max(start + SINGULAR_READY, self.scanned + 1, self.holdoff_end)
-            last = until if stop is None else min(until, stop - 1 + SINGULAR_READY)
-            shift = None if first > last else singular_shift(taps)
-            if shift is None:
+            shift, centre = self.verdict(changes, copy)
+            if shift is not None and self.allowed(k):
+                self.scanned = k
+                self.holdoff_end = k + SINGULAR_HOLDOFF + 1
+                self.fired.append(k)
+                self.shifts.append(shift)
+                return k, centre
+            if shift is not None:
+                k += 1
                 continue
-            for k in range(first, last + 1):
-                if self.allowed(k):
-                    self.scanned = k
-                    self.holdoff_end = k + SINGULAR_HOLDOFF + 1
-                    self.fired.append(k)
-                    self.shifts.append(shift)
-                    return k, reload_centre(taps)
+            later = bisect.bisect_left(self.restarts, k)
+            k = copy + SINGULAR_VERDICT + SINGULAR_CYCLE
+            if later < len(self.restarts):
+                k = min(k, self.restarts[later] + 1 + SINGULAR_VERDICT)
         self.scanned = max(self.scanned, until)
         return None
 

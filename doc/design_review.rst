@@ -1586,3 +1586,70 @@ not reviewed again.
      - Both are in one row, and sections 4.8.8 and 4.9.4 count the clocks
        from the training's last word.
      - text
+
+19 Review of the singularity test at every shift
+==================================================
+
+The singularity test was widened from shifts of -2, 0 and +2 taps to every
+even shift from -14 to +14 taps, taken one shift per clock over a 16-clock
+cycle, because CMA can leave both outputs on one polarization two or more
+symbols apart. One fresh reviewer read the requirements and the changed
+sections 4.7.8 to 4.7.10 and 4.8.9 of the Design Specification, without the
+model, the tests or the RTL, and worked cases on a least-squares model of
+its own. It found the multiplier and flip-flop counts, the widths, the
+cycle and flag timing, the use of one copy for every shift of a cycle, the
+clearing at a move or ``ctl_eq_init`` and the hold-off argument sound, and
+it reported the findings in the following table. Rows 114 and 115 were
+fixed in the specification before the RTL was written, and the fixes were
+not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 113
+     - After a firing on a pair ``d`` symbols apart the pair needs ``d - 1``
+       recentering moves, at least 258 clocks apart, before the delay
+       engine reads it within one symbol of the centre tap. The reload
+       hold of ``16384 / P`` clocks covers one move at ``P = 64``, so the
+       first delay after a firing on a pair four symbols apart is two
+       symbols off.
+     - medium
+     - Not changed. Ending the hold on the settle count and the centroid
+       changes the hold and the delay engine of section 4.7.11, which no
+       test of this change exercised. Section 4.7.8 states the limit for
+       ``P`` = 64, 32 and 16, and it is listed as a known issue.
+     - none
+   * - 114
+     - The reload puts the new Y row within half a tap of the X row, not
+       a quarter, and with ``ex`` near the energy floor the floored sums
+       put ``r`` one or two off.
+     - low
+     - Section 4.7.8 states half a tap and the error near the floor. The
+       sums for ``r`` keep their 12 dropped bits.
+     - text
+   * - 115
+     - A pair six or seven symbols apart overlaps in three taps or one and
+       does not fire, so the test does not cover every distance within
+       the span.
+     - low
+     - Section 4.7.8 gives the detected range and the pair table has rows
+       for five to seven symbols.
+     - ``make sing-float``
+   * - 116
+     - Stage 3 held two squares and an add, over one multiply per stage.
+     - low
+     - Each sum of squares is one partial-product array with one
+       carry-propagate add. No synthesis run has timed the new stages.
+     - none
+   * - 117
+     - The energies of a copy are recomputed in every clock of its cycle,
+       with 120 multipliers where eight would do over the cycle.
+     - low
+     - Not changed, to keep one pipeline for every shift.
+     - none

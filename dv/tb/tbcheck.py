@@ -8,10 +8,14 @@ import os
 import re
 
 import numpy as np
+from scipy.signal import correlate
 
 import emu
 import tbrun
 from dtmodel.check import STAGES, check_stages
+from dtmodel.pack import unpack_cpx
+from dtmodel.params import Params
+from dtmodel.record import read_stream
 
 REGS_FILE = os.path.join(tbrun.ROOT, "rtl", "include", "dt_regs.vh")
 
@@ -496,6 +500,47 @@ def cfg_changes(rec_dir, name):
             if key == name:
                 changes.append((int(cycle), int(value, 16)))
     return changes
+
+
+def sent_symbols(info):
+    with np.load(os.path.join(info.directory, "meta.npz")) as data:
+        return data["symbols"].astype(complex)
+
+
+def output_alignment(rec_dir, info, sizes, first_cycle, symbols=4096, last_cycle=None):
+    """Sent polarization and transmit index of each mimo output.
+
+    The words from first_cycle on are taken, or the last of them before
+    last_cycle when it is given. The products of neighbouring symbols drop
+    the carrier offset and phase, so each output is correlated with both sent
+    polarizations, as sent and conjugated, at every shift. The lag is the Y
+    output's transmit index less the X output's, in symbols.
+    """
+    params = Params(*sizes.args())
+    mimo = read_stream(rec_dir, "mimo", params)
+    count = symbols // sizes.P
+    start = int(np.searchsorted(mimo.cycles, first_cycle))
+    end = start + count
+    if last_cycle is not None:
+        end = int(np.searchsorted(mimo.cycles, last_cycle))
+        start = max(start, end - count)
+    sent = [values[1:] * np.conj(values[:-1]) for values in sent_symbols(info)]
+    found = []
+    for name in ("mimo_x", "mimo_y"):
+        real, imag = unpack_cpx(mimo.fields[name], params.DT_SYM_W, sizes.P)
+        words = (real + 1j * imag)[start:end].reshape(-1)
+        received = words[1:] * np.conj(words[:-1])
+        best = None
+        for pol, reference in enumerate(sent):
+            for conj in (False, True):
+                score = np.abs(correlate(np.conj(reference) if conj else reference, received,
+                                         mode="valid", method="fft"))
+                shift = int(np.argmax(score))
+                peak = float(score[shift] / (np.abs(received).sum() or 1.0))
+                if best is None or peak > best["peak"]:
+                    best = {"pol": pol, "conj": conj, "index": shift, "peak": peak}
+        found.append(best)
+    return {"outputs": found, "lag": found[1]["index"] - found[0]["index"]}
 
 
 def save_report(run_dir, report):

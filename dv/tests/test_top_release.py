@@ -6,9 +6,9 @@ import os
 
 import numpy as np
 import pytest
-from scipy.signal import correlate
 
 import emu
+import tbcheck
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
                      events, frame_bits, log, make_stimulus, measure_ber, poll, read_axis,
@@ -225,40 +225,8 @@ TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag ch
 RESET_ACQ_ISSUES = {"s4964": TWO_SYMBOL_ISSUE}
 
 
-def sent_symbols(info):
-    with np.load(os.path.join(info.directory, "meta.npz")) as data:
-        return data["symbols"].astype(complex)
-
-
-def differential(values):
-    return values[1:] * np.conj(values[:-1])
-
-
 def output_alignment(rec_dir, info, first_cycle, count=SNAPSHOT_WORDS):
-    """Sent polarization and transmit index of each mimo output from first_cycle on.
-
-    The products of neighbouring symbols drop the carrier offset and phase, so
-    each output is correlated with both sent polarizations at every shift. The
-    lag is the Y output's transmit index less the X output's, in symbols.
-    """
-    from dtmodel.check import _cpx
-    from dtmodel.record import read_stream
-    mimo = read_stream(rec_dir, "mimo", PARAMS)
-    start = int(np.searchsorted(mimo.cycles, first_cycle))
-    sent = [differential(values) for values in sent_symbols(info)]
-    found = []
-    for name in ("mimo_x", "mimo_y"):
-        words = _cpx(mimo, name, PARAMS.DT_SYM_W, SIZES.P)[start:start + count]
-        received = differential(words.reshape(-1))
-        best = None
-        for pol, reference in enumerate(sent):
-            score = np.abs(correlate(reference, received, mode="valid", method="fft"))
-            shift = int(np.argmax(score))
-            peak = float(score[shift] / (np.abs(received).sum() or 1.0))
-            if best is None or peak > best["peak"]:
-                best = {"pol": pol, "index": shift, "peak": peak}
-        found.append(best)
-    return {"outputs": found, "lag": found[1]["index"] - found[0]["index"]}
+    return tbcheck.output_alignment(rec_dir, info, SIZES, first_cycle, count * SIZES.P)
 
 
 def reset_acquisition_run(tb_build, run_dir, seed):
@@ -504,6 +472,109 @@ def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
         ["%.2f" % error for error in report["errors"]])
 
 
+# ---- Both outputs on one signal two symbols apart ---------------------------------
+
+# No noise, CD 0 set, no offset, X and Y exchanged and I and Q exchanged on
+# both polarizations at the ADC, a static general Jones rotation
+# [[c, -s e^(jb)], [s e^(-jb), c]], a carrier phase and a further turn of Y.
+# The exchange of I and Q turns the field by a quarter turn, which the
+# carrier phase takes back. CMA takes both outputs of this input to one
+# signal two symbols apart.
+APART_ROTATION = 0.79                   # rad
+APART_PHASE    = 1.73                   # rad, b of the rotation
+APART_CARRIER  = 0.174                  # rad
+APART_Y_TURN   = 5.969                  # rad
+APART_CHANNEL  = emu.ChannelConfig(sop_start=APART_ROTATION, sop_phase=-APART_PHASE,
+                                   carrier_phase=APART_CARRIER + np.pi / 2,
+                                   y_phase=APART_Y_TURN)
+APART_ADC      = {"latency": RESET_SYNTH_LATENCY, "xy_swap": 1, "iq_swap_x": 1,
+                  "iq_swap_y": 1}
+APART_DWELLS   = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
+APART_CMA      = 2048                   # TIMEOUT4
+APART_FRAMES   = 3
+APART_SEEDS    = (5311, 5312, 5313)
+
+# First ADC sample at transmit time 8.754 symbols
+APART_START    = 0
+APART_SAMPLE   = 0.754 * 8
+
+# The first attempt must reach FRAME_LOCK within the steps that the Design
+# Specification gives it after the CMA dwell: three trainings to confirm the
+# frame and two more superframes for a row move in FRAME_SRCH, one superframe
+# for the coarse estimate (dt_ctl section 4.12.3), and the 3,000 clocks of
+# the fine loop, phase lock and the DD switch (dt_foe section 4.9.5).
+APART_SEARCH_FRAMES = 5 + 1
+APART_CARRIER_CLOCKS = 3000
+
+
+def apart_frame_lock_bound(cma_entry):
+    return (cma_entry + APART_CMA + 1 + APART_SEARCH_FRAMES * SIZES.n_word
+            + APART_CARRIER_CLOCKS)
+
+
+@pytest.mark.parametrize("seed", APART_SEEDS)
+def test_outputs_two_symbols_apart(tb_build, run_dir, seed):
+    """Both outputs on one signal two symbols apart after CMA. The singular
+    pair must be separated in the first attempt, which must lock with no
+    failure, reach FRAME_LOCK within the bound above, deliver the sent bits
+    and match the model at every stage."""
+    binary, info, adc_config, n_clocks, settings = timing.start_run(
+        tb_build, run_dir, APART_CHANNEL, seed, 0, start_symbol=APART_START,
+        phase=APART_SAMPLE, adc=APART_ADC, frames_after=APART_FRAMES, sizes=SIZES)
+    script = APART_DWELLS + [
+        write("CD_SET", 0), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+        trace("STATUS", acq.STATE_MASK, acq.STATE_LOCKED, timing.LOCK_LIMIT), "mark locked",
+        "wait_sof %d %d" % (APART_FRAMES + 1, (APART_FRAMES + 2) * SIZES.n_word)]
+    script += [log(name) for name in timing.LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+
+    states = [list(entry) for entry in state_dwell(result, 0)]
+    entries = {}
+    for name, cycle, _ in states:
+        entries.setdefault(name, cycle)
+    retries = result.logged("RETRY_COUNT")
+    report = {"seed": seed, "passed": result.passed(), "summary": result.summary(),
+              "states": states, "retries": retries[-1][1] & 0xFFFF if retries else None,
+              "singular": [cycle for cycle, _ in events(result.rec_dir, "eqa_singular")],
+              "moves": [[cycle] + fields for cycle, fields in events(result.rec_dir,
+                                                                     "fsync_move")],
+              "alignment": [dict(state=name, cycle=cycle,
+                                 **output_alignment(result.rec_dir, info, cycle))
+                            for name, cycle in entries.items()
+                            if name in ("FRAME_SRCH", "COARSE", "FRAME_LOCK")]}
+    report["bound"] = apart_frame_lock_bound(entries["CMA"]) if "CMA" in entries else None
+    frames = []
+    if result.passed():
+        locked = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"]
+        frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES)
+                  if frame.complete and locked and frame.sof_cycle >= locked[0]]
+    measured = measure_ber(frames, info, SIZES, False)
+    report.update(frames=len(frames), bit_errors=measured.errors, bits=measured.bits,
+                  model=format_mismatches(model_mismatches(result.rec_dir, skip=("cde",))))
+    save_report(run_dir, report)
+    print("states %s" % ["%s %d" % (name, cycle) for name, cycle, _ in states])
+    print("RETRY_COUNT %s, singular firings %s, row moves %s, FRAME_LOCK bound %s" % (
+        report["retries"], report["singular"], report["moves"], report["bound"]))
+    for entry in report["alignment"]:
+        print("mimo from %s at %d: outputs carry %s, lag %+d symbol" % (
+            entry["state"], entry["cycle"], ["pol %(pol)d at %(index)d (peak %(peak).2f)" % item
+                                             for item in entry["outputs"]], entry["lag"]))
+    print("%d superframes after lock, %d bit errors of %d" % (len(frames), measured.errors,
+                                                             measured.bits))
+
+    visited = [name for name, _, _ in states]
+    assert "FAIL" not in visited, "an attempt failed: %s" % report["states"]
+    assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
+    assert "FRAME_LOCK" in entries, "no FRAME_LOCK: %s" % report["states"]
+    assert entries["FRAME_LOCK"] <= report["bound"], "FRAME_LOCK at %d, bound %d" % (
+        entries["FRAME_LOCK"], report["bound"])
+    assert result.passed(), result.summary()
+    assert len(frames) >= APART_FRAMES, "%d superframes after lock" % len(frames)
+    assert measured.errors == 0, "%d bit errors over %d bits" % (measured.errors,
+                                                                measured.bits)
+    assert not report["model"], "model mismatches:\n" + report["model"]
+
+
 def print_stamps(case, report):
     summary = report["summary"]
     print("%s: timestamp error %s/64 symbol, mean %.2f, worst %.2f, marker latency %s, "
@@ -662,8 +733,9 @@ def test_qam16_clean_channel(tb_build, run_dir, case):
 # Hard reset and CTRL alone written (RUN, MOD16, TR_LOOP), so the CD comes
 # from the scan and the ADC model takes the synthesizer latency that TR_CFG
 # holds at reset. The penalty is taken over the first nine superframes after
-# lock, and lock must hold for twice that.
-RESET_SEEDS     = (4621, 4622, 4623)
+# lock, and lock must hold for twice that. A lock that delivers wrong bits
+# fails on the penalty, or on the loss of lock that follows it.
+RESET_SEEDS     = tuple(range(4621, 4629))
 RESET_SYNTH_LAT = 16                      # TR_CFG.SYNTH_LAT at reset
 HOLD_FRAMES     = 2 * PENALTY_FRAMES
 STATE_LOCKED    = REG["DT_SEQ_LOCKED"]

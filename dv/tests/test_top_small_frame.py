@@ -4,12 +4,14 @@
 import os
 
 import numpy as np
+import pytest
 
 import emu
 import tbrun
 from dtmodel.check import check_stages
-from tbcheck import (REG, Sizes, acquisition_script, format_mismatches, log, make_stimulus,
-                     read_truth, switch_stimulus, watch, write)
+from tbcheck import (REG, Sizes, acquisition_script, ctrl, events, format_mismatches, log,
+                     make_stimulus, model_mismatches, output_alignment, poll, read_truth,
+                     save_report, state_dwell, switch_stimulus, trace, watch, write)
 
 SIZES = Sizes(4, 256, 16, 8)
 
@@ -164,3 +166,162 @@ def test_garbled_training_counts_one_miss_p4(tb_build, run_dir):
     if status & STATE_MASK != REG["DT_SEQ_LOCKED"] or irq & LOST_BIT:
         failures.append("lock not held: STATUS %08x, IRQ_STATUS %08x" % (status, irq))
     assert not failures, "\n".join(failures)
+
+
+# ============================================================================
+# Row moves on an aligned pair at TRAIN_LEN = 16
+# ============================================================================
+
+# No noise, CD 0 set, no offset, X and Y exchanged and I and Q exchanged on
+# both polarizations at the ADC, a static general Jones rotation
+# [[c, -s e^(jb)], [s e^(-jb), c]] with a = 0.79 and b = 1.73 rad, a carrier
+# phase of 0.174 rad, Y turned by a further 5.969 rad, and the first ADC
+# sample at transmit time 8.754 symbols. The exchange of I and Q conjugates
+# the field and turns it by a quarter turn, which a further quarter turn of
+# the carrier takes back.
+SWAPPED_CHANNEL = emu.ChannelConfig(sop_start=0.79, sop_phase=-1.73,
+                                    carrier_phase=0.174 + np.pi / 2, y_phase=5.969)
+SWAPPED_ADC     = {"latency": 16, "xy_swap": 1, "iq_swap_x": 1, "iq_swap_y": 1}
+SWAPPED_SAMPLE  = 0.754 * 8
+SWAPPED_SEEDS   = tuple(range(131, 139))
+SWAPPED_DWELLS  = ["write %03x %08x f 0" % (REG["DT_REG_TIMEOUT0"] + 4 * 4, 1500),
+                   write("TIMEOUT11", 256)]
+
+# Relock limit of the restarted acquisitions
+RELOCK_LIMIT  = 30000
+
+# FLUSH short enough that the second CD_LOAD starts while the fill of the
+# first is still writing, which takes 2P + 22 clocks (dt_cdg section 4.3.5)
+REPLACE_FLUSH = 2
+FILL_CLOCKS   = 2 * SIZES.P + 22
+
+# DP_RESET cleared three clocks after it was set, inside the handshake's
+# four clocks, so the datapath reset is never asserted
+CANCEL_AFTER  = 3
+CANCEL_CLOCK  = 600
+
+# A pair is taken as aligned when each output correlates with its own sent
+# polarization at the same transmit index and at least 0.6 of the peak of a
+# clean output, over up to two superframes before the move. The words of
+# the first 24 clocks after an earlier move are left out.
+ALIGNED_PEAK    = 0.6
+MOVE_WINDOW     = 2 * SIZES.frame_len
+MOVE_SETTLE     = 24
+STATE_MASK_FULL = (1 << REG["DT_STAT_STATE_W"]) - 1
+
+
+def row_moves(rec_dir, info):
+    """Every fsync_move with the alignment of the mimo outputs between the
+    move before it, once that has reached dt_mimo, and the move itself."""
+    moves = []
+    since = 0
+    for cycle, fields in events(rec_dir, "fsync_move"):
+        alignment = output_alignment(rec_dir, info, SIZES, since, symbols=MOVE_WINDOW,
+                                     last_cycle=cycle)
+        since = cycle + MOVE_SETTLE
+        outputs = alignment["outputs"]
+        aligned = (outputs[0]["pol"] != outputs[1]["pol"] and alignment["lag"] == 0
+                   and min(item["peak"] for item in outputs) >= ALIGNED_PEAK)
+        moves.append({"cycle": cycle, "row": int(fields[0], 16), "dir": int(fields[1], 16),
+                      "aligned": aligned, "lag": alignment["lag"],
+                      "outputs": outputs})
+    return moves
+
+
+def row_move_run(tb_build, run_dir, seed, script, limit):
+    """Run the swapped input with the script, then trace STATUS for up to
+    limit clocks until LOCKED, and form the states, the row moves and the
+    model replay."""
+    binary = tb_build(*SIZES.args())
+    n_clocks = limit + 4000
+    info, adc_config = make_stimulus(run_dir, SIZES, SWAPPED_CHANNEL, n_clocks, seed=seed,
+                                     phase=SWAPPED_SAMPLE, start_symbol=0, **SWAPPED_ADC)
+    script = list(script) + [
+        "mark started", trace("STATUS", STATE_MASK_FULL, REG["DT_SEQ_LOCKED"], limit),
+        "wait_sof 2 %d" % (3 * SIZES.n_word), log("STATUS"), log("RETRY_COUNT"),
+        log("FSYNC_STAT"), "end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+    moves = row_moves(result.rec_dir, info)
+    states = [list(entry) for entry in state_dwell(result, 0)]
+    marks = {fields[0]: cycle for cycle, fields in result.entries("mark")}
+    locked = [cycle for name, cycle, _ in states if name == "LOCKED"]
+    report = {"seed": seed, "passed": result.passed(), "summary": result.summary(),
+              "states": states, "marks": marks, "moves": moves, "limit": limit,
+              "lock_clocks": locked[0] - marks["started"] if locked else None,
+              "singular": [cycle for cycle, _ in events(result.rec_dir, "eqa_singular")],
+              "cd_loads": [cycle for cycle, _ in events(result.rec_dir, "ctl_cd_load")]}
+    save_report(run_dir, report)
+    print("states %s" % ["%s %d" % (name, cycle) for name, cycle, _ in states])
+    print("row moves %s" % ["%(cycle)d row %(row)d dir %(dir)d lag %(lag)+d aligned "
+                            "%(aligned)s" % move for move in moves])
+    print("marks %s, LOCKED %s clocks after the start, singular firings %s, CD loads %s" % (
+        marks, report["lock_clocks"], report["singular"], report["cd_loads"]))
+    return result, report
+
+
+def require_lock_without_aligned_moves(run_dir, result, report):
+    """Lock within the limit, no row move on an aligned pair, then every stage
+    but the scan against the model. The replay of a run that has already
+    failed is left out, because it takes longer than the run."""
+    aligned = [move["cycle"] for move in report["moves"] if move["aligned"]]
+    failures = []
+    if report["lock_clocks"] is None or report["lock_clocks"] > report["limit"]:
+        failures.append("no lock within %d clocks, states %s" % (report["limit"],
+                                                                report["states"][-6:]))
+    elif not result.passed():
+        failures.append(result.summary())
+    if aligned:
+        failures.append("row moves on an aligned pair at %s" % aligned)
+    report["model"] = "not replayed" if failures else format_mismatches(
+        model_mismatches(result.rec_dir, SIZES, skip=("cde",)))
+    save_report(run_dir, report)
+    assert not failures, "\n".join(failures)
+    assert not report["model"], "model mismatches:\n" + report["model"]
+
+
+@pytest.mark.parametrize("seed", SWAPPED_SEEDS)
+def test_no_row_move_on_aligned_pair_p4(tb_build, run_dir, seed):
+    """The swapped, rotated noise-free input with the loop open and a CMA
+    dwell of 1,500 clocks. The receiver must lock within 24,000 clocks and
+    make no row move while the outputs carry their own polarizations on time."""
+    script = SWAPPED_DWELLS + [write("CD_SET", 0), write("CTRL", ctrl(cd_fixed=True))]
+    result, report = row_move_run(tb_build, run_dir, seed, script, LOCK_LIMIT)
+    require_lock_without_aligned_moves(run_dir, result, report)
+
+
+@pytest.mark.parametrize("seed", SWAPPED_SEEDS)
+def test_no_row_move_after_replaced_fill_p4(tb_build, run_dir, seed):
+    """RUN dropped and raised again in CD_LOAD, so the second attempt's load
+    replaces the fill of the first. The receiver must lock within 30,000
+    clocks of the restart and make no row move on an aligned pair."""
+    running = ctrl(cd_fixed=True)
+    script = SWAPPED_DWELLS + [write("TIMEOUT0", REPLACE_FLUSH), write("CD_SET", 0),
+                               write("CTRL", running),
+                               poll("STATUS", STATE_MASK_FULL, REG["DT_SEQ_CD_LOAD"], 400),
+                               write("CTRL", 0), write("CTRL", running)]
+    result, report = row_move_run(tb_build, run_dir, seed, script, RELOCK_LIMIT)
+    loads = report["cd_loads"]
+    assert len(loads) >= 2 and loads[1] - loads[0] < FILL_CLOCKS, \
+        "CD loads at %s do not replace a fill of %d clocks" % (loads, FILL_CLOCKS)
+    require_lock_without_aligned_moves(run_dir, result, report)
+
+
+@pytest.mark.parametrize("seed", SWAPPED_SEEDS)
+def test_no_row_move_after_cancelled_reset_p4(tb_build, run_dir, seed):
+    """CTRL.DP_RESET set in acquisition and cleared three clocks later, which
+    cancels the reset and restarts the sequencer from IDLE. The receiver must
+    lock within 30,000 clocks of the clear and make no row move on an
+    aligned pair."""
+    running = ctrl(cd_fixed=True)
+    script = SWAPPED_DWELLS + [write("CD_SET", 0), write("CTRL", running),
+                               "wait %d" % CANCEL_CLOCK,
+                               write("CTRL", running | (1 << REG["DT_CTRL_DP_RESET"])),
+                               "wait %d" % (CANCEL_AFTER - 2), write("CTRL", running)]
+    result, report = row_move_run(tb_build, run_dir, seed, script, RELOCK_LIMIT)
+    writes = [cycle for cycle, fields in result.entries("apb")
+              if fields[0] == "w" and int(fields[1], 16) == REG["DT_REG_CTRL"]]
+    print("CTRL writes at %s" % writes)
+    assert len(writes) >= 3 and writes[-1] - writes[-2] == CANCEL_AFTER, \
+        "DP_RESET cleared %s clocks after it was set" % (
+            writes[-1] - writes[-2] if len(writes) >= 2 else None)
+    require_lock_without_aligned_moves(run_dir, result, report)

@@ -479,7 +479,7 @@ def test_timestamp_after_singular_frame_lock(tb_build, run_dir, name):
 # [[c, -s e^(jb)], [s e^(-jb), c]], a carrier phase and a further turn of Y.
 # The exchange of I and Q turns the field by a quarter turn, which the
 # carrier phase takes back. CMA takes both outputs of this input to one
-# signal two symbols apart.
+# signal, two symbols apart on seed 5313 and four on 5311 and 5312.
 APART_ROTATION = 0.79                   # rad
 APART_PHASE    = 1.73                   # rad, b of the rotation
 APART_CARRIER  = 0.174                  # rad
@@ -514,10 +514,10 @@ def apart_frame_lock_bound(cma_entry):
 
 @pytest.mark.parametrize("seed", APART_SEEDS)
 def test_outputs_two_symbols_apart(tb_build, run_dir, seed):
-    """Both outputs on one signal two symbols apart after CMA. The singular
-    pair must be separated in the first attempt, which must lock with no
-    failure, reach FRAME_LOCK within the bound above, deliver the sent bits
-    and match the model at every stage."""
+    """Both outputs on one signal a few symbols apart after CMA. The first
+    attempt must lock with no failure, reach FRAME_LOCK within the bound
+    above, deliver the sent bits and match the model at every stage but the
+    scan, which does not run with CD_FIXED."""
     binary, info, adc_config, n_clocks, settings = timing.start_run(
         tb_build, run_dir, APART_CHANNEL, seed, 0, start_symbol=APART_START,
         phase=APART_SAMPLE, adc=APART_ADC, frames_after=APART_FRAMES, sizes=SIZES)
@@ -734,15 +734,19 @@ def test_qam16_clean_channel(tb_build, run_dir, case):
 # from the scan and the ADC model takes the synthesizer latency that TR_CFG
 # holds at reset. The penalty is taken over the first nine superframes after
 # lock, and lock must hold for twice that. A lock that delivers wrong bits
-# fails on the penalty, or on the loss of lock that follows it.
-RESET_SEEDS     = tuple(range(4621, 4629))
-RESET_SYNTH_LAT = 16                      # TR_CFG.SYNTH_LAT at reset
-HOLD_FRAMES     = 2 * PENALTY_FRAMES
-STATE_LOCKED    = REG["DT_SEQ_LOCKED"]
-CAUSE_NAMES     = ("LOS", "TR", "CAR", "FRAME", "MISS", "SLIP", "SING")
-RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_STAT",
-                   "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
-                   "EQ_DD_CFG")
+# fails on the penalty, or on the loss of lock that follows it. The second
+# set of seeds also draws the static SOP (angle and phase) and the angle of
+# the principal states from the seed.
+RESET_SEEDS      = tuple(range(4621, 4629))
+RESET_RANDOM_SOP = tuple(range(4641, 4649))
+RESET_SOP_STREAM = 7
+RESET_SYNTH_LAT  = 16                     # TR_CFG.SYNTH_LAT at reset
+HOLD_FRAMES      = 2 * PENALTY_FRAMES
+STATE_LOCKED     = REG["DT_SEQ_LOCKED"]
+CAUSE_NAMES      = ("LOS", "TR", "CAR", "FRAME", "MISS", "SLIP", "SING")
+RESET_LOGGED     = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_STAT",
+                    "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
+                    "EQ_DD_CFG")
 
 RESET_FAILING   = (4621,)
 RESET_CHANNEL_ISSUE = ("CMA and RDE leave the two outputs four symbols apart, beyond the lag "
@@ -756,10 +760,16 @@ RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25
 reset_reports = {}
 
 
-def reset_channel_config():
+def reset_channel_config(seed):
     config = requirement_channel(True, QAM_TARGET_BER)
     esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True) + QAM_PENALTY_DB, 2)
-    return dataclasses.replace(config, esn0_db=esn0_db)
+    config = dataclasses.replace(config, esn0_db=esn0_db)
+    if seed in RESET_RANDOM_SOP:
+        rng = np.random.default_rng((seed, RESET_SOP_STREAM))
+        config = dataclasses.replace(config, sop_start=float(rng.uniform(0.0, np.pi)),
+                                     sop_phase=float(rng.uniform(0.0, 2.0 * np.pi)),
+                                     pmd_angle=float(rng.uniform(0.0, np.pi)))
+    return config
 
 
 def cause_names(status):
@@ -786,7 +796,7 @@ def lock_trace(result):
 def reset_channel_run(tb_build, run_dir, seed):
     """Acquire with the reset configuration, watch STATUS past the penalty
     window and form every figure of the run, the model replay included."""
-    config = reset_channel_config()
+    config = reset_channel_config(seed)
     binary, info, adc_config, n_clocks, settings = timing.start_run(
         tb_build, run_dir, config, seed, None, ppm=80.0, phase=5.5,
         adc={"latency": RESET_SYNTH_LAT}, frames_after=HOLD_FRAMES + 2, sizes=SIZES)
@@ -808,7 +818,9 @@ def reset_channel_run(tb_build, run_dir, seed):
     aborts = [beat.cycle for beat in beats if locked is not None and beat.cycle >= locked
               and tuser_fields(beat.tuser, SIZES)[1]]
     arrival = min(run.truth) if run.truth else None
-    report = {"seed": seed, "esn0_db": config.esn0_db, "locked": locked, "first_llr": first,
+    report = {"seed": seed, "esn0_db": config.esn0_db, "sop_start": config.sop_start,
+              "sop_phase": config.sop_phase, "pmd_angle": config.pmd_angle,
+              "locked": locked, "first_llr": first,
               "passed": result.passed(), "summary": result.summary(),
               "states": [[state, cycle, clocks] for state, cycle, clocks in
                          state_dwell(result, 0)],
@@ -871,7 +883,7 @@ def require_lock_held(report):
 
 @pytest.mark.parametrize("seed", [
     pytest.param(seed, marks=pytest.mark.xfail(reason=RESET_CHANNEL_ISSUE, strict=False))
-    if seed in RESET_FAILING else seed for seed in RESET_SEEDS])
+    if seed in RESET_FAILING else seed for seed in RESET_SEEDS + RESET_RANDOM_SOP])
 def test_requirement_channel_reset_config(tb_build, run_dir, seed):
     """DP-16QAM on the requirements' channel at the theory point plus the
     allowance, with the reset configuration. The first LLR must come within
@@ -885,7 +897,7 @@ def test_requirement_channel_reset_config(tb_build, run_dir, seed):
 
 
 @pytest.mark.xfail(reason=RESET_PHASE_ISSUE, strict=False)
-@pytest.mark.parametrize("seed", RESET_SEEDS)
+@pytest.mark.parametrize("seed", RESET_SEEDS + RESET_RANDOM_SOP)
 def test_requirement_channel_reset_phase_error(tb_build, run_dir, seed):
     """RMS interpolation phase error of the same runs against 1/50 symbol,
     over the penalty window and over the whole hold."""

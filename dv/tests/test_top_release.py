@@ -6,9 +6,9 @@ import os
 
 import numpy as np
 import pytest
-from scipy.signal import correlate
 
 import emu
+import tbcheck
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
                      events, frame_bits, log, make_stimulus, measure_ber, poll, read_axis,
@@ -225,40 +225,8 @@ TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag ch
 RESET_ACQ_ISSUES = {"s4964": TWO_SYMBOL_ISSUE}
 
 
-def sent_symbols(info):
-    with np.load(os.path.join(info.directory, "meta.npz")) as data:
-        return data["symbols"].astype(complex)
-
-
-def differential(values):
-    return values[1:] * np.conj(values[:-1])
-
-
 def output_alignment(rec_dir, info, first_cycle, count=SNAPSHOT_WORDS):
-    """Sent polarization and transmit index of each mimo output from first_cycle on.
-
-    The products of neighbouring symbols drop the carrier offset and phase, so
-    each output is correlated with both sent polarizations at every shift. The
-    lag is the Y output's transmit index less the X output's, in symbols.
-    """
-    from dtmodel.check import _cpx
-    from dtmodel.record import read_stream
-    mimo = read_stream(rec_dir, "mimo", PARAMS)
-    start = int(np.searchsorted(mimo.cycles, first_cycle))
-    sent = [differential(values) for values in sent_symbols(info)]
-    found = []
-    for name in ("mimo_x", "mimo_y"):
-        words = _cpx(mimo, name, PARAMS.DT_SYM_W, SIZES.P)[start:start + count]
-        received = differential(words.reshape(-1))
-        best = None
-        for pol, reference in enumerate(sent):
-            score = np.abs(correlate(reference, received, mode="valid", method="fft"))
-            shift = int(np.argmax(score))
-            peak = float(score[shift] / (np.abs(received).sum() or 1.0))
-            if best is None or peak > best["peak"]:
-                best = {"pol": pol, "index": shift, "peak": peak}
-        found.append(best)
-    return {"outputs": found, "lag": found[1]["index"] - found[0]["index"]}
+    return tbcheck.output_alignment(rec_dir, info, SIZES, first_cycle, count * SIZES.P)
 
 
 def reset_acquisition_run(tb_build, run_dir, seed):
@@ -547,6 +515,109 @@ def test_timestamp_after_singular_frame_lock_offset(tb_build, run_dir, name):
         ["%.2f" % error for error in report["errors"]], report["eqa_curv"])
 
 
+# ---- Both outputs on one signal two symbols apart ---------------------------------
+
+# No noise, CD 0 set, no offset, X and Y exchanged and I and Q exchanged on
+# both polarizations at the ADC, a static general Jones rotation
+# [[c, -s e^(jb)], [s e^(-jb), c]], a carrier phase and a further turn of Y.
+# The exchange of I and Q turns the field by a quarter turn, which the
+# carrier phase takes back. CMA takes both outputs of this input to one
+# signal, two symbols apart on seed 5313 and four on 5311 and 5312.
+APART_ROTATION = 0.79                   # rad
+APART_PHASE    = 1.73                   # rad, b of the rotation
+APART_CARRIER  = 0.174                  # rad
+APART_Y_TURN   = 5.969                  # rad
+APART_CHANNEL  = emu.ChannelConfig(sop_start=APART_ROTATION, sop_phase=-APART_PHASE,
+                                   carrier_phase=APART_CARRIER + np.pi / 2,
+                                   y_phase=APART_Y_TURN)
+APART_ADC      = {"latency": RESET_SYNTH_LATENCY, "xy_swap": 1, "iq_swap_x": 1,
+                  "iq_swap_y": 1}
+APART_DWELLS   = [carrier.cma_dwell(2048), write("TIMEOUT11", 256)]
+APART_CMA      = 2048                   # TIMEOUT4
+APART_FRAMES   = 3
+APART_SEEDS    = (5311, 5312, 5313)
+
+# First ADC sample at transmit time 8.754 symbols
+APART_START    = 0
+APART_SAMPLE   = 0.754 * 8
+
+# The first attempt must reach FRAME_LOCK within the steps that the Design
+# Specification gives it after the CMA dwell: three trainings to confirm the
+# frame and two more superframes for a row move in FRAME_SRCH, one superframe
+# for the coarse estimate (dt_ctl section 4.12.3), and the 3,000 clocks of
+# the fine loop, phase lock and the DD switch (dt_foe section 4.9.5).
+APART_SEARCH_FRAMES = 5 + 1
+APART_CARRIER_CLOCKS = 3000
+
+
+def apart_frame_lock_bound(cma_entry):
+    return (cma_entry + APART_CMA + 1 + APART_SEARCH_FRAMES * SIZES.n_word
+            + APART_CARRIER_CLOCKS)
+
+
+@pytest.mark.parametrize("seed", APART_SEEDS)
+def test_outputs_two_symbols_apart(tb_build, run_dir, seed):
+    """Both outputs on one signal a few symbols apart after CMA. The first
+    attempt must lock with no failure, reach FRAME_LOCK within the bound
+    above, deliver the sent bits and match the model at every stage but the
+    scan, which does not run with CD_FIXED."""
+    binary, info, adc_config, n_clocks, settings = timing.start_run(
+        tb_build, run_dir, APART_CHANNEL, seed, 0, start_symbol=APART_START,
+        phase=APART_SAMPLE, adc=APART_ADC, frames_after=APART_FRAMES, sizes=SIZES)
+    script = APART_DWELLS + [
+        write("CD_SET", 0), write("CTRL", ctrl(cd_fixed=True, tr_loop=True)),
+        trace("STATUS", acq.STATE_MASK, acq.STATE_LOCKED, timing.LOCK_LIMIT), "mark locked",
+        "wait_sof %d %d" % (APART_FRAMES + 1, (APART_FRAMES + 2) * SIZES.n_word)]
+    script += [log(name) for name in timing.LOGGED] + ["end"]
+    result = tbrun.run(binary, run_dir, script, adc_config, seed=seed, max_cycles=n_clocks)
+
+    states = [list(entry) for entry in state_dwell(result, 0)]
+    entries = {}
+    for name, cycle, _ in states:
+        entries.setdefault(name, cycle)
+    retries = result.logged("RETRY_COUNT")
+    report = {"seed": seed, "passed": result.passed(), "summary": result.summary(),
+              "states": states, "retries": retries[-1][1] & 0xFFFF if retries else None,
+              "singular": [cycle for cycle, _ in events(result.rec_dir, "eqa_singular")],
+              "moves": [[cycle] + fields for cycle, fields in events(result.rec_dir,
+                                                                     "fsync_move")],
+              "alignment": [dict(state=name, cycle=cycle,
+                                 **output_alignment(result.rec_dir, info, cycle))
+                            for name, cycle in entries.items()
+                            if name in ("FRAME_SRCH", "COARSE", "FRAME_LOCK")]}
+    report["bound"] = apart_frame_lock_bound(entries["CMA"]) if "CMA" in entries else None
+    frames = []
+    if result.passed():
+        locked = [cycle for cycle, fields in result.entries("mark") if fields[0] == "locked"]
+        frames = [frame for frame in superframes(read_axis(result.rec_dir), SIZES)
+                  if frame.complete and locked and frame.sof_cycle >= locked[0]]
+    measured = measure_ber(frames, info, SIZES, False)
+    report.update(frames=len(frames), bit_errors=measured.errors, bits=measured.bits,
+                  model=format_mismatches(model_mismatches(result.rec_dir, skip=("cde",))))
+    save_report(run_dir, report)
+    print("states %s" % ["%s %d" % (name, cycle) for name, cycle, _ in states])
+    print("RETRY_COUNT %s, singular firings %s, row moves %s, FRAME_LOCK bound %s" % (
+        report["retries"], report["singular"], report["moves"], report["bound"]))
+    for entry in report["alignment"]:
+        print("mimo from %s at %d: outputs carry %s, lag %+d symbol" % (
+            entry["state"], entry["cycle"], ["pol %(pol)d at %(index)d (peak %(peak).2f)" % item
+                                             for item in entry["outputs"]], entry["lag"]))
+    print("%d superframes after lock, %d bit errors of %d" % (len(frames), measured.errors,
+                                                             measured.bits))
+
+    visited = [name for name, _, _ in states]
+    assert "FAIL" not in visited, "an attempt failed: %s" % report["states"]
+    assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
+    assert "FRAME_LOCK" in entries, "no FRAME_LOCK: %s" % report["states"]
+    assert entries["FRAME_LOCK"] <= report["bound"], "FRAME_LOCK at %d, bound %d" % (
+        entries["FRAME_LOCK"], report["bound"])
+    assert result.passed(), result.summary()
+    assert len(frames) >= APART_FRAMES, "%d superframes after lock" % len(frames)
+    assert measured.errors == 0, "%d bit errors over %d bits" % (measured.errors,
+                                                                measured.bits)
+    assert not report["model"], "model mismatches:\n" + report["model"]
+
+
 def print_stamps(case, report):
     summary = report["summary"]
     print("%s: timestamp error %s/64 symbol, mean %.2f, worst %.2f, marker latency %s, "
@@ -705,15 +776,20 @@ def test_qam16_clean_channel(tb_build, run_dir, case):
 # Hard reset and CTRL alone written (RUN, MOD16, TR_LOOP), so the CD comes
 # from the scan and the ADC model takes the synthesizer latency that TR_CFG
 # holds at reset. The penalty is taken over the first nine superframes after
-# lock, and lock must hold for twice that.
-RESET_SEEDS     = (4621, 4622, 4623)
-RESET_SYNTH_LAT = 16                      # TR_CFG.SYNTH_LAT at reset
-HOLD_FRAMES     = 2 * PENALTY_FRAMES
-STATE_LOCKED    = REG["DT_SEQ_LOCKED"]
-CAUSE_NAMES     = ("LOS", "TR", "CAR", "FRAME", "MISS", "SLIP", "SING")
-RESET_LOGGED    = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_STAT",
-                   "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
-                   "EQ_DD_CFG")
+# lock, and lock must hold for twice that. A lock that delivers wrong bits
+# fails on the penalty, or on the loss of lock that follows it. The second
+# set of seeds also draws the static SOP (angle and phase) and the angle of
+# the principal states from the seed.
+RESET_SEEDS      = tuple(range(4621, 4629))
+RESET_RANDOM_SOP = tuple(range(4641, 4649))
+RESET_SOP_STREAM = 7
+RESET_SYNTH_LAT  = 16                     # TR_CFG.SYNTH_LAT at reset
+HOLD_FRAMES      = 2 * PENALTY_FRAMES
+STATE_LOCKED     = REG["DT_SEQ_LOCKED"]
+CAUSE_NAMES      = ("LOS", "TR", "CAR", "FRAME", "MISS", "SLIP", "SING")
+RESET_LOGGED     = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_STAT",
+                    "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
+                    "EQ_DD_CFG")
 
 RESET_FAILING   = (4621,)
 RESET_CHANNEL_ISSUE = ("CMA and RDE leave the two outputs four symbols apart, beyond the lag "
@@ -727,10 +803,16 @@ RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25
 reset_reports = {}
 
 
-def reset_channel_config():
+def reset_channel_config(seed):
     config = requirement_channel(True, QAM_TARGET_BER)
     esn0_db = round(esn0_for_ber(QAM_TARGET_BER, True) + QAM_PENALTY_DB, 2)
-    return dataclasses.replace(config, esn0_db=esn0_db)
+    config = dataclasses.replace(config, esn0_db=esn0_db)
+    if seed in RESET_RANDOM_SOP:
+        rng = np.random.default_rng((seed, RESET_SOP_STREAM))
+        config = dataclasses.replace(config, sop_start=float(rng.uniform(0.0, np.pi)),
+                                     sop_phase=float(rng.uniform(0.0, 2.0 * np.pi)),
+                                     pmd_angle=float(rng.uniform(0.0, np.pi)))
+    return config
 
 
 def cause_names(status):
@@ -757,7 +839,7 @@ def lock_trace(result):
 def reset_channel_run(tb_build, run_dir, seed):
     """Acquire with the reset configuration, watch STATUS past the penalty
     window and form every figure of the run, the model replay included."""
-    config = reset_channel_config()
+    config = reset_channel_config(seed)
     binary, info, adc_config, n_clocks, settings = timing.start_run(
         tb_build, run_dir, config, seed, None, ppm=80.0, phase=5.5,
         adc={"latency": RESET_SYNTH_LAT}, frames_after=HOLD_FRAMES + 2, sizes=SIZES)
@@ -779,7 +861,9 @@ def reset_channel_run(tb_build, run_dir, seed):
     aborts = [beat.cycle for beat in beats if locked is not None and beat.cycle >= locked
               and tuser_fields(beat.tuser, SIZES)[1]]
     arrival = min(run.truth) if run.truth else None
-    report = {"seed": seed, "esn0_db": config.esn0_db, "locked": locked, "first_llr": first,
+    report = {"seed": seed, "esn0_db": config.esn0_db, "sop_start": config.sop_start,
+              "sop_phase": config.sop_phase, "pmd_angle": config.pmd_angle,
+              "locked": locked, "first_llr": first,
               "passed": result.passed(), "summary": result.summary(),
               "states": [[state, cycle, clocks] for state, cycle, clocks in
                          state_dwell(result, 0)],
@@ -842,7 +926,7 @@ def require_lock_held(report):
 
 @pytest.mark.parametrize("seed", [
     pytest.param(seed, marks=pytest.mark.xfail(reason=RESET_CHANNEL_ISSUE, strict=False))
-    if seed in RESET_FAILING else seed for seed in RESET_SEEDS])
+    if seed in RESET_FAILING else seed for seed in RESET_SEEDS + RESET_RANDOM_SOP])
 def test_requirement_channel_reset_config(tb_build, run_dir, seed):
     """DP-16QAM on the requirements' channel at the theory point plus the
     allowance, with the reset configuration. The first LLR must come within
@@ -856,7 +940,7 @@ def test_requirement_channel_reset_config(tb_build, run_dir, seed):
 
 
 @pytest.mark.xfail(reason=RESET_PHASE_ISSUE, strict=False)
-@pytest.mark.parametrize("seed", RESET_SEEDS)
+@pytest.mark.parametrize("seed", RESET_SEEDS + RESET_RANDOM_SOP)
 def test_requirement_channel_reset_phase_error(tb_build, run_dir, seed):
     """RMS interpolation phase error of the same runs against 1/50 symbol,
     over the penalty window and over the whole hold."""

@@ -2843,8 +2843,11 @@ table.
        moves under both exchanges, ``eqa_reload`` and ``ctl_quad_en``, and
        a training that it moved left unmarked by the check at dt_cpr's
        output
-     - model only; ``test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
-       fails (expected), because 2 of 300 aligned pairs are judged lagged
+     - model only; at ``TRAIN_LEN = 16`` the tests check that the search
+       check gives no lag verdict and moves no row
+       (``test_short_training_search_check_moves_nothing``) and that the
+       check at dt_cpr's output finds no aligned pair lagged
+       (``test_aligned_pair_is_never_found_lagged``)
    * - ``test_model_lag.py::test_lagged_from_found_until_the_row_has_moved``,
        ``test_search_check_moves_the_lagged_row``,
        ``test_outputs_on_one_polarization_are_never_lagged``,
@@ -6197,12 +6200,6 @@ The open items are given in the following table.
 
 The tests below fail on this design and are kept in the suite as expected
 failures, each with its figure.
-
-* ``test_model_lag.py::test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]``
-  (``make test``): with the 16-symbol training at an Es/N0 of 10 dB, 2 of
-  300 aligned pairs are judged lagged and ask for a row move, which would
-  leave the pair a symbol apart. The right lag and a lag one off overlap at
-  that size (Design Specification, section 4.8.9).
 
 * ``test_top_timing.py::test_rms_phase_error_loop_80ppm``
   (``make test``): 21.71/1024 symbol RMS (mean -1.25, worst 58.8) over

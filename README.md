@@ -38,8 +38,8 @@ test plan in the Verification Plan, all in `doc/`.
 | dt_cde | clock-tone CD metric over the 2x2 tone matrix (insensitive to SOP and first-order PMD), coarse scan of ±10,000·P/64 ps/nm in 101 steps and a refine at a tenth of the step, every candidate measured on one stored set of blocks, refine peak corrected by a generated bias table, both signs for a conjugated input |
 | dt_tr | clock-tone phase from the determinant of the 2x2 band-edge tone matrix (insensitive to SOP, first-order PMD and PDL, modulo half a symbol), weak blocks judged by the coherence of the determinant (at `P` of 16 and above), cubic Farrow interpolator over ±2 samples, PI loop with one set of gains steering the synthesizer word with a delay model over the synthesizer latency and the receive path, programmable integrator rail, lock detect, a loop centre that follows the recentering target and holds a request until the centre is near, and the seam sample of a recentering move for dt_mimo |
 | dt_mimo | 2x2 butterfly of four 15-tap T/2-spaced filters, whose history is re-indexed at a recentering move so that the moved taps see a continuous stream |
-| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection at zero shift and one symbol either way with the Y row reloaded about the X row's centroid, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
-| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, a lag check at the search that moves a row of dt_eqa for a polarization a symbol off and holds the sequencer in FRAME_SRCH until both are on time, initial quadrant, a check at phase recovery's output that both polarizations carry the training on time, each failed training counted once, training timestamps from the superframe-average timing phase, withheld until the equalizer delay is measured on replaced taps |
+| dt_eqa | CMA, radius-directed LMS (16QAM) and decision-directed LMS (both modulations) with a leak of the taps' out-of-band response, block-averaged gradients and a 23-clock loop at P ≥ 16, swap and conjugation undone on the decision error, singularity detection at every shift of the two rows within the tap span, one shift per clock, with the Y row reloaded about the X row's centroid, centroid recentering handshake with dt_tr in every adapting mode, a move of one filter row by one symbol on request of dt_fsync, the equalizer delay for the timestamp from the phase slope of the determinant of the tap response and, for residual CD at the carrier, its filtered curvature, in a sequential engine that also gives the DGD monitor its value |
+| dt_fsync | differential training search with the training mean removed over X/Y swap and conjugation, frame tags, a lag check at the search (with the 64-symbol training) that moves a row of dt_eqa for a polarization a symbol off and holds the sequencer in FRAME_SRCH until both are on time, initial quadrant, a check at phase recovery's output that both polarizations carry the training on time, each failed training counted once, training timestamps from the superframe-average timing phase, withheld until the equalizer delay is measured on replaced taps |
 | dt_foe | coarse offset from the training, pilot-aided fine loop over every pilot with an acquisition gear and a tracking gear, 24-bit NCO rotator |
 | dt_cpr | Viterbi-Viterbi (QPSK) and 32-phase blind phase search (16QAM) over 33 symbols, decision error for dt_eqa taken before the unwrap, parallel prefix unwrap, joint X/Y slip correction at pilots confirmed by the next pilot, with the training symbols on the pilot grid taken as pilots |
 | dt_dmap | superframe alignment with constant marker latency, max-log QPSK and 16QAM LLRs scaled by the noise variance from every pilot (16QAM start values from a running pilot level), AXI4-Stream with markers that flag a timestamp of their own training, abort beats and drop counting |
@@ -198,8 +198,8 @@ detail, the figures and the reasons.
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
 - Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. At `TRAIN_LEN = 16` 2 of 300 aligned pairs are judged lagged and ask for a row move at 10 dB, DP-QPSK (`test_search_rates_with_and_without_a_lag[p4_t16_qpsk_10db]`, expected failure). The lag checks look one symbol either way, so outputs two or more symbols apart are neither moved nor kept from the estimates, and an output that matches its training at no lag opens FRAME_SRCH (Design Review, row 108). A lag that a singular reinitialization brings after FRAME_SRCH still reaches the pilot loop and dt_cpr until the row moves, three trainings at the product frame and up to 65 at the 256-symbol test frame, although dt_foe discards the coarse estimates of those trainings.
-- Equalizer: pairs two symbols apart are not detected by the singularity test at one symbol either way, and its reload left 2 of 36 modelled pairs one symbol off (`make sing-float`). At `P = 64` it separated the six acquisition seeds with both outputs on one polarization a symbol apart (`test_acquisition_from_reset_with_lag`).
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. The lag checks look one symbol either way, so outputs two or more symbols apart are neither moved nor kept from the estimates, and an output that matches its training at no lag opens FRAME_SRCH (Design Review, row 108). A lag that a singular reinitialization brings after FRAME_SRCH still reaches the pilot loop and dt_cpr until the row moves, three trainings at the product frame, although dt_foe discards the coarse estimates of those trainings. At `TRAIN_LEN = 16` the search check gives no lag verdict, so such a lag is moved only by the check at dt_cpr's output in FRAME_LOCK and dt_foe takes its estimates until then.
+- Equalizer: the singularity test finds every modelled pair on one polarization up to four symbols apart, 35 of 36 at five, 15 of 36 at six and none at seven, and its reload leaves 3 to 9 of 36 modelled pairs per distance one symbol off, for the lag check (`make sing-float`). The first delay after a firing can be two symbols off for a pair three or more symbols apart at `P = 64`, because the reload hold ends before the recentering has brought the pair within a symbol of the centre tap (Design Review, row 113). No synthesis run has timed the new detector.
 - Acquisition: `test_acquisition_from_reset_with_lag[s4964]` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails. CMA leaves the outputs two symbols apart, beyond the lag checks, the coarse estimate reads +1,301 MHz for +1,500 MHz and the first LLR comes at 29,338 clocks after one retry (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).

@@ -5332,8 +5332,36 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 10.4 Results
 ------------
 
-The product build of commit ``ee51ffc``, whose RTL is that of this release,
-took 13 minutes. The tests of ``make acq`` and ``make sweep`` ran on it with
+The product build of commit ``c6b5c64``, whose RTL is that of this
+release, took 32 minutes beside other jobs on the shared machine. The
+release cases that the changes of this release touch ran on it with
+``pytest -m sweep -n 6`` in 18 minutes, with the results in the following
+table. Every passing run matched the model at every stage it checks.
+
+================================================== ======== ==================================
+test                                               seeds    result
+================================================== ======== ==================================
+``test_timestamp_after_singular_frame_lock``       3        pass, worst 0.25/64 over 18 stamps
+``test_timestamp_after_singular_frame_lock_offset`` 3       pass, worst 0.23/64 over 18 stamps
+``test_acquisition_from_reset_with_lag``           10       9 pass, the same clocks as on
+                                                            ``ee51ffc``; 4964 expected failure
+``test_requirement_channel_reset_config``          16       15 pass, 0.37 to 0.45 dB, first LLR
+                                                            10,127 to 11,198; 4621 expected
+                                                            failure
+``test_outputs_two_symbols_apart``                 3        5311 pass; 5312 and 5313 expected
+                                                            failures (section 12.2)
+================================================== ======== ==================================
+
+Seed 4625 of the reset configuration, which failed at the PLL timeout on
+earlier builds with both outputs on X two symbols apart, now locks at
+10,139 clocks with 0.42 dB, after the singularity test at every shift.
+On the build of ``06c2cdc`` (the design before the restart of the
+curvature filter) the three seeds of the offset case gave stamps up to
+-20.08, +2.94 and +8.00/64 symbol, and the extended reset configuration
+failed on 4621 and 4625 only. The cases below were not run again on this
+release's RTL.
+
+The product build of commit ``ee51ffc`` took 13 minutes. The tests of ``make acq`` and ``make sweep`` ran on it with
 ``pytest -m sweep`` in two parts, five and six side by side, in 5 and 16
 minutes. ``test_timestamp_ten_reacquisitions`` was run again alone,
 because in the six-job part it shared its run folder with the ``P = 16``
@@ -6486,8 +6514,26 @@ failures, each with its figure.
   delay of the 80 ps/nm that the scan leaves. It has not run on the build
   with the new reset value.
 
+* ``test_top_release.py::test_outputs_two_symbols_apart[5312]`` and
+  ``[5313]`` (sweep): expected failures. Both outputs carry one signal,
+  four and two symbols apart, from FRAME_SRCH on. CMA leaves the
+  out-of-band part of the start spike (about 0.4 of its energy, above 0.6
+  of the symbol rate, where the noise-free input has nothing) in h_xx and
+  h_yy, where it adds to both row energies and to no correlation, so the
+  singularity test scores 0.15 to 0.19 at the pair's shift against 3/4 and
+  does not fire. FRAME_SRCH fails at T5 and the second attempt locks at
+  14,653 and 14,141 clocks. Seed 5311 fires in FRAME_LOCK once the DD leak
+  has removed the remainder and passes. These figures come from the
+  recorded taps of the runs on the build of ``c6b5c64``. Smoothing the
+  taps along each filter before the test raised the pair scores to 0.87 to
+  0.93 on those records, but it would also move the firings of the
+  singular stamp tests into CMA, and it has not been reviewed or run at
+  ``P = 64``.
+
 * ``test_top_release.py::test_requirement_channel_reset_config[4621]``: an
-  expected failure. On the build of ``97a1ddc`` seeds 4622 and 4623 pass,
+  expected failure. The test now runs 16 seeds, 4621 to 4628 as before and
+  4641 to 4648 with a random SOP and principal states, and the other 15
+  pass on the build of ``c6b5c64``. On the build of ``97a1ddc`` seeds 4622 and 4623 pass,
   and runs with EQ_DD_CFG = 0xFF000606 written before CTRL on the build of
   ``7abdb76``, outside any make target, gave the other results of section
   10.4. Seed 4621 held carrier lock with the output power at 0.98

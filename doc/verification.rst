@@ -5338,19 +5338,19 @@ release cases that the changes of this release touch ran on it with
 ``pytest -m sweep -n 6`` in 18 minutes, with the results in the following
 table. Every passing run matched the model at every stage it checks.
 
-================================================== ======== ==================================
-test                                               seeds    result
-================================================== ======== ==================================
-``test_timestamp_after_singular_frame_lock``       3        pass, worst 0.25/64 over 18 stamps
-``test_timestamp_after_singular_frame_lock_offset`` 3       pass, worst 0.23/64 over 18 stamps
-``test_acquisition_from_reset_with_lag``           10       9 pass, the same clocks as on
-                                                            ``ee51ffc``; 4964 expected failure
-``test_requirement_channel_reset_config``          16       15 pass, 0.37 to 0.45 dB, first LLR
-                                                            10,127 to 11,198; 4621 expected
-                                                            failure
-``test_outputs_two_symbols_apart``                 3        5311 pass; 5312 and 5313 expected
-                                                            failures (section 12.2)
-================================================== ======== ==================================
+====================================================== ====== ====================================
+test                                                   seeds  result
+====================================================== ====== ====================================
+``test_timestamp_after_singular_frame_lock``           3      pass, worst 0.25/64 over 18 stamps
+``test_timestamp_after_singular_frame_lock_offset``    3      pass, worst 0.23/64 over 18 stamps
+``test_acquisition_from_reset_with_lag``               10     9 pass, the same clocks as on
+                                                              ``ee51ffc``; 4964 expected failure
+``test_requirement_channel_reset_config``              16     15 pass, 0.37 to 0.45 dB, first LLR
+                                                              10,127 to 11,198; 4621 expected
+                                                              failure
+``test_outputs_two_symbols_apart``                     3      5311 pass; 5312 and 5313 expected
+                                                              failures (section 12.2)
+====================================================== ====== ====================================
 
 Seed 4625 of the reset configuration, which failed at the PLL timeout on
 earlier builds with both outputs on X two symbols apart, now locks at

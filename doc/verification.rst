@@ -6649,8 +6649,9 @@ The targets and sign-off checks below are not met.
   at ``P = 16`` (section 8.9), but the mutant rows were last run on an
   earlier design.
 
-* The run time of ``.ci/run`` on eight cores was not measured on this
-  design (section 12.1).
+* The run time of ``.ci/run`` on two cores was not measured on this
+  design. On eight cores, beside other jobs on the machine, it took 23.3
+  minutes with 89.6 minutes of CPU time on commit ``89b5dd1``.
 
 * The equalizer loop is 24 clocks at ``P = 8`` and 26 at ``P = 4``, against
   24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places

@@ -321,7 +321,7 @@ bit   field        meaning
 12    CDG_BUSY     a bank fill is running
 13    DP_RESET     the datapath is in reset
 14    CDE_BUSY     a CD scan is running
-19:16 FAIL_STATE   the state whose timeout or scan failure last went to FAIL
+19:16 FAIL_STATE   the state whose timeout, test or scan failure last went to FAIL
 26:20 CAUSE        the causes of the last loss of lock, one bit each
 ===== ============ ============================================================
 

@@ -162,7 +162,8 @@ valid in the clock of that word's ``valid`` and describes that word. The
 others have the timing given in the sections named. The ``ctl_*`` outputs
 of dt_ctl are listed in section 4.12.5, and the status that dt_ctl reads
 from the units is given in the sections of its monitors and sequencer. Of
-that status, the table lists ``eqa_out_power``, which steers the sequencer.
+that status, the table lists ``eqa_out_power`` and ``cpr_err_power_x/y``,
+which steer the sequencer.
 
 ============================================ ========= ========= ============================================ =======
 signals                                      from      to        content and timing                           section
@@ -191,6 +192,8 @@ fsync_move, fsync_move_row, fsync_move_dir   dt_fsync  dt_eqa    one-clock reque
 foe_phasor                                   dt_foe    dt_eqa    with the foe word, NCO phasor per lane       4.7.3
 cpr_eq_valid, cpr_test_phase, cpr_dec_err    dt_cpr    dt_eqa    decision error and test phase per symbol     4.7.3
 cpr_pilot_valid, cpr_pilot_err               dt_cpr    dt_foe    pilot errors of the word                     4.10.9
+cpr_err_power_x, cpr_err_power_y             dt_cpr    dt_ctl    mean decision-error power over 1,024 symbols 4.10.6
+                                                                 of each polarization
 ============================================ ========= ========= ============================================ =======
 
 4 Units

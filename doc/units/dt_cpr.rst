@@ -57,6 +57,8 @@ cpr_pilot_valid  out   1                ``cpr_pilot_err`` valid
 cpr_pilot_err    out   DT_PERR_BUS_W    pilot errors of the word, section 4.10.9
 cpr_lock         out   1                phase estimator locked, section 4.10.10
 cpr_slip_count   out   16               quadrant corrections, saturating
+cpr_err_power_x  out   16               mean decision-error power of X, section 4.10.6
+cpr_err_power_y  out   16               mean decision-error power of Y
 ================ ===== ================ ==========================================
 
 Element ``pol*P + i`` of ``cpr_test_phase`` and ``cpr_dec_err`` belongs to
@@ -204,6 +206,28 @@ rather than special-cased. dt_eqa turns the error back by ``tp`` with the
 same phasor table. ``cpr_eq_valid`` is high for a word with ``foe_valid``
 and ``ctl_cpr_en`` high. The level ``L`` must match the equalizer's target
 radius by the rule of section 4.7.3.
+
+**Decision-error power.** Each polarization's decision error is also
+averaged for the sequencer, which uses it to refuse frame lock on an output
+that does not carry its own polarization (section 4.12.3). For every word
+with ``cpr_eq_valid`` high the sum of ``eI^2 + eQ^2`` over the ``P`` lanes
+of the polarization is added to its window sum (30 bits, exact). A window
+holds ``1024 / P`` such words, which are 1,024 symbols of each
+polarization, and at its last word
+
+.. code-block:: none
+
+   cpr_err_power = min(65535, window sum >> 10)
+
+after which the next window starts from zero. The errors are those on
+``cpr_dec_err``, before the limit of dt_eqa. For a last word with
+``cpr_eq_valid`` at clock ``k``, the lane energies are formed in ``k + 1``,
+the word sums in ``k + 2``, and the new value is on ``cpr_err_power_x`` and
+``cpr_err_power_y`` from ``k + 3``. Both windows end at the same word. In a
+clock with ``ctl_cpr_en`` low at the input, the window sums, the word count
+and the two stages are cleared, a word with ``cpr_eq_valid`` in that clock
+is not taken, and both outputs read 65535 from the next clock, so that the
+first value of an attempt comes from a whole window of that attempt.
 
 4.10.7 Unwrap
 ~~~~~~~~~~~~~
@@ -512,6 +536,7 @@ it at the next clock for ``P >= 32``.
 
 Reset clears every valid bit in the pipeline, the window history (to zero),
 the unwrap carry, ``Off``, ``R`` and its valid bit, the ``kappa_free`` of the last pilot word, the count of disagreeing
-words, the applied flag of the initial quadrant and ``cpr_slip_count``. It
-sets the lock score to 255. The data registers need no reset because they are used only
+words, the applied flag of the initial quadrant, ``cpr_slip_count`` and the
+windows of the decision-error power. It sets the lock score to 255 and
+``cpr_err_power_x`` and ``cpr_err_power_y`` to 65535. The data registers need no reset because they are used only
 with their valid bits.

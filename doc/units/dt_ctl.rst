@@ -51,7 +51,7 @@ FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``   ``fsync_found``, no
 COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``     ``foe_coarse_done``                  PLL
 PLL        as COARSE, ``ctl_foe_pll_en``                     ``foe_lock``                         CARRIER
 CARRIER    as PLL                                            ``cpr_lock``                         DD
-DD         as PLL, eq mode DD                                timer reaches T11                    FRAME_LOCK
+DD         as PLL, eq mode DD                                timer reaches T11                    FRAME_LOCK, FAIL
 FRAME_LOCK as DD, ``ctl_quad_en``                            stamp with ``fsync_lock``            LOCKED
 LOCKED     as FRAME_LOCK, ``ctl_llr_en``                     loss of lock                         FLUSH
 FAIL       none                                              after one clock                      FLUSH
@@ -90,6 +90,41 @@ keeps a gain below about 0.75 that it starts from, which is a power below
 where the power is 0.93 of the mean at Es/N0 = 10.5 dB and 0.99 at 20 dB.
 The failure is preferred to a longer dwell in CMA, so that the bound on an
 attempt stays as stated below.
+
+With CTRL.MOD16 set, DD goes to FRAME_LOCK at its timeout only if the
+decision-error power of each polarization (``cpr_err_power_x`` and
+``cpr_err_power_y``, dt_cpr section 4.10.6) is within 163/256 of the square
+of the grid level ``L = ctl_eq_dd_level``. The test is exact and registered
+like the power test, so it takes both powers and ``L`` from the clock
+before the clock of the timeout:
+
+.. code-block:: none
+
+   256 * cpr_err_power_x  <=  163 * L^2
+   256 * cpr_err_power_y  <=  163 * L^2
+
+Otherwise the attempt goes to FAIL, with DD as the failed state. The limit
+is the mean decision-error power of 16QAM on its grid with Gaussian noise at
+Es/N0 = 10.71 dB, which is 0.6375 L^2. That Es/N0 lies 2 dB below the point
+at which 16QAM reaches the BER of 2e-2 of the requirements, which leaves
+room for a gain error and for the spread of one window, and an output
+above the limit is far from that BER. An output that carries its own polarization
+holds about 0.41 L^2 at the requirements' operating point of 13.51 dB and
+0.47 L^2 at 12.71 dB. An output that also carries a tenth of the power of
+the other polarization holds more than the limit at 13.51 dB, although
+dt_cpr locks on it and dt_fsync finds its training at lag 0, because the
+blind phase search and the hard-limited training sectors follow the
+stronger polarization. Without the test such an output reaches LOCKED and
+delivers a BER far above the requirement. The figures are those of the
+bit-accurate model (``make test``,
+``test_model_carrier.py::test_error_power_refuses_mixed_output``). The
+failure starts a new attempt at once instead of holding FRAME_LOCK to its
+timeout. A DP-QPSK attempt leaves DD at its timeout without the test.
+
+The value tested belongs to a window that ended in the last ``1024 / P +
+3`` clocks of the dwell. With the reset value of T11 (512 clocks) that
+window lies wholly in DD for ``P >= 8``, and at ``P = 4`` it can begin
+before DD.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0
@@ -181,8 +216,8 @@ so such a lag adds no state.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
-with no failure, except CMA with a failed power test. The timeouts are
-listed in the following table.
+with no failure, except CMA with a failed power test and DD with a failed
+decision-error test. The timeouts are listed in the following table.
 
 ============ ========= ========= =======================================
 state        timeout   register  result at the timeout
@@ -198,7 +233,7 @@ FRAME_LOCK   T7        0x09C     FAIL
 RDE          T8        0x0E0     dwell complete, no failure
 COARSE       T9        0x0E4     FAIL
 PLL          T10       0x0E8     FAIL
-DD           T11       0x0EC     dwell complete, no failure
+DD           T11       0x0EC     dwell complete, FAIL if the decision-error test fails
 ============ ========= ========= =======================================
 
 ``cde_done`` with ``cde_fail`` set also goes to FAIL. The transition to

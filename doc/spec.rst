@@ -192,7 +192,7 @@ fsync_move, fsync_move_row, fsync_move_dir   dt_fsync  dt_eqa    one-clock reque
 foe_phasor                                   dt_foe    dt_eqa    with the foe word, NCO phasor per lane       4.7.3
 cpr_eq_valid, cpr_test_phase, cpr_dec_err    dt_cpr    dt_eqa    decision error and test phase per symbol     4.7.3
 cpr_pilot_valid, cpr_pilot_err               dt_cpr    dt_foe    pilot errors of the word                     4.10.9
-cpr_err_power_x, cpr_err_power_y             dt_cpr    dt_ctl    mean decision-error power over 1,024 symbols 4.10.6
+cpr_err_power_x, cpr_err_power_y             dt_cpr    dt_ctl    mean decision-error power over 2,048 symbols 4.10.6
                                                                  of each polarization
 ============================================ ========= ========= ============================================ =======
 

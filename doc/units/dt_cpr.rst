@@ -211,13 +211,13 @@ radius by the rule of section 4.7.3.
 averaged for the sequencer, which uses it to refuse frame lock on an output
 that does not carry its own polarization (section 4.12.3). For every word
 with ``cpr_eq_valid`` high the sum of ``eI^2 + eQ^2`` over the ``P`` lanes
-of the polarization is added to its window sum (30 bits, exact). A window
-holds ``1024 / P`` such words, which are 1,024 symbols of each
+of the polarization is added to its window sum (31 bits, exact). A window
+holds ``2048 / P`` such words, which are 2,048 symbols of each
 polarization, and at its last word
 
 .. code-block:: none
 
-   cpr_err_power = min(65535, window sum >> 10)
+   cpr_err_power = min(65535, window sum >> 11)
 
 after which the next window starts from zero. The errors are those on
 ``cpr_dec_err``, before the limit of dt_eqa. For a last word with

@@ -107,24 +107,30 @@ Otherwise the attempt goes to FAIL, with DD as the failed state. The limit
 is the mean decision-error power of 16QAM on its grid with Gaussian noise at
 Es/N0 = 10.71 dB, which is 0.6375 L^2. That Es/N0 lies 2 dB below the point
 at which 16QAM reaches the BER of 2e-2 of the requirements, which leaves
-room for a gain error and for the spread of one window, and an output
-above the limit is far from that BER. An output that carries its own polarization
-holds about 0.41 L^2 at the requirements' operating point of 13.51 dB and
-0.47 L^2 at 12.71 dB. An output that also carries a tenth of the power of
-the other polarization holds more than the limit at 13.51 dB, although
-dt_cpr locks on it and dt_fsync finds its training at lag 0, because the
-blind phase search and the hard-limited training sectors follow the
-stronger polarization. Without the test such an output reaches LOCKED and
-delivers a BER far above the requirement. The figures are those of the
-bit-accurate model (``make test``,
-``test_model_carrier.py::test_error_power_refuses_mixed_output``). The
-failure starts a new attempt at once instead of holding FRAME_LOCK to its
-timeout. A DP-QPSK attempt leaves DD at its timeout without the test.
+room for a gain error and for the spread of one window, and an output above
+the limit is far from that BER.
 
-The value tested belongs to a window that ended in the last ``1024 / P +
+An output that carries its own polarization holds about 0.38 L^2 at the
+requirements' operating point of 13.51 dB and 0.44 L^2 at 12.71 dB, with
+every window below 0.45 L^2. An output that also carries a tenth of the
+power of the other polarization holds 0.66 L^2 at 13.51 dB, and one that
+carries a fifth holds 0.73 L^2 with every window above the limit. dt_cpr
+locks on such an output and the training check of dt_fsync at dt_cpr's
+output (section 4.8.6) matches it at lag 0, because the blind phase search
+and the training sums follow the stronger polarization, so without the test
+it can reach LOCKED and deliver a BER far above the requirement. The limit
+is computed in ``test_model_theory.py::test_dd_error_limit_constant``, and
+the figures of the outputs are those of the bit-accurate model at ``P = 64``
+with 200 kHz linewidth and a gain of 0.95 of the grid
+(``test_model_carrier.py::test_error_power_refuses_mixed_output``), both in
+``make test``. The failure starts a new attempt at once instead of holding
+FRAME_LOCK to its timeout. A DP-QPSK attempt leaves DD at its timeout
+without the test.
+
+The value tested belongs to a window that ended in the last ``2048 / P +
 3`` clocks of the dwell. With the reset value of T11 (512 clocks) that
-window lies wholly in DD for ``P >= 8``, and at ``P = 4`` it can begin
-before DD.
+window lies wholly in DD for ``P >= 16``, and at ``P = 8`` and ``P = 4`` it
+can begin before DD.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0

@@ -551,3 +551,154 @@ def test_dd_leak_sheds_out_of_band_taps():
         ratios.append(last / first)
     print("out-of-band tap energy after %d words: %.3f, %.3f of the start" % (words, *ratios))
     assert max(ratios) <= 0.4
+
+
+# ---- Decision-error power and the DD exit test --------------------------------------
+
+# The Es/N0 of the requirements' DP-16QAM operating point and of its theory point
+QAM_OPERATING_DB = 13.51
+QAM_THEORY_DB    = 12.71
+MIX_SHARES       = (0.0, 0.1, 0.2, 0.3)
+MIX_P            = 64
+MIX_WORDS        = 1500
+
+
+def mixed_words(share, esn0_db, seed, level=35, scale=0.95, linewidth=200e3, words=MIX_WORDS,
+                P=MIX_P):
+    """X output carrying its own polarization with 1 - share of the power and
+    the other with share, Y output clean, both with one Wiener phase and the
+    noise of esn0_db, as words of P lanes."""
+    rng = np.random.default_rng(seed)
+    count = words * P
+    points = [rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)
+              for _ in range(2)]
+    phase = np.exp(1j * np.cumsum(rng.normal(0.0, np.sqrt(2 * np.pi * linewidth / 25.6e9),
+                                             count)))
+    sigma = np.sqrt(10 * (level * scale) ** 2 / 10 ** (esn0_db / 10) / 2)
+    mixed = np.sqrt(1 - share) * points[0] + np.sqrt(share) * np.exp(0.7j) * points[1]
+    out = []
+    for clean in (mixed, points[1]):
+        received = clean * level * scale * phase + sigma * (
+            rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        out.append((np.clip(np.rint(received.real), -512, 511)
+                    + 1j * np.clip(np.rint(received.imag), -512, 511)).reshape(words, P))
+    return out
+
+
+def training_match(share, esn0_db, seed, level=35, scale=0.95):
+    """Lag and match of the check at dt_cpr's output (dt_fsync section 4.8.6)
+    on an X training that also carries share of the Y training's power."""
+    from dtmodel.frame import Frame
+    from dtmodel.fsync import lag_decision, lag_sums
+    rng = np.random.default_rng(seed)
+    frame = Frame(8192, 64, 32)
+    known = [3 * training for training in frame.training]
+    sigma = np.sqrt(10 * (level * scale) ** 2 / 10 ** (esn0_db / 10) / 2)
+    clean = (np.sqrt(1 - share) * known[0] + np.sqrt(share) * np.exp(0.7j) * known[1])
+    received = clean * level * scale + sigma * (rng.standard_normal(64)
+                                                + 1j * rng.standard_normal(64))
+    received = np.rint(received.real) + 1j * np.rint(received.imag)
+    sums, amplitude = lag_sums(received, frame.training[0])
+    return lag_decision(sums, amplitude)
+
+
+@pytest.mark.parametrize("share", MIX_SHARES)
+def test_error_power_refuses_mixed_output(share):
+    """DP-16QAM at the operating point through the dt_cpr model at P = 64, the X
+    output carrying part of the other polarization. cpr_lock rises and holds and the
+    training check of dt_fsync matches at lag 0 in every case, while the
+    decision-error power of X passes the DD exit test of the dt_ctl section
+    only for the clean output. The clean output at the theory point passes
+    too."""
+    from dtmodel.cpr import Cpr, error_power_changes
+    from dtmodel.ctl import dd_error_passes
+    level = 35
+    results = {}
+    for name, esn0_db in (("operating", QAM_OPERATING_DB), ("theory", QAM_THEORY_DB)):
+        if name == "theory" and share:
+            continue
+        model = Cpr(MIX_P)
+        words = mixed_words(share, esn0_db, 11)
+        model.run(words[0], words[1], np.zeros(MIX_WORDS, dtype=np.int64),
+                  np.ones(MIX_WORDS, dtype=bool), lambda clock: 1, [], (9, 4), lambda clock: 1,
+                  lambda clock: level)
+        locked = np.array([lock for _, _, lock in model.lock_words])
+        changes = error_power_changes(model.eq_words, [(0, 1)], MIX_P)
+        assert changes, "no decision-error power"
+        late = [(x, y) for clock, x, y in changes if clock >= MIX_WORDS // 2]
+        power_x = int(np.mean([x for x, _ in late]))
+        power_y = int(np.mean([y for _, y in late]))
+        highest = max(max(x, y) for x, y in late) if not share else max(y for _, y in late)
+        lowest_x = min(x for x, _ in late)
+        passes = [dd_error_passes(x, y, level) for x, y in late]
+        matches = [training_match(share, esn0_db, seed) for seed in range(20)]
+        results[name] = dict(power=(power_x, power_y), locked=float(locked[MIX_WORDS // 2:].mean()),
+                             passes=float(np.mean(passes)), matches=matches)
+        print("share %.1f at %.2f dB: cpr_lock %.3f of the late words, error power X %d "
+              "(%.3f L^2) Y %d (%.3f L^2), limit %.0f, test passed in %.3f of the windows, "
+              "training at lag 0 and matched in %d of 20, highest clean window %.3f L^2, "
+              "lowest X window %.3f L^2"
+              % (share, esn0_db, results[name]["locked"], power_x, power_x / level ** 2,
+                 power_y, power_y / level ** 2, 163 * level ** 2 / 256.0,
+                 results[name]["passes"], sum(m == (0, True) for m in matches),
+                 highest / level ** 2, lowest_x / level ** 2))
+        assert results[name]["locked"] == 1.0, "cpr_lock fell"
+        assert all(match == (0, True) for match in matches), matches
+    if share:
+        assert results["operating"]["passes"] == 0.0
+    else:
+        assert results["operating"]["passes"] == 1.0 and results["theory"]["passes"] == 1.0
+
+
+def direct_error_power(eq_words, low, P, symbols=2048):
+    """The windows of the dt_cpr section written out clock by clock: low is the
+    set of clocks with ctl_cpr_en low."""
+    by_clock = {clock: errors for clock, _, errors in eq_words}
+    last = max(by_clock) + 4
+    stage1 = stage2 = None
+    sums, count, value = [0, 0], 0, (65535, 65535)
+    changes = []
+    for clock in range(last):
+        if clock in low:
+            new_stage1, new_stage2 = None, None
+            sums, count, new_value = [0, 0], 0, (65535, 65535)
+        else:
+            new_value = value
+            if stage2 is not None:
+                sums = [sums[pol] + stage2[pol] for pol in range(2)]
+                count += 1
+                if count == symbols // P:
+                    new_value = tuple(min(65535, total >> 11) for total in sums)
+                    sums, count = [0, 0], 0
+            new_stage2 = stage1
+            errors = by_clock.get(clock)
+            new_stage1 = None if errors is None else [
+                int(np.sum(np.asarray(errors[pol]).real.astype(np.int64) ** 2
+                           + np.asarray(errors[pol]).imag.astype(np.int64) ** 2))
+                for pol in range(2)]
+        stage1, stage2 = new_stage1, new_stage2
+        if new_value != value:
+            changes.append((clock + 1, new_value[0], new_value[1]))
+        value = new_value
+    return changes
+
+
+def test_error_power_windows_and_clear():
+    """The model's decision-error power against the clock-by-clock rule, with
+    words missing and ctl_cpr_en low for a few clocks in the middle of a
+    window, at the end of a window and for one clock between words."""
+    from dtmodel.cpr import error_power_changes
+    rng = np.random.default_rng(9)
+    eq_words = []
+    for clock in range(20, 2600):
+        if rng.random() < 0.1:
+            continue
+        errors = (rng.integers(-90, 90, (2, P)) + 1j * rng.integers(-90, 90, (2, P)))
+        eq_words.append((clock, None, errors))
+    enable = [(0, 0), (10, 1), (300, 0), (303, 1), (1040, 0), (1041, 1), (1500, 0), (1560, 1)]
+    low = set(range(0, 10)) | set(range(300, 303)) | {1040} | set(range(1500, 1560))
+    expected = direct_error_power(eq_words, low, P)
+    got = error_power_changes(eq_words, enable, P)
+    print("%d changes, first %s" % (len(got), got[:3]))
+    assert len(expected) >= 12
+    assert got == expected

@@ -145,3 +145,16 @@ def test_float_receiver_reaches_the_reference(tmp_path):
             - theory.reference_esn0(gram, carrier["viterbi"], False))
     print("slicer BER with the genie phase %.3e, Viterbi-Viterbi %.3e, loss %.2f dB"
           % (carrier["genie"], carrier["viterbi"], loss))
+
+
+def test_dd_error_limit_constant():
+    """The limit of the DD exit test of the dt_ctl section, 163/256 of L^2, is
+    the decision-error power of 16QAM 2 dB below the Es/N0 of BER 2e-2."""
+    from dtmodel import ctl
+    esn0_db = theory.esn0_for_ber(ctl.DD_LIMIT_BER, True) - ctl.DD_LIMIT_MARGIN_DB
+    power = theory.decision_error_16qam(esn0_db)
+    print("Es/N0 %.2f dB: decision-error power %.4f L^2" % (esn0_db, power))
+    assert int(256 * power) == ctl.DD_LIMIT_NUM
+    # The figures of the section at the operating and theory points
+    assert theory.decision_error_16qam(13.51) == pytest.approx(0.411, abs=0.002)
+    assert theory.decision_error_16qam(12.71) == pytest.approx(0.473, abs=0.002)

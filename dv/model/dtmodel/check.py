@@ -781,6 +781,22 @@ def check_cpr(ctx, report):
                            p.DT_ERR_W)[0] for _, _, errors in eq_words[:common]],
                  cpr_eq.fields["cpr_dec_err"][:common], p.DT_ERR_W)
 
+    # ---- Decision-error power to dt_ctl -----------------------------------------
+    end = ctx.end if ctx.end is not None else clocks
+    cycles, values = ctx.cfg.changes["ctl_cpr_en"]
+    enable = [(ctx.start, int(ctx.config("ctl_cpr_en", ctx.start)))] + [
+        (int(cycle), int(value)) for cycle, value in zip(cycles, values)
+        if ctx.start < cycle < end]
+    expected = [item for item in cpr_model.error_power_changes(eq_words, enable, p.P)
+                if item[0] < end]
+    recorded = ctx.events.of("cpr_err_power")
+    report.cycles("cpr_err_power", [cycle for cycle, _, _ in expected],
+                  [cycle for cycle, _ in recorded])
+    for index, ((_, power_x, power_y), (cycle, values)) in enumerate(zip(expected, recorded)):
+        if [power_x, power_y] != list(values):
+            report.add(cycle, index, "cpr_err_power", "%d %d" % (power_x, power_y),
+                       " ".join("%d" % value for value in values))
+
     expected = sorted(pilot_errors.items())
     recorded = ctx.events.of("cpr_pilot_valid")
     report.cycles("cpr_pilot_valid", [c + 3 for c, _ in expected], [c for c, _ in recorded])

@@ -13,6 +13,10 @@ DISTANCE_LIMIT = 31
 CHUNK       = 1 << 15
 SCORE_UP    = 32
 SCORE_UP16  = 8
+ERR_POWER_SYMBOLS = 2048
+ERR_POWER_SHIFT   = 11
+ERR_POWER_NONE    = 65535
+ERR_POWER_DELAY   = 3
 
 
 def phasor_table():
@@ -437,3 +441,70 @@ class Cpr:
             result[passthrough] = words[pol][passthrough]
             out.append(result)
         return out[0], out[1], pilot_errors
+
+
+# ---- Decision-error power -----------------------------------------------------------
+def _low_spans(enable_changes):
+    """[first, last] clock spans of ctl_cpr_en low from its (clock, value) changes,
+    low from reset to the first change; the last span may be open (last None)."""
+    spans = []
+    low_from = 0
+    for clock, value in enable_changes:
+        if value and low_from is not None:
+            if clock > low_from:
+                spans.append((low_from, clock - 1))
+            low_from = None
+        elif not value and low_from is None:
+            low_from = clock
+    if low_from is not None:
+        spans.append((low_from, None))
+    return spans
+
+
+def error_power_changes(eq_words, enable_changes, P):
+    """cpr_err_power_x and cpr_err_power_y as (clock, x, y) at every change
+    from their reset value. eq_words are (clock of cpr_eq_valid, test phases,
+    errors (2, P)) as Cpr.run leaves them, and enable_changes the (clock,
+    ctl_cpr_en) changes at the input from reset. A word at clock k is summed
+    in k + 2 if ctl_cpr_en is high in k to k + 2, a window's value is out from
+    k + 3, and a clock with ctl_cpr_en low clears the windows and sets the
+    outputs from the next clock."""
+    spans = _low_spans(sorted(enable_changes))
+    per_window = ERR_POWER_SYMBOLS // P
+    events = [(int(first), 0, None) for first, _ in spans]
+    for clock, _, errors in eq_words:
+        errors = np.asarray(errors)
+        energy = (errors.real.astype(np.int64) ** 2 + errors.imag.astype(np.int64) ** 2).sum(axis=1)
+        events.append((int(clock) + 2, 1, (int(clock), energy)))
+    events.sort(key=lambda item: (item[0], item[1]))
+
+    def blocked(first, last):
+        for low, high in spans:
+            if low <= last and (high is None or high >= first):
+                return True
+        return False
+
+    value = (ERR_POWER_NONE, ERR_POWER_NONE)
+    sums = [0, 0]
+    count = 0
+    changes = []
+    for at, kind, payload in events:
+        if kind == 0:
+            sums, count = [0, 0], 0
+            new = (ERR_POWER_NONE, ERR_POWER_NONE)
+            if new != value:
+                changes.append((at + 1, new[0], new[1]))
+            value = new
+            continue
+        clock, energy = payload
+        if blocked(clock, clock + 2):
+            continue
+        sums = [sums[pol] + int(energy[pol]) for pol in range(2)]
+        count += 1
+        if count == per_window:
+            new = tuple(min(ERR_POWER_NONE, total >> ERR_POWER_SHIFT) for total in sums)
+            if new != value:
+                changes.append((clock + ERR_POWER_DELAY, new[0], new[1]))
+            value = new
+            sums, count = [0, 0], 0
+    return changes

@@ -113,3 +113,55 @@ def cma_exits(mode_changes, mod16_at, power_at, r2_at, timeout):
             else MODE_CMA
         result.append((clock, exit_clock, expected, recorded, power, r2))
     return result
+
+
+# ---- DD exit test -------------------------------------------------------------------
+# floor(256 x decision_error_16qam) at 2 dB below the Es/N0 of BER 2e-2
+DD_LIMIT_NUM   = 163
+DD_LIMIT_SHIFT = 8
+DD_LIMIT_MARGIN_DB = 2.0
+DD_LIMIT_BER   = 2e-2
+MODE_DD        = 3
+
+
+def dd_error_passes(power_x, power_y, level):
+    """The decision-error test at the end of DD: both powers within 163/256 of L^2."""
+    limit = DD_LIMIT_NUM * level * level
+    return (power_x << DD_LIMIT_SHIFT) <= limit and (power_y << DD_LIMIT_SHIFT) <= limit
+
+
+def dd_exits(mode_changes, quad_changes, mod16_at, powers_at, level_at, timeout):
+    """Expected and recorded outcome of every DD state.
+
+    DD is entered where ctl_eq_mode rises to 3 and ends at its timeout T11,
+    the new state being present T11 + 1 clocks after the entry: FRAME_LOCK,
+    seen as ctl_quad_en rising in that clock, or FAIL, seen as ctl_eq_mode 0.
+    With MOD16 set the test takes both powers and L from the clock before the
+    clock of the timeout. Returns (entry, exit clock, expected, recorded,
+    power_x, power_y, L) per DD state, with the outcomes "lock" or "fail"; an
+    exit clock of None means that the mode left 3 before the timeout."""
+    result = []
+    changes = list(mode_changes)
+    quad_rises = {clock for index, (clock, value) in enumerate(quad_changes)
+                  if value and (index == 0 or not quad_changes[index - 1][1])}
+    for index, (clock, mode) in enumerate(changes):
+        before = changes[index - 1][1] if index else MODE_HOLD
+        if mode != MODE_DD or before == MODE_DD:
+            continue
+        exit_clock = clock + timeout + 1
+        following = changes[index + 1] if index + 1 < len(changes) else None
+        if following is not None and following[0] < exit_clock:
+            result.append((clock, None, None, None, None, None, None))
+            continue
+        power_x, power_y = powers_at(exit_clock - 2)
+        level = level_at(exit_clock - 2)
+        passes = not mod16_at(exit_clock - 2) or dd_error_passes(power_x, power_y, level)
+        if following is not None and following[0] == exit_clock and following[1] == MODE_HOLD:
+            recorded = "fail"
+        elif exit_clock in quad_rises:
+            recorded = "lock"
+        else:
+            recorded = None
+        result.append((clock, exit_clock, "lock" if passes else "fail", recorded,
+                       power_x, power_y, level))
+    return result

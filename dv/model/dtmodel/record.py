@@ -60,6 +60,7 @@ def event_widths(params):
         "tr_lock":          [1],
         "eqa_singular":     [],
         "eqa_out_power":    [p.DT_CNT16_W],
+        "cpr_err_power":    [p.DT_CNT16_W, p.DT_CNT16_W],
         "cpr_pilot_valid":  [p.DT_PERR_BUS_W],
     }
 

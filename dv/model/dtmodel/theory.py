@@ -39,6 +39,21 @@ def implementation_penalty(measured_ber, esn0_db, mod16):
     return esn0_db - esn0_for_ber(measured_ber, mod16)
 
 
+def decision_error_16qam(esn0_db, points=20001):
+    """Mean |y - dec(y)|^2 of 16QAM on the grid of level 1 (points at -3, -1, 1
+    and 3 per part, decisions split at 0 and +-2) with Gaussian noise, in
+    units of L^2, by integration of the noise density over a fine grid."""
+    sigma = np.sqrt(10.0 / (2.0 * 10.0 ** (esn0_db / 10.0)))
+    noise = np.linspace(-12.0 * sigma, 12.0 * sigma, points)
+    density = np.exp(-0.5 * (noise / sigma) ** 2) / (sigma * np.sqrt(2.0 * np.pi))
+    total = 0.0
+    for level in (1.0, 3.0):
+        value = level + noise
+        decided = np.sign(value) * np.where(np.abs(value) < 2.0, 1.0, 3.0)
+        total += 0.5 * np.trapezoid((value - decided) ** 2 * density, noise)
+    return 2.0 * total
+
+
 def esn0_from_ebn0(ebn0_db, mod16):
     return np.asarray(ebn0_db, dtype=float) + 10 * np.log10(4 if mod16 else 2)
 

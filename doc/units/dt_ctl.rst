@@ -93,44 +93,60 @@ attempt stays as stated below.
 
 With CTRL.MOD16 set, DD goes to FRAME_LOCK at its timeout only if the
 decision-error power of each polarization (``cpr_err_power_x`` and
-``cpr_err_power_y``, dt_cpr section 4.10.6) is within 163/256 of the square
+``cpr_err_power_y``, dt_cpr section 4.10.6) is within 141/256 of the square
 of the grid level ``L = ctl_eq_dd_level``. The test is exact and registered
 like the power test, so it takes both powers and ``L`` from the clock
 before the clock of the timeout:
 
 .. code-block:: none
 
-   256 * cpr_err_power_x  <=  163 * L^2
-   256 * cpr_err_power_y  <=  163 * L^2
+   256 * cpr_err_power_x  <=  141 * L^2
+   256 * cpr_err_power_y  <=  141 * L^2
 
 Otherwise the attempt goes to FAIL, with DD as the failed state. The limit
 is the mean decision-error power of 16QAM on its grid with Gaussian noise at
-Es/N0 = 10.71 dB, which is 0.6375 L^2. That Es/N0 lies 2 dB below the point
-at which 16QAM reaches the BER of 2e-2 of the requirements, which leaves
-room for a gain error and for the spread of one window, and an output above
-the limit is far from that BER.
+Es/N0 = 11.71 dB, 1 dB below the point at which 16QAM reaches the BER of
+2e-2 of the requirements, which is 0.5537 L^2. The requirements' operating
+point of 13.51 dB lies 0.8 dB above that point, so the margin covers an
+implementation penalty of up to 1.8 dB there.
 
-An output that carries its own polarization holds about 0.38 L^2 at the
-requirements' operating point of 13.51 dB and 0.44 L^2 at 12.71 dB, with
-every window below 0.45 L^2. An output that also carries a tenth of the
-power of the other polarization holds 0.66 L^2 at 13.51 dB, and one that
-carries a fifth holds 0.73 L^2 with every window above the limit. dt_cpr
-locks on such an output and the training check of dt_fsync at dt_cpr's
-output (section 4.8.6) matches it at lag 0, because the blind phase search
-and the training sums follow the stronger polarization, so without the test
-it can reach LOCKED and deliver a BER far above the requirement. The limit
-is computed in ``test_model_theory.py::test_dd_error_limit_constant``, and
-the figures of the outputs are those of the bit-accurate model at ``P = 64``
-with 200 kHz linewidth and a gain of 0.95 of the grid
-(``test_model_carrier.py::test_error_power_refuses_mixed_output``), both in
+The figures of the bit-accurate model at ``P = 64``, with the output at 0.95
+of the grid and 200 kHz linewidth, are given in the following table as the
+mean of the X output and its range over about 70 windows.
+
+================================ ======== ========== ===============
+X output                         Es/N0    mean       windows
+================================ ======== ========== ===============
+own polarization                 13.51 dB 0.385 L^2  0.368-0.402 L^2
+own polarization                 12.71 dB 0.436 L^2  0.416-0.453 L^2
+own polarization                 12.00 dB 0.481 L^2  0.462-0.503 L^2
+a tenth of the power from Y      13.51 dB 0.665 L^2  0.638-0.694 L^2
+a fifth of the power from Y      13.51 dB 0.731 L^2  0.696-0.762 L^2
+================================ ======== ========== ===============
+
+dt_cpr locks on each of these outputs and the training check of dt_fsync at
+dt_cpr's output (section 4.8.6) matches every one at lag 0, because the
+blind phase search and the training sums follow the stronger polarization.
+Without the test a mixed output can therefore reach LOCKED and deliver a
+BER far above the requirement. The limit is computed in
+``test_model_theory.py::test_dd_error_limit_constant`` and the table in
+``test_model_carrier.py::test_error_power_refuses_mixed_output``, both in
 ``make test``. The failure starts a new attempt at once instead of holding
 FRAME_LOCK to its timeout. A DP-QPSK attempt leaves DD at its timeout
 without the test.
 
-The value tested belongs to a window that ended in the last ``2048 / P +
-3`` clocks of the dwell. With the reset value of T11 (512 clocks) that
-window lies wholly in DD for ``P >= 16``, and at ``P = 8`` and ``P = 4`` it
-can begin before DD.
+The windows of dt_cpr run free and are not restarted at DD entry. The
+value tested belongs to a window whose last word left dt_cpr at most
+``2048 / P + 3`` clocks before the test, and the window holds ``2048 / P``
+words, so it is filtered wholly with taps that DD has adapted only when
+T11 is at least ``4096 / P + 40`` clocks (the 40 clocks cover the loop of
+dt_eqa and dt_cpr's output latency). The reset value of 512 clocks meets
+this for ``P >= 16``. With a shorter dwell, and at ``P = 8`` and ``P = 4``
+with the reset value, the test judges words of the carrier states in RDE
+mode as well. The windows are not restarted by a change of
+``ctl_eq_dd_level`` either, so a write of EQ_DD_CFG.DD_LEVEL that reaches
+the level in the last ``2048 / P + 3`` clocks of DD judges a window of the
+old grid against the new one. DD_LEVEL should be written before CTRL.RUN.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0

@@ -558,9 +558,8 @@ def test_dd_leak_sheds_out_of_band_taps():
 # The Es/N0 of the requirements' DP-16QAM operating point and of its theory point
 QAM_OPERATING_DB = 13.51
 QAM_THEORY_DB    = 12.71
-MIX_SHARES       = (0.0, 0.1, 0.2, 0.3)
 MIX_P            = 64
-MIX_WORDS        = 1500
+MIX_WORDS        = 3000
 
 
 def mixed_words(share, esn0_db, seed, level=35, scale=0.95, linewidth=200e3, words=MIX_WORDS,
@@ -602,52 +601,51 @@ def training_match(share, esn0_db, seed, level=35, scale=0.95):
     return lag_decision(sums, amplitude)
 
 
-@pytest.mark.parametrize("share", MIX_SHARES)
-def test_error_power_refuses_mixed_output(share):
-    """DP-16QAM at the operating point through the dt_cpr model at P = 64, the X
-    output carrying part of the other polarization. cpr_lock rises and holds and the
-    training check of dt_fsync matches at lag 0 in every case, while the
-    decision-error power of X passes the DD exit test of the dt_ctl section
-    only for the clean output. The clean output at the theory point passes
-    too."""
+# (share of the other polarization, Es/N0 dB, test passes in every window)
+MIX_CASES = {"clean_operating": (0.0, QAM_OPERATING_DB, True),
+             "clean_theory":    (0.0, QAM_THEORY_DB, True),
+             "clean_12db":      (0.0, 12.0, True),
+             "mixed_10":        (0.1, QAM_OPERATING_DB, False),
+             "mixed_20":        (0.2, QAM_OPERATING_DB, False),
+             "mixed_30":        (0.3, QAM_OPERATING_DB, False)}
+
+
+@pytest.mark.parametrize("case", list(MIX_CASES))
+def test_error_power_refuses_mixed_output(case):
+    """DP-16QAM at 0.95 of the grid with 200 kHz linewidth through the dt_cpr
+    model at P = 64, the X output carrying part of the other polarization.
+    cpr_lock rises and holds and the training check of dt_fsync at dt_cpr's
+    output matches at lag 0 in every case. Every window of the X power must
+    pass the DD exit test of the dt_ctl section for the clean outputs down to
+    12 dB and fail it for the mixed ones at the operating point."""
     from dtmodel.cpr import Cpr, error_power_changes
     from dtmodel.ctl import dd_error_passes
+    share, esn0_db, passes = MIX_CASES[case]
     level = 35
-    results = {}
-    for name, esn0_db in (("operating", QAM_OPERATING_DB), ("theory", QAM_THEORY_DB)):
-        if name == "theory" and share:
-            continue
-        model = Cpr(MIX_P)
-        words = mixed_words(share, esn0_db, 11)
-        model.run(words[0], words[1], np.zeros(MIX_WORDS, dtype=np.int64),
-                  np.ones(MIX_WORDS, dtype=bool), lambda clock: 1, [], (9, 4), lambda clock: 1,
-                  lambda clock: level)
-        locked = np.array([lock for _, _, lock in model.lock_words])
-        changes = error_power_changes(model.eq_words, [(0, 1)], MIX_P)
-        assert changes, "no decision-error power"
-        late = [(x, y) for clock, x, y in changes if clock >= MIX_WORDS // 2]
-        power_x = int(np.mean([x for x, _ in late]))
-        power_y = int(np.mean([y for _, y in late]))
-        highest = max(max(x, y) for x, y in late) if not share else max(y for _, y in late)
-        lowest_x = min(x for x, _ in late)
-        passes = [dd_error_passes(x, y, level) for x, y in late]
-        matches = [training_match(share, esn0_db, seed) for seed in range(20)]
-        results[name] = dict(power=(power_x, power_y), locked=float(locked[MIX_WORDS // 2:].mean()),
-                             passes=float(np.mean(passes)), matches=matches)
-        print("share %.1f at %.2f dB: cpr_lock %.3f of the late words, error power X %d "
-              "(%.3f L^2) Y %d (%.3f L^2), limit %.0f, test passed in %.3f of the windows, "
-              "training at lag 0 and matched in %d of 20, highest clean window %.3f L^2, "
-              "lowest X window %.3f L^2"
-              % (share, esn0_db, results[name]["locked"], power_x, power_x / level ** 2,
-                 power_y, power_y / level ** 2, 163 * level ** 2 / 256.0,
-                 results[name]["passes"], sum(m == (0, True) for m in matches),
-                 highest / level ** 2, lowest_x / level ** 2))
-        assert results[name]["locked"] == 1.0, "cpr_lock fell"
-        assert all(match == (0, True) for match in matches), matches
-    if share:
-        assert results["operating"]["passes"] == 0.0
-    else:
-        assert results["operating"]["passes"] == 1.0 and results["theory"]["passes"] == 1.0
+    model = Cpr(MIX_P)
+    words = mixed_words(share, esn0_db, 11)
+    model.run(words[0], words[1], np.zeros(MIX_WORDS, dtype=np.int64),
+              np.ones(MIX_WORDS, dtype=bool), lambda clock: 1, [], (9, 4), lambda clock: 1,
+              lambda clock: level)
+    locked = np.array([lock for _, _, lock in model.lock_words])
+    changes = error_power_changes(model.eq_words, [(0, 1)], MIX_P)
+    assert changes, "no decision-error power"
+    late = [(x, y) for clock, x, y in changes if clock >= MIX_WORDS // 4]
+    power_x = np.array([x for x, _ in late]) / level ** 2
+    power_y = np.array([y for _, y in late]) / level ** 2
+    tested = [dd_error_passes(x, y, level) for x, y in late]
+    matches = [training_match(share, esn0_db, seed) for seed in range(20)]
+    print("%s: cpr_lock %.3f of the late words, X %.3f L^2 (windows %.3f to %.3f), "
+          "Y %.3f L^2 (windows %.3f to %.3f), %d windows, limit %.4f L^2, %d pass, "
+          "training at lag 0 and matched in %d of 20"
+          % (case, locked[MIX_WORDS // 4:].mean(), power_x.mean(), power_x.min(),
+             power_x.max(), power_y.mean(), power_y.min(), power_y.max(), len(late),
+             141 / 256.0, sum(tested), sum(m == (0, True) for m in matches)))
+    assert len(late) >= 60
+    assert locked[MIX_WORDS // 4:].all(), "cpr_lock fell"
+    assert all(match == (0, True) for match in matches), matches
+    assert all(result == passes for result in tested), "%d of %d windows pass" % (
+        sum(tested), len(tested))
 
 
 def direct_error_power(eq_words, low, P, symbols=2048):

@@ -148,8 +148,8 @@ def test_float_receiver_reaches_the_reference(tmp_path):
 
 
 def test_dd_error_limit_constant():
-    """The limit of the DD exit test of the dt_ctl section, 163/256 of L^2, is
-    the decision-error power of 16QAM 2 dB below the Es/N0 of BER 2e-2."""
+    """The limit of the DD exit test of the dt_ctl section, 141/256 of L^2, is
+    the decision-error power of 16QAM 1 dB below the Es/N0 of BER 2e-2."""
     from dtmodel import ctl
     esn0_db = theory.esn0_for_ber(ctl.DD_LIMIT_BER, True) - ctl.DD_LIMIT_MARGIN_DB
     power = theory.decision_error_16qam(esn0_db)

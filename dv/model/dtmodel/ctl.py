@@ -116,16 +116,16 @@ def cma_exits(mode_changes, mod16_at, power_at, r2_at, timeout):
 
 
 # ---- DD exit test -------------------------------------------------------------------
-# floor(256 x decision_error_16qam) at 2 dB below the Es/N0 of BER 2e-2
-DD_LIMIT_NUM   = 163
+# floor(256 x decision_error_16qam) at 1 dB below the Es/N0 of BER 2e-2
+DD_LIMIT_NUM   = 141
 DD_LIMIT_SHIFT = 8
-DD_LIMIT_MARGIN_DB = 2.0
+DD_LIMIT_MARGIN_DB = 1.0
 DD_LIMIT_BER   = 2e-2
 MODE_DD        = 3
 
 
 def dd_error_passes(power_x, power_y, level):
-    """The decision-error test at the end of DD: both powers within 163/256 of L^2."""
+    """The decision-error test at the end of DD: both powers within 141/256 of L^2."""
     limit = DD_LIMIT_NUM * level * level
     return (power_x << DD_LIMIT_SHIFT) <= limit and (power_y << DD_LIMIT_SHIFT) <= limit
 

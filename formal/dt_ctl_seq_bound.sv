@@ -30,6 +30,9 @@ module dt_ctl_seq_bound (
     foe_lock,
     cpr_lock,
     cpr_slip_count,
+    cpr_err_power_x,
+    cpr_err_power_y,
+    seq_dd_level,
     eqa_singular,
     eqa_out_power,
     fsync_lock,
@@ -74,6 +77,9 @@ module dt_ctl_seq_bound (
   input wire foe_lock;
   input wire cpr_lock;
   input wire [DT_CNT16_W-1:0] cpr_slip_count;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_x;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_y;
+  input wire [7:0] seq_dd_level;
   input wire eqa_singular;
   input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_lock;
@@ -131,6 +137,9 @@ module dt_ctl_seq_bound (
       .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),
       .cpr_slip_count (cpr_slip_count),
+      .cpr_err_power_x(cpr_err_power_x),
+      .cpr_err_power_y(cpr_err_power_y),
+      .seq_dd_level   (seq_dd_level),
       .eqa_singular   (eqa_singular),
       .eqa_out_power  (eqa_out_power),
       .fsync_lock     (fsync_lock),
@@ -176,6 +185,11 @@ module dt_ctl_seq_bound (
   reg              found_q;
   reg              lagged_q;
   reg  [      3:0] prev_state_q;
+  reg              mod16_q;
+  reg              dd_pass_q;
+  reg              dd_pass_qq;
+  wire [     23:0] dd_limit;
+  wire             dd_pass;
   reg  [CNT_W-1:0] state_count_q;
   wire [CNT_W-1:0] state_clocks;
 
@@ -217,6 +231,9 @@ module dt_ctl_seq_bound (
   assign state_clocks = (seq_state != prev_state_q) ? {{(CNT_W - 1) {1'b0}}, 1'b1} :
       (&state_count_q) ? state_count_q : state_count_q + 1'b1;
 
+  assign dd_limit = seq_dd_level * seq_dd_level * 8'd141;
+  assign dd_pass  = ({cpr_err_power_x, 8'd0} <= dd_limit) && ({cpr_err_power_y, 8'd0} <= dd_limit);
+
   assign in_acq = (seq_state >= DT_SEQ_CD_SCAN) && (seq_state <= DT_SEQ_FRAME_LOCK);
   assign acq_clocks = in_acq ? acq_count_q + 1'b1 : {CNT_W{1'b0}};
   assign bound = timeouts_q[1*TW+:TW] + timeouts_q[2*TW+:TW] + timeouts_q[3*TW+:TW] +
@@ -239,6 +256,9 @@ module dt_ctl_seq_bound (
     idle_cause_q <= ~seq_run | seq_dp_hold | ~dp_rst_n | ~rst_n;
     found_q      <= fsync_found;
     lagged_q     <= fsync_lagged;
+    mod16_q      <= seq_mod16;
+    dd_pass_q    <= dd_pass;
+    dd_pass_qq   <= dd_pass_q;
   end
 
   always @(*) begin
@@ -274,6 +294,12 @@ module dt_ctl_seq_bound (
       // COARSE only from FRAME_SRCH, on a training found and not lagged
       if (seq_state == DT_SEQ_COARSE && prev_state_q != DT_SEQ_COARSE) begin
         assert (prev_state_q == DT_SEQ_FRAME_SRCH && found_q && !lagged_q);
+      end
+
+      // FRAME_LOCK only from DD, and in 16QAM only on decision-error powers
+      // within the limit in the clock before the timeout
+      if (seq_state == DT_SEQ_FRAME_LOCK && prev_state_q != DT_SEQ_FRAME_LOCK) begin
+        assert (prev_state_q == DT_SEQ_DD && (!mod16_q || dd_pass_qq));
       end
     end
   end

@@ -171,6 +171,8 @@ module dt_rx (
   wire [  DT_PERR_BUS_W-1:0] cpr_pilot_err;
   wire                       cpr_lock;
   wire [     DT_CNT16_W-1:0] cpr_slip_count;
+  wire [     DT_CNT16_W-1:0] cpr_err_power_x;
+  wire [     DT_CNT16_W-1:0] cpr_err_power_y;
 
   // ---- dt_dmap -----------------------------------------------------------------
   wire                       dmap_sf_open;
@@ -553,7 +555,9 @@ module dt_rx (
       .cpr_pilot_valid (cpr_pilot_valid),
       .cpr_pilot_err   (cpr_pilot_err),
       .cpr_lock        (cpr_lock),
-      .cpr_slip_count  (cpr_slip_count)
+      .cpr_slip_count  (cpr_slip_count),
+      .cpr_err_power_x (cpr_err_power_x),
+      .cpr_err_power_y (cpr_err_power_y)
   );
 
   // ==========================================================================
@@ -700,6 +704,8 @@ module dt_rx (
       .cpr_y             (cpr_y),
       .cpr_lock          (cpr_lock),
       .cpr_slip_count    (cpr_slip_count),
+      .cpr_err_power_x   (cpr_err_power_x),
+      .cpr_err_power_y   (cpr_err_power_y),
       .dmap_sf_open      (dmap_sf_open),
       .dmap_drop_count   (dmap_drop_count),
       .dmap_drop_evt     (dmap_drop_evt),

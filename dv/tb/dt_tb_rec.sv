@@ -69,6 +69,8 @@ module dt_tb_rec (
     cpr_tag,
     cpr_pilot_valid,
     cpr_pilot_err,
+    cpr_err_power_x,
+    cpr_err_power_y,
     cpr_eq_valid,
     cpr_test_phase,
     cpr_dec_err,
@@ -191,6 +193,8 @@ module dt_tb_rec (
   input wire [DT_TAG_W-1:0] cpr_tag;
   input wire cpr_pilot_valid;
   input wire [DT_PERR_BUS_W-1:0] cpr_pilot_err;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_x;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_y;
   input wire cpr_eq_valid;
   input wire [DT_TPI_BUS_W-1:0] cpr_test_phase;
   input wire [DT_DERR_BUS_W-1:0] cpr_dec_err;
@@ -371,11 +375,12 @@ module dt_tb_rec (
   // ==========================================================================
   // Events without a payload carry 1. tr_lock, eqa_out_power,
   // fsync_miss_count and fsync_lagged are written at every change from their
-  // reset value of 0.
+  // reset value of 0, and cpr_err_power (X, Y) at every change from 65535.
   reg tr_lock_q = 1'b0;
   reg [DT_CNT16_W-1:0] eqa_out_power_q = '0;
   reg [8-1:0] fsync_miss_count_q = '0;
   reg fsync_lagged_q = 1'b0;
+  reg [2*DT_CNT16_W-1:0] cpr_err_power_q = '1;
 
   always @(posedge clk) begin
     if (recording) begin
@@ -409,6 +414,10 @@ module dt_tb_rec (
       eqa_out_power_q <= eqa_out_power;
       if (cpr_pilot_valid)
         $fwrite(events_file, "%0d cpr_pilot_valid %h\n", cycle, cpr_pilot_err);
+      if ({cpr_err_power_x, cpr_err_power_y} != cpr_err_power_q)
+        $fwrite(events_file, "%0d cpr_err_power %h %h\n", cycle, cpr_err_power_x,
+                cpr_err_power_y);
+      cpr_err_power_q <= {cpr_err_power_x, cpr_err_power_y};
     end
   end
 

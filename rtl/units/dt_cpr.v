@@ -23,7 +23,9 @@ module dt_cpr (
     cpr_pilot_valid,
     cpr_pilot_err,
     cpr_lock,
-    cpr_slip_count
+    cpr_slip_count,
+    cpr_err_power_x,
+    cpr_err_power_y
 );
   parameter integer P = 64;
   parameter integer FRAME_LEN = 8192;
@@ -66,6 +68,8 @@ module dt_cpr (
   output wire [DT_PERR_BUS_W-1:0] cpr_pilot_err;
   output reg cpr_lock;
   output wire [DT_CNT16_W-1:0] cpr_slip_count;
+  output reg [DT_CNT16_W-1:0] cpr_err_power_x;
+  output reg [DT_CNT16_W-1:0] cpr_err_power_y;
 
 
   // ==========================================================================
@@ -254,6 +258,120 @@ module dt_cpr (
     end
     cpr_test_phase <= {phase_y_d[E_ROT], phase_x_d[E_ROT]};
   end
+
+  // ==========================================================================
+  // Decision-error power
+  // ==========================================================================
+  localparam integer EP_WORDS = 2048 / P;
+  localparam integer EP_CNT_W = (EP_WORDS > 1) ? $clog2(EP_WORDS) : 1;
+  localparam integer EP_LANE_W = 2 * DT_ERR_W;
+  localparam integer EP_WORD_W = EP_LANE_W + $clog2(P);
+  localparam integer EP_SUM_W = EP_LANE_W + 11;
+  localparam integer EP_LAST_INT = EP_WORDS - 1;
+  localparam [EP_CNT_W-1:0] EP_LAST = EP_LAST_INT[EP_CNT_W-1:0];
+
+  reg  [  P*EP_LANE_W-1:0] ep_lane_x;
+  reg  [  P*EP_LANE_W-1:0] ep_lane_y;
+  reg                      ep_lane_valid;
+  reg  [    EP_WORD_W-1:0] ep_word_x;
+  reg  [    EP_WORD_W-1:0] ep_word_y;
+  reg                      ep_word_valid;
+  reg  [     EP_SUM_W-1:0] ep_sum_x;
+  reg  [     EP_SUM_W-1:0] ep_sum_y;
+  reg  [     EP_CNT_W-1:0] ep_count;
+  reg  [    EP_WORD_W-1:0] ep_word_x_next;
+  reg  [    EP_WORD_W-1:0] ep_word_y_next;
+  wire [     EP_SUM_W-1:0] ep_total_x;
+  wire [     EP_SUM_W-1:0] ep_total_y;
+  wire                     ep_last;
+
+  assign ep_total_x = ep_sum_x + {{(EP_SUM_W - EP_WORD_W) {1'b0}}, ep_word_x};
+  assign ep_total_y = ep_sum_y + {{(EP_SUM_W - EP_WORD_W) {1'b0}}, ep_word_y};
+  assign ep_last    = ep_count == EP_LAST;
+
+  // Lane energies
+  always @(posedge clk) begin : error_energy
+    integer i;
+    for (i = 0; i < P; i = i + 1) begin
+      ep_lane_x[i*EP_LANE_W+:EP_LANE_W] <= lane_energy(cpr_dec_err[i*2*DT_ERR_W+:2*DT_ERR_W]);
+      ep_lane_y[i*EP_LANE_W+:EP_LANE_W] <=
+          lane_energy(cpr_dec_err[(P+i)*2*DT_ERR_W+:2*DT_ERR_W]);
+    end
+  end
+
+  // Word sums
+  always @(*) begin : error_word_sum
+    integer i;
+    ep_word_x_next = {EP_WORD_W{1'b0}};
+    ep_word_y_next = {EP_WORD_W{1'b0}};
+    for (i = 0; i < P; i = i + 1) begin
+      ep_word_x_next = ep_word_x_next +
+          {{(EP_WORD_W - EP_LANE_W) {1'b0}}, ep_lane_x[i*EP_LANE_W+:EP_LANE_W]};
+      ep_word_y_next = ep_word_y_next +
+          {{(EP_WORD_W - EP_LANE_W) {1'b0}}, ep_lane_y[i*EP_LANE_W+:EP_LANE_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    ep_word_x <= ep_word_x_next;
+    ep_word_y <= ep_word_y_next;
+  end
+
+  // Windows, cleared while the unit is disabled
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ep_lane_valid   <= 1'b0;
+      ep_word_valid   <= 1'b0;
+      ep_sum_x        <= {EP_SUM_W{1'b0}};
+      ep_sum_y        <= {EP_SUM_W{1'b0}};
+      ep_count        <= {EP_CNT_W{1'b0}};
+      cpr_err_power_x <= {DT_CNT16_W{1'b1}};
+      cpr_err_power_y <= {DT_CNT16_W{1'b1}};
+    end else if (!ctl_cpr_en) begin
+      ep_lane_valid   <= 1'b0;
+      ep_word_valid   <= 1'b0;
+      ep_sum_x        <= {EP_SUM_W{1'b0}};
+      ep_sum_y        <= {EP_SUM_W{1'b0}};
+      ep_count        <= {EP_CNT_W{1'b0}};
+      cpr_err_power_x <= {DT_CNT16_W{1'b1}};
+      cpr_err_power_y <= {DT_CNT16_W{1'b1}};
+    end else begin
+      ep_lane_valid <= cpr_eq_valid;
+      ep_word_valid <= ep_lane_valid;
+      if (ep_word_valid) begin
+        if (ep_last) begin
+          ep_sum_x        <= {EP_SUM_W{1'b0}};
+          ep_sum_y        <= {EP_SUM_W{1'b0}};
+          ep_count        <= {EP_CNT_W{1'b0}};
+          cpr_err_power_x <= sat_power(ep_total_x[EP_SUM_W-1:11]);
+          cpr_err_power_y <= sat_power(ep_total_y[EP_SUM_W-1:11]);
+        end else begin
+          ep_sum_x <= ep_total_x;
+          ep_sum_y <= ep_total_y;
+          ep_count <= ep_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  function [EP_LANE_W-1:0] lane_energy;
+    input [2*DT_ERR_W-1:0] error;
+    reg signed [DT_ERR_W-1:0] part_i;
+    reg signed [DT_ERR_W-1:0] part_q;
+    begin
+      part_i = error[DT_ERR_W-1:0];
+      part_q = error[2*DT_ERR_W-1:DT_ERR_W];
+      lane_energy = part_i * part_i + part_q * part_q;
+    end
+  endfunction
+
+  function [DT_CNT16_W-1:0] sat_power;
+    input [EP_SUM_W-12:0] value;
+    begin
+      if (|value[EP_SUM_W-12:DT_CNT16_W]) sat_power = {DT_CNT16_W{1'b1}};
+      else sat_power = value[DT_CNT16_W-1:0];
+    end
+  endfunction
 
   // ---- Turned symbols for the output path --------------------------------------------
   reg [DT_SYM_BUS_W-1:0] turned_x_d[E_DEC:LAST];

@@ -101,6 +101,8 @@ module dt_ctl (
     cpr_y,
     cpr_lock,
     cpr_slip_count,
+    cpr_err_power_x,
+    cpr_err_power_y,
     dmap_sf_open,
     dmap_drop_count,
     dmap_drop_evt,
@@ -221,6 +223,8 @@ module dt_ctl (
   input wire [DT_SYM_BUS_W-1:0] cpr_y;
   input wire cpr_lock;
   input wire [DT_CNT16_W-1:0] cpr_slip_count;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_x;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_y;
   input wire dmap_sf_open;
   // DROP_COUNT is counted here from the drop events, so that a drop in the
   // clock of a clearing write is counted after the clear.
@@ -490,6 +494,9 @@ module dt_ctl (
       .foe_lock       (foe_lock),
       .cpr_lock       (cpr_lock),
       .cpr_slip_count (cpr_slip_count),
+      .cpr_err_power_x(cpr_err_power_x),
+      .cpr_err_power_y(cpr_err_power_y),
+      .seq_dd_level   (ctl_eq_dd_level),
       .eqa_singular   (eqa_singular),
       .eqa_out_power  (eqa_out_power),
       .fsync_lock     (fsync_lock),

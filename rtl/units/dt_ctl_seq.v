@@ -31,6 +31,9 @@ module dt_ctl_seq (
     foe_lock,
     cpr_lock,
     cpr_slip_count,
+    cpr_err_power_x,
+    cpr_err_power_y,
+    seq_dd_level,
     eqa_singular,
     eqa_out_power,
     fsync_lock,
@@ -98,6 +101,9 @@ module dt_ctl_seq (
   input wire foe_lock;
   input wire cpr_lock;
   input wire [DT_CNT16_W-1:0] cpr_slip_count;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_x;
+  input wire [DT_CNT16_W-1:0] cpr_err_power_y;
+  input wire [7:0] seq_dd_level;
   input wire eqa_singular;
   input wire [DT_CNT16_W-1:0] eqa_out_power;
   input wire fsync_lock;
@@ -187,6 +193,24 @@ module dt_ctl_seq (
   end
 
   // ==========================================================================
+  // Decision-error test at the end of DD
+  // ==========================================================================
+  // 141/256 of L^2 is the 16QAM decision-error power 1 dB below the Es/N0
+  // of BER 2e-2
+  localparam integer DD_PROD_W = 24;
+
+  wire [15:0] dd_level_sq = seq_dd_level * seq_dd_level;
+  wire [DD_PROD_W-1:0] dd_limit = dd_level_sq * 8'd141;
+  wire [DD_PROD_W-1:0] dd_error_x = {cpr_err_power_x, 8'd0};
+  wire [DD_PROD_W-1:0] dd_error_y = {cpr_err_power_y, 8'd0};
+  reg dd_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dd_ok_q <= 1'b0;
+    else dd_ok_q <= (dd_error_x <= dd_limit) && (dd_error_y <= dd_limit);
+  end
+
+  // ==========================================================================
   // Next state
   // ==========================================================================
   always @(*) begin
@@ -263,7 +287,7 @@ module dt_ctl_seq (
       end
       DT_SEQ_DD: begin
         if (expired) begin
-          state_next = DT_SEQ_FRAME_LOCK;
+          state_next = (!seq_mod16 || dd_ok_q) ? DT_SEQ_FRAME_LOCK : DT_SEQ_FAIL;
         end
       end
       DT_SEQ_FRAME_LOCK: begin

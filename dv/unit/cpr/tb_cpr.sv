@@ -33,6 +33,8 @@ module tb_cpr;
   wire  [DT_PERR_BUS_W-1:0] cpr_pilot_err;
   wire                      cpr_lock;
   wire  [             15:0] cpr_slip_count;
+  wire  [             15:0] cpr_err_power_x;
+  wire  [             15:0] cpr_err_power_y;
 
   dt_cpr #(
       .P        (P),
@@ -61,7 +63,9 @@ module tb_cpr;
       .cpr_pilot_valid (cpr_pilot_valid),
       .cpr_pilot_err   (cpr_pilot_err),
       .cpr_lock        (cpr_lock),
-      .cpr_slip_count  (cpr_slip_count)
+      .cpr_slip_count  (cpr_slip_count),
+      .cpr_err_power_x (cpr_err_power_x),
+      .cpr_err_power_y (cpr_err_power_y)
   );
 
   always #5 clk = ~clk;
@@ -107,9 +111,9 @@ module tb_cpr;
       if ($fgets(line, fin) == 0) break;
 
       // Outputs of this clock first, then the inputs sampled at its end
-      $fwrite(fout, "%0d %h %h %h %h %h %h %h %h %h %h %h\n", cycle, cpr_valid, cpr_x, cpr_y,
-              cpr_tag, cpr_eq_valid, cpr_test_phase, cpr_dec_err, cpr_pilot_valid,
-              cpr_pilot_err, cpr_lock, cpr_slip_count);
+      $fwrite(fout, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h\n", cycle, cpr_valid, cpr_x,
+              cpr_y, cpr_tag, cpr_eq_valid, cpr_test_phase, cpr_dec_err, cpr_pilot_valid,
+              cpr_pilot_err, cpr_lock, cpr_slip_count, cpr_err_power_x, cpr_err_power_y);
       code = $sscanf(
           line,
           "%h %h %h %h %h %h %h %h %h %h",

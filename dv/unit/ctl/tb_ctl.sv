@@ -45,6 +45,8 @@ module tb_ctl;
   logic                     foe_lock;
   logic                     cpr_lock;
   logic [   DT_CNT16_W-1:0] cpr_slip_count;
+  logic [   DT_CNT16_W-1:0] cpr_err_power_x;
+  logic [   DT_CNT16_W-1:0] cpr_err_power_y;
   logic                     dmap_sf_open;
   logic                     dmap_drop_evt;
 
@@ -205,6 +207,8 @@ module tb_ctl;
       .cpr_y             ('0),
       .cpr_lock          (cpr_lock),
       .cpr_slip_count    (cpr_slip_count),
+      .cpr_err_power_x   (cpr_err_power_x),
+      .cpr_err_power_y   (cpr_err_power_y),
       .dmap_sf_open      (dmap_sf_open),
       .dmap_drop_count   ('0),
       .dmap_drop_evt     (dmap_drop_evt),
@@ -267,6 +271,8 @@ module tb_ctl;
     foe_lock         = 1'b0;
     cpr_lock         = 1'b0;
     cpr_slip_count   = '0;
+    cpr_err_power_x  = '0;
+    cpr_err_power_y  = '0;
     dmap_sf_open     = 1'b0;
     dmap_drop_evt    = 1'b0;
     repeat (4) @(negedge clk);
@@ -277,7 +283,7 @@ module tb_ctl;
       if ($fgets(line, fin) == 0) break;
       code = $sscanf(
           line,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           dp_rst_n,
           psel,
           penable,
@@ -305,10 +311,12 @@ module tb_ctl;
           foe_lock,
           cpr_lock,
           cpr_slip_count,
+          cpr_err_power_x,
+          cpr_err_power_y,
           dmap_sf_open,
           dmap_drop_evt
       );
-      if (code != 29) $fatal(1, "tb_ctl: bad stimulus line %0d", cycle);
+      if (code != 31) $fatal(1, "tb_ctl: bad stimulus line %0d", cycle);
       #2;
       $fwrite(fout, "%0d %h %h %h %h %h %h %h %h %h %h\n", cycle, prdata, pready, pslverr, irq,
               ctl_eq_init, ctl_llr_en, ctl_eq_mode, ctl_cd_load, ctl_cde_start, ctl_dp_reset);

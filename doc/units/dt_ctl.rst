@@ -359,7 +359,9 @@ at most its timeout plus one clock, and an attempt has spent no more clocks
 than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
 after ``fe_los`` or a mode change, or in IDLE after an override, and that
 COARSE is entered only from FRAME_SRCH with ``fsync_found`` high and
-``fsync_lagged`` low in the clock before. The bound
+``fsync_lagged`` low in the clock before, and that FRAME_LOCK is entered
+only from DD and, with CTRL.MOD16 set, only when the decision-error powers
+were within the limit in the clock before the timeout. The bound
 checker asserts the same bound in simulation while the TIMEOUT registers
 are unchanged.
 

@@ -100,6 +100,10 @@ def read_truth(run_dir):
     return truth
 
 
+# DD dwell, TIMEOUT11 at reset
+DD_DWELL_RESET = 0x200
+
+
 # ---- Script lines --------------------------------------------------------------
 
 def write(name, value, strb=0xF, error=0):
@@ -496,6 +500,35 @@ def cfg_changes(rec_dir, name):
             if key == name:
                 changes.append((int(cycle), int(value, 16)))
     return changes
+
+
+def step_at(changes, cycle, reset):
+    """Value of a (cycle, value) change list at a cycle, reset before the first."""
+    value = reset
+    for at, new in changes:
+        if at > cycle:
+            break
+        value = new
+    return value
+
+
+def dd_exit_replay(rec_dir, timeout=DD_DWELL_RESET):
+    """Every DD state of a run with the outcome that the decision-error test
+    of the Design Specification, dt_ctl section 4.12.3, gives it from the
+    recorded cpr_err_power, against the recorded one, as dtmodel.ctl.dd_exits
+    returns them, and the entries whose outcome differs."""
+    from dtmodel.ctl import dd_exits
+    powers = [(cycle, (int(fields[0], 16), int(fields[1], 16)))
+              for cycle, fields in events(rec_dir, "cpr_err_power")]
+    modes = cfg_changes(rec_dir, "ctl_eq_mode")
+    quads = cfg_changes(rec_dir, "ctl_quad_en")
+    mod16 = cfg_changes(rec_dir, "ctl_mod16")
+    level = cfg_changes(rec_dir, "ctl_eq_dd_level")
+    exits = dd_exits(modes, quads, lambda cycle: step_at(mod16, cycle, 0),
+                     lambda cycle: step_at(powers, cycle, (65535, 65535)),
+                     lambda cycle: step_at(level, cycle, 91), timeout)
+    wrong = [entry for entry in exits if entry[1] is not None and entry[2] != entry[3]]
+    return exits, wrong
 
 
 def save_report(run_dir, report):

@@ -130,10 +130,11 @@ class Stimulus:
 
     def lines(self):
         out = []
+        enable = getattr(self, "enable", np.ones(self.clocks, dtype=bool))
         for t in range(self.clocks):
-            out.append("%d %s %s %x 0 %d %d 1 %x 0" % (
+            out.append("%d %s %s %x 0 %d %d %d %x 0" % (
                 self.valid[t], pack(self.words[0][t]), pack(self.words[1][t]), self.tags[t],
-                int(t == self.quad_clock), int(self.mod16[t]), self.level[t]))
+                int(t == self.quad_clock), int(self.mod16[t]), int(enable[t]), self.level[t]))
             if t == self.quad_clock:
                 fields = out[-1].split()
                 fields[4] = "%x" % self.quad
@@ -143,9 +144,11 @@ class Stimulus:
     def model(self):
         cpr = Cpr(self.P, FRAME_LEN)
         valid = self.valid
+        enable = getattr(self, "enable", np.ones(self.clocks, dtype=bool))
         out_x, out_y, pilot_errors = cpr.run(
             np.where(valid[:, None], self.words[0], 0), np.where(valid[:, None], self.words[1], 0),
-            self.tags, valid, lambda t: True, [(self.quad_clock, self.quad)], self.tag_layout,
+            self.tags, valid, lambda t: bool(enable[t]), [(self.quad_clock, self.quad)],
+            self.tag_layout,
             mod16=lambda t: self.mod16[t], level=lambda t: self.level[t])
         return cpr, out_x, out_y, pilot_errors
 
@@ -570,3 +573,40 @@ def test_lock_ignores_part_windows(P, tmp_path):
                   if (rows[t + latency][10] == "1") != wanted[t]]
     assert not mismatches, "cpr_lock differs at %d words, first word %d" % (
         len(mismatches), mismatches[0])
+
+
+# ==========================================================================
+# Decision-error power against the model
+# ==========================================================================
+@pytest.mark.parametrize("P", [8, 16, 64])
+def test_error_power(P, tmp_path):
+    """cpr_err_power_x/y at every clock against the model, on QPSK and then
+    16QAM words with one gap, with ctl_cpr_en low for one clock in the
+    middle of a window and for a longer stretch, and 65535 from reset until
+    the first whole window."""
+    from dtmodel.cpr import ERR_POWER_NONE, error_power_changes
+    clocks = {8: 3000, 16: 1600, 64: 500}[P]
+    per_window = 2048 // P
+    stim = Stimulus(P, clocks, seed=15, mode_switch=clocks // 2)
+    stim.enable = np.ones(clocks, dtype=bool)
+    stim.enable[:4] = False
+    stim.enable[4 + per_window + per_window // 2] = False
+    stim.enable[clocks * 3 // 4:clocks * 3 // 4 + per_window // 3] = False
+    rows = run(build(P), stim.lines(), tmp_path, "power")
+    cpr, _, _, _ = stim.model()
+    changes = [(0, 0)] + [(t, int(stim.enable[t])) for t in range(1, clocks)
+                          if stim.enable[t] != stim.enable[t - 1]]
+    expected = error_power_changes(cpr.eq_words, changes, P)
+    value = (ERR_POWER_NONE, ERR_POWER_NONE)
+    pending = list(expected)
+    mismatches = []
+    for clock, row in enumerate(rows):
+        while pending and pending[0][0] <= clock:
+            value = pending.pop(0)[1:]
+        got = (int(row[12], 16), int(row[13], 16))
+        if got != value:
+            mismatches.append((clock, value, got))
+    print("%d changes, first %s; ctl_cpr_en low at clocks %s" % (
+        len(expected), expected[:3], list(np.nonzero(~stim.enable)[0][:8])))
+    assert len(expected) >= 4, expected
+    assert not mismatches, "%d clocks differ, first %s" % (len(mismatches), mismatches[:4])

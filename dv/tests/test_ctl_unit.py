@@ -37,6 +37,7 @@ RETRY_COUNT = 0x064
 TIMEOUT0    = 0x080
 TIMEOUT4    = 0x090
 TIMEOUT5    = 0x094
+TIMEOUT8    = 0x0E0
 SNAP_CTRL   = 0x0A0
 SNAP_STATUS = 0x0A4
 TIMEOUT11   = 0x0EC
@@ -57,14 +58,17 @@ STATE_TIMING     = 4
 STATE_CMA        = 5
 STATE_FRAME_SRCH = 7
 STATE_COARSE     = 8
+STATE_DD         = 11
 STATE_FRAME_LOCK = 12
 STATE_LOCKED     = 13
+STATE_FAIL       = 14
 
 INPUTS = ["dp_rst_n", "psel", "penable", "pwrite", "paddr", "pwdata", "pstrb",
           "fe_valid", "fe_x", "fe_y", "fe_los", "cdc_swap_ack", "cdg_busy", "cde_done",
           "cde_fail", "tr_lock", "eqa_singular", "eqa_out_power", "fsync_found",
           "fsync_lagged", "fsync_lock", "fsync_ts_valid", "fsync_miss_count", "foe_coarse_done", "foe_lock",
-          "cpr_lock", "cpr_slip_count", "dmap_sf_open", "dmap_drop_evt"]
+          "cpr_lock", "cpr_slip_count", "cpr_err_power_x", "cpr_err_power_y", "dmap_sf_open",
+          "dmap_drop_evt"]
 OUTPUTS = ["cycle", "prdata", "pready", "pslverr", "irq", "ctl_eq_init", "ctl_llr_en",
            "ctl_eq_mode", "ctl_cd_load", "ctl_cde_start", "ctl_dp_reset"]
 IDLE_LEVELS = {name: 0 for name in INPUTS}
@@ -597,3 +601,104 @@ def test_frame_search_leaves_at_once_without_lag(harness, tmp_path):
     assert trace[search[0] - 1] == STATE_CMA, "state %d before FRAME_SRCH" % trace[search[0] - 1]
     assert trace[search[0] + 1] == STATE_COARSE, "state %d after FRAME_SRCH" % (
         trace[search[0] + 1])
+
+
+# ==========================================================================
+# Decision-error test at the end of DD
+# ==========================================================================
+# At the 16QAM level of 35 the limit 141 * L^2 / 256 lies between 674 and 675
+DD_PASS        = 674
+DD_FAIL        = 675
+DD_DWELL       = 8
+
+
+def dd_script(mod16, power_x, power_y):
+    """Every lock input high and short dwells, with both decision-error
+    powers held at the given levels."""
+    script = Script(200)
+    script.level(0, cdc_swap_ack=1, tr_lock=1, fsync_found=1, fsync_lock=1,
+                 foe_coarse_done=1, foe_lock=1, cpr_lock=1, eqa_out_power=OUT_POWER,
+                 cpr_err_power_x=power_x, cpr_err_power_y=power_y)
+    for clock in range(0, script.clocks, 16):
+        script.pulse(clock, fsync_ts_valid=1)
+    script.write(4, TIMEOUT0, 8)
+    script.write(6, TIMEOUT4, 8)
+    script.write(8, TIMEOUT8, 8)
+    script.write(10, TIMEOUT11, DD_DWELL)
+    script.write(12, CTRL, RUN | CD_FIXED | (MOD16 if mod16 else 0))
+    return script
+
+
+def state_trace(script_of, name, tmp_path, first=16, last=120):
+    """STATUS at every clock from first to last, from two runs of the same
+    inputs that read the even and the odd clocks."""
+    trace = {}
+    for parity in (0, 1):
+        script = script_of()
+        reads_at = [script.read(clock, STATUS) for clock in range(first + parity, last, 2)]
+        _, reads = run(script.harness, script, tmp_path, "%s_%d" % (name, parity))
+        trace.update({clock: reads[clock] for clock in reads_at})
+    return trace
+
+
+@pytest.mark.parametrize("mod16,power_x,power_y,passes", [
+    pytest.param(True, DD_PASS, DD_PASS, True, id="qam16_at_limit"),
+    pytest.param(True, DD_FAIL, 0, False, id="qam16_x_over"),
+    pytest.param(True, 0, DD_FAIL, False, id="qam16_y_over"),
+    pytest.param(False, 65535, 65535, True, id="qpsk_no_test")])
+def test_dd_exit_test(harness, tmp_path, mod16, power_x, power_y, passes):
+    """At the DD timeout the sequencer goes to FRAME_LOCK when both
+    decision-error powers are within 141/256 of L^2 (L = 35 with MOD16 and
+    DD_LEVEL at 0) and to FAIL with DD as the failed state otherwise. A
+    DP-QPSK attempt takes no test. DD must last T11 + 1 clocks."""
+    def script_of():
+        script = dd_script(mod16, power_x, power_y)
+        script.harness = harness
+        return script
+
+    trace = state_trace(script_of, "dd_%d_%d_%d" % (mod16, power_x, power_y), tmp_path)
+    states = {clock: value & 0xF for clock, value in trace.items()}
+    dd = [clock for clock in sorted(states) if states[clock] == STATE_DD]
+    assert dd, "DD never entered: %s" % [states[c] for c in sorted(states)]
+    first = dd[0]
+    dwell = [clock for clock in dd if clock <= first + DD_DWELL + 1]
+    print("DD from clock %d, then %s" % (first, [states[c] for c in
+                                                range(dwell[-1] + 1, dwell[-1] + 4)]))
+    assert dwell == list(range(first, first + DD_DWELL + 1)), "DD at clocks %s" % dd
+    after = states[first + DD_DWELL + 1]
+    if passes:
+        assert after == STATE_FRAME_LOCK, "state %d after DD" % after
+    else:
+        assert after == STATE_FAIL, "state %d after DD" % after
+        fail_state = (trace[first + DD_DWELL + 4] >> 16) & 0xF
+        assert fail_state == STATE_DD, "FAIL_STATE %d" % fail_state
+
+
+@pytest.mark.parametrize("offset,passes", [(-2, True), (-1, False), (0, True)])
+def test_dd_exit_test_takes_the_clock_before_the_timeout(harness, tmp_path, offset, passes):
+    """With MOD16 set the X power is over the limit for one clock only, at
+    the clock before the clock of the DD timeout (offset -1), at the one
+    before that or at the timeout itself. Only the clock before the timeout
+    decides."""
+    def base():
+        script = dd_script(True, DD_PASS, DD_PASS)
+        script.harness = harness
+        return script
+
+    states = {clock: value & 0xF for clock, value in
+              state_trace(base, "dd_base_%d" % (offset + 2), tmp_path).items()}
+    dd = [clock for clock in sorted(states) if states[clock] == STATE_DD]
+    assert dd, "DD never entered"
+    timeout = dd[0] + DD_DWELL
+
+    def script_of():
+        script = base()
+        script.level(timeout + offset, cpr_err_power_x=DD_FAIL)
+        script.level(timeout + offset + 1, cpr_err_power_x=DD_PASS)
+        return script
+
+    after = state_trace(script_of, "dd_pulse_%d" % (offset + 2), tmp_path,
+                        timeout - 2, timeout + 4)[timeout + 1] & 0xF
+    print("X over the limit at clock %d, DD timeout at %d: state %d after DD" % (
+        timeout + offset, timeout, after))
+    assert after == (STATE_FRAME_LOCK if passes else STATE_FAIL), "state %d" % after

@@ -9,8 +9,9 @@ import pytest
 
 import emu
 import tbrun
-from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, format_mismatches, frame_bits,
-                     locked_frames, log, make_stimulus, measure_ber, unused_llrs_zero, write)
+from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, dd_exit_replay,
+                     format_mismatches, frame_bits, locked_frames, log, make_stimulus,
+                     measure_ber, unused_llrs_zero, write)
 from test_top_channel import (PDL_CHANNEL, PDL_SEED, pdl_esn0, polarization_gram,
                               reference_penalty)
 from dtmodel import eqa as eqa_model
@@ -229,10 +230,14 @@ def test_qam16_cd_scan_end_to_end(tb_build, run_dir, frames_after):
                                freq_offset_hz=1.5e9, linewidth_hz=200e3)
     run = acquire(tb_build, run_dir, config, seed=2101, cd_set=None, frames_after=frames_after)
     report = penalty_report(run, QAM_PENALTY_DB)
+    exits, wrong = dd_exit_replay(run.rec_dir)
+    report["dd_exits"] = exits
     run.save(report)
+    print("DD exits (entry, exit, expected, recorded, powers, L): %s" % exits)
     run.require(frames_after)
     run.check_model()
     require_dd(run)
+    assert exits and not wrong, "DD exit tests against the model: %s" % (wrong or exits)
     assert report["penalty_db"] <= QAM_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
 
 

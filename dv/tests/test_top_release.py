@@ -9,6 +9,7 @@ import pytest
 from scipy.signal import correlate
 
 import emu
+import tbcheck
 import tbrun
 from tbcheck import (FRAME_LOCK_BIT, REG, Sizes, acquisition_script, ctrl, format_mismatches,
                      events, frame_bits, log, make_stimulus, measure_ber, poll, read_axis,
@@ -769,6 +770,7 @@ def reset_channel_run(tb_build, run_dir, seed):
         except (AssertionError, ValueError, IndexError) as error:
             report[key] = {"rms_error": None, "not_formed": str(error)}
 
+    report["dd_exits"], report["dd_wrong"] = tbcheck.dd_exit_replay(run.rec_dir)
     report["model"] = format_mismatches(model_mismatches(run.rec_dir))
     save_report(run_dir, report)
     print("seed %d: first LLR at %s, lock at %s, lock left at %s (STATUS %s, CAUSE %s), "
@@ -779,6 +781,7 @@ def reset_channel_run(tb_build, run_dir, seed):
              measured.ber, report["symbols"], report["phase_window"]["rms_error"],
              report["phase_hold"]["rms_error"], report["scan"], report["training_lane"]))
     print("states: %s" % ["%s %d" % (state, cycle) for state, cycle, _ in report["states"]])
+    print("DD exits (entry, exit, expected, recorded, powers, L): %s" % report["dd_exits"])
     reset_reports[seed] = report
     return report
 
@@ -810,6 +813,7 @@ def test_requirement_channel_reset_config(tb_build, run_dir, seed):
     assert report["symbols"] >= PENALTY_SYMBOLS, "BER over %d symbols" % report["symbols"]
     assert report["penalty_db"] <= QAM_PENALTY_DB, "penalty %.2f dB" % report["penalty_db"]
     assert not report["model"], "model mismatches:\n" + report["model"]
+    assert not report["dd_wrong"], "DD exit tests against the model: %s" % report["dd_wrong"]
 
 
 @pytest.mark.xfail(reason=RESET_PHASE_ISSUE, strict=False)

@@ -87,7 +87,9 @@ Events carry `ctl_cd_value` on `ctl_cd_load`, `cde_cd_value` and `cde_fail`
 `eqa_shift_req`, `fsync_move_row` and `fsync_move_dir` on `fsync_move`, and
 `tr_shift_dir`, `tr_seam_x` and `tr_seam_y` on `tr_shift_ack`. `tr_lock`,
 `eqa_out_power` and `fsync_miss_count` are written with their new value at
-every change.
+every change, and `cpr_err_power` with the new values of
+`cpr_err_power_x` and `cpr_err_power_y` (two fields) at every change from
+65535.
 The other events, `eqa_singular` among them, carry 1. The ADC model also writes
 `truth.txt`, one line per training arrival with the superframe number and
 its receive-grid sample position, counted from sample 0 of the word at

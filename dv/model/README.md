@@ -39,9 +39,9 @@ that is not listed is not modelled.
 | dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, row move with its deferral and cancellation, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
 | dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, lag check of the search with `fsync_lagged`, lag sums and lag decision at dt_cpr's output, quadrant, row move requests and their count, `fsync_miss_count`, timestamp with its superframe average | `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate, its loading and the discard of lagged trainings, `foe_lock`, which the stage check does not compare because the testbench does not record it | |
-| dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | the clock at which `cpr_lock` changes, `cpr_slip_count` |
+| dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err`, the decision-error power `cpr_err_power_x/y` | the clock at which `cpr_lock` changes, `cpr_slip_count` |
 | dt_dmap | alignment, QPSK and 16QAM LLRs with the sign of small terms, noise scale from every pilot two superframes on, beat timing, marker, abort beat | drop counter, noise and pilot monitors |
-| dt_ctl | time base `ctl_symtime`, and the SNR, CD_CHANNEL, FREQ_OFFSET and DGD values as functions of their inputs | registers, sequencer |
+| dt_ctl | time base `ctl_symtime`, the SNR, CD_CHANNEL, FREQ_OFFSET and DGD values as functions of their inputs, and the outcome of the power test at the end of CMA and of the decision-error test at the end of DD (`cma_exits`, `dd_exits`) | registers, the rest of the sequencer |
 
 ## 2 Stage check
 
@@ -82,7 +82,7 @@ table.
 | eqa | tr, mimo, cfg, events `tr_shift_ack` and `fsync_move`, and in DD mode cpr_eq, foe, fsync | taps, events `eqa_shift_req` |
 | fsync | mimo, cpr, tr, taps, cfg, events `foe_coarse_done`, `tr_shift_ack`, `fsync_move` and `fsync_lagged` (for `eqa_delay` and the stamp's frequency) | fsync, events `fsync_quad_valid`, `fsync_move`, `fsync_lagged`, `fsync_miss_count`, `fsync_ts_valid` |
 | foe | fsync, cfg, events `fsync_lagged` | foe, events `foe_coarse_done` |
-| cpr | foe, cfg, events `fsync_quad_valid` | cpr, cpr_eq, events `cpr_pilot_valid` |
+| cpr | foe, cfg, events `fsync_quad_valid` | cpr, cpr_eq, events `cpr_pilot_valid` and `cpr_err_power` |
 | dmap | cpr, cfg, events `fsync_ts_valid` | axis |
 | ctl | cfg | `ctl_symtime` adds `P` at every clock from its first step |
 

@@ -182,6 +182,8 @@ def build(rec_dir, swap=False, conjugate=False, llr_off=None):
         for element, (e_i, e_q) in enumerate(errors):
             packed |= (((e_q & 0x3FF) << 10) | (e_i & 0x3FF)) << (20 * element)
         events.append((c + 3, "cpr_pilot_valid", [(packed, p.DT_PERR_BUS_W)]))
+    events += [(c, "cpr_err_power", [(x, p.DT_CNT16_W), (y, p.DT_CNT16_W)])
+               for c, x, y in cpr.error_power_changes(phase_rec.eq_words, [(0, 1)], p.P)]
     write_events(rec_dir, events, p)
     return {"timeline": timeline, "tag": tag, "swap": swap_bits, "conj": conj_bits,
             "estimates": estimates, "quads": quads, "stamps": stamps, "beats": beats,

@@ -51,7 +51,7 @@ FRAME_SRCH as TIMING, eq mode CMA or RDE, ``ctl_fsync_en``   ``fsync_found``, no
 COARSE     as FRAME_SRCH, ``ctl_foe_en``, ``ctl_cpr_en``     ``foe_coarse_done``                  PLL
 PLL        as COARSE, ``ctl_foe_pll_en``                     ``foe_lock``                         CARRIER
 CARRIER    as PLL                                            ``cpr_lock``                         DD
-DD         as PLL, eq mode DD                                timer reaches T11                    FRAME_LOCK
+DD         as PLL, eq mode DD                                timer reaches T11                    FRAME_LOCK, FAIL
 FRAME_LOCK as DD, ``ctl_quad_en``                            stamp with ``fsync_lock``            LOCKED
 LOCKED     as FRAME_LOCK, ``ctl_llr_en``                     loss of lock                         FLUSH
 FAIL       none                                              after one clock                      FLUSH
@@ -90,6 +90,63 @@ keeps a gain below about 0.75 that it starts from, which is a power below
 where the power is 0.93 of the mean at Es/N0 = 10.5 dB and 0.99 at 20 dB.
 The failure is preferred to a longer dwell in CMA, so that the bound on an
 attempt stays as stated below.
+
+With CTRL.MOD16 set, DD goes to FRAME_LOCK at its timeout only if the
+decision-error power of each polarization (``cpr_err_power_x`` and
+``cpr_err_power_y``, dt_cpr section 4.10.6) is within 141/256 of the square
+of the grid level ``L = ctl_eq_dd_level``. The test is exact and registered
+like the power test, so it takes both powers and ``L`` from the clock
+before the clock of the timeout:
+
+.. code-block:: none
+
+   256 * cpr_err_power_x  <=  141 * L^2
+   256 * cpr_err_power_y  <=  141 * L^2
+
+Otherwise the attempt goes to FAIL, with DD as the failed state. The limit
+is the mean decision-error power of 16QAM on its grid with Gaussian noise at
+Es/N0 = 11.71 dB, 1 dB below the point at which 16QAM reaches the BER of
+2e-2 of the requirements, which is 0.5537 L^2. The requirements' operating
+point of 13.51 dB lies 0.8 dB above that point, so the margin covers an
+implementation penalty of up to 1.8 dB there.
+
+The figures of the bit-accurate model at ``P = 64``, with the output at 0.95
+of the grid and 200 kHz linewidth, are given in the following table as the
+mean of the X output and its range over about 70 windows.
+
+================================ ======== ========== ===============
+X output                         Es/N0    mean       windows
+================================ ======== ========== ===============
+own polarization                 13.51 dB 0.385 L^2  0.368-0.402 L^2
+own polarization                 12.71 dB 0.436 L^2  0.416-0.453 L^2
+own polarization                 12.00 dB 0.481 L^2  0.462-0.503 L^2
+a tenth of the power from Y      13.51 dB 0.665 L^2  0.638-0.694 L^2
+a fifth of the power from Y      13.51 dB 0.731 L^2  0.696-0.762 L^2
+================================ ======== ========== ===============
+
+dt_cpr locks on each of these outputs and the training check of dt_fsync at
+dt_cpr's output (section 4.8.6) matches every one at lag 0, because the
+blind phase search and the training sums follow the stronger polarization.
+Without the test a mixed output can therefore reach LOCKED and deliver a
+BER far above the requirement. The limit is computed in
+``test_model_theory.py::test_dd_error_limit_constant`` and the table in
+``test_model_carrier.py::test_error_power_refuses_mixed_output``, both in
+``make test``. The failure starts a new attempt at once instead of holding
+FRAME_LOCK to its timeout. A DP-QPSK attempt leaves DD at its timeout
+without the test.
+
+The windows of dt_cpr run free and are not restarted at DD entry. The
+value tested belongs to a window whose last word left dt_cpr at most
+``2048 / P + 3`` clocks before the test, and the window holds ``2048 / P``
+words, so it is filtered wholly with taps that DD has adapted only when
+T11 is at least ``4096 / P + 40`` clocks (the 40 clocks cover the loop of
+dt_eqa and dt_cpr's output latency). The reset value of 512 clocks meets
+this for ``P >= 16``. With a shorter dwell, and at ``P = 8`` and ``P = 4``
+with the reset value, the test judges words of the carrier states in RDE
+mode as well. The windows are not restarted by a change of
+``ctl_eq_dd_level`` either, so a write of EQ_DD_CFG.DD_LEVEL that reaches
+the level in the last ``2048 / P + 3`` clocks of DD judges a window of the
+old grid against the new one. DD_LEVEL should be written before CTRL.RUN.
 
 ``ctl_tr_loop_en`` is CTRL.TR_LOOP in the states from TIMING to LOCKED and
 0 elsewhere. ``ctl_eq_mode`` uses the encoding of the dt_eqa section (0
@@ -184,8 +241,8 @@ adds no state.
 
 **Timeouts.** A timed state that has not met its exit condition when its
 timer reaches its timeout goes to FAIL. A dwell state leaves at its timeout
-with no failure, except CMA with a failed power test. The timeouts are
-listed in the following table.
+with no failure, except CMA with a failed power test and DD with a failed
+decision-error test. The timeouts are listed in the following table.
 
 ============ ========= ========= =======================================
 state        timeout   register  result at the timeout
@@ -201,7 +258,7 @@ FRAME_LOCK   T7        0x09C     FAIL
 RDE          T8        0x0E0     dwell complete, no failure
 COARSE       T9        0x0E4     FAIL
 PLL          T10       0x0E8     FAIL
-DD           T11       0x0EC     dwell complete, no failure
+DD           T11       0x0EC     dwell complete, FAIL if the decision-error test fails
 ============ ========= ========= =======================================
 
 ``cde_done`` with ``cde_fail`` set also goes to FAIL. The transition to
@@ -309,7 +366,9 @@ at most its timeout plus one clock, and an attempt has spent no more clocks
 than the states before its current one allow. It also proves that an attempt ends only in LOCKED, in FAIL, in FLUSH
 after ``fe_los`` or a mode change, or in IDLE after an override, and that
 COARSE is entered only from FRAME_SRCH with ``fsync_found`` high and
-``fsync_lagged`` low in the clock before. The bound
+``fsync_lagged`` low in the clock before, and that FRAME_LOCK is entered
+only from DD and, with CTRL.MOD16 set, only when the decision-error powers
+were within the limit in the clock before the timeout. The bound
 checker asserts the same bound in simulation while the TIMEOUT registers
 are unchanged.
 

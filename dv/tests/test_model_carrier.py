@@ -551,3 +551,152 @@ def test_dd_leak_sheds_out_of_band_taps():
         ratios.append(last / first)
     print("out-of-band tap energy after %d words: %.3f, %.3f of the start" % (words, *ratios))
     assert max(ratios) <= 0.4
+
+
+# ---- Decision-error power and the DD exit test --------------------------------------
+
+# The Es/N0 of the requirements' DP-16QAM operating point and of its theory point
+QAM_OPERATING_DB = 13.51
+QAM_THEORY_DB    = 12.71
+MIX_P            = 64
+MIX_WORDS        = 3000
+
+
+def mixed_words(share, esn0_db, seed, level=35, scale=0.95, linewidth=200e3, words=MIX_WORDS,
+                P=MIX_P):
+    """X output carrying its own polarization with 1 - share of the power and
+    the other with share, Y output clean, both with one Wiener phase and the
+    noise of esn0_db, as words of P lanes."""
+    rng = np.random.default_rng(seed)
+    count = words * P
+    points = [rng.choice([-3, -1, 1, 3], count) + 1j * rng.choice([-3, -1, 1, 3], count)
+              for _ in range(2)]
+    phase = np.exp(1j * np.cumsum(rng.normal(0.0, np.sqrt(2 * np.pi * linewidth / 25.6e9),
+                                             count)))
+    sigma = np.sqrt(10 * (level * scale) ** 2 / 10 ** (esn0_db / 10) / 2)
+    mixed = np.sqrt(1 - share) * points[0] + np.sqrt(share) * np.exp(0.7j) * points[1]
+    out = []
+    for clean in (mixed, points[1]):
+        received = clean * level * scale * phase + sigma * (
+            rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        out.append((np.clip(np.rint(received.real), -512, 511)
+                    + 1j * np.clip(np.rint(received.imag), -512, 511)).reshape(words, P))
+    return out
+
+
+def training_match(share, esn0_db, seed, level=35, scale=0.95):
+    """Lag and match of the check at dt_cpr's output (dt_fsync section 4.8.6)
+    on an X training that also carries share of the Y training's power."""
+    from dtmodel.frame import Frame
+    from dtmodel.fsync import lag_decision, lag_sums
+    rng = np.random.default_rng(seed)
+    frame = Frame(8192, 64, 32)
+    known = [3 * training for training in frame.training]
+    sigma = np.sqrt(10 * (level * scale) ** 2 / 10 ** (esn0_db / 10) / 2)
+    clean = (np.sqrt(1 - share) * known[0] + np.sqrt(share) * np.exp(0.7j) * known[1])
+    received = clean * level * scale + sigma * (rng.standard_normal(64)
+                                                + 1j * rng.standard_normal(64))
+    received = np.rint(received.real) + 1j * np.rint(received.imag)
+    sums, amplitude = lag_sums(received, frame.training[0])
+    return lag_decision(sums, amplitude)
+
+
+# (share of the other polarization, Es/N0 dB, test passes in every window)
+MIX_CASES = {"clean_operating": (0.0, QAM_OPERATING_DB, True),
+             "clean_theory":    (0.0, QAM_THEORY_DB, True),
+             "clean_12db":      (0.0, 12.0, True),
+             "mixed_10":        (0.1, QAM_OPERATING_DB, False),
+             "mixed_20":        (0.2, QAM_OPERATING_DB, False),
+             "mixed_30":        (0.3, QAM_OPERATING_DB, False)}
+
+
+@pytest.mark.parametrize("case", list(MIX_CASES))
+def test_error_power_refuses_mixed_output(case):
+    """DP-16QAM at 0.95 of the grid with 200 kHz linewidth through the dt_cpr
+    model at P = 64, the X output carrying part of the other polarization.
+    cpr_lock rises and holds and the training check of dt_fsync at dt_cpr's
+    output matches at lag 0 in every case. Every window of the X power must
+    pass the DD exit test of the dt_ctl section for the clean outputs down to
+    12 dB and fail it for the mixed ones at the operating point."""
+    from dtmodel.cpr import Cpr, error_power_changes
+    from dtmodel.ctl import dd_error_passes
+    share, esn0_db, passes = MIX_CASES[case]
+    level = 35
+    model = Cpr(MIX_P)
+    words = mixed_words(share, esn0_db, 11)
+    model.run(words[0], words[1], np.zeros(MIX_WORDS, dtype=np.int64),
+              np.ones(MIX_WORDS, dtype=bool), lambda clock: 1, [], (9, 4), lambda clock: 1,
+              lambda clock: level)
+    locked = np.array([lock for _, _, lock in model.lock_words])
+    changes = error_power_changes(model.eq_words, [(0, 1)], MIX_P)
+    assert changes, "no decision-error power"
+    late = [(x, y) for clock, x, y in changes if clock >= MIX_WORDS // 4]
+    power_x = np.array([x for x, _ in late]) / level ** 2
+    power_y = np.array([y for _, y in late]) / level ** 2
+    tested = [dd_error_passes(x, y, level) for x, y in late]
+    matches = [training_match(share, esn0_db, seed) for seed in range(20)]
+    print("%s: cpr_lock %.3f of the late words, X %.3f L^2 (windows %.3f to %.3f), "
+          "Y %.3f L^2 (windows %.3f to %.3f), %d windows, limit %.4f L^2, %d pass, "
+          "training at lag 0 and matched in %d of 20"
+          % (case, locked[MIX_WORDS // 4:].mean(), power_x.mean(), power_x.min(),
+             power_x.max(), power_y.mean(), power_y.min(), power_y.max(), len(late),
+             141 / 256.0, sum(tested), sum(m == (0, True) for m in matches)))
+    assert len(late) >= 60
+    assert locked[MIX_WORDS // 4:].all(), "cpr_lock fell"
+    assert all(match == (0, True) for match in matches), matches
+    assert all(result == passes for result in tested), "%d of %d windows pass" % (
+        sum(tested), len(tested))
+
+
+def direct_error_power(eq_words, low, P, symbols=2048):
+    """The windows of the dt_cpr section written out clock by clock: low is the
+    set of clocks with ctl_cpr_en low."""
+    by_clock = {clock: errors for clock, _, errors in eq_words}
+    last = max(by_clock) + 4
+    stage1 = stage2 = None
+    sums, count, value = [0, 0], 0, (65535, 65535)
+    changes = []
+    for clock in range(last):
+        if clock in low:
+            new_stage1, new_stage2 = None, None
+            sums, count, new_value = [0, 0], 0, (65535, 65535)
+        else:
+            new_value = value
+            if stage2 is not None:
+                sums = [sums[pol] + stage2[pol] for pol in range(2)]
+                count += 1
+                if count == symbols // P:
+                    new_value = tuple(min(65535, total >> 11) for total in sums)
+                    sums, count = [0, 0], 0
+            new_stage2 = stage1
+            errors = by_clock.get(clock)
+            new_stage1 = None if errors is None else [
+                int(np.sum(np.asarray(errors[pol]).real.astype(np.int64) ** 2
+                           + np.asarray(errors[pol]).imag.astype(np.int64) ** 2))
+                for pol in range(2)]
+        stage1, stage2 = new_stage1, new_stage2
+        if new_value != value:
+            changes.append((clock + 1, new_value[0], new_value[1]))
+        value = new_value
+    return changes
+
+
+def test_error_power_windows_and_clear():
+    """The model's decision-error power against the clock-by-clock rule, with
+    words missing and ctl_cpr_en low for a few clocks in the middle of a
+    window, at the end of a window and for one clock between words."""
+    from dtmodel.cpr import error_power_changes
+    rng = np.random.default_rng(9)
+    eq_words = []
+    for clock in range(20, 2600):
+        if rng.random() < 0.1:
+            continue
+        errors = (rng.integers(-90, 90, (2, P)) + 1j * rng.integers(-90, 90, (2, P)))
+        eq_words.append((clock, None, errors))
+    enable = [(0, 0), (10, 1), (300, 0), (303, 1), (1040, 0), (1041, 1), (1500, 0), (1560, 1)]
+    low = set(range(0, 10)) | set(range(300, 303)) | {1040} | set(range(1500, 1560))
+    expected = direct_error_power(eq_words, low, P)
+    got = error_power_changes(eq_words, enable, P)
+    print("%d changes, first %s" % (len(got), got[:3]))
+    assert len(expected) >= 12
+    assert got == expected

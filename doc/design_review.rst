@@ -1653,3 +1653,92 @@ not reviewed again.
      - low
      - Not changed, to keep one pipeline for every shift.
      - none
+
+20 Review of the DD decision-error test
+=======================================
+
+The decision-error test at the end of DD, in which dt_cpr averages the
+decision-error power of each polarization over 2,048 symbols and a DP-16QAM
+attempt goes on to FRAME_LOCK only when both powers are within a limit of
+``L^2``, was reviewed before its RTL by one fresh reviewer. The reviewer read
+the requirements and the changed sections 3.5, 4.10.2, 4.10.6, 4.10.12 and
+4.12.3 of the Design Specification and the STATUS register of the Interface
+Specification, as they stood with the limit of 163/256, without the model,
+the tests or the RTL. It worked cases on a Gaussian model of its own, with
+16QAM on the nominal grid, ideal phase, an equalizer gain on signal and
+noise, and outputs that carry part of the other polarization. It found the
+BER point and the limit constant as derived, the means of clean outputs, the refusal
+of outputs with a fifth or more of the other polarization, the widths and
+the saturation at 65535, the clearing between attempts, reset, a mode change
+against the test, the DP-QPSK bypass, the invariance of the error under
+quadrant slips and the sequencer bound sound, and it reported the findings
+in the following table. Rows 118 and 121 were fixed in the specification
+and the model before the RTL was written, and the fixes were not reviewed
+again. Rows 119 and 120 are stated as limits in section 4.12.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 118
+     - The limit of 163/256 of ``L^2``, the decision-error power 2 dB below
+       the Es/N0 of BER 2e-2, passed outputs with two to three times the
+       required BER. An output with a tenth of the other polarization at
+       13.51 dB (mean 0.66 ``L^2``) had about one window in a hundred at or
+       below the limit, and an output mixed just enough to reach the limit
+       at 13.51 dB has a BER of 4.8e-2 to 6.2e-2. Each such attempt reaches
+       LOCKED.
+     - high
+     - The limit is 141/256 of ``L^2``, the power 1 dB below the BER point
+       (section 4.12.3). In the model every window of a clean output stays
+       below it down to 12.0 dB, and every window of an output with a
+       tenth of the other polarization at 13.51 dB lies above it. An output
+       mixed just enough to reach the new limit at 13.51 dB still passes,
+       with a BER of 3.2e-2 to 4.0e-2 in the reviewer's model, so the test
+       refuses gross mixing and does not hold the BER to 2e-2. The test
+       still takes one window, and the suggested second window was not
+       added.
+     - ``test_model_theory.py::test_dd_error_limit_constant``,
+       ``test_model_carrier.py::test_error_power_refuses_mixed_output``,
+       ``test_ctl_unit.py::test_dd_exit_test``
+   * - 119
+     - The windows run free, so the tested window can lie wholly before
+       DD. At ``P = 4`` it can end three clocks before DD and hold only
+       words of the carrier states filtered with RDE taps, and with T11 of
+       0 the test reads a window of CARRIER at every ``P``.
+     - low
+     - Not changed. The windows are not restarted at DD entry. Section
+       4.12.3 states that the tested window lies wholly in DD only when T11
+       is at least ``4096 / P + 40`` clocks, which the reset value of 512
+       meets for ``P >= 16``, and that the test judges words of the carrier
+       states as well with a shorter dwell and at ``P = 8`` and ``P = 4``
+       with the reset value.
+     - none
+   * - 120
+     - A write of EQ_DD_CFG.DD_LEVEL late in DD judges a window taken on
+       the old grid against the new level. A clean lock on ``L = 35`` then
+       fails after a write of 28, and an output with a tenth of the other
+       polarization on 35 passes after a write of 45.
+     - low
+     - Not changed. Section 4.12.3 states that a change of
+       ``ctl_eq_dd_level`` does not restart the windows, so a write that
+       reaches the level in the last ``2048 / P + 3`` clocks of DD judges
+       the old grid against the new level, and that DD_LEVEL should be
+       written before CTRL.RUN.
+     - none
+   * - 121
+     - The section stated that every window of a clean output at 12.71 dB
+       lies below 0.45 ``L^2``. In the reviewer's model a fifth of the
+       windows at 0.95 of the grid and nearly all at the full grid lie
+       above it, so a test that asserts the figure would fail.
+     - low
+     - Section 4.12.3 gives the mean and the window range that the model
+       measures for each case (0.436 ``L^2`` and 0.416 to 0.453 ``L^2`` at
+       12.71 dB), and the model test asserts the outcome of the exit test
+       for every window instead of a figure.
+     - ``test_model_carrier.py::test_error_power_refuses_mixed_output``

@@ -200,7 +200,7 @@ detail, the figures and the reasons.
 - Timing: after EQ_CFG.INIT in LOCKED at `P = 16` the stamp is withheld for exactly one training and resumes at the next, but a later stamp reads +3.59/64 symbol in `test_timestamp_after_init_in_lock`, and the write lost the carrier lock at Es/N0 of 20 dB and above. No `P = 16` run makes a row move (sections 12.2 and 12.4).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration 15 of 16 seeds lock and hold at 0.37 to 0.45 dB, but on seed 4621 CMA and RDE leave the two outputs on the two polarizations four symbols apart, beyond the lag checks, and no frame lock comes (section 12.2). No test before LOCKED judges the decision error of each output, so an output that carries part of the other polarization would not be refused; no run of the tests here showed such a lock.
+- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration 15 of 16 seeds lock and hold at 0.37 to 0.45 dB, but on seed 4621 CMA and RDE leave the two outputs on the two polarizations four symbols apart, beyond the lag checks, and no frame lock comes (section 12.2). These runs were made before the decision-error test at the end of DD (Design Specification, dt_ctl section 4.12.3) and have not been repeated with it. In the model at 13.51 dB that test refuses an output that carries a tenth or more of the other polarization, but its window can hold words from before DD at `P = 8` and `P = 4` with the reset T11, and a late DD_LEVEL write judges the old grid against the new level (Design Review, section 20).
 - Equalizer: on the noise-free input of `test_outputs_two_symbols_apart` CMA leaves the out-of-band part of the start spike in h_xx and h_yy. It adds to both row energies and to no correlation, so the singularity test scores 0.15 to 0.19 against 3/4 on pairs two and four symbols apart, and seeds 5312 and 5313 fail FRAME_SRCH at T5 and lock after a retry (section 12.2). Smoothing the taps before the test was tried on the records and in the model, and has not been reviewed or run at `P = 64`.
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).

@@ -12,8 +12,7 @@ import tbrun
 from tbcheck import (REG, Sizes, acquisition_script, cfg_changes, dd_exit_replay,
                      format_mismatches, frame_bits, locked_frames, log, make_stimulus,
                      measure_ber, unused_llrs_zero, write)
-from test_top_channel import (PDL_CHANNEL, PDL_SEED, pdl_esn0, polarization_gram,
-                              reference_penalty)
+from test_top_channel import PDL_CHANNEL, PDL_SEED, pdl_esn0, polarization_gram
 from dtmodel import eqa as eqa_model
 from dtmodel import mimo as mimo_model
 from dtmodel.check import STAGES, check_stages
@@ -134,7 +133,8 @@ def penalty_report(run, limit_db, gram=None):
                                           config.mod16) if measured.ber < 0.1 else float("inf"))
     else:
         expected = theory.reference_ber(gram, config.esn0_db, config.mod16)
-        penalty = (reference_penalty(measured.ber, config.esn0_db, gram)
+        penalty = (theory.reference_penalty(max(measured.ber, 1e-9), config.esn0_db, gram,
+                                            config.mod16)
                    if measured.ber < 0.1 else float("inf"))
     report = {"esn0_db": config.esn0_db, "errors": measured.errors, "bits": measured.bits,
               "ber": measured.ber, "theory": expected, "penalty_db": penalty,

@@ -51,7 +51,8 @@ TEST_CI_P16 := dv/tests/test_top_e2e.py::test_qpsk_cd_fixed_p16 \
                dv/tests/test_top_timing.py::test_rms_phase_error_loop_80ppm \
                dv/tests/test_top_timing.py::test_timestamp_frequency_offset[p1p5] \
                dv/tests/test_top_timing.py::test_weak_blocks_hold_phase \
-               dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16
+               dv/tests/test_top_pol_align.py::test_dgd_pdl_aligned_p16 \
+               dv/tests/test_top_pair_delay.py
 # The longest unit cases, at the sizes whose twins stay in make test
 TEST_CI_SKIP := dv/tests/test_cpr_unit.py::test_estimate_and_decision_error[8] \
                 dv/tests/test_cpr_unit.py::test_estimate_and_decision_error[64] \

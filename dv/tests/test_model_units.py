@@ -987,7 +987,12 @@ def test_singularity_rule_and_reinit():
     assert fresh[3, 14 - 7] == np.conj(h_int[0, 7])
     # -2^21 saturates on negation
     assert fresh[2, 11].real == (1 << 21) - 1
-    assert not eqa.singular(eqa.bus_from_internal(fresh))
+    assert eqa.singular_shift(eqa.bus_from_internal(fresh)) is None
+    # The X row's weight lies near tap 4, so only a reload about r leaves no delay
+    centre = eqa.reload_centre(eqa.bus_from_internal(h_int))
+    assert centre == 8
+    assert eqa.row_delay(eqa.bus_from_internal(fresh))
+    assert not eqa.singular(eqa.bus_from_internal(eqa.reinit_y(h_int, centre)))
     # A row below the energy floor never fires, whatever its correlation
     weak = taps.copy()
     weak[2, 7] = 60
@@ -1092,12 +1097,14 @@ def test_singularity_cycle_takes_a_later_change():
     assert model._control.watch.shifts == [4]
 
 
-def test_singularity_quiet_on_a_converged_pair():
+@pytest.mark.parametrize("name", ["30 ps 6 dB", "30 ps 6 dB along the axes"])
+def test_singularity_quiet_on_a_converged_pair(name):
     """A healthy pair converged by CMA in the floating-point loop behind
-    30 ps DGD and 6 dB PDL scores well below 3/4 at every shift, and the
-    watch over its bus taps does not fire."""
+    30 ps DGD and 6 dB PDL scores well below 3/4 at every shift, its
+    smoothed row centroids lie well within 3 taps, and the watch over its
+    bus taps does not fire."""
     from dtmodel import eqfloat
-    case = [c for c in eqfloat.SINGULAR_CASES if c[0] == "30 ps 6 dB"][0]
+    case = [c for c in eqfloat.SINGULAR_CASES if c[0] == name][0]
     _, samples = eqfloat.channel_samples(case, 1, 2048 * 64 + 4096)
     loop = eqfloat.Loop(samples, 64)
     loop.run(2048, "cma", 7, False)
@@ -1106,9 +1113,209 @@ def test_singularity_quiet_on_a_converged_pair():
     assert set(scores) == set(range(-14, 15, 2))
     assert max(scores.values()) < 0.3
     assert max(v for s, v in scores.items() if abs(s) >= 4) < 0.05
+    assert abs(_smoothed_gap(bus)) < 2.5
     assert eqa.singular_shift(bus) is None
+    assert not eqa.row_delay(bus)
     model, _ = _still_run(np.round(bus) * 1024)
     assert model.singular_cycles == []
+
+
+# ---- Row delay test ----------------------------------------------------------------
+
+def _spec_delay(bus):
+    """Delay verdict and r in plain integers, with N' summed from tap 14
+    down as the detector sums it."""
+    def smooth(values):
+        padded = [0] + values + [0]
+        return [(padded[m] + 2 * padded[m + 1] + padded[m + 2] + 2) >> 2 for m in range(15)]
+
+    found = []
+    for filters in ((0, 1), (2, 3)):
+        energy = [0] * 15
+        for f in filters:
+            for part in (bus[f].real, bus[f].imag):
+                taps = smooth([int(v) for v in part])
+                for m in range(15):
+                    energy[m] += taps[m] * taps[m]
+        total, moment = energy[14], 0
+        for m in range(13, -1, -1):
+            moment += total
+            total += energy[m]
+        found += [total >> 8, moment >> 8]
+    ex, nx, ey, ny = found
+    delay = abs(nx * ey - ny * ex) > 3 * ex * ey and ex >= 256 and ey >= 256
+    return delay, sum(1 for j in range(28) if 4 * nx > (2 * j + 1) * ex)
+
+
+def _smoothed_gap(bus):
+    """X row centroid less Y row centroid in taps, smoothed without rounding."""
+    energy = np.zeros((4, 15))
+    for f in range(4):
+        energy[f] = np.abs(np.convolve(bus[f], [0.25, 0.5, 0.25], mode="same")) ** 2
+    x_row, y_row = energy[0] + energy[1], energy[2] + energy[3]
+    index = np.arange(15)
+    return (x_row @ index) / x_row.sum() - (y_row @ index) / y_row.sum()
+
+
+def _x_double_centre(bus, smoothed=True):
+    energy = np.zeros(15)
+    for f in range(2):
+        taps = np.convolve(bus[f], [0.25, 0.5, 0.25], mode="same") if smoothed else bus[f]
+        energy += np.abs(taps) ** 2
+    return 2 * (energy @ np.arange(15)) / energy.sum()
+
+
+def _spike_rows(x_tap, y_tap, x_size=1024, y_size=1024):
+    bus = np.zeros((4, 15), dtype=complex)
+    bus[0, x_tap] = x_size
+    bus[3, y_tap] = y_size
+    return bus
+
+
+def test_row_delay_threshold_and_floor():
+    """A spike of 1024 smooths to (256, 512, 256), whose moments drop no bits
+    at the shift of 8, so centroids exactly 3 taps apart do not fire and 4
+    apart do. A spike of 418 smooths to (105, 209, 105), energy 65,731 and
+    ex' = 256, the floor. One of 417 gives 255. Rounding half up makes a
+    negative spike need one more: -419 smooths to (-105, -209, -105) and
+    -418 to (-104, -209, -104)."""
+    assert np.array_equal(eqa.smooth_taps(_spike_rows(5, 8))[0, 4:7], [256, 512, 256])
+    assert eqa.smoothed_moments(_spike_rows(5, 8)) == (1536, 5 * 1536, 1536, 8 * 1536)
+    assert not eqa.row_delay(_spike_rows(5, 8))
+    assert not eqa.row_delay(_spike_rows(8, 5))
+    assert eqa.row_delay(_spike_rows(5, 9))
+    assert eqa.row_delay(_spike_rows(9, 5))
+    assert eqa.singular_shift(_spike_rows(5, 9)) is None
+    assert eqa.smoothed_moments(_spike_rows(3, 11, y_size=418))[2] == 256
+    assert eqa.smoothed_moments(_spike_rows(3, 11, y_size=417))[2] == 255
+    assert eqa.row_delay(_spike_rows(3, 11, y_size=418))
+    assert not eqa.row_delay(_spike_rows(3, 11, y_size=417))
+    assert eqa.row_delay(_spike_rows(11, 3, x_size=-419))
+    assert not eqa.row_delay(_spike_rows(11, 3, x_size=-418))
+    # Rounding half up: -3 smooths to -1 beside the tap and -1 on it
+    odd = _spike_rows(7, 7, x_size=-3)
+    assert np.array_equal(eqa.smooth_taps(odd)[0, 6:9], [-1, -1, -1])
+
+
+def test_row_delay_matches_plain_arithmetic():
+    """The verdict and r on random tap sets, rows of random shape about
+    random centres from weak to full scale, against the rule written out
+    in plain integers."""
+    rng = np.random.default_rng(29)
+    index = np.arange(15)
+    verdicts, near = [], 0
+    for trial in range(400):
+        bus = np.zeros((4, 15), dtype=complex)
+        for row in range(2):
+            centre = rng.uniform(0, 14)
+            width = rng.uniform(0.5, 4)
+            scale = rng.choice([300, 600, 1500, 4000])
+            for f in (2 * row, 2 * row + 1):
+                weight = scale * rng.uniform(0, 1) * np.exp(-((index - centre) / width) ** 2)
+                values = weight * (rng.normal(size=15) + 1j * rng.normal(size=15))
+                bus[f] = (np.clip(np.round(values.real), -2048, 2047)
+                          + 1j * np.clip(np.round(values.imag), -2048, 2047))
+        delay, centre = _spec_delay(bus)
+        assert eqa.row_delay(bus) == delay, trial
+        assert eqa.reload_centre(bus) == centre, trial
+        verdicts.append(delay)
+        if np.abs(bus).sum() and abs(abs(_smoothed_gap(bus)) - 3) < 0.25:
+            near += 1
+    assert 50 < sum(verdicts) < 350
+    assert near >= 10
+
+
+def test_reload_centre_from_smoothed_row():
+    """A band pulse about tap 4 with an alternating residue about tap 7,
+    the out-of-band part that CMA leaves of the start spike. The raw
+    centroid lies near 5.0 and the smoothed one near 4.1, and r follows the
+    smoothed row."""
+    bus = np.zeros((4, 15), dtype=complex)
+    bus[0, 2:7] = [300, 800, 1000, 800, 300]
+    bus[0, 6:9] += [-500, 1000, -500]
+    bus[1, 3:6] = [150j, 200j, 150j]
+    double = _x_double_centre(bus)
+    assert abs(double - round(double)) < 0.3
+    raw = _x_double_centre(bus, smoothed=False)
+    assert abs(raw - round(raw)) < 0.3 and round(raw) - round(double) == 2
+    assert eqa.reload_centre(bus) == round(double)
+
+
+@pytest.fixture(scope="module")
+def converged_pair():
+    from dtmodel import eqfloat
+    _, samples = eqfloat.channel_samples(eqfloat.SINGULAR_CASES[0], 1, 2048 * 64 + 4096)
+    loop = eqfloat.Loop(samples, 64)
+    loop.run(2048, "cma", 7, False)
+    return loop.filters()
+
+
+def _pair_bus(filters):
+    bus = filters * 1024.0
+    return np.clip(np.round(bus.real), -2048, 2047) + 1j * np.clip(np.round(bus.imag), -2048, 2047)
+
+
+def _expect_delay_firing(bus):
+    """The watch fires at clock 35 on the copy of clock 15 by the delay
+    test alone, and reloads Y about the smoothed X row's centroid, after
+    which neither test fires."""
+    h_int = bus * 1024
+    centre = eqa.reload_centre(bus)
+    assert abs(centre - _x_double_centre(bus)) <= 0.62
+    model, timeline = _still_run(h_int)
+    assert model.singular_cycles == [35]
+    assert model._control.watch.shifts == [None]
+    assert model._control.watch.delays == [True]
+    reloaded = [taps for cycle, taps in timeline if cycle == 37]
+    assert reloaded and np.array_equal(reloaded[0], eqa.bus_from_internal(eqa.reinit_y(h_int, centre)))
+    assert abs(_smoothed_gap(reloaded[0])) < 1.0
+    assert not eqa.singular(reloaded[0])
+
+
+@pytest.mark.parametrize("distance", [1, -1, 2, -2, 4, -4])
+def test_delay_two_polarizations_apart(converged_pair, distance):
+    """A healthy pair from the floating-point loop (15 ps DGD, its smoothed
+    rows 0.5 tap apart, both outputs at one symbol) with the Y output moved
+    distance symbols behind the X output. No shift makes the rows parallel.
+    Pairs two and four symbols apart fire the delay test, and pairs one
+    symbol apart, which dt_fsync's lag check handles, do not."""
+    from dtmodel import eqfloat
+    bus = _pair_bus(eqfloat.lagged_pair(converged_pair, distance))
+    gap = abs(_smoothed_gap(bus))
+    assert abs(gap - 3) > 0.3
+    assert max(eqfloat.shift_scores(bus).values()) < 0.3
+    assert eqa.singular_shift(bus) is None
+    assert eqa.row_delay(bus) == (abs(distance) >= 2) == (gap > 3)
+    if abs(distance) >= 2:
+        _expect_delay_firing(bus)
+    else:
+        model, _ = _still_run(bus * 1024)
+        assert model.singular_cycles == []
+
+
+@pytest.mark.parametrize("distance", [2, -2])
+def test_delay_one_signal_with_spike_residue(distance):
+    """One signal on both outputs of a noise-free input, two symbols apart,
+    each row keeping the out-of-band part of its start spike about tap 7.
+    The residue holds the raw centroids within 3 taps and the rows score
+    below 3/4 at every shift, so only the smoothed centroids separate the
+    pair."""
+    from dtmodel import eqfloat
+    _, samples = eqfloat.channel_samples(eqfloat.SINGULAR_CASES[0], 1, 2048 * 64 + 4096,
+                                         esn0_db=eqfloat.NOISE_FREE_DB)
+    loop = eqfloat.Loop(samples, 64)
+    loop.run(2048, "cma", 7, False)
+    bus = _pair_bus(eqfloat.noise_free_pair(loop, distance, single=True))
+    raw = np.abs(bus) ** 2
+    index = np.arange(15)
+    raw_gap = ((raw[0] + raw[1]) @ index / (raw[0] + raw[1]).sum()
+               - (raw[2] + raw[3]) @ index / (raw[2] + raw[3]).sum())
+    assert abs(raw_gap) < 2.6
+    assert abs(_smoothed_gap(bus)) > 3.5
+    assert max(eqfloat.shift_scores(bus).values()) < 0.5
+    assert eqa.singular_shift(bus) is None
+    assert eqa.row_delay(bus)
+    _expect_delay_firing(bus)
 
 
 def test_recentering_request_and_move():

@@ -688,6 +688,11 @@ def reinit_y(h_int, centre=N_TAP - 1):
 SINGULAR_SHIFTS = (0, -2, 2, -4, 4, -6, 6, -8, 8, -10, 10, -12, 12, -14, 14)
 SINGULAR_FLOOR  = 16
 
+# Row delay test on the smoothed copy
+DELAY_DROP  = 8
+DELAY_FLOOR = 256
+DELAY_LIMIT = 3
+
 
 def row_correlation(bus_taps, shift):
     """Real and imaginary parts of C_s, sum over m of h_X[m + s] conj(h_Y[m])."""
@@ -717,18 +722,53 @@ def singular_shift(bus_taps):
     return None
 
 
+def smooth_taps(bus_taps):
+    """Every part of every filter smoothed by (1, 2, 1) / 4, zero outside
+    taps 0 to 14, rounded half up."""
+    parts = []
+    for part in (bus_taps.real, bus_taps.imag):
+        padded = np.zeros((N_FILT, N_TAP + 2), dtype=np.int64)
+        padded[:, 1:-1] = np.asarray(part, dtype=np.int64)
+        parts.append((padded[:, :-2] + 2 * padded[:, 1:-1] + padded[:, 2:] + 2) >> 2)
+    return parts[0] + 1j * parts[1]
+
+
+def smoothed_moments(bus_taps):
+    """ex', nx', ey' and ny' of the smoothed rows."""
+    smooth = smooth_taps(bus_taps)
+    real = smooth.real.astype(np.int64)
+    imag = smooth.imag.astype(np.int64)
+    energy = real * real + imag * imag
+    index = np.arange(N_TAP)
+    found = []
+    for row in (energy[0] + energy[1], energy[2] + energy[3]):
+        found += [int(row.sum()) >> DELAY_DROP, int((row * index).sum()) >> DELAY_DROP]
+    return tuple(found)
+
+
+def row_delay(bus_taps):
+    """Whether the smoothed row centroids lie more than DELAY_LIMIT taps
+    apart, with both smoothed rows above the floor."""
+    e_x, n_x, e_y, n_y = smoothed_moments(bus_taps)
+    if e_x < DELAY_FLOOR or e_y < DELAY_FLOOR:
+        return False
+    return abs(n_x * e_y - n_y * e_x) > DELAY_LIMIT * e_x * e_y
+
+
+def singular_verdict(bus_taps):
+    """(shift of the parallel test or None, delay test) of a tap set."""
+    return singular_shift(bus_taps), row_delay(bus_taps)
+
+
 def singular(bus_taps):
-    return singular_shift(bus_taps) is not None
+    shift, delayed = singular_verdict(bus_taps)
+    return shift is not None or delayed
 
 
 def reload_centre(bus_taps):
-    """r of section 4.7.8, twice the X row's energy centroid rounded, from
-    the bus taps: the count of j in 0 to 27 with 4 nx > (2j + 1) ex."""
-    real = np.asarray(bus_taps.real, dtype=np.int64)
-    imag = np.asarray(bus_taps.imag, dtype=np.int64)
-    energy = (real[:2] * real[:2] + imag[:2] * imag[:2]).sum(axis=0)
-    e_x = int(energy.sum()) >> 12
-    n_x = int((energy * np.arange(N_TAP)).sum()) >> 12
+    """r, twice the smoothed X row's energy centroid rounded: the count of
+    j in 0 to 27 with 4 nx' > (2j + 1) ex'."""
+    e_x, n_x, _, _ = smoothed_moments(bus_taps)
     return sum(1 for j in range(2 * N_TAP - 2) if 4 * n_x > (2 * j + 1) * e_x)
 
 
@@ -754,11 +794,13 @@ class _Changes:
 class SingularWatch:
     """Firing rule of the singularity detector over a tap bus timeline. A
     copy of the bus taps is taken every SINGULAR_CYCLE clocks, and its
-    verdict over all shifts is the flag from SINGULAR_VERDICT clocks after
-    the copy until the next verdict. A ctl_eq_init or a move at clock e
-    clears the flag and restarts the cycle with a copy at e + 1. The first
-    copy is taken in the first clock after reset, one clock before the
-    first word, where the bus holds the spike."""
+    verdict (the parallel test over all shifts or the delay test) is the
+    flag from SINGULAR_VERDICT clocks after the copy until the next
+    verdict. A ctl_eq_init or a move at clock e clears the flag and
+    restarts the cycle with a copy at e + 1. The first copy is taken in
+    the first clock after reset, one clock before the first word, where
+    the bus holds the spike. For every firing, shifts holds the parallel
+    shift (None when only the delay test fired) and delays the delay test."""
 
     def __init__(self, config, pulses, first=0):
         self.config = config
@@ -770,6 +812,7 @@ class SingularWatch:
         self.holdoff_end = 0
         self.fired = []
         self.shifts = []
+        self.delays = []
         self.verdicts = {}
 
     def cleared(self, pulse):
@@ -795,13 +838,14 @@ class SingularWatch:
         return restart + 1 + SINGULAR_CYCLE * ((k - restart - 1 - SINGULAR_VERDICT) // SINGULAR_CYCLE)
 
     def verdict(self, changes, copy):
-        """Firing shift and r of the taps on the bus at clock copy."""
+        """Parallel shift, delay test and r of the taps on the bus at clock
+        copy."""
         if copy < self.first:
-            return None, 0
+            return None, False, 0
         taps = changes.items[changes.index_at(copy)][2]
         key = id(taps)
         if key not in self.verdicts:
-            self.verdicts[key] = (taps, singular_shift(taps), reload_centre(taps))
+            self.verdicts[key] = (taps, *singular_verdict(taps), reload_centre(taps))
         return self.verdicts[key][1:]
 
     def next_fire(self, changes, until):
@@ -811,14 +855,16 @@ class SingularWatch:
             if copy is None:
                 k = self.restarts[bisect.bisect_left(self.restarts, k) - 1] + 1 + SINGULAR_VERDICT
                 continue
-            shift, centre = self.verdict(changes, copy)
-            if shift is not None and self.allowed(k):
+            shift, delayed, centre = self.verdict(changes, copy)
+            flagged = shift is not None or delayed
+            if flagged and self.allowed(k):
                 self.scanned = k
                 self.holdoff_end = k + SINGULAR_HOLDOFF + 1
                 self.fired.append(k)
                 self.shifts.append(shift)
+                self.delays.append(delayed)
                 return k, centre
-            if shift is not None:
+            if flagged:
                 k += 1
                 continue
             later = bisect.bisect_left(self.restarts, k)

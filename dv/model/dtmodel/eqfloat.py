@@ -740,6 +740,9 @@ SINGULAR_CASES = [
     ("15 ps 6 dB", 15.0, 0.4, 6.0, 1.1, 0.0),
     ("15 ps 6 dB at 0.3", 15.0, 0.4, 6.0, 0.3, 0.0),
     ("30 ps 6 dB", 30.0, 0.4, 6.0, 1.1, 0.0),
+    ("15 ps along the axes", 15.0, 0.0, 0.0, 1.1, 0.0),
+    ("30 ps along the axes", 30.0, 0.0, 0.0, 1.1, 0.0),
+    ("30 ps 6 dB along the axes", 30.0, 0.0, 6.0, 1.1, 0.0),
     ("9 dB behind 45 degrees", 0.0, 0.0, 9.0, 0.0, np.pi / 4),
     ("15 ps 9 dB behind 45 degrees", 15.0, 0.4, 9.0, 0.0, np.pi / 4),
 ]
@@ -747,6 +750,11 @@ SINGULAR_STUDY_SHIFTS = tuple(range(-14, 15, 2))
 SINGULAR_PAIR_SHIFTS = (2, -2, 4, -4, 6, -6, 8, -8, 10, -10, 12, -12, 14, -14)
 SINGULAR_SEEDS = (1, 2, 3)
 SINGULAR_DELAYS = (0.0, 0.25, 0.5, 0.75, 1.0, 1.25)
+LAGGED_DISTANCES = (1, 2, 3, 4)
+LAGGED_CASES = ("15 ps", "15 ps along the axes", "30 ps along the axes")
+RESIDUE_DISTANCES = (0, 1, 2, 3)
+NOISE_FREE_DB = 80.0
+WEAK_SHARE = 1e-2
 
 
 def bus_filters(loop):
@@ -770,10 +778,63 @@ def shift_scores(bus):
     return scores
 
 
-def x_centre(filters):
-    """Twice the energy centroid of the X row, rounded, as the detector's r."""
-    energy = np.abs(filters[:2]) ** 2
-    return int(np.floor(2.0 * (energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum() + 0.5))
+def smoothed(filters):
+    """Every filter smoothed by (1, 2, 1) / 4, zeros outside the taps."""
+    padded = np.pad(filters, ((0, 0), (1, 1)))
+    return (padded[:, :-2] + 2.0 * padded[:, 1:-1] + padded[:, 2:]) / 4.0
+
+
+def row_centroids(filters):
+    """Energy centroids of the X and Y rows of the smoothed filters, in taps."""
+    energy = np.abs(smoothed(filters)) ** 2
+    found = []
+    for row in (energy[:2], energy[2:]):
+        total = row.sum(axis=0)
+        found.append(float((total * np.arange(N_TAP)).sum() / max(total.sum(), 1e-30)))
+    return found
+
+
+def raw_gap(filters):
+    """X row centroid less Y row centroid on the filters as they are."""
+    energy = np.abs(filters) ** 2
+    x_row, y_row = energy[:2].sum(axis=0), energy[2:].sum(axis=0)
+    index = np.arange(N_TAP)
+    return float((x_row * index).sum() / x_row.sum() - (y_row * index).sum() / y_row.sum())
+
+
+def weak_part(loop, filters):
+    """The part of every filter in the tap directions where the input holds
+    less than WEAK_SHARE of its largest power. CMA moves a filter there
+    only that much slower, so on a noise-free input this part of the start
+    spike stays."""
+    windows = loop.windows[0][:200000]
+    power = windows.conj().T @ windows / len(windows)
+    values, vectors = np.linalg.eigh(power)
+    weak = vectors[:, values < WEAK_SHARE * values.max()]
+    return filters @ (weak @ weak.conj().T).T
+
+
+def noise_free_pair(loop, later, single):
+    """The pair of a noise-free loop with the Y output later symbols more
+    behind the X output. The band part of each row moves and the weak part
+    of the start spike stays in h_xx and h_yy. With single set the Y row is
+    taken from the X row, so both outputs carry one signal."""
+    filters = loop.filters()
+    weak = weak_part(loop, filters)
+    band = filters - weak
+    x_move = -2 * (later // 2)
+    pair = np.zeros_like(filters)
+    pair[:2] = moved(band[:2], x_move)
+    pair[2:] = moved(band[:2] if single else band[2:], x_move + 2 * later)
+    pair[0] += weak[0]
+    pair[3] += weak[3]
+    return pair
+
+
+def centroid_gap(filters):
+    """X row centroid less Y row centroid on the smoothed filters, in taps."""
+    x_row, y_row = row_centroids(filters)
+    return x_row - y_row
 
 
 def float_reinit(loop, shift=None, double_centre=None):
@@ -794,29 +855,35 @@ def float_reinit(loop, shift=None, double_centre=None):
 
 def run_watched(loop, blocks, mu, first_scored, watch=True, holdoff=64):
     """CMA with the singularity rule on the bus taps after every block.
-    Returns the firings (block, shift) and the largest score per shift over
-    the blocks from first_scored on, away from a firing, and the smallest."""
-    from .eqa import singular_shift
+    Returns the firings (block, shift, delay test), the largest and
+    smallest score per shift over the blocks from first_scored on, away
+    from a firing, and the largest centroid gap of the smoothed rows over
+    all blocks and over those from first_scored on."""
+    from .eqa import reload_centre, singular_verdict
     fires = []
     worst = {shift: 0.0 for shift in SINGULAR_STUDY_SHIFTS}
     least = {shift: 1.0 for shift in SINGULAR_STUDY_SHIFTS}
+    gaps = dict(all=0.0, late=0.0)
     hold = 0
     for block in range(blocks):
         loop.run(1, "cma", mu, False)
         bus = bus_filters(loop)
-        shift = singular_shift(bus) if watch else None
+        shift, delayed = singular_verdict(bus) if watch else (None, False)
         if hold:
             hold -= 1
-        elif shift is not None:
-            fires.append((block, shift))
-            float_reinit(loop, double_centre=x_centre(loop.filters()))
+        elif shift is not None or delayed:
+            fires.append((block, shift, delayed))
+            float_reinit(loop, double_centre=reload_centre(bus))
             hold = holdoff
             continue
+        gap = abs(centroid_gap(bus))
+        gaps["all"] = max(gaps["all"], gap)
         if block >= first_scored and (not fires or block > fires[-1][0] + 512):
+            gaps["late"] = max(gaps["late"], gap)
             for key, value in shift_scores(bus).items():
                 worst[key] = max(worst[key], value)
                 least[key] = min(least[key], value)
-    return fires, worst, least
+    return fires, worst, least, gaps
 
 
 def output_symbols(loop, blocks, mu):
@@ -861,62 +928,208 @@ def channel_samples(case, seed, count, esn0_db=10.3, delay_samples=0.0):
     return symbols, samples
 
 
-def singular_study(P=64, mu=7, blocks=6144):
-    """Scores of healthy pairs at every shift, and pairs on one polarization
-    one to seven symbols apart with the reload about the X row's centroid."""
+def lagged_pair(filters, later, offset=0):
+    """The pair with the Y output later symbols more behind the X output,
+    placed offset symbols off the centre. Every row moves by whole symbols
+    (two taps), because a row moved by one tap is sampled between symbols
+    and CMA then takes either neighbour."""
+    centre = _pair_centre(filters)
+    move = 2 * int(round((CENTER - centre) / 2)) + 2 * offset
+    x_move = -2 * (later // 2)
+    pair = np.zeros_like(filters)
+    pair[:2] = moved(filters[:2], move + x_move)
+    pair[2:] = moved(filters[2:], move + x_move + 2 * later)
+    return pair
+
+
+def _healthy_job(job):
+    case, seed, P, mu, blocks, esn0_db = job
+    _, samples = channel_samples(case, seed, blocks * P + 4096, esn0_db=esn0_db)
+    loop = Loop(samples, P)
+    fires, worst, _, gaps = run_watched(loop, blocks, mu, blocks // 2)
+    return case[0], seed, fires, worst, gaps, esn0_db
+
+
+def _with_taps(base, filters):
+    loop = clone(base)
+    loop.taps = filters.reshape(2, 2 * N_TAP)
+    loop.used = loop.taps.copy()
+    loop.pending = []
+    return loop
+
+
+def _pair_centre(filters):
+    energy = np.abs(filters) ** 2
+    return float((energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum())
+
+
+def _reloaded_outputs(loop, symbols, mu):
+    """Reload about the detector's r, then (score, polarization, lag) of
+    each output after 2,048 blocks."""
+    from .eqa import reload_centre
+    float_reinit(loop, double_centre=reload_centre(bus_filters(loop)))
+    loop.run(2048, "cma", mu, False)
+    first = CENTER + loop.block_index * loop.P
+    return locate(output_symbols(loop, 64, mu), symbols, first)
+
+
+def _own_lag(loop, symbols, mu):
+    """Symbols by which the Y output lies behind the X output."""
+    first = CENTER + loop.block_index * loop.P
+    found = locate(output_symbols(clone(loop), 64, mu), symbols, first)
+    return found[0][2] - found[1][2]
+
+
+def _base(name, seed, delay, P, mu, blocks, esn0_db=10.3):
+    case = [case for case in SINGULAR_CASES if case[0] == name][0]
+    symbols, samples = channel_samples(case, seed, (blocks // 2 + 3200) * P + 4096,
+                                       esn0_db=esn0_db, delay_samples=delay)
+    base = Loop(samples, P)
+    base.run(blocks // 2, "cma", mu, False)
+    return symbols, base
+
+
+def _watch_pair(base, pair, symbols, mu):
+    """512 blocks of CMA without the detector on a built pair: the smallest
+    raw gap, the smallest and largest smoothed gap and the one at the end,
+    the largest parallel score, the first block on which the delay test
+    fires, the blocks on which the parallel test fires, both verdicts at
+    the end, the lag of Y behind X at the end, and (score, polarization,
+    lag) of each output 2,048 blocks after the reload."""
+    from .eqa import singular_verdict
+    loop = _with_taps(base, pair)
+    found = dict(raw=np.inf, low=np.inf, high=0.0, score=0.0, first=None, parallel=0)
+    for block in range(512):
+        loop.run(1, "cma", mu, False)
+        bus = bus_filters(loop)
+        gap = abs(centroid_gap(bus))
+        found["raw"] = min(found["raw"], abs(raw_gap(bus)))
+        found["low"], found["high"] = min(found["low"], gap), max(found["high"], gap)
+        found["score"] = max(found["score"], max(shift_scores(bus).values()))
+        shift, delayed = singular_verdict(bus)
+        found["parallel"] += shift is not None
+        if delayed and found["first"] is None:
+            found["first"] = block
+    found["end"] = gap
+    found["shift"], found["delayed"] = singular_verdict(bus)
+    found["later"] = _own_lag(loop, symbols, mu)
+    found["reload"] = _reloaded_outputs(loop, symbols, mu)
+    return found
+
+
+def _pairs_job(job):
+    """Pairs of both polarizations one to four symbols apart, built from one
+    converged healthy pair, and with single set pairs on one polarization
+    at every shift."""
     from .eqa import singular_shift
-    rows = []
-    for case in SINGULAR_CASES:
-        for seed in SINGULAR_SEEDS:
-            _, samples = channel_samples(case, seed, blocks * P + 4096)
-            loop = Loop(samples, P)
-            fires, worst, _ = run_watched(loop, blocks, mu, blocks // 2)
-            rows.append(("healthy", case[0], seed, fires, worst))
-    pairs = []
-    for seed, delay in zip(SINGULAR_SEEDS * 2, SINGULAR_DELAYS):
-        symbols, samples = channel_samples(SINGULAR_CASES[0], seed, (blocks // 2 + 3200) * P + 4096,
-                                           delay_samples=delay)
-        base = Loop(samples, P)
-        base.run(blocks // 2, "cma", mu, False)
-        energy = np.abs(base.filters()[:2]) ** 2
-        centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum() / energy.sum())
-        for shift in SINGULAR_PAIR_SHIFTS:
+    name, seed, delay, P, mu, blocks, with_single = job
+    symbols, base = _base(name, seed, delay, P, mu, blocks)
+    filters = base.filters()
+    single, lagged = [], []
+
+    # One polarization, Y row at 0.8 of the X row
+    centre = _pair_centre(filters[:2])
+    for shift in SINGULAR_PAIR_SHIFTS if with_single else ():
+        for offset in (0, 1, -1):
+            move = int(round(CENTER - centre)) + offset
+            pair = np.zeros_like(filters)
+            pair[:2] = moved(filters[:2], shift // 2 + move)
+            pair[2:] = 0.8 * moved(filters[:2], -shift // 2 + move)
+            loop = _with_taps(base, pair)
+            own, other = 1.0, 0.0
+            for _ in range(512):
+                loop.run(1, "cma", mu, False)
+                scores = shift_scores(bus_filters(loop))
+                own = min(own, scores[shift])
+                other = max(other, max(v for k, v in scores.items() if k != shift))
+            bus = bus_filters(loop)
+            fired = singular_shift(bus)
+            pair_centre = _pair_centre(loop.filters()) - CENTER
+            found = _reloaded_outputs(loop, symbols, mu)
+            single.append((seed, shift, pair_centre, own, other, fired, found))
+
+    # Both polarizations, the Y output later by distance symbols for sign
+    # +1. CMA can leave the healthy pair itself a symbol apart, so its own
+    # lag is measured and taken off.
+    later = _own_lag(base, symbols, mu)
+    for distance in LAGGED_DISTANCES:
+        for sign in (1, -1):
             for offset in (0, 1, -1):
-                move = int(round(CENTER - centre)) + offset
-                loop = clone(base)
-                filters = loop.filters()
-                pair = np.zeros_like(filters)
-                pair[:2] = moved(filters[:2], shift // 2 + move)
-                pair[2:] = 0.8 * moved(filters[:2], -shift // 2 + move)
-                loop.taps = pair.reshape(2, 2 * N_TAP)
-                loop.used = loop.taps.copy()
-                loop.pending = []
-                own, other = 1.0, 0.0
-                for _ in range(512):
-                    loop.run(1, "cma", mu, False)
-                    scores = shift_scores(bus_filters(loop))
-                    own = min(own, scores[shift])
-                    other = max(other, max(v for k, v in scores.items() if k != shift))
-                fired = singular_shift(bus_filters(loop))
-                energy = np.abs(loop.filters()) ** 2
-                pair_centre = float((energy.sum(axis=0) * np.arange(N_TAP)).sum()
-                                    / energy.sum()) - CENTER
-                float_reinit(loop, double_centre=x_centre(loop.filters()))
-                loop.run(2048, "cma", mu, False)
-                first = CENTER + loop.block_index * P
-                outputs = output_symbols(loop, 64, mu)
-                pairs.append((seed, shift, pair_centre, own, other, fired,
-                              locate(outputs, symbols, first)))
-    return rows, pairs
+                pair = lagged_pair(filters, sign * distance - later, offset)
+                found = _watch_pair(base, pair, symbols, mu)
+                found.update(name=name, seed=seed, delay=delay, d=sign * distance,
+                             input="noisy", kind="two polarizations")
+                lagged.append(found)
+    return single, lagged, (name, "noisy", seed, delay, later, centroid_gap(bus_filters(base)))
 
 
-def singular_report(rows, pairs):
-    print("healthy pairs, QPSK at 10.30 dB, CMA mu 7: largest score at shifts 0, +-2 and "
-          "+-4 to +-14 over the second half, firings (block, shift)")
-    for _, name, seed, fires, worst in rows:
+def _noise_free_job(job):
+    """Pairs of one signal one to three symbols apart and of both
+    polarizations one to four symbols apart on a noise-free input."""
+    name, seed, delay, P, mu, blocks = job
+    symbols, base = _base(name, seed, delay, P, mu, blocks, esn0_db=NOISE_FREE_DB)
+    later = _own_lag(base, symbols, mu)
+    share = float(np.sum(np.abs(weak_part(base, base.filters())[0]) ** 2))
+    pairs = []
+    for kind, distances, own in (("one signal", RESIDUE_DISTANCES, 0),
+                                 ("two polarizations", LAGGED_DISTANCES, later)):
+        for distance in distances:
+            for sign in (1, -1) if distance else (1,):
+                pair = noise_free_pair(base, sign * distance - own, kind == "one signal")
+                found = _watch_pair(base, pair, symbols, mu)
+                found.update(name=name, seed=seed, delay=delay, d=sign * distance,
+                             input="noise-free", kind=kind, weak=share)
+                pairs.append(found)
+    return pairs, (name, "noise-free", seed, delay, later, centroid_gap(bus_filters(base)))
+
+
+def singular_study(P=64, mu=7, blocks=6144, jobs=3):
+    """Scores and centroid gaps of healthy pairs, pairs on one polarization
+    one to seven symbols apart, and pairs of one signal or of both
+    polarizations a few symbols apart, each reloaded about the detector's r."""
+    from concurrent.futures import ProcessPoolExecutor
+    healthy = [(case, seed, P, mu, blocks, 10.3) for case in SINGULAR_CASES
+               for seed in SINGULAR_SEEDS]
+    healthy += [(case, seed, P, mu, blocks, NOISE_FREE_DB) for case in SINGULAR_CASES
+                for seed in SINGULAR_SEEDS if case[0] in LAGGED_CASES]
+    bases = list(zip(SINGULAR_SEEDS * 2, SINGULAR_DELAYS))
+    noisy = [(name, seed, delay, P, mu, blocks, name == LAGGED_CASES[0])
+             for name in LAGGED_CASES for seed, delay in bases]
+    quiet = [(name, seed, delay, P, mu, blocks) for name in LAGGED_CASES for seed, delay in bases]
+    with ProcessPoolExecutor(jobs) as pool:
+        rows = list(pool.map(_healthy_job, healthy))
+        found = list(pool.map(_pairs_job, noisy))
+        clean = list(pool.map(_noise_free_job, quiet))
+    single = [pair for part, _, _ in found for pair in part]
+    lagged = [pair for _, part, _ in found for pair in part]
+    lagged += [pair for part, _ in clean for pair in part]
+    return rows, single, lagged, [base for _, _, base in found] + [base for _, base in clean]
+
+
+def singular_report(rows, pairs, lagged, bases):
+    print("healthy pairs, QPSK at 10.30 dB or noise-free, CMA mu 7: largest score at "
+          "shifts 0, +-2 and +-4 to +-14 over the second half, largest centroid gap of the "
+          "smoothed rows in taps over the second half and over the whole run, firings "
+          "(block, shift, delay test)")
+    for name, seed, fires, worst, gaps, esn0_db in rows:
         wide = max(worst[s] for s in SINGULAR_STUDY_SHIFTS if abs(s) >= 4)
-        print("%-30s seed %d  %.3f %.3f %.3f  firings %s" % (
-            name, seed, worst[0], max(worst[-2], worst[2]), wide, fires))
+        print("%-30s %5.1f dB seed %d  %.3f %.3f %.3f  gap %.2f %.2f  firings %s" % (
+            name, esn0_db, seed, worst[0], max(worst[-2], worst[2]), wide, gaps["late"],
+            gaps["all"], fires))
+    print("summary by case: largest score at 0, +-2, +-4 to +-14, largest gap over the "
+          "second half and the whole run, runs that fired, firings by the delay test")
+    for name, esn0_db in sorted({(row[0], row[5]) for row in rows},
+                                key=lambda key: (key[1], [c[0] for c in SINGULAR_CASES].index(
+                                    key[0]))):
+        group = [row for row in rows if row[0] == name and row[5] == esn0_db]
+        print("%-30s %5.1f dB  %.3f %.3f %.3f  gap %.2f %.2f  fired %d of %d  delay firings "
+              "%d" % (
+                  name, esn0_db, max(r[3][0] for r in group),
+                  max(max(r[3][-2], r[3][2]) for r in group),
+                  max(max(r[3][s] for s in SINGULAR_STUDY_SHIFTS if abs(s) >= 4) for r in group),
+                  max(r[4]["late"] for r in group), max(r[4]["all"] for r in group),
+                  sum(bool(r[2]) for r in group), len(group),
+                  sum(fire[2] for r in group for fire in r[2])))
     print("pairs on one polarization at shift s, Y row at 0.8 of the X row: pair centroid "
           "less tap 7, smallest score at s and largest elsewhere over 512 blocks, shift "
           "that fires, then (score, polarization, lag) of each output 2048 blocks after "
@@ -934,6 +1147,45 @@ def singular_report(rows, pairs):
             size, len(group), min(p[3] for p in group), max(p[4] for p in group),
             sum(p[5] == p[1] for p in group), sum(p[6][0][1] != p[6][1][1] for p in group),
             sum(p[6][1][2] == p[6][0][2] for p in group)))
+    print("healthy pairs that the pairs below are built from, after 3072 blocks: case, "
+          "input, seed, sampling delay in samples, Y output later than X in symbols, "
+          "centroid gap of the smoothed rows in taps")
+    for name, source, seed, delay, later, gap in bases:
+        print("%-24s %-10s seed %d delay %.2f  Y later by %+d  gap %+.2f"
+              % (name, source, seed, delay, later, gap))
+    print("built pairs, Y output d symbols after X: Y lag behind X measured at the end of "
+          "512 blocks of CMA, smallest raw gap, smallest and largest smoothed gap over the "
+          "blocks and at the end (taps), largest parallel score, first block on which the "
+          "delay test fires, delay test and parallel shift at the end, blocks on which the "
+          "parallel test fires, then (score, polarization, lag) of each output 2048 blocks "
+          "after the reload")
+    for p in lagged:
+        found = p["reload"]
+        print("%-24s %-10s %-17s seed %d delay %.2f d %+d measured %+d  raw %.2f  gap %.2f "
+              "%.2f end %.2f  score %.3f  first firing %s  delay %d  shift %s  parallel blocks "
+              "%d  X (%.2f, pol %d, lag %+d)  Y (%.2f, pol %d, lag %+d)"
+              % (p["name"], p["input"], p["kind"], p["seed"], p["delay"], p["d"], p["later"],
+                 p["raw"], p["low"], p["high"], p["end"], p["score"], p["first"],
+                 p["delayed"], p["shift"], p["parallel"], *found[0], *found[1]))
+    print("summary by input, kind, case and the measured |d|: pairs, smallest raw gap, "
+          "smallest and largest smoothed gap over the blocks, smallest at the end, largest "
+          "parallel score, fired by the delay test within 512 blocks, delay test at the end, "
+          "pairs the parallel test fired on, Y on the other polarization, Y at the symbol "
+          "of X")
+    keys = sorted({(p["input"], p["kind"], p["name"], abs(p["later"])) for p in lagged},
+                  key=lambda key: (key[0], key[1], LAGGED_CASES.index(key[2]), key[3]))
+    for source, kind, name, size in keys:
+        group = [p for p in lagged if (p["input"], p["kind"], p["name"], abs(p["later"]))
+                 == (source, kind, name, size)]
+        print("%-10s %-17s %-24s |d| %d  %2d  raw %.2f  gap %.2f %.2f end %.2f  score %.3f  "
+              "%2d %2d %2d  %2d %2d" % (
+                  source, kind, name, size, len(group), min(p["raw"] for p in group),
+                  min(p["low"] for p in group), max(p["high"] for p in group),
+                  min(p["end"] for p in group), max(p["score"] for p in group),
+                  sum(p["first"] is not None for p in group), sum(bool(p["delayed"]) for p in group),
+                  sum(p["parallel"] > 0 for p in group),
+                  sum(p["reload"][0][1] != p["reload"][1][1] for p in group),
+                  sum(p["reload"][1][2] == p["reload"][0][2] for p in group)))
 
 
 def main(argv=None):
@@ -968,7 +1220,7 @@ def main(argv=None):
                          *row["ber_each"], *row["snr"]))
         return 0
     if args.study == "singular":
-        singular_report(*singular_study(P=args.P))
+        singular_report(*singular_study(P=args.P, jobs=args.jobs))
         return 0
     if args.study == "rde":
         for seed in RDE_SEEDS:

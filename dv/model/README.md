@@ -36,7 +36,7 @@ that is not listed is not modelled.
 | dt_cde | tone matrix, metric, coarse and refine scan, flat test, result clock | `cde_busy` |
 | dt_tr | tone matrix and determinant, coherence test of weak blocks, smoothing with its half-symbol wrap about the loop centre, interpolator with its seam sample, recentering target and direction, loop centre, lock windows and `tr_lock`, PI timing loop with its pending window and integrator rail, and `synth_freq` | |
 | dt_mimo | butterfly filter, history edit at a recentering move | |
-| dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization, recentering request and tap move, row move with its deferral and cancellation, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
+| dt_eqa | CMA, RDE and decision-directed errors, gradient, averaging per mode, the DD out-of-band leak from the taps of the clock before the update, update timing, init, singularity reinitialization by the parallel and row delay tests, recentering request and tap move, row move with its deferral and cancellation, error power, centroid, and the delay engine with `eqa_delay` | `eqa_singular` as a port |
 | dt_fsync | sector search with the training mean removed, frame state, tag, swap, conjugation, lag check of the search with `fsync_lagged`, lag sums and lag decision at dt_cpr's output, quadrant, row move requests and their count, `fsync_miss_count`, timestamp with its superframe average | `fsync_lock` as a port |
 | dt_foe | NCO rotator, phasors, coarse estimate, its loading and the discard of lagged trainings, `foe_lock`, which the stage check does not compare because the testbench does not record it | |
 | dt_cpr | fourth power, blind phase search, window, test phase, unwrap, pilot decisions, decision error, lock score per word, `cpr_test_phase`, `cpr_dec_err`, `cpr_pilot_err` | the clock at which `cpr_lock` changes, `cpr_slip_count` |

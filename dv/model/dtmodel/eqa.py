@@ -688,10 +688,11 @@ def reinit_y(h_int, centre=N_TAP - 1):
 SINGULAR_SHIFTS = (0, -2, 2, -4, 4, -6, 6, -8, 8, -10, 10, -12, 12, -14, 14)
 SINGULAR_FLOOR  = 16
 
-# Row delay test on the smoothed copy
+# Row delay test on the smoothed copy, centroids more than 5/2 taps apart
 DELAY_DROP  = 8
 DELAY_FLOOR = 256
-DELAY_LIMIT = 3
+DELAY_LIMIT = 5
+DELAY_SCALE = 2
 
 
 def row_correlation(bus_taps, shift):
@@ -747,12 +748,12 @@ def smoothed_moments(bus_taps):
 
 
 def row_delay(bus_taps):
-    """Whether the smoothed row centroids lie more than DELAY_LIMIT taps
-    apart, with both smoothed rows above the floor."""
+    """Whether the smoothed row centroids lie more than DELAY_LIMIT /
+    DELAY_SCALE taps apart, with both smoothed rows above the floor."""
     e_x, n_x, e_y, n_y = smoothed_moments(bus_taps)
     if e_x < DELAY_FLOOR or e_y < DELAY_FLOOR:
         return False
-    return abs(n_x * e_y - n_y * e_x) > DELAY_LIMIT * e_x * e_y
+    return DELAY_SCALE * abs(n_x * e_y - n_y * e_x) > DELAY_LIMIT * e_x * e_y
 
 
 def singular_verdict(bus_taps):

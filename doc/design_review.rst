@@ -1742,3 +1742,88 @@ again. Rows 119 and 120 are stated as limits in section 4.12.3.
        12.71 dB), and the model test asserts the outcome of the exit test
        for every window instead of a figure.
      - ``test_model_carrier.py::test_error_power_refuses_mixed_output``
+
+21 Review of the row delay test
+===============================
+
+The row delay test of dt_eqa's singularity detector, which compares the
+energy centroids of the two rows on taps smoothed by (1, 2, 1) / 4 and
+reloads the Y row when they lie too far apart, was reviewed before its RTL
+by one fresh reviewer. The reviewer read the requirements and the changed
+section 4.7.8 of the Design Specification with the changed sentences of
+sections 4.8.5 and 4.8.9, and sections 4.7.7 and 4.7.9 for reference, as
+they stood with a threshold of 3 taps. It worked cases on a NumPy model of
+its own, with filter rows built as the exact inverse of channels with DGD,
+PDL and residual CD, shaped by a root-raised-cosine pulse of roll-off 0.05
+to 0.3 and rounded to the bus format, and with the spike residue of a
+noise-free input. It found the widths, the truncation of the sums, the
+running moment sum, the pipeline schedule, the hold-off, the energy floor,
+the register and multiplier counts and the healthy pairs from 0 to 55 ps of
+DGD sound, and it reported the findings in the following table. Rows 122 to
+125 were answered in the specification before the RTL was written, and the
+answers were not reviewed again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covering test or run
+   * - 122
+     - DGD along the axes adds to a lag or opposes it. Two polarizations
+       two symbols apart with 15 ps of DGD opposing read 3.22 taps on a
+       noisy input and 2.78 to 2.93 taps on a noise-free one, against the
+       threshold of 3 taps, so a noise-free pair is missed. The reviewer
+       proposed a lag check of two symbols in dt_fsync.
+     - high
+     - The threshold is 2.5 taps. A two-symbol lag is found while the DGD
+       that opposes it stays below about 29 ps, and a healthy pair in
+       steady state fires only beyond about 49 ps along the axes. A
+       one-symbol lag with more than about 10 ps of DGD adding to it can
+       now fire, which aligns the pair as dt_fsync's row move would. The
+       lag check of dt_fsync was not widened, and a two-symbol lag behind
+       more than 29 ps of opposing DGD is left to neither check (section
+       4.8.9).
+     - ``test_eq_unit.py`` delay cases,
+       ``test_model_units.py`` delay cases,
+       ``test_top_pair_delay.py``
+   * - 123
+     - The parallel test on the raw copy misses a one-signal pair on a
+       noise-free input, because the spike residue adds to both row
+       energies and to no correlation. With 15 ps DGD the best scores were
+       0.28 to 0.59 against 3/4 at distances of 0 to 3 symbols, and the
+       delay test reads 0 and about 1.9 taps at 0 and 1 symbol. The
+       reviewer proposed to run both tests on a smoothed copy.
+     - medium
+     - Not changed. Section 4.7.8 states that such a pair within one
+       symbol is found only after the DD leak has removed the residue, and
+       that the delay test finds it from two symbols on. An input with
+       noise outside the signal band does not keep the residue.
+     - none
+   * - 124
+     - The reloaded Y row takes the X row's centroid, while a healthy Y
+       row lies about the DGD along the axes from it. At 15 ps the new Y
+       output starts 0.13 to 0.63 symbol off the X output, not at its
+       symbol as the section stated.
+     - medium
+     - The claim was removed. Section 4.7.8 states that under DGD the
+       reloaded Y output starts up to about half a symbol off and can
+       settle a symbol off, which is left to the lag check of dt_fsync. The
+       proposed row move of ``2L`` taps in place of the reload was not
+       taken, because it would leave a one-signal pair collapsed while the
+       parallel test is held below its threshold by the residue.
+     - none
+   * - 125
+     - Under PDL the weaker row lies further from tap 7. With 6 dB PDL a
+       pair two symbols apart whose X row is the weaker lies about 3.2
+       samples out after the reload and needs two recentering moves, the
+       second at ``k + 279`` or later, while the engine can start at the
+       first training after ``k + 256``, so the first delay can be two
+       symbols off.
+     - medium
+     - Section 4.7.8 lists these cases with the earlier ones. The reload
+       hold is not extended.
+     - none

@@ -658,21 +658,26 @@ after each change of ``eqa_taps``. Reset clears the pipeline, so
 The rows ``h_X = (h_xx, h_xy)`` and ``h_Y = (h_yx, h_yy)`` become parallel
 when both outputs lock to the same polarization. CMA can also leave both
 outputs on one polarization ``d`` symbols apart, and the rows are then the
-same filter moved by ``2d`` taps. The unit compares the rows on the 12-bit
-bus taps at every even shift ``s`` from -14 to +14 taps, which is every
-distance within the 15-tap span:
+same filter moved by ``2d`` taps, or leave the two polarizations on outputs
+whose delays differ by two symbols or more. The detector judges a copy of
+the 12-bit bus taps by two tests. The parallel test compares the rows at
+every even shift, and the row delay test compares where the two smoothed
+rows hold their energy. Either test reloads the Y row in the same way.
+
+**Parallel test.** The rows are compared at every even shift ``s`` from
+-14 to +14 taps, which is every distance within the 15-tap span:
 
 .. code-block:: none
 
-   e_X[m] = |h_xx[m]|^2 + |h_xy[m]|^2
-   E_X    = sum_m e_X[m]                                        u28
-   E_Y    = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                     u28
-   C_s    = sum_m h_xx[m + s] * conj(h_yx[m])
-                + h_xy[m + s] * conj(h_yy[m])                   s29 per part
-   ex     = E_X >> 12,  ey = E_Y >> 12                          u16
-   cr_s   = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12              s17
-   hit_s  = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
-   singular = (hit_s for any s) and ex >= 16 and ey >= 16
+   e_X[m]   = |h_xx[m]|^2 + |h_xy[m]|^2
+   E_X      = sum_m e_X[m]                                      u28
+   E_Y      = sum_m |h_yx[m]|^2 + |h_yy[m]|^2                   u28
+   C_s      = sum_m h_xx[m + s] * conj(h_yx[m])
+                  + h_xy[m + s] * conj(h_yy[m])                 s29 per part
+   ex       = E_X >> 12,  ey = E_Y >> 12                        u16
+   cr_s     = Re(C_s) >>> 12,  ci_s = Im(C_s) >>> 12            s17
+   hit_s    = 4 * (cr_s^2 + ci_s^2) > 3 * ex * ey
+   parallel = (hit_s for any s) and ex >= 16 and ey >= 16
 
 ``m`` runs over the taps where both ``m`` and ``m + s`` lie in 0 to 14, so
 ``C_s`` has ``15 - |s|`` terms. The energies are those of the whole rows,
@@ -680,31 +685,85 @@ so each ``hit_s`` is a squared normalized correlation above 3/4, compared
 without division. A shift with a small overlap cannot score more than the
 product of the two rows' energy fractions inside the overlap, so the
 threshold needs no change with the shift, and a small overlap makes a
-healthy pair less likely to fire, not more. The same bound limits the detection of distant pairs. A
-pair is found only while the overlap of ``15 - |s|`` taps holds most of
-the energy of both rows. In the measurements below every pair up to four
-symbols apart fired and 35 of 36 pairs five symbols apart. Pairs six and
-seven symbols apart, with an overlap of three taps or one, are found in
-part or not at all.
+healthy pair less likely to fire, not more. The same bound limits the
+detection of distant pairs. A pair is found only while the overlap of
+``15 - |s|`` taps holds most of the energy of both rows. In the
+measurements below every pair up to four symbols apart fired and 35 of 36
+pairs five symbols apart. Pairs six and seven symbols apart, with an
+overlap of three taps or one, are found in part or not at all.
 
-``hit_s`` with ``s > 0`` is high when the X row is the Y row moved ``s`` taps up, which is the X output
-``s / 2`` symbols later than the Y output. The sums cannot wrap, because
-``|C_s|`` is at most ``sqrt(E_X * E_Y)`` and 15 terms of magnitude at most
-``2^24`` fit the 29 bits. ``cr_s^2 + ci_s^2`` is held in 34 bits and ``ex *
-ey`` in 32, and the comparison is made at 36 bits. The energy floor of 16
-(a row energy of 1/16 of the center spike) blocks a firing on a weak row,
-where the floored shift of a small negative part would otherwise read as a
-correlation.
+``hit_s`` with ``s > 0`` is high when the X row is the Y row moved ``s``
+taps up, which is the X output ``s / 2`` symbols later than the Y output.
+The sums cannot wrap, because ``|C_s|`` is at most ``sqrt(E_X * E_Y)`` and
+15 terms of magnitude at most ``2^24`` fit the 29 bits. ``cr_s^2 + ci_s^2``
+is held in 34 bits and ``ex * ey`` in 32, and the comparison is made at 36
+bits. The energy floor of 16 (a row energy of 1/16 of the center spike)
+blocks a firing on a weak row, where the floored shift of a small negative
+part would otherwise read as a correlation.
 
-The Y row is reloaded about the energy centroid of the X row, rounded to
-half a tap. Its double ``r`` is found without division from the weighted
-sum ``N_X``:
+**Row delay test.** Two polarizations whose delays differ by two symbols
+or more give rows that no shift makes parallel. A pair on one polarization
+can also stay below the parallel test's threshold when much of its energy
+lies where the rows do not overlap. The delay test therefore compares the
+energy centroids of the two rows. Each part of every filter of the copy is
+first smoothed by (1, 2, 1) / 4 along the filter, with the taps outside 0
+to 14 taken as 0 and the result rounded half up:
 
 .. code-block:: none
 
-   N_X = sum_m m * e_X[m]                                       u32
-   nx  = N_X >> 12                                              u20
-   r   = count of j in 0 to 27 with 4 * nx > (2 * j + 1) * ex   0 to 28
+   g_f[m]   = (h_f[m - 1] + 2 * h_f[m] + h_f[m + 1] + 2) >>> 2   s12 per part
+   e'_X[m]  = |g_xx[m]|^2 + |g_xy[m]|^2                          u25
+   E'_X     = sum_m e'_X[m]                                      u28
+   N'_X     = sum_m m * e'_X[m]                                  u31
+   ex'      = E'_X >> 8,  nx' = N'_X >> 8                        u20, u23
+   delay    = |nx' * ey' - ny' * ex'| > 3 * ex' * ey'
+              and ex' >= 256 and ey' >= 256
+
+``E'_Y``, ``N'_Y``, ``ey'`` and ``ny'`` are formed in the same way from
+``g_yx`` and ``g_yy``. The real and imaginary parts are smoothed
+separately, and the result stays within the 12-bit range of the bus taps.
+``delay`` is high when the row centroids ``nx' / ex'`` and ``ny' / ey'``
+lie more than 3 taps (1.5 symbols) apart, compared without division.
+``nx' * ey'`` and ``ny' * ex'`` are held in 43 bits and ``ex' * ey'`` in
+40, and the comparison is made at 45 bits. Dropping 8 bits from each sum
+moves a centroid by less than ``15 / ex'`` tap, so the compared distance
+is off by less than 0.06 tap at the floor. The floor of 256 is a smoothed
+row energy of ``2^16``, the level of the parallel test's floor, and keeps
+a weak row from firing on the centroid of a few small taps.
+
+The smoothing is needed on a noise-free input. The input then has nothing
+outside the signal band to adapt on, so CMA never removes the out-of-band
+part of the start spike, which stays in ``h_xx`` and ``h_yy`` centred on
+tap 7 and pulls both raw centroids toward tap 7. The energy centroid of a
+row is the mean of its group delay weighted by its power response. The
+smoothing has no delay of its own and multiplies that weight by
+``cos^4(pi f)`` at ``f`` cycles per sample, which falls to 0 at the
+Nyquist frequency, where the out-of-band part lies, so the smoothed
+centroids follow the signal band.
+
+The threshold lies between the lag of one symbol that the lag checks of
+dt_fsync correct (section 4.8.5) and the lags of two symbols or more that
+they cannot see. DGD parts the row centroids by about the DGD when the
+principal states lie along the axes, which is 1.5 taps at 30 ps, and by
+less at other angles. A pair on one polarization ``d`` symbols apart has
+its centroids about ``2d`` taps apart, so the delay test also fires on
+such pairs from two symbols on, the pairs six and seven symbols apart that
+the parallel test misses among them, which has not been measured. The
+parallel test keeps working on
+the raw copy, because its scores are set by the shape of the rows over the
+whole band.
+
+**Reload centre.** The Y row is reloaded about the energy centroid of the
+smoothed X row, rounded to half a tap, whichever test fired. Its double
+``r`` is found without division:
+
+.. code-block:: none
+
+   r = count of j in 0 to 27 with 4 * nx' > (2 * j + 1) * ex'   0 to 28
+
+The raw X row is not used, because the out-of-band part of the spike
+pulls its centroid toward tap 7, while the delay of the output is that of
+the signal band.
 
 **Cycle.** The shifts share one set of multipliers and are taken one per
 clock from a copy of the taps, because the taps move slowly against the
@@ -712,35 +771,76 @@ clock. A cycle lasts 16 clocks. In its first clock (phase 0) the copy is
 loaded from ``eqa_taps``, and in phases 1 to 15 the X row of the copy,
 moved by ``s = 2i - 14`` for ``i = phase - 1``, is loaded into an operand
 register with zeros where ``m + s`` lies outside 0 to 14. The shifts are
-therefore taken in the order -14, -12, ..., +14. The energies, ``N_X`` and
-``r`` are computed from the copy, which holds for the whole cycle, so every
-shift of a cycle is judged on one tap set. The stages are listed below.
-Each holds one multiply, one carry-propagate add or one selection:
+therefore taken in the order -14, -12, ..., +14. In the same phases the
+delay test takes tap ``m = 15 - phase`` of the four smoothed filters, tap
+14 first, and sums the energies over the cycle. ``N'`` needs no multiply.
+Before the energy of each tap is added to the running sum ``E'``, the
+running sum is added to ``N'``, so after tap 0 ``N'`` holds ``sum_m m *
+e'[m]``. Every result of a cycle is taken from the copy, which holds for
+the whole cycle, so every shift, the delay test and ``r`` are judged on
+one tap set. The verdict of the cycle is ``singular = parallel or delay``.
+The stages are listed below. Each holds one multiply with its
+partial-product array, a carry-save tree with one carry-propagate add, or
+a selection and one narrow add:
 
 .. code-block:: none
 
-   stage 0  the X row of the copy moved by s into the operand register
-   stage 1  per-tap products of C_s and per-tap energies of the copy,
-            each sum of products as one partial-product array
-   stage 2  E_X, E_Y, N_X and C_s
+   stage 0  the X row of the copy moved by s into the operand register,
+            and tap 15 - phase of every part of the four filters selected
+            from the copy and smoothed by a 3:2 compressor and one 14-bit
+            add
+   stage 1  per-tap products of C_s, per-tap energies of the copy, and
+            e'_X[m] and e'_Y[m] of the smoothed tap, each sum of products
+            as one partial-product array
+   stage 2  E_X, E_Y and C_s, and for each row N' + E' into N' and
+            E' + e' into E' (E' loaded and N' cleared at tap 14)
    stage 3  ex * ey, cr_s^2 + ci_s^2 as one partial-product array with a
-            single carry-propagate add, and the 28 comparisons of r
+            single carry-propagate add, and after tap 0 the products
+            nx' * ey', ny' * ex' and ex' * ey', one multiplier each, the
+            floor of the delay test and the 28 comparisons of r
    stage 4  the comparison of hit_s, 3 * ex * ey formed by a 3:2
-            compressor into the subtract, OR into the verdict of the cycle
+            compressor into the subtract, OR into the verdict of the
+            cycle, and after tap 0 the comparisons of
+            nx' * ey' - ny' * ex' and ny' * ex' - nx' * ey' against
+            3 * ex' * ey', each a 4:2 compressor into one carry-propagate
+            comparison, and the count of r
 
 For a copy loaded at clock ``c``, shift ``i`` is compared in clock ``c + 5
-+ i``, and the verdict (``singular`` over the 15 shifts) and ``r`` are
-registered at the end of ``c + 19``. They form the flag and ``r`` from
-``c + 20`` to ``c + 35``, until the verdict of the next copy, loaded at
-``c + 16``, replaces them. Taps that become singular on ``eqa_taps`` at
-clock ``t`` and stay so therefore raise the flag at a clock from ``t + 20``
-to ``t + 35``. This latency is small against the CMA state, which lasts TIMEOUT4
-clocks (2,048 in the tests) before the frame search takes any estimate from
-the training, and against the hold-off below.
++ i``. Tap ``15 - p`` of the delay test is smoothed in clock ``c + p`` and
+summed in ``c + p + 2``, so tap 0 is summed in ``c + 17`` and its products
+are formed in ``c + 18``. The verdict and ``r`` are registered at the end
+of ``c + 19``. They form the flag and ``r`` from ``c + 20`` to ``c + 35``,
+until the verdict of the next copy, loaded at ``c + 16``, replaces them.
+The sums of the next copy start with its tap 14 in ``c + 19``, after tap
+0 of the copy has been taken into the products. Taps that become singular
+on ``eqa_taps`` at clock ``t`` and stay so therefore raise the flag at a
+clock from ``t + 20`` to ``t + 35``. This latency is small against the CMA
+state, which lasts TIMEOUT4 clocks (2,048 in the tests) before the frame
+search takes any estimate from the training, and against the hold-off
+below.
 
-Stage 1 holds 120 multipliers for ``C_s`` and 120 for the energies,
-against 904 for the correlations of all 15 shifts side by side. The copy
-and the operand register hold 2,160 flip-flops.
+The registers and multipliers of the detector are listed in the following
+table, a row for each test in each stage. The valid and phase flags of the
+pipeline are left out. The delay test adds 11 multipliers and 419
+flip-flops. The correlations of all 15 shifts side by side would take 904
+multipliers against the 120 of ``C_s`` in stage 1.
+
+======= ========= =============================== ============== ==========
+stage   test      registers                       multipliers    flip-flops
+======= ========= =============================== ============== ==========
+copy    both      copy of the bus taps            none           1,440
+0       parallel  operand register                none           720
+0       delay     smoothed tap                    none           96
+1       parallel  per-tap products and energies   240 of 12x12   1,530
+1       delay     energies of the smoothed tap    8 of 12x12     50
+2       parallel  E_X, E_Y and C_s                none           114
+2       delay     E' and N' of both rows          none           118
+3       parallel  ex * ey, cr_s^2 + ci_s^2, floor 2 of 17x17,    67
+                                                  1 of 16x16
+3       delay     products, floor, comparisons    2 of 23x20,    155
+                  of r                            1 of 20x20
+4       both      flag, r, hold-off, output       none           14
+======= ========= =============================== ============== ==========
 
 The flag fires at clock ``k`` when ``ctl_eq_mode`` is 1, 2 or 3,
 ``ctl_eq_init`` is low and the hold-off count is 0. It does not fire in the
@@ -764,9 +864,11 @@ time-reversed about ``r / 2``:
    h_yy[m] <-  conj(h_xx[r - m])
 
 An index outside 0 to 14 loads 0. A negation saturates, so ``-2^21``
-becomes ``2^21 - 1``. The X taps keep their values. The reversal about the
-X row's centroid gives the new Y row the delay of the X row within half
-a tap, whichever shift fired, and the Y output then normally
+becomes ``2^21 - 1``. The X taps keep their values. Because the smoothing
+is symmetric, the smoothed new Y row is the reversal of the smoothed X row
+away from the ends of the span. The new Y row therefore takes the smoothed
+X row's centroid within about half a tap, whichever test fired, so the new
+pair normally does not fire the delay test, and the Y output then normally
 carries the other polarization at the symbol of the X output. The
 recentering holds the centroid of the pair near tap 7, so for a pair ``d``
 symbols apart the X row lies about ``d`` samples from tap 7 and ``r`` is
@@ -774,9 +876,11 @@ near ``14 + 2d``. After the reload the recentering moves the pair toward
 tap 7, one sample per settle count (section 4.7.9). The taps whose source
 lies outside 0 to 14 lie more than ``7 - |r / 2 - 7|`` taps from the X
 row's centroid, which is 2.5 symbols for a pair two symbols apart.
-Because ``r`` is taken from ``ex`` and ``nx``, which drop 12 bits, a row
-near the energy floor can put ``r`` one or two off the rounded double
-centroid, and the new Y row then lies up to a tap or more from the X row.
+Because ``r`` is taken from ``ex'`` and ``nx'``, which drop 8 bits, the
+double centroid that it rounds is off by less than ``30 / ex'``, 0.12 at
+the floor of the delay test. The parallel test can fire on an X row whose
+smoothed energy lies below that floor, and ``r`` is then less exact. With
+``ex' = 0`` it is 0 or 28.
 
 The first delay that the engine measures after a firing is read modulo two
 symbols (section 4.7.11), so it is right only when the pair lies within
@@ -809,17 +913,17 @@ dt_fsync take up the new phase and frame relation at their pilots and
 trainings. The blocks in between were filtered with the collapsed Y row and
 do not adapt (section 4.7.10).
 
-A healthy pair must not fire at any shift. Without PDL the rows of the
-inverse channel are orthogonal at every frequency, so every ``C_s`` is near
-0 whatever the DGD. PDL makes the rows correlate, and the DGD spreads that
+A healthy pair must fire neither test. Without PDL the rows of the inverse
+channel are orthogonal at every frequency, so every ``C_s`` is near 0
+whatever the DGD. PDL makes the rows correlate, and the DGD spreads that
 correlation over the shifts near 0. At 30 ps DGD the correlation at ±2 is
 as large as at 0, and beyond ±2 it is small.
 
 The margins were measured on the floating-point equalizer loop (``make
 sing-float``) with DP-QPSK at 10.30 dB, CMA at ``mu`` 7 and ``P = 64`` over
-6,144 blocks, three seeds per case, with the rule on the rounded bus taps
-after every block. The largest squared normalized correlations over the
-second half of each run are listed in the following table.
+6,144 blocks, three seeds per case, with the parallel test on the rounded
+bus taps after every block. The largest squared normalized correlations
+over the second half of each run are listed in the following table.
 
 ================================ ======== ======== ============ ==========
 case                             shift 0  ±2       ±4 to ±14    firings
@@ -833,14 +937,15 @@ case                             shift 0  ±2       ±4 to ±14    firings
 ================================ ======== ======== ============ ==========
 
 The row for 9 dB PDL behind a 45 degree SOP, at 0 and 15 ps DGD, is the
-corner case where PDL drives both outputs onto one polarization. Five of its six runs
-fired once at shift 0 and none fired again, and its scores are those after
-the reload.
+corner case where PDL drives both outputs onto one polarization. Five of
+its six runs fired once at shift 0 and none fired again, and its scores are
+those after the reload.
 
 Pairs on one polarization were built from converged X rows with the Y row
 at 0.8 of the X row moved by ``s``, centred on the span and one tap to
 either side, with six seeds and sampling phases. CMA then ran 512 blocks
-without the detector, and the rule was applied to the taps at the end. The
+without the detector, and the parallel test was applied to the taps at
+the end. The
 following table gives, for each distance, the smallest score at the pair's
 own shift over those blocks, the count that fired at that shift, and where
 the output of the reloaded Y row lay 2,048 blocks after the reload. The
@@ -860,7 +965,15 @@ distance    pairs  own shift fired at     Y on the other Y at the
 =========== ====== ========= ============ ============== ==============
 
 The other reloaded Y outputs lay one symbol off the X output. Such a lag is
-left to the lag check of dt_fsync (section 4.8.6).
+left to the lag check of dt_fsync (section 4.8.6). The last two columns
+were measured with the reload about the centroid of the raw X row, and
+they have not been measured with ``r`` from the smoothed row.
+
+The delay test has not yet been measured on the floating-point loop. Its
+margins are to be taken by ``make sing-float`` on the healthy cases of the
+first table, with 30 ps DGD also along the axes, and on pairs of two
+polarizations one to four symbols apart.
+
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -338,11 +338,12 @@ A check finds a movable lag when one output matches at ``L = 0`` and the
 other at ``L = +1`` or -1. ``fsync_lagged`` is loaded at each lag check,
 with 1 for a movable lag and 0 otherwise, whatever ``ctl_quad_en`` holds,
 and it is cleared only by reset and by ``ctl_fsync_en`` low. A check at
-which an output matches at no lag (no training, or both outputs on one
-transmitted polarization) loads 0, because no row move can align such a
-pair. The singularity test of dt_eqa (section 4.7.8) is left to separate
-such a pair, and its estimates are taken as before, because an output that
-carries no training of its own sequence adds terms of no fixed angle to the
+which an output matches at no lag (no training, both outputs on one
+transmitted polarization, or a polarization two symbols or more off the
+other) loads 0, because no row move can align such a pair. The singularity
+detector of dt_eqa (section 4.7.8) is left to separate or realign such a
+pair, and its estimates are taken as before, because an output that carries
+no training of its own sequence adds terms of no fixed angle to the
 estimate, where an output a symbol off adds a biased one. A check at which
 both outputs match one symbol off the frame start loads 0 as well, because
 the frame state's own start is off and its check misses then.
@@ -913,15 +914,19 @@ lagged and asked for no move. A hit on the best of the three lags of each output
 would remove this loss and has not been made.
 
 CMA can also put both outputs on one transmitted polarization one or more
-symbols apart. The lag check does not correct this. One output then
-matches on time and the other matches at no lag, so ``fsync_lagged`` stays
-0 and no row is moved. The singularity test of dt_eqa, which compares the
-rows at every shift within the tap span (section 4.7.8), reloads the Y row
-in that case, and the check of the next training finds the pair again. A lag that a firing brings after
-``ctl_quad_en`` has risen is left to the check at dt_cpr's output (section
-4.8.6). The pilot loop and phase recovery take the pilots of a lagged
-polarization until its row has moved, which is at most three trainings
-after a firing, because pilots carry no frame position of their own.
+symbols apart, or leave the two polarizations two symbols or more apart. The
+lag check does not correct either, because it looks one symbol either way.
+One output then matches on time and the other matches at no lag, so
+``fsync_lagged`` stays 0 and no row is moved. The singularity detector of
+dt_eqa reloads the Y row in both cases (section 4.7.8). Its parallel test
+compares the rows at every shift within the tap span, and its row delay test
+fires when the centroids of the two rows lie more than 1.5 symbols apart.
+The check of the next training then finds the pair again. A lag that a
+firing brings after ``ctl_quad_en`` has risen is left to the check at
+dt_cpr's output (section 4.8.6). The pilot loop and phase recovery take the
+pilots of a lagged polarization until its row has moved, which is at most
+three trainings after a firing, because pilots carry no frame position of
+their own.
 
 At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the search
 check gives no lag verdict (section 4.8.5). The lag rule alone judged 2 of

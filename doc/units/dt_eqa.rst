@@ -716,16 +716,16 @@ to 14 taken as 0 and the result rounded half up:
    E'_X     = sum_m e'_X[m]                                      u28
    N'_X     = sum_m m * e'_X[m]                                  u31
    ex'      = E'_X >> 8,  nx' = N'_X >> 8                        u20, u23
-   delay    = |nx' * ey' - ny' * ex'| > 3 * ex' * ey'
+   delay    = 2 * |nx' * ey' - ny' * ex'| > 5 * ex' * ey'
               and ex' >= 256 and ey' >= 256
 
 ``E'_Y``, ``N'_Y``, ``ey'`` and ``ny'`` are formed in the same way from
 ``g_yx`` and ``g_yy``. The real and imaginary parts are smoothed
 separately, and the result stays within the 12-bit range of the bus taps.
 ``delay`` is high when the row centroids ``nx' / ex'`` and ``ny' / ey'``
-lie more than 3 taps (1.5 symbols) apart, compared without division.
+lie more than 2.5 taps (1.25 symbols) apart, compared without division.
 ``nx' * ey'`` and ``ny' * ex'`` are held in 43 bits and ``ex' * ey'`` in
-40, and the comparison is made at 45 bits. Dropping 8 bits from each sum
+40, and the comparison is made at 46 bits. Dropping 8 bits from each sum
 moves a centroid by less than ``15 / ex'`` tap, so the compared distance
 is off by less than 0.06 tap at the floor. The floor of 256 is a smoothed
 row energy of ``2^16``, the level of the parallel test's floor, and keeps
@@ -741,17 +741,28 @@ smoothing has no delay of its own and multiplies that weight by
 Nyquist frequency, where the out-of-band part lies, so the smoothed
 centroids follow the signal band.
 
-The threshold lies between the lag of one symbol that the lag checks of
-dt_fsync correct (section 4.8.5) and the lags of two symbols or more that
-they cannot see. DGD parts the row centroids by about the DGD when the
-principal states lie along the axes, which is 1.5 taps at 30 ps, and by
-less at other angles. A pair on one polarization ``d`` symbols apart has
-its centroids about ``2d`` taps apart, so the delay test also fires on
-such pairs from two symbols on, the pairs six and seven symbols apart that
-the parallel test misses among them, which has not been measured. The
-parallel test keeps working on
-the raw copy, because its scores are set by the shape of the rows over the
-whole band.
+The threshold lies between the lag of one symbol (2 taps) that the lag
+checks of dt_fsync correct (section 4.8.5) and the lags of two symbols or
+more that they cannot see. DGD parts the row centroids by about the DGD
+when the principal states lie along the axes, which is 1.5 taps at 30 ps,
+and by less at other angles. A healthy pair in steady state therefore fires
+only beyond about 49 ps along the axes. DGD along the axes adds to a lag or
+opposes it. A two-symbol lag is found while the DGD that opposes it stays
+below about 1.5 taps (29 ps), and a larger DGD leaves it to neither check
+(section 4.8.9). A one-symbol lag can fire when more than about 0.5 tap (10
+ps) of DGD adds to it. Such a firing does no harm, because the reload
+aligns the pair as the row move of dt_fsync would. A pair on one
+polarization ``d`` symbols apart has its centroids about ``2d`` taps apart,
+so the delay test also fires on such pairs from two symbols on, the pairs
+six and seven symbols apart that the parallel test misses among them, which
+has not been measured.
+
+The parallel test works on the raw copy. On a noise-free input the residue
+of the spike adds to both row energies and to no correlation, so it can
+hold the scores of a one-signal pair below 3/4. Such a pair within one
+symbol is found only after the DD leak (section 4.7.5) has removed the
+residue, and the delay test finds it from two symbols on. An input with
+noise outside the signal band does not keep the residue.
 
 **Reload centre.** The Y row is reloaded about the energy centroid of the
 smoothed X row, rounded to half a tap, whichever test fired. Its double
@@ -801,9 +812,9 @@ a selection and one narrow add:
    stage 4  the comparison of hit_s, 3 * ex * ey formed by a 3:2
             compressor into the subtract, OR into the verdict of the
             cycle, and after tap 0 the comparisons of
-            nx' * ey' - ny' * ex' and ny' * ex' - nx' * ey' against
-            3 * ex' * ey', each a 4:2 compressor into one carry-propagate
-            comparison, and the count of r
+            2 * (nx' * ey' - ny' * ex') and 2 * (ny' * ex' - nx' * ey')
+            against 5 * ex' * ey', each a 4:2 compressor into one
+            carry-propagate comparison, and the count of r
 
 For a copy loaded at clock ``c``, shift ``i`` is compared in clock ``c + 5
 + i``. Tap ``15 - p`` of the delay test is smoothed in clock ``c + p`` and
@@ -869,13 +880,16 @@ is symmetric, the smoothed new Y row is the reversal of the smoothed X row
 away from the ends of the span. The new Y row therefore takes the smoothed
 X row's centroid within about half a tap, whichever test fired, so the new
 pair normally does not fire the delay test, and the Y output then normally
-carries the other polarization at the symbol of the X output. The
-recentering holds the centroid of the pair near tap 7, so for a pair ``d``
-symbols apart the X row lies about ``d`` samples from tap 7 and ``r`` is
-near ``14 + 2d``. After the reload the recentering moves the pair toward
-tap 7, one sample per settle count (section 4.7.9). The taps whose source
-lies outside 0 to 14 lie more than ``7 - |r / 2 - 7|`` taps from the X
-row's centroid, which is 2.5 symbols for a pair two symbols apart.
+carries the other polarization. The Y row of a healthy pair lies about the
+DGD along the axes from the X row, so under DGD the reloaded Y output
+starts up to about half a symbol off the X output, and CMA can settle it a
+symbol off. Such a lag is left to the lag check of dt_fsync (section
+4.8.5). The recentering holds the centroid of the pair near tap 7, so for a
+pair ``d`` symbols apart the X row lies about ``d`` samples from tap 7 and
+``r`` is near ``14 + 2d``. After the reload the recentering moves the pair
+toward tap 7, one sample per settle count (section 4.7.9). The taps whose
+source lies outside 0 to 14 lie more than ``7 - |r / 2 - 7|`` taps from the
+X row's centroid, which is 2.5 symbols for a pair two symbols apart.
 Because ``r`` is taken from ``ex'`` and ``nx'``, which drop 8 bits, the
 double centroid that it rounds is off by less than ``30 / ex'``, 0.12 at
 the floor of the delay test. The parallel test can fire on an X row whose
@@ -883,16 +897,27 @@ smoothed energy lies below that floor, and ``r`` is then less exact. With
 ``ex' = 0`` it is 0 or 28.
 
 The first delay that the engine measures after a firing is read modulo two
-symbols (section 4.7.11), so it is right only when the pair lies within
-one symbol (two samples) of the centre tap by then. A pair ``d`` symbols
-apart needs ``d - 1`` recentering moves for that. Successive moves are at
-least 258 clocks apart (the settle count, the request and the
-acknowledge), and the engine starts at the first training after the reload
-hold of ``16384 / P`` clocks. The first delay after a firing can therefore
-be two symbols off for a pair three or more symbols apart at ``P = 64``,
-four or more at ``P = 32`` and six or more at ``P = 16``, and for a pair
-two symbols apart when the settle count of an earlier move is still
-running at the firing. The hold is not extended for these cases.
+symbols (section 4.7.11), so it is right only when the pair lies within one
+symbol (two samples) of the centre tap by then. A pair ``d`` symbols apart
+needs ``d - 1`` recentering moves for that. Successive moves are at least
+258 clocks apart (the settle count, the request and the acknowledge), and
+the engine starts at the first training after the reload hold of
+``16384 / P`` clocks. The first delay after a firing can therefore be two
+symbols off for a pair three or more symbols apart at ``P = 64``, four or
+more at ``P = 32`` and six or more at ``P = 16``, and for a pair two
+symbols apart when the settle count of an earlier move is still running at
+the firing. Under PDL the rows carry unequal energy, and the recentering
+holds their common centroid near tap 7, so the weaker row lies further out,
+about ``2d * E_Y / (E_X + E_Y)`` samples for an X row of energy ``E_X`` and
+rows of equal shape. When the X row is the weaker, the reloaded pair lies
+there. With 6 dB PDL (row energies 1 to 4) the pair two symbols apart then
+lies about 3.2 samples out and needs two moves. The first can come at
+``k + 21``, once the reloaded taps have reached ``eqa_centroid``, and the
+second at ``k + 279`` or later, while the engine can start at the first
+training after ``k + 256`` at ``P = 64``. A pair three symbols apart needs
+three moves or more under 3 dB PDL, the third at ``k + 537`` or later. A
+recentering request still pending at the firing in the old direction adds
+one move. The hold is not extended for these cases.
 
 The firing discards the partial average and the blocks in S1 to S8,
 exactly as ``ctl_eq_init`` does (section 4.7.10), so no update is applied at
@@ -972,7 +997,8 @@ they have not been measured with ``r`` from the smoothed row.
 The delay test has not yet been measured on the floating-point loop. Its
 margins are to be taken by ``make sing-float`` on the healthy cases of the
 first table, with 30 ps DGD also along the axes, and on pairs of two
-polarizations one to four symbols apart.
+polarizations one to four symbols apart, with 15 and 30 ps of DGD along
+the axes opposing a two-symbol lag.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -920,13 +920,15 @@ One output then matches on time and the other matches at no lag, so
 ``fsync_lagged`` stays 0 and no row is moved. The singularity detector of
 dt_eqa reloads the Y row in both cases (section 4.7.8). Its parallel test
 compares the rows at every shift within the tap span, and its row delay test
-fires when the centroids of the two rows lie more than 1.5 symbols apart.
-The check of the next training then finds the pair again. A lag that a
-firing brings after ``ctl_quad_en`` has risen is left to the check at
-dt_cpr's output (section 4.8.6). The pilot loop and phase recovery take the
-pilots of a lagged polarization until its row has moved, which is at most
-three trainings after a firing, because pilots carry no frame position of
-their own.
+fires when the centroids of the two rows lie more than 1.25 symbols apart.
+The check of the next training then finds the pair again. DGD along the axes
+moves the two centroids apart or together by about the DGD, so a two-symbol
+lag that more than about 29 ps of DGD opposes is seen by neither check. A
+lag that a firing brings after ``ctl_quad_en`` has risen is left to the
+check at dt_cpr's output (section 4.8.6). The pilot loop and phase recovery
+take the pilots of a lagged polarization until its row has moved, which is
+at most three trainings after a firing, because pilots carry no frame
+position of their own.
 
 At ``TRAIN_LEN = 16`` (``P = 4`` with the 256-symbol frame) the search
 check gives no lag verdict (section 4.8.5). The lag rule alone judged 2 of

@@ -75,9 +75,14 @@ localparam integer DT_EQA_SE_W     = 28;
 localparam integer DT_EQA_SC_W     = 29;
 localparam integer DT_EQA_SSHIFT   = 12;
 localparam integer DT_EQA_SHOLD    = 63;
-localparam integer DT_EQA_SN_W     = 32;
 localparam integer DT_EQA_SR_W     = 5;
 localparam integer DT_EQA_SFLOOR   = 16;
+localparam integer DT_EQA_DE_W     = 28;
+localparam integer DT_EQA_DN_W     = 31;
+localparam integer DT_EQA_DSHIFT   = 8;
+localparam integer DT_EQA_DFLOOR   = 256;
+localparam integer DT_EQA_DLIM_NUM = 5;
+localparam integer DT_EQA_DLIM_DEN = 2;
 
 // ---- Recentering ------------------------------------------------------------------
 localparam integer DT_EQA_CTR_LIMIT  = 384;

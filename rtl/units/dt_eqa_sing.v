@@ -38,8 +38,16 @@ module dt_eqa_sing (
   localparam integer NSHIFT = DT_NTAP;
   localparam integer PHASE_W = 4;
   localparam integer ROW_W = 2 * DT_NTAP * 2 * DT_TAP_W;
-  localparam integer NX_W = DT_EQA_SN_W - DT_EQA_SSHIFT;
-  localparam integer RCMP_W = NX_W + 3;
+  localparam integer PART_W = 2 * DT_TAP_W;
+  localparam integer SMOOTH_W = DT_TAP_W + 2;
+  localparam integer SMOOTH_BUS_W = 4 * PART_W;
+  localparam [SMOOTH_W-1:0] SMOOTH_HALF = 2;
+  localparam integer DEN_W = DT_EQA_DE_W - DT_EQA_DSHIFT;
+  localparam integer DNX_W = DT_EQA_DN_W - DT_EQA_DSHIFT;
+  localparam integer CROSS_W = DNX_W + DEN_W;
+  localparam integer DPR_W = 2 * DEN_W;
+  localparam integer DCMP_W = CROSS_W + 3;
+  localparam integer RCMP_W = DNX_W + 3;
   localparam integer NCAND = 2 * DT_NTAP - 2;
   localparam [1:0] MODE_HOLD = 2'd0;
   localparam [PHASE_W-1:0] LAST_PHASE = NSHIFT[PHASE_W-1:0];
@@ -74,14 +82,14 @@ module dt_eqa_sing (
   // ==========================================================================
   // Stage 0: X row of the copy moved by s = 2i - 14
   // ==========================================================================
-  reg [ROW_W-1:0] operand;
-  reg [ROW_W-1:0] d0_x;
-  reg             d0_valid;
-  reg             d0_first;
-  reg             d0_last;
-  integer         m;
-  integer         i;
-  integer         f;
+  reg     [ROW_W-1:0] operand;
+  reg     [ROW_W-1:0] d0_x;
+  reg                 d0_valid;
+  reg                 d0_first;
+  reg                 d0_last;
+  integer             m;
+  integer             i;
+  integer             f;
 
   always @(*) begin
     operand = {ROW_W{1'b0}};
@@ -102,6 +110,56 @@ module dt_eqa_sing (
   always @(posedge clk) begin
     d0_x <= operand;
   end
+
+  // Delay test: tap 15 - phase of each filter, smoothed by (1, 2, 1) / 4
+  reg [SMOOTH_BUS_W-1:0] d0_smooth;
+
+  genvar gf;
+  genvar gp;
+
+  generate
+    for (gf = 0; gf < 4; gf = gf + 1) begin : g_smooth
+      wire    [(DT_NTAP+2)*PART_W-1:0] padded;
+      reg     [          3*PART_W-1:0] window;
+      integer                          tap;
+
+      if (gf < 2) begin : g_x
+        assign padded = {{PART_W{1'b0}}, copy_x[gf*DT_NTAP*PART_W+:DT_NTAP*PART_W], {PART_W{1'b0}}};
+      end else begin : g_y
+        assign padded = {
+          {PART_W{1'b0}}, copy_y[(gf-2)*DT_NTAP*PART_W+:DT_NTAP*PART_W], {PART_W{1'b0}}
+        };
+      end
+
+      always @(*) begin
+        window = {(3 * PART_W) {1'b0}};
+        for (tap = 0; tap < DT_NTAP; tap = tap + 1) begin
+          if ({{(32 - PHASE_W) {1'b0}}, phase} == DT_NTAP - tap) begin
+            window = padded[tap*PART_W+:3*PART_W];
+          end
+        end
+      end
+
+      for (gp = 0; gp < 2; gp = gp + 1) begin : g_part
+        wire [DT_TAP_W-1:0] lower;
+        wire [DT_TAP_W-1:0] middle;
+        wire [DT_TAP_W-1:0] upper;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SMOOTH_W-1:0] sum;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign lower = window[gp*DT_TAP_W+:DT_TAP_W];
+        assign middle = window[PART_W+gp*DT_TAP_W+:DT_TAP_W];
+        assign upper = window[2*PART_W+gp*DT_TAP_W+:DT_TAP_W];
+        assign sum = {{2{lower[DT_TAP_W-1]}}, lower} + {middle[DT_TAP_W-1], middle, 1'b0} +
+                     {{2{upper[DT_TAP_W-1]}}, upper} + SMOOTH_HALF;
+
+        always @(posedge clk) begin
+          d0_smooth[gf*PART_W+gp*DT_TAP_W+:DT_TAP_W] <= sum[SMOOTH_W-1:2];
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,6 +223,35 @@ module dt_eqa_sing (
     end
   endgenerate
 
+  // Delay test: energies of the smoothed tap
+  reg [TE_W-1:0] d1_tap_energy_x;
+  reg [TE_W-1:0] d1_tap_energy_y;
+
+  wire signed [DT_TAP_W-1:0] smooth_xx_re;
+  wire signed [DT_TAP_W-1:0] smooth_xx_im;
+  wire signed [DT_TAP_W-1:0] smooth_xy_re;
+  wire signed [DT_TAP_W-1:0] smooth_xy_im;
+  wire signed [DT_TAP_W-1:0] smooth_yx_re;
+  wire signed [DT_TAP_W-1:0] smooth_yx_im;
+  wire signed [DT_TAP_W-1:0] smooth_yy_re;
+  wire signed [DT_TAP_W-1:0] smooth_yy_im;
+
+  assign smooth_xx_re = d0_smooth[0*PART_W+:DT_TAP_W];
+  assign smooth_xx_im = d0_smooth[0*PART_W+DT_TAP_W+:DT_TAP_W];
+  assign smooth_xy_re = d0_smooth[1*PART_W+:DT_TAP_W];
+  assign smooth_xy_im = d0_smooth[1*PART_W+DT_TAP_W+:DT_TAP_W];
+  assign smooth_yx_re = d0_smooth[2*PART_W+:DT_TAP_W];
+  assign smooth_yx_im = d0_smooth[2*PART_W+DT_TAP_W+:DT_TAP_W];
+  assign smooth_yy_re = d0_smooth[3*PART_W+:DT_TAP_W];
+  assign smooth_yy_im = d0_smooth[3*PART_W+DT_TAP_W+:DT_TAP_W];
+
+  always @(posedge clk) begin
+    d1_tap_energy_x <= smooth_xx_re * smooth_xx_re + smooth_xx_im * smooth_xx_im +
+                       smooth_xy_re * smooth_xy_re + smooth_xy_im * smooth_xy_im;
+    d1_tap_energy_y <= smooth_yx_re * smooth_yx_re + smooth_yx_im * smooth_yx_im +
+                       smooth_yy_re * smooth_yy_re + smooth_yy_im * smooth_yy_im;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid <= 1'b0;
@@ -178,16 +265,14 @@ module dt_eqa_sing (
   end
 
   // ==========================================================================
-  // Stage 2: row sums, X centroid moment and C_s
+  // Stage 2: row sums and C_s
   // ==========================================================================
   reg [DT_EQA_SE_W-1:0] energy_x;
   reg [DT_EQA_SE_W-1:0] energy_y;
-  reg [DT_EQA_SN_W-1:0] moment_x;
   reg [DT_EQA_SC_W-1:0] corr_re;
   reg [DT_EQA_SC_W-1:0] corr_im;
   reg [DT_EQA_SE_W-1:0] d2_ex;
   reg [DT_EQA_SE_W-1:0] d2_ey;
-  reg [DT_EQA_SN_W-1:0] d2_nx;
   reg [DT_EQA_SC_W-1:0] d2_cr;
   reg [DT_EQA_SC_W-1:0] d2_ci;
   reg                   d2_valid;
@@ -197,13 +282,11 @@ module dt_eqa_sing (
   always @(*) begin
     energy_x = {DT_EQA_SE_W{1'b0}};
     energy_y = {DT_EQA_SE_W{1'b0}};
-    moment_x = {DT_EQA_SN_W{1'b0}};
     corr_re  = {DT_EQA_SC_W{1'b0}};
     corr_im  = {DT_EQA_SC_W{1'b0}};
     for (m = 0; m < DT_NTAP; m = m + 1) begin
       energy_x = energy_x + {{(DT_EQA_SE_W - TE_W) {1'b0}}, d1_ex[m*TE_W+:TE_W]};
       energy_y = energy_y + {{(DT_EQA_SE_W - TE_W) {1'b0}}, d1_ey[m*TE_W+:TE_W]};
-      moment_x = moment_x + m[DT_EQA_SN_W-1:0] * {{(DT_EQA_SN_W - TE_W) {1'b0}}, d1_ex[m*TE_W+:TE_W]};
       corr_re  = corr_re + {{(DT_EQA_SC_W - TC_W) {d1_cr[(m+1)*TC_W-1]}}, d1_cr[m*TC_W+:TC_W]};
       corr_im  = corr_im + {{(DT_EQA_SC_W - TC_W) {d1_ci[(m+1)*TC_W-1]}}, d1_ci[m*TC_W+:TC_W]};
     end
@@ -212,9 +295,30 @@ module dt_eqa_sing (
   always @(posedge clk) begin
     d2_ex <= energy_x;
     d2_ey <= energy_y;
-    d2_nx <= moment_x;
     d2_cr <= corr_re;
     d2_ci <= corr_im;
+  end
+
+  // Delay test: N' takes the running E' before each tap, taken from tap 14 down
+  reg [DT_EQA_DE_W-1:0] run_energy_x;
+  reg [DT_EQA_DE_W-1:0] run_energy_y;
+  reg [DT_EQA_DN_W-1:0] run_moment_x;
+  reg [DT_EQA_DN_W-1:0] run_moment_y;
+
+  always @(posedge clk) begin
+    if (d1_valid) begin
+      if (d1_first) begin
+        run_energy_x <= {{(DT_EQA_DE_W - TE_W) {1'b0}}, d1_tap_energy_x};
+        run_energy_y <= {{(DT_EQA_DE_W - TE_W) {1'b0}}, d1_tap_energy_y};
+        run_moment_x <= {DT_EQA_DN_W{1'b0}};
+        run_moment_y <= {DT_EQA_DN_W{1'b0}};
+      end else begin
+        run_energy_x <= run_energy_x + {{(DT_EQA_DE_W - TE_W) {1'b0}}, d1_tap_energy_x};
+        run_energy_y <= run_energy_y + {{(DT_EQA_DE_W - TE_W) {1'b0}}, d1_tap_energy_y};
+        run_moment_x <= run_moment_x + {{(DT_EQA_DN_W - DT_EQA_DE_W) {1'b0}}, run_energy_x};
+        run_moment_y <= run_moment_y + {{(DT_EQA_DN_W - DT_EQA_DE_W) {1'b0}}, run_energy_y};
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -230,56 +334,77 @@ module dt_eqa_sing (
   end
 
   // ==========================================================================
-  // Stage 3: scaled squares and centroid comparisons
+  // Stage 3: scaled squares, delay products and centroid comparisons
   // ==========================================================================
   // The low 12 bits of every sum are dropped before the squares
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [DT_EQA_SE_W-1:0] ex_full;
   wire        [DT_EQA_SE_W-1:0] ey_full;
-  wire        [DT_EQA_SN_W-1:0] nx_full;
   wire        [DT_EQA_SC_W-1:0] cr_full;
   wire        [DT_EQA_SC_W-1:0] ci_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        [       EN_W-1:0] ex;
   wire        [       EN_W-1:0] ey;
-  wire        [       NX_W-1:0] nx;
   wire signed [       CN_W-1:0] cr;
   wire signed [       CN_W-1:0] ci;
+  wire        [      DEN_W-1:0] exd;
+  wire        [      DEN_W-1:0] eyd;
+  wire        [      DNX_W-1:0] nxd;
+  wire        [      DNX_W-1:0] nyd;
   reg         [      CSQ_W-1:0] d3_csq;
   reg         [      EPR_W-1:0] d3_epr;
-  reg         [      NCAND-1:0] d3_above;
   reg                           d3_floor;
+  reg         [    CROSS_W-1:0] d3_cross_x;
+  reg         [    CROSS_W-1:0] d3_cross_y;
+  reg         [      DPR_W-1:0] d3_delay_epr;
+  reg                           d3_delay_floor;
+  reg         [      NCAND-1:0] d3_above;
   reg                           d3_valid;
   reg                           d3_first;
   reg                           d3_last;
 
   assign ex_full = d2_ex;
   assign ey_full = d2_ey;
-  assign nx_full = d2_nx;
   assign cr_full = d2_cr;
   assign ci_full = d2_ci;
   assign ex = ex_full[DT_EQA_SE_W-1:DT_EQA_SSHIFT];
   assign ey = ey_full[DT_EQA_SE_W-1:DT_EQA_SSHIFT];
-  assign nx = nx_full[DT_EQA_SN_W-1:DT_EQA_SSHIFT];
   assign cr = cr_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
   assign ci = ci_full[DT_EQA_SC_W-1:DT_EQA_SSHIFT];
 
-  generate
-    // 4 nx against (2j + 1) ex, a constant multiple of ex per candidate
-    for (gm = 0; gm < NCAND; gm = gm + 1) begin : g_cand
-      localparam [RCMP_W-1:0] ODD = 2 * gm + 1;
-
-      always @(posedge clk) begin
-        d3_above[gm] <= {1'b0, nx, 2'b00} > ODD * {{(RCMP_W - EN_W) {1'b0}}, ex};
-      end
-    end
-  endgenerate
+  assign exd = run_energy_x[DT_EQA_DE_W-1:DT_EQA_DSHIFT];
+  assign eyd = run_energy_y[DT_EQA_DE_W-1:DT_EQA_DSHIFT];
+  assign nxd = run_moment_x[DT_EQA_DN_W-1:DT_EQA_DSHIFT];
+  assign nyd = run_moment_y[DT_EQA_DN_W-1:DT_EQA_DSHIFT];
 
   always @(posedge clk) begin
     d3_csq   <= cr * cr + ci * ci;
     d3_epr   <= ex * ey;
     d3_floor <= (ex >= DT_EQA_SFLOOR[EN_W-1:0]) & (ey >= DT_EQA_SFLOOR[EN_W-1:0]);
   end
+
+  // Delay products, taken once the sums hold tap 0
+  always @(posedge clk) begin
+    if (d2_last) begin
+      d3_cross_x     <= {{(CROSS_W - DNX_W) {1'b0}}, nxd} * {{(CROSS_W - DEN_W) {1'b0}}, eyd};
+      d3_cross_y     <= {{(CROSS_W - DNX_W) {1'b0}}, nyd} * {{(CROSS_W - DEN_W) {1'b0}}, exd};
+      d3_delay_epr   <= exd * eyd;
+      d3_delay_floor <= (exd >= DT_EQA_DFLOOR[DEN_W-1:0]) & (eyd >= DT_EQA_DFLOOR[DEN_W-1:0]);
+    end
+  end
+
+  generate
+    // 4 nx' against (2j + 1) ex', a constant multiple of ex' per candidate
+    for (gm = 0; gm < NCAND; gm = gm + 1) begin : g_cand
+      localparam [RCMP_W-1:0] ODD = 2 * gm + 1;
+
+      always @(posedge clk) begin
+        if (d2_last) begin
+          d3_above[gm] <= {1'b0, nxd, 2'b00} > ODD * {{(RCMP_W - DEN_W) {1'b0}}, exd};
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,14 +421,26 @@ module dt_eqa_sing (
   // ==========================================================================
   // Stage 4: comparison, verdict of the cycle and flag
   // ==========================================================================
-  reg                   hit;
-  reg                   seen;
-  reg                   flag;
-  reg [DT_EQA_SR_W-1:0] centre;
-  integer               j;
+  reg                       hit;
+  reg                       late;
+  reg                       early;
+  reg                       apart;
+  reg                       seen;
+  reg                       flag;
+  reg     [DT_EQA_SR_W-1:0] centre;
+  reg     [     DCMP_W-1:0] scaled_x;
+  reg     [     DCMP_W-1:0] scaled_y;
+  reg     [     DCMP_W-1:0] limit;
+  integer                   j;
 
   always @(*) begin
     hit = {d3_csq, 2'b00} > ({4'b0000, d3_epr} + {3'b000, d3_epr, 1'b0});
+    scaled_x = DT_EQA_DLIM_DEN[2:0] * {{(DCMP_W - CROSS_W) {1'b0}}, d3_cross_x};
+    scaled_y = DT_EQA_DLIM_DEN[2:0] * {{(DCMP_W - CROSS_W) {1'b0}}, d3_cross_y};
+    limit = DT_EQA_DLIM_NUM[2:0] * {{(DCMP_W - DPR_W) {1'b0}}, d3_delay_epr};
+    late = scaled_x > scaled_y + limit;
+    early = scaled_y > scaled_x + limit;
+    apart = d3_delay_floor & (late | early);
     centre = {DT_EQA_SR_W{1'b0}};
     for (j = 0; j < NCAND; j = j + 1) begin
       if (d3_above[j]) begin
@@ -327,7 +464,7 @@ module dt_eqa_sing (
     end else if (d3_valid) begin
       seen <= hit | (seen & ~d3_first);
       if (d3_last) begin
-        flag        <= d3_floor & (hit | seen);
+        flag        <= (d3_floor & (hit | seen)) | apart;
         sing_centre <= centre;
       end
     end

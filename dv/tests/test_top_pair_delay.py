@@ -84,19 +84,6 @@ PAIR_CASES = {
     "qpsk_two_pols_noise": noisy_case(6435, 0.429, 2.793, 0.533),
 }
 
-MISSING_TEST = "dt_eqa's singularity detector has no row delay test, so "
-PAIR_ISSUES = {
-    "qpsk_one_signal":     "CMA leaves sent X on both outputs three symbols apart, FRAME_SRCH "
-                           "fails at T5 and the retry locks at clock 15,931",
-    "qpsk_two_pols":       "CMA leaves the two polarizations two symbols apart, FRAME_SRCH "
-                           "fails at T5 in two attempts and no lock comes by clock 24,000",
-    "qam16_one_signal":    "CMA leaves sent X on both outputs two symbols apart, FRAME_SRCH "
-                           "fails at T5 and the retry locks at clock 20,027",
-    "qam16_two_pols":      "CMA leaves the two polarizations three symbols apart, FRAME_LOCK "
-                           "fails at T7 and no lock comes by clock 24,000",
-    "qpsk_two_pols_noise": "CMA leaves the two polarizations two symbols apart, FRAME_SRCH "
-                           "fails at T5 and no lock comes by clock 24,000",
-}
 
 
 # ============================================================================
@@ -215,10 +202,7 @@ def pair_run(tb_build, run_dir, case):
 # Tests
 # ============================================================================
 
-@pytest.mark.parametrize("name", [
-    pytest.param(name, marks=pytest.mark.xfail(reason=MISSING_TEST + PAIR_ISSUES[name],
-                                               strict=False))
-    for name in PAIR_CASES])
+@pytest.mark.parametrize("name", list(PAIR_CASES))
 def test_pair_first_attempt(tb_build, run_dir, name):
     """Inputs on which CMA leaves the outputs two or more symbols apart. The
     first attempt must reach FRAME_LOCK and LOCKED with no failure, the two
@@ -233,6 +217,12 @@ def test_pair_first_attempt(tb_build, run_dir, name):
     assert report["retries"] == 0, "RETRY_COUNT %s" % report["retries"]
     assert "FRAME_LOCK" in entries and "LOCKED" in entries, "no lock: %s" % visited
     assert result.passed(), result.summary()
+
+    # The pair must have formed in CMA and been reloaded before the search
+    search = entries["FRAME_SRCH"]
+    assert any(cycle < search for cycle in report["singular"]), \
+        "no singular reinitialization before FRAME_SRCH at %d: firings %s, CMA distance %s" % (
+            search, report["singular"], report["cma_row_distance"])
 
     at_lock = [entry for entry in report["alignment"] if entry["state"] == "LOCKED"][0]
     pols = [output["pol"] for output in at_lock["outputs"]]

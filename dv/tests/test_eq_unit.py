@@ -1190,8 +1190,45 @@ def shift_hit(taps, shift):
     return ex >= 16 and ey >= 16 and 4 * (cr * cr + ci * ci) > 3 * ex * ey
 
 
-def singular_flag(taps):
+def smoothed(taps):
+    """Each part of the four bus filters smoothed by (1, 2, 1) / 4 along the
+    filter, zero outside taps 0 to 14, rounded half up."""
+    out = np.zeros((NFILT, NTAP), dtype=complex)
+    for filt in range(NFILT):
+        for m in range(NTAP):
+            value = []
+            for part in (np.real, np.imag):
+                def tap(k):
+                    return int(part(taps[filt, k])) if 0 <= k < NTAP else 0
+                value.append((tap(m - 1) + 2 * tap(m) + tap(m + 1) + 2) // 4)
+            out[filt, m] = value[0] + 1j * value[1]
+    return out
+
+
+def delay_sums(taps):
+    """ex', nx', ey' and ny' of the delay test, the smoothed row energies and
+    first moments with their low 8 bits dropped."""
+    smooth = smoothed(taps)
+    energy = smooth.real.astype(np.int64) ** 2 + smooth.imag.astype(np.int64) ** 2
+    index = np.arange(NTAP)
+    rows = (energy[0] + energy[1], energy[2] + energy[3])
+    e_x, e_y = (int(row.sum()) for row in rows)
+    n_x, n_y = (int((row * index).sum()) for row in rows)
+    return e_x >> 8, n_x >> 8, e_y >> 8, n_y >> 8
+
+
+def delay_hit(taps):
+    """Smoothed row centroids more than 2.5 taps apart, both rows at the floor."""
+    ex, nx, ey, ny = delay_sums(taps)
+    return ex >= 256 and ey >= 256 and 2 * abs(nx * ey - ny * ex) > 5 * ex * ey
+
+
+def parallel_flag(taps):
     return any(shift_hit(taps, shift) for shift in SING_SHIFTS)
+
+
+def singular_flag(taps):
+    return parallel_flag(taps) or delay_hit(taps)
 
 
 def copy_clock(k):
@@ -1203,16 +1240,19 @@ def copy_clock(k):
 
 
 def double_centre(taps):
-    """Twice the X row's energy centroid, rounded half down, from the bus
-    taps: the smallest integer not below 2 nx / ex - 1/2, within 0 to 28."""
-    real = taps.real.astype(np.int64)
-    imag = taps.imag.astype(np.int64)
-    weights = np.sum(real[0:2] ** 2 + imag[0:2] ** 2, axis=0)
-    e_x = int(weights.sum()) >> 12
-    n_x = int(np.sum(weights * np.arange(NTAP))) >> 12
-    if e_x == 0:
-        return 0
-    return min(2 * NTAP - 2, max(0, -((e_x - 4 * n_x) // (2 * e_x))))
+    """Twice the smoothed X row's energy centroid, rounded half down: the
+    smallest integer not below 2 nx' / ex' - 1/2, within 0 to 28."""
+    ex, nx, _, _ = delay_sums(taps)
+    if ex == 0:
+        return 2 * NTAP - 2 if nx > 0 else 0
+    return min(2 * NTAP - 2, max(0, -((ex - 4 * nx) // (2 * ex))))
+
+
+def smoothed_centroids(taps):
+    """Float centroids of the smoothed X and Y rows, in taps."""
+    smooth = np.abs(smoothed(taps)) ** 2
+    rows = (smooth[0] + smooth[1], smooth[2] + smooth[3])
+    return [float((row * np.arange(NTAP)).sum() / row.sum()) for row in rows]
 
 
 def reversed_pair(taps, centre):
@@ -1397,8 +1437,7 @@ def apart_case(harness, shift):
     first = int(np.flatnonzero(singular)[0])
     flagged = taps[copy_clock(first - 1)]
     centre = double_centre(flagged)
-    energy = np.sum(np.abs(flagged[0:2]) ** 2, axis=0)
-    assert abs(centre - 2 * np.sum(energy * np.arange(NTAP)) / energy.sum()) <= 0.5 + 1e-3
+    assert abs(centre - 2 * smoothed_centroids(flagged)[0]) <= 0.5 + 30.0 / delay_sums(flagged)[0]
     assert centre != NTAP - 1, "the reload is about tap 7"
     pair = reversed_pair(taps[first], centre)
     after = taps[first + 1]
@@ -1428,6 +1467,209 @@ def test_singularity_one_symbol_apart(harness, shift):
 @pytest.mark.parametrize("shift", [4, -4, 6, -6])
 def test_singularity_symbols_apart(harness, shift):
     apart_case(harness, shift)
+
+
+# ============================================================================
+# Row delay test
+# ============================================================================
+def band_row(delay, cutoff=0.3, half=8.0):
+    """A 15-tap filter passing below cutoff cycles per sample, its peak at a
+    tap position that may be fractional, under a raised-cosine window."""
+    offset = np.arange(NTAP) - delay
+    window = np.where(np.abs(offset) < half, np.cos(np.pi * offset / (2 * half)) ** 2, 0.0)
+    return 2 * cutoff * np.sinc(2 * cutoff * offset) * window
+
+
+def spike_residue(cutoff=0.3):
+    """The part of the centre spike above cutoff cycles per sample, which CMA
+    cannot remove on a noise-free input."""
+    offset = np.arange(NTAP) - 7.0
+    return (offset == 0).astype(float) - 2 * cutoff * np.sinc(2 * cutoff * offset)
+
+
+def internal_taps(filters, scale=1.0):
+    """Float filters, 1.0 for the spike, to the 22-bit internal taps."""
+    values = np.asarray(filters) * scale * (1 << 20)
+    return np.round(values.real) + 1j * np.round(values.imag)
+
+
+def two_polarization_taps(delay_x, delay_y, scale=1.0):
+    """X row on one polarization and Y row on the orthogonal one, each a band
+    filter at its own delay. The rows are orthogonal at every shift."""
+    a, b = 0.8, 0.6 * np.exp(0.7j)
+    filters = np.zeros((NFILT, NTAP), dtype=complex)
+    filters[0] = a * band_row(delay_x)
+    filters[1] = b * band_row(delay_x)
+    filters[2] = -np.conj(b) * band_row(delay_y)
+    filters[3] = np.conj(a) * band_row(delay_y)
+    return internal_taps(filters, scale)
+
+
+def raw_double_centre(taps):
+    energy = np.abs(taps[0]) ** 2 + np.abs(taps[1]) ** 2
+    return int(np.floor(2 * (energy * np.arange(NTAP)).sum() / energy.sum() + 0.5))
+
+
+def raw_centroids(taps):
+    energy = np.abs(taps) ** 2
+    rows = (energy[0] + energy[1], energy[2] + energy[3])
+    return [float((row * np.arange(NTAP)).sum() / row.sum()) for row in rows]
+
+
+def delay_run(harness, name, h_int, seed, valid=1, count=300):
+    """CMA at the slowest step from loaded taps. eqa_singular must follow the
+    rule of both tests and the hold-off at every clock."""
+    rng = np.random.default_rng(seed)
+    words_x, words_y = qpsk_channel(rng, count)
+    rows = [(valid, 0, 1, 15, 0, 16384, words_x[k], words_y[k]) for k in range(count)]
+    records = run(harness, name, rows, load=(0, h_int))
+    taps = decode(records)[3]
+    singular = np.array([int(r[7]) for r in records])
+    expected = expected_firings(taps, rows, count)
+    bad = np.flatnonzero(singular != expected)
+    assert bad.size == 0, "eqa_singular differs at clocks %s" % bad[:8]
+    return taps, singular
+
+
+def check_delay_reload(taps, singular):
+    """The first firing came from the delay test alone, and the Y row took the
+    pair of the X row reversed about the smoothed X centroid."""
+    assert singular.sum() >= 1, "the delay test did not fire"
+    first = int(np.flatnonzero(singular)[0])
+    flagged = taps[copy_clock(first - 1)]
+    assert not parallel_flag(flagged), "the parallel test fired on the pair"
+    assert delay_hit(flagged)
+    centre = double_centre(flagged)
+    ex = delay_sums(flagged)[0]
+    assert abs(centre - 2 * smoothed_centroids(flagged)[0]) <= 0.5 + 30.0 / ex
+    pair = reversed_pair(taps[first], centre)
+    after = taps[first + 1]
+    assert np.max(np.abs(after[2] - pair[0])) <= np.sqrt(2), "h_yx is not the pair"
+    assert np.max(np.abs(after[3] - pair[1])) <= np.sqrt(2), "h_yy is not the pair"
+    assert np.array_equal(after[0:2], taps[first][0:2]), "the X row changed at the reload"
+    assert not singular_flag(after), "the reloaded pair is still singular"
+    centre_x, centre_y = smoothed_centroids(after)
+    assert abs(centre_x - centre_y) <= 1.0, "the reloaded rows lie %.2f taps apart" % (
+        centre_x - centre_y)
+    return first, flagged, centre
+
+
+@pytest.mark.parametrize("delays", [(9, 5), (5, 9), (11, 3), (3, 11)],
+                         ids=["x_late_2", "x_early_2", "x_late_4", "x_early_4"])
+def test_delay_two_polarizations_apart(harness, delays):
+    """The two outputs carry the two polarizations two or four symbols apart,
+    which the parallel test cannot see at any shift. The delay test must fire
+    and reload Y about the smoothed X centroid."""
+    h_int = two_polarization_taps(*delays)
+    bus = np.round(h_int / 1024.0)
+    assert not parallel_flag(bus) and delay_hit(bus)
+    taps, singular = delay_run(harness, "delay_pol_%d_%d" % delays, h_int, 91 + delays[0])
+    first, _, centre = check_delay_reload(taps, singular)
+    assert abs(centre - 2 * delays[0]) <= 1
+    print("fired at %d, r %d" % (first, centre))
+
+
+@pytest.mark.parametrize("delays", [(9, 5), (5, 9)], ids=["x_late", "x_early"])
+def test_delay_one_signal_with_spike_residue(harness, delays):
+    """Both outputs carry one signal two symbols apart, and the out-of-band
+    part of the start spike stays in h_xx and h_yy. The residue holds the
+    parallel score under 3/4 and pulls the raw centroids under 3 taps apart.
+    The smoothed rows must fire the delay test, and r must come from the
+    smoothed X row, away from the raw one."""
+    a, b = 0.8, 0.6 * np.exp(0.7j)
+    filters = np.zeros((NFILT, NTAP), dtype=complex)
+    filters[0] = a * band_row(delays[0]) + spike_residue()
+    filters[1] = b * band_row(delays[0])
+    filters[2] = 0.9j * a * band_row(delays[1])
+    filters[3] = 0.9j * b * band_row(delays[1]) + spike_residue()
+    h_int = internal_taps(filters)
+    bus = np.round(h_int / 1024.0)
+    centre_x, centre_y = raw_centroids(bus)
+    assert not parallel_flag(bus) and abs(centre_x - centre_y) < 3 and delay_hit(bus)
+    taps, singular = delay_run(harness, "delay_residue_%d_%d" % delays, h_int, 95 + delays[0])
+    first, flagged, centre = check_delay_reload(taps, singular)
+    assert centre != raw_double_centre(flagged), "r equals the raw centroid"
+    print("fired at %d, r %d against %d from the raw row" % (
+        first, centre, raw_double_centre(flagged)))
+
+
+@pytest.mark.parametrize("angle", [0.0, 0.5])
+def test_delay_healthy_dgd_pair(harness, angle):
+    """The inverse of 30 ps DGD (1.54 taps) with the principal states along
+    the axes and turned by the given angle, with 3 dB between the rows. No
+    tap set of the run may fire either test, and eqa_singular stays low."""
+    spread = 30e-12 * 25.6e9 * 2
+    filters = np.zeros((NFILT, NTAP), dtype=complex)
+    filters[0] = np.cos(angle) * band_row(7 + spread / 2)
+    filters[1] = np.sin(angle) * band_row(7 + spread / 2)
+    filters[2] = -np.sin(angle) * band_row(7 - spread / 2) * 0.7
+    filters[3] = np.cos(angle) * band_row(7 - spread / 2) * 0.7
+    h_int = internal_taps(filters)
+    taps, singular = delay_run(harness, "delay_dgd_%d" % int(angle * 10), h_int, 97)
+    assert singular.sum() == 0, "a healthy pair fired"
+    spreads = [abs(np.subtract(*smoothed_centroids(t))) for t in taps[::16]]
+    assert 1.3 < min(spreads) and max(spreads) < 1.8, "spread %.2f to %.2f" % (
+        min(spreads), max(spreads))
+
+
+@pytest.mark.parametrize("delays", [(8, 6), (6, 8)], ids=["x_late", "x_early"])
+def test_delay_one_symbol_pair(harness, delays):
+    """Two polarizations one symbol apart without DGD, a lag that the lag
+    check of dt_fsync corrects. Neither test may fire."""
+    h_int = two_polarization_taps(*delays)
+    bus = np.round(h_int / 1024.0)
+    assert not parallel_flag(bus) and not delay_hit(bus)
+    taps, singular = delay_run(harness, "delay_one_symbol_%d_%d" % delays, h_int, 89 + delays[0])
+    assert singular.sum() == 0, "a one-symbol pair fired"
+    spreads = [abs(np.subtract(*smoothed_centroids(t))) for t in taps[::16]]
+    assert 1.7 < min(spreads) and max(spreads) < 2.3, "spread %.2f to %.2f" % (
+        min(spreads), max(spreads))
+
+
+def margin_taps(apart, scale):
+    """Two-polarization taps whose smoothed centroids lie about the given
+    count of taps apart about tap 7."""
+    return two_polarization_taps(7 + apart / 2, 7 - apart / 2, scale)
+
+
+def delay_margin(taps):
+    """2 |nx' ey' - ny' ex'| - 5 ex' ey', positive when the rows are apart."""
+    ex, nx, ey, ny = delay_sums(taps)
+    return 2 * abs(nx * ey - ny * ex) - 5 * ex * ey
+
+
+def closest(candidates, key):
+    return min(candidates, key=key)
+
+
+def test_delay_threshold_and_floor(harness):
+    """Held taps (no valid words) at the edges of the rule: the smallest
+    positive and the largest negative margin of the distance comparison
+    found on a grid of distances near 2.5 taps, and the energies just at and
+    just below the floor of 256. Each run must follow the rule."""
+    grid = [margin_taps(2.5 + step / 2000.0, 1.0) for step in range(-40, 41)]
+    buses = [np.round(h / 1024.0) for h in grid]
+    above = closest([k for k in range(len(grid)) if delay_margin(buses[k]) > 0],
+                    lambda k: delay_margin(buses[k]))
+    below = closest([k for k in range(len(grid)) if delay_margin(buses[k]) <= 0],
+                    lambda k: -delay_margin(buses[k]))
+    scales = [margin_taps(4, 0.40 + step / 2000.0) for step in range(0, 200)]
+    levels = [delay_sums(np.round(h / 1024.0)) for h in scales]
+    at_floor = closest([k for k in range(len(scales)) if min(levels[k][0], levels[k][2]) >= 256],
+                       lambda k: min(levels[k][0], levels[k][2]))
+    under = closest([k for k in range(len(scales)) if min(levels[k][0], levels[k][2]) < 256],
+                    lambda k: -min(levels[k][0], levels[k][2]))
+    cases = [("above", grid[above], True), ("below", grid[below], False),
+             ("floor", scales[at_floor], True), ("under", scales[under], False)]
+    for name, h_int, fires in cases:
+        bus = np.round(h_int / 1024.0)
+        assert not parallel_flag(bus) and delay_hit(bus) == fires
+        taps, singular = delay_run(harness, "delay_edge_%s" % name, h_int, 99, valid=0,
+                                   count=120)
+        assert all(np.array_equal(t, bus) for t in taps[:SING_VERDICT]), "the held taps moved"
+        assert bool(singular.any()) == fires, "case %s" % name
+        print("%s: margin %d, ex' %d, ey' %d, fired %s" % (
+            name, delay_margin(bus), delay_sums(bus)[0], delay_sums(bus)[2], fires))
 
 
 # ============================================================================

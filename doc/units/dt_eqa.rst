@@ -748,8 +748,10 @@ when the principal states lie along the axes, which is 1.5 taps at 30 ps,
 and by less at other angles. A healthy pair in steady state therefore fires
 only beyond about 49 ps along the axes. DGD along the axes adds to a lag or
 opposes it. A two-symbol lag is found while the DGD that opposes it stays
-below about 1.5 taps (29 ps), and a larger DGD leaves it to neither check
-(section 4.8.9). A one-symbol lag can fire when more than about 0.5 tap (10
+below about 1.5 taps (29 ps) on an input with noise, and a larger DGD
+leaves it to neither check (section 4.8.9). On a noise-free input the
+residue of the spike draws the two centroids together, so the limit is
+lower. A one-symbol lag can fire when more than about 0.5 tap (10
 ps) of DGD adds to it. Such a firing does no harm, because the reload
 aligns the pair as the row move of dt_fsync would. A pair on one
 polarization ``d`` symbols apart has its centroids about ``2d`` taps apart,
@@ -958,6 +960,7 @@ case                             shift 0  ±2       ±4 to ±14    firings
 15 ps DGD, 6 dB PDL              0.157    0.026    0.006        none
 15 ps DGD, 6 dB PDL at 0.3 rad   0.093    0.011    0.002        none
 30 ps DGD, 6 dB PDL              0.081    0.076    0.005        none
+30 ps, 6 dB PDL along the axes   0.018    0.167    0.007        none
 9 dB PDL behind 45 degrees       0.002    0.002    0.002        5 of 6 at 0
 ================================ ======== ======== ============ ==========
 
@@ -980,25 +983,109 @@ reload was applied to every pair, including those that did not fire.
 distance    pairs  own shift fired at     Y on the other Y at the
                              own shift    polarization   symbol of X
 =========== ====== ========= ============ ============== ==============
-1 symbol    36     0.974     36           36             30
+1 symbol    36     0.974     36           36             28
 2 symbols   36     0.961     36           36             27
 3 symbols   36     0.941     36           36             32
 4 symbols   36     0.857     36           36             31
 5 symbols   36     0.673     35           36             33
 6 symbols   36     0.520     15           36             31
-7 symbols   36     0.007     0            35             30
+7 symbols   36     0.007     0            35             27
 =========== ====== ========= ============ ============== ==============
 
 The other reloaded Y outputs lay one symbol off the X output. Such a lag is
-left to the lag check of dt_fsync (section 4.8.6). The last two columns
-were measured with the reload about the centroid of the raw X row, and
-they have not been measured with ``r`` from the smoothed row.
+left to the lag check of dt_fsync (section 4.8.6).
 
-The delay test has not yet been measured on the floating-point loop. Its
-margins are to be taken by ``make sing-float`` on the healthy cases of the
-first table, with 30 ps DGD also along the axes, and on pairs of two
-polarizations one to four symbols apart, with 15 and 30 ps of DGD along
-the axes opposing a two-symbol lag.
+The delay test was measured by the same target (``make sing-float``) with
+both tests on the rounded bus taps after every block and the reload about
+the detector's ``r``. The gap of a pair is the distance in taps between the
+energy centroids of its two smoothed rows, computed in floating point. The
+following table gives the largest gap of healthy pairs over 6,144 blocks
+from the spike, three seeds per case, at 10.30 dB unless the input is
+noise-free. In every case the largest gap over the whole run equals that
+over the second half.
+
+==================================== ============ ===============
+case                                 largest gap  delay firings
+==================================== ============ ===============
+15 ps DGD                            0.55         none
+15 ps DGD, 3 dB PDL                  0.53         none
+15 ps DGD, 6 dB PDL                  0.51         none
+15 ps DGD, 6 dB PDL at 0.3 rad       0.53         none
+30 ps DGD, 6 dB PDL                  0.99         none
+15 ps DGD along the axes             0.77         none
+30 ps DGD along the axes             1.53         none
+30 ps DGD, 6 dB PDL along the axes   1.52         none
+9 dB PDL behind 45 degrees           0.05         none
+15 ps DGD, 9 dB PDL behind 45 deg.   0.63         none
+15 ps DGD, noise-free                0.33         none
+15 ps DGD along the axes, noise-free 0.47         none
+30 ps DGD along the axes, noise-free 0.86         none
+==================================== ============ ===============
+
+The parallel firings of the two 9 dB cases are those of the first table.
+The floating-point loop shows no CMA transient above the steady state, so
+it does not measure how close the transients of the fixed-point loop come
+to the threshold.
+
+Pairs of two polarizations were built from six converged healthy pairs
+per case (three seeds, six sampling phases). The lag of the base pair was
+taken off, and every row was moved by whole symbols, with the pair centred
+and one symbol to either side and both signs of the lag. CMA then ran 512
+blocks without the detector, and the pairs are grouped by the lag at the
+end of those blocks. The following table gives, at 10.30 dB, the smallest
+gap over those blocks, the count that fired the delay test within them,
+and the count whose reloaded Y output lay at the symbol of the X output
+2,048 blocks after the reload. The parallel test fired on none of these
+pairs, and every reloaded Y output lay on the other polarization.
+
+================== ========= ====== ============ ====== ==============
+DGD                lag       pairs  smallest gap fired  Y at the
+                                                        symbol of X
+================== ========= ====== ============ ====== ==============
+15 ps at 0.4 rad   1 symbol  36     1.38         18     29
+15 ps at 0.4 rad   2 symbols 36     3.36         36     30
+15 ps at 0.4 rad   3 symbols 36     5.35         36     32
+15 ps at 0.4 rad   4 symbols 36     6.93         36     34
+15 ps, axes        1 symbol  36     1.16         18     27
+15 ps, axes        2 symbols 36     3.14         36     28
+15 ps, axes        3 symbols 36     5.12         36     28
+15 ps, axes        4 symbols 36     6.80         36     29
+30 ps, axes        1 symbol  37     0.42         19     0
+30 ps, axes        2 symbols 36     2.38         21     0
+30 ps, axes        3 symbols 38     4.37         38     1
+30 ps, axes        4 symbols 33     6.00         33     2
+================== ========= ====== ============ ====== ==============
+
+On a noise-free input (80 dB) the part of each filter in the tap
+directions where the input holds less than 1 % of its largest power was
+kept, which is 0.42 of the spike energy. The pairs were built as above
+from six bases per case, with both signs of the lag and one placement.
+The following table gives the smallest raw and smoothed gaps, the largest
+parallel score, the count that fired and the count whose reloaded Y output
+lay at the symbol of the X output.
+
+================= ================ ============ ====== ======= ======== ======== ===== ========
+pair              DGD              lag          pairs  raw gap gap      parallel fired Y at X
+================= ================ ============ ====== ======= ======== ======== ===== ========
+one signal        15 ps at 0.4 rad 0 (collapse) 6      0.00    0.00     0.343    0     5
+one signal        15 ps at 0.4 rad 1 symbol     12     0.97    1.81     0.339    0     11
+one signal        15 ps at 0.4 rad 2 symbols    12     2.18    3.79     0.303    12    11
+one signal        15 ps at 0.4 rad 3 symbols    12     2.81    5.60     0.344    12    11
+one signal        30 ps, axes      2 symbols    12     2.14    3.80     0.308    12    0
+two polarizations 15 ps at 0.4 rad 2 symbols    12     1.19    2.85     0.003    12    11
+two polarizations 15 ps, axes      1 symbol     12     0.02    0.67     0.000    3     8
+two polarizations 15 ps, axes      2 symbols    12     1.04    2.63     0.000    12    8
+two polarizations 30 ps, axes      2 symbols    12     1.07    2.23     0.000    7     1
+two polarizations 30 ps, axes      3 symbols    12     2.23    4.20     0.000    12    2
+================= ================ ============ ====== ======= ======== ======== ===== ========
+
+The cases not listed (one signal along the axes, and two polarizations
+three and four symbols apart at 15 ps) all fired. The residue lowers the
+margin of a two-symbol lag against DGD along the axes, to 2.63 taps at
+15 ps against 3.14 on a noisy input. At 30 ps along the axes about half
+of the two-symbol pairs fired on either input. The reloaded Y output
+seldom lay at the symbol of the X output there, and the healthy CMA pair
+itself settled a symbol apart in 5 of its 6 bases.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

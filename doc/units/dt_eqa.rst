@@ -1027,65 +1027,50 @@ The floating-point loop shows no CMA transient above the steady state, so
 it does not measure how close the transients of the fixed-point loop come
 to the threshold.
 
-Pairs of two polarizations were built from six converged healthy pairs
-per case (three seeds, six sampling phases). The lag of the base pair was
-taken off, and every row was moved by whole symbols, with the pair centred
-and one symbol to either side and both signs of the lag. CMA then ran 512
-blocks without the detector, and the pairs are grouped by the lag at the
-end of those blocks. The following table gives, at 10.30 dB, the smallest
-gap over those blocks, the count that fired the delay test within them,
-and the count whose reloaded Y output lay at the symbol of the X output
-2,048 blocks after the reload. The parallel test fired on none of these
-pairs, and every reloaded Y output lay on the other polarization.
+Lagged pairs were built from six converged healthy pairs per case (three
+seeds, six sampling phases). The lag of the base pair was taken off, and
+every row was moved by whole symbols, with the pair centred and one symbol
+to either side and both signs of the lag. CMA then ran 512 blocks without
+the detector. The Y row of every pair, fired or not, was then reloaded
+about ``r`` and CMA ran 2,048 blocks more. On the noise-free input (80 dB)
+the part of each filter in the tap directions where the input holds less
+than 1 % of its largest power was kept, which is 0.42 of the spike
+energy. The following table gives the smallest gap at the end of the 512
+blocks, the count that fired the delay test, and where the reloaded Y
+output lay. The 15 ps cases hold the principal states at 0.4 rad and along
+the axes, and the 30 ps cases lie along the axes.
 
-================== ========= ====== ============ ====== ==============
-DGD                lag       pairs  smallest gap fired  Y at the
-                                                        symbol of X
-================== ========= ====== ============ ====== ==============
-15 ps at 0.4 rad   1 symbol  36     1.38         18     29
-15 ps at 0.4 rad   2 symbols 36     3.36         36     30
-15 ps at 0.4 rad   3 symbols 36     5.35         36     32
-15 ps at 0.4 rad   4 symbols 36     6.93         36     34
-15 ps, axes        1 symbol  36     1.16         18     27
-15 ps, axes        2 symbols 36     3.14         36     28
-15 ps, axes        3 symbols 36     5.12         36     28
-15 ps, axes        4 symbols 36     6.80         36     29
-30 ps, axes        1 symbol  37     0.42         19     0
-30 ps, axes        2 symbols 36     2.38         21     0
-30 ps, axes        3 symbols 38     4.37         38     1
-30 ps, axes        4 symbols 33     6.00         33     2
-================== ========= ====== ============ ====== ==============
+========== ================= ====== ========= ===== ======== ====== ========== ==========
+input      pair              DGD    distance  pairs smallest fired  Y on the   Y at the
+                                    (symbols)       gap      by     other      symbol
+                                                    (taps)   delay  pol.       of X
+========== ================= ====== ========= ===== ======== ====== ========== ==========
+noisy      two polarizations 15 ps  1         72    1.19     36     72         56
+noisy      two polarizations 15 ps  2         72    3.15     72     72         58
+noisy      two polarizations 15 ps  3 and 4   144   5.14     144    144        123
+noisy      two polarizations 30 ps  1         37    0.44     19     37         0
+noisy      two polarizations 30 ps  2         36    2.40     21     36         0
+noisy      two polarizations 30 ps  3 and 4   71    4.39     71     71         3
+noise-free two polarizations 15 ps  1         24    0.68     6      24         19
+noise-free two polarizations 15 ps  2         24    2.66     24     24         19
+noise-free two polarizations 15 ps  3 and 4   48    4.73     48     48         37
+noise-free two polarizations 30 ps  1         12    0.23     6      12         0
+noise-free two polarizations 30 ps  2         12    2.23     7      12         1
+noise-free two polarizations 30 ps  3 and 4   24    4.23     24     24         4
+noise-free one signal        15 ps  0 and 1   36    0.00     0      36         28
+noise-free one signal        15 ps  2 and 3   48    3.78     48     48         38
+noise-free one signal        30 ps  0 and 1   18    0.00     0      18         0
+noise-free one signal        30 ps  2 and 3   24    3.80     24     24         2
+========== ================= ====== ========= ===== ======== ====== ========== ==========
 
-On a noise-free input (80 dB) the part of each filter in the tap
-directions where the input holds less than 1 % of its largest power was
-kept, which is 0.42 of the spike energy. The pairs were built as above
-from six bases per case, with both signs of the lag and one placement.
-The following table gives the smallest raw and smoothed gaps, the largest
-parallel score, the count that fired and the count whose reloaded Y output
-lay at the symbol of the X output.
-
-================= ================ ============ ====== ======= ======== ======== ===== ========
-pair              DGD              lag          pairs  raw gap gap      parallel fired Y at X
-================= ================ ============ ====== ======= ======== ======== ===== ========
-one signal        15 ps at 0.4 rad 0 (collapse) 6      0.00    0.00     0.343    0     5
-one signal        15 ps at 0.4 rad 1 symbol     12     0.97    1.81     0.339    0     11
-one signal        15 ps at 0.4 rad 2 symbols    12     2.18    3.79     0.303    12    11
-one signal        15 ps at 0.4 rad 3 symbols    12     2.81    5.60     0.344    12    11
-one signal        30 ps, axes      2 symbols    12     2.14    3.80     0.308    12    0
-two polarizations 15 ps at 0.4 rad 2 symbols    12     1.19    2.85     0.003    12    11
-two polarizations 15 ps, axes      1 symbol     12     0.02    0.67     0.000    3     8
-two polarizations 15 ps, axes      2 symbols    12     1.04    2.63     0.000    12    8
-two polarizations 30 ps, axes      2 symbols    12     1.07    2.23     0.000    7     1
-two polarizations 30 ps, axes      3 symbols    12     2.23    4.20     0.000    12    2
-================= ================ ============ ====== ======= ======== ======== ===== ========
-
-The cases not listed (one signal along the axes, and two polarizations
-three and four symbols apart at 15 ps) all fired. The residue lowers the
-margin of a two-symbol lag against DGD along the axes, to 2.63 taps at
-15 ps against 3.14 on a noisy input. At 30 ps along the axes about half
-of the two-symbol pairs fired on either input. The reloaded Y output
-seldom lay at the symbol of the X output there, and the healthy CMA pair
-itself settled a symbol apart in 5 of its 6 bases.
+The parallel test fired on none of the noisy pairs. Neither test fired
+on the noise-free one-signal pairs within one symbol, whose parallel
+scores at 15 ps and 0.4 rad reached only 0.343.
+The residue lowers the margin of a two-symbol lag against DGD along the
+axes, to 2.66 taps at 15 ps against 3.15 on a noisy input. At 30 ps along
+the axes about half of the two-symbol pairs fired on either input. The
+reloaded Y output seldom lay at the symbol of the X output there, and the
+healthy CMA pair itself settled a symbol apart in 5 of its 6 bases.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

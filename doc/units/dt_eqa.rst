@@ -748,8 +748,10 @@ when the principal states lie along the axes, which is 1.5 taps at 30 ps,
 and by less at other angles. A healthy pair in steady state therefore fires
 only beyond about 49 ps along the axes. DGD along the axes adds to a lag or
 opposes it. A two-symbol lag is found while the DGD that opposes it stays
-below about 1.5 taps (29 ps), and a larger DGD leaves it to neither check
-(section 4.8.9). A one-symbol lag can fire when more than about 0.5 tap (10
+below about 1.5 taps (29 ps) on an input with noise, and a larger DGD
+leaves it to neither check (section 4.8.9). On a noise-free input the
+residue of the spike draws the two centroids together, so the limit is
+lower. A one-symbol lag can fire when more than about 0.5 tap (10
 ps) of DGD adds to it. Such a firing does no harm, because the reload
 aligns the pair as the row move of dt_fsync would. A pair on one
 polarization ``d`` symbols apart has its centroids about ``2d`` taps apart,
@@ -958,6 +960,7 @@ case                             shift 0  ±2       ±4 to ±14    firings
 15 ps DGD, 6 dB PDL              0.157    0.026    0.006        none
 15 ps DGD, 6 dB PDL at 0.3 rad   0.093    0.011    0.002        none
 30 ps DGD, 6 dB PDL              0.081    0.076    0.005        none
+30 ps, 6 dB PDL along the axes   0.018    0.167    0.007        none
 9 dB PDL behind 45 degrees       0.002    0.002    0.002        5 of 6 at 0
 ================================ ======== ======== ============ ==========
 
@@ -980,25 +983,94 @@ reload was applied to every pair, including those that did not fire.
 distance    pairs  own shift fired at     Y on the other Y at the
                              own shift    polarization   symbol of X
 =========== ====== ========= ============ ============== ==============
-1 symbol    36     0.974     36           36             30
+1 symbol    36     0.974     36           36             28
 2 symbols   36     0.961     36           36             27
 3 symbols   36     0.941     36           36             32
 4 symbols   36     0.857     36           36             31
 5 symbols   36     0.673     35           36             33
 6 symbols   36     0.520     15           36             31
-7 symbols   36     0.007     0            35             30
+7 symbols   36     0.007     0            35             27
 =========== ====== ========= ============ ============== ==============
 
 The other reloaded Y outputs lay one symbol off the X output. Such a lag is
-left to the lag check of dt_fsync (section 4.8.6). The last two columns
-were measured with the reload about the centroid of the raw X row, and
-they have not been measured with ``r`` from the smoothed row.
+left to the lag check of dt_fsync (section 4.8.6).
 
-The delay test has not yet been measured on the floating-point loop. Its
-margins are to be taken by ``make sing-float`` on the healthy cases of the
-first table, with 30 ps DGD also along the axes, and on pairs of two
-polarizations one to four symbols apart, with 15 and 30 ps of DGD along
-the axes opposing a two-symbol lag.
+The delay test was measured by the same target (``make sing-float``) with
+both tests on the rounded bus taps after every block and the reload about
+the detector's ``r``. The gap of a pair is the distance in taps between the
+energy centroids of its two smoothed rows, computed in floating point. The
+following table gives the largest gap of healthy pairs over 6,144 blocks
+from the spike, three seeds per case, at 10.30 dB unless the input is
+noise-free. In every case the largest gap over the whole run equals that
+over the second half.
+
+==================================== ============ ===============
+case                                 largest gap  delay firings
+==================================== ============ ===============
+15 ps DGD                            0.55         none
+15 ps DGD, 3 dB PDL                  0.53         none
+15 ps DGD, 6 dB PDL                  0.51         none
+15 ps DGD, 6 dB PDL at 0.3 rad       0.53         none
+30 ps DGD, 6 dB PDL                  0.99         none
+15 ps DGD along the axes             0.77         none
+30 ps DGD along the axes             1.53         none
+30 ps DGD, 6 dB PDL along the axes   1.52         none
+9 dB PDL behind 45 degrees           0.05         none
+15 ps DGD, 9 dB PDL behind 45 deg.   0.63         none
+15 ps DGD, noise-free                0.33         none
+15 ps DGD along the axes, noise-free 0.47         none
+30 ps DGD along the axes, noise-free 0.86         none
+==================================== ============ ===============
+
+The parallel firings of the two 9 dB cases are those of the first table.
+The floating-point loop shows no CMA transient above the steady state, so
+it does not measure how close the transients of the fixed-point loop come
+to the threshold.
+
+Lagged pairs were built from six converged healthy pairs per case (three
+seeds, six sampling phases). The lag of the base pair was taken off, and
+every row was moved by whole symbols, with the pair centred and one symbol
+to either side and both signs of the lag. CMA then ran 512 blocks without
+the detector. The Y row of every pair, fired or not, was then reloaded
+about ``r`` and CMA ran 2,048 blocks more. On the noise-free input (80 dB)
+the part of each filter in the tap directions where the input holds less
+than 1 % of its largest power was kept, which is 0.42 of the spike
+energy. The following table gives the smallest gap at the end of the 512
+blocks, the count that fired the delay test, and where the reloaded Y
+output lay. The 15 ps cases hold the principal states at 0.4 rad and along
+the axes, and the 30 ps cases lie along the axes.
+
+========== ================= ====== ========= ===== ======== ====== ========== ==========
+input      pair              DGD    distance  pairs smallest fired  Y on the   Y at the
+                                    (symbols)       gap      by     other      symbol
+                                                    (taps)   delay  pol.       of X
+========== ================= ====== ========= ===== ======== ====== ========== ==========
+noisy      two polarizations 15 ps  1         72    1.19     36     72         56
+noisy      two polarizations 15 ps  2         72    3.15     72     72         58
+noisy      two polarizations 15 ps  3 and 4   144   5.14     144    144        123
+noisy      two polarizations 30 ps  1         37    0.44     19     37         0
+noisy      two polarizations 30 ps  2         36    2.40     21     36         0
+noisy      two polarizations 30 ps  3 and 4   71    4.39     71     71         3
+noise-free two polarizations 15 ps  1         24    0.68     6      24         19
+noise-free two polarizations 15 ps  2         24    2.66     24     24         19
+noise-free two polarizations 15 ps  3 and 4   48    4.73     48     48         37
+noise-free two polarizations 30 ps  1         12    0.23     6      12         0
+noise-free two polarizations 30 ps  2         12    2.23     7      12         1
+noise-free two polarizations 30 ps  3 and 4   24    4.23     24     24         4
+noise-free one signal        15 ps  0 and 1   36    0.00     0      36         28
+noise-free one signal        15 ps  2 and 3   48    3.78     48     48         38
+noise-free one signal        30 ps  0 and 1   18    0.00     0      18         0
+noise-free one signal        30 ps  2 and 3   24    3.80     24     24         2
+========== ================= ====== ========= ===== ======== ====== ========== ==========
+
+The parallel test fired on none of the noisy pairs. Neither test fired
+on the noise-free one-signal pairs within one symbol, whose parallel
+scores at 15 ps and 0.4 rad reached only 0.343.
+The residue lowers the margin of a two-symbol lag against DGD along the
+axes, to 2.66 taps at 15 ps against 3.15 on a noisy input. At 30 ps along
+the axes about half of the two-symbol pairs fired on either input. The
+reloaded Y output seldom lay at the symbol of the X output there, and the
+healthy CMA pair itself settled a symbol apart in 5 of its 6 bases.
 
 4.7.9 Recentering and row moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1101,7 +1101,7 @@ def test_singularity_cycle_takes_a_later_change():
 def test_singularity_quiet_on_a_converged_pair(name):
     """A healthy pair converged by CMA in the floating-point loop behind
     30 ps DGD and 6 dB PDL scores well below 3/4 at every shift, its
-    smoothed row centroids lie well within 3 taps, and the watch over its
+    smoothed row centroids lie within 2.5 taps, and the watch over its
     bus taps does not fire."""
     from dtmodel import eqfloat
     case = [c for c in eqfloat.SINGULAR_CASES if c[0] == name][0]

@@ -215,14 +215,12 @@ SNAPSHOT_WORDS      = 64
 # Seeds with the outputs aligned at COARSE (4961), with one output a symbol off
 # the other (4962, 4967), with both outputs on one polarization a symbol apart
 # (4971, 4974, 4977, 4979, 4980, 4982), which the singularity test at a shift
-# separates in CMA, and two symbols apart (4964)
+# separates in CMA, and on the two polarizations two symbols apart (4964),
+# which the row delay test reloads in CMA
 RESET_ACQ_SEEDS = {"s%d" % seed: seed
                    for seed in (4961, 4962, 4964, 4967, 4971, 4974, 4977, 4979, 4980, 4982)}
 
-TWO_SYMBOL_ISSUE = ("CMA leaves the outputs two symbols apart, beyond the lag checks of one "
-                    "symbol either way, the coarse estimate reads +1,301 MHz, FRAME_LOCK runs "
-                    "into TIMEOUT7 and the retry gives the first LLR at 29,338 clocks")
-RESET_ACQ_ISSUES = {"s4964": TWO_SYMBOL_ISSUE}
+RESET_ACQ_ISSUES = {}
 
 
 def output_alignment(rec_dir, info, first_cycle, count=SNAPSHOT_WORDS):
@@ -538,13 +536,11 @@ APART_FRAMES   = 3
 APART_SEEDS    = (5311, 5312, 5313)
 
 # On this noise-free input CMA leaves the out-of-band part of the start
-# spike in h_xx and h_yy. It adds to both row energies and to no
-# correlation, so the singularity test scores 0.15 to 0.19 against 3/4 and
-# fires only once the DD leak has removed it (5311 in FRAME_LOCK, 5312 in
-# its second attempt).
-APART_FAILING  = (5312, 5313)
-APART_ISSUE    = ("the out-of-band remainder of the start spike caps the singularity test's "
-                  "score near 0.19 in CMA, so FRAME_SRCH fails at T5 and the retry locks")
+# spike in h_xx and h_yy, which holds the parallel test of the singularity
+# detector below its threshold. The row delay test, on smoothed taps, finds
+# the pairs two symbols apart or more in CMA.
+APART_FAILING  = ()
+APART_ISSUE    = ""
 
 # First ADC sample at transmit time 8.754 symbols
 APART_START    = 0
@@ -699,10 +695,6 @@ LOCK_LOST_BIT = 1 << REG["DT_IRQ_LOCK_LOST"]
 QAM_CLEAN = {"reset": (False,         4911),
              "sweep": (True,          4912)}
 
-QAM_RESET_ISSUE = ("on commit a7b5bd8, with DD_LEVEL at its reset value of 91, BER 1.38e-2 over "
-                   "eight superframes (level bits 4,504 errors, sign bits 2,462), CPR_SLIPS 51, "
-                   "and lock lost with CAUSE SLIP before the tenth superframe (seed 4911)")
-
 
 def clean_qam_script(sweep):
     if sweep:
@@ -724,7 +716,7 @@ def bit_position_errors(frames, matched, info):
 
 
 @pytest.mark.parametrize("case", [
-    pytest.param("reset", marks=pytest.mark.xfail(reason=QAM_RESET_ISSUE, strict=False)),
+    "reset",
     "sweep",
 ])
 def test_qam16_clean_channel(tb_build, run_dir, case):
@@ -802,12 +794,9 @@ RESET_LOGGED     = ("STATUS", "IRQ_STATUS", "RETRY_COUNT", "CPR_SLIPS", "FSYNC_S
                     "EQ_STATUS", "CD_APPLIED", "CDE_RESULT", "TR_CFG", "EQ_CFG", "EQ_CMA_R2",
                     "EQ_DD_CFG")
 
-RESET_FAILING   = (4621,)
-RESET_CHANNEL_ISSUE = ("CMA and RDE leave the two outputs four symbols apart, beyond the lag "
-                       "checks, so no frame lock comes in FRAME_LOCK and the attempt fails at "
-                       "its timeout")
-RESET_PHASE_ISSUE = ("the RMS phase error of DP-16QAM on this channel reaches 25/1024 symbol "
-                     "on some seeds, and seed 4621 does not lock")
+RESET_FAILING   = ()
+RESET_CHANNEL_ISSUE = ""
+RESET_PHASE_ISSUE = "the RMS phase error of DP-16QAM on this channel reaches 25/1024 symbol on some seeds"
 
 # Reports of finished runs by seed, so that the phase test of a seed reads
 # the run of the penalty test when both run in one worker

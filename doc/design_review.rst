@@ -1787,9 +1787,10 @@ answers were not reviewed again.
        lag check of dt_fsync was not widened, and a two-symbol lag behind
        more than 29 ps of opposing DGD is left to neither check (section
        4.8.9).
-     - ``test_eq_unit.py`` delay cases,
-       ``test_model_units.py`` delay cases,
-       ``test_top_pair_delay.py``
+     - ``test_eq_unit.py::test_delay_two_polarizations_apart``,
+       ``test_delay_one_symbol_pair``, ``test_delay_healthy_dgd_pair``,
+       ``test_model_units.py::test_row_delay_threshold_and_floor``,
+       ``test_top_pair_delay.py``, ``make sing-float``
    * - 123
      - The parallel test on the raw copy misses a one-signal pair on a
        noise-free input, because the spike residue adds to both row

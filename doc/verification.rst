@@ -3207,6 +3207,16 @@ with ``make sweep``, and the P = 64 acquisition tests run from ``make acq``.
        hold of 1,024 clocks, the model's ``eqa_delay_valid`` low at each,
        the marker one superframe after the last such training stamped,
        every stamp within 2/64 symbol
+   * - ``test_top_pair_delay.py::test_pair_first_attempt``
+     - five inputs on which CMA leaves the outputs two or three symbols
+       apart, on the two polarizations or on one signal, DP-QPSK and
+       DP-16QAM, four noise-free with a static rotation and CD set, one on
+       the requirements' channel with its CD scaled to 2,000 ps/nm, EQ_CFG
+       step of 5
+     - a singular reinitialization before FRAME_SRCH, the first attempt
+       reaches LOCKED with RETRY_COUNT 0, both outputs on their own
+       polarization at one symbol in lock, no bit error (noise-free) or a
+       penalty of at most 0.5 dB over three superframes
    * - ``test_timing_lock_across_dgd[dgd0]``, ``[dgd15]``, ``[dgd20]``
      - the requirements' channel scaled to the build with 0, 15 and 20 ps
        DGD, at the DP-QPSK operating point of the linear MMSE reference
@@ -4671,7 +4681,9 @@ after the pilot level change were run again with the same flow, the last
 before it was split into ``dt_dmap_noise`` and ``dt_dmap_scale``, which
 moved no register and changed no logic. The row of ``dt_eqa`` was run
 before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
-moved no register and changed no logic either. The lower memory limits and
+moved no register and changed no logic either. ``dt_eqa_sing`` was run again
+alone, with the same flow and a memory limit of 3 GB, on the RTL of this
+release with its row delay test. The lower memory limits and
 the naming of the flip-flops change neither the logic nor the timing of a
 netlist. ``dt_cpr`` is timed in parts, which are described below the table.
 
@@ -4873,10 +4885,10 @@ netlist. ``dt_cpr`` is timed in parts, which are described below the table.
      - 35.9
    * - ``dt_eqa_sing``
      - 64
-     - 210,701
-     - 369.7
+     - 251,976
+     - 766.3
      - 0
-     - 61.2
+     - 69.4
    * - ``dt_eqa_tap``
      - 4
      - 11,290
@@ -5332,9 +5344,44 @@ simulation and the ADC model of a ``P = 64`` run have no figure yet.
 10.4 Results
 ------------
 
-The product build of commit ``c6b5c64``, whose RTL is that of this
-release, took 32 minutes beside other jobs on the shared machine. The
+The product build of commit ``9d6333a``, whose RTL is that of this
+release, took 25 minutes beside other jobs on the shared machine. The
 release cases that the changes of this release touch ran on it with
+``pytest -m sweep`` in two parts, six and five side by side, in 7 and 21
+minutes, with the results in the following table. Every passing run matched
+the model at every stage it checks, and the decision-error test at every DD
+exit of the reset configuration gave the outcome that the model gives from
+the recorded powers.
+
+====================================================== ====== ====================================
+test                                                   seeds  result
+====================================================== ====== ====================================
+``test_timestamp_after_singular_frame_lock``           3      pass, worst 0.25/64 over 18 stamps
+``test_timestamp_after_singular_frame_lock_offset``    3      pass, worst 0.23/64 over 18 stamps
+``test_acquisition_from_reset_with_lag``               10     10 pass, first LLR 8,091 to 9,327,
+                                                              no retry
+``test_requirement_channel_reset_config``              16     16 pass, 0.38 to 0.44 dB, first LLR
+                                                              10,127 to 11,198, decision-error
+                                                              power 476 to 512 against 674
+``test_outputs_two_symbols_apart``                     3      3 pass, LOCKED at 3,773 in the first
+                                                              attempt
+``test_qam16_clean_channel``                           2      2 pass, BER 0
+``test_pdl_singularity``                               1      fails (section 12.2)
+====================================================== ====== ====================================
+
+The row delay test reloaded the Y row in CMA on seed 4964 of the
+acquisition from reset (first LLR 8,091 clocks, 29,338 with one retry on
+the build of ``c6b5c64``), on seed 4621 of the reset configuration (lock
+at 10,209 with 0.41 dB, no frame lock before) and on seeds 5312 and 5313
+(first attempt, where the earlier build needed a retry). The other seeds
+gave the same figures as on the build of ``c6b5c64``, and the singular
+stamp seeds still fire in FRAME_LOCK. The same cases ran on the build of
+commit ``6f86327``, which held the decision-error test without the row
+delay test, with the figures of the build of ``c6b5c64`` on every seed.
+The paragraphs below record the earlier product builds.
+
+The product build of commit ``c6b5c64`` took 32 minutes beside other jobs on the shared machine. The
+release cases that the changes of the previous release touched ran on it with
 ``pytest -m sweep -n 6`` in 18 minutes, with the results in the following
 table. Every passing run matched the model at every stage it checks.
 
@@ -5349,7 +5396,7 @@ test                                                   seeds  result
                                                               10,127 to 11,198; 4621 expected
                                                               failure
 ``test_outputs_two_symbols_apart``                     3      5311 pass; 5312 and 5313 expected
-                                                              failures (section 12.2)
+                                                              failures
 ====================================================== ====== ====================================
 
 Seed 4625 of the reset configuration, which failed at the PLL timeout on
@@ -6316,16 +6363,6 @@ failures, each with its figure.
   sixth stamp, so the miss is the spread of the ``P = 16`` stamps of
   section 7.5 and has not been split into its terms.
 
-* ``test_top_release.py::test_acquisition_from_reset_with_lag[s4964]``
-  (``make sweep``): CMA leaves the two polarizations two symbols apart
-  (X output on sent Y, Y output on sent X), which neither the lag check of
-  the search nor the check at dt_cpr's output sees, because both look one
-  symbol either way (Design Specification, section 4.8.9). The coarse
-  estimate reads +1,301 MHz for the channel's +1,500 MHz, FRAME_LOCK runs
-  into T7 and the retry gives the first LLR at 29,338 clocks. The other
-  nine seeds pass (section 10.4). The figures were measured with
-  ``pytest -m sweep`` on the product build of commit ``ee51ffc``.
-
 * ``test_top_timing.py::test_rms_phase_error_requirement_channel``:
   33.30/1024 symbol RMS from the first LLR over 139,536 symbols (mean -3.58)
   against 20.48/1024, with timing, DD and frame lock held for 17 superframes
@@ -6514,42 +6551,11 @@ failures, each with its figure.
   delay of the 80 ps/nm that the scan leaves. It has not run on the build
   with the new reset value.
 
-* ``test_top_release.py::test_outputs_two_symbols_apart[5312]`` and
-  ``[5313]`` (sweep): expected failures. Both outputs carry one signal,
-  four and two symbols apart, from FRAME_SRCH on. CMA leaves the
-  out-of-band part of the start spike (about 0.4 of its energy, above 0.6
-  of the symbol rate, where the noise-free input has nothing) in h_xx and
-  h_yy, where it adds to both row energies and to no correlation, so the
-  singularity test scores 0.15 to 0.19 at the pair's shift against 3/4 and
-  does not fire. FRAME_SRCH fails at T5 and the second attempt locks at
-  14,653 and 14,141 clocks. Seed 5311 fires in FRAME_LOCK once the DD leak
-  has removed the remainder and passes. These figures come from the
-  recorded taps of the runs on the build of ``c6b5c64``. Smoothing the
-  taps along each filter before the test raised the pair scores to 0.87 to
-  0.93 on those records, but it would also move the firings of the
-  singular stamp tests into CMA, and it has not been reviewed or run at
-  ``P = 64``.
-
-* ``test_top_release.py::test_requirement_channel_reset_config[4621]``: an
-  expected failure. The test now runs 16 seeds, 4621 to 4628 as before and
-  4641 to 4648 with a random SOP and principal states, and the other 15
-  pass on the build of ``c6b5c64``. On the build of ``97a1ddc`` seeds 4622 and 4623 pass,
-  and runs with EQ_DD_CFG = 0xFF000606 written before CTRL on the build of
-  ``7abdb76``, outside any make target, gave the other results of section
-  10.4. Seed 4621 held carrier lock with the output power at 0.98
-  of the grid and the two outputs uncorrelated at lags -2 to +2, but no
-  quadrant, row move or stamp came in the 8,194 clocks of FRAME_LOCK, and
-  the attempt failed there. A recentering request of clock 5,028 in CMA was
-  never acknowledged. A correlation of the recorded dt_mimo outputs with
-  the sent symbols, on the product build of commit ``2517e34``, puts the
-  two polarizations four symbols apart from FRAME_SRCH on, after the rows
-  drifted apart through CMA and RDE (tap centroids 4.6 and 12.7 taps at
-  FRAME_SRCH), which is beyond the lag checks and the singularity test. On
-  the build of ``ee51ffc`` the run passes through the same states on the
-  same clocks, and its outputs were not correlated again. Seed 4625 spent 4,128 clocks in FRAME_SRCH and failed
-  at the PLL timeout with the output power near the grid. Neither was
-  traced further. ``test_requirement_channel_reset_phase_error`` fails on
-  4621 and on 4624 (25.66/1024 symbol over the nine superframes).
+* ``test_top_release.py::test_requirement_channel_reset_phase_error``
+  (sweep, an expected failure): on the build of ``c6b5c64`` it failed on
+  4621, which had no lock, and on 4624 (25.66/1024 symbol over the nine
+  superframes). It has not run on the build of this release, on which 4621
+  locks (section 10.4).
 
 * ``test_top_release.py::test_requirement_channel_reset_config`` and
   ``test_requirement_channel_reset_phase_error`` (sweep, seeds 4621, 4622
@@ -6567,9 +6573,21 @@ failures, each with its figure.
   symbol, and holds lock for 20 superframes. The phase test has no figure
   on this commit, because no lock is held.
 
-* ``test_top_release.py::test_pdl_singularity`` at ``P = 64`` on commit
-  ``14fac20``: reloads at clocks 2,687, 3,184, 5,777 and 6,477 and no lock
-  by 24,011. The output power reaches 330,000 to 370,000 against about
+* ``test_top_carrier.py::test_qpsk_dgd_pdl_sop_dd[short]`` and
+  ``test_top_carrier.py::test_pdl_singularity_reinitialized`` (``P = 16``,
+  ``make test-full``): both reach LOCKED and hold it, but the first beat
+  comes 1,026 and 1,537 clocks after LOCKED, so the fourth superframe
+  marker misses the test's wait of 2,560 clocks. They fail in the same way
+  on the ``P = 16`` build of the previous release and on this one, and the
+  cause has not been looked into.
+
+* ``test_top_release.py::test_pdl_singularity`` at ``P = 64``: on the
+  build of this release (section 10.4) the Y row is reloaded 113 times from
+  clock 2,706 on, the smoothed row centroids lie up to 10.8 taps apart
+  between reloads, and no lock comes by 24,011. Which of the two tests of
+  the detector fires at each reload was not recorded. On commit
+  ``14fac20`` it made reloads at clocks 2,687, 3,184, 5,777 and 6,477 and
+  no lock by 24,011. The output power reaches 330,000 to 370,000 against about
   14,600, the Y row's centroid sits near -4.7 samples, dt_tr holds the
   recentering request of clock 3,401 until 19,513, and the coarse offset
   reads about -0.75 GHz for +0.5 GHz. Not traced.
@@ -6664,6 +6682,26 @@ The targets and sign-off checks below are not met.
 ---------------
 
 The weaknesses below were found by analysis or review and are not fixed.
+
+* The row delay test of dt_eqa finds a two-symbol lag of two polarizations
+  only while the DGD along the axes that opposes it stays below about 29 ps
+  with noise, and less on a noise-free input (2.66 taps at 15 ps against
+  the threshold of 2.5). With 30 ps opposing it fired on 21 of 36 noisy
+  pairs and 7 of 12 noise-free ones (``make sing-float``), and the lag
+  checks of dt_fsync look one symbol either way, so such a pair is left to
+  neither check (Design Review, row 122).
+
+* In the CMA transients of the recorded ``P = 64`` runs on the requirements'
+  channel the smoothed row centroids of healthy pairs came within 2.02 taps
+  of each other, 0.48 tap below the threshold of the row delay test. The
+  floating-point loop of ``make sing-float`` starts from converged rows and
+  does not measure this transient.
+
+* On a noise-free input the out-of-band part of the start spike holds the
+  parallel test of the singularity detector below its threshold for a pair
+  on one polarization within one symbol, which is found only after the DD
+  leak has removed it (Design Review, row 123). The singular stamp tests of
+  ``make sweep`` fire in FRAME_LOCK for this reason.
 
 * EQ_CFG.INIT written in LOCKED on the channel of
   ``test_timestamp_after_init_in_lock`` lost lock with CAUSE CAR about 20

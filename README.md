@@ -81,13 +81,14 @@ the bit-accurate model word for word in each passing run. The targets are
 the requirements' figures, stated for the product at `P = 64`. The `P = 64`
 rows come from the tests of `make acq` and `make sweep`, run with
 `pytest -m sweep`. The rows of the acquisition from reset, the reset
-configuration, the stamps after a singular reinitialization and the outputs
-apart were measured on the product build of commit `c6b5c64`, whose RTL is
-that of this release. The other `P = 64` rows were measured on the build of
+configuration, the stamps after a singular reinitialization, the outputs
+apart and the PDL singularity case were measured on the product build of commit `9d6333a`, whose RTL is that of
+this release. The other `P = 64` rows were measured on the build of
 commit `ee51ffc`, whose RTL differs from this release in the restart of the
-curvature filter at a singular firing and the singularity test at every
-shift of dt_eqa, and in the search lag check held off below the 64-symbol
-training, which the product does not use (Verification Plan, section 10.4). The other rows are `P = 16` runs (the product frame
+curvature filter at a singular firing, the singularity test at every shift
+and the row delay test of dt_eqa, the decision-error test at the end of DD,
+and the search lag check held off below the 64-symbol training, which the
+product does not use (Verification Plan, section 10.4). The other rows are `P = 16` runs (the product frame
 of 8,192 symbols, DP-QPSK at an Es/N0 of about 10 dB per polarization, DD
 in lock, unless stated) from `make test` and `make test-full` on earlier
 commits of this design, as the Verification Plan, section 8.9, records. At
@@ -99,14 +100,14 @@ regressions, not the targets' measurement.
 | DP-QPSK penalty at BER 1e-3 on the requirements' channel at `P = 64` (8,000 ps/nm by the scan, 15 ps DGD, 500 krad/s SOP, +1.5 GHz, 200 kHz, +80 ppm, loop on) | 0.5 dB | 0.36 dB (BER 1.51e-3 over 141,732 symbols, scan 7,980 ps/nm, lock at 9,163) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
 | RMS interpolation phase error on the same run | 20.48/1024 symbol | 9.73/1024 over 1,297 words in DD (mean -6.24, worst 24.1) | `make sweep` (`test_top_release.py::test_requirement_channel[qpsk]`) |
 | DP-16QAM penalty at BER 2e-2 on the requirements' channel at `P = 64` | 0.8 dB | 0.53 dB (BER 2.59e-2 over 141,732 symbols, lock at 10,807), (failing) RMS phase error 25.21/1024 | `make sweep` (`test_top_release.py::test_requirement_channel[qam16]`) |
-| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | 15 of 16 seeds (4622 to 4628, and 4641 to 4648 with a random SOP and principal states) first LLR at 10,127 to 11,198 clocks with no retry, 0.37 to 0.45 dB, lock held for 20 superframes; (failing) 4621 reaches FRAME_LOCK at 9,995 but no frame lock, with its outputs four symbols apart, and fails at T7 | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
+| DP-16QAM with the reset configuration (CTRL alone written) on the same channel at `P = 64` | lock within 24,000 clocks, 0.8 dB | 16 of 16 seeds (4621 to 4628, and 4641 to 4648 with a random SOP and principal states) first LLR at 10,127 to 11,198 clocks with no retry, 0.38 to 0.44 dB, lock held for 20 superframes; the decision-error test passed every DD exit (476 to 512 against a limit of 674 at L = 35); 4621, whose outputs CMA left on the two polarizations four symbols apart, is reloaded by the row delay test in CMA and locks at 10,209 | `make sweep` (`test_top_release.py::test_requirement_channel_reset_config`) |
 | Training timestamp error at `P = 64`, 15 ps DGD, +80 ppm, CD -10,000, -5,000, 0, +5,000 and +10,000 ps/nm | ±2/64 symbol, one latency | worst (failing) 3.28, 1.12, (failing) 2.62, 0.84 and 1.41/64; latency 69 clocks in every case | `make sweep` (`test_top_release.py::test_timestamp_across_cd`) |
 | Training timestamp error at `P = 64`, ±10,000 ps/nm with ±2.5 GHz | ±2/64 symbol, one latency | worst 1.44 and 1.59 at +10,000, 1.47 at -10,000 with +2.5 GHz; (failing) 3.55/64 at -10,000 with -2.5 GHz; latency 69 clocks | `make sweep` (`test_top_release.py::test_timestamp_cd_and_offset_edge`) |
 | Training timestamp over ten re-acquisitions at `P = 64` | ±2/64 symbol, one latency per CD and centroid | (failing) worst 3.25/64 over 32 stamps of eleven locks (2.30/64 on the build of `2517e34`, the first six locks alike on both); latency 69 clocks, 70 in one lock | `make sweep` (`test_top_release.py::test_timestamp_ten_reacquisitions`) |
 | Frequency offset at ±2.5 and ±2.45 GHz, both modulations, at `P = 64` | lock, FOE_FREQ within 1 MHz | DP-QPSK locks at all four (FOE_FREQ within 0.46 MHz); DP-16QAM locks at ±2.5 GHz (within 0.38 MHz); (failing) DP-16QAM does not lock at ±2.45 GHz | `make sweep` (`test_top_release.py::test_coarse_offset_edge`) |
 | Negative-CD scan against an IQ-swapped input at `P = 64`, +8,400 ps/nm | lock, CD sign corrected | scan -8,360 ps/nm, CONJ 1, BER 6.35e-5 | `make sweep` (`test_top_release.py::test_negative_cd_scan_iq_swap`) |
 | Loss of signal mid-superframe, return at another CD after a protection switch, at `P = 64` | relock, one latency per CD | relock in 8,060 clocks at -7,620 ps/nm for -7,600, no bit error, latency 69 clocks before and after | `make sweep` (`test_top_release.py::test_protection_switch_to_new_cd`) |
-| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | worst 1.56/64 over four stamps behind 3 dB PDL; (failing) three reinitializations and no lock in the singularity case | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
+| PDL corner cases at `P = 64`: 3 dB PDL with 15 ps DGD, and PDL driving both outputs onto one polarization | lock, ±2/64 symbol | worst 1.56/64 over four stamps behind 3 dB PDL; (failing) 113 reloads and no lock in the singularity case | `make sweep` (`test_top_release.py::test_timestamp_dgd_pdl`, `test_pdl_singularity`) |
 | Clock offset at ±100 ppm with the loop at its rail, then back inside it, at `P = 64` | lock held, stamps ±2/64 symbol, recovery | stamps at the rail within 0.44/64 over eight superframes each way (`test_timestamp_at_rail`); lock held and the phase at the rail's 230.7/1024, (failing) but after the step to ±60 ppm the word is 10,482 and 11,033 from the offset against 4,295 and the RMS error 51.5 and 60.0/1024 | `make sweep` (`test_top_release.py::test_timestamp_at_rail`, `test_loop_at_rail`) |
 | DP-QPSK penalty at BER 1e-3, CD 1,500 ps/nm set, +0.8 GHz | 0.5 dB | 0.31 dB (BER 1.13e-3 over 94,488 bits) | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | DP-QPSK penalty, CD 700 ps/nm set by register | 0.5 dB | 0.12 dB (BER 9.10e-4) | `make test` (`test_top_channel.py::test_cd_set_by_register[p700]`) |
@@ -123,9 +124,9 @@ regressions, not the targets' measurement.
 | Training timestamp error, CD 1,500 ps/nm set | ±2/64 symbol | -1.00, 0.00 and +2.00/64 | `make test` (`test_top_e2e.py::test_qpsk_cd_fixed_p16`) |
 | ADC word to marker latency, three start lanes | one constant | 73 clocks | `make test` (`test_top_review.py::test_marker_latency_across_start_lanes`) |
 | Acquisition from signal to first LLR at `P = 64`, CD unknown, eight seeds | 24,000 clocks, no retry | 8,056 to 8,243 clocks, no retry on any seed; (failing) cd_m6800 has a BER of 1.11e-4 over the first 62,992 bits against the test's 1e-4 | `make acq` (`test_top_acq.py::test_acquisition_time_p64`) |
-| Acquisition from reset on the requirements' channel at `P = 64`, every register at reset but CTRL (RUN, TR_LOOP), ten seeds | 24,000 clocks, no retry | nine seeds 8,111 to 9,326 clocks with no retry, among them 4962 and 4967 whose Y output CMA leaves a symbol off (coarse estimates +1,529 and +1,496 MHz for +1,500); (failing) 4964, with the outputs two symbols apart, 29,338 clocks after one retry | `make sweep` (`test_top_release.py::test_acquisition_from_reset_with_lag`) |
+| Acquisition from reset on the requirements' channel at `P = 64`, every register at reset but CTRL (RUN, TR_LOOP), ten seeds | 24,000 clocks, no retry | ten seeds 8,090 to 9,326 clocks with no retry, among them 4962 and 4967 whose Y output CMA leaves a symbol off (coarse estimates +1,529 and +1,496 MHz for +1,500) and 4964, whose two polarizations CMA leaves two symbols apart until the row delay test reloads the Y row (8,090 clocks, +1,484 MHz) | `make sweep` (`test_top_release.py::test_acquisition_from_reset_with_lag`) |
 | Training timestamp after a singular reinitialization in FRAME_LOCK at `P = 64`, three seeds | ±2/64 symbol from the first stamp | worst 0.25/64 over 18 stamps, every marker with TS_VALID, LOCKED after the delay engine has measured the reloaded row; with -874 MHz and -1,910 ps/nm set, worst 0.23/64 over 18 stamps on three seeds | `make sweep` (`test_top_release.py::test_timestamp_after_singular_frame_lock`, `test_timestamp_after_singular_frame_lock_offset`) |
-| Acquisition with both outputs on one signal several symbols apart after CMA, noise-free, at `P = 64` | first attempt locks | 5311 (four symbols apart) fires in FRAME_LOCK and locks at 4,157 clocks with no bit error; (failing) 5312 and 5313 (four and two symbols apart) fail FRAME_SRCH at T5 and lock after one retry at 14,653 and 14,141 | `make sweep` (`test_top_release.py::test_outputs_two_symbols_apart`) |
+| Acquisition with both outputs on one signal several symbols apart after CMA, noise-free, at `P = 64` | first attempt locks | 5311, 5312 and 5313 fire in CMA (the row delay test) and lock in the first attempt at 3,773 clocks with no bit error | `make sweep` (`test_top_release.py::test_outputs_two_symbols_apart`) |
 | Acquisition from signal to first LLR at `P = 16`, seed cd_m6800 | 24,000 clocks (at `P = 64`) | 10,785 clocks, no retry | `make test` (`test_top_acq.py::test_acquisition_sequence_p16[cd_m6800]`) |
 | Protection switch to a new CD after loss of signal | relock, one latency per CD | scan -1,760 for -1,900 ps/nm, no bit error, 73 clocks before and 73 after | `make test-full` (`test_top_acq.py::test_protection_switch_to_new_cd`) |
 | Equalizer loop from filter to updated taps, CMA, RDE and DD | 24 clocks | 24 clocks at `P = 8` | `make test` (`test_eq_unit.py::test_loop_latency`, `test_dd_loop_latency`) |
@@ -197,17 +198,17 @@ detail, the figures and the reasons.
 - Timing: a step of the clock offset in lock, from 60 to 100 ppm, puts one or two stamps up to 4.72/64 symbol off at `P = 16` (and up to 13.16/64 at `P = 64` in runs outside any make target), with the integrator at its rail or not, because the superframe average lags the moving phase, and `test_timestamp_offset_step_onto_rail` fails (section 12.2).
 - Timing: two recentering moves the same way are not reached, because lock is lost first, and that loss is reported (section 12.2).
 - Timing: at `P = 16` with 15 ps DGD and 3 dB PDL the stamps of `test_dgd_pdl_aligned_p16` and its six more seeds reach 6.28/64 symbol (2.77/64 RMS), because the equalizer delay is one training old while the DD taps take up the timing wander (`make ts-split`, section 12.2).
-- Timing: after EQ_CFG.INIT in LOCKED at `P = 16` the stamp is withheld for exactly one training and resumes at the next, but a later stamp reads +3.59/64 symbol in `test_timestamp_after_init_in_lock`, and the write lost the carrier lock at Es/N0 of 20 dB and above. No `P = 16` run makes a row move (sections 12.2 and 12.4).
+- Timing: after EQ_CFG.INIT in LOCKED at `P = 16` the stamp is withheld for exactly one training and resumes at the next, but a later stamp reads +3.59/64 symbol in `test_timestamp_after_init_in_lock`, and the write lost the carrier lock at Es/N0 of 20 dB and above. No `P = 16` run makes a row move in FRAME_LOCK (sections 12.2 and 12.4).
 - Equalizer: with the curvature term the stamps under 300 ps/nm of residual CD are centred (mean -0.09 and -1.18/64 symbol at `P = 16`) but spread to 8.00/64 in `test_timestamp_residual_cd` (section 12.2).
 - Equalizer: DD lock was lost on slips behind 6 dB PDL and at 10 and 15 ps DGD in `test_top_dd_steady.py`, because one output settled a whole symbol off the other. The lag check that removes this runs in the seven `P = 16` alignment runs, but none of them makes a row move, and `test_top_dd_steady.py` has not run on this design (sections 12.1 and 12.2).
-- Acquisition: on the requirements' DP-16QAM channel at `P = 64` with the reset configuration 15 of 16 seeds lock and hold at 0.37 to 0.45 dB, but on seed 4621 CMA and RDE leave the two outputs on the two polarizations four symbols apart, beyond the lag checks, and no frame lock comes (section 12.2). These runs were made before the decision-error test at the end of DD (Design Specification, dt_ctl section 4.12.3) and have not been repeated with it. In the model at 13.51 dB that test refuses an output that carries a tenth or more of the other polarization, but its window can hold words from before DD at `P = 8` and `P = 4` with the reset T11, and a late DD_LEVEL write judges the old grid against the new level (Design Review, section 20).
-- Equalizer: on the noise-free input of `test_outputs_two_symbols_apart` CMA leaves the out-of-band part of the start spike in h_xx and h_yy. It adds to both row energies and to no correlation, so the singularity test scores 0.15 to 0.19 against 3/4 on pairs two and four symbols apart, and seeds 5312 and 5313 fail FRAME_SRCH at T5 and lock after a retry (section 12.2). Smoothing the taps before the test was tried on the records and in the model, and has not been reviewed or run at `P = 64`.
+- Acquisition: the decision-error test at the end of DD refuses an output that carries a tenth or more of the other polarization at 13.51 dB in the model, but an output mixed just enough to reach its limit still passes with a BER of 3.2e-2 to 4.0e-2, its window can hold words from before DD at `P = 8` and `P = 4` with the reset T11, and a late DD_LEVEL write judges the old grid against the new level. No `P = 64` run has exercised its FAIL path (Design Review, section 20).
+- Equalizer: the row delay test finds a two-symbol lag of two polarizations only while the DGD along the axes that opposes it stays below about 29 ps (less on a noise-free input), and the lag checks look one symbol either way, so such a pair is left to neither check. Healthy pairs came within 0.48 tap of its threshold in the CMA transients at `P = 64`. On a noise-free input a pair on one polarization within one symbol is found only after the DD leak (`make sing-float`, Design Review, rows 122 and 123, Verification Plan, section 12.4).
 - Equalizer: in the floating-point model at `P = 64` the RDE amplitude at the step of 6 rises to 1.06 to 1.09 of the grid at Es/N0 of 22 and 25 dB, above the range in which dt_cpr was measured to lock, and no high-SNR DP-16QAM run has been made at `P = 64` (`make rde-track`, section 12.4).
 - Timing: the RMS interpolation phase error of DP-16QAM on the requirements' channel at `P = 64` is 25.21 and 25.66/1024 symbol on two of four locked runs against 20.48/1024 (section 12.2).
-- Equalizer: `test_pdl_singularity` does not lock at `P = 64`: seven reloads in CMA, the Y row's centroid near -4.7 samples and the coarse offset wrong (section 12.2).
-- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. The lag checks look one symbol either way, so outputs two or more symbols apart are neither moved nor kept from the estimates, and an output that matches its training at no lag opens FRAME_SRCH (Design Review, row 108). A lag that a singular reinitialization brings after FRAME_SRCH still reaches the pilot loop and dt_cpr until the row moves, three trainings at the product frame, although dt_foe discards the coarse estimates of those trainings. At `TRAIN_LEN = 16` the search check gives no lag verdict, so such a lag is moved only by the check at dt_cpr's output in FRAME_LOCK and dt_foe takes its estimates until then.
-- Equalizer: the singularity test finds every modelled pair on one polarization up to four symbols apart, 35 of 36 at five, 15 of 36 at six and none at seven, and its reload leaves 3 to 9 of 36 modelled pairs per distance one symbol off, for the lag check (`make sing-float`). The first delay after a firing can be two symbols off for a pair three or more symbols apart at `P = 64`, because the reload hold ends before the recentering has brought the pair within a symbol of the centre tap (Design Review, row 113). No synthesis run has timed the new detector.
-- Acquisition: `test_acquisition_from_reset_with_lag[s4964]` (`P = 64`, registers at reset, CTRL = RUN | TR_LOOP on the requirements' channel) fails. CMA leaves the outputs on the two polarizations two symbols apart, beyond the lag checks, which look one symbol either way, the coarse estimate reads +1,301 MHz for +1,500 MHz and the first LLR comes at 29,338 clocks after one retry (section 12.2).
+- Equalizer: `test_pdl_singularity` does not lock at `P = 64`: the Y row is reloaded 113 times from clock 2,706 on, with the smoothed row centroids up to 10.8 taps apart between reloads (section 12.2).
+- Frame search: a frame with one output a symbol off passes the joint search threshold on only 64% to 80% of its trainings at 10 and 13 dB (`P = 16`, model), so it is found later or lost. The lag checks look one symbol either way, and an output that matches its training at no lag opens FRAME_SRCH (Design Review, row 108). A lag that a singular reinitialization brings after FRAME_SRCH still reaches the pilot loop and dt_cpr until the row moves, three trainings at the product frame, although dt_foe discards the coarse estimates of those trainings. At `TRAIN_LEN = 16` the search check gives no lag verdict, so such a lag is moved only by the check at dt_cpr's output in FRAME_LOCK and dt_foe takes its estimates until then.
+- Equalizer: the singularity test finds every modelled pair on one polarization up to four symbols apart, 35 of 36 at five, 15 of 36 at six and none at seven, and its reload leaves 3 to 9 of 36 modelled pairs per distance one symbol off, for the lag check (`make sing-float`). The first delay after a firing can be two symbols off for a pair three or more symbols apart at `P = 64`, because the reload hold ends before the recentering has brought the pair within a symbol of the centre tap (Design Review, row 113). `make synth` timed the detector with its row delay test alone at `P = 64` (setup slack 766.3 ps).
+- Carrier: at `P = 16` `test_qpsk_dgd_pdl_sop_dd[short]` and `test_pdl_singularity_reinitialized` (`make test-full`) lock and hold, but the first beat comes 1,026 and 1,537 clocks after LOCKED, so the fourth marker misses the test's wait, on this release and the previous one (section 12.2).
 - CD estimator: the refined CD misses one refine step (RMS 174 ps/nm at `P = 16`), and `test_cd_found_by_scan` fails (section 12.2).
 - Carrier and LLRs: one level bit fails at 22 dB in the start-value superframes of DP-16QAM, and the SNR monitor reads 0.504 dB above the channel against a 0.5 dB margin that the spread of one superframe's estimate (0.33 dB RMS) does not allow for (section 12.2).
 - Loss of lock: `test_training_miss_loses_lock` makes no training miss, because dt_cpr corrects its quarter turn at training symbol 0, a pilot lane (section 12.2).

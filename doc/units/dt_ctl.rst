@@ -107,8 +107,11 @@ Otherwise the attempt goes to FAIL, with DD as the failed state. The limit
 is the mean decision-error power of 16QAM on its grid with Gaussian noise at
 Es/N0 = 11.71 dB, 1 dB below the point at which 16QAM reaches the BER of
 2e-2 of the requirements, which is 0.5537 L^2. The requirements' operating
-point of 13.51 dB lies 0.8 dB above that point, so the margin covers an
-implementation penalty of up to 1.8 dB there.
+point of 13.51 dB lies 0.8 dB above that point. The mean power of an
+output with an implementation penalty of 1.8 dB there would sit on the
+limit, so about half its windows would fail. In the model every window of
+a clean output passes down to 12.0 dB, a penalty of 1.5 dB (see the
+following table).
 
 The figures of the bit-accurate model at ``P = 64``, with the output at 0.95
 of the grid and 200 kHz linewidth, are given in the following table as the

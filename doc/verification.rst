@@ -6668,8 +6668,9 @@ The targets and sign-off checks below are not met.
   earlier design.
 
 * The run time of ``.ci/run`` on two cores was not measured on this
-  design. On eight cores, beside other jobs on the machine, it took 23.3
-  minutes with 89.6 minutes of CPU time on commit ``89b5dd1``.
+  design. On eight cores, beside five ``P = 64`` simulations, it took 32.7
+  minutes with 107.6 minutes of CPU time on commit ``ec47b3f``, over the
+  aim of 30 minutes. Its run alone on eight cores was not measured.
 
 * The equalizer loop is 24 clocks at ``P = 8`` and 26 at ``P = 4``, against
   24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places

@@ -194,7 +194,7 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_cdc_rot_path:64:FIRST=128 dt_cdc_rot_path:64:FIRST=192 \
                dt_cdc_rot_path:64:CONJ=1:FIRST=0 dt_cdc_rot_path:64:CONJ=1:FIRST=64 \
                dt_cdc_rot_path:64:CONJ=1:FIRST=128 dt_cdc_rot_path:64:CONJ=1:FIRST=192 \
-               dt_eqa_grad:4:unbuffered dt_eqa:4:ram:unbuffered dt_tr:4 dt_cdc:4 \
+               dt_eqa_grad:4 dt_eqa:4:ram dt_tr:4 dt_cdc:4 \
                dt_fe:4 dt_mimo:4 \
                dt_eqa:4:ram:dt_eqa_grad dt_eqa_tap:4 dt_eqa_tap:64 dt_eqa_energy:64 \
                dt_eqa_cent:64 dt_eqa_sing:64 \
@@ -203,25 +203,47 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_cpr_unwrap:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_cde_tree:64 \
                dt_foe:4 dt_foe_lanes:64 dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
 
+# SYN_JOBS runs at once, each capped as syn/run.sh says. The first call only
+# unpacks the libraries. Any failed or missed job fails the target.
+SYN_JOBS ?= 3
+
 synth:
 	rm -f build/syn/summary.tsv
-	syn/run.sh $(SYN_MODULES)
+	syn/run.sh
+	printf '%s\n' $(SYN_MODULES) | xargs -P $(SYN_JOBS) -n 1 syn/run.sh
 
 # ---- Layout -----------------------------------------------------------------------
-# The stock OpenROAD flow on one module at P = 64, from syn/config.mk and the
-# top's SDC, then the post-route figures and the reset check of the netlist
-FLOW_HOME ?= /opt/orfs/flow
-PNR_DIR   := $(CURDIR)/build/pnr/$(MODULE)
-PNR_FLOW  := DESIGN_CONFIG=$(CURDIR)/syn/config.mk MODULE=$(MODULE) WORK_HOME=$(PNR_DIR)
+# The stock OpenROAD flow on each listed module, from syn/config.mk and the
+# top's SDC, then its post-route figures and the reset check of its routed
+# netlist (syn/pnr.sh), and the top-level test on the synthesized netlist.
+# A job is written MODULE:P with optional NAME=VALUE parameters. The units
+# come whole, at P = 4 where the product size is millions of cells, and the
+# submodules of each unit follow, so that its logic is laid out in parts
+# where the unit is too large for this machine. A module past PNR_MAX_CELLS
+# after synthesis fails without layout. PNR_JOBS layouts run at once with
+# PNR_CORES threads each. Any failed job fails the target.
+PNR_UNITS := dt_cdg:64 dt_foe:4 dt_dmap:4 dt_fe:4 dt_cdc:4 dt_cde:4 dt_tr:4 \
+             dt_mimo:4 dt_eqa:4 dt_fsync:4 dt_cpr:4 dt_ctl:4
+PNR_PARTS := dt_ctl_snap:64 dt_fsync_heap:64 dt_tr_loop:64 dt_eqa_energy:64 \
+             dt_dmap_noise:64 dt_fe_lane:4 dt_fe_loop:4 dt_fe_los:4 \
+             dt_cdc_rot:4 dt_cdc_rot:4:CONJ=1 dt_cdc_bfly:4 dt_cdc_bank:4 \
+             dt_cde_tree:64 dt_tr_det:4 dt_eqa_tap:4 dt_eqa_cma:4 dt_eqa_dd:4 \
+             dt_eqa_ctr:4 dt_fsync_quad:4 dt_fsync_ts:4 dt_foe_lanes:64 \
+             dt_cpr_slip:64 dt_cpr_vv:4 dt_cpr_bps_grid:4 dt_cpr_bps_phase:4 \
+             dt_cpr_bps_min:4 dt_cpr_confirm:64 dt_cpr_unwrap:64 dt_cpr_pilot:64 \
+             dt_cpr_perr:4 dt_ctl_regs:4 dt_ctl_seq:4 dt_ctl_mon:64 dt_cde_tone:4
+PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
+PNR_JOBS    ?= 2
+PNR_CORES   ?= 4
 
 pnr:
-	@test -n "$(MODULE)" || { echo "usage: make pnr MODULE=<module>"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) $(PNR_FLOW)
-	$(MAKE) -C $(FLOW_HOME) $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl \
-	  RUN_LOG_NAME_STEM=pnr_sta
-	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(MODULE)
-	$(PYTHON) dv/gate/reset_check.py $(MODULE) \
-	  $(PNR_DIR)/results/asap7/$(MODULE)/base/6_final.v $(PNR_DIR)/gate
+	mkdir -p build/pnr
+	rm -f build/pnr/summary.tsv build/pnr/failed.tsv
+	status=0; \
+	printf '%s\n' $(PNR_MODULES) | NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -n 1 syn/pnr.sh \
+	  || status=1; \
+	$(MAKE) gate || status=1; \
+	exit $$status
 
 # Release runs side by side, each test on the shared P = 64 build
 SWEEP_JOBS ?= 3

@@ -2,7 +2,8 @@
 # config.mk : OpenROAD flow settings for one module on ASAP7
 # ============================================================================
 # Read by the flow's Makefile through DESIGN_CONFIG, with MODULE naming the
-# module to lay out.
+# module to lay out, PNR_P its size and PNR_PARAMS further parameters as
+# name and value pairs.
 DITTANY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM        = asap7
@@ -18,11 +19,11 @@ RTL_FILES := $(filter-out rtl/common/dt_ram_1p.v,$(RTL_FILES))
 export VERILOG_FILES        = $(addprefix $(DITTANY_ROOT)/,$(RTL_FILES)) \
                               $(DITTANY_ROOT)/syn/dt_ram_1p_macro.v
 export VERILOG_INCLUDE_DIRS = $(DITTANY_ROOT)/rtl/include
-export VERILOG_TOP_PARAMS   = P 64
+export VERILOG_TOP_PARAMS   = P $(PNR_P) $(PNR_PARAMS)
 export SDC_FILE             = $(DITTANY_ROOT)/syn/dt_rx.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+export SYNTH_ARGS         = -noabc -booth
 export ADDER_MAP_FILE    :=
 
 # ---- Macros and corners --------------------------------------------------------
@@ -44,6 +45,10 @@ export NUM_CORES ?= 2
 # delay directly behind more clock insertion delay than that, and the repair
 # without a margin left one such port at WC
 export HOLD_SLACK_MARGIN ?= 20
+
+# Timing repair may add more buffers than the flow's limit (syn/pnr_repair.tcl)
+export PRE_CTS_TCL          = $(DITTANY_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DITTANY_ROOT)/syn/pnr_repair.tcl
 
 # ---- Floorplan -------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40

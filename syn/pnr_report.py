@@ -21,7 +21,7 @@ def find(pattern, text, where, last=False):
 
 
 def main():
-    work, module = Path(sys.argv[1]), sys.argv[2]
+    work, module, lanes = Path(sys.argv[1]), sys.argv[2], sys.argv[3]
     reports = work / "reports/asap7" / module / "base"
     logs = work / "logs/asap7" / module / "base"
 
@@ -51,20 +51,22 @@ def main():
     read(reports / "drt_antennas.log")
     antenna = int(find(r"Found (\d+) net violations", route, "5_2_route.log", last=True))
 
+    unrouted = int(find(r"^unrouted (\d+)$", corners, "pnr_corners.rpt"))
+
     setup_wns, setup_tns = slack["WC", "max"]
     hold_wns, hold_tns = slack["BC", "min"]
-    row = [module, cells, area, util, f"{setup_wns:.1f}", f"{setup_tns:.1f}", f"{hold_wns:.1f}",
+    row = [module, lanes, cells, area, util, f"{setup_wns:.1f}", f"{setup_tns:.1f}", f"{hold_wns:.1f}",
            f"{hold_tns:.1f}", f"{slack['WC', 'min'][0]:.1f}", f"{slack['BC', 'max'][0]:.1f}",
-           f"{float(power) * 1e3:.3f}", str(drc), str(antenna)]
-    header = ["module", "cells", "area_um2", "util_pct", "setup_wns_wc", "setup_tns_wc", "hold_wns_bc",
-              "hold_tns_bc", "hold_wns_wc", "setup_wns_bc", "power_mw_wc", "drc", "antenna"]
+           f"{float(power) * 1e3:.3f}", str(drc), str(antenna), str(unrouted)]
+    header = ["module", "P", "cells", "area_um2", "util_pct", "setup_wns_wc", "setup_tns_wc", "hold_wns_bc",
+              "hold_tns_bc", "hold_wns_wc", "setup_wns_bc", "power_mw_wc", "drc", "antenna", "unrouted"]
     for name, value in zip(header, row):
         print(f"{name:14} {value}")
     with open(work.parent / "summary.tsv", "a") as summary:
         summary.write("\t".join(row) + "\n")
 
     failed = setup_wns < 0 or hold_wns < 0 or min(slack["WC", "min"][0], slack["BC", "max"][0]) < 0
-    failed = failed or drc > 0 or antenna > 0
+    failed = failed or drc > 0 or antenna > 0 or unrouted > 0
     sys.exit(1 if failed else 0)
 
 

@@ -15,6 +15,21 @@ foreach corner {WC BC} {
     puts $report [format "%s %s worst %.1f tns %.1f" $corner $check $worst $total]
   }
 }
+
+# Signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted $unrouted"
 close $report
 
 # Worst path of each check at its corner, for the reader

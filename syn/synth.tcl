@@ -65,8 +65,11 @@ yosys hierarchy -check -top $top
 # The hierarchy is kept because repeated lanes are then mapped once, which
 # keeps the P = 64 units within the memory of one run. Carry chains become
 # Kogge-Stone prefix trees, as in the stock flow, because ripple chains of the
-# 50-bit accumulators exceed the clock period at the slow corner.
-yosys synth -top $top -noabc -extra-map +/choices/kogge-stone.v
+# 50-bit accumulators exceed the clock period at the slow corner. Multipliers
+# are Booth encoded with a carry-save tree, because the default array
+# multiplier sums its partial products in a chain of adders, and the twiddle
+# stages of the 256-point transforms missed the clock by up to 144 ps with it.
+yosys synth -top $top -noabc -booth -extra-map +/choices/kogge-stone.v
 yosys opt -purge
 
 # ---- Technology mapping --------------------------------------------------------

@@ -108,7 +108,7 @@ module dt_ctl_mon (
 
   assign freq_sum  = freq_sum_q + {{(SUM_W - DT_NCO_W) {foe_nco_freq[DT_NCO_W-1]}}, foe_nco_freq};
   assign freq_mean = freq_sum[SUM_W-1-:DT_NCO_W];
-  assign freq_khz  = $signed(freq_mean) * $signed({1'b0, DT_CTL_KHZ_STEP});
+  assign freq_khz  = khz_scale(freq_mean);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +143,21 @@ module dt_ctl_mon (
   endfunction
 
   // The fraction below one kHz is dropped
+  // The constant product is written as a sum of shifted copies of the mean,
+  // because Booth encoding of a step with few set bits missed the clock
+  function automatic signed [KHZ_W-1:0] khz_scale;
+    input signed [DT_NCO_W-1:0] mean;
+    integer bit_index;
+    begin
+      khz_scale = {KHZ_W{1'b0}};
+      for (bit_index = 0; bit_index < 17; bit_index = bit_index + 1) begin
+        if (DT_CTL_KHZ_STEP[bit_index]) begin
+          khz_scale = khz_scale + ($signed({{(KHZ_W - DT_NCO_W) {mean[DT_NCO_W-1]}}, mean}) <<< bit_index);
+        end
+      end
+    end
+  endfunction
+
   function automatic [DT_NCO_W-1:0] khz_clamp;
     /* verilator lint_off UNUSEDSIGNAL */
     input signed [KHZ_W-1:0] value;

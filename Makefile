@@ -194,7 +194,7 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_cdc_rot_path:64:FIRST=128 dt_cdc_rot_path:64:FIRST=192 \
                dt_cdc_rot_path:64:CONJ=1:FIRST=0 dt_cdc_rot_path:64:CONJ=1:FIRST=64 \
                dt_cdc_rot_path:64:CONJ=1:FIRST=128 dt_cdc_rot_path:64:CONJ=1:FIRST=192 \
-               dt_eqa_grad:4 dt_eqa:4:ram dt_tr:4 dt_cdc:4 \
+               dt_eqa_grad:4 dt_tr:4 dt_cdc:4 \
                dt_fe:4 dt_mimo:4 \
                dt_eqa:4:ram:dt_eqa_grad dt_eqa_tap:4 dt_eqa_tap:64 dt_eqa_energy:64 \
                dt_eqa_cent:64 dt_eqa_sing:64 \
@@ -203,6 +203,10 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_cpr_unwrap:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_cde_tree:64 \
                dt_foe:4 dt_foe_lanes:64 dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
 
+# dt_eqa and dt_cpr whole at P = 4 are half a million cells or more and need
+# more memory than the cap of one parallel job, so they run alone at the end.
+SYN_LARGE := dt_eqa:4:ram dt_cpr:4
+
 # SYN_JOBS runs at once, each capped as syn/run.sh says. The first call only
 # unpacks the libraries. Any failed or missed job fails the target.
 SYN_JOBS ?= 3
@@ -210,7 +214,10 @@ SYN_JOBS ?= 3
 synth:
 	rm -f build/syn/summary.tsv
 	syn/run.sh
-	printf '%s\n' $(SYN_MODULES) | xargs -P $(SYN_JOBS) -n 1 syn/run.sh
+	status=0; \
+	printf '%s\n' $(SYN_MODULES) | xargs -P $(SYN_JOBS) -n 1 syn/run.sh || status=1; \
+	SYN_MEM_KB=14000000 SYN_TIMEOUT=6000 syn/run.sh $(SYN_LARGE) || status=1; \
+	exit $$status
 
 # ---- Layout -----------------------------------------------------------------------
 # The stock OpenROAD flow on each listed module, from syn/config.mk and the

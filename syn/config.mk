@@ -46,6 +46,15 @@ export NUM_CORES ?= 2
 # without a margin left one such port at WC
 export HOLD_SLACK_MARGIN ?= 20
 
+# The platform leaves out every cell below unit drive. The hold buffers
+# (HB1xp67 to HB4xp67) are let back in, because an input that feeds a
+# register directly meets the 50 ps minimum input delay behind about 200 ps
+# of clock insertion delay at WC, and with BUFx2 alone the repair of a wide
+# registered input stopped at its buffer limit.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
+                                 *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* INVxp67_ASAP7* \
+                                 NAND2xp67_ASAP7* NOR2xp67_ASAP7* OAI31xp67_ASAP7* SDF* ICG*
+
 # Timing repair may add more buffers than the flow's limit (syn/pnr_repair.tcl)
 export PRE_CTS_TCL          = $(DITTANY_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DITTANY_ROOT)/syn/pnr_repair.tcl

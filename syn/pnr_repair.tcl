@@ -6,10 +6,10 @@
 # 200 ps of clock insertion delay at WC, so a module whose inputs are all
 # registered needs several hold buffers per input bit. The flow stops at a
 # repair of 20% of its instances, which a wide registered input exceeds, so
-# the limit is raised here.
+# the limit is raised to the most that repair_timing allows.
 if {[info commands flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper flow_repair_timing_helper
   proc repair_timing_helper {args} {
-    flow_repair_timing_helper {*}$args -max_buffer_percent 200
+    flow_repair_timing_helper {*}$args -max_buffer_percent 100
   }
 }

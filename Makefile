@@ -204,7 +204,8 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_foe:4 dt_foe_lanes:64 dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
 
 # dt_eqa and dt_cpr whole at P = 4 are half a million cells or more and need
-# more memory than the cap of one parallel job, so they run alone at the end.
+# more memory than the cap of one parallel job, so they run after the others,
+# side by side.
 SYN_LARGE := dt_eqa:4:ram dt_cpr:4
 
 # SYN_JOBS runs at once, each capped as syn/run.sh says. The first call only
@@ -216,7 +217,8 @@ synth:
 	syn/run.sh
 	status=0; \
 	printf '%s\n' $(SYN_MODULES) | xargs -P $(SYN_JOBS) -n 1 syn/run.sh || status=1; \
-	SYN_MEM_KB=14000000 SYN_TIMEOUT=6000 syn/run.sh $(SYN_LARGE) || status=1; \
+	printf '%s\n' $(SYN_LARGE) | SYN_MEM_KB=14000000 SYN_TIMEOUT=6000 xargs -P 2 -n 1 syn/run.sh \
+	  || status=1; \
 	exit $$status
 
 # ---- Layout -----------------------------------------------------------------------

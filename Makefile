@@ -7,7 +7,7 @@ BUILDS  := p64 p16 p8 p4
 PYTEST_JOBS ?= $(shell n=$$(nproc); [ $$n -gt 6 ] && n=6; echo $$n)
 PYTEST  := $(PYTHON) -m pytest -q -ra -p no:cacheprovider
 
-.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth pnr sweep acq penalty rde-track tr-float sing-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci regress test-full lint test elab elab-product formal coverage mutants mutants-ci synth gate pnr sweep acq penalty rde-track tr-float sing-float tr-split tr-wander ts-split clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
 
@@ -70,7 +70,7 @@ TEST_CI := $(wildcard dv/tests/test_model_*.py) $(wildcard dv/tests/test_*_unit.
 define run_tests
 	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv/tb'); import tbrun; tbrun.build(16)" \
 	  >/dev/null 2>&1 & \
-	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup --durations=25 -m "not sweep" \
+	$(PYTEST) -n $(PYTEST_JOBS) --dist loadgroup --durations=25 -m "not sweep and not gate" \
 	  -o junit_logging=system-out --junitxml=build/test-report.xml $(1); \
 	status=$$?; wait; exit $$status
 endef
@@ -206,6 +206,14 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
 synth:
 	rm -f build/syn/summary.tsv
 	syn/run.sh $(SYN_MODULES)
+
+# ---- Gate-level test -----------------------------------------------------------
+# The whole top at P = 4 with the short frame, synthesized to generic gates,
+# then one top-level test on that netlist. The test is marked gate, so that make test and make test-full
+# leave it out, because the synthesis alone takes far longer than their runs.
+gate:
+	syn/gate.sh
+	DT_TB_BUILD_JOBS=2 $(PYTEST) -s -m gate dv/tests/test_top_gate.py
 
 # ---- Layout -----------------------------------------------------------------------
 # The stock OpenROAD flow on one module at P = 64, from syn/config.mk and the

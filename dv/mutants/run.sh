@@ -149,7 +149,7 @@ def collect(extra):
 
 
 plain_code, plain = collect([])
-test_code, test = collect(["-m", "not sweep"])
+test_code, test = collect(["-m", "not sweep and not gate"])
 same = plain_code == 0 and test_code == 0 and plain.ids and plain.ids == test.ids
 sys.exit(0 if same and plain.expected_failures == 0 else 1)
 PY

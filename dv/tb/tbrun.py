@@ -20,12 +20,12 @@ RTL_ROOT  = os.path.abspath(os.environ.get("DT_TB_RTL_ROOT", ROOT))
 BUILD_JOBS = int(os.environ.get("DT_TB_BUILD_JOBS", min(8, os.cpu_count() or 1)))
 RTL_LIST  = os.path.join(RTL_ROOT, "rtl", "dt_rx.f")
 
-# Every unit's bound checker runs in every top-level test
-TB_SOURCES = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "dt_*_chk.sv"))) + [
-    os.path.join(TB_DIR, "dt_tb_sink.sv"),
-    os.path.join(TB_DIR, "dt_tb_rec.sv"),
-    os.path.join(TB_DIR, "dt_tb_top.sv"),
-]
+# Every unit's bound checker runs in every top-level test on the RTL
+CHECKERS   = sorted(glob.glob(os.path.join(ROOT, "dv", "checkers", "dt_*_chk.sv")))
+TB_FILES   = [os.path.join(TB_DIR, "dt_tb_sink.sv"),
+              os.path.join(TB_DIR, "dt_tb_rec.sv"),
+              os.path.join(TB_DIR, "dt_tb_top.sv")]
+TB_SOURCES = CHECKERS + TB_FILES
 ADC_MODEL = os.path.join(TB_DIR, "dt_adc_model.c")
 
 VERILATOR_FLAGS = [
@@ -86,12 +86,16 @@ def _digest(rtl_paths, tb_paths, extra):
     return digest.hexdigest()
 
 
-def build_stamp(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST):
-    """Cache folder name, folder and source digest of one parameter set.
+def build_stamp(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST,
+                checkers=None):
+    """Cache folder name, folder, source digest and testbench sources of one
+    parameter set.
 
     The digest covers every source by its path within its tree, the flags,
     the parameters and the compile recipe, and nothing of where the tree lies.
+    checkers, if given, replaces the list of bound checkers.
     """
+    tb_sources = TB_SOURCES if checkers is None else list(checkers) + TB_FILES
     name = "sim_p%d_f%d_t%d_g%d" % (P, frame_len, train_len, pilot_gap)
     if rtl_list != RTL_LIST or RTL_ROOT != ROOT:
         name += "_" + hashlib.sha256(os.path.abspath(rtl_list).encode()).hexdigest()[:8]
@@ -107,19 +111,20 @@ def build_stamp(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST
                   "-GTRAIN_LEN=%d" % train_len, "-GPILOT_GAP=%d" % pilot_gap]
     flags = [SMALL_OPT if P <= 8 and flag.startswith("OPT_FAST=") else flag
              for flag in VERILATOR_FLAGS]
-    stamp = _digest(sources + includes, TB_SOURCES + [ADC_MODEL],
+    stamp = _digest(sources + includes, tb_sources + [ADC_MODEL],
                     flags + parameters + items + TOP_OPTIONS + MODEL_COMPILE)
-    return name, directory, stamp, flags, parameters, items
+    return name, directory, stamp, flags, parameters, items, tb_sources
 
 
-def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs=None):
+def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs=None,
+          checkers=None):
     """Verilate the testbench for one parameter set and return the binary path.
 
     The build is cached under build/tb and rebuilt when any source changes.
     A file lock keeps parallel tests from building the same set twice.
     """
-    name, directory, stamp, flags, parameters, items = build_stamp(
-        P, frame_len, train_len, pilot_gap, rtl_list)
+    name, directory, stamp, flags, parameters, items, tb_sources = build_stamp(
+        P, frame_len, train_len, pilot_gap, rtl_list, checkers)
     binary = os.path.join(directory, "Vdt_tb_top")
 
     with open(os.path.join(BUILD_DIR, name + ".lock"), "w") as lock:
@@ -138,7 +143,7 @@ def build(P, frame_len=8192, train_len=64, pilot_gap=32, rtl_list=RTL_LIST, jobs
         subprocess.run(MODEL_COMPILE + ["-o", model_object, ADC_MODEL], check=True)
         command = (["verilator"] + flags + parameters + TOP_OPTIONS
                    + ["--Mdir", directory, "--build-jobs", str(jobs or BUILD_JOBS)]
-                   + items + TB_SOURCES + [model_object])
+                   + items + tb_sources + [model_object])
         log_path = os.path.join(directory, "build.log")
         with open(log_path, "w") as log:
             result = subprocess.run(command, cwd=RTL_ROOT, stdout=log, stderr=subprocess.STDOUT)

@@ -17,6 +17,7 @@ import tbrun  # noqa: E402
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "sweep: release sweep, outside per-landing CI")
+    config.addinivalue_line("markers", "gate: run on the synthesized netlist, in make gate only")
 
 
 @pytest.fixture(scope="session")

@@ -1,0 +1,1 @@
+build/gate/dt_rx_p4.v

@@ -33,7 +33,7 @@ if {$step eq "top"} {
 yosys hierarchy -check -top $top
 
 # ---- Generic synthesis -----------------------------------------------------------
-# Booth multipliers and Kogge-Stone carry trees, as in the module runs. ABC
+# Kogge-Stone carry trees, as in the module runs, and Booth multipliers. ABC
 # runs a short script on the generic gates, because the default one sweeps
 # with SAT for far too long on the search blocks.
 yosys synth -top $top -booth -noabc -extra-map +/choices/kogge-stone.v

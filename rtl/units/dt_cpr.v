@@ -506,6 +506,7 @@ module dt_cpr (
       .PILOT_GAP(PILOT_GAP)
   ) u_pilot (
       .clk          (clk),
+      .rst_n        (rst_n),
       .pilot_tag    (foe_tag),
       .pilot_lane   (pilot_lane),
       .pilot_present(pilot_present),

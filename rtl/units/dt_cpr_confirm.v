@@ -65,16 +65,30 @@ module dt_cpr_confirm (
   wire next_word_decided;
   wire [3:0] next_word_offset;
 
+  // The flags are reset, because the slip count adds up what they qualify
+  always @(posedge clk or negedge rst_n) begin : decision_flags
+    integer s;
+    if (!rst_n) begin
+      hold_d <= {(LAST - D_OUT) {1'b0}};
+      for (s = D_OUT + 1; s <= LAST; s = s + 1) begin
+        decided_d[s] <= {NS{1'b0}};
+      end
+    end else begin
+      hold_d[D_OUT+1]    <= confirm_hold;
+      decided_d[D_OUT+1] <= confirm_decided;
+      for (s = D_OUT + 2; s <= LAST; s = s + 1) begin
+        hold_d[s]    <= hold_d[s-1];
+        decided_d[s] <= decided_d[s-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin : decision_delay
     integer s;
     off_prev_d[D_OUT+1] <= confirm_off_prev;
-    hold_d[D_OUT+1]     <= confirm_hold;
-    decided_d[D_OUT+1]  <= confirm_decided;
     offset_d[D_OUT+1]   <= confirm_offset;
     for (s = D_OUT + 2; s <= LAST; s = s + 1) begin
       off_prev_d[s] <= off_prev_d[s-1];
-      hold_d[s]     <= hold_d[s-1];
-      decided_d[s]  <= decided_d[s-1];
       offset_d[s]   <= offset_d[s-1];
     end
   end

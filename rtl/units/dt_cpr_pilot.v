@@ -3,6 +3,7 @@
 // ============================================================================
 module dt_cpr_pilot (
     clk,
+    rst_n,
     pilot_tag,
     pilot_lane,
     pilot_present,
@@ -19,6 +20,7 @@ module dt_cpr_pilot (
   localparam integer LANE_W = (DT_LANE_W > 0) ? DT_LANE_W : 1;
 
   input wire clk;
+  input wire rst_n;
   input wire [DT_TAG_W-1:0] pilot_tag;
   output reg [CPR_NSLOT*LANE_W-1:0] pilot_lane;
   output reg [CPR_NSLOT-1:0] pilot_present;
@@ -69,10 +71,18 @@ module dt_cpr_pilot (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_lane    <= {(CPR_NSLOT * LANE_W) {1'b0}};
+      pilot_present <= {CPR_NSLOT{1'b0}};
+    end else begin
+      pilot_lane    <= lane_next;
+      pilot_present <= present_next;
+    end
+  end
+
   always @(posedge clk) begin
-    pilot_lane    <= lane_next;
-    pilot_present <= present_next;
-    pilot_bits    <= bits_next;
+    pilot_bits <= bits_next;
   end
 
 endmodule

@@ -115,8 +115,16 @@ module dt_cpr_unwrap (
 
   always @(posedge clk) begin
     unwrap_quad <= level[LEVELS];
-    unwrap_rough <= |rough_lane;
-    unwrap_rough_many <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwrap_rough      <= 1'b0;
+      unwrap_rough_many <= 1'b0;
+    end else begin
+      unwrap_rough      <= |rough_lane;
+      unwrap_rough_many <= rough_count >= CPR_ROUGH_LANES[LEVELS:0];
+    end
   end
 
   function automatic signed [CPR_TP_W:0] ext_phase;

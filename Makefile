@@ -250,7 +250,7 @@ PNR_PARTS := dt_ctl_snap:64 dt_fsync_heap:64 dt_tr_loop:64 dt_eqa_energy:64 \
              dt_cpr_bps_min:4 dt_cpr_confirm:64 dt_cpr_unwrap:64 dt_cpr_pilot:64 \
              dt_cpr_perr:4 dt_ctl_regs:4 dt_ctl_seq:4 dt_ctl_mon:64 dt_cde_tone:4
 PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
-PNR_JOBS    ?= 2
+PNR_JOBS    ?= 1
 PNR_CORES   ?= 4
 
 pnr:

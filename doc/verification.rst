@@ -4372,16 +4372,22 @@ test of the table took more than 5 minutes. The ``P = 64`` cases of
 ----------
 
 ``make synth`` runs ``syn/run.sh`` on the modules listed in ``SYN_MODULES``,
-one at a time. Synthesis and timing each run under a 6 GB memory limit
-(``SYN_MEM_KB``) and a 45-minute time limit (``SYN_TIMEOUT``). A run that
-passes either limit is listed as failed or timed out and makes the target
-fail. A job is written ``MODULE:P``. A further suffix of module names (for
+three at a time (``SYN_JOBS``). Synthesis and timing each run under a 6 GB
+memory limit (``SYN_MEM_KB``) and a 45-minute time limit (``SYN_TIMEOUT``).
+The two largest jobs, ``dt_eqa`` and ``dt_cpr`` whole at ``P = 4``
+(``SYN_LARGE``), run after the others, side by side, with a 14 GB limit and
+6,000 s. A run that passes its limit is listed as failed or timed out, and
+any failed run or negative slack makes the target fail. A job is written ``MODULE:P``. A further suffix of module names (for
 example ``dt_cpr:4:dt_cpr_bps``) leaves those submodules out as black boxes,
 whose pins are then not timed, and a suffix ``NAME=VALUE`` (for example
 ``dt_cdc_rot:64:SIZE=256``) sets a parameter of the module. Yosys reads the
 sources with ``read_slang`` and keeps the hierarchy, so that each lane or
-instance is mapped on its own. Generic synthesis (``synth -noabc``) maps
-carry chains to Kogge-Stone prefix trees, as the stock OpenROAD flow does.
+instance is mapped on its own. Generic synthesis (``synth -noabc -booth``)
+maps carry chains to Kogge-Stone prefix trees, as the stock OpenROAD flow
+does, and multipliers to Booth-encoded partial products summed in a
+carry-save tree. With the default array multiplier, whose partial products
+pass through a chain of adders, six of the eight twiddle quarters at 256
+points missed the clock by 41 to 144 ps.
 ``dfflibmap`` and ABC then map to the ASAP7 RVT libraries of the slow
 corner, without the cells that the flow does not use. ABC runs a short
 script (``dc2``, then ``&nf`` with a 2,500 ps target) in place of its
@@ -4428,11 +4434,11 @@ reset ports are false paths and recovery and removal are not checked. Only
 data pins are timed.
 
 A job with the suffix ``:unbuffered`` skips the buffering and times the
-netlist as Yosys leaves it. It is used only where the buffering did not
-finish in 30 minutes, on modules of more than 450,000 cells. Every net is
-then driven by its one mapped cell with the whole load of its fanout, and
-slew and capacitance violations stay in the netlist, so such a figure is an
-estimate and not a sign-off figure (section 12.1).
+netlist as Yosys leaves it. Every net is then driven by its one mapped cell
+with the whole load of its fanout, so such a figure is an estimate and not
+a sign-off figure. No job of ``make synth`` uses it. The gradient of
+``dt_eqa`` at ``P = 4`` (490,819 cells) is buffered in 17 minutes and
+``dt_eqa`` whole (1,231,098 cells) in 46 minutes.
 
 Files in ``syn/`` whose names end in ``_path.v`` are timing harnesses. They
 are read beside the sources and never simulated. ``dt_cdc_rot_path`` holds
@@ -4594,10 +4600,12 @@ what the units' runs at ``P = 4`` time, alone and with less buffering. The
 ``dt_cde_tree`` run also covers the smaller instances of the same tree in
 ``dt_tr``. The 60 instances of ``dt_eqa_tap`` in ``dt_eqa_grad`` differ only
 in which window samples and which polarization's errors they are wired to,
-so one tap alone at ``P = 4`` and ``P = 64`` holds every path of the
-gradient except the fanout of its inputs to the 60 taps. Its inputs then
-meet the 500 ps input delay in place of the error and window registers of
-``dt_eqa``.
+so one tap alone at ``P = 4`` and ``P = 64`` holds every path of one tap's
+gradient. The fanout of the error and window registers to the 60 taps is
+timed by ``dt_eqa_grad`` at ``P = 4`` from its input ports and by ``dt_eqa``
+whole at ``P = 4``, with its gradient and its RAM macros, from the
+registers themselves. ``dt_cpr`` whole at ``P = 4`` times the paths between
+its two blind phase searches and the rest of the unit.
 
 The frame search (``dt_fsync_srch``) did not finish at ``P = 64`` (its
 generic synthesis was still running after 28 minutes) or at ``P = 8`` (the

@@ -199,14 +199,15 @@ SYN_MODULES := dt_tr_det:64 dt_tr_loop:64 dt_cde_tree:64:IN_W=33:OUT_W=39 \
                dt_eqa:4:ram:dt_eqa_grad dt_eqa_tap:4 dt_eqa_tap:64 dt_eqa_energy:64 \
                dt_eqa_cent:64 dt_eqa_sing:64 \
                dt_cdg:64 dt_ctl:4 dt_ctl_dgd:64 dt_ctl_mon:64 dt_fe_loop:64 dt_fe_los:64 \
-               dt_cpr:4:dt_cpr_bps dt_cpr_bps:4 dt_cpr_slip:64 dt_cpr_pilot:64 \
+               dt_cpr:4:dt_cpr_bps dt_cpr_slip:64 dt_cpr_pilot:64 \
                dt_cpr_unwrap:64 dt_dmap:4 dt_dmap_noise:64 dt_cde:4 dt_cde_tree:64 \
                dt_foe:4 dt_foe_lanes:64 dt_foe_coarse:64 dt_fsync:4 dt_fsync_heap:64
 
-# dt_eqa and dt_cpr whole at P = 4 are half a million cells or more and need
-# more memory than the cap of one parallel job, so they run after the others,
-# side by side.
-SYN_LARGE := dt_eqa:4:ram dt_cpr:4
+# dt_eqa and dt_cpr whole at P = 4 and the blind phase search alone are half
+# a million cells or more. They need more memory and time than the caps of a
+# parallel job, so they run after the others, two at a time. The search alone
+# timed out at 2,700 s on the loaded machine after 978 s on a quiet one.
+SYN_LARGE := dt_eqa:4:ram dt_cpr:4 dt_cpr_bps:4
 
 # SYN_JOBS runs at once, each capped as syn/run.sh says. The first call only
 # unpacks the libraries. Any failed or missed job fails the target.

@@ -70,8 +70,9 @@ run on this design (Verification Plan, section 12.3).
 | `make coverage` | line and branch coverage of the `P = 4` top-level tests, the unit tests and a list of `P = 16` tests |
 | `make mutants`, `make mutants-ci` | the planted-fault rows of `dv/mutants/table.tsv`, all of them or those that tests kill |
 | `make penalty`, `make tr-float`, `make tr-split`, `make tr-wander`, `make ts-split` | penalty split by stage and the studies of the timing and timestamp errors |
-| `make synth` | Yosys synthesis and slow-corner timing per module |
-| `make pnr MODULE=name` | the stock OpenROAD flow on one module at `P = 64` to a routed layout, with its post-route figures and a reset check of its netlist in Icarus |
+| `make synth` | Yosys synthesis and slow-corner timing of every unit at `P = 4` and of its lane-wide parts at `P = 64` |
+| `make pnr` | the stock OpenROAD flow on every unit and its parts to a routed layout, with post-route figures and a reset check of each netlist in Icarus, then `make gate` |
+| `make gate` | the receiver at `P = 4` synthesized to gates and one top-level test on that netlist |
 | `make acq`, `make sweep` | the acquisition time on the eight named seeds and the release cases at `P = 64` |
 
 ## Measured results

@@ -249,7 +249,8 @@ PNR_PARTS := dt_ctl_snap:64 dt_fsync_heap:64 dt_tr_loop:64 dt_eqa_energy:64 \
              dt_eqa_ctr:4 dt_fsync_quad:4 dt_fsync_ts:4 dt_foe_lanes:64 \
              dt_cpr_slip:64 dt_cpr_vv:4 dt_cpr_bps_grid:4 dt_cpr_bps_phase:4 \
              dt_cpr_bps_min:4 dt_cpr_confirm:64 dt_cpr_unwrap:64 dt_cpr_pilot:64 \
-             dt_cpr_perr:4 dt_ctl_regs:4 dt_ctl_seq:4 dt_ctl_mon:64 dt_cde_tone:4
+             dt_cpr_perr:4 dt_ctl_regs:4 dt_ctl_seq:4 dt_ctl_mon:64 dt_cde_tone:4 \
+             dt_tr_tone:4 dt_tr_farrow:4
 PNR_MODULES ?= $(PNR_UNITS) $(PNR_PARTS)
 PNR_JOBS    ?= 1
 PNR_CORES   ?= 4

@@ -56,6 +56,8 @@ CONTROL = {
 
     # Timing recovery
     "dt_tr_det":        ["det_valid", "det_weak"],
+    "dt_tr_tone":       [],
+    "dt_tr_farrow":     [],
 
     # Equalizer
     "dt_eqa_tap":       [],

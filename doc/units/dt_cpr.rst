@@ -537,6 +537,10 @@ it at the next clock for ``P >= 32``.
 Reset clears every valid bit in the pipeline, the window history (to zero),
 the unwrap carry, ``Off``, ``R`` and its valid bit, the ``kappa_free`` of the last pilot word, the count of disagreeing
 words, the applied flag of the initial quadrant, ``cpr_slip_count`` and the
-windows of the decision-error power. It sets the lock score to 255 and
-``cpr_err_power_x`` and ``cpr_err_power_y`` to 65535. The data registers need no reset because they are used only
-with their valid bits.
+windows of the decision-error power. It also clears the delayed decision
+and hold flags of the slip confirmation, because ``cpr_slip_count`` adds
+up what they qualify, and the rough-lane flags of the unwrap and the pilot
+lanes and presence, so that every flag is known in the first clock after
+the release. It sets the lock score to 255 and ``cpr_err_power_x`` and
+``cpr_err_power_y`` to 65535. The data registers need no reset because
+they are used only with their valid bits.

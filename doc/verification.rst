@@ -81,12 +81,17 @@ is run before each landing beside ``.ci/run``.
        module at the slow corner (section 9)
      - a failed run, an incomplete report, or negative setup or hold slack
    * - ``pnr``
-     - the stock OpenROAD flow on one module at ``P = 64`` (``MODULE=``),
-       its post-route figures, and the reset check of its netlist in Icarus
-       (section 11)
-     - a failed flow step, a missing report or figure, negative setup or
-       hold slack at either corner, a router DRC or antenna violation, or a
-       control output unknown as reset is released
+     - the stock OpenROAD flow on every unit and its parts (``PNR_MODULES``),
+       their post-route figures and the reset check of each netlist in
+       Icarus, then ``gate`` (section 11)
+     - a module past the size limit, a failed flow step, a missing report
+       or figure, negative setup or hold slack at either corner, a router
+       DRC or antenna violation, an unrouted net, a control output unknown
+       as reset is released, or a failed ``gate``
+   * - ``gate``
+     - the receiver at ``P = 4`` synthesized to gates and one top-level
+       test on that netlist (section 11.4)
+     - a failed synthesis run, a failed build or a failed test
    * - ``sweep``
      - the release sweep at ``P = 64``
      - any test fails
@@ -4662,507 +4667,408 @@ whose result only the test reads. ``dt_tr_det`` times them at ``P = 64``.
 9.4 Results
 -----------
 
-The modules that ran with ``syn/run.sh`` as ``make synth`` calls it are
-listed in the following table, with the cell count after synthesis and the
-slacks after buffering at the slow corner.
-
-The rows of ``dt_tr`` at ``P = 4``, ``dt_tr_det``, the tone tree
-(``dt_cde_tree`` at the tone's widths), the three butterfly levels,
-``dt_cdc_bmul_path``, ``dt_cdc_bank`` and the first forward quarter of the
-twiddle stage were run on this design with ``SYN_MEM_KB=3000000
-syn/run.sh`` (2,500,000 for the butterfly levels, the harness and the bank)
-and the jobs of ``SYN_MODULES``, beside layout runs and testbench builds of
-other work, at load averages of 15 to 36. ``dt_cdc_bank`` gave the same
-figures as in its earlier run. Every module listed meets setup and hold
-except the twiddle quarter, whose miss is described below the table. The
-sources of ``dt_tr`` and ``dt_cdc`` are those of commit ``6d8a792``. The
-rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come from the
-previous design with the same flow and were not run again on this one
-(section 12.1). ``dt_cde`` and ``dt_ctl`` at ``P = 4`` and ``dt_eqa_upd``
-at ``P = 64`` were run again on an earlier revision of this design, one job
-at a time with ``SYN_MEM_KB=4500000``. ``dt_cde`` gave the same figures as
-before on the design without its block store, ``dt_ctl`` gained 996 cells
-and kept its worst path and slack, and ``dt_eqa_upd`` then carried the DD
-tap leak with its arithmetic shift. ``dt_cde`` with its block store and
-bias table, ``dt_foe`` after the fine loop change and ``dt_dmap_noise``
-after the pilot level change were run again with the same flow, the last
-before it was split into ``dt_dmap_noise`` and ``dt_dmap_scale``, which
-moved no register and changed no logic. The row of ``dt_eqa`` was run
-before ``dt_eqa_tap`` and ``dt_eqa_energy`` were split out of it, which
-moved no register and changed no logic either. ``dt_eqa_sing`` was run again
-alone, with the same flow and a memory limit of 3 GB, on the RTL of this
-release with its row delay test. The lower memory limits and
-the naming of the flip-flops change neither the logic nor the timing of a
-netlist. ``dt_cpr`` is timed in parts, which are described below the table.
+The following table gives every job of ``make synth`` with its cell count
+after synthesis and its slacks after buffering at the slow corner. The
+figures come from one run of ``make synth`` on a clean clone of commit
+``465ad81`` on eight cores, beside layout runs. The reset change of
+``dt_cpr_confirm``, ``dt_cpr_unwrap`` and ``dt_cpr_pilot`` came after that
+run, so the jobs that hold those modules were run again with
+``syn/run.sh`` on the later RTL, as noted in the table. The blind phase
+search alone (``dt_cpr_bps:4``) timed out in synthesis at 2,700 s in that
+run, on the loaded machine, and is now one of the large jobs. The jobs are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 14 18 18 20
+   :widths: 34 6 12 14 14 12 8
 
-   * - module
+   * - job
      - P
      - cells
      - worst setup slack (ps)
      - total negative slack (ps)
      - worst hold slack (ps)
-   * - ``dt_cdc``
-     - 4
-     - 294,904
-     - 391.4
+     - run
+   * - ``dt_cde_tree`` (``IN_W=33:OUT_W=39``)
+     - 64
+     - 9,567
+     - 653.2
      - 0
-     - 42.4
-   * - ``dt_cdc_bfly``, plain (``SPAN=128``, ``IN_W=16``)
+     - 88.2
+     - make synth
+   * - ``dt_tr_loop``
+     - 64
+     - 15,295
+     - 472.7
+     - 0
+     - 35.3
+     - make synth
+   * - ``dt_tr_det``
+     - 64
+     - 37,092
+     - 615.0
+     - 0
+     - 35.3
+     - make synth
+   * - ``dt_cdc_bfly`` (``SPAN=128``)
      - 64
      - 45,065
      - 1,212.9
      - 0
      - 59.8
-   * - ``dt_cdc_bfly``, lower input turned by -j (``SPAN=64``, ``IN_W=17``)
+     - make synth
+   * - ``dt_cdc_bfly`` (``SPAN=64:IN_W=17:ROT=1:ROT_SIZE=256:ROT_LO=128:ROT_HI=192``)
      - 64
      - 49,659
      - 1,167.0
      - 0
      - 60.0
-   * - ``dt_cdc_bfly``, lower input turned by +j (``SPAN=128``, ``IN_W=17``)
+     - make synth
+   * - ``dt_cdc_bfly`` (``SPAN=128:IN_W=17:ROT=2:ROT_SIZE=256:ROT_LO=64:ROT_HI=128``)
      - 64
      - 49,590
      - 1,153.9
      - 0
      - 60.0
+     - make synth
    * - ``dt_cdc_bmul_path``
      - 64
-     - 65,621
-     - 432.0
+     - 63,197
+     - 230.7
      - 0
      - 72.7
-   * - ``dt_cdc_rot_path``, forward, points 192 to 255 (``FIRST=192``)
-     - 64
-     - 153,929
-     - -41.1
-     - -1,790.9
-     - 65.4
+     - make synth
    * - ``dt_cdc_bank``
      - 64
      - 55,234
      - 1,496.4
      - 0
      - 72.7
-   * - ``dt_cde``
+     - make synth
+   * - ``dt_cdc_rot_path`` (``FIRST=0``)
+     - 64
+     - 7,424
+     - 1,629.5
+     - 0
+     - 61.5
+     - make synth
+   * - ``dt_cdc_rot_path`` (``FIRST=64``)
+     - 64
+     - 135,773
+     - 284.0
+     - 0
+     - 65.4
+     - make synth
+   * - ``dt_cdc_rot_path`` (``FIRST=128``)
+     - 64
+     - 137,929
+     - 271.4
+     - 0
+     - 65.4
+     - make synth
+   * - ``dt_cdc_rot_path`` (``CONJ=1:FIRST=0``)
+     - 64
+     - 4,480
+     - 1,858.9
+     - 0
+     - 63.2
+     - make synth
+   * - ``dt_cdc_rot_path`` (``FIRST=192``)
+     - 64
+     - 137,364
+     - 234.1
+     - 0
+     - 65.4
+     - make synth
+   * - ``dt_cdc_rot_path`` (``CONJ=1:FIRST=64``)
+     - 64
+     - 136,431
+     - 236.2
+     - 0
+     - 63.2
+     - make synth
+   * - ``dt_eqa_upd``
+     - 64
+     - 309,232
+     - 491.0
+     - 0
+     - 77.6
+     - make synth
+   * - ``dt_cdc_rot_path`` (``CONJ=1:FIRST=128``)
+     - 64
+     - 138,317
+     - 208.4
+     - 0
+     - 63.2
+     - make synth
+   * - ``dt_cdc_rot_path`` (``CONJ=1:FIRST=192``)
+     - 64
+     - 138,253
+     - 162.3
+     - 0
+     - 63.2
+     - make synth
+   * - ``dt_tr``
      - 4
-     - 191,972
-     - 707.9
-     - 0
-     - 35.9
-   * - ``dt_cde_tree``
-     - 64
-     - 9,294
-     - 627.5
-     - 0
-     - 88.6
-   * - ``dt_cde_tree`` at the tone's widths (``IN_W=33``, ``OUT_W=39``)
-     - 64
-     - 9,567
-     - 653.2
-     - 0
-     - 88.2
-   * - ``dt_cdg``
-     - 64
-     - 14,711
-     - 1,123.5
-     - 0
-     - 64.8
-   * - ``dt_cpr`` without ``dt_cpr_bps``
-     - 4
-     - 101,206
-     - 156.9
+     - 202,924
+     - 381.0
      - 0
      - 35.3
-   * - ``dt_cpr_bps``
+     - make synth
+   * - ``dt_cdc``
      - 4
-     - 452,571
-     - 45.1
+     - 247,889
+     - 404.1
      - 0
-     - 35.3
-   * - ``dt_cpr_bps`` without ``dt_cpr_bps_phase`` and ``dt_cpr_bps_min``
+     - 42.4
+     - make synth
+   * - ``dt_fe``
      - 4
-     - 115,447
-     - 64.2
+     - 235,955
+     - 487.2
      - 0
-     - 35.3
-   * - ``dt_cpr_bps_min``
+     - 68.2
+     - make synth
+   * - ``dt_eqa_grad``
      - 4
-     - 4,909
-     - 355.9
-     - 0
-     - 271.1
-   * - ``dt_cpr_confirm``
-     - 64
-     - 19,883
-     - 571.6
+     - 490,819
+     - 659.7
      - 0
      - 35.9
-   * - ``dt_cpr_bps_phase``
+     - make synth
+   * - ``dt_eqa_tap``
      - 4
-     - 10,154
-     - 406.1
+     - 8,106
+     - 707.6
      - 0
-     - 141.9
-   * - ``dt_cpr_bps_phase``
+     - 100.5
+     - make synth
+   * - ``dt_eqa_tap``
      - 64
-     - 63,700
-     - 325.6
+     - 129,260
+     - 665.6
      - 0
-     - 141.9
-   * - ``dt_cpr_pilot``
-     - 64
-     - 449
-     - 1,368.5
-     - 0
-     - 35.9
-   * - ``dt_cpr_slip``
-     - 4
-     - 3,058
-     - 103.2
-     - 0
-     - 35.9
-   * - ``dt_cpr_slip``
-     - 64
-     - 5,761
-     - 52.4
-     - 0
-     - 35.9
-   * - ``dt_cpr_unwrap``
-     - 64
-     - 3,160
-     - 877.2
-     - 0
-     - 63.7
-   * - ``dt_ctl``
-     - 4
-     - 98,772
-     - 10.7
-     - 0
-     - 41.4
-   * - ``dt_ctl_dgd`` (the moment formula, replaced)
-     - 64
-     - 86,863
-     - 239.6
-     - 0
-     - 79.0
-   * - ``dt_eqa_det`` with its DGD stage, the engine of ``dt_ctl_dgd``
-     - 4
-     - 118,935
-     - 384.8
-     - 0
-     - 69.4
-   * - ``dt_ctl_mon``
-     - 64
-     - 3,444
-     - 90.2
-     - 0
-     - 35.3
-   * - ``dt_dmap``
-     - 4
-     - 51,240
-     - 940.2
-     - 0
-     - 35.9
-   * - ``dt_dmap_noise``
-     - 64
-     - 23,671
-     - 570.1
-     - 0
-     - 35.3
-   * - ``dt_eqa`` with RAM macros, without ``dt_eqa_grad``
-     - 4
-     - 515,805
-     - 360.9
-     - 0
-     - 15.1
-   * - ``dt_eqa_cent``
-     - 64
-     - 112,359
-     - 507.2
-     - 0
-     - 71.9
+     - 98.1
+     - make synth
    * - ``dt_eqa_energy``
      - 64
      - 12,140
      - 727.9
      - 0
      - 35.9
+     - make synth
+   * - ``dt_eqa_cent``
+     - 64
+     - 96,734
+     - 401.7
+     - 0
+     - 71.9
+     - make synth
+   * - ``dt_mimo``
+     - 4
+     - 582,404
+     - 602.8
+     - 0
+     - 37.9
+     - make synth
+   * - ``dt_cdg``
+     - 64
+     - 15,130
+     - 835.3
+     - 0
+     - 63.1
+     - make synth
    * - ``dt_eqa_sing``
      - 64
-     - 251,976
-     - 766.3
+     - 199,583
+     - 688.6
      - 0
      - 69.4
-   * - ``dt_eqa_tap``
+     - make synth
+   * - ``dt_ctl``
      - 4
-     - 11,290
-     - 706.0
+     - 105,435
+     - 154.9
      - 0
-     - 102.6
-   * - ``dt_eqa_tap``
+     - 41.7
+     - make synth
+   * - ``dt_ctl_mon``
      - 64
-     - 179,023
-     - 699.6
-     - 0
-     - 109.5
-   * - ``dt_eqa_upd``
-     - 64
-     - 124,736
-     - 516.6
-     - 0
-     - 78.3
-   * - ``dt_fe``
-     - 4
-     - 272,150
-     - 489.2
-     - 0
-     - 68.2
-   * - ``dt_fe_loop``
-     - 64
-     - 265,034
-     - 480.0
+     - 3,375
+     - 141.8
      - 0
      - 35.3
+     - make synth
+   * - ``dt_ctl_dgd``
+     - 64
+     - 93,177
+     - 328.6
+     - 0
+     - 72.4
+     - make synth
    * - ``dt_fe_los``
      - 64
-     - 176,493
-     - 1,011.0
+     - 159,275
+     - 995.3
      - 0
      - 36.1
-   * - ``dt_foe``
-     - 4
-     - 44,820
-     - 568.9
-     - 0
-     - 35.9
-   * - ``dt_foe_coarse``
+     - make synth
+   * - ``dt_fe_loop``
      - 64
-     - 212,384
-     - 758.2
-     - 0
-     - 72.9
-   * - ``dt_foe_lanes``
-     - 64
-     - 14,206
-     - 813.5
-     - 0
-     - 76.1
-   * - ``dt_fsync``
-     - 4
-     - 70,100
-     - 482.3
+     - 214,692
+     - 406.1
      - 0
      - 35.3
+     - make synth
+   * - ``dt_cpr`` (``dt_cpr_bps``)
+     - 4
+     - 96,814
+     - 142.7
+     - 0
+     - 35.9
+     - again on the later RTL
+   * - ``dt_cpr_slip``
+     - 64
+     - 5,761
+     - 52.4
+     - 0
+     - 35.9
+     - make synth
+   * - ``dt_cpr_pilot``
+     - 64
+     - 447
+     - 1,364.8
+     - 0
+     - 35.3
+     - again on the later RTL
+   * - ``dt_cpr_unwrap``
+     - 64
+     - 3,131
+     - 854.5
+     - 0
+     - 66.0
+     - again on the later RTL
+   * - ``dt_eqa`` (``ram:dt_eqa_grad``)
+     - 4
+     - 734,800
+     - 315.8
+     - 0
+     - 15.1
+     - make synth
+   * - ``dt_dmap_noise``
+     - 64
+     - 22,746
+     - 667.7
+     - 0
+     - 35.3
+     - make synth
+   * - ``dt_dmap``
+     - 4
+     - 51,531
+     - 864.0
+     - 0
+     - 35.9
+     - make synth
+   * - ``dt_cde_tree``
+     - 64
+     - 9,294
+     - 627.5
+     - 0
+     - 88.6
+     - make synth
+   * - ``dt_foe``
+     - 4
+     - 35,300
+     - 622.9
+     - 0
+     - 35.9
+     - make synth
+   * - ``dt_foe_lanes``
+     - 64
+     - 17,210
+     - 828.2
+     - 0
+     - 58.8
+     - make synth
+   * - ``dt_cpr_bps``
+     - 4
+     - synthesis timed out after 2700 s
+     - none
+     - none
+     - none
+     - make synth
+   * - ``dt_foe_coarse``
+     - 64
+     - 176,238
+     - 716.0
+     - 0
+     - 71.1
+     - make synth
    * - ``dt_fsync_heap``
      - 64
      - 24,227
      - 1,012.7
      - 0
      - 82.0
-   * - ``dt_mimo``
+     - make synth
+   * - ``dt_fsync``
      - 4
-     - 763,450
-     - 560.5
-     - 0
-     - 37.9
-   * - ``dt_tr``
-     - 4
-     - 263,400
-     - 381.0
+     - 124,066
+     - 342.0
      - 0
      - 35.3
-   * - ``dt_tr_det``
-     - 64
-     - 41,948
-     - 636.8
+     - make synth
+   * - ``dt_cde``
+     - 4
+     - 362,523
+     - 549.5
      - 0
-     - 35.3
-   * - ``dt_tr_loop``
-     - 64
-     - 15,155
-     - 347.5
+     - 35.9
+     - make synth
+   * - ``dt_eqa`` (``ram``)
+     - 4
+     - 1,231,098
+     - 351.3
      - 0
-     - 56.3
+     - 15.1
+     - alone, same RTL and flow, before the run
+   * - ``dt_cpr``
+     - 4
+     - not run on this RTL
+     - none
+     - none
+     - none
+     - stopped, see below
 
-The worst path of ``dt_eqa`` at ``P = 4`` is the centroid sum of
-``dt_eqa_cent`` (``den_sum`` to ``num_sum``, 51 logic levels). Its worst hold
-slack, 15.1 ps, is at the write data of the phasor RAM macro, which the
-input ``foe_phasor`` reaches after the 50 ps minimum input delay against the
-macro's 50 ps hold time. The worst new setup slacks at ``P = 64`` are those
-of ``dt_ctl_mon`` (90.2 ps, from the input ``foe_nco_freq`` into the
-frequency monitor, 45 logic levels) and ``dt_ctl_dgd`` (239.6 ps, the
-product stage ``m12_re`` into ``num_q``, 53 logic levels). Against the
-earlier script, ``dt_cdg`` at ``P = 64`` moved from 561 to 1,123.5 ps and
-``dt_fe_loop`` from 451 to 480.0 ps.
 
-The lane-wide modules split out of ``dt_eqa``, ``dt_foe`` and ``dt_fsync``
-meet timing at ``P = 64`` with at least 699.6 ps. In ``dt_eqa_tap``,
-``dt_foe_lanes`` and ``dt_fsync_heap`` the worst path runs from an input
-port, after the 500 ps input delay, into the first register (the products,
-the lane offsets and the compare of the leaves), so the group and block
-sums of a tap gradient have at least 699.6 ps at ``P = 64``. The widest
-register-to-register tree is the block error energy of ``dt_eqa_energy``
-(``s2_esq`` to ``blk_e_sum``, 40 logic levels, 727.9 ps). The worst path of
-``dt_cdc_bank`` is the write decode from ``bank_addr`` into the bank
-registers. After the splits, ``dt_foe`` at ``P = 4`` keeps its slack and
-``dt_fsync`` at ``P = 4`` moves from 455.4 to 482.3 ps on the same metric
-stage. Run again on this design, ``dt_dmap`` at ``P = 4`` moves from 958.4
-to 940.2 ps, with its worst path in the noise squares of ``dt_dmap_noise``.
+Every job that finished meets setup and hold at the slow corner. The
+smallest setup slack is that of ``dt_cpr_slip`` at ``P = 64`` (52.4 ps), on
+the joint pilot turn from the input ``slip_sym_y``. With Booth multipliers
+the twiddle quarters at 256 points have 162.3 to 284.0 ps (the quarters of
+points 0 to 63 hold the trivial twiddles and have over 1,600 ps), where six
+of them had missed by 41.1 to 144.0 ps with the array multiplier, on paths
+from the input ports through the constant multiply, rounding and
+saturation into the output register. Booth encoding made the frequency
+monitor of ``dt_ctl_mon`` miss by 110.9 ps (``dt_ctl`` at ``P = 4`` by
+69.2 ps), on the path from the input ``foe_nco_freq`` through the block sum
+and the product by 100,000 into ``mon_freq_offset``. That product is now
+written as a sum of the six shifted copies of the mean that the constant
+selects, which Yosys equivalence (``equiv_simple`` and ``equiv_induct``)
+shows equal to the earlier module at ``P = 4``, and the two jobs have 141.8
+and 154.9 ps.
 
-The determinant ``dt_tr`` at ``P = 4`` has 263,400 cells, against 205,921
-for the summed-tone design. Its worst path runs from the input
-``ctl_synth_base`` through the loop filter's output sum to the output
-``synth_freq`` (43 cells, 381.0 ps), between the 500 ps input and output
-delays, because the synthesizer word leaves without a register. Its worst
-register-to-register path lies in the loop filter (``pend_sum`` to
-``prop_q``, 896.4 ps). ``dt_tr_det`` at ``P = 64`` has 636.8 ps from the
-input ``det_matrix`` into the product registers and 1,202.0 ps between
-registers, so the determinant design needed no RTL change for timing. The
-butterfly levels at 256 points have at least 1,153.9 ps, on paths from
-their input ports after the 500 ps input delay.
+No unit runs whole at ``P = 64``, where the receiver is millions of
+cells, so the product size is timed through the lane-wide parts of
+section 9.3 and every unit whole at ``P = 4``. The tone and interpolator
+of ``dt_tr`` are timed at ``P = 4`` only (section 9.3).
 
-The forward twiddle quarter of points 192 to 255 misses timing by 41.1 ps
-(total -1,790.9 ps). Its worst path runs from the input ``rot_in`` after
-the 500 ps input delay through the constant multiply, rounding and
-saturation into the output register (43 cells, with the input net at a
-fanout of 20 and a slew of 110 ps). The harness has no register at its
-input, so no register-to-register path of the stage is timed. In the
-transform the same inputs come from the registers of the butterfly level
-before it, in place of the input delay, and the path was not timed that
-way. The miss is listed in section 12.3. In ``dt_cdc_bmul_path`` the worst
-path runs from the spectrum input after the input delay through the
-multiply into the product register (432.0 ps). A register of the bank
-through the bank select and the multiply into the product register has
-684.0 ps.
-
-The following runs of ``SYN_MODULES`` have no figure in the table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - run
-     - outcome
-   * - ``dt_eqa:4:ram`` (whole)
-     - In an earlier run synthesis finished with 1,186,147 cells and 13
-       macros, but the kernel stopped the timing run for lack of memory at
-       4.6 GB, while other runs shared the machine. The unit was then timed
-       without ``dt_eqa_grad`` (the row above). The unbuffered job
-       ``dt_eqa:4:ram:unbuffered`` was not run in this round.
-   * - ``dt_eqa_grad:4``
-     - In an earlier run synthesis of the 60 taps finished with 677,548
-       cells in 13 minutes, and the timing run, started with a 30-minute
-       limit (``SYN_TIMEOUT=1800``), was still buffering when it timed out.
-       The unbuffered job ``dt_eqa_grad:4:unbuffered`` was started in this
-       round and stopped in generic synthesis after 8 minutes, to leave the
-       memory to the twiddle quarters, while the machine had no free memory.
-       Every path of the module lies inside one ``dt_eqa_tap``, which is
-       timed alone at ``P = 4`` and ``P = 64``, except the fanout of the
-       inputs to the 60 taps.
-   * - ``dt_cdc_rot:64:SIZE=256:unbuffered``
-     - The kernel stopped its synthesis for lack of memory at 3.1 GB, when
-       the shared machine ran out of memory. Earlier, synthesis of the
-       stage finished with 467,382 cells in two runs, and both timing runs
-       were stopped in buffering. The stage is now run a quarter at a time
-       (``dt_cdc_rot_path``).
-   * - ``dt_cdc_rot_path``, the seven other quarters
-     - The inverse quarter of points 192 to 255 was stopped in synthesis
-       to leave the machine to ``make synth``, and the six others had not
-       started. They are rows of ``make synth``, which was started at
-       18:38 UTC and has no result yet.
-   * - ``dt_cdc:4``, ``dt_fe:4``, ``dt_mimo:4``, ``dt_eqa_upd:64``
-     - Not run again in this round, because the machine had no free memory
-       for a second large run. Their rows above come from the earlier runs
-       described before the table.
-
-With ripple carry chains, ``dt_cde`` failed by 42.8 ps (total -140.8 ps)
-on four paths of about 54 logic levels. These were the flat-test products
-(``best_m_q`` to ``flat_lhs_q`` and ``coarse_sum_q`` to ``flat_rhs_q``) and
-the coarse sum (``r2_first`` to ``coarse_sum_q``), all carry chains of 47 to
-61 bits. The prefix-tree mapping of section 9.1 closes them without an RTL
-change.
-
-``dt_ctl`` failed by 67.7 ps (total -122.5 ps) in the DGD monitor, where
-the tap power (``sum_a`` to ``power_q``, 51 logic levels) added eight
-squares in one clock. The sum is now split over the product and split steps
-of the monitor, which leaves its result and timing unchanged. The worst path
-of ``dt_ctl`` is then the input ``foe_nco_freq`` into the frequency monitor,
-with 10.7 ps of slack against the 500 ps input delay. The other modules in
-the table meet setup and hold.
-
-``dt_cpr`` is timed in parts. The front end gives every instance its own
-module, so the unit at ``P = 4`` synthesizes its two blind phase searches
-one after the other. One search as a whole, run at ``P = 4`` with the
-5 GB limit and the squares still formed by multiplier trees, stopped in
-``opt_expr`` after technology mapping with an uncaught exception. The
-present search as a whole (``dt_cpr_bps:4``, its row in the table) fits in
-the limit with a Yosys peak of 2.7 GB and took 2,031 s. Its worst path is
-the first stage, from the coarse symbol register through the products and
-grid error into the error register. The unit is run with both searches
-as black boxes (``dt_cpr:4:dt_cpr_bps``), because two searches would take
-twice as long. The search is also split at its registers into three
-modules: ``dt_cpr_bps_grid`` forms the grid errors of one lane from the
-input register to the error register, ``dt_cpr_bps_phase`` forms the
-squares and window sums of one test phase over all lanes into the sum
-register, and ``dt_cpr_bps_min`` selects the smallest sum of one lane
-without a register. The run ``dt_cpr_bps:4:dt_cpr_bps_phase,dt_cpr_bps_min``
-times the input register, the grid errors and the history, and the other
-two modules are timed alone. There the 500 ps input delay stands for the
-error and sum registers that drive them, and the 500 ps output delay of
-``dt_cpr_bps_min`` for the mode select of ``dt_cpr``, so every path of the
-search lies in one of the three runs. The ``dt_cpr`` and ``dt_cpr_bps``
-rows of the table were measured with ``SYN_MEM_KB=5000000
-SYN_TIMEOUT=4800 syn/run.sh`` and the entries given, which is the flow of
-``make synth`` with a 5 GB limit and a 4,800 s time limit in place of
-2,700 s. Every window sum and minimum is formed per lane, so ``P = 4``
-times every stage of the search, and ``dt_cpr_bps_phase`` was also run at
-``P = 64``. ``dt_cpr_bps_min`` has the same logic at every size and gave
-the same figures at ``P = 64``. The rest of the search was not run at
-``P = 64``, where its grid levels and input valid reach 64 lanes in place
-of four.
-
-The first run of ``dt_cpr:4:dt_cpr_bps`` (100,324 cells) failed by
-1,202.3 ps (total -9,415.3 ps, hold slack 35.3 ps) in the pilot decision of ``dt_cpr_slip``, where the pilot
-products, the joint metrics and their maximum, the relation from ``R`` and
-the update of ``R`` ran in one clock. That run used a local copy of
-``syn/synth.tcl`` with the same black-box handling, before the option was
-merged. The turn with the largest joint metric is now formed for each of
-the four relations a clock ahead, in the clock that selects the pilot
-lanes, and the decision clock only picks one (Design Specification, section
-4.10.11). The table gives ``dt_cpr_slip`` alone after the change. Alone at
-``P = 4`` and before it, with the 500 ps input delay in place of its slot
-registers, it failed by 1,669.3 ps (1,963 cells, total -15,575.1 ps). Its worst
-path at both sizes is the new first stage from its inputs. In ``dt_cpr``
-these come from registers through the lane select, a 4-way select at
-``P = 4`` and a 64-way select at ``P = 64``, in place of the 500 ps input
-delay. After the change, the worst path of ``dt_cpr:4:dt_cpr_bps`` runs
-from the pilot lane registers through the lane select into the joint turn
-of ``dt_cpr_slip``, with 156.9 ps of slack.
-
-The first run of the whole search ``dt_cpr_bps:4`` failed by 377.9 ps (total -181,023.3 ps,
-hold slack 103.9 ps) in its first stage, from the input symbols through the
-test-phase products and the grid error into the error register, and a run
-of that stage alone outside ``make synth`` still failed by 357.7 ps. Most
-of that stage is the carry-save tree of the products, which started from
-the 500 ps input delay. The search now registers the coarse symbols and
-the grid levels at its input and takes its minimum in one clock instead of
-two, by two rounds of all-pair compares (Design Specification, section
-4.10.11), so neither the latency nor a result changes. The first stage then
-starts from a register and meets timing with 64.2 ps in the run without
-``dt_cpr_bps_phase`` and ``dt_cpr_bps_min``, and that stage is the worst
-path of the run. In the first run of
-``dt_cpr_bps_phase:4`` the window sums missed by 5.7 ps (15,780 cells)
-behind the input delay, with the squares formed by multiplier trees. They
-are now read from a table of the 64 part values, which gives the figure in
-the table.
-
-The longest paths that meet timing are the metric stage of
-the frame search (``mean`` to the metric register, 40 logic levels) and the
-butterfly-to-twiddle stage of the ``dt_cdc`` IFFT (40 logic levels).
+``dt_eqa`` whole at ``P = 4`` with its gradient and RAM macros was run
+alone with the same RTL and flow shortly before the clean run (1,231,098
+cells, 351.3 ps, 46 minutes), and its row in the clean run had not
+finished when this table was written. ``dt_cpr`` whole at ``P = 4`` was
+stopped in the clean run, because that run held the RTL before the reset
+change, and it was not run on the present RTL in the time available, so
+the paths between the two blind phase searches and the rest of ``dt_cpr``
+have no figure on this release.
 
 10 Product runs
 ===============
@@ -5729,10 +5635,16 @@ The records of the rail cases were not read.
 11.1 Method
 -----------
 
-``make pnr MODULE=name`` lays out one module at ``P = 64`` with the stock
-OpenROAD flow scripts on ASAP7, from synthesis to detailed routing and the
-final report. ``syn/config.mk`` holds the settings, which are the same for
-every module and are listed in the following table.
+``make pnr`` lays out every module of ``PNR_MODULES`` with the stock
+OpenROAD flow scripts on ASAP7, one at a time (``PNR_JOBS``) with four
+threads each (``PNR_CORES``), and then runs ``make gate`` (section 11.4).
+``syn/pnr.sh`` takes one job, written ``MODULE:P`` with optional
+``NAME=VALUE`` parameters, in its own folder under ``build/pnr``. It runs
+the flow's synthesis, the flow to the final report, ``syn/pnr_sta.tcl``,
+``syn/pnr_report.py`` and ``dv/gate/reset_check.py``, and a job fails at
+the first failing step. Any failed job fails the target. ``syn/config.mk``
+holds the settings, which are the same for every module and are listed in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -5742,10 +5654,14 @@ every module and are listed in the following table.
      - value
    * - front end and synthesis
      - ``read_slang`` (``SYNTH_HDL_FRONTEND = slang``),
-       ``SYNTH_ARGS = -noabc``, no adder map (``ADDER_MAP_FILE`` empty)
+       ``SYNTH_ARGS = -noabc -booth``, no adder map (``ADDER_MAP_FILE``
+       empty)
    * - corners
      - WC (slow, 0.63 V, 100 C) for synthesis and repair, WC and BC
        (fast, 0.77 V, 25 C) for timing (``CORNERS = WC BC``)
+   * - cells
+     - the platform's list of unused cells, less the hold buffers
+       ``HB1xp67`` to ``HB4xp67``
    * - macros
      - ``fakeram7_256x32`` through ``ADDITIONAL_LEFS`` and
        ``ADDITIONAL_LIBS``, in the library lists of both corners,
@@ -5753,24 +5669,42 @@ every module and are listed in the following table.
    * - floorplan
      - 40% core utilization and a placement density of 0.60, except
        ``dt_ctl_snap``, whose die of 540 x 540 um is set by its 20,562 pins
-   * - hold repair
-     - 20 ps margin (``HOLD_SLACK_MARGIN``)
-   * - threads
-     - two (``NUM_CORES``)
+   * - timing repair
+     - hold margin of 20 ps (``HOLD_SLACK_MARGIN``), buffer limit of 100%
+       of the instances (``syn/pnr_repair.tcl``, the flow's default is 20%)
+   * - size limit
+     - 60,000 cells after the flow's synthesis (``PNR_MAX_CELLS``)
    * - constraints
      - ``syn/dt_rx.sdc``, the port delays of the Interface Specification,
        section 2.6, with no timing exception
 
-After the flow, ``syn/pnr_sta.tcl`` reloads the routed design with the
-parasitics extracted by the flow and reports the worst slack and total
-negative slack of setup and hold at each corner. ``syn/pnr_report.py`` reads
-that report, the final report of the flow and the router's logs, and
-prints the figures of section 11.3. It fails on a missing report or figure,
-on negative slack at either corner, and on a DRC or antenna violation left
-by the router.
+An input that feeds a register directly meets the 50 ps minimum input
+delay behind about 200 ps of clock insertion delay at WC. A module whose
+inputs are registered, such as ``dt_eqa_energy`` with 2,560 input bits,
+then needs several hold buffers per input. With ``BUFx2`` alone the repair
+of that module stopped at the flow's buffer limit, at 20% and again at
+100%, with 138 ps of hold still missing. With the hold buffers allowed it
+met hold after clock-tree synthesis with 6,213 of them.
 
-The snapshot RAM of ``dt_ctl_snap`` (1,024 words of 32 bits) is mapped
-to four ``fakeram7_256x32`` macros. For layout the flow reads
+A layout takes about 18 GB of memory at 60,000 cells on this machine, and
+the detailed routing of ``dt_foe`` at ``P = 4`` (35,300 cells) reached
+12.6 GB with four threads. A module whose synthesized netlist is larger
+than ``PNR_MAX_CELLS`` therefore fails after synthesis with its cell count,
+without layout. The limit can be raised on a larger machine.
+
+After the flow, ``syn/pnr_sta.tcl`` reloads the routed design with the
+parasitics extracted by the flow, reports the worst slack and total
+negative slack of setup and hold at each corner, and counts the signal
+nets with two or more pins and no routed wire. ``syn/pnr_report.py`` reads
+that report, the final report of the flow and the router's logs, prints
+the figures of section 11.3 and appends them to ``build/pnr/summary.tsv``.
+It fails on a missing report or figure, on negative slack at either corner,
+on a DRC or antenna violation left by the router and on an unrouted net.
+The count was checked on the placed design of ``dt_cdg`` before routing,
+where it reported 15,314 unrouted nets.
+
+The snapshot RAM of ``dt_ctl_snap`` (1,024 words of 32 bits) is mapped to
+four ``fakeram7_256x32`` macros. For layout the flow reads
 ``syn/dt_ram_1p_macro.v`` in place of the behavioral wrapper. It enables
 only the addressed bank of 256 words and selects the read data by the bank
 of the last access. The macro's Liberty model is characterized at the
@@ -5785,160 +5719,260 @@ does. Every flop and every input starts unknown, reset is asserted for four
 clocks, and the inputs are set to zero as it is released. The listed control
 outputs of the module must be known at the release and one clock after it.
 The other outputs are data, and the check lists those still unknown after
-64 more clocks without failing on them. The check fails on every control
-output if reset is never asserted, which was tried once on the synthesized
-netlist of ``dt_cpr_slip``. A module without a listed control
-output fails the check. The lane phases of ``dt_foe_lanes`` are its only
-outputs, and they are reset, so they are listed as control outputs.
+64 more clocks without failing on them. A module listed with no control
+output is a datapath stage without reset, and every one of its outputs must
+then be known after the 64 clocks. A module that is not listed, a listed
+name that is not a port of the netlist, and a run in which reset is never
+asserted fail the check.
 
 11.2 Modules
 ------------
 
-The receiver at ``P = 64`` is millions of cells, and no unit is laid out
-whole. On this machine about 30,000 cells route in an hour, and 60,000
-cells take 18 GB of memory. The modules in the following table are laid out
-at the product size instead. Each holds a path that grows with ``P`` or a
-macro, and each fits in one run.
+The receiver at ``P = 64`` is millions of cells, so ``make pnr`` takes it
+unit by unit. Each unit is listed whole, at ``P = 4`` where the product
+size is too large (``PNR_UNITS``), and the submodules of the units follow
+(``PNR_PARTS``), at ``P = 64`` where their logic grows with ``P`` and at
+``P = 4`` otherwise. Only ``dt_cdg``, ``dt_foe`` and ``dt_dmap`` are below
+the size limit whole, so the nine other units fail ``make pnr`` at the
+limit and are laid out only in parts. The following table gives the cell
+counts of the units at ``P = 4`` from ``make synth``, which are close to
+those of the flow's synthesis, and the parts listed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - unit
+     - cells
+     - parts in ``PNR_PARTS``
+   * - ``dt_fe``
+     - 235,955
+     - ``dt_fe_lane:4``, ``dt_fe_loop:4``, ``dt_fe_los:4``
+   * - ``dt_cdc``
+     - 247,889
+     - ``dt_cdc_rot:4`` (forward and ``CONJ=1``), ``dt_cdc_bfly:4``,
+       ``dt_cdc_bank:4``
+   * - ``dt_cdg``
+     - 15,130 at ``P = 64``
+     - whole (``dt_cdg:64``)
+   * - ``dt_cde``
+     - 362,523
+     - ``dt_cde_tree:64``, ``dt_cde_tone:4``
+   * - ``dt_tr``
+     - 202,924
+     - ``dt_tr_loop:64``, ``dt_tr_det:4``, ``dt_tr_tone:4``,
+       ``dt_tr_farrow:4``
+   * - ``dt_mimo``
+     - 582,404
+     - none, the unit is one module
+   * - ``dt_eqa``
+     - 1,231,098 with RAM macros
+     - ``dt_eqa_energy:64``, ``dt_eqa_tap:4``, ``dt_eqa_cma:4``,
+       ``dt_eqa_dd:4``, ``dt_eqa_ctr:4``
+   * - ``dt_fsync``
+     - 124,066
+     - ``dt_fsync_heap:64``, ``dt_fsync_quad:4``, ``dt_fsync_ts:4``
+   * - ``dt_foe``
+     - 35,300
+     - whole (``dt_foe:4``), ``dt_foe_lanes:64``
+   * - ``dt_cpr``
+     - about 546,000 (96,608 without its two searches)
+     - ``dt_cpr_slip:64``, ``dt_cpr_vv:4``, ``dt_cpr_bps_grid:4``,
+       ``dt_cpr_bps_phase:4``, ``dt_cpr_bps_min:4``, ``dt_cpr_confirm:64``,
+       ``dt_cpr_unwrap:64``, ``dt_cpr_pilot:64``, ``dt_cpr_perr:4``
+   * - ``dt_dmap``
+     - 51,531
+     - whole (``dt_dmap:4``), ``dt_dmap_noise:64``
+   * - ``dt_ctl``
+     - 105,435
+     - ``dt_ctl_snap:64``, ``dt_ctl_regs:4``, ``dt_ctl_seq:4``,
+       ``dt_ctl_mon:64``
+
+The parts leave logic out of layout in every unit that is not laid out
+whole: the unit's own logic outside its submodules (the bank multiply of
+``dt_cdc``, the scan of ``dt_cde``, the glue of ``dt_fe``, ``dt_eqa`` and
+``dt_cpr``), ``dt_mimo`` entirely, and the submodules above the size limit
+at ``P = 4``, which are ``dt_eqa_upd`` (294,291 cells), ``dt_eqa_sing``
+(200,803), ``dt_eqa_cent`` (97,072), ``dt_eqa_det`` (63,827, and 89,178 in
+``dt_ctl_dgd``) and ``dt_fsync_srch`` (82,389). These counts are from the
+runs of ``make synth``.
+
+11.3 Results
+------------
+
+The jobs below were run through ``syn/pnr.sh`` with the settings of
+section 11.1, several side by side with two to four threads each, on the
+RTL and settings of this release. The list of ``make pnr`` was not run in
+one go. The routed modules are given in the following table. Setup and
+hold slacks come from ``syn/pnr_sta.tcl`` with the extracted parasitics,
+cells exclude the fill and tap cells, and power is the flow's estimate at
+WC with its default switching activity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 9 12 12 12 12 9 8
+
+   * - module
+     - P
+     - cells
+     - area (um2), utilization
+     - setup WNS at WC, BC (ps)
+     - hold WNS at BC, WC (ps)
+     - total negative slack
+     - power at WC (mW)
+     - DRC, antenna, unrouted
+   * - ``dt_cdc_bank``
+     - 4
+     - 4,672
+     - 633, 47%
+     - 1,226.5, 1,644.5
+     - 33.1, 29.9
+     - 0
+     - 1.56
+     - 0, 0, 0
+   * - ``dt_cdc_bfly``
+     - 4
+     - 4,088
+     - 602, 50%
+     - 1,247.6, 1,663.1
+     - 33.1, 32.8
+     - 0
+     - 0.72
+     - 0, 0, 0
+   * - ``dt_cdc_rot``
+     - 4
+     - 20,129
+     - 2,363, 43%
+     - 397.2, 1,291.6
+     - 55.1, 101.1
+     - 0
+     - 8.50
+     - 0, 0, 0
+   * - ``dt_cde_tree``
+     - 64
+     - 10,615
+     - 1,445, 46%
+     - 571.1, 1,352.8
+     - 43.7, 63.0
+     - 0
+     - 4.90
+     - 0, 0, 0
+   * - ``dt_cdg``
+     - 64
+     - 16,922
+     - 2,412, 41%
+     - 879.6, 1,753.6
+     - 27.4, 53.1
+     - 0
+     - 9.31
+     - 0, 0, 0
+   * - ``dt_ctl_seq``
+     - 4
+     - 4,271
+     - 492, 46%
+     - 289.4, 1,145.5
+     - 34.8, 19.4
+     - 0
+     - 1.26
+     - 0, 0, 0
+   * - ``dt_eqa_energy``
+     - 64
+     - 20,397
+     - 3,167, 58%
+     - 844.8, 1,733.1
+     - 53.5, 94.5
+     - 0
+     - 39.50
+     - 0, 0, 0
+   * - ``dt_eqa_tap``
+     - 4
+     - 11,110
+     - 1,367, 40%
+     - 580.6, 1,363.4
+     - 52.2, 106.5
+     - 0
+     - 3.61
+     - 0, 0, 0
+   * - ``dt_fe_los``
+     - 4
+     - 13,750
+     - 1,777, 42%
+     - 960.9, 1,544.7
+     - 28.4, 58.8
+     - 0
+     - 5.17
+     - 0, 0, 0
+   * - ``dt_tr_loop``
+     - 64
+     - 18,287
+     - 2,564, 43%
+     - 60.6, 832.8
+     - 28.0, 67.1
+     - 0
+     - 3.31
+     - 0, 0, 0
+
+Every routed module passed the reset check of section 11.1. Its control outputs were known at the release of reset and one clock after it, and the outputs of the stages listed without control outputs were known after the flush. The bank data of ``dt_cdg``, which loads only on a CD load, was the one data output still unknown after the flush.
+
+The jobs of ``make pnr`` that did not pass are given in the following
+table.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
-   * - module
-     - content
-   * - ``dt_cpr_slip``
-     - joint pilot quadrant decision and slip correction over the pilot
-       slots of a word
-   * - ``dt_ctl_snap``
-     - snapshot tap select over the five tap buses and the 4 KiB snapshot
-       RAM on four fakeram macros
-   * - ``dt_tr_loop``
-     - timing loop filter, whose phase step scales with ``P``
-   * - ``dt_cdg``
-     - CORDIC lanes, bin address and phase constant of the 256-bin bank
-   * - ``dt_foe_lanes``
-     - lane phase offsets of the NCO, up to 63 times the frequency word
+   * - job
+     - outcome
+   * - ``dt_foe:4``
+     - placed, clock tree and global routing done, then the detailed routing
+       was stopped by the kernel for lack of memory after 18 minutes at a
+       peak of 12.6 GB with four threads, while other layouts and
+       synthesis runs shared the machine
+   * - ``dt_fsync_heap:64``
+     - the detailed routing was stopped by the kernel for lack of memory
+       while other layouts shared the machine
+   * - ``dt_dmap_noise:64``
+     - the detailed routing was stopped by the kernel for lack of memory
+       after 49 minutes at a peak of 8.3 GB, while other layouts shared the
+       machine, in an earlier round with ``BUFx2`` as the only hold buffer
+   * - ``dt_cpr_vv:4``
+     - stopped in detailed routing at half of its first pass (1,313
+       violations, 8.5 GB with four threads), to leave memory to the CI run
+   * - ``dt_fe_lane:4``
+     - the flow's synthesis stops, because Yosys infers the 64-phase
+       constant table of ``dt_fe_taps`` (5,248 bits) as a ROM and the
+       flow refuses a memory above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``).
+       The table is logic in ``make synth``. Splitting it so that no
+       single table passes the limit was not done.
+   * - ``dt_fe:4``, ``dt_cdc:4``, ``dt_cde:4``, ``dt_tr:4``, ``dt_mimo:4``,
+       ``dt_eqa:4``, ``dt_fsync:4``, ``dt_cpr:4``, ``dt_ctl:4``
+     - not run. Their cell counts in ``make synth`` (section 11.2) are above
+       the limit of 60,000, so each fails after the flow's synthesis.
+   * - the other parts of ``PNR_PARTS`` and ``dt_dmap:4``
+     - not run in the time available
 
-11.3 Results
-------------
+11.4 Netlist test
+-----------------
 
-The routed modules are listed in the following table, from
-``make pnr``. Setup and hold slacks come from ``syn/pnr_sta.tcl`` with the
-extracted parasitics, cells exclude the fill and tap cells, and power is
-the flow's estimate at WC with its default switching activity.
+``make gate`` (``syn/gate.sh``) synthesizes the receiver at ``P = 4`` with
+the short frame of the ``P = 4`` tests to Yosys generic gates, one unit per
+run, two runs at a time within 7 GB (``GATE_MEM_KB``), with the Booth
+multipliers and prefix trees of ``make synth``. The RAM wrappers are
+synthesized to flops, because as black boxes their instances would share
+one set of port widths. ``test_top_gate.py::test_qpsk_cd_fixed_gate_p4``
+then runs the scenario of ``test_qpsk_cd_fixed_p4`` (seed 111, APB set-up,
+lock, framing, every stage but the scan against the model, BER and marker
+latency on the AXI output) on the netlist, with only the top's checker
+bound, because the unit checkers name nets that synthesis removes. The
+test carries the marker ``gate`` and is left out of ``make test`` and
+``make test-full``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 10 14 14 14 14 10 8
-
-   * - module
-     - cells
-     - area (um2), utilization
-     - setup WNS, TNS at WC (ps)
-     - hold WNS, TNS at BC (ps)
-     - hold WNS, TNS at WC (ps)
-     - power at WC (mW)
-     - DRC, antenna
-   * - ``dt_cpr_slip``
-     - 6,356
-     - 760, 41%
-     - 117.7, 0
-     - 32.4, 0
-     - 24.7, 0
-     - 3.35
-     - 0, 0
-   * - ``dt_foe_lanes``
-     - 16,447
-     - 2,139, 43%
-     - 632.2, 0
-     - 41.9, 0
-     - 71.1, 0
-     - 3.87
-     - 0, 0
-
-``dt_cpr_slip`` synthesized to 6,371 cells in the flow. Its worst setup
-path runs from the input ``slip_sym_y`` through the joint turn into
-``joint_turn``, and its setup slack at BC is 1,140.0 ps. The first layout,
-without a hold margin, met setup by 117.5 ps and hold at BC by 20.4 ps, but
-missed hold at WC by 1.9 ps on one endpoint, the input ``slip_quad_y[1]``
-into its register, which meets the 50 ps minimum input delay directly
-behind 67.2 ps of clock insertion delay. The flow's hold repair had left it.
-The second layout started again from the placement of the first at
-clock-tree synthesis with a hold margin of 20 ps, which inserted 16 hold
-buffers, and gave the figures in the table. The reset check of section 11.1
-passed on both routed netlists: the three control outputs were known at the
-release of reset, and ``slip_offset``, which is registered without reset
-and read only with ``slip_decided``, was known after the flush. Without
-reset, the same check flags every control output.
-
-The detailed routing of ``dt_cpr_slip`` was stopped by the kernel for lack
-of memory four times (peaks of 1.8 to 3.2 GB) while other builds filled the
-shared machine, and the fifth run finished.
-
-The other four modules were synthesized by the first stage of ``make pnr``
-to the cell counts in the following table, which include the four macros of
-``dt_ctl_snap``. They are laid out one at a time, smallest first.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 20 55
-
-   * - module
-     - cells after synthesis
-     - layout
-   * - ``dt_foe_lanes``
-     - 14,899
-     - routed (table above)
-   * - ``dt_cdg``
-     - 15,266
-     - not started
-   * - ``dt_tr_loop``
-     - 16,531
-     - not started
-   * - ``dt_ctl_snap``
-     - 33,605
-     - not started
-
-``dt_foe_lanes`` was placed, its clock tree built and its nets globally
-routed. At clock-tree synthesis, 269 endpoints missed the hold margin, the
-worst by 116.5 ps at the asynchronous reset of a lane phase register from the
-``rst_n`` port, and 115 hold buffers repaired them. After global routing,
-with the parasitics estimated from the routes, the worst setup slack at WC
-was 627.7 ps with no hold violation within the margin, on 2,139 um2 at 43%
-utilization. These figures are from the flow's own reports before detailed
-routing, not from ``syn/pnr_sta.tcl``. The first detailed routing was
-stopped by the kernel for lack of memory after 56 minutes, at 40% of its
-first pass and a peak of 3.9 GB, while other builds filled the shared
-machine. The second run, started again from the global routing, left
-3,978 violations after its first pass of 27 minutes and had 3,132 left at
-40% of the second pass. It was stopped there after 45 minutes at a peak of
-5.4 GB, because it could not finish in the time available.
-
-The sources of ``dt_foe_lanes`` (its RTL, the parameter include and
-``syn/``) are unchanged on this design, so two more detailed routings were
-started from the same global routing, with the later steps of ``make pnr``
-behind them. Neither finished its first pass. The third run reached 20% of
-it and was stopped after 30 minutes at 3.5 GB, because other builds had
-filled the shared machine and all its jobs were stalled on memory 85% of
-the time by the kernel's pressure figures. The fourth was started when
-8.7 GB were available and reached 20% of its first pass, and after 18 minutes
-the kernel stopped it for lack of memory at a peak of 3.6 GB.
-
-A fifth run was started from the same global routing once 6.4 GB were
-available again. It left the same 3,978 violations after its first pass
-of 18 minutes, 419 after the second and none after the seventh, in
-1 hour 7 minutes at a peak of 5.5 GB, and gave the figures in the table.
-Its setup slack at BC is 1,386.7 ps. The reset check passed on the routed
-netlist, with every lane phase known at the release of reset, and on the
-synthesized netlist (``1_2_yosys.v``).
-
-``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` were not started, because
-the layouts run one at a time and the first of them did not finish. The
-cell count of ``dt_tr_loop`` is of the earlier RTL, before ``synth_freq``
-was held at 0 during the datapath reset, and it was not synthesized again.
-The cell count of ``dt_ctl_snap`` is likewise that of commit ``a7b5bd8``,
-before the capture was held during the datapath soft reset.
-The floorplan of ``dt_ctl_snap`` for its 20,562 pins has not been tried.
+The netlist was built in 73 minutes with 5,556,313 cells (231,771 flops)
+at a peak of 5.7 GB (the ``dt_cpr`` run). The whole top in one Yosys run
+stopped at the 7 GB limit in technology mapping. The Verilator build of
+the testbench on the netlist stopped with ``std::bad_alloc`` at 7 GB after
+46 s, so the test fails and no synthesized netlist has passed a top-level
+test (section 12.3). The same scenario passes on the RTL.
 
 12 Known issues
 ===============
@@ -6062,33 +6096,14 @@ The open items are given in the following table.
        the run, so the figure is an upper bound for an idle two-core
        machine. The eight-core time was not measured on this design; the
        previous design took 28.5 minutes there.
-   * - The input register, grid errors and history of the blind phase
-       search of ``dt_cpr`` are timed only at ``P = 4`` (section 9.4).
-     - The search as a whole takes 34 minutes at ``P = 4``, and its parts
-       that grow with the lanes were run at ``P = 64`` instead.
-   * - ``dt_eqa_grad`` is timed one tap at a time, and ``dt_eqa`` whole
-       at ``P = 4`` has no timing figure (section 9.4).
-     - The 60 taps together map to 677,548 cells at ``P = 4``, and their
-       buffering did not finish in 30 minutes. Timing the whole
-       unit ran out of memory on the shared machine, so it was timed
-       without the gradient. The unbuffered jobs for both are in
-       ``make synth`` but have produced no figure yet.
-   * - Of the twiddle stages of the FFT and IFFT of ``dt_cdc`` at 256
-       points only the forward quarter of points 192 to 255 is timed, from
-       its input ports (sections 9.3 and 9.4).
-     - A whole stage did not fit in memory, so the stages are run a
-       quarter at a time, and the seven other quarters did not run in the
-       time available. The butterfly levels and the bank multiply with the
-       bank meet timing at 256 points.
-   * - The rows at ``P = 4`` of ``dt_cdc``, ``dt_fe`` and ``dt_mimo`` come
-       from the previous design, and ``make synth`` over its whole list
-       has not finished in one go, so it has no wall-clock time (section
+   * - ``make synth`` has not passed its whole list in one run (section
        9.4).
-     - The machine had no free memory for a second large run in this
-       round. ``make synth`` was started in the background at 18:38 UTC on
-       commit ``d8a3f48``, after the runs by hand had been stopped. It
-       ended on its first rows without a summary, and the cause was not
-       found (the kernel log shows no kill for memory after it started).
+     - In the one run on a clean clone the blind phase search alone timed
+       out at 2,700 s in synthesis on the loaded machine, after 978 s on a
+       quieter one, and was then moved to the large jobs with 6,000 s. The
+       jobs that hold ``dt_cpr_confirm``, ``dt_cpr_unwrap`` and
+       ``dt_cpr_pilot`` were run again after their reset change with
+       ``syn/run.sh``, not by a new run of the whole list.
    * - The tone products and the interpolator of ``dt_tr`` are timed only
        at ``P = 4``, so the fanout of the interpolator's weights and
        integer select to 129 outputs per polarization is not timed
@@ -6250,15 +6265,12 @@ The open items are given in the following table.
        model replay on a ``P = 64`` record. The simulation and the ADC
        model were not measured on the runs of the product build, which
        were made in the last hour of the round.
-   * - Only ``dt_cpr_slip`` and ``dt_foe_lanes`` are laid out (section 11.3), and the whole
-       receiver is not laid out.
-     - The receiver at ``P = 64`` is millions of cells, far past what
-       routes on this machine. Of the five modules chosen instead,
-       ``dt_foe_lanes`` is routed as well, in its fifth detailed
-       routing, after the other four were stopped for memory or time.
-       ``dt_cdg``, ``dt_tr_loop`` and ``dt_ctl_snap`` are synthesized only,
-       and the floorplan of ``dt_ctl_snap`` for its 20,562 pins has not
-       been tried.
+   * - ``make pnr`` fails, and nine units are laid out only in parts
+       (sections 11.2 and 11.3).
+     - A layout needs about 18 GB at 60,000 cells on this machine, and only
+       ``dt_cdg``, ``dt_foe`` and ``dt_dmap`` are below that whole. The
+       parts leave out ``dt_mimo``, the own logic of five units and five
+       submodules above the limit. Of the parts, nine are routed and pass, three were stopped in detailed routing (as was ``dt_foe`` whole), ``dt_fe_lane`` stops in the flow's synthesis on a constant table above the flow's memory limit, and the rest were not run.
    * - The RMS phase error on the requirements' channel at ``P = 16``
        misses the 1/50 symbol of the requirements (33.30/1024 over 139,536
        symbols), and in the long run the receiver loses lock with CAUSE
@@ -6274,9 +6286,11 @@ The open items are given in the following table.
        8.8), and is marked as an expected failure.
      - It passed on an earlier revision of the determinant design. The
        cause was not examined.
-   * - No synthesized netlist has passed a top-level test.
-     - Only modules are laid out, and their netlists are run only through
-       the reset check of section 11.1.
+   * - No synthesized netlist has passed a top-level test (section 11.4).
+     - ``make gate`` builds the gate netlist of the receiver at ``P = 4``
+       (5,556,313 cells), but the Verilator build of its testbench ran out
+       of memory at 7 GB. A hierarchical Verilator build per unit or a
+       larger machine was not tried.
 
 12.2 Failing tests
 ------------------
@@ -6633,27 +6647,21 @@ The targets and sign-off checks below are not met.
   unit's figure on the whole list exists. Of 37 uncovered saturation arms,
   31 are left uncovered with a reason (section 4.4).
 
-* Synthesis: not every path at ``P = 64`` has a 400 MHz figure. The
-  determinant dt_tr meets timing at ``P = 4`` (263,400 cells, 381.0 ps) and
-  its determinant and coherence test at ``P = 64`` (636.8 ps), but its
-  interpolator and tone products are timed only at ``P = 4``. The twiddle
-  stages of the dt_cdc FFTs at 256 points are run a quarter at a time, and
-  the one quarter run (``dt_cdc_rot_path:64:FIRST=192`` of ``make synth``,
-  forward, points 192 to 255) misses 400 MHz by 41.1 ps from its input
-  ports after the 500 ps input delay. The seven other quarters did not run.
-  The butterfly levels and the bank multiply as one path with the bank
-  meet timing at 256 points. dt_eqa_grad and dt_eqa whole at ``P = 4`` have no figure (the
-  whole twiddle stage and the unbuffered gradient stopped for lack of
-  memory on the shared machine). No unit is synthesized whole at ``P =
-  64``. RAM paths are timed only for the dt_eqa delay lines at ``P = 4``,
-  against a typical-corner register-file model. The rows of dt_cdc, dt_fe
-  and dt_mimo at ``P = 4`` come from the previous design, and ``make
-  synth`` over its whole list has not finished in one go.
+* Synthesis: no unit is synthesized whole at ``P = 64``, and the tone
+  products and interpolator of dt_tr are timed only at ``P = 4``
+  (section 9.3). ``make synth`` has not passed its whole list in one run,
+  because the blind phase search alone timed out on the loaded machine and
+  the jobs of dt_cpr were run again after its reset change (section 9.4).
+  RAM paths are timed only for the dt_eqa delay lines at ``P = 4``, against
+  a typical-corner register-file model.
 
-* Layout: only dt_cpr_slip and dt_foe_lanes are routed (section 11.3).
-  dt_ctl_snap (the macro case),
-  dt_tr_loop and dt_cdg were synthesized by the flow but not laid out, and
-  no synthesized netlist has passed a top-level test (section 10).
+* Layout: ``make pnr`` fails. Nine units are above the 60,000-cell limit
+  of this machine at ``P = 4`` and are laid out only in parts, which leave
+  out dt_mimo, the own logic of dt_fe, dt_cdc, dt_cde, dt_eqa and dt_cpr,
+  and dt_eqa_upd, dt_eqa_sing, dt_eqa_cent, dt_eqa_det and dt_fsync_srch.
+  Of the parts, nine are routed and pass, three were stopped in detailed routing (as was ``dt_foe`` whole), ``dt_fe_lane`` stops in the flow's synthesis on a constant table above the flow's memory limit, and the rest were not run (section 11.3). No synthesized netlist has
+  passed a top-level test, because the Verilator build of the gate netlist
+  ran out of memory (section 11.4).
 
 * Reset assertion paths are not timed. The synthesis timing turns
   recovery and removal off and sets a false path from ``rst_n`` and
@@ -6676,9 +6684,9 @@ The targets and sign-off checks below are not met.
   earlier design.
 
 * The run time of ``.ci/run`` on two cores was not measured on this
-  design. On eight cores, beside five ``P = 64`` simulations, it took 32.7
-  minutes with 107.6 minutes of CPU time on commit ``ec47b3f``, over the
-  aim of 30 minutes. Its run alone on eight cores was not measured.
+  design. On eight cores, beside layout and synthesis runs at a load of
+  about 15, it took 41.5 minutes on commit ``3b17fdf``, over the aim of 30
+  minutes. Its run alone on eight cores was not measured.
 
 * The equalizer loop is 24 clocks at ``P = 8`` and 26 at ``P = 4``, against
   24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places

@@ -135,57 +135,70 @@ regressions, not the targets' measurement.
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
 | Line and branch coverage, every unit | 90% | (failing) no figure on the whole list: the run on commit `aaeec3d` was stopped for memory after 1 hour 7 minutes, before any `P = 16` test and with the `P = 64` coverage build of `test_cpr_unit` unfinished; on the tests that ran, dt_tr (whose RTL has not changed since) had 100% of lines and 96.7% of branches | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
-| CI run time on a clean clone with an empty HOME | 100 minutes on two cores, 30 on eight | (failing) on eight cores 32.7 minutes (107.6 minutes of CPU time, beside five `P = 64` simulations) with `make test` at 484 passed, 24 expected failures and 4 unexpected passes and 17 proofs passed, on commit `ec47b3f`; on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
+| CI run time on a clean clone with an empty HOME | 100 minutes on two cores, 30 on eight | (failing) on eight cores 41.5 minutes, beside layout and synthesis runs at a load of about 15, with `make test` at 484 passed, 24 expected failures and 4 unexpected passes and 17 proofs passed, on commit `3b17fdf`; on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
 
 ## Synthesis
 
-`make synth` synthesizes each listed module with Yosys and times it at the
-slow ASAP7 corner and 400 MHz before placement. The Verification Plan,
-section 9.4, gives every run with its cell count and slack. The determinant
-dt_tr at `P = 4` has 381.0 ps of slack (263,400 cells) and its determinant
-stage dt_tr_det at `P = 64` 636.8 ps. The butterfly levels of the dt_cdc
-transforms at 256 points have at least 1,153.9 ps, and the bank multiply
-with the bank at 256 bins 432.0 ps. The twiddle stages at 256 points are
-timed a quarter at a time through a harness in `syn/`, and the one quarter
-run (forward, points 192 to 255) misses by 41.1 ps from its input ports.
-All of these were measured with `syn/run.sh` and the jobs of `make synth`.
-The seven other quarters, the whole gradient of dt_eqa and the rows of
-dt_cdc, dt_fe and dt_mimo on this design did not run in the time
-available, and `make synth` over its whole list has not finished in one
-go.
+`make synth` synthesizes each listed job with Yosys and times it at the
+slow ASAP7 corner and 400 MHz before placement, three jobs at a time and
+the three largest (`dt_eqa` and `dt_cpr` whole at `P = 4`, and the blind
+phase search alone) two at a time after them. Every unit runs whole at
+`P = 4`, and its lane-wide parts at `P = 64`. Multipliers are Booth
+encoded, which brought the eight twiddle quarters of the 256-point
+transforms to 162.3 to 284.0 ps of slack. The Verification Plan, section
+9.4, gives every job with its cell count and slacks. In one run of
+`make synth` on a clean clone every job that finished met setup and hold,
+the smallest setup slack being 52.4 ps (`dt_cpr_slip` at `P = 64`). The
+blind phase search alone timed out at 2,700 s on the loaded machine and
+has since been moved to the large jobs. The jobs of `dt_cpr` whose
+modules changed after that run were run again on the present RTL, except
+`dt_cpr` whole, which has no figure on this release. `dt_eqa` whole
+(1,231,098 cells, 351.3 ps) was run alone on the same RTL.
 
 ## Layout
 
-`make pnr MODULE=name` lays out one module at `P = 64` with the stock
-OpenROAD flow scripts on ASAP7, from `syn/config.mk` and the top's
-constraints (`syn/dt_rx.sdc`, 400 MHz with the port delays of the Interface
-Specification, section 2.6). It reports setup at the slow corner (WC) and
-hold at the fast corner (BC) after routing with extracted parasitics, and
-then runs the routed netlist in Icarus from unknown state through reset.
-The whole receiver is not laid out. At `P = 64` it is millions of cells,
-while this machine routes about 30,000 cells an hour and needs 18 GB for
-60,000. Five modules at the product size were chosen instead, with the
-snapshot of dt_ctl_snap on four fakeram macros as the one macro case
-(Verification Plan, section 11).
+`make pnr` lays out every unit with the stock OpenROAD flow scripts on
+ASAP7, from `syn/config.mk` and the top's constraints (`syn/dt_rx.sdc`,
+400 MHz with the port delays of the Interface Specification, section
+2.6), one module at a time. At `P = 64` the receiver is millions of
+cells, so the units are taken one by one, whole at `P = 4` where the
+product size is too large, and then their submodules, at `P = 64` where
+their logic grows with `P`. A layout needs about 18 GB at 60,000 cells on
+this machine, so a module above that size after synthesis fails without
+layout. Only `dt_cdg` (at `P = 64`), `dt_foe` and `dt_dmap` are below it
+whole. The nine other units are between 105,000 and 1,231,000 cells at
+`P = 4`, so `make pnr` fails on them and they are laid out only in parts
+(Verification Plan, section 11.2). Each layout is checked for slack at WC
+and BC with extracted parasitics, router DRC and antenna violations and
+unrouted nets, and its routed netlist is run in Icarus from unknown state
+through reset. `make pnr` then runs `make gate`, which synthesizes the
+whole receiver at `P = 4` to gates and runs one top-level test on that
+netlist.
 
-The following table gives the post-route figures of the modules routed
-so far, from `make pnr MODULE=name`. Power is the flow's estimate at
-WC with its default switching activity.
+The following table gives the post-route figures of the modules routed on
+this release (Verification Plan, section 11.3). Power is the flow's
+estimate at WC with its default switching activity.
 
-| module | P | cells | area | setup WNS / TNS at WC | hold WNS / TNS at BC | hold at WC, setup at BC | power at WC | DRC, antenna |
-|---|---|---|---|---|---|---|---|---|
-| dt_cpr_slip | 64 | 6,356 | 760 um² (41%) | 117.7 ps / 0 | 32.4 ps / 0 | 24.7 ps, 1,140.0 ps | 3.35 mW | 0, 0 |
-| dt_foe_lanes | 64 | 16,447 | 2,139 um² (43%) | 632.2 ps / 0 | 41.9 ps / 0 | 71.1 ps, 1,386.7 ps | 3.87 mW | 0, 0 |
+| module | P | cells | area | setup WNS at WC / BC | hold WNS at BC / WC | DRC, antenna, unrouted | power at WC |
+|---|---|---|---|---|---|---|---|
+| dt_cdc_bank | 4 | 4,672 | 633 um² (47%) | 1,226.5 / 1,644.5 ps | 33.1 / 29.9 ps | 0, 0, 0 | 1.56 mW |
+| dt_cdc_bfly | 4 | 4,088 | 602 um² (50%) | 1,247.6 / 1,663.1 ps | 33.1 / 32.8 ps | 0, 0, 0 | 0.72 mW |
+| dt_cdc_rot | 4 | 20,129 | 2,363 um² (43%) | 397.2 / 1,291.6 ps | 55.1 / 101.1 ps | 0, 0, 0 | 8.50 mW |
+| dt_cde_tree | 64 | 10,615 | 1,445 um² (46%) | 571.1 / 1,352.8 ps | 43.7 / 63.0 ps | 0, 0, 0 | 4.90 mW |
+| dt_cdg | 64 | 16,922 | 2,412 um² (41%) | 879.6 / 1,753.6 ps | 27.4 / 53.1 ps | 0, 0, 0 | 9.31 mW |
+| dt_ctl_seq | 4 | 4,271 | 492 um² (46%) | 289.4 / 1,145.5 ps | 34.8 / 19.4 ps | 0, 0, 0 | 1.26 mW |
+| dt_eqa_energy | 64 | 20,397 | 3,167 um² (58%) | 844.8 / 1,733.1 ps | 53.5 / 94.5 ps | 0, 0, 0 | 39.50 mW |
+| dt_eqa_tap | 4 | 11,110 | 1,367 um² (40%) | 580.6 / 1,363.4 ps | 52.2 / 106.5 ps | 0, 0, 0 | 3.61 mW |
+| dt_fe_los | 4 | 13,750 | 1,777 um² (42%) | 960.9 / 1,544.7 ps | 28.4 / 58.8 ps | 0, 0, 0 | 5.17 mW |
+| dt_tr_loop | 64 | 18,287 | 2,564 um² (43%) | 60.6 / 832.8 ps | 28.0 / 67.1 ps | 0, 0, 0 | 3.31 mW |
 
-The routed netlist of dt_cpr_slip leaves reset in Icarus with every control
-output known.
-The first layout, without a hold margin, missed hold at WC by 1.9 ps on one
-input port, so the flow now pads hold by 20 ps. dt_foe_lanes was routed in
-the fifth of its detailed routings, the others being stopped for the shared
-machine's memory or for time, and its routed netlist also passes the reset
-check. dt_cdg, dt_tr_loop and dt_ctl_snap are synthesized only (15,266,
-16,531 and 33,605 cells, dt_tr_loop and dt_ctl_snap before their last RTL
-change) and have not been laid out.
+The whole list of `make pnr` was not run in one go. Of its other jobs,
+`dt_foe`, `dt_fsync_heap` and `dt_dmap_noise` were stopped by the kernel for lack of memory in
+detailed routing while other layouts shared the machine, `dt_cpr_vv` was stopped
+in routing to leave memory to the CI run, and `dt_fe_lane` stops in the flow's
+synthesis, which refuses its 64-phase constant table of 5,248 bits as a memory
+above 4,096 bits. The nine units above the size limit and the other parts
+were not run (Verification Plan, section 11.3).
 
 ## Known issues
 
@@ -216,9 +229,10 @@ detail, the figures and the reasons.
 - Product runs: on commit `ee51ffc` one `make acq` seed (cd_m6800) misses its BER check, and 11 release cases of `make sweep` fail: DP-16QAM on the requirements' channel (RMS phase error 25.21/1024) and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (3.28 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64), over ten re-acquisitions (3.25/64) and in `test_qpsk_cd_fixed_p64_short` (3.00/64, passed at 2.00/64 on `2517e34`, kept as an expected failure), the PDL singularity and the rail recovery at both signs (section 12.3).
 - CD estimator: the review of the tone-matrix metric (Design Review, section 12) found five faults that are not fixed: the reset FLAT_RATIO rejects valid signals behind strong PDL at `P = 64`, the flat test is not scaled with BLOCKS, the ratio for the reduced sizes is not given, and the bias table is undefined at `P = 8`.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
-- Synthesis: a quarter of the 256-point forward twiddle stage misses by 41.1 ps, the other quarters, the whole gradient of dt_eqa, the interpolator of dt_tr at `P = 64` and every unit whole at `P = 64` have no timing figure (section 12.3).
-- Layout: only dt_cpr_slip is routed, and the whole receiver is not laid out (section 12.3).
+- Synthesis: no unit is synthesized whole at `P = 64`, the tone and interpolator of dt_tr are timed only at `P = 4`, and `make synth` has not passed its whole list in one run, because the blind phase search alone timed out at 2,700 s on the loaded machine and the jobs of dt_cpr were run again after its reset change (section 12.3).
+- Layout: `make pnr` fails. Nine units are above this machine's limit of 60,000 cells at `P = 4` and are laid out only in parts, which leave out dt_mimo, the own logic of dt_fe, dt_cdc, dt_cde, dt_eqa and dt_cpr, and five submodules of dt_eqa, dt_ctl and dt_fsync. Of the 36 parts, nine are routed and pass, as is dt_cdg whole. dt_foe whole, dt_fsync_heap and dt_dmap_noise were stopped by the kernel for lack of memory in detailed routing while other layouts shared the machine, dt_cpr_vv was stopped in routing to keep memory for the CI run, dt_fe_lane stops in the flow's synthesis on its 5,248-bit constant table, and the rest were not run (section 12.3).
+- Layout: no synthesized netlist has passed a top-level test. `make gate` synthesizes the receiver at `P = 4` to 5,556,313 generic cells in 73 minutes, but the Verilator build of the netlist ran out of memory at 7 GB, so its test fails (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
-- CI: `.ci/run` on this release was timed on eight cores only (32.7 minutes beside five `P = 64` simulations, over the 30-minute aim), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).
+- CI: `.ci/run` on this release was timed on eight cores only (41.5 minutes beside layout and synthesis runs, over the 30-minute aim), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).

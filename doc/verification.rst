@@ -4675,7 +4675,9 @@ figures come from one run of ``make synth`` on a clean clone of commit
 run, so the jobs that hold those modules were run again with
 ``syn/run.sh`` on the later RTL, as noted in the table. The blind phase
 search alone (``dt_cpr_bps:4``) timed out in synthesis at 2,700 s in that
-run, on the loaded machine, and is now one of the large jobs. The jobs are listed in the following table.
+run, on the loaded machine, and is now one of the large jobs. Run alone
+with their limits of 14 GB and 6,000 s on the same RTL, it took 3,165 s
+and met timing.
 
 .. list-table::
    :header-rows: 1
@@ -4989,13 +4991,6 @@ run, on the loaded machine, and is now one of the large jobs. The jobs are liste
      - 0
      - 58.8
      - make synth
-   * - ``dt_cpr_bps``
-     - 4
-     - synthesis timed out after 2700 s
-     - none
-     - none
-     - none
-     - make synth
    * - ``dt_foe_coarse``
      - 64
      - 176,238
@@ -5024,6 +5019,13 @@ run, on the loaded machine, and is now one of the large jobs. The jobs are liste
      - 0
      - 35.9
      - make synth
+   * - ``dt_cpr_bps``
+     - 4
+     - 449,064
+     - 362.5
+     - 0
+     - 35.3
+     - alone, 6,000 s limit
    * - ``dt_eqa`` (``ram``)
      - 4
      - 1,231,098
@@ -5063,8 +5065,8 @@ of ``dt_tr`` are timed at ``P = 4`` only (section 9.3).
 
 ``dt_eqa`` whole at ``P = 4`` with its gradient and RAM macros was run
 alone with the same RTL and flow shortly before the clean run (1,231,098
-cells, 351.3 ps, 46 minutes), and its row in the clean run had not
-finished when this table was written. ``dt_cpr`` whole at ``P = 4`` was
+cells, 351.3 ps, 46 minutes). Its row in the clean run was stopped after
+56 minutes in synthesis, to leave the machine to the CI run. ``dt_cpr`` whole at ``P = 4`` was
 stopped in the clean run, because that run held the RTL before the reset
 change, and it was not run on the present RTL in the time available, so
 the paths between the two blind phase searches and the rest of ``dt_cpr``
@@ -6100,10 +6102,11 @@ The open items are given in the following table.
        9.4).
      - In the one run on a clean clone the blind phase search alone timed
        out at 2,700 s in synthesis on the loaded machine, after 978 s on a
-       quieter one, and was then moved to the large jobs with 6,000 s. The
-       jobs that hold ``dt_cpr_confirm``, ``dt_cpr_unwrap`` and
-       ``dt_cpr_pilot`` were run again after their reset change with
-       ``syn/run.sh``, not by a new run of the whole list.
+       quieter one, and was then moved to the large jobs with 6,000 s,
+       where it met timing. The jobs that hold ``dt_cpr_confirm``,
+       ``dt_cpr_unwrap`` and ``dt_cpr_pilot`` were run again after their
+       reset change with ``syn/run.sh``, not by a new run of the whole
+       list, and ``dt_cpr`` whole has no figure on this RTL.
    * - The tone products and the interpolator of ``dt_tr`` are timed only
        at ``P = 4``, so the fanout of the interpolator's weights and
        integer select to 129 outputs per polarization is not timed
@@ -6651,7 +6654,8 @@ The targets and sign-off checks below are not met.
   products and interpolator of dt_tr are timed only at ``P = 4``
   (section 9.3). ``make synth`` has not passed its whole list in one run,
   because the blind phase search alone timed out on the loaded machine and
-  the jobs of dt_cpr were run again after its reset change (section 9.4).
+  the jobs of dt_cpr were run again after its reset change, and dt_cpr
+  whole has no figure on this RTL (section 9.4).
   RAM paths are timed only for the dt_eqa delay lines at ``P = 4``, against
   a typical-corner register-file model.
 

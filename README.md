@@ -150,10 +150,11 @@ transforms to 162.3 to 284.0 ps of slack. The Verification Plan, section
 `make synth` on a clean clone every job that finished met setup and hold,
 the smallest setup slack being 52.4 ps (`dt_cpr_slip` at `P = 64`). The
 blind phase search alone timed out at 2,700 s on the loaded machine and
-has since been moved to the large jobs. The jobs of `dt_cpr` whose
+has since been moved to the large jobs, where it met timing in 3,165 s. The jobs of `dt_cpr` whose
 modules changed after that run were run again on the present RTL, except
 `dt_cpr` whole, which has no figure on this release. `dt_eqa` whole
-(1,231,098 cells, 351.3 ps) was run alone on the same RTL.
+(1,231,098 cells, 351.3 ps) was run alone on the same RTL, and its job in
+the clean run was stopped to leave the machine to the CI run.
 
 ## Layout
 
@@ -229,7 +230,7 @@ detail, the figures and the reasons.
 - Product runs: on commit `ee51ffc` one `make acq` seed (cd_m6800) misses its BER check, and 11 release cases of `make sweep` fail: DP-16QAM on the requirements' channel (RMS phase error 25.21/1024) and at ±2.45 GHz, the stamps at -10,000 and 0 ps/nm (3.28 and 2.62/64), at -10,000 ps/nm with -2.5 GHz (3.55/64), over ten re-acquisitions (3.25/64) and in `test_qpsk_cd_fixed_p64_short` (3.00/64, passed at 2.00/64 on `2517e34`, kept as an expected failure), the PDL singularity and the rail recovery at both signs (section 12.3).
 - CD estimator: the review of the tone-matrix metric (Design Review, section 12) found five faults that are not fixed: the reset FLAT_RATIO rejects valid signals behind strong PDL at `P = 64`, the flat test is not scaled with BLOCKS, the ratio for the reduced sizes is not given, and the bias table is undefined at `P = 8`.
 - Coverage: `make coverage` has not passed. Its run on the present tests was interrupted before the `P = 16` tests, and 31 saturation arms are left uncovered with a reason (sections 4.3, 4.4 and 12.3).
-- Synthesis: no unit is synthesized whole at `P = 64`, the tone and interpolator of dt_tr are timed only at `P = 4`, and `make synth` has not passed its whole list in one run, because the blind phase search alone timed out at 2,700 s on the loaded machine and the jobs of dt_cpr were run again after its reset change (section 12.3).
+- Synthesis: no unit is synthesized whole at `P = 64`, the tone and interpolator of dt_tr are timed only at `P = 4`, and `make synth` has not passed its whole list in one run, because the blind phase search alone timed out at 2,700 s on the loaded machine, the jobs of dt_cpr were run again after its reset change, and dt_cpr whole has no figure on this RTL (section 12.3).
 - Layout: `make pnr` fails. Nine units are above this machine's limit of 60,000 cells at `P = 4` and are laid out only in parts, which leave out dt_mimo, the own logic of dt_fe, dt_cdc, dt_cde, dt_eqa and dt_cpr, and five submodules of dt_eqa, dt_ctl and dt_fsync. Of the 36 parts, nine are routed and pass, as is dt_cdg whole. dt_foe whole, dt_fsync_heap and dt_dmap_noise were stopped by the kernel for lack of memory in detailed routing while other layouts shared the machine, dt_cpr_vv was stopped in routing to keep memory for the CI run, dt_fe_lane stops in the flow's synthesis on its 5,248-bit constant table, and the rest were not run (section 12.3).
 - Layout: no synthesized netlist has passed a top-level test. `make gate` synthesizes the receiver at `P = 4` to 5,556,313 generic cells in 73 minutes, but the Verilator build of the netlist ran out of memory at 7 GB, so its test fails (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).

@@ -6688,9 +6688,10 @@ The targets and sign-off checks below are not met.
   earlier design.
 
 * The run time of ``.ci/run`` on two cores was not measured on this
-  design. On eight cores, beside layout and synthesis runs at a load of
-  about 15, it took 41.5 minutes on commit ``3b17fdf``, over the aim of 30
-  minutes. Its run alone on eight cores was not measured.
+  design. On eight cores it took 28.3 minutes on commit ``76bc962``, with
+  a synthesis run beside it for its first minutes, and 41.5 minutes on
+  commit ``3b17fdf`` beside layout and synthesis runs at a load of about
+  15.
 
 * The equalizer loop is 24 clocks at ``P = 8`` and 26 at ``P = 4``, against
   24. The window wait of dt_cpr is causal (lane 0 needs the symbol 16 places

@@ -284,9 +284,15 @@ module dt_dmap (
   reg [DT_LLR_W-1:0] llr1[0:4*P-1];
   reg [DT_SYM_W-1:0] parts[0:4*P-1];
 
+  // The packed words are read in the statement itself, because @* does not
+  // see reads inside a function body, and a standard simulator would never
+  // run the block.
   always @(*) begin : part_select
     integer n;
-    for (n = 0; n < 4 * P; n = n + 1) parts[n] = sym_part(n);
+    for (n = 0; n < 2 * P; n = n + 1) begin
+      parts[n]     = pk_x[n*DT_SYM_W+:DT_SYM_W];
+      parts[2*P+n] = pk_y[n*DT_SYM_W+:DT_SYM_W];
+    end
   end
 
   always @(posedge clk) begin : llr_stages
@@ -432,15 +438,6 @@ module dt_dmap (
     input [DMAP_K_W-1:0] scale;
     begin
       weigh = $signed(part) * $signed({1'b0, scale});
-    end
-  endfunction
-
-  // Part n of the packed word, X then Y, I for even n and Q for odd n
-  function automatic [DT_SYM_W-1:0] sym_part;
-    input integer n;
-    begin
-      if (n < 2 * P) sym_part = pk_x[(n/2)*DT_CSYM_W+(n%2)*DT_SYM_W+:DT_SYM_W];
-      else sym_part = pk_y[(n/2-P)*DT_CSYM_W+(n%2)*DT_SYM_W+:DT_SYM_W];
     end
   endfunction
 

@@ -14,6 +14,20 @@ must match every stage. Bound checkers hold each unit's invariants as
 concurrent SVA, and SymbiYosys proves at ``P = 4`` the properties that
 simulation reaches least easily.
 
+``dt_dmap`` also runs alone in Icarus Verilog at ``P = 4``
+(``test_dmap_unit.py``, in ``make test``), built with ``-g2005``, so that
+the RTL is simulated once by the event rules of IEEE 1364-2005 as well as
+by Verilator, which evaluates every ``@*`` block as combinational logic
+whatever its event list. The harness starts from unknown values and
+drives six superframes of known symbols per case (DP-QPSK, DP-16QAM, and
+DP-QPSK with ``tready`` low on random clocks and an abort beat). The test
+compares every beat with the model and the drop counter with the beats
+offered while ``tready`` is low, checks the sign
+of each payload LLR whose received part lies 16 LSB or more inside its
+decision region against the sent bit, and fails on any Icarus warning, an
+unknown output or fewer beats than four superframes give. Its run gives
+no coverage data.
+
 Three sign-off measurements sit on top of the tests. Line and branch coverage
 shows what the top-level and unit tests exercise, the cover points show that the
 events of the plan occur, and planted faults (mutants) show whether the tests
@@ -5058,6 +5072,11 @@ selects, which Yosys equivalence (``equiv_simple`` and ``equiv_induct``)
 shows equal to the earlier module at ``P = 4``, and the two jobs have 141.8
 and 154.9 ps.
 
+The symbol split of ``dt_dmap`` was rewritten after the clean run, so
+that a standard event-driven simulator runs it, and the ``dt_dmap`` job
+was run again alone with ``syn/run.sh`` on the present RTL. It gave the
+figures of the table (51,531 cells, 864.0 ps setup, 35.9 ps hold).
+
 No unit runs whole at ``P = 64``, where the receiver is millions of
 cells, so the product size is timed through the lane-wide parts of
 section 9.3 and every unit whole at ``P = 4``. The tone and interpolator
@@ -7048,3 +7067,15 @@ The weaknesses below were found by analysis or review and are not fixed.
   24,000 (section 4.4), that is after more than 1.5 million loop updates
   and at least 47 recentering moves the same way. No proof shows them
   unreachable and no test reaches them.
+
+* ``test_dmap_unit.py`` runs ``dt_dmap`` in Icarus at ``P = 4`` only, and
+  ``ctl_mod16`` does not change within a case. In a review on copies of the
+  design it missed four of eight planted faults: the LLR scale or the mode
+  pipeline taking ``ctl_mod16`` a clock early, a symbol split bounded by
+  ``P * P / 2`` (equal to ``2 P`` only at ``P = 4``), and a combinational
+  block that read the mode bit only inside a function body. Icarus warns
+  of such a block only when its event list is empty, so a hidden read
+  shows only where the hidden value changes during a case. The harness
+  also leaves the noise, level and pilot error outputs unchecked, and the
+  drop counter never reaches its saturation. Whether the Verilator tests
+  catch these four faults was not run.

@@ -53,7 +53,8 @@ The test command is `make ci`, which runs `make test`, `make lint`,
 `make elab` and `make formal`. CI runs `.ci/run`, which installs the Python
 packages of `dv/requirements.txt` and runs `make -j2 ci`. It needs
 Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys from the
-machine image, and Python 3.11. `make test` is the share of the suite that
+machine image, Icarus Verilog (installed from Debian where the image lacks
+it) and Python 3.11. `make test` is the share of the suite that
 fits the CI limit on a machine with two cores. `make regress` runs the rest
 and the mutant rows, and is meant to run before each landing. It has not
 run on this design (Verification Plan, section 12.3).
@@ -234,6 +235,7 @@ detail, the figures and the reasons.
 - Layout: `make pnr` fails. Nine units are above this machine's limit of 60,000 cells at `P = 4` and are laid out only in parts, which leave out dt_mimo, the own logic of dt_fe, dt_cdc, dt_cde, dt_eqa and dt_cpr, and five submodules of dt_eqa, dt_ctl and dt_fsync. Of the 36 parts, nine are routed and pass, as is dt_cdg whole. dt_foe whole, dt_fsync_heap and dt_dmap_noise were stopped by the kernel for lack of memory in detailed routing while other layouts shared the machine, dt_cpr_vv was stopped in routing to keep memory for the CI run, dt_fe_lane stops in the flow's synthesis on its 5,248-bit constant table, and the rest were not run (section 12.3).
 - Layout: no synthesized netlist has passed a top-level test. `make gate` synthesizes the receiver at `P = 4` to 5,556,313 generic cells in 73 minutes, but the Verilator build of the netlist ran out of memory at 7 GB, so its test fails (section 12.3).
 - Sign-off: no timing run bounds the reset assertion paths, from `rst_n` to `pready`, `prdata`, `m_axis_tvalid` and `synth_freq`, and from the datapath soft reset to the registers of dt_ctl that read the datapath (section 12.3).
+- LLRs: the Icarus test of dt_dmap runs at `P = 4` with the modulation fixed within a case, so it shows a block that reads a signal only inside a function body only when its event list is empty or the hidden value changes during a case, and it missed four of eight planted faults in a review (section 12.4).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
 - CI: `.ci/run` on this release was timed on eight cores only (28.3 minutes on commit `76bc962`), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).

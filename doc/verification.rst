@@ -6707,8 +6707,9 @@ The targets and sign-off checks below are not met.
   earlier design.
 
 * The run time of ``.ci/run`` on two cores was not measured on this
-  design. On eight cores it took 28.3 minutes on commit ``76bc962``, with
-  a synthesis run beside it for its first minutes, and 41.5 minutes on
+  design. On eight cores it took 11.6 minutes on commit ``d8b7b02`` with
+  nothing else running, 28.3 minutes on commit ``76bc962``, with a
+  synthesis run beside it for its first minutes, and 41.5 minutes on
   commit ``3b17fdf`` beside layout and synthesis runs at a load of about
   15.
 

@@ -136,7 +136,7 @@ regressions, not the targets' measurement.
 | Refined CD of dt_cde alone, eleven CD values over the range | one refine step | (failing) -90 to +80 ps/nm at `P = 64` (20 ps/nm step), -306 to +205 ps/nm at `P = 16` | `make test` (`test_cde_unit.py::test_cde_accuracy`) |
 | Line and branch coverage, every unit | 90% | (failing) no figure on the whole list: the run on commit `aaeec3d` was stopped for memory after 1 hour 7 minutes, before any `P = 16` test and with the `P = 64` coverage build of `test_cpr_unit` unfinished; on the tests that ran, dt_tr (whose RTL has not changed since) had 100% of lines and 96.7% of branches | `make coverage` |
 | Saturation, bank, unwrap, marker and sequencer proofs at `P = 4` | all pass | 17 of 17 passed in the CI run | `make formal` |
-| CI run time on a clean clone with an empty HOME | 100 minutes on two cores, 30 on eight | on eight cores 28.3 minutes with `make test` at 484 passed, 24 expected failures and 4 unexpected passes and 17 proofs passed, on commit `76bc962` (41.5 minutes on `3b17fdf` beside layout and synthesis runs); on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
+| CI run time on a clean clone with an empty HOME | 100 minutes on two cores, 30 on eight | on eight cores 11.6 minutes with `make test` at 488 passed, 24 expected failures and 4 unexpected passes and 17 proofs passed, on commit `d8b7b02` with nothing else running (28.3 minutes on `76bc962` beside a synthesis run, 41.5 minutes on `3b17fdf` beside layout and synthesis runs); on two cores 56.7 minutes on an earlier commit of this design (290 passed), while other jobs shared the machine | `.ci/run` |
 
 ## Synthesis
 
@@ -238,4 +238,4 @@ detail, the figures and the reasons.
 - LLRs: the Icarus test of dt_dmap runs at `P = 4` with the modulation fixed within a case, so it shows a block that reads a signal only inside a function body only when its event list is empty or the hidden value changes during a case, and it missed four of eight planted faults in a review (section 12.4).
 - The equalizer loop is 24 clocks at `P = 8` and 26 at `P = 4` against 24 (section 12.3).
 - Regression in `make test` on this design, kept as an expected failure: `test_rms_phase_error_loop_80ppm` gives 21.71/1024 symbol against 20.48. `test_rms_phase_error_loop_80ppm` moved with the emulator's corrected fiber sign, which gives its seed another noise realization, and not with the design. At `P = 16` the figure of a window of that length spreads from 16.4 to 21.7/1024 over ten seeds (sections 12.2 and 12.4).
-- CI: `.ci/run` on this release was timed on eight cores only (28.3 minutes on commit `76bc962`), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).
+- CI: `.ci/run` on this release was timed on eight cores only (11.6 minutes on commit `d8b7b02`), the two-core figure is from an earlier commit, and `make regress` with its mutant rows has not run on this design (section 12.3).
